@@ -1,0 +1,7 @@
+// Tap-width table select
+
+`ifdef ZR_CFG_TAPS_TEST
+`include "zr_taps_test.vh"
+`else
+`include "zr_taps_ref.vh"
+`endif
