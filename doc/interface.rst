@@ -1,0 +1,152 @@
+Zaratite-DSP interface specification
+====================================
+
+Zaratite-DSP is a fixed-rate receive pipeline for a DP-16QAM coherent ONU.
+One clock ``clk`` carries one beat per cycle. A beat is ``2L`` samples on each
+of the four ADC lanes, which is ``L`` symbol periods of both polarizations.
+``L`` is 52 in the product and 4 or 8 in test builds (the macro
+``ZR_CFG_LANES``). Every unit takes a beat and produces a beat in every cycle
+at a fixed latency. Nothing stalls, so exactly ``L`` symbols per polarization
+leave the FEC port in every cycle once its valid bit has risen.
+
+This document gives what is seen at the ports and registers. The arithmetic
+of each unit, bit by bit, is given in the unit chapters under ``doc/units``.
+
+Ports
+-----
+
+All ports are synchronous to the rising edge of ``clk``.
+
+============== ====== ========= =================================================
+Port           Dir    Width     Function
+============== ====== ========= =================================================
+clk            in     1         DSP clock, 480.77 MHz in the product
+rst_n          in     1         Asynchronous reset, active low
+adc_xi         in     2L x 8    ADC lane XI, sample ``s`` at bits ``[8s +: 8]``
+adc_xq         in     2L x 8    ADC lane XQ
+adc_yi         in     2L x 8    ADC lane YI
+adc_yq         in     2L x 8    ADC lane YQ
+psel           in     1         APB4 select
+penable        in     1         APB4 enable
+pwrite         in     1         APB4 direction
+paddr          in     12        APB4 byte address, 4 KB window
+pwdata         in     32        APB4 write data
+pstrb          in     4         APB4 write strobes
+pprot          in     3         APB4 protection, ignored
+pready         out    1         APB4 ready
+prdata         out    32        APB4 read data
+pslverr        out    1         APB4 error
+fec_vld        out    1         FEC port valid
+fec_idx        out    64        Symbol index of lane 0 of the FEC beat
+fec_x_hard     out    L x 4     Hard bits of X, lane ``j`` at ``[4j +: 4]``
+fec_x_llr      out    L x 24    LLRs of X, lane ``j`` bit ``i`` at ``[24j + 6i +: 6]``
+fec_y_hard     out    L x 4     Hard bits of Y
+fec_y_llr      out    L x 24    LLRs of Y
+syn_phase      out    8         Sampling-phase word to the clock synthesizer
+syn_stb        out    1         Strobe, high for one cycle when syn_phase changes
+irq            out    1         Interrupt, active high, level
+============== ====== ========= =================================================
+
+Samples and symbols
+-------------------
+
+ADC samples are 8-bit two's complement. Sample ``s`` of beat ``b`` is sample
+``n = 2Lb + s`` of the stream, and symbol ``k`` of the stream is centred on
+sample ``2k``. Symbol ``j`` of beat ``b`` (its lane ``j``) has index
+``Lb + j``. Beat 0 is the first beat that the block samples after reset is
+released (see Reset).
+
+The 21 taps of an equalizer filter span samples ``2k - 10`` to ``2k + 10``:
+tap ``n`` multiplies sample ``2k + 10 - n``.
+
+Number formats
+--------------
+
+============================== =========================================
+Signal                         Format
+============================== =========================================
+ADC samples                    8-bit two's complement
+Samples after zr_fe and zr_tr  Q2.9, 12 bits
+Equalizer outputs              Q2.9
+Taps, host view                Q0.15, 16 bits
+Taps, stored                   integer ``H = h * 2^bw`` in ``1 + bw - d`` bits
+Equalizer error                Q2.10, 13 bits
+LLRs                           6-bit two's complement, -31 to 31
+============================== =========================================
+
+Every requantization rounds half up (add half an LSB, then shift right
+arithmetically) and saturates, except where a unit chapter says otherwise.
+
+The target constellation at the equalizer output has 16QAM levels of
+plus or minus 0.25 and 0.75 per axis (average power 0.625), and QPSK levels
+of plus or minus 0.559 (the same power).
+
+Beat sideband
+-------------
+
+A sideband travels with every beat through every unit, delayed with its
+data. Its fields are given in ``zr_params.vh``.
+
+========= ====== ===========================================================
+Field     Width  Meaning
+========= ====== ===========================================================
+vld       1      The beat carries stream data
+cmt       1      The symbol-domain commit switches on this beat
+off       6      Lane offset ``o`` of the commit symbol in this beat
+scmt      1      The sample-domain switch point lies in this beat
+soff      7      Sample offset of the switch point in this beat
+reacq     1      Reacquisition starts with this beat
+pre       1      The commit on this beat loads the tap preload
+========= ====== ===========================================================
+
+The data of a beat with ``vld`` low is undefined. No unit lets such data into
+a state or history register: history captured from it reads as zero, and
+loops, counters and estimators do not advance on it.
+
+Commits
+-------
+
+Settings are written into a shadow bank and take effect at a symbol index
+``S`` that the host names. The lead is ``ZR_CMT_LEAD`` = 3 beats: an arm is
+accepted when ``S >= I + 3L``, where ``I`` is the index of the next input
+beat. For the input beat with index ``I``, ``I <= S < I + L``, the commit
+marker is set with the lane offset ``o = S - I``.
+
+Every unit keeps an active copy of its own settings and switches it as the
+marked beat passes:
+
+* Symbol-domain settings (format, radii, ``m``, ``k``, freeze, leakage, tap
+  preload, slicer, LLR scale) switch per lane on the marked beat. Lane ``j``
+  uses the new copy when ``j >= o``, and every later beat uses it in full.
+* Sample-domain settings act on each sample and switch at the sample
+  ``P = 2S - 10 - ZR_SMP_LOOKBACK``, so that every symbol from ``S`` on is
+  made only of new-setting samples. The beat that holds ``P`` carries
+  ``scmt`` with ``soff = P - 2LI'`` (``I'`` its beat number).
+* Settings of loops and estimators that act on sums over a beat or a block
+  switch at the first beat that begins at or after ``P``.
+
+The shadow bank is locked from the arm until the commit marker has left
+zr_dmap. Writes to shadowed registers while it is locked are refused with
+PSLVERR. The commit can be cancelled until the first marker of either kind
+is set on an input beat. After that, a cancel is refused with PSLVERR and
+the commit completes. When the marker leaves zr_dmap, COMMIT_DONE is set, the
+bank unlocks and the commit interrupt is raised. A cancel and a reset also
+unlock the bank.
+
+Tap events
+----------
+
+The tap register sees at most one event per beat, in this priority:
+reacquisition, preload commit, normal update (unless the filter is frozen).
+A reacquisition command that would fall on a beat that carries a commit
+marker is moved to the following beat. Each event advances the 5-bit tap
+epoch. Updates computed from a beat filtered with an older epoch are
+discarded.
+
+Reset
+-----
+
+``rst_n`` resets the whole block; there is one clock domain. While ``rst_n``
+is low, and until the synchronized reset is released two rising edges after
+``rst_n`` rises, ``pready``, ``fec_vld``, ``syn_stb`` and ``irq`` are low and
+``syn_phase`` holds 0. No APB transfer is accepted during that time.
