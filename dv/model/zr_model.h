@@ -2,15 +2,11 @@
 #ifndef ZR_MODEL_H
 #define ZR_MODEL_H
 
-#include <stdint.h>
+#include "zr_model_types.h"
 
 #ifdef __cplusplus
 extern "C" {
 #endif
-
-#define ZR_MAX_LANES 52
-#define ZR_MAX_SMPS (2 * ZR_MAX_LANES)
-#define ZR_NCOEF 84
 
 typedef struct zr_model zr_model;
 

@@ -364,7 +364,7 @@ module zr_top (
   zr_upd u_upd (
       .clk           (clk),
       .rst_n         (rst_sync_n),
-      .tr_sb         (tr_sb),
+      .csr_sb        (csr_sb),
       .win_xi        (win_xi),
       .win_xq        (win_xq),
       .win_yi        (win_yi),
