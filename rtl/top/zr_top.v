@@ -28,8 +28,8 @@ module zr_top (
     irq
 );
 
-`include "zr_params.vh"
-`include "zr_cfg.vh"
+  `include "zr_params.vh"
+  `include "zr_cfg.vh"
 
   input wire clk;
   input wire rst_n;
@@ -71,81 +71,81 @@ module zr_top (
   localparam integer SYM_BUS_W = ZR_LANES * ZR_SMP_W;
   localparam integer ERR_BUS_W = ZR_UPD_LANES * ZR_ERR_W;
 
-  wire rst_sync_n;
+  wire                               rst_sync_n;
 
   // settings from the shadow bank
-  wire                      csr_fmt;
-  wire                      csr_dc_en;
-  wire [ZR_DC_SHIFT_W-1:0]  csr_dc_shift;
-  wire                      csr_tr_en;
-  wire [ZR_TR_KP_W-1:0]     csr_tr_kp;
-  wire [ZR_TR_KI_W-1:0]     csr_tr_ki;
-  wire [ZR_TR_DLY_W-1:0]    csr_tr_dly;
-  wire [ZR_TR_IVL_W-1:0]    csr_tr_ivl;
-  wire [ZR_CMA_BEATS_W-1:0] csr_cma_beats;
-  wire [ZR_R2_W-1:0]        csr_cma_r2;
-  wire [ZR_R2_W-1:0]        csr_qpsk_r2;
-  wire [ZR_R2_W-1:0]        csr_qam_r2a;
-  wire [ZR_R2_W-1:0]        csr_qam_r2b;
-  wire [ZR_R2_W-1:0]        csr_qam_r2c;
-  wire [ZR_R2_W-1:0]        csr_qam_thr_lo;
-  wire [ZR_R2_W-1:0]        csr_qam_thr_hi;
-  wire [ZR_MSEL_W-1:0]      csr_upd_msel;
-  wire [ZR_STEP_W-1:0]      csr_upd_step;
-  wire [ZR_NFILT-1:0]       csr_upd_freeze;
-  wire [ZR_LEAK_W-1:0]      csr_upd_leak;
-  wire [ZR_TAP_W-1:0]       csr_upd_spike;
-  wire                      csr_foe_en;
-  wire [ZR_FOE_AVG_W-1:0]   csr_foe_avg;
-  wire [ZR_FOE_ALPHA_W-1:0] csr_foe_alpha;
-  wire                      csr_cpr_en;
-  wire [ZR_SLIP_THR_W-1:0]  csr_slip_thr;
-  wire [ZR_LLR_SCALE_W-1:0] csr_llr_scale;
+  wire                               csr_fmt;
+  wire                               csr_dc_en;
+  wire [          ZR_DC_SHIFT_W-1:0] csr_dc_shift;
+  wire                               csr_tr_en;
+  wire [             ZR_TR_KP_W-1:0] csr_tr_kp;
+  wire [             ZR_TR_KI_W-1:0] csr_tr_ki;
+  wire [            ZR_TR_DLY_W-1:0] csr_tr_dly;
+  wire [            ZR_TR_IVL_W-1:0] csr_tr_ivl;
+  wire [         ZR_CMA_BEATS_W-1:0] csr_cma_beats;
+  wire [                ZR_R2_W-1:0] csr_cma_r2;
+  wire [                ZR_R2_W-1:0] csr_qpsk_r2;
+  wire [                ZR_R2_W-1:0] csr_qam_r2a;
+  wire [                ZR_R2_W-1:0] csr_qam_r2b;
+  wire [                ZR_R2_W-1:0] csr_qam_r2c;
+  wire [                ZR_R2_W-1:0] csr_qam_thr_lo;
+  wire [                ZR_R2_W-1:0] csr_qam_thr_hi;
+  wire [              ZR_MSEL_W-1:0] csr_upd_msel;
+  wire [              ZR_STEP_W-1:0] csr_upd_step;
+  wire [               ZR_NFILT-1:0] csr_upd_freeze;
+  wire [              ZR_LEAK_W-1:0] csr_upd_leak;
+  wire [               ZR_TAP_W-1:0] csr_upd_spike;
+  wire                               csr_foe_en;
+  wire [           ZR_FOE_AVG_W-1:0] csr_foe_avg;
+  wire [         ZR_FOE_ALPHA_W-1:0] csr_foe_alpha;
+  wire                               csr_cpr_en;
+  wire [          ZR_SLIP_THR_W-1:0] csr_slip_thr;
+  wire [         ZR_LLR_SCALE_W-1:0] csr_llr_scale;
 
   // commands and host tap window
-  wire                 csr_snap;
-  wire [          6:0] csr_tap_addr;
-  wire                 csr_tap_we;
-  wire [         31:0] csr_tap_wdata;
-  wire [         31:0] upd_tap_rdata;
-  wire [         15:0] upd_snap_seq;
-  wire [ZR_EPOCH_W-1:0] upd_epoch;
-  wire [          7:0] upd_sat_cnt;
+  wire                               csr_snap;
+  wire [                        6:0] csr_tap_addr;
+  wire                               csr_tap_we;
+  wire [                       31:0] csr_tap_wdata;
+  wire [                       31:0] upd_tap_rdata;
+  wire [                       15:0] upd_snap_seq;
+  wire [             ZR_EPOCH_W-1:0] upd_epoch;
+  wire [                        7:0] upd_sat_cnt;
 
   // input beat sideband
-  wire [ZR_SB_W-1:0] csr_sb;
+  wire [                ZR_SB_W-1:0] csr_sb;
 
   // zr_fe
-  wire [SMP_BUS_W-1:0] fe_xi;
-  wire [SMP_BUS_W-1:0] fe_xq;
-  wire [SMP_BUS_W-1:0] fe_yi;
-  wire [SMP_BUS_W-1:0] fe_yq;
-  wire [  ZR_SB_W-1:0] fe_sb;
-  wire [ ZR_POW_W-1:0] fe_pow;
+  wire [              SMP_BUS_W-1:0] fe_xi;
+  wire [              SMP_BUS_W-1:0] fe_xq;
+  wire [              SMP_BUS_W-1:0] fe_yi;
+  wire [              SMP_BUS_W-1:0] fe_yq;
+  wire [                ZR_SB_W-1:0] fe_sb;
+  wire [               ZR_POW_W-1:0] fe_pow;
 
   // zr_tr
-  wire [SMP_BUS_W-1:0] tr_xi;
-  wire [SMP_BUS_W-1:0] tr_xq;
-  wire [SMP_BUS_W-1:0] tr_yi;
-  wire [SMP_BUS_W-1:0] tr_yq;
-  wire [  ZR_SB_W-1:0] tr_sb;
-  wire                 tr_sat;
-  wire [         15:0] tr_fine;
+  wire [              SMP_BUS_W-1:0] tr_xi;
+  wire [              SMP_BUS_W-1:0] tr_xq;
+  wire [              SMP_BUS_W-1:0] tr_yi;
+  wire [              SMP_BUS_W-1:0] tr_yq;
+  wire [                ZR_SB_W-1:0] tr_sb;
+  wire                               tr_sat;
+  wire [                       15:0] tr_fine;
 
   // zr_win
-  wire [WIN_BUS_W-1:0] win_xi;
-  wire [WIN_BUS_W-1:0] win_xq;
-  wire [WIN_BUS_W-1:0] win_yi;
-  wire [WIN_BUS_W-1:0] win_yq;
-  wire [  ZR_SB_W-1:0] win_sb;
+  wire [              WIN_BUS_W-1:0] win_xi;
+  wire [              WIN_BUS_W-1:0] win_xq;
+  wire [              WIN_BUS_W-1:0] win_yi;
+  wire [              WIN_BUS_W-1:0] win_yq;
+  wire [                ZR_SB_W-1:0] win_sb;
 
   // zr_mimo
-  wire [           SYM_BUS_W-1:0] mimo_xi;
-  wire [           SYM_BUS_W-1:0] mimo_xq;
-  wire [           SYM_BUS_W-1:0] mimo_yi;
-  wire [           SYM_BUS_W-1:0] mimo_yq;
-  wire [             ZR_SB_W-1:0] mimo_sb;
-  wire [ZR_LANES*ZR_EPOCH_W-1:0]  mimo_ep;
+  wire [              SYM_BUS_W-1:0] mimo_xi;
+  wire [              SYM_BUS_W-1:0] mimo_xq;
+  wire [              SYM_BUS_W-1:0] mimo_yi;
+  wire [              SYM_BUS_W-1:0] mimo_yq;
+  wire [                ZR_SB_W-1:0] mimo_sb;
+  wire [    ZR_LANES*ZR_EPOCH_W-1:0] mimo_ep;
 
   // zr_err
   wire [              ERR_BUS_W-1:0] err_xi;
@@ -157,30 +157,30 @@ module zr_top (
   wire                               err_rde;
 
   // zr_upd
-  wire [ZR_TAPBUS_W-1:0] upd_taps;
-  wire [ ZR_EPOCH_W-1:0] upd_taps_ep;
-  wire                   upd_taps_pre;
-  wire [   ZR_OFF_W-1:0] upd_taps_off;
+  wire [            ZR_TAPBUS_W-1:0] upd_taps;
+  wire [             ZR_EPOCH_W-1:0] upd_taps_ep;
+  wire                               upd_taps_pre;
+  wire [               ZR_OFF_W-1:0] upd_taps_off;
 
   // zr_foe
-  wire [     SYM_BUS_W-1:0] foe_xi;
-  wire [     SYM_BUS_W-1:0] foe_xq;
-  wire [     SYM_BUS_W-1:0] foe_yi;
-  wire [     SYM_BUS_W-1:0] foe_yq;
-  wire [       ZR_SB_W-1:0] foe_sb;
-  wire [ZR_FOE_FREQ_W-1:0]  foe_freq;
+  wire [              SYM_BUS_W-1:0] foe_xi;
+  wire [              SYM_BUS_W-1:0] foe_xq;
+  wire [              SYM_BUS_W-1:0] foe_yi;
+  wire [              SYM_BUS_W-1:0] foe_yq;
+  wire [                ZR_SB_W-1:0] foe_sb;
+  wire [          ZR_FOE_FREQ_W-1:0] foe_freq;
 
   // zr_cpr
-  wire [SYM_BUS_W-1:0] cpr_xi;
-  wire [SYM_BUS_W-1:0] cpr_xq;
-  wire [SYM_BUS_W-1:0] cpr_yi;
-  wire [SYM_BUS_W-1:0] cpr_yq;
-  wire [  ZR_SB_W-1:0] cpr_sb;
-  wire [          7:0] cpr_slip_cnt;
-  wire [ ZR_IDX_W-1:0] cpr_slip_idx;
+  wire [              SYM_BUS_W-1:0] cpr_xi;
+  wire [              SYM_BUS_W-1:0] cpr_xq;
+  wire [              SYM_BUS_W-1:0] cpr_yi;
+  wire [              SYM_BUS_W-1:0] cpr_yq;
+  wire [                ZR_SB_W-1:0] cpr_sb;
+  wire [                        7:0] cpr_slip_cnt;
+  wire [               ZR_IDX_W-1:0] cpr_slip_idx;
 
   // zr_dmap
-  wire [ZR_SB_W-1:0] dmap_sb;
+  wire [                ZR_SB_W-1:0] dmap_sb;
 
   // reset release
   zr_rst_sync u_rst_sync (
