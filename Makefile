@@ -43,3 +43,12 @@ test:
 
 clean:
 	rm -rf $(BUILD)
+
+# lint and elaboration count as tests in the regression
+TESTS += lint elab
+.PHONY: test-lint test-elab
+test-lint:
+	@$(MAKE) --no-print-directory lint && echo "TEST PASS lint"
+
+test-elab:
+	@$(MAKE) --no-print-directory elab && echo "TEST PASS elab"

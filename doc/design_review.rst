@@ -1,0 +1,130 @@
+Design review
+=============
+
+The architecture plan was reviewed twice before and during the design, by
+reviewers who had only the requirements and the plan. Each finding below is a
+case that the plan failed, with its fix and the test or run that shows the
+fix. A test named here is a make target (``make test-NAME``). Where the
+coverage column says "planned", the test does not exist yet and nothing was
+run.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A commit at a symbol inside a beat (``S = 52 x 100000 + 7``) was
+       dropped as misaligned, and the shadow bank stayed locked.
+     - high
+     - Any ``S`` is accepted. The marker carries the lane offset and
+       symbol-domain units switch per lane on the marked beat. Done, cancel
+       and reset all unlock the bank.
+     - csr-commit (offsets 0, 1, 7, 51), top-commit
+   * - A tap preload took effect 10 to 14 beats after ``S``.
+     - high
+     - An early copy of the marker loads the preload so that lanes ``o`` and
+       up of beat ``S`` multiply with it, and the distribution registers
+       hold the old taps for the lanes below ``o``.
+     - upd-preload, mimo-dist; top lockstep planned
+   * - A one-bit tap epoch accepted stale updates after two events.
+     - high
+     - The epoch is a 5-bit counter, which cannot wrap within the 13-cycle
+       loop.
+     - upd-events; top lockstep planned
+   * - The fine timing phase saturated at every wrap of the synthesizer word.
+     - high
+     - tau and the coarse phase keep integer turns inside zr_tr. Only the
+       port word is reduced.
+     - tr-ppm
+   * - The coarse phase was subtracted before its samples reached the Farrow.
+     - medium
+     - The compensation delay is the programmed loop delay plus the fixed
+       latency from the ADC port to the Farrow.
+     - tr-ppm with a long strobe interval
+   * - Settings loaded once per unit were used at several stages, so an
+       ``m`` change from 8 to 1 scaled an 8-lane sum by 1.
+     - medium
+     - A setting used at several stages travels with the beat as a per-lane
+       select. zr_upd scales each lane's term by its own ``m`` and ``k``.
+     - upd-msel; top lockstep during fast rotation planned
+   * - A sample-domain switch at sample ``2S`` mixed settings in symbols
+       ``S`` to ``S+4``.
+     - medium
+     - Sample-domain settings switch at sample ``2S - 10`` less the filters'
+       look-back. See the second review, case 2, for the symbols before
+       ``S``.
+     - fe-commit
+   * - The update-lane mapping broke at 4 lanes and left samples out of every
+       update window at 52 lanes.
+     - medium
+     - Slot ``i`` reads lane ``round(i (L-1) / (U-1))``. An ``m`` above the
+       slot count is refused with PSLVERR.
+     - err-slots (4, 8 and 52 lanes), csr-pslverr
+   * - The feedback loop needed about 20 cycles with binary adder trees.
+     - high
+     - Carry-save trees with one carry-propagate add per sum, and fixed
+       gather and distribution stages. The budget is 13 cycles.
+     - top-latency
+   * - The layout plan could not fit the flow, even unit by unit.
+     - high
+     - The layout takes a unit's repeated tile where the unit is too large,
+       and the lane-count paths are budgeted by fixed register stages.
+     - planned (layout run)
+   * - The shifted update path drifted upwards and froze low-width taps.
+     - medium
+     - Symmetric rounding of the update term and of the leakage.
+     - upd-rounding
+   * - A Y reinit by time-reversed conjugate inverted the dispersion
+       compensation.
+     - medium
+     - The Y filters are built from the X filters and their DC gains.
+     - planned (with the monitor)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Reacquisition on loss of signal restarts the loops while only noise
+       is present, so the equalizer trains on noise until light returns.
+     - high
+     - While loss of signal is asserted, the taps are held at the start set,
+       zr_tr, zr_foe and zr_cpr are held cleared and the ladder stays in CMA.
+       They are released together when the input power has returned, with
+       hysteresis.
+     - planned (with the monitor)
+   * - A front-end or timing commit processes symbols ``S-10`` to ``S-1``
+       from samples of both settings.
+     - high
+     - Not fixed yet. The fix computes the straddling samples under both
+       settings and lets zr_win select per symbol.
+     - listed as a known issue
+   * - A Y reinit in progress overwrites a later preload or reacquisition.
+     - medium
+     - Reacquisition and a preload commit cancel a running or pending reinit
+       and restart its hold-off.
+     - planned (with the monitor)
+   * - A cancel between the sample-domain marker and the commit marker left
+       zr_fe and zr_tr switched and the rest not.
+     - medium
+     - The cancel window closes when the first marker of either kind is set.
+       A later cancel is refused with PSLVERR and the commit completes.
+     - csr-cancel
+   * - At 100 ppm the fine timing phase saturates once the synthesizer path
+       exceeds about 48 cycles.
+     - high
+     - The coarse word leads tau by the integrator's rate times the total
+       compensation delay.
+     - tr-ppm with the longest delay
