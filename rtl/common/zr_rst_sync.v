@@ -8,7 +8,10 @@ module zr_rst_sync #(
     output wire rst_sync_n
 );
 
+  // The last stage drives asynchronous resets downstream, by design.
+  /* verilator lint_off SYNCASYNCNET */
   reg [STAGES-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   // assert at once, release on the clock
   always @(posedge clk or negedge rst_async_n) begin
