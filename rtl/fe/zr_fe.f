@@ -1,0 +1,3 @@
+rtl/fe/zr_fe_dc.v
+rtl/fe/zr_fe_pow.v
+rtl/fe/zr_fe.v

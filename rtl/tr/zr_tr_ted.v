@@ -1,0 +1,148 @@
+// Gardner timing-error detector
+
+module zr_tr_ted (
+    clk,
+    rst_n,
+    ted_xi_s4,
+    ted_xq_s4,
+    ted_yi_s4,
+    ted_yq_s4,
+    vld_s4,
+    ted_err_s8
+);
+
+  `include "zr_params.vh"
+
+  localparam integer SMP_BUS_W = ZR_SMPS * ZR_SMP_W;
+  localparam integer ADC_LANES = 4;
+  localparam integer TERMS = ADC_LANES * ZR_LANES;
+  localparam integer DIFF_W = ZR_SMP_W + 1;
+  localparam integer PROD_W = ZR_SMP_W + DIFF_W;
+  localparam integer GROUP = 16;
+  localparam integer GROUPS = (TERMS + GROUP - 1) / GROUP;
+  localparam integer GROUP_SUM_W = PROD_W + 4;
+  localparam integer ERR_W = 32;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SMP_BUS_W-1:0] ted_xi_s4;
+  input wire [SMP_BUS_W-1:0] ted_xq_s4;
+  input wire [SMP_BUS_W-1:0] ted_yi_s4;
+  input wire [SMP_BUS_W-1:0] ted_yq_s4;
+  input wire vld_s4;
+  output reg [ERR_W-1:0] ted_err_s8;
+
+  wire [SMP_BUS_W-1:0] lane_bus[0:ADC_LANES-1];
+  reg signed [ZR_SMP_W-1:0] hist_q[0:2*ADC_LANES-1];
+  reg signed [ZR_SMP_W-1:0] mid_s5[0:TERMS-1];
+  reg signed [DIFF_W-1:0] diff_s5[0:TERMS-1];
+  reg signed [PROD_W-1:0] prod_s6[0:TERMS-1];
+  reg signed [GROUP_SUM_W-1:0] group_s7[0:GROUPS-1];
+
+  reg signed [ZR_SMP_W-1:0] ext[0:ZR_SMPS+1];
+  reg signed [ZR_SMP_W-1:0] mid_next[0:TERMS-1];
+  reg signed [DIFF_W-1:0] diff_next[0:TERMS-1];
+  reg signed [PROD_W-1:0] prod_next[0:TERMS-1];
+  reg signed [GROUP_SUM_W-1:0] group_sum[0:GROUPS-1];
+  reg signed [DIFF_W-1:0] prev_wide;
+  reg signed [DIFF_W-1:0] next_wide;
+  reg signed [GROUP_SUM_W-1:0] prod_wide;
+  reg signed [ERR_W-1:0] err_sum;
+
+  integer lane;
+  integer j;
+  integer s;
+  integer g;
+
+  assign lane_bus[0] = ted_xi_s4;
+  assign lane_bus[1] = ted_xq_s4;
+  assign lane_bus[2] = ted_yi_s4;
+  assign lane_bus[3] = ted_yq_s4;
+
+  // keep the last two samples of a valid beat
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 0; s < 2 * ADC_LANES; s = s + 1) begin
+        hist_q[s] <= {ZR_SMP_W{1'b0}};
+      end
+    end else begin
+      for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
+        for (s = 0; s < 2; s = s + 1) begin
+          if (vld_s4) begin
+            hist_q[2*lane+s] <= lane_bus[lane][ZR_SMP_W*(ZR_SMPS-2+s)+:ZR_SMP_W];
+          end else begin
+            hist_q[2*lane+s] <= {ZR_SMP_W{1'b0}};
+          end
+        end
+      end
+    end
+  end
+
+  // midpoints and symbol differences
+  always @* begin
+    for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
+      ext[0] = hist_q[2*lane];
+      ext[1] = hist_q[2*lane+1];
+      for (s = 0; s < ZR_SMPS; s = s + 1) begin
+        ext[s+2] = lane_bus[lane][ZR_SMP_W*s+:ZR_SMP_W];
+      end
+      for (j = 0; j < ZR_LANES; j = j + 1) begin
+        mid_next[ZR_LANES*lane+j] = ext[2*j+1];
+        prev_wide = {ext[2*j][ZR_SMP_W-1], ext[2*j]};
+        next_wide = {ext[2*j+2][ZR_SMP_W-1], ext[2*j+2]};
+        diff_next[ZR_LANES*lane+j] = prev_wide - next_wide;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (j = 0; j < TERMS; j = j + 1) begin
+      mid_s5[j]  <= mid_next[j];
+      diff_s5[j] <= diff_next[j];
+    end
+  end
+
+  // products
+  always @* begin
+    for (j = 0; j < TERMS; j = j + 1) begin
+      prod_next[j] = mid_s5[j] * diff_s5[j];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (j = 0; j < TERMS; j = j + 1) begin
+      prod_s6[j] <= prod_next[j];
+    end
+  end
+
+  // sum in groups, then over the beat
+  always @* begin
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      group_sum[g] = {GROUP_SUM_W{1'b0}};
+      for (j = GROUP * g; j < GROUP * g + GROUP; j = j + 1) begin
+        if (j < TERMS) begin
+          prod_wide = {{(GROUP_SUM_W - PROD_W) {prod_s6[j][PROD_W-1]}}, prod_s6[j]};
+          group_sum[g] = group_sum[g] + prod_wide;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      group_s7[g] <= group_sum[g];
+    end
+  end
+
+  always @* begin
+    err_sum = {ERR_W{1'b0}};
+    for (g = 0; g < GROUPS; g = g + 1) begin
+      err_sum = err_sum + {{(ERR_W - GROUP_SUM_W) {group_s7[g][GROUP_SUM_W-1]}}, group_s7[g]};
+    end
+  end
+
+  always @(posedge clk) begin
+    ted_err_s8 <= err_sum;
+  end
+
+endmodule
