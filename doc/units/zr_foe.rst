@@ -1,0 +1,269 @@
+zr_foe: frequency offset
+========================
+
+zr_foe removes the frequency offset between the transmitter laser and the
+local oscillator. A fourth-power estimator measures the phase step per symbol
+on the equalizer outputs, a pipelined CORDIC turns the block sum into an
+angle, and the smoothed step drives a numerically controlled oscillator (NCO).
+Both polarizations are derotated by the same NCO phase because they share the
+local oscillator. The estimator is feedforward. It works on the beats as they
+arrive on ``mimo_*``, before derotation, so the NCO does not feed back into
+the estimate.
+
+The capture range is plus or minus 1/8 turn per symbol, which is plus or
+minus 3.125 GHz at 25 GBd and covers the plus or minus 2 GHz of the product.
+The data path latency is ``ZR_LAT_FOE`` = 6 cycles.
+
+In this chapter ``L`` is the lane count, ``a`` and ``b`` are the real and
+imaginary parts of a sample as 12-bit integers (Q2.9, value ``a / 512``),
+``>>>`` is an arithmetic shift right, and ``sat_N(v)`` clamps ``v`` to the
+range of an ``N``-bit two's complement number.
+
+Ports
+-----
+
+============== ====== ============ ==============================================
+Port           Dir    Width        Function
+============== ====== ============ ==============================================
+clk            in     1            DSP clock
+rst_n          in     1            Asynchronous reset, active low
+mimo_xi        in     L x 12       Equalizer output X real, lane ``j`` at ``[12j +: 12]``, Q2.9
+mimo_xq        in     L x 12       Equalizer output X imaginary
+mimo_yi        in     L x 12       Equalizer output Y real
+mimo_yq        in     L x 12       Equalizer output Y imaginary
+mimo_sb        in     ZR_SB_W      Beat sideband
+csr_foe_en     in     1            Estimator enable
+csr_foe_avg    in     4            Block length, ``2^avg`` valid beats
+csr_foe_alpha  in     4            Smoothing factor, ``2^-alpha``
+foe_xi         out    L x 12       Derotated X real, Q2.9
+foe_xq         out    L x 12       Derotated X imaginary
+foe_yi         out    L x 12       Derotated Y real
+foe_yq         out    L x 12       Derotated Y imaginary
+foe_sb         out    ZR_SB_W      ``mimo_sb`` of the same beat
+foe_freq       out    16           Smoothed step per symbol, two's complement, 2^-18 turn
+============== ====== ============ ==============================================
+
+One LSB of ``foe_freq`` is 2^-18 turn per symbol, which is 95.367 kHz at
+25 GBd. A positive value means that the received phase advances from symbol to
+symbol.
+
+Settings
+--------
+
+============= ================ ======== ==========================================
+Setting       Reset value      Switches Effect
+============= ================ ======== ==========================================
+csr_foe_en    ZR_RST_FOE_EN    beat     0 holds the smoothed step, the NCO runs on
+csr_foe_avg   ZR_RST_FOE_AVG   beat     Block length of ``2^avg`` valid beats
+csr_foe_alpha ZR_RST_FOE_ALPHA beat     Weight ``2^-alpha`` of a new estimate
+============= ================ ======== ==========================================
+
+All three are estimator settings. zr_foe keeps its own active copy and loads
+all three from ``csr_*`` at the first beat that begins at or after the
+sample-domain switch point. That is the beat on ``mimo_*`` that carries
+``scmt`` when its ``soff`` is 0, and otherwise the beat in the following
+cycle. The beat that loads the settings also starts a new block, and the
+partial block before it is discarded, so no block mixes settings. This
+happens on every commit, whether or not the three values change.
+
+Estimator
+---------
+
+The estimator uses the symbol pairs ``(4i, 4i + 1)`` of every beat, for
+``i = 0`` to ``L/4 - 1``, on both polarizations. That is ``L/2`` pairs per
+beat (26 at 52 lanes). Pairs that straddle two beats are not used, so the
+estimator keeps no history from one beat to the next.
+
+Every step rounds half up by adding half an LSB before the shift, and then
+saturates. With ``(p, q)`` the square of a sample and ``(A, B)``, ``(C, D)``
+the fourth powers of lanes ``4i + 1`` and ``4i``:
+
+====== ================================================ ===================
+Value  Integer operation                                Format
+====== ================================================ ===================
+z^2    ``p = sat_16((a*a - b*b + 32) >>> 6)``           16 bits, Q3.12
+       ``q = sat_16((2*a*b + 32) >>> 6)``
+z^4    ``A = sat_16((p*p - q*q + 2048) >>> 12)``        16 bits, Q3.12
+       ``B = sat_16((2*p*q + 2048) >>> 12)``
+w      ``wr = sat_22((A*C + B*D + 128) >>> 8)``         22 bits, Q5.16
+       ``wi = sat_22((B*C - A*D + 128) >>> 8)``
+S      sum of ``w`` over the ``L/2`` pairs of the beat  27 bits, exact
+G      sum of ``S`` over the block                      42 bits, exact
+====== ================================================ ===================
+
+``w`` is ``z^4[4i + 1] * conj(z^4[4i])``, whose angle is four times the phase
+step per symbol.
+
+A block is ``2^avg`` valid beats. The block counter starts at reset, at a
+reacquisition and at every settings load, and a beat whose ``vld`` bit is 0
+neither counts nor adds to ``G``. When a block is complete its sum is averaged
+with ``x = G_re >>> avg`` and ``y = G_im >>> avg``. Both fit in 27 bits.
+
+CORDIC
+------
+
+The angle of ``(x, y)`` comes from a vectoring CORDIC with 16 iterations and
+an angle register ``Z`` of 20 bits in units of 2^-20 turn, which wraps modulo
+one turn. ``X`` and ``Y`` are 33-bit two's complement and never overflow.
+
+1. Scale by 16 and fold into the right half plane. When ``x >= 0``:
+   ``X = 16x``, ``Y = 16y``, ``Z = 0``. When ``x < 0``: ``X = -16x``,
+   ``Y = -16y``, ``Z = 2^19``.
+2. For ``i = 0`` to 15: when ``Y >= 0``, ``X' = X + (Y >>> i)``,
+   ``Y' = Y - (X >>> i)`` and ``Z' = Z + T[i]``. When ``Y < 0``,
+   ``X' = X - (Y >>> i)``, ``Y' = Y + (X >>> i)`` and ``Z' = Z - T[i]``.
+3. Round to 16 bits: ``theta = ((Z + 8) mod 2^20) >> 4``, read as a 16-bit
+   two's complement angle in units of 2^-16 turn.
+
+The table is ``T[i] = floor(2^20 * atan(2^-i) / (2 pi) + 0.5)``, evaluated in
+double precision:
+
+===== ====== ===== ====== ===== ====== ===== ======
+i     T[i]   i     T[i]   i     T[i]   i     T[i]
+===== ====== ===== ====== ===== ====== ===== ======
+0     131072 4     10417  8     652    12    41
+1     77376  5     5213   9     326    13    20
+2     40884  6     2607   10    163    14    10
+3     20753  7     1304   11    81     15    5
+===== ====== ===== ====== ===== ====== ===== ======
+
+For an input of magnitude ``sqrt(x^2 + y^2) >= 4096``, ``theta`` is within 2
+LSB (2^-16 turn) of ``atan2(y, x) / (2 pi)``, modulo one turn. The CORDIC unit
+test checks this bound over the full circle.
+
+Smoothing
+---------
+
+The angle ``theta`` in units of 2^-16 turn is four times the step per symbol,
+so the same integer is the step in units of 2^-18 turn. The smoothed step
+``F`` is a 32-bit two's complement register in units of 2^-34 turn per
+symbol. At the end of each block whose ``foe_en`` is 1:
+
+.. code-block:: text
+
+   F' = F - (F >>> alpha) + (theta << (16 - alpha))
+
+``theta << (16 - alpha)`` is sign-extended to 32 bits first. With alpha = 0,
+``F'`` is ``theta << 16``. The update cannot overflow. ``alpha`` and
+``foe_en`` are those of the block, that is, the active copy when its first
+beat arrived. ``foe_freq`` shows ``F >>> 16``.
+
+NCO and derotation
+------------------
+
+The NCO keeps a 24-bit base phase ``P`` in units of 2^-24 turn, which wraps
+modulo one turn. Its step is ``s = F >>> 10`` (22 bits, 2^-24 turn per
+symbol). For the beat on ``mimo_*`` in cycle ``c``, with ``P`` and ``F`` as
+they stand in that cycle, lane ``j`` of both polarizations gets the phase
+
+.. code-block:: text
+
+   phi_j = (P + j * s) mod 2^24
+   k_j   = ((phi_j + 2^13) mod 2^24) >> 14          (10 bits)
+
+and when that beat is valid, ``P' = (P + L * s) mod 2^24``. A beat with
+``vld`` low leaves ``P`` unchanged. The phase is therefore continuous across
+beats, and a new step takes effect between the last lane of one beat and the
+first lane of the next.
+
+The sine and cosine come from a table of the first quadrant. With
+``u = k_j mod 256`` and the quadrant ``k_j >> 8``:
+
+.. code-block:: text
+
+   Tc[u] = floor(16384 * cos(2 pi u / 1024) + 0.5)      u = 0 .. 255
+   Ts[u] = floor(16384 * sin(2 pi u / 1024) + 0.5)
+
+====================== ============ ============
+Quadrant ``k_j >> 8``  cos          sin
+====================== ============ ============
+0                      ``Tc[u]``    ``Ts[u]``
+1                      ``-Ts[u]``   ``Tc[u]``
+2                      ``-Tc[u]``   ``-Ts[u]``
+3                      ``Ts[u]``    ``-Tc[u]``
+====================== ============ ============
+
+The values are 16-bit two's complement in Q1.14 (16384 is 1.0). The script
+``rtl/foe/gen_sincos.py`` writes the table module from the same formula, and
+no entry lies within 10^-4 of a rounding tie. Each sample is then multiplied
+by ``cos - j sin``:
+
+.. code-block:: text
+
+   out_re = sat_12((a * cos + b * sin + 2^13) >>> 14)
+   out_im = sat_12((b * cos - a * sin + 2^13) >>> 14)
+
+This derotation, the table and its quadrant map are shared with zr_cpr.
+
+Timing
+------
+
+Cycle 0 is the cycle in which a beat is on ``mimo_*``.
+
+===== ===============================================================
+Cycle Event
+===== ===============================================================
+0     NCO phases of the beat computed from ``P`` and ``F`` of cycle 0,
+      and ``P`` advances at the end of the cycle
+6     Derotated beat on ``foe_*`` and its sideband on ``foe_sb``
+10    Beat included in the block sum ``G``
+29    ``F`` and ``foe_freq`` show the update of a block whose last
+      beat was on ``mimo_*`` in cycle 0
+===== ===============================================================
+
+The first beat derotated with a new step is therefore the beat on ``mimo_*``
+29 cycles after the last beat of its block. With ``avg`` = 0 a new estimate
+arrives in every cycle.
+
+Reset and reacquisition
+-----------------------
+
+Reset clears ``F`` and ``P``, empties the estimator and CORDIC pipeline,
+starts a new block and loads the active settings with their reset values.
+
+A beat on ``mimo_*`` that carries ``reacq`` does the same, except for the
+settings. That beat is derotated with phase 0 on every lane. ``F`` and ``P``
+read 0 from the next cycle, every block or CORDIC result still in flight is
+dropped, and the reacquisition beat, when valid, is the first beat of a new
+block. Until that block completes, the NCO runs with step 0.
+
+With ``foe_en`` at 0, completed blocks leave ``F`` unchanged and the NCO keeps
+derotating with the held step. If you want no derotation at all, clear
+``foe_en`` and request a reacquisition, which sets the step to 0 and keeps it
+there.
+
+Data of beats with ``vld`` low on ``foe_*`` is undefined.
+
+Accuracy
+--------
+
+On clean QPSK the fourth power removes the modulation, and a block estimate
+agrees with a double-precision evaluation of the same sum to within 1 LSB of
+``foe_freq``. 16QAM leaves self-noise in the fourth power. A double-precision
+simulation of the block sum on clean 16QAM gives a standard deviation of
+0.029 turn for the block angle at 416 pairs (52 lanes at ``avg`` = 4), which
+is about 180 MHz in the step of one block. The spread falls with the square
+root of the number of pairs in a block, and smoothing divides it by about
+``sqrt(2^(alpha + 1))``, so ``alpha`` = 4 leaves about 30 MHz rms. If you need
+a steadier estimate on 16QAM, raise ``csr_foe_avg`` or ``csr_foe_alpha``.
+
+Unit tests
+----------
+
+================= ============================================== =====================
+Target            Checks                                         Result
+================= ============================================== =====================
+test-foe-cordic   60,031 vectors over the full circle against    Bit-exact, worst
+                  the integer CORDIC above and against atan2     error 1 LSB
+test-foe-l4/l8    QPSK acquisition at +2, -2 and 0 GHz with the  Within 1 LSB
+                  reset settings                                 (50 kHz)
+test-foe-l4/l8    NCO phase steps inside and across beats        Same spread (0.0012
+                                                                 turn) in both
+test-foe-l4/l8    Block estimates of QPSK and 16QAM against the  Within 1 LSB
+                  double-precision estimator
+test-foe-l4/l8    Hold at ``foe_en`` = 0, resume, reacquisition  First new step one
+                                                                 block + 28 cycles
+                                                                 after reacq
+test-foe-l4/l8    6,000 beats with commits, reacquisitions and   Bit-exact
+                  gaps against a reference of this chapter
+================= ============================================== =====================

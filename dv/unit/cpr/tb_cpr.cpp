@@ -1,0 +1,427 @@
+// zr_cpr unit testbench
+
+#include <algorithm>
+#include <cstdio>
+#include <deque>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vzr_cpr.h"
+#include "back_ref.h"
+#include "cpr_ref.h"
+#include "tb_util.h"
+#include "verilated.h"
+
+using backref::Beat;
+using backref::CprOut;
+using backref::CprRef;
+using tbutil::get;
+using tbutil::put;
+using tbutil::sext;
+
+static const uint64_t kWatchdog = 200000;
+
+struct Settings {
+  int fmt = ZR_RST_FMT, en = ZR_RST_CPR_EN, thr = ZR_RST_SLIP_THR;
+};
+
+// what a test remembers about each valid output beat
+struct Seen {
+  std::vector<std::complex<double>> tx;
+  int out[2][2][64];
+  int in[2][2][64];
+  int slip_cnt;
+  uint64_t slip_idx;
+};
+
+class Bench {
+ public:
+  explicit Bench(int lanes) : lanes_(lanes), ref_(lanes), top_(new Vzr_cpr) {}
+  ~Bench() { top_->final(); }
+
+  void reset() {
+    top_->rst_n = 0;
+    for (int i = 0; i < 4; i++) clock();
+    top_->rst_n = 1;
+    ref_.reset();
+    pending_.clear();
+    seen.clear();
+  }
+
+  void beat(const Beat &in, const Settings &csr, const std::vector<std::complex<double>> &tx) {
+    for (int j = 0; j < lanes_; j++) {
+      put(top_->foe_xi, 12 * j, 12, uint64_t(in.z[0][0][j]));
+      put(top_->foe_xq, 12 * j, 12, uint64_t(in.z[0][1][j]));
+      put(top_->foe_yi, 12 * j, 12, uint64_t(in.z[1][0][j]));
+      put(top_->foe_yq, 12 * j, 12, uint64_t(in.z[1][1][j]));
+    }
+    top_->foe_sb = pack(in.sb);
+    top_->csr_fmt = csr.fmt;
+    top_->csr_cpr_en = csr.en;
+    top_->csr_slip_thr = csr.thr;
+    if (in.sb.vld) pending_.push_back({tx, in});
+    const CprOut expect = ref_.step(in, csr.fmt, csr.en, csr.thr);
+    clock();
+    compare(expect);
+  }
+
+  int errors() const { return errors_; }
+  std::vector<Seen> seen;
+
+ private:
+  static uint32_t pack(const backref::Sideband &sb) {
+    return uint32_t(sb.vld) | (uint32_t(sb.cmt) << 1) | (uint32_t(sb.off) << 2) |
+           (uint32_t(sb.scmt) << 8) | (uint32_t(sb.soff) << 9) | (uint32_t(sb.reacq) << 16) |
+           (uint32_t(sb.pre) << 17);
+  }
+
+  void clock() {
+    top_->clk = 0;
+    top_->eval();
+    top_->clk = 1;
+    top_->eval();
+    if (++cycle_ > kWatchdog) {
+      std::printf("cpr: watchdog expired after %llu cycles\nTEST FAIL\n", (unsigned long long)cycle_);
+      std::exit(1);
+    }
+  }
+
+  void compare(const CprOut &expect) {
+    if (top_->cpr_sb != pack(expect.beat.sb)) mismatch("sideband", 0, top_->cpr_sb, pack(expect.beat.sb));
+    if (int(top_->cpr_slip_cnt) != expect.slip_cnt) mismatch("slip_cnt", 0, top_->cpr_slip_cnt, expect.slip_cnt);
+    if (top_->cpr_slip_idx != ref_.slip_idx())
+      mismatch("slip_idx", 0, long(top_->cpr_slip_idx), long(ref_.slip_idx()));
+    if (!expect.beat.sb.vld) return;
+    Seen s;
+    s.tx = pending_.front().first;
+    const Beat in = pending_.front().second;
+    pending_.pop_front();
+    s.slip_cnt = top_->cpr_slip_cnt;
+    s.slip_idx = top_->cpr_slip_idx;
+    for (int j = 0; j < lanes_; j++) {
+      const int got[4] = {sext(get(top_->cpr_xi, 12 * j, 12), 12), sext(get(top_->cpr_xq, 12 * j, 12), 12),
+                          sext(get(top_->cpr_yi, 12 * j, 12), 12), sext(get(top_->cpr_yq, 12 * j, 12), 12)};
+      for (int part = 0; part < 4; part++) {
+        const int want = expect.beat.z[part / 2][part % 2][j];
+        if (got[part] != want) mismatch("data", j, got[part], want);
+        s.out[part / 2][part % 2][j] = got[part];
+        s.in[part / 2][part % 2][j] = in.z[part / 2][part % 2][j];
+      }
+    }
+    seen.push_back(s);
+  }
+
+  void mismatch(const char *what, int lane, long got, long want) {
+    if (errors_ < 10)
+      std::printf("cpr: cycle %llu %s lane %d is %ld, reference %ld\n", (unsigned long long)cycle_, what, lane,
+                  got, want);
+    errors_++;
+  }
+
+  int lanes_;
+  CprRef ref_;
+  std::unique_ptr<Vzr_cpr> top_;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+  std::deque<std::pair<std::vector<std::complex<double>>, Beat>> pending_;
+};
+
+// clean symbols of both polarizations at a phase that may move per symbol
+struct Stream {
+  tbutil::Source src;
+  double ramp = 0.0;
+  explicit Stream(uint32_t seed) : src(seed) {}
+  Beat next(int lanes, bool vld, std::vector<std::complex<double>> &tx) {
+    Beat beat(lanes);
+    beat.sb.vld = vld;
+    tx.assign(lanes, 0.0);
+    const double start = src.phase;
+    for (int p = 0; p < 2; p++) {
+      src.phase = start;
+      for (int j = 0; j < lanes; j++) {
+        std::complex<double> sym;
+        src.next(sym, beat.z[p][0][j], beat.z[p][1][j]);
+        src.phase += ramp;
+        if (p == 0) tx[j] = sym;
+      }
+    }
+    if (!vld) src.phase = start;
+    return beat;
+  }
+};
+
+static int failures = 0;
+
+static void verdict(const std::string &name, bool ok, const std::string &detail) {
+  std::printf("cpr: %-34s %s  %s\n", name.c_str(), ok ? "pass" : "FAIL", detail.c_str());
+  if (!ok) failures++;
+}
+
+// largest distance, in LSB, between the X output and the sent symbol turned by k quarter turns
+static int worst_error(const Seen &s, int lanes, int quarter) {
+  int worst = 0;
+  const std::complex<double> turn = std::pow(std::complex<double>(0, 1), quarter);
+  for (int j = 0; j < lanes; j++) {
+    const std::complex<double> want = s.tx[j] * turn * 512.0;
+    worst = std::max(worst, int(std::fabs(s.out[0][0][j] - want.real()) + 0.5));
+    worst = std::max(worst, int(std::fabs(s.out[0][1][j] - want.imag()) + 0.5));
+  }
+  return worst;
+}
+
+// every test phase, from a fresh acquisition each
+static void test_phases(int lanes, int fmt) {
+  Bench bench(lanes);
+  Stream stream(300 + fmt);
+  stream.src.fmt = fmt;
+  bench.reset();
+  Settings csr;
+  csr.fmt = fmt;
+  csr.en = 1;
+  std::vector<std::complex<double>> tx;
+  Beat first = stream.next(lanes, false, tx);
+  first.sb.cmt = 1;
+  bench.beat(first, csr, tx);
+  int bad_phases = 0, worst = 0;
+  for (int t = 0; t < 32; t++) {
+    stream.src.phase = t / 128.0;
+    for (int b = 0; b < 2; b++) bench.beat(stream.next(lanes, false, tx), csr, tx);
+    const size_t mark = bench.seen.size() + 2;
+    for (int b = 0; b < 8; b++) {
+      Beat beat = stream.next(lanes, true, tx);
+      stream.src.phase = t / 128.0;
+      beat.sb.reacq = b == 2;
+      bench.beat(beat, csr, tx);
+    }
+    for (int b = 0; b < 10; b++) bench.beat(stream.next(lanes, false, tx), csr, tx);
+    int phase_worst = 0;
+    // the last beat of a segment has no successor in its window, so it is not scored
+    for (size_t i = mark; i + 1 < bench.seen.size(); i++)
+      phase_worst = std::max(phase_worst, worst_error(bench.seen[i], lanes, 0));
+    worst = std::max(worst, phase_worst);
+    if (phase_worst > 2) {
+      bad_phases++;
+      std::printf("cpr: test phase %d gives an error of %d LSB\n", t, phase_worst);
+    }
+  }
+  verdict(std::string("test phases 0 to 31, ") + (fmt ? "16QAM" : "QPSK"), bad_phases == 0,
+          std::to_string(bad_phases) + " phases wrong, worst error " + std::to_string(worst) + " LSB");
+  verdict("reference match", bench.errors() == 0, std::to_string(bench.errors()) + " mismatches");
+}
+
+// a slow phase ramp across the quarter-turn boundary of the search
+static void test_unwrap(int lanes) {
+  Bench bench(lanes);
+  Stream stream(400);
+  stream.src.fmt = 0;
+  stream.src.phase = 0.22;
+  stream.ramp = 0.06 / (120.0 * lanes);
+  bench.reset();
+  Settings csr;
+  csr.fmt = 0;
+  std::vector<std::complex<double>> tx;
+  Beat first = stream.next(lanes, false, tx);
+  first.sb.cmt = 1;
+  bench.beat(first, csr, tx);
+  for (int b = 0; b < 130; b++) {
+    Beat beat = stream.next(lanes, b >= 2 && b < 122, tx);
+    beat.sb.reacq = b == 4;
+    bench.beat(beat, csr, tx);
+  }
+  int slips = 0, worst = 0;
+  for (size_t i = 2; i < bench.seen.size(); i++) {
+    slips += bench.seen[i].slip_cnt;
+    worst = std::max(worst, worst_error(bench.seen[i], lanes, 0));
+  }
+  char detail[160];
+  std::snprintf(detail, sizeof detail, "ramp 0.22 to 0.28 turn, %d slips, worst error %d LSB",
+                slips, worst);
+  verdict("unwrap across a quarter turn", slips == 0 && worst <= 24, detail);
+  verdict("reference match", bench.errors() == 0, std::to_string(bench.errors()) + " mismatches");
+}
+
+// an estimate that jumps by 1/8 turn across a gap counts as a slip
+static void test_slip(int lanes) {
+  Bench bench(lanes);
+  Stream stream(500);
+  stream.src.fmt = 0;
+  bench.reset();
+  Settings csr;
+  csr.fmt = 0;
+  csr.thr = 32;
+  std::vector<std::complex<double>> tx;
+  Beat first = stream.next(lanes, false, tx);
+  first.sb.cmt = 1;
+  first.sb.scmt = 1;
+  bench.beat(first, csr, tx);
+  const int gap_at = 10;
+  for (int b = 0; b < gap_at + 2 + 10; b++) {
+    const bool vld = b < gap_at || b >= gap_at + 2;
+    stream.src.phase = b < gap_at ? 0.0 : 0.125;
+    Beat beat = stream.next(lanes, vld, tx);
+    bench.beat(beat, csr, tx);
+  }
+  for (int b = 0; b < 12; b++) bench.beat(stream.next(lanes, false, tx), csr, tx);
+  int slips = 0, stray = 0;
+  for (size_t i = 0; i < bench.seen.size(); i++) {
+    slips += bench.seen[i].slip_cnt;
+    if (i != size_t(gap_at)) stray += bench.seen[i].slip_cnt;
+  }
+  const uint64_t index = bench.seen.back().slip_idx;
+  const int before = worst_error(bench.seen[gap_at - 1], lanes, 0);
+  const int after = worst_error(bench.seen.back(), lanes, 1);
+  char detail[200];
+  std::snprintf(detail, sizeof detail, "%d slips (%d elsewhere), index %llu, expected %d, error %d before and %d after",
+                slips, stray, (unsigned long long)index, gap_at * lanes, before, after);
+  verdict("slip on a 1/8 turn jump", slips == 2 && stray == 0 && index == uint64_t(gap_at) * lanes &&
+                                         before <= 2 && after <= 2,
+          detail);
+  verdict("reference match", bench.errors() == 0, std::to_string(bench.errors()) + " mismatches");
+}
+
+// a 3/16 turn step without a gap: the window spreads it, so no step reaches the threshold
+static void note_spread_step(int lanes) {
+  Bench bench(lanes);
+  Stream stream(510);
+  stream.src.fmt = 0;
+  bench.reset();
+  Settings csr;
+  csr.fmt = 0;
+  csr.thr = 8;
+  std::vector<std::complex<double>> tx;
+  Beat first = stream.next(lanes, false, tx);
+  first.sb.cmt = 1;
+  first.sb.scmt = 1;
+  bench.beat(first, csr, tx);
+  for (int b = 0; b < 40; b++) {
+    stream.src.phase = b < 20 ? 0.0 : 0.1875;
+    bench.beat(stream.next(lanes, true, tx), csr, tx);
+  }
+  for (int b = 0; b < 12; b++) bench.beat(stream.next(lanes, false, tx), csr, tx);
+  int slips = 0;
+  for (auto &s : bench.seen) slips += s.slip_cnt;
+  std::complex<double> turn = 0.0;
+  for (int j = 0; j < lanes; j++)
+    turn += std::complex<double>(bench.seen.back().out[0][0][j], bench.seen.back().out[0][1][j]) *
+            std::conj(bench.seen.back().tx[j]);
+  std::printf("cpr: note: after a 3/16 turn step the output is turned by %+.3f turn, %d slips counted at threshold 8\n",
+              std::arg(turn) / (2.0 * M_PI), slips);
+  verdict("reference match", bench.errors() == 0, std::to_string(bench.errors()) + " mismatches");
+}
+
+// format and enable switch per lane on a marked beat
+static void test_commit(int lanes) {
+  Bench bench(lanes);
+  Stream stream(600);
+  stream.src.fmt = 0;
+  stream.src.phase = 5.0 / 128.0;
+  bench.reset();
+  Settings csr;
+  csr.fmt = 0;
+  std::vector<std::complex<double>> tx;
+  Beat first = stream.next(lanes, false, tx);
+  first.sb.cmt = 1;
+  bench.beat(first, csr, tx);
+  const int off = lanes / 2 + 1;
+  for (int b = 0; b < 12; b++) {
+    if (b == 6) stream.src.fmt = 1;
+    Beat beat(lanes);
+    beat.sb.vld = 1;
+    tx.assign(lanes, 0.0);
+    for (int p = 0; p < 2; p++)
+      for (int j = 0; j < lanes; j++) {
+        std::complex<double> sym;
+        stream.src.fmt = (b > 5 || (b == 5 && j >= off)) ? 1 : 0;
+        stream.src.phase = 5.0 / 128.0;
+        stream.src.next(sym, beat.z[p][0][j], beat.z[p][1][j]);
+        if (p == 0) tx[j] = sym;
+      }
+    if (b == 5) {
+      beat.sb.cmt = 1;
+      beat.sb.off = off;
+      csr.fmt = 1;
+    }
+    if (b == 9) {
+      beat.sb.cmt = 1;
+      beat.sb.off = off;
+      csr.en = 0;
+    }
+    bench.beat(beat, csr, tx);
+  }
+  for (int b = 0; b < 12; b++) bench.beat(stream.next(lanes, false, tx), csr, tx);
+  int worst = 0, passed_wrong = 0;
+  for (size_t b = 0; b < bench.seen.size(); b++) {
+    const Seen &s = bench.seen[b];
+    for (int j = 0; j < lanes; j++) {
+      const bool bypass = b > 9 || (b == 9 && j >= off);
+      if (bypass) {
+        for (int p = 0; p < 2; p++)
+          for (int part = 0; part < 2; part++) passed_wrong += s.out[p][part][j] != s.in[p][part][j];
+      } else {
+        const std::complex<double> want = s.tx[j] * 512.0;
+        worst = std::max(worst, int(std::fabs(s.out[0][0][j] - want.real()) + 0.5));
+        worst = std::max(worst, int(std::fabs(s.out[0][1][j] - want.imag()) + 0.5));
+      }
+    }
+  }
+  verdict("format switch at lane " + std::to_string(off), worst <= 2,
+          "worst error " + std::to_string(worst) + " LSB across the QPSK to 16QAM commit");
+  verdict("enable off from lane " + std::to_string(off), passed_wrong == 0,
+          std::to_string(passed_wrong) + " bypassed samples changed");
+  verdict("reference match", bench.errors() == 0, std::to_string(bench.errors()) + " mismatches");
+}
+
+// noise, phase noise, commits, reacquisitions and gaps against the reference
+static void test_random(int lanes) {
+  Bench bench(lanes);
+  Stream stream(700);
+  std::mt19937 rng(3);
+  std::normal_distribution<double> walk(0.0, 0.004);
+  stream.src.noise = 0.05;
+  bench.reset();
+  Settings csr;
+  std::vector<std::complex<double>> tx;
+  int slips = 0;
+  for (int b = 0; b < 4000; b++) {
+    const bool vld = b > 3 && (b > 30 || rng() % 3 != 0);
+    stream.ramp = walk(rng) / lanes;
+    Beat beat = stream.next(lanes, vld, tx);
+    if (vld && rng() % 53 == 0) {
+      csr.fmt = rng() & 1;
+      csr.en = rng() % 5 != 0;
+      csr.thr = rng() % 40;
+      stream.src.fmt = csr.fmt;
+      beat.sb.cmt = 1;
+      beat.sb.off = rng() % lanes;
+      beat.sb.scmt = rng() & 1;
+      beat.sb.soff = (rng() & 1) ? 0 : rng() % (2 * lanes);
+    }
+    if (vld && rng() % 211 == 0) beat.sb.reacq = 1;
+    bench.beat(beat, csr, tx);
+  }
+  for (auto &s : bench.seen) slips += s.slip_cnt;
+  verdict("random lockstep", bench.errors() == 0,
+          std::to_string(bench.errors()) + " mismatches in 4000 beats, " + std::to_string(slips) + " slips seen");
+}
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  Verilated::randReset(2);
+  Verilated::randSeed(13);
+  const int lanes = ZR_TB_LANES;
+  std::printf("cpr: unit test at %d lanes\n", lanes);
+  test_phases(lanes, 1);
+  test_phases(lanes, 0);
+  test_unwrap(lanes);
+  test_slip(lanes);
+  note_spread_step(lanes);
+  test_commit(lanes);
+  test_random(lanes);
+  if (failures) {
+    std::printf("TEST FAIL (%d checks failed)\n", failures);
+    return 1;
+  }
+  std::printf("TEST PASS\n");
+  return 0;
+}

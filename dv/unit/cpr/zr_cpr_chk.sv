@@ -1,0 +1,56 @@
+// zr_cpr invariants
+
+module zr_cpr_chk (
+    clk,
+    rst_n,
+    foe_sb,
+    cpr_sb,
+    cpr_slip_cnt,
+    cpr_slip_idx
+);
+
+  `include "zr_params.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [ZR_SB_W-1:0] foe_sb;
+  input logic [ZR_SB_W-1:0] cpr_sb;
+  input logic [7:0] cpr_slip_cnt;
+  input logic [ZR_IDX_W-1:0] cpr_slip_idx;
+
+  int unsigned since_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_reset <= 0;
+    else if (since_reset < 1000) since_reset <= since_reset + 1;
+  end
+
+  // the sideband leaves exactly ZR_LAT_CPR cycles after it arrived
+  sb_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= ZR_LAT_CPR |-> cpr_sb == $past(
+      foe_sb, ZR_LAT_CPR
+  ));
+
+  // at most four sub-blocks of two polarizations slip, and only in valid beats
+  slip_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpr_slip_cnt <= 8 && (cpr_sb[ZR_SB_VLD] || cpr_slip_cnt == 0));
+
+  // the slip index moves only with a slip
+  slip_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset > 0 && cpr_slip_cnt == 0 |-> cpr_slip_idx == $past(
+      cpr_slip_idx
+  ));
+
+endmodule
+
+bind zr_cpr zr_cpr_chk u_cpr_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .foe_sb      (foe_sb),
+    .cpr_sb      (cpr_sb),
+    .cpr_slip_cnt(cpr_slip_cnt),
+    .cpr_slip_idx(cpr_slip_idx)
+);

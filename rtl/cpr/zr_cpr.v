@@ -1,0 +1,322 @@
+// Carrier phase recovery
+
+module zr_cpr (
+    clk,
+    rst_n,
+    foe_xi,
+    foe_xq,
+    foe_yi,
+    foe_yq,
+    foe_sb,
+    csr_fmt,
+    csr_cpr_en,
+    csr_slip_thr,
+    cpr_xi,
+    cpr_xq,
+    cpr_yi,
+    cpr_yq,
+    cpr_sb,
+    cpr_slip_cnt,
+    cpr_slip_idx
+);
+
+  `include "zr_params.vh"
+  `include "zr_cfg.vh"
+
+  // Window and metric subset, provisional until their SNR penalty has been measured
+  localparam integer CPR_WIN_HALF = 2;
+  localparam integer CPR_METRIC_STEP = 2;
+
+  localparam integer SYM_BUS_W = ZR_LANES * ZR_SMP_W;
+  localparam integer POLS = 2;
+  localparam integer SUBS = 4;
+  localparam integer SUB_LANES = ZR_LANES / SUBS;
+  localparam integer SUB_MSYMS = (SUB_LANES + CPR_METRIC_STEP - 1) / CPR_METRIC_STEP;
+  localparam integer MSYMS = SUBS * SUB_MSYMS;
+  localparam integer TESTS = 32;
+  localparam integer TEST_W = 5;
+  localparam integer THETA_W = 7;
+  localparam integer DIST_W = 11;
+  localparam integer ADDR_W = 10;
+  localparam integer COEF_W = 16;
+  localparam integer COUNT_W = 4;
+  localparam integer SUB_W = 2;
+  localparam integer UNWRAP_STAGE = 6;
+  localparam integer ROTATE_STAGE = 7;
+  localparam integer OFFSET_W = 8;
+  localparam signed [COEF_W-1:0] COEF_ONE = 16384;
+  localparam [ZR_IDX_W-1:0] BEAT_SYMS = {{(ZR_IDX_W - 32) {1'b0}}, ZR_LANES};
+  localparam [OFFSET_W-1:0] SUB_SYMS = SUB_LANES[OFFSET_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SYM_BUS_W-1:0] foe_xi;
+  input wire [SYM_BUS_W-1:0] foe_xq;
+  input wire [SYM_BUS_W-1:0] foe_yi;
+  input wire [SYM_BUS_W-1:0] foe_yq;
+  input wire [ZR_SB_W-1:0] foe_sb;
+  input wire csr_fmt;
+  input wire csr_cpr_en;
+  input wire [ZR_SLIP_THR_W-1:0] csr_slip_thr;
+  output wire [SYM_BUS_W-1:0] cpr_xi;
+  output wire [SYM_BUS_W-1:0] cpr_xq;
+  output wire [SYM_BUS_W-1:0] cpr_yi;
+  output wire [SYM_BUS_W-1:0] cpr_yq;
+  output wire [ZR_SB_W-1:0] cpr_sb;
+  output wire [7:0] cpr_slip_cnt;
+  output wire [ZR_IDX_W-1:0] cpr_slip_idx;
+
+  reg active_fmt_q;
+  reg active_en_q;
+  reg [ZR_SLIP_THR_W-1:0] active_thr_q;
+  reg load_next_q;
+  reg [ZR_LANES-1:0] lane_fmt;
+  reg [ZR_LANES-1:0] lane_en;
+  wire load_thr;
+  wire [ZR_SLIP_THR_W-1:0] beat_thr;
+  wire [ZR_OFF_W-1:0] cmt_off;
+
+  reg [ZR_SB_W-1:0] sb_q[0:ZR_LAT_CPR-1];
+  reg [ZR_SLIP_THR_W-1:0] thr_q[0:UNWRAP_STAGE-1];
+  reg [ZR_LANES-1:0] en_q[0:ROTATE_STAGE-1];
+  reg [SYM_BUS_W-1:0] data_q[0:ROTATE_STAGE-1][0:2*POLS-1];
+  wire [SYM_BUS_W-1:0] in_data[0:2*POLS-1];
+  wire [SYM_BUS_W-1:0] out_data[0:2*POLS-1];
+
+  wire [POLS*SUBS*TEST_W-1:0] phase;
+  wire [POLS*SUBS*THETA_W-1:0] theta;
+  wire [COUNT_W-1:0] slip_cnt;
+  wire [SUB_W-1:0] slip_sub;
+  reg signed [COEF_W-1:0] sub_cos_q[0:POLS*SUBS-1];
+  reg signed [COEF_W-1:0] sub_sin_q[0:POLS*SUBS-1];
+
+  reg [ZR_IDX_W-1:0] base_q;
+  reg [ZR_IDX_W-1:0] slip_base_q;
+  reg [COUNT_W-1:0] slip_cnt_q;
+  reg [SUB_W-1:0] slip_sub_q;
+  reg [ZR_IDX_W-1:0] slip_idx8_q;
+  reg [COUNT_W-1:0] slip_cnt8_q;
+  reg [COUNT_W-1:0] slip_cnt_out_q;
+  reg [ZR_IDX_W-1:0] slip_idx_out_q;
+  wire [OFFSET_W-1:0] sub_offset;
+
+  integer j;
+  integer stage;
+  integer part;
+  genvar gp;
+  genvar gm;
+  genvar gk;
+  genvar gj;
+
+  assign in_data[0] = foe_xi;
+  assign in_data[1] = foe_xq;
+  assign in_data[2] = foe_yi;
+  assign in_data[3] = foe_yq;
+
+  // select the slicer and enable per lane on the commit beat
+  assign cmt_off = foe_sb[ZR_SB_OFF_LSB+:ZR_OFF_W];
+
+  always @(*) begin
+    for (j = 0; j < ZR_LANES; j = j + 1) begin
+      if (foe_sb[ZR_SB_CMT] && j >= cmt_off) begin
+        lane_fmt[j] = csr_fmt;
+        lane_en[j]  = csr_cpr_en;
+      end else begin
+        lane_fmt[j] = active_fmt_q;
+        lane_en[j]  = active_en_q;
+      end
+    end
+  end
+
+  // load the slip threshold at the first beat after the switch point
+  assign load_thr = (foe_sb[ZR_SB_SCMT] && (foe_sb[ZR_SB_SOFF_LSB+:ZR_SOFF_W] == {ZR_SOFF_W{1'b0}}))
+      || load_next_q;
+  assign beat_thr = load_thr ? csr_slip_thr : active_thr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_fmt_q <= ZR_RST_FMT[0];
+      active_en_q  <= ZR_RST_CPR_EN[0];
+      active_thr_q <= ZR_RST_SLIP_THR[ZR_SLIP_THR_W-1:0];
+      load_next_q  <= 1'b0;
+    end else begin
+      if (foe_sb[ZR_SB_CMT]) begin
+        active_fmt_q <= csr_fmt;
+        active_en_q  <= csr_cpr_en;
+      end
+      active_thr_q <= beat_thr;
+      load_next_q <= foe_sb[ZR_SB_SCMT] && (foe_sb[ZR_SB_SOFF_LSB+:ZR_SOFF_W] != {ZR_SOFF_W{1'b0}});
+    end
+  end
+
+  // score the test phases and pick one per sub-block
+  generate
+    for (gp = 0; gp < POLS; gp = gp + 1) begin : g_pol
+      wire [MSYMS*ZR_SMP_W-1:0] metric_re;
+      wire [MSYMS*ZR_SMP_W-1:0] metric_im;
+      wire [MSYMS-1:0] metric_fmt;
+      wire [MSYMS*TESTS*DIST_W-1:0] distance;
+
+      for (gm = 0; gm < MSYMS; gm = gm + 1) begin : g_msym
+        localparam integer LANE = (gm / SUB_MSYMS) * SUB_LANES + (gm % SUB_MSYMS) * CPR_METRIC_STEP;
+        assign metric_re[gm*ZR_SMP_W+:ZR_SMP_W] = in_data[2*gp][LANE*ZR_SMP_W+:ZR_SMP_W];
+        assign metric_im[gm*ZR_SMP_W+:ZR_SMP_W] = in_data[2*gp+1][LANE*ZR_SMP_W+:ZR_SMP_W];
+        assign metric_fmt[gm] = lane_fmt[LANE];
+      end
+
+      zr_cpr_metric #(
+          .MSYMS(MSYMS)
+      ) u_metric (
+          .clk        (clk),
+          .metric_re  (metric_re),
+          .metric_im  (metric_im),
+          .metric_fmt (metric_fmt),
+          .metric_dist(distance)
+      );
+
+      zr_cpr_search #(
+          .SUB_MSYMS(SUB_MSYMS),
+          .WIN_HALF (CPR_WIN_HALF)
+      ) u_search (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .search_dist (distance),
+          .search_vld  (sb_q[1][ZR_SB_VLD]),
+          .search_phase(phase[gp*SUBS*TEST_W+:SUBS*TEST_W])
+      );
+    end
+  endgenerate
+
+  // unwrap across sub-blocks and count slips
+  zr_cpr_unwrap u_unwrap (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .unwrap_phase   (phase),
+      .unwrap_vld     (sb_q[UNWRAP_STAGE-1][ZR_SB_VLD]),
+      .unwrap_reacq   (sb_q[UNWRAP_STAGE-1][ZR_SB_REACQ]),
+      .unwrap_thr     (thr_q[UNWRAP_STAGE-1]),
+      .unwrap_theta   (theta),
+      .unwrap_slip_cnt(slip_cnt),
+      .unwrap_slip_sub(slip_sub)
+  );
+
+  // look up the correction of each sub-block
+  generate
+    for (gk = 0; gk < POLS * SUBS; gk = gk + 1) begin : g_sub
+      wire signed [COEF_W-1:0] table_cos;
+      wire signed [COEF_W-1:0] table_sin;
+
+      zr_sincos u_sincos (
+          .sincos_phase({theta[gk*THETA_W+:THETA_W], {(ADDR_W - THETA_W) {1'b0}}}),
+          .sincos_cos  (table_cos),
+          .sincos_sin  (table_sin)
+      );
+
+      always @(posedge clk) begin
+        sub_cos_q[gk] <= table_cos;
+        sub_sin_q[gk] <= table_sin;
+      end
+    end
+  endgenerate
+
+  // rotate each lane, or pass it at phase 0
+  generate
+    for (gp = 0; gp < POLS; gp = gp + 1) begin : g_rot_pol
+      for (gj = 0; gj < ZR_LANES; gj = gj + 1) begin : g_lane
+        wire signed [COEF_W-1:0] lane_cos;
+        wire signed [COEF_W-1:0] lane_sin;
+        assign lane_cos = en_q[ROTATE_STAGE-1][gj] ? sub_cos_q[gp*SUBS+gj/SUB_LANES] : COEF_ONE;
+        assign lane_sin = en_q[ROTATE_STAGE-1][gj] ? sub_sin_q[gp*SUBS+gj/SUB_LANES]
+            : {COEF_W{1'b0}};
+
+        zr_derot u_derot (
+            .clk         (clk),
+            .derot_re    (data_q[ROTATE_STAGE-1][2*gp][gj*ZR_SMP_W+:ZR_SMP_W]),
+            .derot_im    (data_q[ROTATE_STAGE-1][2*gp+1][gj*ZR_SMP_W+:ZR_SMP_W]),
+            .derot_cos   (lane_cos),
+            .derot_sin   (lane_sin),
+            .derot_out_re(out_data[2*gp][gj*ZR_SMP_W+:ZR_SMP_W]),
+            .derot_out_im(out_data[2*gp+1][gj*ZR_SMP_W+:ZR_SMP_W])
+        );
+      end
+    end
+  endgenerate
+
+  assign cpr_xi = out_data[0];
+  assign cpr_xq = out_data[1];
+  assign cpr_yi = out_data[2];
+  assign cpr_yq = out_data[3];
+
+  // delay the data to the rotation
+  always @(posedge clk) begin
+    for (part = 0; part < 2 * POLS; part = part + 1) begin
+      data_q[0][part] <= in_data[part];
+      for (stage = 1; stage < ROTATE_STAGE; stage = stage + 1) begin
+        data_q[stage][part] <= data_q[stage-1][part];
+      end
+    end
+  end
+
+  // delay the sideband and the per-beat settings
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stage = 0; stage < ZR_LAT_CPR; stage = stage + 1) begin
+        sb_q[stage] <= {ZR_SB_W{1'b0}};
+      end
+      for (stage = 0; stage < UNWRAP_STAGE; stage = stage + 1) begin
+        thr_q[stage] <= ZR_RST_SLIP_THR[ZR_SLIP_THR_W-1:0];
+      end
+      for (stage = 0; stage < ROTATE_STAGE; stage = stage + 1) begin
+        en_q[stage] <= {ZR_LANES{ZR_RST_CPR_EN[0]}};
+      end
+    end else begin
+      sb_q[0]  <= foe_sb;
+      thr_q[0] <= beat_thr;
+      en_q[0]  <= lane_en;
+      for (stage = 1; stage < ZR_LAT_CPR; stage = stage + 1) begin
+        sb_q[stage] <= sb_q[stage-1];
+      end
+      for (stage = 1; stage < UNWRAP_STAGE; stage = stage + 1) begin
+        thr_q[stage] <= thr_q[stage-1];
+      end
+      for (stage = 1; stage < ROTATE_STAGE; stage = stage + 1) begin
+        en_q[stage] <= en_q[stage-1];
+      end
+    end
+  end
+
+  assign cpr_sb = sb_q[ZR_LAT_CPR-1];
+
+  // index the last slip of the beat
+  assign sub_offset = SUB_SYMS * {{(OFFSET_W - SUB_W) {1'b0}}, slip_sub_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_q <= {ZR_IDX_W{1'b0}};
+      slip_base_q <= {ZR_IDX_W{1'b0}};
+      slip_cnt_q <= {COUNT_W{1'b0}};
+      slip_sub_q <= {SUB_W{1'b0}};
+      slip_idx8_q <= {ZR_IDX_W{1'b0}};
+      slip_cnt8_q <= {COUNT_W{1'b0}};
+      slip_cnt_out_q <= {COUNT_W{1'b0}};
+      slip_idx_out_q <= {ZR_IDX_W{1'b0}};
+    end else begin
+      if (sb_q[UNWRAP_STAGE-1][ZR_SB_VLD]) begin
+        base_q <= base_q + BEAT_SYMS;
+      end
+      slip_base_q <= base_q;
+      slip_cnt_q <= slip_cnt;
+      slip_sub_q <= slip_sub;
+      slip_cnt8_q <= slip_cnt_q;
+      slip_idx8_q <= slip_base_q + {{(ZR_IDX_W - OFFSET_W) {1'b0}}, sub_offset};
+      slip_cnt_out_q <= slip_cnt8_q;
+      if (slip_cnt8_q != {COUNT_W{1'b0}}) begin
+        slip_idx_out_q <= slip_idx8_q;
+      end
+    end
+  end
+
+  assign cpr_slip_cnt = {{(8 - COUNT_W) {1'b0}}, slip_cnt_out_q};
+  assign cpr_slip_idx = slip_idx_out_q;
+
+endmodule

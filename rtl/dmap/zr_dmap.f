@@ -1,0 +1,1 @@
+rtl/dmap/zr_dmap.v

@@ -1,0 +1,200 @@
+// Frequency offset removal
+
+module zr_foe (
+    clk,
+    rst_n,
+    mimo_xi,
+    mimo_xq,
+    mimo_yi,
+    mimo_yq,
+    mimo_sb,
+    csr_foe_en,
+    csr_foe_avg,
+    csr_foe_alpha,
+    foe_xi,
+    foe_xq,
+    foe_yi,
+    foe_yq,
+    foe_sb,
+    foe_freq
+);
+
+  `include "zr_params.vh"
+  `include "zr_cfg.vh"
+
+  localparam integer SYM_BUS_W = ZR_LANES * ZR_SMP_W;
+  localparam integer PAIR_SMPS = ZR_LANES;
+  localparam integer COEF_W = 16;
+  localparam integer FREQ_W = 32;
+  localparam integer DATA_STAGES = 3;
+  localparam integer POLS = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SYM_BUS_W-1:0] mimo_xi;
+  input wire [SYM_BUS_W-1:0] mimo_xq;
+  input wire [SYM_BUS_W-1:0] mimo_yi;
+  input wire [SYM_BUS_W-1:0] mimo_yq;
+  input wire [ZR_SB_W-1:0] mimo_sb;
+  input wire csr_foe_en;
+  input wire [ZR_FOE_AVG_W-1:0] csr_foe_avg;
+  input wire [ZR_FOE_ALPHA_W-1:0] csr_foe_alpha;
+  output wire [SYM_BUS_W-1:0] foe_xi;
+  output wire [SYM_BUS_W-1:0] foe_xq;
+  output wire [SYM_BUS_W-1:0] foe_yi;
+  output wire [SYM_BUS_W-1:0] foe_yq;
+  output wire [ZR_SB_W-1:0] foe_sb;
+  output wire [ZR_FOE_FREQ_W-1:0] foe_freq;
+
+  reg active_en_q;
+  reg [ZR_FOE_AVG_W-1:0] active_avg_q;
+  reg [ZR_FOE_ALPHA_W-1:0] active_alpha_q;
+  reg load_next_q;
+  wire in_vld;
+  wire in_reacq;
+  wire switch_here;
+  wire switch_later;
+  wire load_now;
+  wire beat_en;
+  wire [ZR_FOE_AVG_W-1:0] beat_avg;
+  wire [ZR_FOE_ALPHA_W-1:0] beat_alpha;
+
+  wire [PAIR_SMPS*ZR_SMP_W-1:0] pair_re;
+  wire [PAIR_SMPS*ZR_SMP_W-1:0] pair_im;
+  wire [FREQ_W-1:0] freq;
+  wire [ZR_LANES*COEF_W-1:0] lane_cos;
+  wire [ZR_LANES*COEF_W-1:0] lane_sin;
+
+  reg [ZR_SB_W-1:0] sb_q[0:ZR_LAT_FOE-1];
+  reg [SYM_BUS_W-1:0] data_q[0:DATA_STAGES-1][0:2*POLS-1];
+  reg [SYM_BUS_W-1:0] out_q[0:2*POLS-1];
+  wire [SYM_BUS_W-1:0] derot_out[0:2*POLS-1];
+  integer stage;
+  integer part;
+  genvar gp;
+  genvar gj;
+
+  assign in_vld = mimo_sb[ZR_SB_VLD];
+  assign in_reacq = mimo_sb[ZR_SB_REACQ];
+
+  // load settings at the first beat after the switch point
+  assign switch_here = mimo_sb[ZR_SB_SCMT]
+      && (mimo_sb[ZR_SB_SOFF_LSB+:ZR_SOFF_W] == {ZR_SOFF_W{1'b0}});
+  assign switch_later = mimo_sb[ZR_SB_SCMT]
+      && (mimo_sb[ZR_SB_SOFF_LSB+:ZR_SOFF_W] != {ZR_SOFF_W{1'b0}});
+  assign load_now = switch_here || load_next_q;
+  assign beat_en = load_now ? csr_foe_en : active_en_q;
+  assign beat_avg = load_now ? csr_foe_avg : active_avg_q;
+  assign beat_alpha = load_now ? csr_foe_alpha : active_alpha_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_next_q <= 1'b0;
+      active_en_q <= ZR_RST_FOE_EN[0];
+      active_avg_q <= ZR_RST_FOE_AVG[ZR_FOE_AVG_W-1:0];
+      active_alpha_q <= ZR_RST_FOE_ALPHA[ZR_FOE_ALPHA_W-1:0];
+    end else begin
+      load_next_q <= switch_later;
+      active_en_q <= beat_en;
+      active_avg_q <= beat_avg;
+      active_alpha_q <= beat_alpha;
+    end
+  end
+
+  // pick the pair lanes 4i and 4i+1 of both polarizations
+  generate
+    for (gj = 0; gj < ZR_LANES / 4; gj = gj + 1) begin : g_pair
+      assign pair_re[(2*gj)*ZR_SMP_W+:2*ZR_SMP_W] = mimo_xi[(4*gj)*ZR_SMP_W+:2*ZR_SMP_W];
+      assign pair_im[(2*gj)*ZR_SMP_W+:2*ZR_SMP_W] = mimo_xq[(4*gj)*ZR_SMP_W+:2*ZR_SMP_W];
+      assign pair_re[(ZR_LANES/2+2*gj)*ZR_SMP_W+:2*ZR_SMP_W] = mimo_yi[(4*gj)*ZR_SMP_W+:2*ZR_SMP_W];
+      assign pair_im[(ZR_LANES/2+2*gj)*ZR_SMP_W+:2*ZR_SMP_W] = mimo_yq[(4*gj)*ZR_SMP_W+:2*ZR_SMP_W];
+    end
+  endgenerate
+
+  // estimate the step per symbol
+  zr_foe_est u_est (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .est_re     (pair_re),
+      .est_im     (pair_im),
+      .est_vld    (in_vld),
+      .est_restart(load_now || in_reacq),
+      .est_flush  (in_reacq),
+      .est_avg    (beat_avg),
+      .est_alpha  (beat_alpha),
+      .est_en     (beat_en),
+      .est_freq   (freq)
+  );
+
+  assign foe_freq = freq[FREQ_W-1-:ZR_FOE_FREQ_W];
+
+  // run the NCO
+  zr_foe_nco u_nco (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .nco_freq (freq),
+      .nco_vld  (in_vld),
+      .nco_reacq(in_reacq),
+      .nco_cos  (lane_cos),
+      .nco_sin  (lane_sin)
+  );
+
+  // delay the data to meet its phase
+  always @(posedge clk) begin
+    data_q[0][0] <= mimo_xi;
+    data_q[0][1] <= mimo_xq;
+    data_q[0][2] <= mimo_yi;
+    data_q[0][3] <= mimo_yq;
+    for (stage = 1; stage < DATA_STAGES; stage = stage + 1) begin
+      for (part = 0; part < 2 * POLS; part = part + 1) begin
+        data_q[stage][part] <= data_q[stage-1][part];
+      end
+    end
+  end
+
+  // derotate both polarizations
+  generate
+    for (gp = 0; gp < POLS; gp = gp + 1) begin : g_pol
+      for (gj = 0; gj < ZR_LANES; gj = gj + 1) begin : g_lane
+        zr_derot u_derot (
+            .clk         (clk),
+            .derot_re    (data_q[DATA_STAGES-1][2*gp][gj*ZR_SMP_W+:ZR_SMP_W]),
+            .derot_im    (data_q[DATA_STAGES-1][2*gp+1][gj*ZR_SMP_W+:ZR_SMP_W]),
+            .derot_cos   (lane_cos[gj*COEF_W+:COEF_W]),
+            .derot_sin   (lane_sin[gj*COEF_W+:COEF_W]),
+            .derot_out_re(derot_out[2*gp][gj*ZR_SMP_W+:ZR_SMP_W]),
+            .derot_out_im(derot_out[2*gp+1][gj*ZR_SMP_W+:ZR_SMP_W])
+        );
+      end
+    end
+  endgenerate
+
+  // register the output
+  always @(posedge clk) begin
+    for (part = 0; part < 2 * POLS; part = part + 1) begin
+      out_q[part] <= derot_out[part];
+    end
+  end
+
+  assign foe_xi = out_q[0];
+  assign foe_xq = out_q[1];
+  assign foe_yi = out_q[2];
+  assign foe_yq = out_q[3];
+
+  // delay the sideband
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stage = 0; stage < ZR_LAT_FOE; stage = stage + 1) begin
+        sb_q[stage] <= {ZR_SB_W{1'b0}};
+      end
+    end else begin
+      sb_q[0] <= mimo_sb;
+      for (stage = 1; stage < ZR_LAT_FOE; stage = stage + 1) begin
+        sb_q[stage] <= sb_q[stage-1];
+      end
+    end
+  end
+
+  assign foe_sb = sb_q[ZR_LAT_FOE-1];
+
+endmodule
