@@ -1,0 +1,65 @@
+# Channel and ADC model, back-end model self-test
+
+CHAN_DIR := $(BUILD)/chan
+CHAN_LIB := $(CHAN_DIR)/libzr_chan.so
+CHAN_SET := dv/tests/cases/channels.txt
+CHAN_CFLAGS := -O2 -fPIC -std=c99 -Wall -Wextra -Wno-unused-parameter -I dv/model
+
+$(CHAN_LIB): dv/model/zr_channel.c dv/model/zr_channel.h
+	@mkdir -p $(CHAN_DIR)
+	@echo "chan: building $@"
+	@gcc $(CHAN_CFLAGS) -shared -o $@ dv/model/zr_channel.c -lm
+
+$(CHAN_DIR)/chan_test: dv/model/zr_channel.c dv/model/zr_channel.h
+	@mkdir -p $(CHAN_DIR)
+	@echo "chan: building $@"
+	@gcc $(CHAN_CFLAGS) -DZR_CHAN_TEST_MAIN -o $@ dv/model/zr_channel.c -lm
+
+.PHONY: chan test-chan-unit test-chan-sanity
+chan: $(CHAN_LIB)
+
+TESTS += chan-unit
+test-chan-unit: $(CHAN_DIR)/chan_test
+	@$(CHAN_DIR)/chan_test $(CHAN_SET)
+
+TESTS += chan-sanity
+test-chan-sanity: $(CHAN_LIB)
+	@python3 dv/model/zr_channel.py --sanity --lib $(CHAN_LIB) --set $(CHAN_SET)
+
+# Back-end model self-test, with its own copy of the generated parameters
+BMODEL_DIR := $(BUILD)/backmodel
+BMODEL_VH := rtl/include/zr_params.vh rtl/include/zr_cfg.vh
+BMODEL_CFLAGS := -O2 -std=c99 -Wall -Wextra -Wno-unused-parameter -I dv/model -I $(BMODEL_DIR)
+
+$(BMODEL_DIR)/zr_params_gen.h: $(BMODEL_VH) mk/model.mk
+	@mkdir -p $(BMODEL_DIR)
+	@python3 -c "$$MODEL_GEN_PY" $@ $(BMODEL_VH)
+
+$(BMODEL_DIR)/back_selftest: dv/model/zr_model_back.c dv/model/zr_model_back.h \
+    dv/model/zr_model_types.h $(BMODEL_DIR)/zr_params_gen.h
+	@echo "backmodel: building $@"
+	@gcc $(BMODEL_CFLAGS) -DZR_BACK_SELFTEST -o $@ dv/model/zr_model_back.c -lm
+
+.PHONY: test-back-model-selftest
+TESTS += back-model-selftest
+test-back-model-selftest: $(BMODEL_DIR)/back_selftest
+	@$(BMODEL_DIR)/back_selftest
+
+# Output SNR of zr_cpr for a few metric shapes (window half-width, step), no pass or fail
+BMODEL_SHAPES := 2_2 2_1 3_1 3_2
+
+$(BMODEL_DIR)/back_measure_%: dv/model/zr_model_back.c dv/model/zr_model_back.h \
+    dv/model/zr_model_types.h $(BMODEL_DIR)/zr_params_gen.h
+	@gcc $(BMODEL_CFLAGS) -DZR_BACK_SELFTEST -DBK_CPR_WIN_HALF=$(word 1,$(subst _, ,$*)) \
+	  -DBK_CPR_METRIC_STEP=$(word 2,$(subst _, ,$*)) -o $@ dv/model/zr_model_back.c -lm
+
+.PHONY: back-measure
+back-measure: $(addprefix $(BMODEL_DIR)/back_measure_,$(BMODEL_SHAPES))
+	@for shape in $(BMODEL_SHAPES); do \
+	  for lanes in 8 52; do for lw in 0 500e3; do \
+	    $(BMODEL_DIR)/back_measure_$$shape --measure $$lanes 18 $$lw 0 0 4 4 $$((2000000 / lanes / 8)); \
+	  done; done; \
+	done
+	@for args in "4 4" "5 6"; do \
+	  $(BMODEL_DIR)/back_measure_2_2 --measure 52 18 500e3 1e9 1 $$args 24000; \
+	done
