@@ -980,6 +980,10 @@ static void test_reacq(int lanes) {
   int c, beats = 3000, zero_after = 0, before = 0, again = 0;
   memset(&mark, 0, sizeof(mark));
   mark.reacq = 1;
+
+  /* Use a fast estimator so that it settles twice within the run */
+  t->cfg.foe_avg = 4;
+  t->cfg.foe_alpha = 4;
   bench_commit_all(t);
   for (c = 1; c < beats; c++) {
     bench_beat(t, 1, c == 1500 ? &mark : NULL);
