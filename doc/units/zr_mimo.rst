@@ -1,0 +1,259 @@
+zr_mimo equalizer filter
+========================
+
+zr_mimo is the 2x2 T/2-spaced MIMO equalizer. Each of the ``L`` lanes
+computes one symbol of each polarization from its 21 window samples with four
+complex 21-tap filters (``hxx``, ``hxy``, ``hyx`` and ``hyy``). Every tap has
+its own fractional width ``bw`` and its own number ``d`` of redundant sign
+bits, taken from the tap table ``zr_taps.vh``. The multipliers are only as
+wide as the stored tap. The 84 products of one output component are summed
+at full precision in six groups, and a carry-save stage and a single adder
+combine the groups. No sum is truncated, so the order of additions does not
+matter and a model can sum in any order.
+
+The taps come from the tap register in zr_upd through two distribution
+register stages. The second stage is per lane, which lets a preload commit
+switch the taps in the middle of a beat.
+
+Ports
+-----
+
+============= ==== ============== =================================================
+Port          Dir  Width          Function
+============= ==== ============== =================================================
+clk           in   1              Clock
+rst_n         in   1              Asynchronous reset, active low
+win_xi        in   (2L + 19) x 12 Window XI, element ``e`` at ``[12e +: 12]``
+win_xq        in   (2L + 19) x 12 Window XQ
+win_yi        in   (2L + 19) x 12 Window YI
+win_yq        in   (2L + 19) x 12 Window YQ
+win_sb        in   ``ZR_SB_W``    Sideband of the beat on ``win_*``
+upd_taps      in   84 x 32        Tap register, coefficient ``c`` at ``[32c +: 32]``
+upd_taps_ep   in   5              Epoch of ``upd_taps``
+upd_taps_pre  in   1              Preload on ``upd_taps`` starts at lane ``upd_taps_off``
+upd_taps_off  in   6              Lane offset of the preload
+mimo_xi       out  L x 12         Output X in-phase, lane ``j`` at ``[12j +: 12]``
+mimo_xq       out  L x 12         Output X quadrature
+mimo_yi       out  L x 12         Output Y in-phase
+mimo_yq       out  L x 12         Output Y quadrature
+mimo_sb       out  ``ZR_SB_W``    Sideband of the beat on ``mimo_*``
+mimo_ep       out  L x 5          Tap epoch of each lane, lane ``j`` at ``[5j +: 5]``
+============= ==== ============== =================================================
+
+Formats
+-------
+
+=========================== ======================================================
+Quantity                    Format
+=========================== ======================================================
+Window sample ``R``         12-bit two's complement integer, value ``R * 2^-9``
+Coefficient on ``upd_taps`` ``{im[15:0], re[15:0]}``, each the stored integer
+                            ``H`` sign-extended to 16 bits
+Tap value                   ``h = H * 2^-bw``
+Stored width                ``W = 1 + bw - d``, from 1 to 16 bits
+Aligned product             integer, value ``P * 2^-24``
+Sum                         two's complement integer of at most 34 bits, value
+                            ``S * 2^-24``
+Output ``z``                Q2.9, 12-bit two's complement integer
+=========================== ======================================================
+
+Coefficient ``c = 21f + n`` belongs to filter ``f`` (0 ``xx``, 1 ``xy``,
+2 ``yx``, 3 ``yy``) and tap ``n``. Its ``bw`` is ``ZR_TAP_BW[4c +: 4]`` and its
+``d`` is ``ZR_TAP_D[4c +: 4]``. Define ``-DZR_CFG_TAPS_TEST`` to select the
+non-uniform test table. The reference table has ``bw = 15`` and ``d = 0``
+everywhere.
+
+Arithmetic
+----------
+
+The arithmetic below is bit-exact. For lane ``k`` and tap ``n``, the sample
+index is ``e = 2k + 20 - n``, and ``xi``, ``xq``, ``yi`` and ``yq`` are the
+window elements ``e`` of the four components.
+
+1. zr_mimo reads the low ``W`` bits of each 16-bit tap field and
+   sign-extends them. This is the stored integer ``H`` of the reference
+   formats with its ``d`` redundant sign bits removed. The upper ``16 - W``
+   bits of the field are not used, and the bound checker asserts that they
+   are copies of bit ``W - 1``.
+
+2. Each real product is exact and aligned to the grid of ``2^-24``::
+
+      P(H, R) = H * R * 2^(15 - bw)
+
+   The multiplier is ``W`` by 12 bits. The shift is a wiring offset and
+   costs no logic. Because ``|H| <= 2^(W-1)`` and ``|R| <= 2^11``, the
+   magnitude of ``P`` is at most ``2^(26 - d)``.
+
+3. Each output component is the exact sum of 84 aligned products plus the
+   rounding constant::
+
+      Sxi = 2^14 + sum over n of
+            P(Hre(xx,n), xi) - P(Him(xx,n), xq) + P(Hre(xy,n), yi) - P(Him(xy,n), yq)
+      Sxq = 2^14 + sum over n of
+            P(Hre(xx,n), xq) + P(Him(xx,n), xi) + P(Hre(xy,n), yq) + P(Him(xy,n), yi)
+      Syi = 2^14 + sum over n of
+            P(Hre(yx,n), xi) - P(Him(yx,n), xq) + P(Hre(yy,n), yi) - P(Him(yy,n), yq)
+      Syq = 2^14 + sum over n of
+            P(Hre(yx,n), xq) + P(Him(yx,n), xi) + P(Hre(yy,n), yq) + P(Him(yy,n), yi)
+
+   The magnitude of ``S`` is below ``84 * 2^26 + 2^14``, which fits in 34
+   bits. No intermediate value wraps.
+
+4. The output rounds half up to Q2.9 and saturates::
+
+      q = S >> 15                    (arithmetic shift, rounds toward minus infinity)
+      z = min(max(q, -2048), 2047)
+
+   A sum that lies exactly halfway between two output codes rounds up.
+
+These equations use the window samples of the beat on ``win_*`` and the taps
+that lane ``k`` holds in its distribution register in the same cycle, as
+described below.
+
+Pipeline
+--------
+
+``ZR_LAT_MIMO`` is 3. The beat on ``win_*`` in cycle ``c`` appears on
+``mimo_*`` in cycle ``c + 3``.
+
+===== ==================================================================
+Cycle Work
+===== ==================================================================
+c     Products of the beat on ``win_*`` with the taps of the lane
+      distribution registers, summed in six groups of seven complex taps
+c + 1 3:2 compressors reduce the six group sums to a sum and a carry
+      vector
+c + 2 Carry-propagate add of the two vectors, round and saturate
+c + 3 Result on ``mimo_*``, sideband on ``mimo_sb``, epochs on ``mimo_ep``
+===== ==================================================================
+
+``mimo_sb`` in cycle ``c + 3`` is the ``win_sb`` of cycle ``c``. Lane ``j`` of
+``mimo_ep`` in cycle ``c + 3`` is the epoch that lane ``j`` held with its taps
+in cycle ``c``.
+
+Tap distribution
+----------------
+
+Two register stages carry the taps from ``upd_taps`` to the multipliers
+(``ZR_LAT_DIST`` = 2). They hold only the ``W`` stored bits of each real tap.
+
+=============== ============ ===============================================
+Stage           Copies       Loads in every cycle
+=============== ============ ===============================================
+Shared register one          ``upd_taps``, ``upd_taps_ep``, and the lane
+                             hold mask computed from ``upd_taps_pre`` and
+                             ``upd_taps_off``
+Lane register   one per lane The shared register, unless the hold bit of
+                             its lane is set
+=============== ============ ===============================================
+
+In the normal case, the beat on ``win_*`` in cycle ``c`` is filtered with
+the value that ``upd_taps`` showed in cycle ``c - 2``, and its lanes report the
+``upd_taps_ep`` of cycle ``c - 2`` on ``mimo_ep``.
+
+When ``upd_taps_pre`` is high in cycle ``c - 2``, the hold bit of lane ``j`` is
+set when ``j < upd_taps_off``. Lanes ``j >= upd_taps_off`` of the beat in cycle
+``c`` use the taps and epoch of cycle ``c - 2`` as usual. Lanes
+``j < upd_taps_off`` keep the taps and epoch that they used for the beat of
+cycle ``c - 1``. From the beat of cycle ``c + 1`` on, every lane follows
+``upd_taps`` again. With an offset of 0, no lane holds. An offset of ``L`` or
+more would hold every lane, but the commit sequencer does not produce one.
+
+The hold does not depend on ``vld``. The distribution registers load in every
+cycle whether or not a beat is valid.
+
+You can model the distribution with this state, updated at each rising
+edge::
+
+   shared_taps, shared_ep  <- upd_taps, upd_taps_ep
+   hold[j]                 <- upd_taps_pre and (j < upd_taps_off)
+   for each lane j:
+       if not hold[j] (the value before this edge):
+           lane_taps[j], lane_ep[j] <- shared_taps, shared_ep (before this edge)
+
+At 52 lanes each tap bit of the shared register drives 104 multipliers (two
+per lane), and the lane register is placed next to the lane that it feeds.
+Both stages are sized for that floorplan. They stay at two stages at every
+value of ``ZR_LANES``, because the loop latency must not depend on the lane
+count.
+
+Reset
+-----
+
+The sideband, the epoch registers and the hold mask are reset to zero. The
+tap and datapath registers are not reset. In the three cycles after reset,
+``mimo_sb`` and ``mimo_ep`` are zero and ``mimo_*`` is undefined. A lane that
+holds in the first cycle after reset cannot occur, because the hold mask
+starts at zero.
+
+Implementation
+--------------
+
+Each group sum covers seven complex taps (14 real products) and is written
+as one chain of products and additions with no other fanout. Synthesis
+extracts such a chain into a carry-save tree over the partial products of
+its multipliers with one carry-propagate adder at the end. In Yosys
+(``alumacc``, then ``maccmap``) one output component becomes six
+multiply-accumulate cells, which map to full adders over the AND-gate partial
+products and one adder each. The first-stage timing has not yet been checked
+by static timing analysis. The rounding term ``2^14`` enters the first group. The six group
+sums are registered, which keeps the pipeline register at six vectors per
+output component. In the second stage a tree of 3:2 compressors reduces them
+to two vectors. The third stage holds the final adder and the saturation.
+
+The accumulator width is computed from the tap table as the smallest width
+that holds the largest possible sum. It is 34 bits for the reference table.
+A tap with ``bw = 0`` needs no multiplier, because ``H`` is -1 or 0 and the
+product reduces to a gated negation of the sample.
+
+The unit is split into these modules:
+
+=============== ==========================================================
+Module          Contents
+=============== ==========================================================
+zr_mimo         Shared distribution register, sideband and lanes
+zr_mimo_lane    Lane distribution register and epoch, four output
+                components
+zr_mimo_dot     Group sums, compression, final add, round and saturate of
+                one output component
+zr_mimo_csa     Tree of 3:2 compressors
+=============== ==========================================================
+
+Checks
+------
+
+The bound checker ``zr_mimo_chk`` asserts that:
+
+* every coefficient on ``upd_taps`` fits its stored width,
+* ``upd_taps_off`` is below ``L`` when ``upd_taps_pre`` is high,
+* ``mimo_sb`` equals ``win_sb`` delayed by three cycles.
+
+Unit tests
+----------
+
+Each test compares every output component against a full-precision integer
+reference in the testbench, together with ``mimo_sb`` and every lane of
+``mimo_ep``. It drives random samples and random taps within their stored
+widths, including the extreme values, -1, 0 and the 1-bit taps of the test
+table. New taps arrive in every cycle, so a tap that is off by one cycle in
+the distribution shows as a mismatch. Peak taps with all samples at 2047 or
+-2048 saturate the output both ways, a single tap of 512 with samples that
+are multiples of 32 produces exact rounding ties, and preloads are driven at
+offsets 0, 1, ``L - 1`` and random offsets. The test ends with a reset in
+mid-traffic.
+
+=================== ======= ============ ======================================
+Make target         Lanes   Tap table    Result
+=================== ======= ============ ======================================
+test-mimo-l4-ref    4       reference    Passes, 23,680 components checked
+test-mimo-l4-test   4       test         Passes, 23,680 components checked
+test-mimo-l8-ref    8       reference    Passes, 47,360 components checked
+test-mimo-l8-test   8       test         Passes, 47,360 components checked
+=================== ======= ============ ======================================
+
+In every run about a third of the outputs lie in the linear range, the rest
+saturate in roughly equal parts high and low, and about 200 (4 lanes) or 380
+(8 lanes) results are rounding ties. Each run drives 260 preloads. A build
+and run takes about one minute on an 8-core machine under load, most of it
+in the C++ compile. Use ``make lint-mimo`` to lint both units alone at 4, 8
+and 52 lanes with both tap tables.

@@ -1,0 +1,122 @@
+zr_win overlapped window
+========================
+
+zr_win turns each beat of ``2L`` samples per component into the window that
+the ``L`` lanes of zr_mimo filter. A symbol needs 21 samples centred on its
+own sample ``2k``, and the symbols at the edges of a beat reach ten samples
+back into the previous beat and nine samples forward into the next one. The
+window of beat ``b`` therefore holds ``ZR_WIN_SMPS`` = ``2L + 19`` samples
+per component, and zr_win outputs it one cycle after the following beat has
+arrived.
+
+Ports
+-----
+
+======== ==== =============== ==============================================
+Port     Dir  Width           Function
+======== ==== =============== ==============================================
+clk      in   1               Clock
+rst_n    in   1               Asynchronous reset, active low
+tr_xi    in   2L x 12         Samples XI, sample ``s`` at ``[12s +: 12]``
+tr_xq    in   2L x 12         Samples XQ
+tr_yi    in   2L x 12         Samples YI
+tr_yq    in   2L x 12         Samples YQ
+tr_sb    in   ``ZR_SB_W``     Beat sideband
+win_xi   out  (2L + 19) x 12  Window XI, element ``e`` at ``[12e +: 12]``
+win_xq   out  (2L + 19) x 12  Window XQ
+win_yi   out  (2L + 19) x 12  Window YI
+win_yq   out  (2L + 19) x 12  Window YQ
+win_sb   out  ``ZR_SB_W``     Sideband of the beat in the window
+======== ==== =============== ==============================================
+
+All samples are Q2.9 two's complement and pass through unchanged.
+
+Window contents
+---------------
+
+Sample ``s`` of beat ``b`` is stream sample ``2Lb + s``. Element ``e`` of the
+window of beat ``b`` is stream sample ``2Lb - 10 + e``, which comes from one
+of three beats:
+
+============================= =========== ===========================
+Elements                      Beat        Samples of that beat
+============================= =========== ===========================
+0 to 9                        ``b - 1``   ``2L - 10`` to ``2L - 1``
+10 to ``2L + 9``              ``b``       0 to ``2L - 1``
+``2L + 10`` to ``2L + 18``    ``b + 1``   0 to 8
+============================= =========== ===========================
+
+At 4 lanes a beat has only eight samples, so the ten look-back samples
+span beats ``b - 2`` and ``b - 1``, and element 26 is sample 0 of beat
+``b + 2``. The numbering ``2Lb - 10 + e`` still holds.
+
+Lane ``k`` of zr_mimo uses elements ``2k`` to ``2k + 20``, and tap ``n``
+multiplies element ``2k + 20 - n``, which is stream sample
+``2(Lb + k) + 10 - n``.
+
+An element whose beat had ``vld`` low reads zero. This holds for all three
+parts of the window, and in particular the first valid beat after reset sees
+zeros in elements 0 to 9. Elements of a beat that is itself not valid read
+zero as well, although no unit downstream uses them.
+
+Timing
+------
+
+``ZR_LAT_WIN`` is 2. The beat on ``tr_*`` in cycle ``c`` appears on
+``win_*`` in cycle ``c + 2``, and ``win_sb`` in that cycle is the ``tr_sb`` of
+cycle ``c``. The window is built from two registers:
+
+* The beat register takes the beat on ``tr_*`` with its sideband in every
+  cycle.
+* The window register takes, in cycle ``c + 1``, the beat register (beat
+  ``b``), the first nine samples on ``tr_*`` (beat ``b + 1``) and its own
+  elements ``2L`` to ``2L + 9`` (the last ten samples of beat ``b - 1``).
+
+The ``vld`` bit of the beat register gates its samples, and the ``vld`` bit
+on ``tr_sb`` gates the look-ahead samples. Because the look-back is taken
+from the window register, which was loaded from gated values, no separate
+history register exists.
+
+At 4 lanes, element 26 belongs to beat ``b + 2``, which is on ``tr_*`` in
+cycle ``c + 2`` itself. That element passes from ``tr_*`` through the valid
+gate to ``win_*`` without a register, to keep the latency at two cycles. The
+path adds one AND gate after the zr_tr output register. At 8 lanes and more,
+all of ``win_*`` comes from registers.
+
+``win_*`` is the input register of zr_mimo. ``doc/units/loop_timing.rst``
+counts the equalizer loop from the cycle in which a beat is on ``win_*``.
+
+Reset
+-----
+
+The sideband registers are reset to zero. The sample registers are not reset.
+In the two cycles after reset, ``win_sb`` is zero and the window contents are
+undefined. The gating above makes every later valid window independent of
+what the sample registers held before reset.
+
+If you model zr_win at beat level, keep the beats that the look-back reaches
+(one beat, or two at 4 lanes) with their ``vld`` bits, and zero the samples of
+any beat whose ``vld`` is low before you place them.
+
+Checks
+------
+
+The bound checker ``zr_win_chk`` asserts that ``win_sb`` equals ``tr_sb``
+delayed by two cycles, and that the look-back and look-ahead elements of a
+window are zero when their beat was not valid.
+
+Unit tests
+----------
+
+The testbench drives random samples and records every beat. It compares every
+element of every window against the stream numbering above, with elements of
+beats that were not valid expected as zero, and checks ``win_sb``. It runs a
+fully valid stream, then streams with 70 % and 20 % valid beats, then a reset
+in mid-traffic.
+
+=================== ======= ===============================================
+Make target         Lanes   Result
+=================== ======= ===============================================
+test-win-l4         4       Passes, 2,496 windows, 551 next to a gap
+test-win-l8         8       Passes, 2,496 windows, 538 next to a gap
+=================== ======= ===============================================

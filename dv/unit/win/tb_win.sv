@@ -1,0 +1,189 @@
+// zr_win unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_win;
+
+  `include "zr_params.vh"
+
+  localparam integer SMP_BUS_W = ZR_SMPS * ZR_SMP_W;
+  localparam integer WIN_BUS_W = ZR_WIN_SMPS * ZR_SMP_W;
+  localparam integer LAT = ZR_LAT_WIN;
+  localparam integer BEATS = 4000;
+  localparam integer MAX_CYCLES = 10000;
+
+  reg clk;
+  reg rst_n;
+
+  reg [SMP_BUS_W-1:0] tr_xi;
+  reg [SMP_BUS_W-1:0] tr_xq;
+  reg [SMP_BUS_W-1:0] tr_yi;
+  reg [SMP_BUS_W-1:0] tr_yq;
+  reg [ZR_SB_W-1:0] tr_sb;
+
+  wire [WIN_BUS_W-1:0] win_xi;
+  wire [WIN_BUS_W-1:0] win_xq;
+  wire [WIN_BUS_W-1:0] win_yi;
+  wire [WIN_BUS_W-1:0] win_yq;
+  wire [ZR_SB_W-1:0] win_sb;
+
+  zr_win u_dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tr_xi (tr_xi),
+      .tr_xq (tr_xq),
+      .tr_yi (tr_yi),
+      .tr_yq (tr_yq),
+      .tr_sb (tr_sb),
+      .win_xi(win_xi),
+      .win_xq(win_xq),
+      .win_yi(win_yi),
+      .win_yq(win_yq),
+      .win_sb(win_sb)
+  );
+
+  // Every beat driven, by beat number
+  int beat_smp[BEATS][4][ZR_SMPS];
+  bit beat_vld[BEATS];
+  logic [ZR_SB_W-1:0] beat_sb[BEATS];
+
+  int beat;
+  int first_beat;
+  int errors;
+  int checked_windows;
+  int checked_gaps;
+  int vld_percent;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Expected element of a window
+  function automatic int expect_elem(int b, int comp, int e);
+    int stream;
+    int src;
+    stream = 2 * ZR_LANES * b - ZR_WIN_LEAD + e;
+    src = stream / ZR_SMPS;
+    if (stream < 0 || src < first_beat || !beat_vld[src]) return 0;
+    return beat_smp[src][comp][stream-src*ZR_SMPS];
+  endfunction
+
+  // Drive one beat
+  task automatic drive_beat(bit vld);
+    logic [SMP_BUS_W-1:0] bus[4];
+    logic [  ZR_SB_W-1:0] sb;
+    for (int comp = 0; comp < 4; comp++) begin
+      for (int s = 0; s < ZR_SMPS; s++) begin
+        beat_smp[beat][comp][s] = int'($urandom_range(4095)) - 2048;
+        bus[comp][s*ZR_SMP_W+:ZR_SMP_W] = ZR_SMP_W'(beat_smp[beat][comp][s]);
+      end
+    end
+    sb = ZR_SB_W'($urandom);
+    sb[ZR_SB_VLD] = vld;
+    beat_vld[beat] = vld;
+    beat_sb[beat] = sb;
+    tr_xi = bus[0];
+    tr_xq = bus[1];
+    tr_yi = bus[2];
+    tr_yq = bus[3];
+    tr_sb = sb;
+  endtask
+
+  // Check the window of one beat
+  task automatic check_window(int b);
+    logic [WIN_BUS_W-1:0] bus[4];
+    int got;
+    int want;
+    bus[0] = win_xi;
+    bus[1] = win_xq;
+    bus[2] = win_yi;
+    bus[3] = win_yq;
+    if (win_sb !== beat_sb[b]) begin
+      $display("ERROR beat %0d: win_sb %h expected %h", b, win_sb, beat_sb[b]);
+      errors++;
+    end
+    for (int comp = 0; comp < 4; comp++) begin
+      for (int e = 0; e < ZR_WIN_SMPS; e++) begin
+        got  = int'($signed(bus[comp][e*ZR_SMP_W+:ZR_SMP_W]));
+        want = expect_elem(b, comp, e);
+        if (got != want) begin
+          if (errors < 20) begin
+            $display("ERROR beat %0d: component %0d element %0d is %0d expected %0d", b, comp, e,
+                     got, want);
+          end
+          errors++;
+        end
+      end
+    end
+    checked_windows++;
+    if (beat_vld[b] && ((b > 0 && !beat_vld[b-1]) || !beat_vld[b+1])) checked_gaps++;
+  endtask
+
+  // Run beats with a valid ratio
+  task automatic run(int beats);
+    for (int i = 0; i < beats; i++) begin
+      if (beat >= BEATS - 1 || beat > MAX_CYCLES) begin
+        $display("TEST FAIL: watchdog at beat %0d", beat);
+        $fatal(1);
+      end
+      drive_beat(int'($urandom_range(99)) < vld_percent);
+      #0.5;
+      if (beat - LAT >= first_beat) check_window(beat - LAT);
+      beat++;
+      @(negedge clk);
+    end
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_win: %0d lanes, seed %0d", ZR_LANES, seed);
+    errors = 0;
+    checked_windows = 0;
+    checked_gaps = 0;
+    beat = 0;
+    first_beat = 0;
+    rst_n = 1'b0;
+    tr_sb = '0;
+
+    // Beats under reset count as not valid
+    vld_percent = 100;
+    repeat (3) begin
+      drive_beat(1'b0);
+      beat++;
+      @(negedge clk);
+    end
+    rst_n = 1'b1;
+    first_beat = beat;
+
+    $display("tb_win: valid stream");
+    run(500);
+    $display("tb_win: random valid gaps");
+    vld_percent = 70;
+    run(1000);
+    vld_percent = 20;
+    run(500);
+
+    $display("tb_win: reset in mid-traffic");
+    rst_n = 1'b0;
+    repeat (2) begin
+      drive_beat(1'b0);
+      beat++;
+      @(negedge clk);
+    end
+    rst_n = 1'b1;
+    first_beat = beat;
+    vld_percent = 90;
+    run(500);
+
+    $display("tb_win: %0d windows checked, %0d next to a gap", checked_windows, checked_gaps);
+    if (checked_gaps == 0) begin
+      $display("ERROR: no window next to a gap");
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASS: zr_win at %0d lanes", ZR_LANES);
+    else $display("TEST FAIL: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

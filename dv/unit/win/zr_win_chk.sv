@@ -1,0 +1,80 @@
+// zr_win checker
+
+module zr_win_chk (
+    clk,
+    rst_n,
+    tr_sb,
+    win_xi,
+    win_xq,
+    win_yi,
+    win_yq,
+    win_sb
+);
+
+  `include "zr_params.vh"
+
+  localparam integer WIN_BUS_W = ZR_WIN_SMPS * ZR_SMP_W;
+  localparam integer BACK_FIRST = (ZR_WIN_LEAD > ZR_SMPS) ? ZR_WIN_LEAD - ZR_SMPS : 0;
+  localparam integer BACK_W = (ZR_WIN_LEAD - BACK_FIRST) * ZR_SMP_W;
+  localparam integer NEXT_FIRST = ZR_SMPS + ZR_WIN_LEAD;
+  localparam integer NEXT_SMPS = (ZR_WIN_SMPS - NEXT_FIRST < ZR_SMPS) ? ZR_WIN_SMPS - NEXT_FIRST : ZR_SMPS;
+  localparam integer NEXT_W = NEXT_SMPS * ZR_SMP_W;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [ZR_SB_W-1:0] tr_sb;
+  input logic [WIN_BUS_W-1:0] win_xi;
+  input logic [WIN_BUS_W-1:0] win_xq;
+  input logic [WIN_BUS_W-1:0] win_yi;
+  input logic [WIN_BUS_W-1:0] win_yq;
+  input logic [ZR_SB_W-1:0] win_sb;
+
+  logic [ZR_SB_W-1:0] sb_d1;
+  logic [ZR_SB_W-1:0] sb_d2;
+  logic prev_vld;
+  logic [1:0] fill;
+
+  wire next_vld = sb_d1[ZR_SB_VLD];
+
+  // Track the sideband and the beat before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill <= '0;
+      sb_d1 <= '0;
+      sb_d2 <= '0;
+      prev_vld <= 1'b0;
+    end else begin
+      if (fill != 2'd3) fill <= fill + 2'd1;
+      sb_d1 <= tr_sb;
+      sb_d2 <= sb_d1;
+      prev_vld <= win_sb[ZR_SB_VLD];
+    end
+  end
+
+  a_sb_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) win_sb == sb_d2);
+
+  a_back_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fill == 2'd3 && !prev_vld) |-> (win_xi[BACK_FIRST*ZR_SMP_W+:BACK_W] == '0
+          && win_xq[BACK_FIRST*ZR_SMP_W+:BACK_W] == '0 && win_yi[BACK_FIRST*ZR_SMP_W+:BACK_W] == '0
+          && win_yq[BACK_FIRST*ZR_SMP_W+:BACK_W] == '0));
+
+  a_next_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fill == 2'd3 && !next_vld) |-> (win_xi[NEXT_FIRST*ZR_SMP_W+:NEXT_W] == '0
+          && win_xq[NEXT_FIRST*ZR_SMP_W+:NEXT_W] == '0 && win_yi[NEXT_FIRST*ZR_SMP_W+:NEXT_W] == '0
+          && win_yq[NEXT_FIRST*ZR_SMP_W+:NEXT_W] == '0));
+
+endmodule
+
+bind zr_win zr_win_chk u_win_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .tr_sb (tr_sb),
+    .win_xi(win_xi),
+    .win_xq(win_xq),
+    .win_yi(win_yi),
+    .win_yq(win_yq),
+    .win_sb(win_sb)
+);

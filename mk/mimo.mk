@@ -1,0 +1,53 @@
+# zr_win and zr_mimo unit tests
+
+MIMO_BUILD := $(BUILD)/mimo
+MIMO_VFLAGS = --binary --timing -j $(NPROC) --assert $(VFLAGS_COMMON) -Irtl/include \
+    -Wno-fatal --top-module
+MIMO_OPT = -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
+.PHONY: lint-mimo
+
+TESTS += win-l4 win-l8
+TESTS += mimo-l4-ref mimo-l4-test mimo-l8-ref mimo-l8-test
+
+# window tests: name lanes
+define MIMO_WIN_TEST
+test-win-$(1):
+	@echo "win-$(1): building"
+	@rm -rf $(MIMO_BUILD)/win-$(1) && mkdir -p $(MIMO_BUILD)/win-$(1)
+	@$(VERILATOR) $(MIMO_VFLAGS) tb_win -DZR_CFG_LANES=$(2) --Mdir $(MIMO_BUILD)/win-$(1) \
+	    -o tb -f rtl/win/zr_win.f dv/unit/win/zr_win_chk.sv dv/unit/win/tb_win.sv \
+	    > $(MIMO_BUILD)/win-$(1)/build.log 2>&1 || { tail -30 $(MIMO_BUILD)/win-$(1)/build.log; exit 1; }
+	@echo "win-$(1): running"
+	@$(MIMO_BUILD)/win-$(1)/tb +seed=$(3)
+endef
+
+# equalizer tests: name lanes defines seed
+define MIMO_FIR_TEST
+test-mimo-$(1):
+	@echo "mimo-$(1): building"
+	@rm -rf $(MIMO_BUILD)/mimo-$(1) && mkdir -p $(MIMO_BUILD)/mimo-$(1)
+	@$(VERILATOR) $(MIMO_VFLAGS) tb_mimo -DZR_CFG_LANES=$(2) $(3) $(MIMO_OPT) \
+	    --Mdir $(MIMO_BUILD)/mimo-$(1) -o tb -f rtl/mimo/zr_mimo.f \
+	    dv/unit/mimo/zr_mimo_chk.sv dv/unit/mimo/tb_mimo.sv \
+	    > $(MIMO_BUILD)/mimo-$(1)/build.log 2>&1 || { tail -30 $(MIMO_BUILD)/mimo-$(1)/build.log; exit 1; }
+	@echo "mimo-$(1): running"
+	@$(MIMO_BUILD)/mimo-$(1)/tb +seed=$(4)
+endef
+
+$(eval $(call MIMO_WIN_TEST,l4,4,11))
+$(eval $(call MIMO_WIN_TEST,l8,8,12))
+$(eval $(call MIMO_FIR_TEST,l4-ref,4,,21))
+$(eval $(call MIMO_FIR_TEST,l4-test,4,-DZR_CFG_TAPS_TEST,22))
+$(eval $(call MIMO_FIR_TEST,l8-ref,8,,23))
+$(eval $(call MIMO_FIR_TEST,l8-test,8,-DZR_CFG_TAPS_TEST,24))
+
+# lint both units alone at every lane count and tap table
+lint-mimo:
+	@for l in 4 8 52; do for t in "" "-DZR_CFG_TAPS_TEST"; do \
+	  echo "lint-mimo: $$l lanes $$t"; \
+	  $(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Irtl/include -DZR_CFG_LANES=$$l $$t \
+	    -f rtl/win/zr_win.f --top-module zr_win || exit 1; \
+	  $(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Irtl/include -DZR_CFG_LANES=$$l $$t \
+	    -f rtl/mimo/zr_mimo.f --top-module zr_mimo || exit 1; \
+	done; done

@@ -1,0 +1,164 @@
+// Equalizer filter
+
+module zr_mimo (
+    clk,
+    rst_n,
+    win_xi,
+    win_xq,
+    win_yi,
+    win_yq,
+    win_sb,
+    upd_taps,
+    upd_taps_ep,
+    upd_taps_pre,
+    upd_taps_off,
+    mimo_xi,
+    mimo_xq,
+    mimo_yi,
+    mimo_yq,
+    mimo_sb,
+    mimo_ep
+);
+
+  `include "zr_params.vh"
+  `include "zr_taps.vh"
+
+  localparam integer WIN_BUS_W = ZR_WIN_SMPS * ZR_SMP_W;
+  localparam integer SYM_BUS_W = ZR_LANES * ZR_SMP_W;
+  localparam integer SLICE_W = ZR_NTAPS * ZR_SMP_W;
+  localparam integer LANE_STEP_W = 2 * ZR_SMP_W;
+
+  // Read the tap table
+  function automatic integer tap_width;
+    input integer coef;
+    begin
+      tap_width = 1 + {28'd0, ZR_TAP_BW[4*coef+:4]} - {28'd0, ZR_TAP_D[4*coef+:4]};
+    end
+  endfunction
+
+  // Find a coefficient in the packed taps
+  function automatic integer coef_pos;
+    input integer coef;
+    integer k;
+    begin
+      coef_pos = 0;
+      for (k = 0; k < ZR_NCOEF; k = k + 1) begin
+        if (k < coef) coef_pos = coef_pos + 2 * tap_width(k);
+      end
+    end
+  endfunction
+
+  localparam integer TAPS_W = coef_pos(ZR_NCOEF);
+  localparam integer PAIR_X_W = coef_pos(2 * ZR_NTAPS);
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [WIN_BUS_W-1:0] win_xi;
+  input wire [WIN_BUS_W-1:0] win_xq;
+  input wire [WIN_BUS_W-1:0] win_yi;
+  input wire [WIN_BUS_W-1:0] win_yq;
+  input wire [ZR_SB_W-1:0] win_sb;
+
+  // The bits above each stored width only repeat the sign. The bound
+  // checker asserts that, and the datapath drops them.
+  // verilator lint_off UNUSEDSIGNAL
+  input wire [ZR_TAPBUS_W-1:0] upd_taps;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire [ZR_EPOCH_W-1:0] upd_taps_ep;
+  input wire upd_taps_pre;
+  input wire [ZR_OFF_W-1:0] upd_taps_off;
+
+  output wire [SYM_BUS_W-1:0] mimo_xi;
+  output wire [SYM_BUS_W-1:0] mimo_xq;
+  output wire [SYM_BUS_W-1:0] mimo_yi;
+  output wire [SYM_BUS_W-1:0] mimo_yq;
+  output reg [ZR_SB_W-1:0] mimo_sb;
+  output wire [ZR_LANES*ZR_EPOCH_W-1:0] mimo_ep;
+
+  wire [TAPS_W-1:0] mimo_taps;
+  reg [TAPS_W-1:0] dist_taps_q;
+  reg [ZR_EPOCH_W-1:0] dist_ep_q;
+  reg [ZR_LANES-1:0] dist_hold_q;
+  reg [ZR_SB_W-1:0] mimo_sb_s1;
+  reg [ZR_SB_W-1:0] mimo_sb_s2;
+
+  genvar c;
+  genvar j;
+
+  // Keep the stored bits of each tap
+  generate
+    for (c = 0; c < ZR_NCOEF; c = c + 1) begin : g_pack
+      localparam integer WIDTH = tap_width(c);
+      localparam integer POS = coef_pos(c);
+
+      assign mimo_taps[POS+:WIDTH] = upd_taps[c*ZR_COEF_W+:WIDTH];
+      assign mimo_taps[POS+WIDTH+:WIDTH] = upd_taps[c*ZR_COEF_W+ZR_TAP_W+:WIDTH];
+    end
+  endgenerate
+
+  // Shared distribution register
+  always @(posedge clk) begin
+    dist_taps_q <= mimo_taps;
+  end
+
+  // Decode the preload hold per lane
+  generate
+    for (j = 0; j < ZR_LANES; j = j + 1) begin : g_hold
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dist_hold_q[j] <= 1'b0;
+        end else begin
+          dist_hold_q[j] <= upd_taps_pre && (upd_taps_off > j);
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dist_ep_q <= {ZR_EPOCH_W{1'b0}};
+    end else begin
+      dist_ep_q <= upd_taps_ep;
+    end
+  end
+
+  // Lanes
+  generate
+    for (j = 0; j < ZR_LANES; j = j + 1) begin : g_lane
+      zr_mimo_lane #(
+          .TAPS_W  (TAPS_W),
+          .PAIR_X_W(PAIR_X_W)
+      ) u_lane (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .lane_hold(dist_hold_q[j]),
+          .dist_taps(dist_taps_q),
+          .dist_ep  (dist_ep_q),
+          .lane_xi  (win_xi[j*LANE_STEP_W+:SLICE_W]),
+          .lane_xq  (win_xq[j*LANE_STEP_W+:SLICE_W]),
+          .lane_yi  (win_yi[j*LANE_STEP_W+:SLICE_W]),
+          .lane_yq  (win_yq[j*LANE_STEP_W+:SLICE_W]),
+          .lane_zxi (mimo_xi[j*ZR_SMP_W+:ZR_SMP_W]),
+          .lane_zxq (mimo_xq[j*ZR_SMP_W+:ZR_SMP_W]),
+          .lane_zyi (mimo_yi[j*ZR_SMP_W+:ZR_SMP_W]),
+          .lane_zyq (mimo_yq[j*ZR_SMP_W+:ZR_SMP_W]),
+          .lane_ep  (mimo_ep[j*ZR_EPOCH_W+:ZR_EPOCH_W])
+      );
+    end
+  endgenerate
+
+  // Delay the sideband
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mimo_sb_s1 <= {ZR_SB_W{1'b0}};
+      mimo_sb_s2 <= {ZR_SB_W{1'b0}};
+      mimo_sb <= {ZR_SB_W{1'b0}};
+    end else begin
+      mimo_sb_s1 <= win_sb;
+      mimo_sb_s2 <= mimo_sb_s1;
+      mimo_sb <= mimo_sb_s2;
+    end
+  end
+
+endmodule

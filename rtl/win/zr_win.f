@@ -1,0 +1,1 @@
+rtl/win/zr_win.v
