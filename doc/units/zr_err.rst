@@ -1,0 +1,206 @@
+zr_err: equalizer error
+=======================
+
+zr_err picks the update lanes out of each equalizer output beat and computes
+the blind error that drives the tap update. It works on ``U`` update slots,
+where ``U = ZR_UPD_LANES = min(8, L)``. Each slot and polarization gets one
+complex error in Q2.10. The error is CMA for a committed number of beats after
+a start, and radius-directed (RDE) after that.
+
+Ports
+-----
+
+============== ====== ============ ==============================================
+Port           Dir    Width        Function
+============== ====== ============ ==============================================
+clk            in     1            DSP clock
+rst_n          in     1            Asynchronous reset, active low
+mimo_xi        in     L x 12       Equalizer output X real, lane ``j`` at ``[12j +: 12]``, Q2.9
+mimo_xq        in     L x 12       Equalizer output X imaginary
+mimo_yi        in     L x 12       Equalizer output Y real
+mimo_yq        in     L x 12       Equalizer output Y imaginary
+mimo_sb        in     ZR_SB_W      Beat sideband
+mimo_ep        in     L x 5        Tap epoch of each lane, lane ``j`` at ``[5j +: 5]``
+csr_fmt        in     1            Modulation format (0 QPSK, 1 16QAM)
+csr_cma_beats  in     16           Length of the CMA phase in valid beats
+csr_cma_r2     in     16           CMA radius squared for 16QAM, unsigned Q2.14
+csr_qpsk_r2    in     16           Radius squared for QPSK, unsigned Q2.14
+csr_qam_r2a    in     16           Inner 16QAM radius squared, unsigned Q2.14
+csr_qam_r2b    in     16           Middle 16QAM radius squared, unsigned Q2.14
+csr_qam_r2c    in     16           Outer 16QAM radius squared, unsigned Q2.14
+csr_qam_thr_lo in     16           Threshold between inner and middle ring, unsigned Q2.14
+csr_qam_thr_hi in     16           Threshold between middle and outer ring, unsigned Q2.14
+err_xi         out    U x 13       Error X real, slot ``i`` at ``[13i +: 13]``, Q2.10
+err_xq         out    U x 13       Error X imaginary
+err_yi         out    U x 13       Error Y real
+err_yq         out    U x 13       Error Y imaginary
+err_sb         out    ZR_SB_W      ``mimo_sb`` of the same beat
+err_ep         out    U x 5        Tap epoch of each slot, slot ``i`` at ``[5i +: 5]``
+err_rde        out    1            The beat on ``err_*`` was computed in RDE mode
+============== ====== ============ ==============================================
+
+Update slots
+------------
+
+Slot ``i`` (0 to ``U - 1``) reads lane
+
+.. math::
+
+   \mathrm{lane}(i) = \left\lfloor \frac{2 i (L - 1) + (U - 1)}{2 (U - 1)} \right\rfloor
+
+which is ``i (L - 1) / (U - 1)`` rounded to the nearest integer. Ties cannot
+occur because ``L`` is a multiple of 4. The slots cover the first and the
+last lane of every beat.
+
+===== =====================================
+L     Lanes of slots 0 to U - 1
+===== =====================================
+4     0, 1, 2, 3
+8     0, 1, 2, 3, 4, 5, 6, 7
+12    0, 2, 3, 5, 6, 8, 9, 11
+52    0, 7, 15, 22, 29, 36, 44, 51
+===== =====================================
+
+The slot's epoch on ``err_ep`` is the value of ``mimo_ep`` for its lane,
+delayed with the data.
+
+Error arithmetic
+----------------
+
+The operations below are carried out for each slot and each polarization
+``p`` (X or Y) on the integer components ``ZI`` and ``ZQ`` of ``z_p`` (Q2.9,
+so ``z = (ZI + j ZQ) 2^-9``). Every intermediate is exact until the final
+rounding.
+
+1. Power: ``P = ZI^2 + ZQ^2``, unsigned, 24 bits, LSB ``2^-18``.
+2. Radius squared ``R2`` (16-bit unsigned Q2.14), chosen as follows.
+
+   ============== ====== ==========================================
+   Format         Mode   ``R2``
+   ============== ====== ==========================================
+   QPSK           any    ``qpsk_r2``
+   16QAM          CMA    ``cma_r2``
+   16QAM          RDE    ``qam_r2a`` if ``P < 16 thr_lo``,
+                         else ``qam_r2b`` if ``P < 16 thr_hi``,
+                         else ``qam_r2c``
+   ============== ====== ==========================================
+
+   The comparisons are exact because ``16 thr`` puts the Q2.14 threshold on
+   the ``2^-18`` grid. A power equal to a threshold therefore takes the
+   outer of the two radii. The tests are applied in the order given, so
+   ``thr_lo > thr_hi`` is legal and selects ``qam_r2c`` for every power at
+   or above ``thr_lo``.
+3. Distance: ``D = 16 R2 - P``, signed, 25 bits, LSB ``2^-18``.
+4. Product: ``EI = ZI D`` and ``EQ = ZQ D``, signed, 37 bits, LSB ``2^-27``.
+5. Rounding: ``e = sat13((E + 2^16) >>> 17)``, which rounds half up to Q2.10.
+   ``sat13`` clamps to -4096 .. 4095.
+
+The result is ``e_p = z_p (R^2 - |z_p|^2)`` in Q2.10, and ``err_xi``,
+``err_xq``, ``err_yi``, ``err_yq`` carry ``EI`` and ``EQ`` of X and Y after
+rounding.
+
+Pipeline
+--------
+
+``ZR_LAT_ERR`` is 5. A beat on ``mimo_*`` in cycle ``t`` is on ``err_*``,
+``err_sb``, ``err_ep`` and ``err_rde`` in cycle ``t + 5``.
+
+===== ================================================================
+Stage Content of the register at its output
+===== ================================================================
+1     Gathered slots, sideband and slot epochs
+2     ``P`` of each slot and polarization
+3     ``D``, after the commit select, the mode and the radius select
+4     Partial products of ``ZI D`` and ``ZQ D``
+5     Rounded and saturated ``e`` on ``err_*``
+===== ================================================================
+
+The data of a beat whose ``vld`` bit is low is passed through unchanged in
+timing but carries no meaning, and zr_upd ignores it.
+
+Mode ladder
+-----------
+
+A 16-bit counter ``n`` holds the number of valid beats since the last
+restart, saturating at 65535. Each beat is handled in stage 3 as follows.
+
+1. The beat is a restart beat when ``vld`` is high and either ``reacq`` is
+   high, or ``cmt`` is high and ``csr_fmt`` differs from the active format.
+   A restart beat sees ``n = 0``.
+2. The beat is computed in RDE mode when ``n >= N``, where ``N`` is the
+   ``cma_beats`` value that applies to the beat (see Settings), and in CMA
+   mode otherwise. Every slot of a beat uses the same mode.
+3. After a valid beat, ``n`` becomes ``min(n + 1, 65535)``. After a beat with
+   ``vld`` low it is unchanged.
+
+After reset, ``n = 0``. With ``N = 2048`` you therefore get exactly 2048
+valid beats in CMA after reset, after a reacquisition and after a format
+change, starting with the restart beat, and RDE from the next one. With
+``N = 0`` the error is RDE throughout. Raising ``N`` above ``n`` with a later
+commit returns the error to CMA until ``n`` reaches the new value. A commit
+that keeps the format does not restart the ladder, even if it changes the
+radii.
+
+``err_rde`` is high for the beats computed in RDE mode.
+
+Settings
+--------
+
+zr_err keeps an active copy of every ``csr_*`` input, reset to the
+``ZR_RST_*`` values in ``zr_cfg.vh``. ``csr_*`` is read only on a commit beat,
+which is a beat whose sideband has ``vld`` and ``cmt`` high, with lane offset
+``o``.
+
+================== ===========================================================
+Setting            Use on the commit beat
+================== ===========================================================
+Format             Slot ``i`` uses ``csr_fmt`` when ``lane(i) >= o``, and the
+                   active copy otherwise
+Radii, thresholds  Per slot, by the same rule as the format
+CMA length         The whole beat uses ``csr_cma_beats``
+================== ===========================================================
+
+After the commit beat the active copy holds the ``csr_*`` values, and every
+later beat uses it in full. A commit beat that restarts the ladder is
+computed in one mode for every slot. With a nonzero CMA length, the slots
+below the offset therefore run CMA with the old format's radius and the
+others with the new one. The format comparison in the
+restart rule uses ``csr_fmt`` against the active format before the commit.
+Markers on a beat with ``vld`` low are ignored. The ``csr_*`` inputs are
+sampled two cycles after the commit beat is on ``mimo_*``, which the hold of
+the shadow bank covers.
+
+Reset
+-----
+
+``rst_n`` clears the ladder counter, the active settings (to their reset
+values), the sideband and the slot epochs in every stage. The data registers
+are not reset.
+
+Checks
+------
+
+The bound checker ``zr_err_chk`` (in ``dv/unit/err``) asserts that
+``err_sb`` equals ``mimo_sb`` delayed by ``ZR_LAT_ERR`` cycles.
+
+Unit tests
+----------
+
+The testbench drives random and directed beats and compares every output in
+every cycle with a reference written from this chapter. It fails unless the
+directed cases below were reached.
+
+=================== =========================================================
+Make target         What it checks
+=================== =========================================================
+test-err-l4         Slot map at 4 lanes, random beats over the full Q2.9
+                    range (rounding ties and saturation both ways), commits
+                    of random radii and format at every lane offset, powers
+                    exactly on both thresholds and one LSB of the threshold
+                    away, and ladders of 5, 9 and 1 CMA beats after a
+                    reacquisition and after a format change, with invalid
+                    beats in between
+test-err-l8         The same at 8 lanes
+test-err-l52        The same at 52 lanes, and the slot map 0, 7, 15, 22, 29,
+                    36, 44, 51
+=================== =========================================================

@@ -1,0 +1,40 @@
+# Unit tests of zr_err and zr_upd
+
+UPD_DIR := $(BUILD)/upd
+UPD_VFLAGS := --binary --timing --assert -j $(NPROC) -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -fno-inline --unroll-count 1 -Irtl/include
+
+TESTS += err-l4 err-l8 err-l52
+TESTS += upd-l4-ref upd-l4-test upd-l8-ref upd-l8-test
+
+# zr_err at L lanes, the reference tap table
+test-err-l%:
+	@mkdir -p $(UPD_DIR)
+	@echo "test-err-l$*: building zr_err at $* lanes"
+	@$(VERILATOR) $(UPD_VFLAGS) -DZR_CFG_LANES=$* -Mdir $(UPD_DIR)/err-l$* \
+	  --top-module tb_zr_err -f rtl/err/zr_err.f \
+	  dv/unit/err/zr_err_chk.sv dv/unit/err/tb_zr_err.sv \
+	  >$(UPD_DIR)/err-l$*.build.log 2>&1 \
+	  || { tail -40 $(UPD_DIR)/err-l$*.build.log; echo "test-err-l$*: build failed"; exit 1; }
+	@echo "test-err-l$*: running"
+	@$(UPD_DIR)/err-l$*/Vtb_zr_err
+
+# zr_upd at L lanes with the reference or the test tap table
+test-upd-l%-ref:
+	@$(MAKE) --no-print-directory upd-run UPD_LANES=$* UPD_TABLE=ref UPD_DEFS=
+
+test-upd-l%-test:
+	@$(MAKE) --no-print-directory upd-run UPD_LANES=$* UPD_TABLE=test UPD_DEFS=-DZR_CFG_TAPS_TEST
+
+.PHONY: upd-run
+upd-run:
+	@mkdir -p $(UPD_DIR)
+	@echo "test-upd-l$(UPD_LANES)-$(UPD_TABLE): building zr_upd at $(UPD_LANES) lanes"
+	@$(VERILATOR) $(UPD_VFLAGS) -DZR_CFG_LANES=$(UPD_LANES) $(UPD_DEFS) \
+	  -Mdir $(UPD_DIR)/upd-l$(UPD_LANES)-$(UPD_TABLE) --top-module tb_zr_upd \
+	  -f rtl/upd/zr_upd.f dv/unit/upd/zr_upd_chk.sv dv/unit/upd/tb_zr_upd.sv \
+	  >$(UPD_DIR)/upd-l$(UPD_LANES)-$(UPD_TABLE).build.log 2>&1 \
+	  || { tail -40 $(UPD_DIR)/upd-l$(UPD_LANES)-$(UPD_TABLE).build.log; \
+	       echo "test-upd-l$(UPD_LANES)-$(UPD_TABLE): build failed"; exit 1; }
+	@echo "test-upd-l$(UPD_LANES)-$(UPD_TABLE): running"
+	@$(UPD_DIR)/upd-l$(UPD_LANES)-$(UPD_TABLE)/Vtb_zr_upd

@@ -1,0 +1,1 @@
+rtl/err/zr_err.v

@@ -1,0 +1,5 @@
+rtl/upd/zr_upd.v
+rtl/upd/zr_upd_slice.v
+rtl/upd/zr_upd_coef.v
+rtl/upd/zr_upd_rsym.v
+rtl/upd/zr_upd_host.v
