@@ -139,9 +139,9 @@ Tap events
 The tap register sees at most one event per beat, in this priority:
 reacquisition, preload commit, normal update (unless the filter is frozen).
 A reacquisition command that would fall on a beat that carries a commit
-marker is moved to the following beat. Each event advances the 5-bit tap
-epoch. Updates computed from a beat filtered with an older epoch are
-discarded.
+marker is moved to the following beat. A reacquisition and a preload each
+advance the 5-bit tap epoch, and a normal update does not. Updates computed
+from a beat filtered with an older epoch are discarded.
 
 Reset
 -----
