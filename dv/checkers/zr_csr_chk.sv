@@ -1,0 +1,187 @@
+// Register block checker
+
+module zr_csr_chk (
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pready,
+    pslverr,
+    irq,
+    csr_sb,
+    dmap_sb,
+    csr_snap,
+    csr_tap_we,
+    locked,
+    settings
+);
+
+  `include "zr_params.vh"
+
+  localparam int L = ZR_LANES;
+  localparam int SETTINGS_W = 512;
+
+  input logic clk;
+  input logic rst_n;
+  input logic psel;
+  input logic penable;
+  input logic pwrite;
+  input logic [11:0] paddr;
+  input logic [31:0] pwdata;
+  input logic [3:0] pstrb;
+  input logic pready;
+  input logic pslverr;
+  input logic irq;
+  input logic [ZR_SB_W-1:0] csr_sb;
+  input logic [ZR_SB_W-1:0] dmap_sb;
+  input logic csr_snap;
+  input logic csr_tap_we;
+  input logic locked;
+  input logic [SETTINGS_W-1:0] settings;
+
+  logic sb_vld;
+  logic sb_cmt;
+  logic sb_scmt;
+  logic sb_reacq;
+  logic sb_pre;
+  logic [ZR_OFF_W-1:0] sb_off;
+  logic [ZR_SOFF_W-1:0] sb_soff;
+  logic drain;
+
+  assign sb_vld = csr_sb[ZR_SB_VLD];
+  assign sb_cmt = csr_sb[ZR_SB_CMT];
+  assign sb_scmt = csr_sb[ZR_SB_SCMT];
+  assign sb_reacq = csr_sb[ZR_SB_REACQ];
+  assign sb_pre = csr_sb[ZR_SB_PRE];
+  assign sb_off = csr_sb[ZR_SB_OFF_LSB+:ZR_OFF_W];
+  assign sb_soff = csr_sb[ZR_SB_SOFF_LSB+:ZR_SOFF_W];
+  assign drain = dmap_sb[ZR_SB_VLD] && dmap_sb[ZR_SB_CMT];
+
+  // Track the markers of the commit in flight
+  logic cmt_seen;
+  logic scmt_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmt_seen  <= 1'b0;
+      scmt_seen <= 1'b0;
+    end else if (!locked) begin
+      cmt_seen  <= 1'b0;
+      scmt_seen <= 1'b0;
+    end else begin
+      cmt_seen  <= cmt_seen || sb_cmt;
+      scmt_seen <= scmt_seen || sb_scmt;
+    end
+  end
+
+  // Outputs held in reset
+  a_pready_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready)
+  else $error("zr_csr_chk: pready high in reset");
+
+  a_irq_reset :
+  assert property (@(posedge clk) !rst_n |-> !irq)
+  else $error("zr_csr_chk: irq high in reset");
+
+  a_sb_reset :
+  assert property (@(posedge clk) !rst_n |-> (csr_sb == '0))
+  else $error("zr_csr_chk: sideband not cleared in reset");
+
+  // APB handshake
+  a_slverr_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> (psel && penable && pready))
+  else $error("zr_csr_chk: pslverr outside a completing access phase");
+
+  a_enable_select :
+  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel)
+  else $error("zr_csr_chk: penable without psel");
+
+  a_setup_access :
+  assert property (@(posedge clk) disable iff (!rst_n) (psel && !penable) |=> (psel && penable))
+  else $error("zr_csr_chk: setup phase not followed by an access phase");
+
+  a_setup_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (psel && !penable) |=> ($stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  )))
+  else $error("zr_csr_chk: transfer changed between setup and access");
+
+  a_wait_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (psel && penable && !pready) |=> (psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  )))
+  else $error("zr_csr_chk: transfer changed during a wait state");
+
+  // Sideband fields
+  a_vld_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_vld |=> sb_vld)
+  else $error("zr_csr_chk: vld fell while out of reset");
+
+  a_marks_vld :
+  assert property (@(posedge clk) disable iff (!rst_n) (sb_cmt || sb_scmt || sb_reacq || sb_pre) |-> sb_vld)
+  else $error("zr_csr_chk: sideband flag on a beat without vld");
+
+  a_off_range :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_cmt |-> (int'(sb_off) < L))
+  else $error("zr_csr_chk: off %0d not below L", sb_off);
+
+  a_soff_range :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_scmt |-> (int'(sb_soff) < 2 * L))
+  else $error("zr_csr_chk: soff %0d not below 2L", sb_soff);
+
+  a_pre_with_cmt :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_pre |-> sb_cmt)
+  else $error("zr_csr_chk: pre without cmt");
+
+  a_reacq_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_reacq |-> !sb_cmt)
+  else $error("zr_csr_chk: reacq on the commit beat");
+
+  // Commit markers and lock
+  a_marks_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) (sb_cmt || sb_scmt) |-> locked)
+  else $error("zr_csr_chk: marker set with the bank unlocked");
+
+  a_one_cmt :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_cmt |-> !cmt_seen)
+  else $error("zr_csr_chk: second cmt in one commit");
+
+  a_one_scmt :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_scmt |-> !scmt_seen)
+  else $error("zr_csr_chk: second scmt in one commit");
+
+  a_scmt_first :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_cmt |-> (scmt_seen || sb_scmt))
+  else $error("zr_csr_chk: cmt before scmt");
+
+  a_lock_until_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) (locked && (cmt_seen || scmt_seen) && !drain) |=> locked)
+  else $error("zr_csr_chk: bank unlocked with a marker in flight");
+
+  a_settings_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) locked |=> $stable(settings))
+  else $error("zr_csr_chk: setting changed while locked");
+
+  // One-cycle command pulses
+  a_snap_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_snap |=> !csr_snap)
+  else $error("zr_csr_chk: csr_snap longer than one cycle");
+
+  a_tap_we_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_tap_we |=> !csr_tap_we)
+  else $error("zr_csr_chk: csr_tap_we longer than one cycle");
+
+endmodule
