@@ -146,7 +146,16 @@ from a beat filtered with an older epoch are discarded.
 Reset
 -----
 
-``rst_n`` resets the whole block; there is one clock domain. While ``rst_n``
-is low, and until the synchronized reset is released two rising edges after
-``rst_n`` rises, ``pready``, ``fec_vld``, ``syn_stb`` and ``irq`` are low and
-``syn_phase`` holds 0. No APB transfer is accepted during that time.
+``rst_n`` resets the whole block, because there is one clock domain. It is
+asserted asynchronously and released through a two-stage synchronizer. While
+``rst_n`` is low, and until the third rising edge after it rises, ``pready``,
+``fec_vld``, ``syn_stb`` and ``irq`` are low, ``syn_phase`` holds 0 and no
+APB transfer is accepted. At that third edge ``pready`` rises and the input
+sideband becomes valid. The beat on the ADC ports in the following cycle is
+beat 0, with symbol index 0, and zr_fe samples it at the fourth edge. A
+transfer whose access phase is in progress when reset is asserted is dropped.
+
+Registers
+---------
+
+.. include:: registers.rst
