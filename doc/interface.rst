@@ -155,7 +155,4 @@ sideband becomes valid. The beat on the ADC ports in the following cycle is
 beat 0, with symbol index 0, and zr_fe samples it at the fourth edge. A
 transfer whose access phase is in progress when reset is asserted is dropped.
 
-Registers
----------
-
 .. include:: registers.rst
