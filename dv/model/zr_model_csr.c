@@ -1,0 +1,558 @@
+/* Reference model of zr_csr */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "zr_model_int.h"
+
+/* Register addresses */
+enum {
+  REG_ID = 0x000,
+  REG_CONFIG = 0x004,
+  REG_CMD = 0x010,
+  REG_CMT_CTRL = 0x014,
+  REG_CMT_IDX_LO = 0x018,
+  REG_CMT_IDX_HI = 0x01C,
+  REG_STATUS = 0x020,
+  REG_INDEX_LO = 0x024,
+  REG_INDEX_HI = 0x028,
+  REG_INT_STATUS = 0x030,
+  REG_INT_ENABLE = 0x034,
+  REG_MODE = 0x100,
+  REG_FE_CTRL = 0x110,
+  REG_TR_CTRL = 0x120,
+  REG_TR_SYN = 0x124,
+  REG_ERR_CMA_BEATS = 0x130,
+  REG_ERR_QAM_THR_HI = 0x14C,
+  REG_UPD_CTRL = 0x160,
+  REG_UPD_SPIKE = 0x164,
+  REG_FOE_CTRL = 0x170,
+  REG_CPR_CTRL = 0x180,
+  REG_DMAP_CTRL = 0x190,
+  REG_CNT_TAP_SAT = 0x200,
+  REG_CNT_TR_SAT = 0x204,
+  REG_CNT_SLIP = 0x208,
+  REG_SLIP_IDX_LO = 0x210,
+  REG_SLIP_IDX_HI = 0x214,
+  REG_FE_POW = 0x218,
+  REG_TR_FINE = 0x21C,
+  REG_FOE_FREQ = 0x220,
+  REG_SNAP_SEQ = 0x224,
+  REG_TAP_EPOCH = 0x228,
+  REG_TAP_BASE = 0x800,
+  REG_TAP_END = 0xA00
+};
+
+#define ZR_ID 0x5A520100u
+
+/* Command and status bits */
+#define CMD_REACQ 0x1u
+#define CMD_SNAP 0x2u
+#define CMD_CNT_CLR 0x4u
+#define CMT_ARM 0x1u
+#define CMT_CANCEL 0x2u
+#define CMT_PRE 0x4u
+#define CMT_NEXT 0x8u
+#define ST_ARMED 0x001u
+#define ST_MARKED 0x002u
+#define ST_LOCKED 0x004u
+#define ST_DONE 0x008u
+#define ST_ARM_REFUSED 0x010u
+#define ST_CANCEL_REFUSED 0x020u
+#define ST_PRE 0x040u
+#define ST_RDE 0x100u
+#define INT_CMT_DONE 0x01u
+#define INT_CMT_FAIL 0x02u
+#define INT_TAP_SAT 0x04u
+#define INT_TR_SAT 0x08u
+#define INT_SLIP 0x10u
+#define INT_MASK 0x1Fu
+
+/* Shadowed registers, their writable bits and reset values */
+enum {
+  SH_MODE,
+  SH_FE_CTRL,
+  SH_TR_CTRL,
+  SH_TR_SYN,
+  SH_CMA_BEATS,
+  SH_CMA_R2,
+  SH_QPSK_R2,
+  SH_QAM_R2A,
+  SH_QAM_R2B,
+  SH_QAM_R2C,
+  SH_QAM_THR_LO,
+  SH_QAM_THR_HI,
+  SH_UPD_CTRL,
+  SH_UPD_SPIKE,
+  SH_FOE_CTRL,
+  SH_CPR_CTRL,
+  SH_DMAP_CTRL,
+  SH_CMT_IDX_LO,
+  SH_CMT_IDX_HI,
+  SH_COUNT
+};
+
+static const struct {
+  uint32_t addr;
+  uint32_t mask;
+} shadow_regs[SH_COUNT] = {
+    {REG_MODE, 0x00000001u},      {REG_FE_CTRL, 0x00000F01u},
+    {REG_TR_CTRL, 0x001F1F01u},   {REG_TR_SYN, 0x0000FFFFu},
+    {0x130, 0x0000FFFFu},         {0x134, 0x0000FFFFu},
+    {0x138, 0x0000FFFFu},         {0x13C, 0x0000FFFFu},
+    {0x140, 0x0000FFFFu},         {0x144, 0x0000FFFFu},
+    {0x148, 0x0000FFFFu},         {0x14C, 0x0000FFFFu},
+    {REG_UPD_CTRL, 0x0F0F0F03u},  {REG_UPD_SPIKE, 0x0000FFFFu},
+    {REG_FOE_CTRL, 0x000F0F01u},  {REG_CPR_CTRL, 0x0000FF01u},
+    {REG_DMAP_CTRL, 0x000000FFu}, {REG_CMT_IDX_LO, 0xFFFFFFFFu},
+    {REG_CMT_IDX_HI, 0xFFFFFFFFu},
+};
+
+/* A transfer accepted in the access phase, applied at its edge */
+typedef struct {
+  int valid;
+  int write;
+  int refused;
+  uint32_t addr;
+  uint32_t wdata;
+  uint32_t strb;
+} csr_xfer;
+
+struct zr_csr {
+  int lanes;
+  int upd_lanes;
+  uint32_t shadow[SH_COUNT];
+  uint32_t int_status;
+  uint32_t int_enable;
+  int armed;
+  int marked;
+  int done;
+  int arm_refused;
+  int cancel_refused;
+  int pre;
+  uint64_t cmt_s;
+  int cmt_placed;
+  int scmt_placed;
+  int reacq_pending;
+  uint32_t index_hi;
+  uint32_t slip_hi;
+  uint32_t cnt_tap_sat;
+  uint32_t cnt_tr_sat;
+  uint32_t cnt_slip;
+  uint32_t fe_pow;
+  int64_t next_beat;
+  const zr_upd *upd;
+  csr_xfer xfer;
+  zr_csr_out out;
+};
+
+zr_csr *zr_csr_new(int lanes) {
+  zr_csr *u = calloc(1, sizeof(*u));
+  u->lanes = lanes;
+  u->upd_lanes = ZR_UPD_LANES_L(lanes);
+  return u;
+}
+
+void zr_csr_free(zr_csr *u) { free(u); }
+
+void zr_csr_attach_upd(zr_csr *u, const zr_upd *upd) { u->upd = upd; }
+
+static int shadow_index(uint32_t addr) {
+  for (int i = 0; i < SH_COUNT; i++)
+    if (shadow_regs[i].addr == addr) return i;
+  return -1;
+}
+
+static uint32_t field(uint32_t word, int lsb, int width) {
+  return (word >> lsb) & ((1u << width) - 1);
+}
+
+/* Drive the csr_* settings from the shadow bank */
+static void drive_cfg(const zr_csr *u, zr_cfg *cfg) {
+  const uint32_t *s = u->shadow;
+  cfg->fmt = (int)field(s[SH_MODE], 0, 1);
+  cfg->dc_en = (int)field(s[SH_FE_CTRL], 0, 1);
+  cfg->dc_shift = (int)field(s[SH_FE_CTRL], 8, ZR_DC_SHIFT_W);
+  cfg->tr_en = (int)field(s[SH_TR_CTRL], 0, 1);
+  cfg->tr_kp = (int)field(s[SH_TR_CTRL], 8, ZR_TR_KP_W);
+  cfg->tr_ki = (int)field(s[SH_TR_CTRL], 16, ZR_TR_KI_W);
+  cfg->tr_dly = (int)field(s[SH_TR_SYN], 0, ZR_TR_DLY_W);
+  cfg->tr_ivl = (int)field(s[SH_TR_SYN], 8, ZR_TR_IVL_W);
+  cfg->cma_beats = (int)field(s[SH_CMA_BEATS], 0, ZR_CMA_BEATS_W);
+  cfg->cma_r2 = (int)field(s[SH_CMA_R2], 0, ZR_R2_W);
+  cfg->qpsk_r2 = (int)field(s[SH_QPSK_R2], 0, ZR_R2_W);
+  cfg->qam_r2a = (int)field(s[SH_QAM_R2A], 0, ZR_R2_W);
+  cfg->qam_r2b = (int)field(s[SH_QAM_R2B], 0, ZR_R2_W);
+  cfg->qam_r2c = (int)field(s[SH_QAM_R2C], 0, ZR_R2_W);
+  cfg->qam_thr_lo = (int)field(s[SH_QAM_THR_LO], 0, ZR_R2_W);
+  cfg->qam_thr_hi = (int)field(s[SH_QAM_THR_HI], 0, ZR_R2_W);
+  cfg->upd_msel = (int)field(s[SH_UPD_CTRL], 0, ZR_MSEL_W);
+  cfg->upd_step = (int)field(s[SH_UPD_CTRL], 8, ZR_STEP_W);
+  cfg->upd_freeze = (int)field(s[SH_UPD_CTRL], 16, ZR_NFILT);
+  cfg->upd_leak = (int)field(s[SH_UPD_CTRL], 24, ZR_LEAK_W);
+  cfg->upd_spike = (int)field(s[SH_UPD_SPIKE], 0, ZR_TAP_W);
+  cfg->foe_en = (int)field(s[SH_FOE_CTRL], 0, 1);
+  cfg->foe_avg = (int)field(s[SH_FOE_CTRL], 8, ZR_FOE_AVG_W);
+  cfg->foe_alpha = (int)field(s[SH_FOE_CTRL], 16, ZR_FOE_ALPHA_W);
+  cfg->cpr_en = (int)field(s[SH_CPR_CTRL], 0, 1);
+  cfg->slip_thr = (int)field(s[SH_CPR_CTRL], 8, ZR_SLIP_THR_W);
+  cfg->llr_scale = (int)field(s[SH_DMAP_CTRL], 0, ZR_LLR_SCALE_W);
+}
+
+void zr_csr_reset(zr_csr *u, zr_csr_out *out) {
+  const zr_upd *upd = u->upd;
+  int lanes = u->lanes;
+  memset(u, 0, sizeof(*u));
+  u->lanes = lanes;
+  u->upd_lanes = ZR_UPD_LANES_L(lanes);
+  u->upd = upd;
+
+  u->shadow[SH_MODE] = ZR_RST_FMT;
+  u->shadow[SH_FE_CTRL] = ZR_RST_DC_EN | ZR_RST_DC_SHIFT << 8;
+  u->shadow[SH_TR_CTRL] = ZR_RST_TR_EN | ZR_RST_TR_KP << 8 | ZR_RST_TR_KI << 16;
+  u->shadow[SH_TR_SYN] = ZR_RST_TR_DLY | ZR_RST_TR_IVL << 8;
+  u->shadow[SH_CMA_BEATS] = ZR_RST_CMA_BEATS;
+  u->shadow[SH_CMA_R2] = ZR_RST_CMA_R2;
+  u->shadow[SH_QPSK_R2] = ZR_RST_QPSK_R2;
+  u->shadow[SH_QAM_R2A] = ZR_RST_QAM_R2A;
+  u->shadow[SH_QAM_R2B] = ZR_RST_QAM_R2B;
+  u->shadow[SH_QAM_R2C] = ZR_RST_QAM_R2C;
+  u->shadow[SH_QAM_THR_LO] = ZR_RST_QAM_THR_LO;
+  u->shadow[SH_QAM_THR_HI] = ZR_RST_QAM_THR_HI;
+  u->shadow[SH_UPD_CTRL] = (uint32_t)ZR_RST_MSEL_L(lanes) | ZR_RST_STEP << 8 |
+                           ZR_RST_FREEZE << 16 | ZR_RST_LEAK << 24;
+  u->shadow[SH_UPD_SPIKE] = ZR_RST_SPIKE;
+  u->shadow[SH_FOE_CTRL] = ZR_RST_FOE_EN | ZR_RST_FOE_AVG << 8 | ZR_RST_FOE_ALPHA << 16;
+  u->shadow[SH_CPR_CTRL] = ZR_RST_CPR_EN | ZR_RST_SLIP_THR << 8;
+  u->shadow[SH_DMAP_CTRL] = ZR_RST_LLR_SCALE;
+
+  u->out.beat = -1;
+  drive_cfg(u, &u->out.cfg);
+  *out = u->out;
+}
+
+static int locked(const zr_csr *u) { return u->armed || u->marked; }
+
+static uint64_t input_index(const zr_csr *u) { return (uint64_t)u->next_beat * (uint64_t)u->lanes; }
+
+static uint64_t commit_index(const zr_csr *u) {
+  return (uint64_t)u->shadow[SH_CMT_IDX_HI] << 32 | u->shadow[SH_CMT_IDX_LO];
+}
+
+/* Markers that the beat set at the coming edge would carry */
+static void markers(const zr_csr *u, int *cmt, int *off, int *scmt, int *soff) {
+  uint64_t ib = input_index(u);
+  uint64_t lanes = (uint64_t)u->lanes;
+  *cmt = *scmt = *off = *soff = 0;
+  if (!locked(u)) return;
+  uint64_t s = u->cmt_s;
+  uint64_t p = 2 * s - 10 - ZR_SMP_LOOKBACK;
+  if (!u->cmt_placed && s >= ib && s < ib + lanes) {
+    *cmt = 1;
+    *off = (int)(s - ib);
+  }
+  if (!u->scmt_placed && p >= 2 * ib && p < 2 * ib + 2 * lanes) {
+    *scmt = 1;
+    *soff = (int)(p - 2 * ib);
+  }
+}
+
+static uint32_t status_word(const zr_csr *u, const zr_csr_in *in) {
+  uint32_t st = 0;
+  if (u->armed) st |= ST_ARMED;
+  if (u->marked) st |= ST_MARKED;
+  if (locked(u)) st |= ST_LOCKED;
+  if (u->done) st |= ST_DONE;
+  if (u->arm_refused) st |= ST_ARM_REFUSED;
+  if (u->cancel_refused) st |= ST_CANCEL_REFUSED;
+  if (u->pre && locked(u)) st |= ST_PRE;
+  if (in->err_rde) st |= ST_RDE;
+  return st;
+}
+
+static int tap_word(uint32_t addr) {
+  return addr >= REG_TAP_BASE && addr < REG_TAP_END ? (int)((addr - REG_TAP_BASE) >> 2) : -1;
+}
+
+/* Merge a write under its byte strobes */
+static uint32_t merge(uint32_t old, uint32_t wdata, uint32_t strb, uint32_t mask) {
+  uint32_t bytes = 0;
+  for (int i = 0; i < 4; i++)
+    if ((strb >> i) & 1) bytes |= 0xFFu << (8 * i);
+  return ((old & ~bytes) | (wdata & bytes)) & mask;
+}
+
+static uint32_t read_reg(const zr_csr *u, const zr_csr_in *in, uint32_t addr, int *err) {
+  *err = 0;
+  int sh = shadow_index(addr);
+  if (sh >= 0) return u->shadow[sh];
+  int c = tap_word(addr);
+  if (c >= 0) {
+    if (c >= ZR_NCOEF) {
+      *err = 1;
+      return 0;
+    }
+    return zr_upd_snap_word(u->upd, c);
+  }
+  switch (addr) {
+    case REG_ID:
+      return ZR_ID;
+    case REG_CONFIG:
+      return (uint32_t)u->lanes | (uint32_t)u->upd_lanes << 8;
+    case REG_CMD:
+    case REG_CMT_CTRL:
+      return 0;
+    case REG_STATUS:
+      return status_word(u, in);
+    case REG_INDEX_LO:
+      return (uint32_t)input_index(u);
+    case REG_INDEX_HI:
+      return u->index_hi;
+    case REG_INT_STATUS:
+      return u->int_status;
+    case REG_INT_ENABLE:
+      return u->int_enable;
+    case REG_CNT_TAP_SAT:
+      return u->cnt_tap_sat;
+    case REG_CNT_TR_SAT:
+      return u->cnt_tr_sat;
+    case REG_CNT_SLIP:
+      return u->cnt_slip;
+    case REG_SLIP_IDX_LO:
+      return (uint32_t)in->slip_idx;
+    case REG_SLIP_IDX_HI:
+      return u->slip_hi;
+    case REG_FE_POW:
+      return u->fe_pow;
+    case REG_TR_FINE:
+      return (uint32_t)in->tr_fine & 0xFFFFu;
+    case REG_FOE_FREQ:
+      return (uint32_t)in->foe_freq & 0xFFFFu;
+    case REG_SNAP_SEQ:
+      return (uint32_t)in->upd.snap_seq & 0xFFFFu;
+    case REG_TAP_EPOCH:
+      return (uint32_t)in->upd.epoch & ZR_EPOCH_MASK;
+    default:
+      *err = 1;
+      return 0;
+  }
+}
+
+/* Decide whether a write is refused, from the state in the access phase */
+static int write_refused(const zr_csr *u, uint32_t addr, uint32_t wdata, uint32_t strb) {
+  int sh = shadow_index(addr);
+  if (sh >= 0) {
+    if (locked(u)) return 1;
+    if (sh == SH_UPD_CTRL) {
+      uint32_t next = merge(u->shadow[sh], wdata, strb, shadow_regs[sh].mask);
+      if ((1 << field(next, 0, ZR_MSEL_W)) > u->upd_lanes) return 1;
+    }
+    return 0;
+  }
+  int c = tap_word(addr);
+  if (c >= 0) return c >= ZR_NCOEF || locked(u) || (strb & 0xF) != 0xF;
+  switch (addr) {
+    case REG_CMD:
+    case REG_INT_STATUS:
+    case REG_INT_ENABLE:
+      return 0;
+    case REG_CMT_CTRL: {
+      if (!(strb & 1)) return 0;
+      int arm = wdata & CMT_ARM, cancel = wdata & CMT_CANCEL;
+      if (arm && cancel) return 1;
+      if (arm) {
+        if (locked(u)) return 1;
+        if (wdata & CMT_NEXT) return 0;
+        return commit_index(u) < input_index(u) + 3 * (uint64_t)u->lanes;
+      }
+      if (cancel) {
+        int cmt, off, scmt, soff;
+        markers(u, &cmt, &off, &scmt, &soff);
+        return !u->armed || cmt || scmt;
+      }
+      return 0;
+    }
+    default:
+      return 1;
+  }
+}
+
+int zr_csr_apb(zr_csr *u, const zr_csr_in *in, int write, uint32_t addr,
+               uint32_t wdata, uint32_t strb, uint32_t *rdata) {
+  addr &= 0xFFCu;
+  *rdata = 0;
+  if (u->xfer.valid)
+    fprintf(stderr, "zr_model: a second APB transfer before the same edge replaces the first\n");
+  u->xfer.valid = 1;
+  u->xfer.write = write;
+  u->xfer.refused = 0;
+  u->xfer.addr = addr;
+  u->xfer.wdata = wdata;
+  u->xfer.strb = strb & 0xF;
+  if (!write) {
+    int err;
+    uint32_t v = read_reg(u, in, addr, &err);
+    if (err) u->xfer.valid = 0;
+    *rdata = err ? 0 : v;
+    return err;
+  }
+  int err = write_refused(u, addr, wdata, strb & 0xF);
+
+  /* Keep refused arms and cancels, which still set status bits */
+  if (err && addr == REG_CMT_CTRL && (strb & 1) && !((wdata & CMT_ARM) && (wdata & CMT_CANCEL))) {
+    u->xfer.refused = 1;
+    return err;
+  }
+  if (err) u->xfer.valid = 0;
+  return err;
+}
+
+static uint32_t sat_add(uint32_t acc, uint32_t x) {
+  uint64_t s = (uint64_t)acc + x;
+  return s > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)s;
+}
+
+/* Apply the transfer of this edge. Returns the interrupt bits it raises. */
+static uint32_t apply_xfer(zr_csr *u, const zr_csr_in *in, zr_csr_out *out,
+                           int *reacq, int *cnt_clr, uint32_t *int_clear) {
+  csr_xfer *x = &u->xfer;
+  uint32_t raise = 0;
+  if (!x->valid) return 0;
+  x->valid = 0;
+
+  if (!x->write) {
+    if (x->addr == REG_INDEX_LO) u->index_hi = (uint32_t)(input_index(u) >> 32);
+    if (x->addr == REG_SLIP_IDX_LO) u->slip_hi = (uint32_t)(in->slip_idx >> 32);
+    return 0;
+  }
+
+  /* Set the refusal status */
+  if (x->refused) {
+    if (x->wdata & CMT_ARM) {
+      u->arm_refused = 1;
+      raise |= INT_CMT_FAIL;
+    } else {
+      u->cancel_refused = 1;
+    }
+    return raise;
+  }
+
+  int sh = shadow_index(x->addr);
+  if (sh >= 0) {
+    u->shadow[sh] = merge(u->shadow[sh], x->wdata, x->strb, shadow_regs[sh].mask);
+    return 0;
+  }
+  int c = tap_word(x->addr);
+  if (c >= 0) {
+    out->cmd.we = 1;
+    out->cmd.addr = c;
+    out->cmd.wdata = x->wdata;
+    return 0;
+  }
+  switch (x->addr) {
+    case REG_CMD:
+      if (x->strb & 1) {
+        if (x->wdata & CMD_REACQ) *reacq = 1;
+        if (x->wdata & CMD_SNAP) out->cmd.snap = 1;
+        if (x->wdata & CMD_CNT_CLR) *cnt_clr = 1;
+      }
+      break;
+    case REG_INT_STATUS:
+      *int_clear = merge(0, x->wdata, x->strb, INT_MASK);
+      break;
+    case REG_INT_ENABLE:
+      u->int_enable = merge(u->int_enable, x->wdata, x->strb, INT_MASK);
+      break;
+    case REG_CMT_CTRL:
+      if (!(x->strb & 1)) break;
+      if (x->wdata & CMT_ARM) {
+        if (x->wdata & CMT_NEXT) {
+          uint64_t s = input_index(u) + 3 * (uint64_t)u->lanes;
+          u->shadow[SH_CMT_IDX_LO] = (uint32_t)s;
+          u->shadow[SH_CMT_IDX_HI] = (uint32_t)(s >> 32);
+        }
+        u->armed = 1;
+        u->marked = 0;
+        u->done = 0;
+        u->arm_refused = 0;
+        u->pre = (x->wdata & CMT_PRE) != 0;
+        u->cmt_s = commit_index(u);
+        u->cmt_placed = 0;
+        u->scmt_placed = 0;
+      } else if (x->wdata & CMT_CANCEL) {
+        u->armed = 0;
+        u->cancel_refused = 0;
+        raise |= INT_CMT_FAIL;
+      }
+      break;
+    default:
+      break;
+  }
+  return raise;
+}
+
+void zr_csr_step(zr_csr *u, const zr_csr_in *in, zr_csr_out *out) {
+  uint32_t raise = 0;
+  uint32_t int_clear = 0;
+  int reacq = 0, cnt_clr = 0;
+  uint32_t irq_cause = u->int_status & u->int_enable;
+
+  *out = u->out;
+  out->cmd.snap = 0;
+  out->cmd.we = 0;
+  out->ready = 1;
+
+  /* Complete the commit at zr_dmap */
+  if (in->dmap_sb.vld && in->dmap_sb.cmt && u->marked) {
+    u->marked = 0;
+    u->done = 1;
+    raise |= INT_CMT_DONE;
+  }
+
+  /* Mark the next input beat */
+  zr_sb sb;
+  memset(&sb, 0, sizeof(sb));
+  sb.vld = 1;
+  markers(u, &sb.cmt, &sb.off, &sb.scmt, &sb.soff);
+  if (sb.cmt) {
+    sb.pre = u->pre;
+    u->cmt_placed = 1;
+  }
+  if (sb.scmt) u->scmt_placed = 1;
+  if (sb.cmt || sb.scmt) {
+    u->armed = 0;
+    u->marked = 1;
+  }
+  if (u->reacq_pending && !sb.cmt) {
+    sb.reacq = 1;
+    u->reacq_pending = 0;
+  }
+
+  /* Apply the host transfer */
+  raise |= apply_xfer(u, in, out, &reacq, &cnt_clr, &int_clear);
+  if (reacq) u->reacq_pending = 1;
+
+  out->sb = sb;
+  out->beat = u->next_beat;
+  u->next_beat++;
+
+  /* Update counters and readouts */
+  if (cnt_clr) {
+    u->cnt_tap_sat = u->cnt_tr_sat = u->cnt_slip = 0;
+  } else {
+    u->cnt_tap_sat = sat_add(u->cnt_tap_sat, (uint32_t)in->upd.sat_cnt);
+    u->cnt_tr_sat = sat_add(u->cnt_tr_sat, in->tr_sat ? 1u : 0u);
+    u->cnt_slip = sat_add(u->cnt_slip, (uint32_t)in->slip_cnt);
+  }
+  if (in->fe_sb.vld) u->fe_pow = (uint32_t)in->fe_pow & 0xFFFFFFu;
+
+  /* Raise interrupts, events before clears */
+  if (in->upd.sat_cnt) raise |= INT_TAP_SAT;
+  if (in->tr_sat) raise |= INT_TR_SAT;
+  if (in->slip_cnt) raise |= INT_SLIP;
+  u->int_status = (u->int_status & ~int_clear) | raise;
+  out->irq = irq_cause != 0;
+
+  drive_cfg(u, &out->cfg);
+  u->out = *out;
+}

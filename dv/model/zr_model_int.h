@@ -1,0 +1,237 @@
+/* Reference model internals */
+#ifndef ZR_MODEL_INT_H
+#define ZR_MODEL_INT_H
+
+#include <stdint.h>
+#include <stdio.h>
+
+#include "zr_model.h"
+#include "zr_model_back.h"
+#include "zr_params_gen.h"
+
+#define ZR_MAX_UPD 8
+#define ZR_MAX_WIN (ZR_MAX_SMPS + 19)
+#define ZR_EPOCH_MASK ((1 << ZR_EPOCH_W) - 1)
+
+/* Component order of every sample and symbol bus */
+enum { ZR_XI, ZR_XQ, ZR_YI, ZR_YQ, ZR_NCOMP };
+
+/* Settings as zr_csr drives them on its csr_* ports */
+typedef struct {
+  int fmt;
+  int dc_en;
+  int dc_shift;
+  int tr_en;
+  int tr_kp;
+  int tr_ki;
+  int tr_dly;
+  int tr_ivl;
+  int cma_beats;
+  int cma_r2;
+  int qpsk_r2;
+  int qam_r2a;
+  int qam_r2b;
+  int qam_r2c;
+  int qam_thr_lo;
+  int qam_thr_hi;
+  int upd_msel;
+  int upd_step;
+  int upd_freeze;
+  int upd_leak;
+  int upd_spike;
+  int foe_en;
+  int foe_avg;
+  int foe_alpha;
+  int cpr_en;
+  int slip_thr;
+  int llr_scale;
+} zr_cfg;
+
+/* Host tap window and commands toward zr_upd */
+typedef struct {
+  int snap;
+  int addr;
+  int we;
+  uint32_t wdata;
+} zr_tap_cmd;
+
+/* A beat of 2L samples per component. beat is the stream beat number, kept
+ * by the model for tracing only, and -1 when vld is low. */
+typedef struct {
+  zr_sb sb;
+  int64_t beat;
+  int16_t v[ZR_NCOMP][ZR_MAX_SMPS];
+} zr_smp_beat;
+
+/* Window of 2L + 19 samples, sample 0 is 10 samples before the beat */
+typedef struct {
+  zr_sb sb;
+  int64_t beat;
+  int16_t v[ZR_NCOMP][ZR_MAX_WIN];
+} zr_win_beat;
+
+/* Equalizer output, one symbol per lane with the epoch of its taps */
+typedef struct {
+  zr_sb sb;
+  int64_t beat;
+  int16_t v[ZR_NCOMP][ZR_MAX_LANES];
+  int ep[ZR_MAX_LANES];
+} zr_sym_beat;
+
+/* Errors of the update slots */
+typedef struct {
+  zr_sb sb;
+  int64_t beat;
+  int16_t e[ZR_NCOMP][ZR_MAX_UPD];
+  int ep[ZR_MAX_UPD];
+  int rde;
+} zr_err_beat;
+
+/* Tap register as seen on upd_taps */
+typedef struct {
+  int32_t h[ZR_NCOEF][2];
+  int ep;
+  int pre;
+  int off;
+} zr_tap_bus;
+
+/* Fixed delay of n cycles for records of one size */
+typedef struct {
+  unsigned char *buf;
+  size_t size;
+  int depth;
+  int head;
+} zr_pipe;
+
+void zr_pipe_init(zr_pipe *p, size_t size, int depth);
+void zr_pipe_free(zr_pipe *p);
+void zr_pipe_clear(zr_pipe *p, const void *fill);
+void zr_pipe_shift(zr_pipe *p, const void *in, void *out);
+
+/* Arithmetic helpers */
+int64_t zr_rnd(int64_t x, int shift);
+int64_t zr_rnd_sym(int64_t x, int shift);
+int64_t zr_sat(int64_t x, int width, int *flag);
+int64_t zr_wrap(int64_t x, int width);
+int64_t zr_floor_div(int64_t x, int64_t d);
+
+/* Tracing */
+typedef struct {
+  int on;
+  int apb;
+  int64_t first;
+  int64_t last;
+  FILE *fp;
+} zr_trace;
+
+void zr_trace_init(zr_trace *t);
+int zr_trace_beat(const zr_trace *t, int64_t beat);
+void zr_trace_smp(const zr_trace *t, int lanes, uint64_t cycle,
+                  const char *unit, const zr_smp_beat *b);
+void zr_trace_sym(const zr_trace *t, int lanes, uint64_t cycle,
+                  const char *unit, const zr_sym_beat *b);
+void zr_trace_err(const zr_trace *t, int upd_lanes, uint64_t cycle,
+                  const zr_err_beat *b);
+void zr_trace_sb(FILE *fp, const zr_sb *sb);
+
+/* zr_fe */
+typedef struct zr_fe zr_fe;
+zr_fe *zr_fe_new(int lanes);
+void zr_fe_free(zr_fe *u);
+void zr_fe_reset(zr_fe *u);
+void zr_fe_step(zr_fe *u, const int8_t adc[ZR_NCOMP][ZR_MAX_SMPS],
+                const zr_sb *sb, int64_t beat, const zr_cfg *cfg,
+                zr_smp_beat *out, int *pow);
+
+/* zr_tr */
+typedef struct zr_tr zr_tr;
+typedef struct {
+  int64_t beat;
+  int64_t err;
+  int64_t prop;
+  int64_t intg;
+  int32_t tau;
+  int32_t integ;
+  int coarse;
+  int applied;
+} zr_tr_dbg;
+const zr_tr_dbg *zr_tr_debug(const zr_tr *u);
+zr_tr *zr_tr_new(int lanes);
+void zr_tr_free(zr_tr *u);
+void zr_tr_reset(zr_tr *u);
+void zr_tr_step(zr_tr *u, const zr_smp_beat *in, const zr_cfg *cfg,
+                zr_smp_beat *out, int *sat, int *fine, int *syn_phase,
+                int *syn_stb);
+
+/* zr_win */
+typedef struct zr_win zr_win;
+zr_win *zr_win_new(int lanes);
+void zr_win_free(zr_win *u);
+void zr_win_reset(zr_win *u);
+void zr_win_step(zr_win *u, const zr_smp_beat *in, const zr_smp_beat *after,
+                 zr_win_beat *out);
+
+/* zr_mimo */
+typedef struct zr_mimo zr_mimo;
+zr_mimo *zr_mimo_new(int lanes, const int *bw, const int *d);
+void zr_mimo_free(zr_mimo *u);
+void zr_mimo_reset(zr_mimo *u);
+void zr_mimo_step(zr_mimo *u, const zr_win_beat *in, const zr_tap_bus *taps,
+                  zr_sym_beat *out);
+
+/* zr_err */
+typedef struct zr_err zr_err;
+zr_err *zr_err_new(int lanes);
+void zr_err_free(zr_err *u);
+void zr_err_reset(zr_err *u);
+void zr_err_step(zr_err *u, const zr_sym_beat *in, const zr_cfg *cfg,
+                 zr_err_beat *out);
+int zr_upd_slot_lane(int lanes, int slot);
+
+/* zr_upd */
+typedef struct zr_upd zr_upd;
+typedef struct {
+  uint32_t tap_rdata;
+  int snap_seq;
+  int epoch;
+  int sat_cnt;
+} zr_upd_host;
+zr_upd *zr_upd_new(int lanes, const int *bw, const int *d);
+void zr_upd_free(zr_upd *u);
+void zr_upd_reset(zr_upd *u, zr_tap_bus *taps, zr_upd_host *host);
+void zr_upd_step(zr_upd *u, const zr_sb *csr_sb, const zr_win_beat *win,
+                 const zr_err_beat *err, const zr_cfg *cfg,
+                 const zr_tap_cmd *cmd, zr_tap_bus *taps, zr_upd_host *host);
+uint32_t zr_upd_snap_word(const zr_upd *u, int addr);
+
+/* zr_csr */
+typedef struct zr_csr zr_csr;
+typedef struct {
+  int fe_pow;
+  zr_sb fe_sb;
+  int tr_sat;
+  int tr_fine;
+  int err_rde;
+  int foe_freq;
+  int slip_cnt;
+  uint64_t slip_idx;
+  zr_sb dmap_sb;
+  zr_upd_host upd;
+} zr_csr_in;
+typedef struct {
+  zr_sb sb;
+  int64_t beat;
+  zr_cfg cfg;
+  zr_tap_cmd cmd;
+  int irq;
+  int ready;
+} zr_csr_out;
+zr_csr *zr_csr_new(int lanes);
+void zr_csr_free(zr_csr *u);
+void zr_csr_attach_upd(zr_csr *u, const zr_upd *upd);
+void zr_csr_reset(zr_csr *u, zr_csr_out *out);
+int zr_csr_apb(zr_csr *u, const zr_csr_in *in, int write, uint32_t addr,
+               uint32_t wdata, uint32_t strb, uint32_t *rdata);
+void zr_csr_step(zr_csr *u, const zr_csr_in *in, zr_csr_out *out);
+
+#endif
