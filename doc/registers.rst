@@ -190,7 +190,7 @@ Address Register       Bits   Field         Reset     Port
 0x110   FE_CTRL        0      DC_EN         1         ``csr_dc_en``
 0x110   FE_CTRL        11:8   DC_SHIFT      10        ``csr_dc_shift``
 0x120   TR_CTRL        0      TR_EN         1         ``csr_tr_en``
-0x120   TR_CTRL        12:8   KP            6         ``csr_tr_kp``
+0x120   TR_CTRL        12:8   KP            7         ``csr_tr_kp``
 0x120   TR_CTRL        20:16  KI            14        ``csr_tr_ki``
 0x124   TR_SYN         7:0    DLY           8         ``csr_tr_dly``
 0x124   TR_SYN         15:8   IVL           4         ``csr_tr_ivl``
@@ -222,7 +222,7 @@ Register       Reset
 ============== ===========================================
 MODE           0x00000001
 FE_CTRL        0x00000A01
-TR_CTRL        0x000E0601
+TR_CTRL        0x000E0701
 TR_SYN         0x00000408
 ERR_CMA_BEATS  0x00000800
 ERR_CMA_R2     0x000034CC
