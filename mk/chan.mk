@@ -51,7 +51,7 @@ BMODEL_SHAPES := 2_2 2_1 3_1 3_2
 $(BMODEL_DIR)/back_measure_%: dv/model/zr_model_back.c dv/model/zr_model_back.h \
     dv/model/zr_model_types.h $(BMODEL_DIR)/zr_params_gen.h
 	@gcc $(BMODEL_CFLAGS) -DZR_BACK_SELFTEST -DBK_CPR_WIN_HALF=$(word 1,$(subst _, ,$*)) \
-	  -DBK_CPR_METRIC_STEP=$(word 2,$(subst _, ,$*)) -o $@ dv/model/zr_model_back.c -lm
+	  -DBK_CPR_METRIC_STEP\(lanes\)=$(word 2,$(subst _, ,$*)) -o $@ dv/model/zr_model_back.c -lm
 
 .PHONY: back-measure
 back-measure: $(addprefix $(BMODEL_DIR)/back_measure_,$(BMODEL_SHAPES))

@@ -73,18 +73,23 @@ sub-block 0 of the beat in cycle ``c``.
 
 Two localparams in ``zr_cpr.v`` fix the shape of the metric:
 
-=============== ===== ==========================================================
-Localparam      Value Meaning
-=============== ===== ==========================================================
-CPR_WIN_HALF    2     The window is ``2 * 2 + 1`` = 5 sub-blocks, centred
-CPR_METRIC_STEP 2     Symbols at even positions in their sub-block are scored
-=============== ===== ==========================================================
+=============== ======= ========================================================
+Localparam      Value   Meaning
+=============== ======= ========================================================
+CPR_WIN_HALF    2       The window is ``2 * 2 + 1`` = 5 sub-blocks, centred
+CPR_METRIC_STEP 1 or 2  Every symbol up to 8 lanes, else the even positions
+=============== ======= ========================================================
 
 The position of lane ``j`` in sub-block ``n`` is ``j - n L/4``. At 52 lanes a
 sub-block has 13 symbols, of which positions 0, 2, 4, 6, 8, 10 and 12 are
-scored, and the window holds 65 symbols. These two values are provisional.
-They must be confirmed or changed once the SNR penalty of the choice has been
-measured with the C model, and nothing has been measured yet.
+scored, and the window holds 65 symbols. Up to 8 lanes every symbol is scored,
+because the window holds only 5 or 10 symbols there.
+
+The shape was chosen with the C model at 18 dB (``make back-measure``, 16QAM,
+frequency estimator off, static phase). At 52 lanes every shape from a window
+of 5 to 7 sub-blocks and a step of 1 or 2 came within 0.07 dB of the others.
+At 8 lanes a step of 2 lost about 1.1 dB against a step of 1 and turned the
+quadrant 108 times in 167,000 symbols, against 4 times.
 
 Metric
 ------

@@ -20,7 +20,7 @@
 #define BK_CPR_WIN_HALF 2
 #endif
 #ifndef BK_CPR_METRIC_STEP
-#define BK_CPR_METRIC_STEP 2
+#define BK_CPR_METRIC_STEP(lanes) ((lanes) <= 8 ? 1 : 2)
 #endif
 
 typedef struct {
@@ -361,7 +361,7 @@ static void cpr_metric(zr_back *b, bk_cpr_beat *cb) {
   if (!cb->beat.sb.vld) return;
   for (pol = 0; pol < 2; pol++) {
     for (n = 0; n < BK_SUBS; n++) {
-      for (pos = 0; pos < quarter; pos += BK_CPR_METRIC_STEP) {
+      for (pos = 0; pos < quarter; pos += BK_CPR_METRIC_STEP(b->lanes)) {
         int j = n * quarter + pos;
         int64_t a = cb->beat.v[pol][0][j], bb = cb->beat.v[pol][1][j];
         for (t = 0; t < BK_PHASES; t++) {
@@ -1122,7 +1122,7 @@ static void measure(int lanes, double snr_db, double linewidth_hz, double foffse
   }
   printf("back-measure: %d lanes, window %d, step %d, %.1f dB, %.0f kHz, %.2f GHz, foe_en %d "
          "avg %d alpha %d: output SNR %.2f dB, %ld turns in %ld symbols, foe_freq %.1f rms %.1f\n",
-         lanes, BK_CPR_WIN_HALF, BK_CPR_METRIC_STEP, snr_db, linewidth_hz / 1e3, foffset_hz / 1e9,
+         lanes, BK_CPR_WIN_HALF, BK_CPR_METRIC_STEP(lanes), snr_db, linewidth_hz / 1e3, foffset_hz / 1e9,
          foe_en, avg, alpha, 10.0 * log10(sig / err), turns, count * lanes,
          freq_sum / count, sqrt(freq_sq / count - (freq_sum / count) * (freq_sum / count)));
   bench_free(t);

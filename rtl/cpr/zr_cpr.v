@@ -25,7 +25,7 @@ module zr_cpr (
 
   // Window and metric subset, provisional until their SNR penalty has been measured
   localparam integer CPR_WIN_HALF = 2;
-  localparam integer CPR_METRIC_STEP = 2;
+  localparam integer CPR_METRIC_STEP = (ZR_LANES <= 8) ? 1 : 2;
 
   localparam integer SYM_BUS_W = ZR_LANES * ZR_SMP_W;
   localparam integer POLS = 2;

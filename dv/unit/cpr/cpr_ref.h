@@ -17,10 +17,9 @@ struct CprOut {
 class CprRef {
  public:
   static const int kWinHalf = 2;
-  static const int kStep = 2;
   static const int kTests = 32;
 
-  explicit CprRef(int lanes) : lanes_(lanes), sub_(lanes / 4) {
+  explicit CprRef(int lanes) : lanes_(lanes), sub_(lanes / 4), step_(lanes <= 8 ? 1 : 2) {
     for (int t = 0; t < kTests; t++) {
       int c, s;
       sincos().lookup(8 * t, c, s);
@@ -120,7 +119,7 @@ class CprRef {
         for (int t = 0; t < kTests; t++) {
           int sum = 0;
           if (h.beat.sb.vld)
-            for (int pos = 0; pos < sub_; pos += kStep) {
+            for (int pos = 0; pos < sub_; pos += step_) {
               const int j = n * sub_ + pos;
               sum += distance(h.beat.z[p][0][j], h.beat.z[p][1][j], h.fmt[j], t);
             }
@@ -189,7 +188,7 @@ class CprRef {
     return out;
   }
 
-  int lanes_, sub_;
+  int lanes_, sub_, step_;
   int ct_[kTests], st_[kTests];
   int fmt_, en_, thr_;
   bool load_next_;
