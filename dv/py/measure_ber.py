@@ -1,0 +1,96 @@
+#!/usr/bin/env python3
+"""Decided-symbol BER on the AWGN channels against the closed-form 16QAM curve"""
+
+import argparse
+import sys
+
+import numpy as np
+
+import zr_link as zl
+
+zc = zl.zc
+
+POINTS = ("awgn-10", "awgn-12", "awgn-14", "awgn-16", "awgn-18")
+TARGET_DB = 0.3
+MIN_ERRORS = 100
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--lanes", type=int, default=8)
+    parser.add_argument("--symbols", type=int, default=0,
+                        help="symbols per polarization to run (default: 40,000 beats)")
+    parser.add_argument("--settle", type=float, default=0.5,
+                        help="fraction of the run left out as convergence")
+    parser.add_argument("--block", type=int, default=1024,
+                        help="symbols per quadrant decision")
+    parser.add_argument("--channels", nargs="+", default=list(POINTS))
+    parser.add_argument("--set", nargs="*", help="register settings REGISTER=value")
+    parser.add_argument("--target", default="measure-ber", help="make target named in the output")
+    args = parser.parse_args()
+
+    settings = zl.parse_settings(args.set)
+    beats = zl.lanes_beats(args.lanes, args.symbols) if args.symbols else 40000
+    jobs = [{"lanes": args.lanes, "channel": name, "beats": beats, "settings": settings}
+            for name in args.channels]
+    zl.log("ber: %d runs of %d beats at %d lanes, %s"
+           % (len(jobs), beats, args.lanes, zl.describe(settings)))
+    results = zl.run_all(jobs)
+
+    # Count bit errors of the FEC hard bits over the settled part
+    rows = []
+    for result in results:
+        name = result["job"]["channel"]
+        errors = bits = turns = short_errors = 0
+        for p in range(2):
+            hard = result["hard"][p]
+            first = int(len(hard) * args.settle)
+            err, count, turn = zl.bit_errors(hard[first:], result["ref"][p][first:],
+                                             result["ref_fmt"][p][first:], args.block)
+            errors += int(err.sum())
+            bits += int(count.sum())
+            turns += int(np.count_nonzero(np.diff(turn)))
+
+            # Repeat with a quadrant per 64 symbols, which hides most of a slip
+            err, _, _ = zl.bit_errors(hard[first:], result["ref"][p][first:],
+                                      result["ref_fmt"][p][first:], 64)
+            short_errors += int(err.sum())
+        snr = result["cfg"]["snr_db"]
+        ber = errors / bits
+        curve = float(zc.ber_16qam(snr))
+        if not errors:
+            gap = float("nan")
+        elif ber >= zc.ber_16qam(-10.0):
+            gap = float("inf")
+        else:
+            gap = snr - zc.snr_for_ber_16qam(ber)
+        signal, error = zl.output_snr_blocks(result, 1024)
+        start = int(len(signal) * args.settle)
+        eq_snr = zl.snr_db(signal[start:], error[start:])
+        rows.append((name, snr, bits // 8, errors, ber, curve, gap, eq_snr, turns,
+                     result["counters"]["CNT_SLIP"], short_errors / bits))
+        zl.log("ber: %-8s %d errors in %d bits, quadrant changes %d, CNT_SLIP %d"
+               % (name, errors, bits, turns, result["counters"]["CNT_SLIP"]))
+
+    # Report against the closed-form curve
+    zl.log("ber: results of make %s, %d lanes, %s" % (args.target, args.lanes, zl.describe(settings)))
+    zl.log("ber: %-8s %6s %10s %8s %10s %10s %7s %8s %7s %10s %s"
+           % ("channel", "Es/N0", "symbols", "errors", "BER", "curve", "gap dB", "out SNR",
+              "turns", "BER 64", "verdict"))
+    missed = 0
+    for name, snr, symbols, errors, ber, curve, gap, eq_snr, turns, slips, short in rows:
+        if errors < MIN_ERRORS:
+            verdict = "too few errors"
+        elif gap <= TARGET_DB:
+            verdict = "met"
+        else:
+            verdict = "missed"
+            missed += 1
+        zl.log("ber: %-8s %6.1f %10d %8d %10.3e %10.3e %7.2f %8.2f %7d %10.3e %s"
+               % (name, snr, symbols, errors, ber, curve, gap, eq_snr, turns, short, verdict))
+    zl.log("ber: target 4 (gap at most %.1f dB) %s" % (TARGET_DB, "missed" if missed else "met"))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,35 @@
+# Accuracy and convergence measurements over the reference model
+
+MEASURE_LANES ?= 8 52
+MEASURE_SET ?=
+MEASURE_CONV_SETS ?= reset UPD_CTRL=0x503
+MEASURE_LIBS := $(BUILD)/model/libzr_model.so $(BUILD)/chan/libzr_chan.so
+MEASURE_ENV := ZR_MODEL_LIB=$(BUILD)/model/libzr_model.so ZR_CHAN_LIB=$(BUILD)/chan/libzr_chan.so
+MEASURE_PY := $(MEASURE_ENV) python3 -u dv/py
+
+.PHONY: measure-snr measure-ber measure-conv measure-all test-measure-smoke
+
+measure-all: measure-snr measure-ber measure-conv
+
+measure-snr: $(MEASURE_LIBS)
+	@for lanes in $(MEASURE_LANES); do \
+	  $(MEASURE_PY)/measure_snr.py --lanes $$lanes --target $@ $(if $(MEASURE_SET),--set $(MEASURE_SET)) || exit 1; \
+	done
+
+measure-ber: $(MEASURE_LIBS)
+	@for lanes in $(MEASURE_LANES); do \
+	  $(MEASURE_PY)/measure_ber.py --lanes $$lanes --target $@ $(if $(MEASURE_SET),--set $(MEASURE_SET)) || exit 1; \
+	done
+
+# Convergence is judged at 52 lanes, the product's update rate per symbol
+measure-conv: $(MEASURE_LIBS)
+	@for set in $(MEASURE_CONV_SETS); do \
+	  args=$$([ "$$set" = reset ] || echo "--set $$set"); \
+	  $(MEASURE_PY)/measure_conv.py --lanes 52 --target $@ $$args || exit 1; \
+	done
+
+# Quick SNR run that only checks a number comes out
+TESTS += measure-smoke
+test-measure-smoke: $(MEASURE_LIBS)
+	@$(MEASURE_PY)/measure_snr.py --lanes 8 --symbols 16000 --channels awgn-18 \
+	  --no-test-table --smoke --target $@
