@@ -1,0 +1,389 @@
+// Testbench DPI-C glue: reference model, channel and symbol scoring
+
+#include <dlfcn.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <string.h>
+
+#include <algorithm>
+#include <cmath>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "svdpi.h"
+#include "zr_channel.h"
+#include "zr_model.h"
+#include "zr_regs.h"
+
+namespace {
+
+// Bit access on DPI packed vectors
+int get_bits(const svBitVecVal *vec, int lsb, int width) {
+  int value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    if ((vec[bit / 32] >> (bit % 32)) & 1u) value |= 1 << i;
+  }
+  return value;
+}
+
+void put_bits(svBitVecVal *vec, int lsb, int width, uint32_t value) {
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1u)
+      vec[bit / 32] |= mask;
+    else
+      vec[bit / 32] &= ~mask;
+  }
+}
+
+int sign_extend(int value, int width) {
+  int sign = 1 << (width - 1);
+  return (value ^ sign) - sign;
+}
+
+// Look up one symbol of a shared library, failing loudly
+void *need_symbol(void *lib, const char *name) {
+  void *sym = dlsym(lib, name);
+  if (!sym) fprintf(stderr, "ERROR: symbol %s missing: %s\n", name, dlerror());
+  return sym;
+}
+
+// Reference model, loaded at run time so that tests without it still build
+struct Model {
+  void *lib = nullptr;
+  zr_model *model = nullptr;
+  int lanes = 0;
+  zr_model *(*fn_new)(int, const int *, const int *) = nullptr;
+  void (*fn_free)(zr_model *) = nullptr;
+  void (*fn_reset)(zr_model *) = nullptr;
+  int (*fn_apb)(zr_model *, int, uint32_t, uint32_t, uint32_t, uint32_t *) = nullptr;
+  void (*fn_step)(zr_model *, const int8_t[4][ZR_MAX_SMPS], zr_model_out *) = nullptr;
+  zr_model_out out;
+};
+Model model;
+
+// Channel and ADC, loaded the same way
+struct Channel {
+  void *lib = nullptr;
+  zr_chan *chan = nullptr;
+  zr_chan *(*fn_open)(const char *, const char *, const char *, int) = nullptr;
+  void (*fn_free)(zr_chan *) = nullptr;
+  void (*fn_beat)(zr_chan *, double, int8_t[4][ZR_CHAN_MAX_SMPS]) = nullptr;
+  void (*fn_set_los)(zr_chan *, int) = nullptr;
+  int (*fn_set_switch)(zr_chan *, int, int64_t) = nullptr;
+  double (*fn_tx_pos)(const zr_chan *) = nullptr;
+  int (*fn_tx)(const zr_chan *, int64_t, int, int *, int *) = nullptr;
+  double (*fn_scale)(const zr_chan *) = nullptr;
+};
+Channel chan;
+
+// Noise source for tests that need no channel
+uint64_t noise_state = 1;
+
+uint32_t noise_next() {
+  noise_state ^= noise_state << 13;
+  noise_state ^= noise_state >> 7;
+  noise_state ^= noise_state << 17;
+  return uint32_t(noise_state >> 16);
+}
+
+// Equalized symbols kept for scoring
+struct Scored {
+  int64_t index;
+  double z[2][2];
+};
+std::deque<Scored> scored;
+std::vector<double> beat_tx_pos;
+const size_t kScoreKeep = 1 << 16;
+
+// Register table from the C header
+struct RegInfo {
+  const char *name;
+  uint32_t addr;
+  int access;
+  int flags;
+  uint32_t reset;
+  uint32_t bits;
+};
+int reg_lanes = 8;
+std::vector<RegInfo> reg_table;
+
+void build_reg_table() {
+  int lanes = reg_lanes;
+  reg_table.clear();
+#define ZR_TB_REG(name, addr, access, flags, reset, bits) \
+  reg_table.push_back(RegInfo{#name, addr, access, flags, reset, bits});
+  ZR_REG_LIST(ZR_TB_REG, lanes)
+#undef ZR_TB_REG
+}
+
+}  // namespace
+
+extern "C" {
+
+// Register table access for the APB tests
+int tb_reg_count(int lanes) {
+  reg_lanes = lanes;
+  build_reg_table();
+  return int(reg_table.size());
+}
+const char *tb_reg_name(int i) { return reg_table[size_t(i)].name; }
+int tb_reg_addr(int i) { return int(reg_table[size_t(i)].addr); }
+int tb_reg_access(int i) { return reg_table[size_t(i)].access; }
+int tb_reg_flags(int i) { return reg_table[size_t(i)].flags; }
+int tb_reg_reset(int i) { return int(reg_table[size_t(i)].reset); }
+int tb_reg_bits(int i) { return int(reg_table[size_t(i)].bits); }
+
+// Load the model library and create a model with the tap-width table
+int tb_model_open(const char *path, int lanes, const svBitVecVal *bw, const svBitVecVal *d) {
+  model.lib = dlopen(path, RTLD_NOW | RTLD_LOCAL);
+  if (!model.lib) {
+    fprintf(stderr, "ERROR: cannot load the reference model %s: %s\n", path, dlerror());
+    return -1;
+  }
+  model.fn_new = (zr_model * (*)(int, const int *, const int *)) need_symbol(model.lib, "zr_model_new");
+  model.fn_free = (void (*)(zr_model *))need_symbol(model.lib, "zr_model_free");
+  model.fn_reset = (void (*)(zr_model *))need_symbol(model.lib, "zr_model_reset");
+  model.fn_apb = (int (*)(zr_model *, int, uint32_t, uint32_t, uint32_t, uint32_t *))need_symbol(
+      model.lib, "zr_model_apb");
+  model.fn_step = (void (*)(zr_model *, const int8_t[4][ZR_MAX_SMPS], zr_model_out *))need_symbol(
+      model.lib, "zr_model_step");
+  if (!model.fn_new || !model.fn_free || !model.fn_reset || !model.fn_apb || !model.fn_step)
+    return -1;
+
+  int bw_table[ZR_NCOEF];
+  int d_table[ZR_NCOEF];
+  for (int c = 0; c < ZR_NCOEF; c++) {
+    bw_table[c] = get_bits(bw, 4 * c, 4);
+    d_table[c] = get_bits(d, 4 * c, 4);
+  }
+  model.model = model.fn_new(lanes, bw_table, d_table);
+  if (!model.model) {
+    fprintf(stderr, "ERROR: zr_model_new(%d) failed\n", lanes);
+    return -1;
+  }
+  model.lanes = lanes;
+  return 0;
+}
+
+void tb_model_reset() {
+  if (model.model) model.fn_reset(model.model);
+}
+
+// One APB transfer completing at the next edge; returns PSLVERR
+int tb_model_apb(int write, int addr, int wdata, int strb, int *rdata) {
+  uint32_t data = 0;
+  int err = model.fn_apb(model.model, write, uint32_t(addr), uint32_t(wdata), uint32_t(strb), &data);
+  *rdata = int(data);
+  return err;
+}
+
+// One rising edge; the expected outputs come back packed like the DUT ports
+void tb_model_step(const svBitVecVal *xi, const svBitVecVal *xq, const svBitVecVal *yi,
+                   const svBitVecVal *yq, svBit *fec_vld, svBitVecVal *fec_idx,
+                   svBitVecVal *x_hard, svBitVecVal *x_llr, svBitVecVal *y_hard,
+                   svBitVecVal *y_llr, int *syn_phase, svBit *syn_stb, svBit *irq,
+                   svBitVecVal *taps, int *taps_ep) {
+  int8_t adc[4][ZR_MAX_SMPS];
+  const svBitVecVal *lanes_in[4] = {xi, xq, yi, yq};
+  memset(adc, 0, sizeof adc);
+  for (int c = 0; c < 4; c++)
+    for (int s = 0; s < 2 * model.lanes; s++) adc[c][s] = int8_t(get_bits(lanes_in[c], 8 * s, 8));
+
+  zr_model_out &out = model.out;
+  memset(&out, 0, sizeof out);
+  model.fn_step(model.model, adc, &out);
+
+  *fec_vld = out.fec_vld ? 1 : 0;
+  put_bits(fec_idx, 0, 32, uint32_t(out.fec_idx));
+  put_bits(fec_idx, 32, 32, uint32_t(out.fec_idx >> 32));
+  svBitVecVal *hard[2] = {x_hard, y_hard};
+  svBitVecVal *llr[2] = {x_llr, y_llr};
+  for (int p = 0; p < 2; p++) {
+    for (int j = 0; j < ZR_MAX_LANES; j++) {
+      put_bits(hard[p], 4 * j, 4, uint32_t(out.hard[p][j]));
+      for (int i = 0; i < 4; i++) put_bits(llr[p], 24 * j + 6 * i, 6, uint32_t(out.llr[p][j][i]));
+    }
+  }
+  *syn_phase = out.syn_phase;
+  *syn_stb = out.syn_stb ? 1 : 0;
+  *irq = out.irq ? 1 : 0;
+  for (int c = 0; c < ZR_NCOEF; c++) {
+    put_bits(taps, 32 * c, 16, uint16_t(out.taps[c][0]));
+    put_bits(taps, 32 * c + 16, 16, uint16_t(out.taps[c][1]));
+  }
+  *taps_ep = out.taps_ep;
+}
+
+// Open a named channel of the set file through the channel library
+int tb_chan_open(const char *lib_path, const char *set_path, const char *name,
+                 const char *overrides, int lanes) {
+  chan.lib = dlopen(lib_path, RTLD_NOW | RTLD_LOCAL);
+  if (!chan.lib) {
+    fprintf(stderr, "ERROR: cannot load the channel model %s: %s\n", lib_path, dlerror());
+    return -1;
+  }
+  chan.fn_open = (zr_chan * (*)(const char *, const char *, const char *, int))
+      need_symbol(chan.lib, "zr_chan_open");
+  chan.fn_free = (void (*)(zr_chan *))need_symbol(chan.lib, "zr_chan_free");
+  chan.fn_beat = (void (*)(zr_chan *, double, int8_t[4][ZR_CHAN_MAX_SMPS]))need_symbol(
+      chan.lib, "zr_chan_beat");
+  chan.fn_set_los = (void (*)(zr_chan *, int))need_symbol(chan.lib, "zr_chan_set_los");
+  chan.fn_set_switch = (int (*)(zr_chan *, int, int64_t))need_symbol(chan.lib, "zr_chan_set_switch");
+  chan.fn_tx_pos = (double (*)(const zr_chan *))need_symbol(chan.lib, "zr_chan_tx_pos");
+  chan.fn_tx = (int (*)(const zr_chan *, int64_t, int, int *, int *))need_symbol(chan.lib, "zr_chan_tx");
+  chan.fn_scale = (double (*)(const zr_chan *))need_symbol(chan.lib, "zr_chan_scale");
+  if (!chan.fn_open || !chan.fn_free || !chan.fn_beat || !chan.fn_set_los || !chan.fn_set_switch ||
+      !chan.fn_tx_pos || !chan.fn_tx || !chan.fn_scale)
+    return -1;
+  chan.chan = chan.fn_open(set_path, name, overrides, lanes);
+  if (!chan.chan) {
+    fprintf(stderr, "ERROR: channel %s not opened from %s\n", name, set_path);
+    return -1;
+  }
+  return 0;
+}
+
+// Next beat of the channel at the synthesizer's unwrapped phase
+void tb_chan_beat(double phase_samples, int lanes, svBitVecVal *xi, svBitVecVal *xq,
+                  svBitVecVal *yi, svBitVecVal *yq, double *tx_pos) {
+  int8_t adc[4][ZR_CHAN_MAX_SMPS];
+  svBitVecVal *lanes_out[4] = {xi, xq, yi, yq};
+  chan.fn_beat(chan.chan, phase_samples, adc);
+  for (int c = 0; c < 4; c++)
+    for (int s = 0; s < 2 * lanes; s++) put_bits(lanes_out[c], 8 * s, 8, uint8_t(adc[c][s]));
+  *tx_pos = chan.fn_tx_pos(chan.chan);
+}
+
+void tb_chan_set_los(int los) { chan.fn_set_los(chan.chan, los); }
+
+int tb_chan_set_switch(int fmt, long long k) { return chan.fn_set_switch(chan.chan, fmt, k); }
+
+// Uniform random samples
+void tb_noise_seed(int seed) {
+  noise_state = 0x9e3779b97f4a7c15ull ^ uint64_t(uint32_t(seed)) * 0x2545f4914f6cdd1dull;
+  if (!noise_state) noise_state = 1;
+}
+
+void tb_noise_beat(int lanes, int amplitude, svBitVecVal *xi, svBitVecVal *xq, svBitVecVal *yi,
+                   svBitVecVal *yq) {
+  svBitVecVal *lanes_out[4] = {xi, xq, yi, yq};
+  for (int c = 0; c < 4; c++)
+    for (int s = 0; s < 2 * lanes; s++) {
+      int value = int(noise_next() % uint32_t(2 * amplitude + 1)) - amplitude;
+      put_bits(lanes_out[c], 8 * s, 8, uint8_t(value));
+    }
+}
+
+// Remember where input beat b sat on the transmitter's symbol grid
+void tb_score_beat(long long beat, double tx_pos) {
+  if (beat < 0) return;
+  if (size_t(beat) >= beat_tx_pos.size()) beat_tx_pos.resize(size_t(beat) + 1, NAN);
+  beat_tx_pos[size_t(beat)] = tx_pos;
+}
+
+// Keep one equalized beat (carrier-recovered Q2.9 symbols) for scoring
+void tb_score_symbols(long long index, int lanes, const svBitVecVal *xi, const svBitVecVal *xq,
+                      const svBitVecVal *yi, const svBitVecVal *yq) {
+  for (int j = 0; j < lanes; j++) {
+    Scored s;
+    s.index = index + j;
+    s.z[0][0] = sign_extend(get_bits(xi, 12 * j, 12), 12) / 512.0;
+    s.z[0][1] = sign_extend(get_bits(xq, 12 * j, 12), 12) / 512.0;
+    s.z[1][0] = sign_extend(get_bits(yi, 12 * j, 12), 12) / 512.0;
+    s.z[1][1] = sign_extend(get_bits(yq, 12 * j, 12), 12) / 512.0;
+    scored.push_back(s);
+  }
+  while (scored.size() > kScoreKeep) scored.pop_front();
+}
+
+void tb_score_clear() { scored.clear(); }
+
+/*
+ * Output SNR over the last count symbols, in dB, per polarization. The
+ * symbols are matched to the transmitted ones after resolving the delay,
+ * the polarization order and the quadrant, which the block leaves open. The
+ * quadrant is chosen per block of 64 symbols, so a cycle slip costs only its
+ * own block, and the number of quadrant changes is returned as slips.
+ * Returns 0, or -1 when nothing could be matched.
+ */
+int tb_score_snr(int count, int lanes, double *snr_x, double *snr_y, int *delay, int *swap,
+                 int *slips_x, int *slips_y) {
+  const int kBlock = 64;
+  *snr_x = *snr_y = -99.0;
+  if (!chan.chan || scored.size() < size_t(count) || count <= 0) return -1;
+  size_t first = scored.size() - size_t(count);
+  size_t blocks = (size_t(count) + kBlock - 1) / kBlock;
+  double best_total = 1e300;
+
+  for (int shift = -16; shift <= 16; shift++) {
+    // err[block][out_pol][tx_pol][quadrant]
+    std::vector<double> err(blocks * 16, 0.0);
+    double pow[2][2] = {};
+    size_t used = 0;
+    for (size_t i = first; i < scored.size(); i++) {
+      const Scored &s = scored[i];
+      size_t block = (i - first) / kBlock;
+      int64_t beat = s.index / lanes;
+      int lane = int(s.index % lanes);
+      if (beat >= int64_t(beat_tx_pos.size()) || std::isnan(beat_tx_pos[size_t(beat)])) continue;
+      int64_t k = int64_t(std::llround(beat_tx_pos[size_t(beat)] + lane)) + shift;
+      int tx[2][2];
+      int fmt[2];
+      fmt[0] = chan.fn_tx(chan.chan, k, 0, &tx[0][0], &tx[0][1]);
+      fmt[1] = chan.fn_tx(chan.chan, k, 1, &tx[1][0], &tx[1][1]);
+      if (fmt[0] < 0 || fmt[1] < 0) continue;
+      used++;
+      for (int out_pol = 0; out_pol < 2; out_pol++)
+        for (int tx_pol = 0; tx_pol < 2; tx_pol++) {
+          double level = (fmt[tx_pol] == ZR_CHAN_QPSK) ? 0.559 : 0.25;
+          double ti = level * tx[tx_pol][0];
+          double tq = level * tx[tx_pol][1];
+          pow[out_pol][tx_pol] += ti * ti + tq * tq;
+          double zi = s.z[out_pol][0];
+          double zq = s.z[out_pol][1];
+          for (int q = 0; q < 4; q++) {
+            // rotate the output by a quarter turn per step back onto the transmitter
+            err[block * 16 + size_t(out_pol * 8 + tx_pol * 4 + q)] +=
+                (zi - ti) * (zi - ti) + (zq - tq) * (zq - tq);
+            double t = zi;
+            zi = zq;
+            zq = -t;
+          }
+        }
+    }
+    if (used == 0) continue;
+    for (int sw = 0; sw < 2; sw++) {
+      double e[2] = {0, 0};
+      int changes[2] = {0, 0};
+      for (int out_pol = 0; out_pol < 2; out_pol++) {
+        int tx_pol = out_pol ^ sw;
+        int last_q = -1;
+        for (size_t b = 0; b < blocks; b++) {
+          const double *row = &err[b * 16 + size_t(out_pol * 8 + tx_pol * 4)];
+          int q_best = 0;
+          for (int q = 1; q < 4; q++)
+            if (row[q] < row[q_best]) q_best = q;
+          if (last_q >= 0 && q_best != last_q) changes[out_pol]++;
+          last_q = q_best;
+          e[out_pol] += row[q_best];
+        }
+      }
+      if (e[0] + e[1] < best_total) {
+        best_total = e[0] + e[1];
+        *delay = shift;
+        *swap = sw;
+        *slips_x = changes[0];
+        *slips_y = changes[1];
+        *snr_x = 10.0 * std::log10(pow[0][sw] / std::max(e[0], 1e-30));
+        *snr_y = 10.0 * std::log10(pow[1][1 ^ sw] / std::max(e[1], 1e-30));
+      }
+    }
+  }
+  return (best_total >= 1e300) ? -1 : 0;
+}
+
+}  // extern "C"

@@ -1,0 +1,120 @@
+# Top-level testbench: one binary per lane count, many tests on each
+
+TB_DIR := $(BUILD)/tb
+TB_MODEL := $(BUILD)/model/libzr_model.so
+TB_CHAN := $(BUILD)/chan/libzr_chan.so
+TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp dv/tb/*.f dv/checkers/zr_top_chk.sv) \
+	$(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f' 2>/dev/null)
+TB_VFLAGS = --binary --timing --timescale 1ps/1ps --assert -Wno-fatal --x-assign unique --x-initial unique \
+	-j $(NPROC) --top-module zr_tb_top +incdir+$(TB_DIR) -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw" -LDFLAGS -ldl
+
+# Compile the C++ at -O0. The same RTL built at -O1 or -Os gives different
+# zr_tr and FEC outputs from cycle 29 after reset, while -O0 and an -Os build
+# with -fsanitize=undefined agree with the reference model. tb-opt builds the
+# bench at the default optimization to show it.
+TB_OPT0 = -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
+# Turn the register header's constants into localparams
+$(TB_DIR)/zr_regs.svh: sw/zr_regs.h mk/tb.mk
+	@mkdir -p $(@D)
+	@sed -n -e 's/^#define \(ZR_[A-Z0-9_]*\) 0x\([0-9A-Fa-f]*\)u$$/localparam int unsigned \1 = 32'"'"'h\2;/p' \
+	  -e 's/^#define \(ZR_[A-Z0-9_]*\) \([0-9][0-9]*\)$$/localparam int \1 = \2;/p' $< >$@.tmp && mv $@.tmp $@
+
+# Build the testbench at L lanes; the lock keeps parallel test runs from building twice
+$(TB_DIR)/l%/Vzr_tb_top: $(TB_DEPS) $(TB_DIR)/zr_regs.svh
+	@mkdir -p $(@D)
+	@echo "tb: building the $* lane testbench"
+	@flock $(TB_DIR)/l$*.lock $(VERILATOR) $(TB_VFLAGS) $(TB_OPT0) -DZR_CFG_LANES=$* \
+	  --Mdir $(@D) -o Vzr_tb_top -f dv/tb/zr_tb.f dv/tb/zr_tb_dpi.cpp >$(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; echo "TEST FAIL: testbench build failed"; exit 1; }
+
+# Build a library from another fragment under a lock, for the same reason
+tb-lib-%:
+	@mkdir -p $(TB_DIR)
+	@flock $(TB_DIR)/$*.lock $(MAKE) --no-print-directory $(BUILD)/$*/libzr_$*.so
+
+# The same 8-lane bench with optimized C++, to compare against the -O0 build
+$(TB_DIR)/opt8/Vzr_tb_top: $(TB_DEPS) $(TB_DIR)/zr_regs.svh
+	@mkdir -p $(@D)
+	@echo "tb: building the 8 lane testbench with optimized C++"
+	@flock $(TB_DIR)/opt8.lock $(VERILATOR) $(TB_VFLAGS) -DZR_CFG_LANES=8 \
+	  --Mdir $(@D) -o Vzr_tb_top -f dv/tb/zr_tb.f dv/tb/zr_tb_dpi.cpp >$(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; echo "TEST FAIL: testbench build failed"; exit 1; }
+
+TB8 := $(TB_DIR)/l8/Vzr_tb_top
+TB52 := $(TB_DIR)/l52/Vzr_tb_top
+TB_RUN = cd $(CURDIR) && $(TB8) +model_lib=$(TB_MODEL) +chan_lib=$(TB_CHAN)
+TB_RUN52 = cd $(CURDIR) && $(TB52) +model_lib=$(TB_MODEL) +chan_lib=$(TB_CHAN)
+
+.PHONY: tb-build lockstep-52 tb-opt
+
+tb-build: $(TB8)
+
+# Port-level tests
+TESTS += top-smoke top-reset top-apb top-commit top-latency
+
+test-top-smoke: $(TB8)
+	@$(TB_RUN) +test=smoke +seed=1 +cycles=3000 +watchdog=20000
+
+test-top-reset: $(TB8)
+	@$(TB_RUN) +test=reset +seed=2 +cycles=400 +watchdog=20000
+
+test-top-apb: $(TB8)
+	@$(TB_RUN) +test=apb +seed=3 +watchdog=200000
+
+test-top-commit: $(TB8)
+	@$(TB_RUN) +test=commit +seed=4 +watchdog=200000
+
+test-top-latency: $(TB8)
+	@$(TB_RUN) +test=latency +seed=5 +source=zero +watchdog=20000
+
+# Lockstep against the reference model, through the channel where one is named
+TB_LOCK = $(TB_RUN) +lockstep
+LOCK_LIBS := tb-lib-model tb-lib-chan
+
+TESTS += top-lock-noise top-lock-cold top-lock-format top-lock-preload top-lock-mkf
+TESTS += top-lock-reacq top-lock-snap top-lock-foe-p2g top-lock-foe-m2g top-lock-foe-zero
+TESTS += top-lock-ppm
+
+test-top-lock-noise: $(TB8) tb-lib-model
+	@$(TB_LOCK) +test=lock-noise +seed=11 +cycles=3000 +watchdog=20000
+
+test-top-lock-cold: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=lock-cold +source=chan +chan=conv +cycles=8000 +watchdog=40000
+
+test-top-lock-format: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=lock-format +source=chan +chan=conv-qpsk +cycles=8000 +watchdog=40000
+
+test-top-lock-preload: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=lock-preload +source=chan +chan=conv +cycles=2000 +watchdog=40000
+
+test-top-lock-mkf: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=lock-mkf +source=chan +chan=rot-fast +cycles=6000 +watchdog=40000
+
+test-top-lock-reacq: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=lock-reacq +source=chan +chan=conv +cycles=4000 +watchdog=40000
+
+test-top-lock-snap: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=lock-snap +source=chan +chan=conv +cycles=4000 +watchdog=40000
+
+test-top-lock-foe-p2g: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=lock-cold +source=chan +chan=foe-p2g +cycles=6000 +watchdog=40000
+
+test-top-lock-foe-m2g: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=lock-cold +source=chan +chan=foe-m2g +cycles=6000 +watchdog=40000
+
+test-top-lock-foe-zero: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=lock-cold +source=chan +chan=foe-p2g +chan_over=foffset_hz=0 +cycles=6000 \
+	  +watchdog=40000
+
+test-top-lock-ppm: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=lock-ppm +source=chan +chan=ppm-p100 +cycles=7000 +watchdog=40000
+
+# Bit-exact run on the optimized build, kept out of CI for its build time
+tb-opt: $(TB_DIR)/opt8/Vzr_tb_top tb-lib-model
+	@cd $(CURDIR) && $(TB_DIR)/opt8/Vzr_tb_top +model_lib=$(TB_MODEL) +lockstep +test=lock-noise \
+	  +seed=11 +cycles=3000 +watchdog=20000
+
+# Full-size lockstep, kept out of CI for its build time
+lockstep-52: $(TB52) $(LOCK_LIBS)
+	@$(TB_RUN52) +lockstep +test=lock-cold +source=chan +chan=conv +cycles=3000 +watchdog=20000
