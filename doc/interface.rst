@@ -81,6 +81,27 @@ The target constellation at the equalizer output has 16QAM levels of
 plus or minus 0.25 and 0.75 per axis (average power 0.625), and QPSK levels
 of plus or minus 0.559 (the same power).
 
+FEC port
+--------
+
+``fec_vld`` rises with the first output beat after reset and stays high until
+the next reset. From then on every cycle carries ``L`` symbols per
+polarization, and ``fec_idx`` steps by ``L``. The output beat of input beat
+``b`` leaves ``ZR_LAT_TOTAL`` cycles after that beat enters zr_fe, so
+``fec_idx`` equals the input index delayed by that latency.
+
+Each symbol carries four hard bits and four LLRs in the same bit order: bit
+0 is the sign of the real part, bit 1 its amplitude, bit 2 the sign of the
+imaginary part and bit 3 its amplitude, Gray-mapped per axis. An LLR is
+positive when its bit is more likely 0, and it is saturated to plus or minus
+31. In QPSK, bits 1 and 3 are 0 and their LLRs are 0. The zr_dmap chapter
+gives the arithmetic.
+
+The carrier recovery cannot tell the four quadrants apart, so the
+constellation at the FEC port can be turned by a multiple of a quarter turn,
+and the turn can change at a cycle slip. The block does not resolve this
+ambiguity. The FEC decoder or a framing layer must.
+
 Beat sideband
 -------------
 
@@ -125,6 +146,10 @@ marked beat passes:
 * Settings of loops and estimators that act on sums over a beat or a block
   switch at the first beat that begins at or after ``P``.
 
+The settings of zr_tr take effect through the synthesizer loop, whose delay
+``TR_SYN.DLY`` must be programmed to the delay of the clock synthesizer. The
+longest supported value is 64 cycles (see the zr_tr chapter).
+
 The shadow bank is locked from the arm until the commit marker has left
 zr_dmap. Writes to shadowed registers while it is locked are refused with
 PSLVERR. The commit can be cancelled until the first marker of either kind
@@ -132,6 +157,37 @@ is set on an input beat. After that, a cancel is refused with PSLVERR and
 the commit completes. When the marker leaves zr_dmap, COMMIT_DONE is set, the
 bank unlocks and the commit interrupt is raised. A cancel and a reset also
 unlock the bank.
+
+Symbols next to a sample-domain switch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window of symbol ``k`` spans samples ``2k - 10`` to ``2k + 10``. With the
+switch at sample ``P``, symbols from ``S`` on see only new-setting samples,
+but the windows of symbols ``S - 10`` to ``S - 1`` hold samples of both
+settings. This breaks the rule that no symbol is processed under a mix of
+old and new settings, and it is a known limitation of this release. It
+affects only sample-domain settings, which today is ``DC_EN`` of zr_fe. The
+planned fix computes the straddling samples under both settings and lets
+zr_win pick the old copy for symbols before ``S`` and the new copy from
+``S``.
+
+Loss of signal and the Y reinit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These rules belong to the monitor, which is not part of this release, and
+are fixed here so that the design and the reference model follow them when
+it is added.
+
+* While loss of signal is asserted, the taps are held at the start set,
+  zr_tr, zr_foe and zr_cpr are held in their cleared state and the mode
+  ladder stays in CMA. All of them are released on the same beat, once the
+  input power has stayed above the release threshold for the committed
+  number of beats. The ladder then runs its CMA count from that beat.
+* A reacquisition or a preload commit cancels a polarization-singularity
+  reinit that is being computed or waits to be written, discards the
+  singularity measurement block in progress and restarts the hold-off. A
+  reinit is written only from the X taps that are in the tap register when
+  its computation starts, and only if no such event came in between.
 
 Tap events
 ----------
