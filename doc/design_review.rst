@@ -25,61 +25,62 @@ First review
      - Any ``S`` is accepted. The marker carries the lane offset and
        symbol-domain units switch per lane on the marked beat. Done, cancel
        and reset all unlock the bank.
-     - csr-commit (offsets 0, 1, 7, 51), top-commit
+     - csr-commit (offsets 0, 1, 7, 51), top-commit, top-lock-format
    * - A tap preload took effect 10 to 14 beats after ``S``.
      - high
      - An early copy of the marker loads the preload so that lanes ``o`` and
        up of beat ``S`` multiply with it, and the distribution registers
        hold the old taps for the lanes below ``o``.
-     - upd-preload, mimo-dist; top lockstep planned
+     - upd-l8-test, mimo-l8-ref, top-lock-preload
    * - A one-bit tap epoch accepted stale updates after two events.
      - high
      - The epoch is a 5-bit counter, which cannot wrap within the 13-cycle
        loop.
-     - upd-events; top lockstep planned
+     - upd-l8-test, top-lock-reacq
    * - The fine timing phase saturated at every wrap of the synthesizer word.
      - high
      - tau and the coarse phase keep integer turns inside zr_tr. Only the
        port word is reduced.
-     - tr-ppm
+     - tr-l8, top-lock-ppm
    * - The coarse phase was subtracted before its samples reached the Farrow.
      - medium
      - The compensation delay is the programmed loop delay plus the fixed
        latency from the ADC port to the Farrow.
-     - tr-ppm with a long strobe interval
+     - tr-l8 (interval committed to 160)
    * - Settings loaded once per unit were used at several stages, so an
        ``m`` change from 8 to 1 scaled an 8-lane sum by 1.
      - medium
      - A setting used at several stages travels with the beat as a per-lane
        select. zr_upd scales each lane's term by its own ``m`` and ``k``.
-     - upd-msel; top lockstep during fast rotation planned
+     - upd-l8-test, top-lock-mkf
    * - A sample-domain switch at sample ``2S`` mixed settings in symbols
        ``S`` to ``S+4``.
      - medium
      - Sample-domain settings switch at sample ``2S - 10`` less the filters'
        look-back. See the second review, case 2, for the symbols before
        ``S``.
-     - fe-commit
+     - fe-l8
    * - The update-lane mapping broke at 4 lanes and left samples out of every
        update window at 52 lanes.
      - medium
      - Slot ``i`` reads lane ``round(i (L-1) / (U-1))``. An ``m`` above the
        slot count is refused with PSLVERR.
-     - err-slots (4, 8 and 52 lanes), csr-pslverr
+     - err-l4, err-l8, err-l52, csr-pslverr
    * - The feedback loop needed about 20 cycles with binary adder trees.
      - high
      - Carry-save trees with one carry-propagate add per sum, and fixed
        gather and distribution stages. The budget is 13 cycles.
-     - top-latency
+     - top-latency (13 cycles at 8 lanes)
    * - The layout plan could not fit the flow, even unit by unit.
      - high
      - The layout takes a unit's repeated tile where the unit is too large,
        and the lane-count paths are budgeted by fixed register stages.
-     - planned (layout run)
+     - planned. No layout was run. Synthesis and timing of the units are
+       in doc/timing.rst
    * - The shifted update path drifted upwards and froze low-width taps.
      - medium
      - Symmetric rounding of the update term and of the leakage.
-     - upd-rounding
+     - upd-l4-test, upd-l8-test
    * - A Y reinit by time-reversed conjugate inverted the dispersion
        compensation.
      - medium
@@ -108,9 +109,10 @@ Second review
    * - A front-end or timing commit processes symbols ``S-10`` to ``S-1``
        from samples of both settings.
      - high
-     - Not fixed yet. The fix computes the straddling samples under both
+     - Not fixed yet, and stated as a limitation in the interface
+       specification. The fix computes the straddling samples under both
        settings and lets zr_win select per symbol.
-     - listed as a known issue
+     - planned (test plan), listed in dv/known_issues.txt
    * - A Y reinit in progress overwrites a later preload or reacquisition.
      - medium
      - Reacquisition and a preload commit cancel a running or pending reinit
@@ -121,10 +123,11 @@ Second review
      - medium
      - The cancel window closes when the first marker of either kind is set.
        A later cancel is refused with PSLVERR and the commit completes.
-     - csr-cancel
+     - csr-cancel, csr-cancel-l4
    * - At 100 ppm the fine timing phase saturates once the synthesizer path
        exceeds about 48 cycles.
      - high
      - The coarse word leads tau by the integrator's rate times the total
        compensation delay.
-     - tr-ppm with the longest delay
+     - tr-l8 (100 ppm at the 52-lane rate with a delay of 64 cycles). The
+       longest supported delay is 64 cycles
