@@ -112,7 +112,7 @@ Second review
      - Not fixed yet, and stated as a limitation in the interface
        specification. The fix computes the straddling samples under both
        settings and lets zr_win select per symbol.
-     - planned (test plan), listed in dv/known_issues.txt
+     - planned (test plan), listed in doc/known_issues.rst
    * - A Y reinit in progress overwrites a later preload or reacquisition.
      - medium
      - Reacquisition and a preload commit cancel a running or pending reinit

@@ -1,0 +1,83 @@
+Known issues
+============
+
+This chapter lists what does not work as required in this release, what was
+not run, and the weaknesses found while the block was built and checked.
+Tests that fail on the current design are listed by name in
+``dv/known_issues.txt``.
+
+Function and performance
+------------------------
+
+=========================================== ==================================================
+Issue                                       Detail
+=========================================== ==================================================
+Mixed-setting symbols on a sample-domain    Symbols ``S - 10`` to ``S - 1`` of a commit that
+commit                                      changes ``DC_EN`` are filtered from samples of both
+                                            settings. The fix (both settings on the straddling
+                                            samples, selected per symbol in zr_win) is not built.
+Frequency offsets of plus or minus 2 GHz    Not acquired. ``top-lock-foe-p2g`` and
+are not acquired                            ``top-lock-foe-m2g`` match the model in lockstep but
+                                            end near 0 dB output SNR at 8 lanes, and the model
+                                            gives about -14 dB at 52 lanes (``measure-snr`` on
+                                            the ``foe-*`` channels). An offset of 0 reaches
+                                            16.8 dB at 8 lanes.
+Equalizer gain collapses at low SNR         At 14 dB and below the equalizer settles at about a
+                                            third of the nominal amplitude, and the BER target is
+                                            missed at every AWGN point (doc/results.rst,
+                                            ``measure-ber``).
+Convergence target needs a smaller step     From cold start the 52-lane model converges in
+                                            291,840 symbols with the reset step (target 262,144)
+                                            and in 204,800 with ``STEP`` = 5 (``measure-conv``).
+Fast rotation with m, k and freeze commits  ``top-lock-mkf`` ends at 1.5 dB output SNR with 20 to
+                                            24 quadrant changes at 8 lanes (it passes, because
+                                            it checks lockstep only).
+Cycle slips can go uncounted                The phase-search window spreads a sudden phase change
+                                            over several sub-blocks, so no single unwrap step
+                                            reaches the threshold.
+Phase search at 8 lanes                     The window holds 10 symbols, and the carrier
+                                            recovery slips far more often than at 52 lanes.
+Timing loop delay                           The longest supported synthesizer delay is 64 cycles.
+=========================================== ==================================================
+
+Verification
+------------
+
+=========================================== ==================================================
+Issue                                       Detail
+=========================================== ==================================================
+Verilator C++ optimization                  The top-level testbench compiles the generated C++
+                                            at -O0. An -Os build gave different outputs in the
+                                            runs made while the testbench was written.
+Unit tests use their own references         Each unit test compares with a reference written from
+                                            the unit's chapter by the unit's designer. Only the
+                                            back-end chain test and the top-level lockstep tests
+                                            compare with the independent C model.
+52-lane lockstep                            ``make lockstep-52`` runs 3,000 cycles of the cold
+                                            start. It is outside ``make test``.
+Long runs                                   The top-level lockstep runs are 2,000 to 10,000
+                                            cycles. The convergence target is measured only on
+                                            the model.
+Accuracy targets                            Target 1 is not measured, because the tap table of
+                                            the genetic search does not exist. Targets 3 and 4
+                                            are measured on the model only.
+=========================================== ==================================================
+
+Implementation
+--------------
+
+=========================================== ==================================================
+Issue                                       Detail
+=========================================== ==================================================
+Grouped sums in zr_mimo                     Each output component sums its products in six
+                                            groups, each ending in its own adder, then a 3:2
+                                            compressor and one final add. A single compressor
+                                            tree made the Verilator build too slow.
+Combinational path in zr_win at 4 lanes     One window element passes from ``tr_*`` to
+                                            ``win_*`` without a register at 4 lanes, because a
+                                            latency of 2 is otherwise impossible there.
+Window delay in zr_upd                      The 8-cycle delay of the update-lane windows is
+                                            about 47,000 flops at 52 lanes. A RAM macro behind a
+                                            wrapper would be smaller.
+Timing not closed                           See doc/timing.rst. No layout was run.
+=========================================== ==================================================
