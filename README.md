@@ -1,0 +1,91 @@
+# Zaratite-DSP
+
+Zaratite-DSP is the receive DSP of a 200G coherent PON ONU. It takes four
+8-bit ADC lanes of a DP-16QAM signal at 25 GBd and two samples per symbol, and
+hands 52 symbols per polarization to the FEC decoder in every 480.77 MHz cycle,
+each with four hard bits and four 6-bit LLRs. The RTL is Verilog-2005. The
+lane count is a build option (`ZR_CFG_LANES`, 52 in the product, 4 and 8 in
+everyday tests).
+
+```
+ ADC XI/XQ/YI/YQ
+       |
+    zr_fe --> zr_tr --> zr_win --> zr_mimo --> zr_foe --> zr_cpr --> zr_dmap --> FEC port
+    DC, Q2.9   |  ^                 |   ^
+               v  |                 v   | taps
+   synthesizer phase word        zr_err -> zr_upd
+               
+   zr_csr: APB4 host port, shadow bank, commit sequencer, counters, irq
+```
+
+## Features
+
+| Unit | What it does in this release |
+|---|---|
+| zr_fe | Conversion to Q2.9, adaptive DC removal per lane, per-beat input power |
+| zr_tr | Cubic Farrow interpolator, Gardner detector, PI loop, 8-bit coarse phase word with strobe and a rate lead, fine phase with saturation count |
+| zr_win | Overlapped window of 2L + 19 samples per component |
+| zr_mimo | 2x2 T/2-spaced 21-tap complex FIR per lane, multipliers only as wide as each tap's stored width, two tap distribution stages with the per-lane preload hold |
+| zr_err | CMA and three-radius RDE error on up to eight update lanes, QPSK and 16QAM radius sets, mode ladder |
+| zr_upd | Tap register with per-tap widths, m of 1, 2, 4 or 8, step 2^-k, symmetric rounding, saturation count, leakage, freeze, preload, snapshot, 5-bit tap epoch |
+| zr_foe | Fourth-power frequency estimator (plus or minus 2 GHz), CORDIC, NCO and derotation |
+| zr_cpr | Blind phase search with 32 test phases, unwrap and cycle-slip count |
+| zr_dmap | Gray-mapped hard decisions and max-log LLRs for 16QAM and QPSK, FEC port |
+| zr_csr | APB4 slave with PSLVERR, shadow bank, commit at any symbol index, cancel, interrupt, counters, 84-word tap window |
+
+Not in this release: the monitor (zr_mon: SNR estimate, lock, loss of
+signal, polarization-singularity reinit), Gram-Schmidt orthogonalization,
+per-lane gain and IQ skew correction in zr_fe, and the hybrid tap-width table
+from the genetic search. The reference tap table (Q0.15 everywhere) and a
+non-uniform test table are included.
+
+## Documents
+
+| Document | Contents |
+|---|---|
+| doc/interface.rst | Ports, numbering, formats, commits, reset and the register map |
+| doc/units/*.rst | Bit-exact arithmetic and timing of each unit, and the reference model |
+| doc/design_review.rst | Findings of the plan reviews, their fixes and the tests that cover them |
+| doc/timing.rst | Synthesis and static timing of the units at a reduced lane count |
+| doc/formal.rst | Formal proofs |
+| doc/test_plan.rst | Tests and planned cases |
+| doc/known_issues.rst | Open points of this release |
+| doc/results.rst | Accuracy and convergence measurements |
+| sw/zr_regs.h | C register header |
+
+## Build and test
+
+The test command is
+
+```
+make test
+```
+
+It runs Verilator and Verible lint at 4, 8 and 52 lanes, slang elaboration
+with both tap tables, the unit tests, and the top-level tests at 8 lanes, and
+closes with a line `N passed, N failed`. `.ci/run` installs the Python
+packages and calls it. Tests listed in `dv/known_issues.txt` are reported but
+do not fail the run. A single test runs as `make test-NAME`.
+
+The tools are Verilator 5.052, slang, Verible, gcc, GNU make and Python 3 with
+NumPy and SciPy, and SymbiYosys with Yosys and Yices for the formal proofs,
+which run inside `make test`. Synthesis and static timing (`make syn-all`),
+the measurements (`make measure-*`) and the 52-lane lockstep
+(`make lockstep-52`) are separate targets outside `make test`.
+
+## Measured results
+
+| Figure | Value | Make target |
+|---|---|---|
+| Feedback latency, sample at the zr_mimo input to the first FIR use of its update, 8 lanes (target at most 16 cycles) | 13 cycles | `make test-top-latency` |
+| Lockstep of the RTL against the C model, 8 lanes, all top-level scenarios | bit-exact in every compared cycle | `make test-top-lock-*` |
+| Lockstep at 52 lanes, cold start on the convergence channel, 3,000 cycles (outside `make test`, the build takes about 7 minutes) | bit-exact, output SNR 14.8 dB after 154,000 symbols | `make lockstep-52` |
+| Output SNR after a cold start, 8 lanes, convergence channel (18 dB) | 16.8 dB (X), 17.0 dB (Y) | `make test-top-lock-cold` |
+| Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
+
+The accuracy targets are measured on the C model in doc/results.rst. In this
+release the BER target is missed at every AWGN point, the convergence target
+is met only with a smaller step than the reset value, and the SNR target of
+the hybrid tap table is not measured, because that table does not exist yet.
+doc/known_issues.rst lists these and every other open point, among them the
+plus or minus 2 GHz frequency offset, which the block does not acquire.
