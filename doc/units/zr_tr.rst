@@ -273,7 +273,7 @@ after it otherwise.
 Setting Width Reset Use
 ======= ===== ===== ===========================================================
 en      1     1     Loop update of the beat, rate in the coarse lead
-kp      5     6     Proportional shift of the beat's error
+kp      5     7     Proportional shift of the beat's error
 ki      5     14    Integral shift of the beat's error
 dly     8     8     Synthesizer delay in cycles, delay line tap and lead
 ivl     8     4     Cycles between coarse decisions (0 acts as 1)

@@ -1,0 +1,346 @@
+// zr_fe against the reference model
+
+#include <csignal>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <random>
+#include <unistd.h>
+
+#include "Vzr_fe.h"
+#include "verilated.h"
+
+extern "C" {
+#include "zr_model_int.h"
+}
+
+#ifndef ZR_CFG_LANES
+#error "ZR_CFG_LANES must be defined"
+#endif
+
+namespace {
+
+const int kLanes = ZR_CFG_LANES;
+const int kSmps = 2 * kLanes;
+const int kCycles = 40000;
+const int kResetCycle = 23000;
+const int kWatchdogSeconds = 120;
+const int kLockHold = 40;
+const int kReportEvery = 5000;
+
+// Sideband fields
+const int kSbOff = ZR_SB_OFF_LSB;
+const int kSbScmt = ZR_SB_SCMT;
+const int kSbSoff = ZR_SB_SOFF_LSB;
+const int kSbReacq = ZR_SB_REACQ;
+const int kSbPre = ZR_SB_PRE;
+
+void on_watchdog(int) {
+  const char text[] = "fe-model: watchdog expired, run is hung\nTEST FAIL\n";
+  ssize_t unused = write(1, text, sizeof(text) - 1);
+  (void)unused;
+  _exit(1);
+}
+
+// Bus word access, sample s of a component at [width*s +: width]
+template <class T>
+uint32_t *bus_words(T &bus) {
+  return reinterpret_cast<uint32_t *>(&bus);
+}
+
+template <std::size_t N>
+uint32_t *bus_words(VlWide<N> &bus) {
+  return bus.data();
+}
+
+void put_bits(uint32_t *words, int lsb, int width, uint32_t value) {
+  for (int b = 0; b < width; b++) {
+    int bit = lsb + b;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> b) & 1)
+      words[bit / 32] |= mask;
+    else
+      words[bit / 32] &= ~mask;
+  }
+}
+
+int get_signed(const uint32_t *words, int lsb, int width) {
+  uint32_t value = 0;
+  for (int b = 0; b < width; b++) {
+    int bit = lsb + b;
+    value |= ((words[bit / 32] >> (bit % 32)) & 1u) << b;
+  }
+  if ((value >> (width - 1)) & 1) value |= ~((1u << width) - 1);
+  return static_cast<int32_t>(value);
+}
+
+uint32_t pack_sb(const zr_sb &sb) {
+  return (uint32_t)sb.vld << ZR_SB_VLD | (uint32_t)sb.cmt << ZR_SB_CMT |
+         (uint32_t)sb.off << kSbOff | (uint32_t)sb.scmt << kSbScmt |
+         (uint32_t)sb.soff << kSbSoff | (uint32_t)sb.reacq << kSbReacq |
+         (uint32_t)sb.pre << kSbPre;
+}
+
+void print_sb(const char *label, uint32_t sb) {
+  printf("  %s vld %u cmt %u off %u scmt %u soff %u reacq %u pre %u\n", label,
+         sb & 1, (sb >> ZR_SB_CMT) & 1, (sb >> kSbOff) & ((1u << ZR_OFF_W) - 1),
+         (sb >> kSbScmt) & 1, (sb >> kSbSoff) & ((1u << ZR_SOFF_W) - 1),
+         (sb >> kSbReacq) & 1, (sb >> kSbPre) & 1);
+}
+
+// Commit markers of a symbol index on the stream of valid beats
+struct Commit {
+  bool armed = false;
+  bool cmt_placed = false;
+  bool scmt_placed = false;
+  int64_t symbol = 0;
+  int hold = 0;
+  bool pre = false;
+
+  bool locked() const { return armed || hold > 0; }
+
+  void mark(int64_t beat_index, zr_sb &sb) {
+    if (!armed) return;
+    int64_t first = beat_index * kLanes;
+    int64_t point = 2 * symbol - 10 - ZR_SMP_LOOKBACK;
+    if (!cmt_placed && symbol >= first && symbol < first + kLanes) {
+      sb.cmt = 1;
+      sb.off = static_cast<int>(symbol - first);
+      sb.pre = pre;
+      cmt_placed = true;
+    }
+    if (!scmt_placed && point >= 2 * first && point < 2 * first + kSmps) {
+      sb.scmt = 1;
+      sb.soff = static_cast<int>(point - 2 * first);
+      scmt_placed = true;
+    }
+    if (cmt_placed && scmt_placed) {
+      armed = false;
+      hold = kLockHold;
+    }
+  }
+
+  void tick() {
+    if (hold > 0) hold--;
+  }
+};
+
+struct Stimulus {
+  std::mt19937 rng;
+  int offset[ZR_NCOMP] = {96, -72, 40, -160};
+  int noise = 40;
+  int mode = 0;
+  int mode_left = 0;
+  int gap_percent = 10;
+
+  explicit Stimulus(uint32_t seed) : rng(seed) {}
+
+  int uniform(int lo, int hi) {
+    return std::uniform_int_distribution<int>(lo, hi)(rng);
+  }
+
+  bool chance(int percent) { return uniform(0, 99) < percent; }
+
+  // Pick the next stretch of ADC data
+  void next_mode() {
+    mode = uniform(0, 9);
+    mode_left = uniform(200, 2000);
+    noise = uniform(0, 60);
+    gap_percent = uniform(0, 3) == 0 ? 0 : uniform(1, 30);
+    for (int c = 0; c < ZR_NCOMP; c++) offset[c] = uniform(-100, 100);
+  }
+
+  int8_t sample(int c) {
+    if (mode <= 5) {
+      int v = offset[c] + uniform(-noise, noise);
+      return static_cast<int8_t>(v < -128 ? -128 : v > 127 ? 127 : v);
+    }
+    if (mode <= 7) return static_cast<int8_t>(uniform(-128, 127));
+    return static_cast<int8_t>(chance(50) ? 127 : -128);
+  }
+
+  void random_cfg(zr_cfg &cfg) {
+    cfg.dc_en = chance(75) ? 1 : 0;
+    cfg.dc_shift = chance(70) ? uniform(0, 15) : uniform(0, 4);
+  }
+};
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  const std::unique_ptr<VerilatedContext> context{new VerilatedContext};
+  context->commandArgs(argc, argv);
+  context->randReset(2);
+  uint32_t seed = 1;
+  const char *seed_arg = context->commandArgsPlusMatch("seed=");
+  if (seed_arg && *seed_arg) seed = static_cast<uint32_t>(strtoul(seed_arg + 6, nullptr, 0));
+  context->randSeed(static_cast<int>(seed));
+  signal(SIGALRM, on_watchdog);
+  alarm(kWatchdogSeconds);
+
+  const std::unique_ptr<Vzr_fe> dut{new Vzr_fe{context.get()}};
+  zr_fe *model = zr_fe_new(kLanes);
+  Stimulus stim(seed);
+  Commit commit;
+
+  printf("fe-model: zr_fe against zr_fe_step at %d lanes, seed %u, %d cycles\n",
+         kLanes, seed, kCycles);
+
+  // Set the shadow settings to their reset values
+  zr_cfg cfg;
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.dc_en = ZR_RST_DC_EN;
+  cfg.dc_shift = ZR_RST_DC_SHIFT;
+
+  int8_t adc[ZR_NCOMP][ZR_MAX_SMPS];
+  memset(adc, 0, sizeof(adc));
+  zr_smp_beat expect;
+  int expect_pow = 0;
+
+  int64_t beat_index = 0;
+  int64_t valid_out = 0;
+  int64_t commits = 0;
+  int64_t switch_beats = 0;
+  int resets = 0;
+  int64_t mismatches = 0;
+
+  // Hold reset over a few edges
+  auto apply_reset = [&]() {
+    dut->rst_n = 0;
+    dut->clk = 0;
+    dut->eval();
+    for (int i = 0; i < 3; i++) {
+      dut->clk = 1;
+      dut->eval();
+      dut->clk = 0;
+      dut->eval();
+    }
+    zr_fe_reset(model);
+    dut->rst_n = 1;
+    dut->eval();
+    commit = Commit();
+    beat_index = 0;
+    resets++;
+  };
+
+  dut->csr_sb = 0;
+  apply_reset();
+  stim.next_mode();
+
+  for (int cycle = 1; cycle <= kCycles; cycle++) {
+    // Reset in mid-traffic once
+    if (cycle == kResetCycle) {
+      printf("fe-model: cycle %d reset in mid-traffic\n", cycle);
+      apply_reset();
+    }
+
+    if (--stim.mode_left <= 0) stim.next_mode();
+
+    // Form the beat and its sideband
+    zr_sb sb;
+    memset(&sb, 0, sizeof(sb));
+    sb.vld = !stim.chance(stim.gap_percent);
+    for (int c = 0; c < ZR_NCOMP; c++)
+      for (int s = 0; s < kSmps; s++)
+        adc[c][s] = sb.vld ? stim.sample(c) : static_cast<int8_t>(stim.uniform(-128, 127));
+
+    // Arm a commit, or change the unlocked shadow bank
+    if (!commit.locked()) {
+      if (stim.chance(2)) {
+        commit.armed = true;
+        commit.cmt_placed = commit.scmt_placed = false;
+        commit.symbol = (beat_index + ZR_CMT_LEAD) * kLanes + stim.uniform(0, 4 * kLanes);
+        commit.pre = stim.chance(20);
+        stim.random_cfg(cfg);
+        commits++;
+      } else if (stim.chance(3)) {
+        stim.random_cfg(cfg);
+      }
+    }
+    if (sb.vld) {
+      commit.mark(beat_index, sb);
+      if (sb.scmt) switch_beats++;
+      if (!sb.cmt && stim.chance(1)) sb.reacq = 1;
+      beat_index++;
+    }
+    commit.tick();
+
+    // Drive the ports
+    for (int s = 0; s < kSmps; s++) {
+      put_bits(bus_words(dut->adc_xi), ZR_ADC_W * s, ZR_ADC_W, static_cast<uint8_t>(adc[ZR_XI][s]));
+      put_bits(bus_words(dut->adc_xq), ZR_ADC_W * s, ZR_ADC_W, static_cast<uint8_t>(adc[ZR_XQ][s]));
+      put_bits(bus_words(dut->adc_yi), ZR_ADC_W * s, ZR_ADC_W, static_cast<uint8_t>(adc[ZR_YI][s]));
+      put_bits(bus_words(dut->adc_yq), ZR_ADC_W * s, ZR_ADC_W, static_cast<uint8_t>(adc[ZR_YQ][s]));
+    }
+    dut->csr_sb = pack_sb(sb);
+    dut->csr_dc_en = cfg.dc_en;
+    dut->csr_dc_shift = cfg.dc_shift;
+
+    // Step both across one rising edge
+    dut->clk = 1;
+    dut->eval();
+    zr_fe_step(model, adc, &sb, sb.vld ? beat_index - 1 : -1, &cfg, &expect, &expect_pow);
+    dut->clk = 0;
+    dut->eval();
+
+    // Compare every output
+    uint32_t expect_sb = pack_sb(expect.sb);
+    uint32_t seen_sb = dut->fe_sb;
+    if (seen_sb != expect_sb) {
+      printf("fe-model: MISMATCH cycle %d output fe_sb expected 0x%05x seen 0x%05x\n", cycle,
+             expect_sb, seen_sb);
+      print_sb("expected", expect_sb);
+      print_sb("seen    ", seen_sb);
+      mismatches++;
+    }
+    int seen_pow = static_cast<int>(dut->fe_pow);
+    if (seen_pow != expect_pow) {
+      printf("fe-model: MISMATCH cycle %d output fe_pow expected %d seen %d\n", cycle,
+             expect_pow, seen_pow);
+      mismatches++;
+    }
+    if (expect.sb.vld) {
+      const uint32_t *seen_bus[ZR_NCOMP] = {bus_words(dut->fe_xi), bus_words(dut->fe_xq),
+                                            bus_words(dut->fe_yi), bus_words(dut->fe_yq)};
+      const char *names[ZR_NCOMP] = {"fe_xi", "fe_xq", "fe_yi", "fe_yq"};
+      for (int c = 0; c < ZR_NCOMP && !mismatches; c++)
+        for (int s = 0; s < kSmps; s++) {
+          int seen = get_signed(seen_bus[c], ZR_SMP_W * s, ZR_SMP_W);
+          if (seen != expect.v[c][s]) {
+            printf("fe-model: MISMATCH cycle %d output %s sample %d beat %lld expected %d seen %d\n",
+                   cycle, names[c], s, static_cast<long long>(expect.beat), expect.v[c][s], seen);
+            mismatches++;
+            break;
+          }
+        }
+      valid_out++;
+    }
+    if (mismatches) {
+      printf("fe-model: stopped at the first mismatch, cycle %d\n", cycle);
+      printf("TEST FAIL fe-model-l%d\n", kLanes);
+      zr_fe_free(model);
+      dut->final();
+      return 1;
+    }
+
+    if (cycle % kReportEvery == 0)
+      printf("fe-model: cycle %d, %lld valid beats compared, %lld commits\n", cycle,
+             static_cast<long long>(valid_out), static_cast<long long>(commits));
+  }
+
+  printf("fe-model: %d cycles, %lld valid beats, %lld commits, %lld switch beats, %d resets\n",
+         kCycles, static_cast<long long>(valid_out), static_cast<long long>(commits),
+         static_cast<long long>(switch_beats), resets);
+  zr_fe_free(model);
+  dut->final();
+
+  // Refuse a run that never reached the paths it is meant to cover
+  if (valid_out < kCycles / 2 || commits < 10 || switch_beats < 10) {
+    printf("fe-model: too little coverage for a verdict\nTEST FAIL fe-model-l%d\n", kLanes);
+    return 1;
+  }
+  printf("TEST PASS fe-model-l%d\n", kLanes);
+  return 0;
+}
