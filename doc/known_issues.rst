@@ -16,12 +16,24 @@ Mixed-setting symbols on a sample-domain    Symbols ``S - 10`` to ``S - 1`` of a
 commit                                      changes ``DC_EN`` are filtered from samples of both
                                             settings. The fix (both settings on the straddling
                                             samples, selected per symbol in zr_win) is not built.
-Frequency offsets of plus or minus 2 GHz    Not acquired. ``top-lock-foe-p2g`` and
-are not acquired                            ``top-lock-foe-m2g`` match the model in lockstep but
-                                            end near 0 dB output SNR at 8 lanes, and the model
-                                            gives about -14 dB at 52 lanes (``measure-snr`` on
-                                            the ``foe-*`` channels). An offset of 0 reaches
-                                            16.8 dB at 8 lanes.
+Frequency offsets of plus or minus 2 GHz    Acquired at 52 lanes (17.1 dB output SNR in the
+are not acquired at 8 lanes                 model, 40,000 beats). At 8 lanes
+                                            ``top-lock-foe-p2g`` and ``top-lock-foe-m2g`` match
+                                            the model in lockstep but end near 0 dB. Two causes
+                                            were found with the model. The smoothing averages
+                                            block angles in a straight line, so blocks that wrap
+                                            past half a turn bias the estimate by about 200 MHz
+                                            at 8 lanes, where a block has only 256 pairs. And the
+                                            time constant of 2,048 beats leaves about 340 MHz at
+                                            the end of the 6,000-cycle test. The proposed fix
+                                            wraps the new angle relative to the current estimate,
+                                            lets the estimate wrap instead of saturating, and
+                                            shortens the smoothing right after reset and
+                                            reacquisition. It is not built.
+Scoring of offsets in ``measure-snr``       ``dv/py/zr_link.py`` aligns and scores ``mimo_*``
+                                            with the carrier offset still on it, so a run on the
+                                            ``foe-*`` channels reads far too low. The figures in
+                                            doc/results.rst use channels without an offset.
 Equalizer gain collapses at low SNR         At 14 dB and below the equalizer settles at about a
                                             third of the nominal amplitude, and the BER target is
                                             missed at every AWGN point (doc/results.rst,
