@@ -74,7 +74,7 @@ LOCK_LIBS := tb-lib-model tb-lib-chan
 
 TESTS += top-lock-noise top-lock-cold top-lock-format top-lock-preload top-lock-mkf
 TESTS += top-lock-reacq top-lock-snap top-lock-foe-p2g top-lock-foe-m2g top-lock-foe-zero
-TESTS += top-lock-ppm
+TESTS += top-lock-ppm top-lock-phase top-lock-trgain top-lock-los
 
 test-top-lock-noise: $(TB8) tb-lib-model
 	@$(TB_LOCK) +test=lock-noise +seed=11 +cycles=3000 +watchdog=20000
@@ -109,6 +109,16 @@ test-top-lock-foe-zero: $(TB8) $(LOCK_LIBS)
 
 test-top-lock-ppm: $(TB8) $(LOCK_LIBS)
 	@$(TB_LOCK) +test=lock-ppm +source=chan +chan=ppm-p100 +cycles=7000 +watchdog=40000
+
+test-top-lock-phase: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=lock-phase +seed=21 +source=chan +chan=conv +cycles=6000 +watchdog=40000
+
+test-top-lock-trgain: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=lock-trgain +seed=22 +source=chan +chan=conv +cycles=6000 +watchdog=40000
+
+test-top-lock-los: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=lock-los +seed=23 +source=chan +chan=conv +cycles=6000 +los_beats=300 \
+	  +watchdog=40000
 
 # Bit-exact run on the optimized build, kept out of CI for its build time
 tb-opt: $(TB_DIR)/opt8/Vzr_tb_top tb-lib-model

@@ -15,21 +15,31 @@ function automatic int tap_store(int value, int bw, int d);
 endfunction
 
 // Print the output SNR over the last beats, after resolving the quadrant
-task automatic report_snr(string tag, int beats = 256);
-  real snr_x;
-  real snr_y;
-  int  delay;
-  int  swap;
-  int  slips_x;
-  int  slips_y;
+task automatic measure_snr(input string tag, input int beats, output bit ok, output real snr_x,
+                           output real snr_y);
+  int delay;
+  int swap;
+  int slips_x;
+  int slips_y;
+  ok = 1'b0;
+  snr_x = -99.0;
+  snr_y = -99.0;
   if (src_kind != SRC_CHAN) return;
   if (tb_score_snr(beats * L, L, snr_x, snr_y, delay, swap, slips_x, slips_y) != 0) begin
     $display("snr: %s, no symbols to score yet", tag);
     return;
   end
+  ok = 1'b1;
   $display(
       "snr: %s, X %.2f dB, Y %.2f dB over %0d symbols (delay %0d, swap %0d, quadrant changes %0d %0d)",
       tag, snr_x, snr_y, beats * L, delay, swap, slips_x, slips_y);
+endtask
+
+task automatic report_snr(string tag, int beats = 256);
+  bit  ok;
+  real snr_x;
+  real snr_y;
+  measure_snr(tag, beats, ok, snr_x, snr_y);
 endtask
 
 // Run with progress lines and the SNR now and then
@@ -306,6 +316,7 @@ endtask
 longint fine_jumps = 0;
 longint fine_sat_beats = 0;
 int fine_last = 0;
+int fine_peak = 0;
 bit fine_watch = 1'b0;
 
 always @(negedge clk) begin : fine_monitor
@@ -316,9 +327,20 @@ always @(negedge clk) begin : fine_monitor
     step = fine - fine_last;
     if (step > 4096 || step < -4096) fine_jumps++;
     if (dut.tr_sat) fine_sat_beats++;
+    if (fine > fine_peak) fine_peak = fine;
+    if (-fine > fine_peak) fine_peak = -fine;
     fine_last = fine;
   end
 end
+
+// Start watching the fine phase of every beat afresh
+task automatic fine_watch_start();
+  fine_watch = 1'b1;
+  fine_jumps = 0;
+  fine_sat_beats = 0;
+  fine_peak = 0;
+  fine_last = int'($signed(dut.tr_fine));
+endtask
 
 task automatic test_lock_ppm();
   longint strobes;
@@ -327,10 +349,7 @@ task automatic test_lock_ppm();
   lock_start();
   run_report(3000, "lock-ppm");
   host.write(12'(ZR_CMD), ZR_CMD_CNT_CLR);
-  fine_watch = 1'b1;
-  fine_jumps = 0;
-  fine_sat_beats = 0;
-  fine_last = int'($signed(dut.tr_fine));
+  fine_watch_start();
   strobes = syn.strobes;
   run_report(run_cycles, "lock-ppm");
   wraps = int'((syn.phase < 0 ? -syn.phase : syn.phase) / 256);
@@ -342,4 +361,280 @@ task automatic test_lock_ppm();
   if (fine_jumps != 0) fail("lock-ppm: the fine phase jumped");
   if (fine_sat_beats != 0 || count != 0) fail("lock-ppm: the fine phase saturated");
   report_snr("lock-ppm final");
+endtask
+
+// Read the live fine phase over APB
+task automatic read_fine(output int fine);
+  bit [31:0] data;
+  host.read(12'(ZR_TR_FINE), data);
+  fine = int'($signed(data[15:0]));
+endtask
+
+// A settled fine phase stays within 0.1 sample (3277 at 2^-15). Without a
+// clock offset the coarse word follows tau to half a word LSB, so what is
+// left is loop jitter, which the zr_tr unit tests keep below 0.022 sample at
+// 8 lanes. Their 100 ppm limit leaves room for the noise and dispersion of
+// the channel.
+localparam int FINE_BOUND = 3277;
+
+// The whole sampling phase, coarse word and fine phase together, must stay
+// within 0.1 sample of its mean over the settled window
+localparam real PHASE_REST = 0.1;
+
+function automatic bit fine_inside(int fine);
+  return fine <= FINE_BOUND && fine >= -FINE_BOUND;
+endfunction
+
+// Sampling phase in samples that the loop has reached, coarse and fine
+function automatic real sampling_phase(int fine);
+  return real'(longint'(syn_start) + longint'(syn_sign) * syn.phase) / 256.0 + real'(fine) / 32768.0;
+endfunction
+
+// Acquisition from a sampling phase chosen by the seed
+task automatic test_lock_phase();
+  int fine;
+  int peak;
+  int reads;
+  int outside;
+  longint start;
+  longint settled;
+  real phase;
+  real phase_settled;
+  real phase_dev;
+  real acquired[$];
+  real window[$];
+  bit [31:0] count;
+
+  // start anywhere within one symbol unless the phase is given
+  if (!$test$plusargs("syn_start=")) syn_start = int'($urandom_range(511)) - 256;
+  $display("lock-phase: ADC sampling phase starts at %0d/256 sample (%.3f symbol)", syn_start,
+           real'(syn_start) / 512.0);
+  lock_start();
+  start   = now();
+
+  // follow the fine phase while the loop acquires
+  settled = -1;
+  reads   = run_cycles / 200;
+  for (int i = 1; i <= reads; i++) begin
+    run(100);
+    read_fine(fine);
+    acquired.push_back(sampling_phase(fine));
+    if (!fine_inside(fine)) settled = -1;
+    else if (settled < 0) settled = now() - start;
+    if (i % 5 == 0)
+      $display(
+          "lock-phase: cycle %0d, TR_FINE %0d (%.4f sample), sampling phase %.3f sample",
+          now(),
+          fine,
+          real'(fine) / 32768.0,
+          acquired[$]
+      );
+  end
+  if (settled < 0) begin
+    fail($sformatf(
+         "lock-phase: TR_FINE still outside +-%0d after %0d cycles", FINE_BOUND, now() - start));
+    return;
+  end
+  $display("lock-phase: TR_FINE inside +-%0d (0.1 sample) from %0d cycles after the start",
+           FINE_BOUND, settled);
+  report_snr("lock-phase settled");
+
+  // hold the settled loop under watch, saturation counted from here
+  host.write(12'(ZR_CMD), ZR_CMD_CNT_CLR);
+  fine_watch_start();
+  peak = 0;
+  outside = 0;
+  phase_settled = 0.0;
+  phase_dev = 0.0;
+  for (int i = 1; i <= reads; i++) begin
+    run(100);
+    read_fine(fine);
+    phase = sampling_phase(fine);
+    window.push_back(phase);
+    if (fine > peak) peak = fine;
+    if (-fine > peak) peak = -fine;
+    if (!fine_inside(fine)) begin
+      outside++;
+      $display("lock-phase: TR_FINE %0d at cycle %0d is outside the bound", fine, now());
+    end
+    if (i % 5 == 0)
+      $display(
+          "lock-phase: cycle %0d, TR_FINE %0d, sampling phase %.3f sample, %0d lockstep cycles",
+          now(),
+          fine,
+          phase,
+          lock_cycles
+      );
+  end
+  host.read(12'(ZR_CNT_TR_SAT), count);
+  $display(
+      "lock-phase: settled window of %0d reads, peak TR_FINE %0d (%.4f sample), CNT_TR_SAT %0d",
+      reads, peak, real'(peak) / 32768.0, count);
+  $display("lock-phase: every beat of the window, peak tr_fine %0d, %0d saturated, %0d jumps",
+           fine_peak, fine_sat_beats, fine_jumps);
+
+  // check that the sampling phase came to rest, not just the fine part
+  foreach (window[i]) phase_settled += window[i] / real'(window.size());
+  foreach (window[i]) begin
+    if (window[i] - phase_settled > phase_dev) phase_dev = window[i] - phase_settled;
+    if (phase_settled - window[i] > phase_dev) phase_dev = phase_settled - window[i];
+  end
+  settled = -1;
+  foreach (acquired[i]) begin
+    if (acquired[i] - phase_settled > PHASE_REST || phase_settled - acquired[i] > PHASE_REST)
+      settled = -1;
+    else if (settled < 0) settled = 100 * (i + 1);
+  end
+  $display("lock-phase: sampling phase moved %.3f to %.3f sample, within %.3f of it in the window",
+           real'(syn_start) / 256.0, phase_settled, phase_dev);
+  if (settled < 0) $display("lock-phase: the sampling phase was not at rest before the window");
+  else
+    $display("lock-phase: sampling phase at rest from about %0d cycles after the start", settled);
+  if (phase_dev > PHASE_REST)
+    fail($sformatf("lock-phase: sampling phase wandered %.3f sample in the window", phase_dev));
+  if (outside != 0)
+    fail($sformatf("lock-phase: %0d TR_FINE reads outside +-%0d after settling", outside, FINE_BOUND
+         ));
+  if (count != 0) fail($sformatf("lock-phase: CNT_TR_SAT counted %0d after settling", count));
+  report_snr("lock-phase final", 1024);
+endtask
+
+// Commit new timing loop gains and see COMMIT_DONE over APB
+task automatic tr_gain_commit(int kp, int ki, int beats_ahead, int off, string what);
+  bit [31:0] value;
+  bit [31:0] data;
+  longint symbol;
+  longint done_before;
+  longint start;
+
+  // stage the gains in the shadow bank
+  value = (32'(ZR_RST_TR_EN) << ZR_TR_CTRL_TR_EN_SHIFT) | (32'(kp) << ZR_TR_CTRL_KP_SHIFT) |
+      (32'(ki) << ZR_TR_CTRL_KI_SHIFT);
+  host.write(12'(ZR_TR_CTRL), value);
+  host.check(12'(ZR_TR_CTRL), value, 32'hffffffff, $sformatf("TR_CTRL shadow for %s", what));
+
+  // arm and poll INT_STATUS until the commit is done
+  done_before = done_count;
+  arm_commit(beats_ahead, off, 1'b0, 1'b0, symbol);
+  start = now();
+  $display("%s: KP %0d KI %0d armed at symbol %0d (beat %0d lane %0d)", what, kp, ki, symbol,
+           symbol / L, symbol % L);
+  do
+    host.read(12'(ZR_INT_STATUS), data);
+  while ((data & ZR_INT_CMT_DONE) == 0 && now() - start < ZR_LAT_TOTAL + 16 * (beats_ahead + 12));
+  if ((data & ZR_INT_CMT_DONE) == 0) begin
+    fail($sformatf("%s: COMMIT_DONE not seen within %0d cycles", what, now() - start));
+    return;
+  end
+  $display("%s: COMMIT_DONE read at cycle %0d, marker on symbol %0d left zr_dmap at cycle %0d",
+           what, now(), cmt_symbol, done_cycle);
+  if (done_count != done_before + 1)
+    fail($sformatf("%s: %0d markers left zr_dmap, expected 1", what, done_count - done_before));
+  if (cmt_symbol != symbol)
+    fail($sformatf("%s: marker on symbol %0d, armed at %0d", what, cmt_symbol, symbol));
+  if (!irq) fail($sformatf("%s: irq low with COMMIT_DONE set and enabled", what));
+  expect_status(ZR_STATUS_DONE, ZR_STATUS_DONE | ZR_STATUS_LOCKED, $sformatf("after %s", what));
+  host.write(12'(ZR_INT_STATUS), ZR_INT_CMT_DONE);
+  host.check(12'(ZR_INT_STATUS), 0, ZR_INT_CMT_DONE, $sformatf("CMT_DONE cleared after %s", what));
+  host.check(12'(ZR_TR_CTRL), value, 32'hffffffff, $sformatf("TR_CTRL after %s", what));
+endtask
+
+// Watch the fine phase for a while and print what it did
+task automatic fine_report(int cycles, string tag);
+  bit [31:0] count;
+  host.write(12'(ZR_CMD), ZR_CMD_CNT_CLR);
+  fine_watch_start();
+  run_report(cycles, tag);
+  host.read(12'(ZR_CNT_TR_SAT), count);
+  $display("%s: peak tr_fine %0d (%.4f sample), %0d saturated beats, CNT_TR_SAT %0d", tag,
+           fine_peak, real'(fine_peak) / 32768.0, fine_sat_beats, count);
+endtask
+
+// Timing loop gains widened in the middle of a beat, then narrowed back on a beat boundary
+task automatic test_lock_trgain();
+  lock_start();
+  run_report(run_cycles / 2, "lock-trgain");
+  fine_report(1000, "lock-trgain reset gains");
+  tr_gain_commit(ZR_RST_TR_KP - 1, ZR_RST_TR_KI - 2, 2, L / 2 + 1, "lock-trgain wide");
+  fine_report(run_cycles / 4, "lock-trgain wide gains");
+  tr_gain_commit(ZR_RST_TR_KP, ZR_RST_TR_KI, 1, 0, "lock-trgain reset");
+  fine_report(run_cycles / 4, "lock-trgain reset gains again");
+  report_snr("lock-trgain final", 1024);
+endtask
+
+// Loss of the optical input and its return, then a host reacquisition
+localparam real LOS_SNR_BOUND = 14.0;
+
+task automatic test_lock_los();
+  int los_beats = 300;
+  int fine;
+  bit ok;
+  real snr_x;
+  real snr_y;
+  bit [31:0] power;
+  longint reacqs;
+  longint start;
+  longint back;
+
+  void'($value$plusargs("los_beats=%d", los_beats));
+  lock_start();
+  run_report(run_cycles / 2, "lock-los");
+  report_snr("lock-los before the loss", 1024);
+  host.read(12'(ZR_FE_POW), power);
+  $display("lock-los: FE_POW %0d with the signal present", power);
+
+  // take the light away
+  $display("lock-los: the block has no loss-of-signal monitor yet, so it does not detect the loss");
+  $display("lock-los: the host reacquires once the input is back");
+  tb_chan_set_los(1);
+  start = now();
+  $display("lock-los: input lost at cycle %0d for %0d beats", start, los_beats);
+  for (int i = 1; 100 * i + 20 < los_beats; i++) begin
+    run(int'(start + 100 * i - now()));
+    host.read(12'(ZR_FE_POW), power);
+    read_fine(fine);
+    $display("lock-los: cycle %0d without input, FE_POW %0d, TR_FINE %0d", now(), power, fine);
+  end
+  run(int'(start + los_beats - now()));
+  tb_chan_set_los(0);
+  $display("lock-los: input back at cycle %0d after %0d beats", now(), now() - start);
+
+  // check that the loss reached the output
+  measure_snr("lock-los during the loss", los_beats / 2, ok, snr_x, snr_y);
+  if (!ok) fail("lock-los: no SNR while the input was lost");
+  else if (snr_x >= LOS_SNR_BOUND && snr_y >= LOS_SNR_BOUND)
+    fail("lock-los: the output SNR did not drop while the input was lost");
+
+  // reacquire from the host
+  reacqs = reacq_count;
+  host.write(12'(ZR_CMD), ZR_CMD_REACQ);
+  start = now();
+  while (reacq_count == reacqs && now() - start < 8) @(negedge clk);
+  if (reacq_count != reacqs + 1) fail("lock-los: no reacquisition marker on csr_sb");
+  else $display("lock-los: reacquisition marker at cycle %0d", reacq_cycle);
+  host.write(12'(ZR_INT_STATUS), ZR_INT_ALL);
+
+  // wait for the output SNR to come back
+  start = now();
+  back  = -1;
+  for (int done = 0; done < run_cycles; done += 1000) begin
+    run(1000);
+    $display("lock-los: cycle %0d, %0d FEC beats, %0d lockstep cycles", now(), sink_beats,
+             lock_cycles);
+    measure_snr("lock-los after the return", 256, ok, snr_x, snr_y);
+    if (!ok || snr_x < LOS_SNR_BOUND || snr_y < LOS_SNR_BOUND) back = -1;
+    else if (back < 0) back = now() - start;
+  end
+  if (back >= 0)
+    $display(
+        "lock-los: SNR at or above %.1f dB from %0d cycles after the reacquisition on",
+        LOS_SNR_BOUND,
+        back
+    );
+  if (!ok) fail("lock-los: no SNR after the return");
+  else if (snr_x < LOS_SNR_BOUND || snr_y < LOS_SNR_BOUND)
+    fail($sformatf(
+         "lock-los: SNR %.2f / %.2f dB after the return, below %.1f dB", snr_x, snr_y, LOS_SNR_BOUND
+         ));
+  else $display("lock-los: SNR back above %.1f dB on both polarizations", LOS_SNR_BOUND);
 endtask

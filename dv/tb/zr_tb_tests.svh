@@ -216,6 +216,9 @@ task automatic run_test(string name);
     "lock-reacq": test_lock_reacq();
     "lock-snap": test_lock_snap();
     "lock-ppm": test_lock_ppm();
+    "lock-phase": test_lock_phase();
+    "lock-trgain": test_lock_trgain();
+    "lock-los": test_lock_los();
     default: begin
       $display("TEST FAIL: no test named %s", name);
       $finish;

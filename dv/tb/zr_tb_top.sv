@@ -192,6 +192,7 @@ module zr_tb_top;
   int syn_delay = ZR_RST_TR_DLY;
   int syn_bits = 8;
   int syn_sign = 1;
+  int syn_start = 0;
   int run_cycles = 2000;
 
   zr_apb_host host;
@@ -221,8 +222,8 @@ module zr_tb_top;
     case (src_kind)
       SRC_NOISE: tb_noise_beat(L, noise_amp, beat_xi, beat_xq, beat_yi, beat_yq);
       SRC_CHAN:
-      tb_chan_beat(syn_sign * real'(syn.phase) / 256.0, L, beat_xi, beat_xq, beat_yi, beat_yq,
-                   beat_tx_pos);
+      tb_chan_beat(real'(syn_sign * syn.phase + syn_start) / 256.0, L, beat_xi, beat_xq, beat_yi,
+                   beat_yq, beat_tx_pos);
       default: begin
         beat_xi = '0;
         beat_xq = '0;
@@ -578,6 +579,7 @@ module zr_tb_top;
     void'($value$plusargs("syn_delay=%d", syn_delay));
     void'($value$plusargs("syn_bits=%d", syn_bits));
     void'($value$plusargs("syn_sign=%d", syn_sign));
+    void'($value$plusargs("syn_start=%d", syn_start));
     void'($value$plusargs("lock_max=%d", lock_max));
     if ($value$plusargs("trace=%s", text)) begin
       int colon;
