@@ -43,6 +43,12 @@ cpr-l4, cpr-l8     Every test phase, unwrap, slip count and index
 dmap-*             LLR grid, per-lane format switch, FEC index and valid
 ================== ==========================================================
 
+The ``*-model-l4`` and ``*-model-l8`` tests drive one RTL unit and the C
+model's function for the same unit with the same random stimulus (valid
+gaps, commits at random lane offsets with random settings, reacquisition,
+and for zr_upd host writes, snapshots and preloads) and compare every output
+in every cycle.
+
 Top-level tests
 ---------------
 
@@ -68,6 +74,11 @@ top-lock-reacq      Reacquisition followed within four beats by a preload
 top-lock-snap       Snapshot reads while the taps move
 top-lock-foe-*      Frequency offsets of 0 and plus or minus 2 GHz
 top-lock-ppm        100 ppm sampling offset over many word wraps
+top-lock-phase      Acquisition from a random initial sampling phase, fine
+                    phase within 0.1 sample and no saturation after settling
+top-lock-trgain     Timing loop gain commit at a mid-beat symbol and back
+top-lock-los        Loss of the input for 300 beats, its return and a host
+                    reacquisition, output SNR back above 14 dB
 =================== =========================================================
 
 Planned cases
