@@ -28,6 +28,7 @@ module zr_cpr_metric #(
   localparam signed [SUM_W-1:0] ROT_HALF = 1 <<< (ROT_SHIFT - 1);
   localparam signed [ROT_W-1:0] QAM_EDGE = 64;
   localparam signed [ROT_W-1:0] QAM_OUTER = 48;
+  localparam signed [ROT_W-1:0] QAM_INNER = 16;
   localparam signed [ROT_W-1:0] QPSK_LEVEL = 36;
   localparam signed [ROT_W-1:0] ERR_MAX = 31;
 
@@ -58,7 +59,9 @@ module zr_cpr_metric #(
         end else if (value < -QAM_EDGE) begin
           error = value + QAM_OUTER;
         end else begin
-          error = {{(ROT_W - 5) {~value[4]}}, ~value[4], value[3:0]};
+          // Subtract instead of inverting bit 4, because Verilator turns the
+          // inversion into a left shift of a negative int in the C++.
+          error = $signed({{(ROT_W - 5) {1'b0}}, value[4:0]}) - QAM_INNER;
         end
       end else begin
         if (value[ROT_W-1]) begin
