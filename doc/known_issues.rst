@@ -59,12 +59,25 @@ Verification
 Issue                                       Detail
 =========================================== ==================================================
 Verilator C++ optimization                  The top-level testbench compiles the generated C++
-                                            at -O0. An -Os build gave different outputs in the
-                                            runs made while the testbench was written.
-Unit tests use their own references         Each unit test compares with a reference written from
-                                            the unit's chapter by the unit's designer. Only the
-                                            back-end chain test and the top-level lockstep tests
-                                            compare with the independent C model.
+                                            at -O0 to keep the build short. An -Os build gave
+                                            different outputs while the testbench was written.
+                                            That no longer reproduces: -O0, -O1 and -Os builds
+                                            match the model on lock-noise, lock-cold,
+                                            lock-preload and lock-snap, and UBSan reports
+                                            nothing after a signed shift in zr_cpr_metric was
+                                            rewritten. The original cause was not found.
+Random initial state                        With ``+verilator+rand+reset+2`` the top-level
+                                            checker fires at the first clock edge, before the
+                                            asynchronous reset has been seen, so no top-level
+                                            test runs with random initial state yet. The
+                                            lockstep itself held in such runs.
+Unit references                             The ``*-l4`` and ``*-l8`` unit tests compare with a
+                                            reference written from the unit's chapter by the
+                                            unit's designer. The ``*-model-l4`` and
+                                            ``*-model-l8`` tests compare zr_fe, zr_tr, zr_win,
+                                            zr_mimo, zr_err and zr_upd with the independent C
+                                            model. zr_foe, zr_cpr and zr_dmap are compared with
+                                            it only as a chain (``dmap-chain-l8``).
 52-lane lockstep                            ``make lockstep-52`` runs 3,000 cycles of the cold
                                             start. It is outside ``make test``.
 Long runs                                   The top-level lockstep runs are 2,000 to 10,000
