@@ -1,0 +1,311 @@
+Synthesis and static timing
+===========================
+
+Each unit is synthesized on its own for ASAP7 and timed at the slow corner
+against the product clock of 480.77 MHz (2080 ps). The 52-lane block is
+several million cells and cannot be synthesized on the project machines, so
+the datapath units are taken at 4 lanes (``ZR_CFG_LANES=4``) with the
+reference tap table. Where a unit is still too large at 4 lanes, its repeated
+tile is synthesized instead, with the tile module as the top and its
+parameters set as the parent sets them. These runs find the long paths inside
+a unit. They do not measure the paths that grow with the lane count (tap
+distribution and update-lane gather), which are budgeted by fixed register
+stages.
+
+Synthesis uses the synthesis step of the OpenROAD flow scripts, which reads
+the RTL with the slang front end of Yosys and maps it with ABC to the RVT
+cells of the slow corner. OpenSTA then times the mapped netlist with the slow-corner RVT Liberty files (SS,
+0.63 V, 100 C).
+
+Running the flow
+----------------
+
+The targets are not part of the regression. They need ``FLOW_HOME`` set to
+the OpenROAD flow scripts, and ``yosys``, ``openroad``, ``sta`` and
+``python3`` on the path.
+
+=================== =========================================================
+Target              Action
+=================== =========================================================
+``syn-<unit>``      Synthesize one unit into ``build/syn/<unit>``
+``sta-<unit>``      Synthesize one unit, then time it at the slow corner
+``syn-all``         Time every unit and write ``build/syn/summary.txt``
+=================== =========================================================
+
+``<unit>`` is one of ``csr``, ``fe``, ``tr``, ``win``, ``mimo``, ``err``,
+``upd``, ``foe``, ``cpr`` and ``dmap``. Three further targets,
+``sta-mimo-lane``, ``sta-upd-slice`` and ``sta-cpr-metric``, take the other
+tiles described below. ``SYN_LANES`` sets the lane count and ``SYN_TIMEOUT`` the limit on one
+synthesis in seconds (3600 by default).
+
+Synthesis runs in one thread, and ABC takes most of the time. A unit of
+50,000 cells takes about 7 minutes and one of 220,000 cells about
+28 minutes. You can run two units at once with ``make -j2 syn-all``. More
+than two will slow other builds on the machine.
+
+``sta-<unit>`` fails when synthesis or timing fails or times out, when a
+report is missing, or when the worst setup slack is negative. ``syn-all``
+carries on past a failing unit and fails at the end if any unit did. It also
+writes ``build/syn/summary.rst``, which contains the figures of the tables
+below. Every unit folder contains the following files.
+
+=============================================== ==================================
+File                                            Contents
+=============================================== ==================================
+``synth.log``                                   Output of the synthesis run
+``reports/asap7/<unit>/base/synth_stat.txt``    Cell count and area
+``results/asap7/<unit>/base/1_2_yosys.v``       Mapped netlist
+``sta.rpt``                                     Five worst setup paths, TNS and WNS
+``violators.rpt``                               Every endpoint with negative slack
+``timing.txt``                                  Worst slack, start and end points
+=============================================== ==================================
+
+Constraints
+-----------
+
+The constraints are in ``syn/constraints.sdc``. A fifth of the period is left
+on each side of the unit for the logic in the neighbouring unit.
+
+========================== ===============================================
+Constraint                 Value
+========================== ===============================================
+Clock ``clk``              2080 ps, ideal
+Input delay                416 ps on every input but ``clk``
+Output delay               416 ps on every output
+Input drive                ``BUFx2_ASAP7_75t_R``
+Output load                None
+``rst_n``                  False path
+Wires                      No parasitics
+========================== ===============================================
+
+The reset is a false path because it is not buffered before placement, so
+only data pins are timed. Hold is not checked because the clock is ideal.
+
+The worst path of a unit often starts at an input port, where the 416 ps
+budget can be larger than the delay in front of that port in the block. Each
+table therefore also gives the worst slack between two registers of the
+unit.
+
+Results
+-------
+
+Every figure below was produced at 4 lanes by the ``sta-<unit>`` target
+named in its table.
+
+zr_csr
+~~~~~~
+
+============================== ======================
+Configuration                  zr_csr, 4 lanes
+Target                         ``sta-csr``
+Cells                          4,806
+Area                           702.7 um2
+Worst setup slack              932.1 ps (met)
+Failing endpoints              0
+Start point                    ``tr_sat``
+End point                      ``tr_sat_count_q[30]``
+Worst slack between registers  976.4 ps
+============================== ======================
+
+zr_fe
+~~~~~
+
+============================== =========================
+Configuration                  zr_fe, 4 lanes
+Target                         ``sta-fe``
+Cells                          41,042
+Area                           5518.7 um2
+Worst setup slack              700.2 ps (met)
+Failing endpoints              0
+Start point                    ``u_pow.sq_s3[0][27]``
+End point                      ``u_pow.group_s4[0][23]``
+Worst slack between registers  700.2 ps
+============================== =========================
+
+zr_tr
+~~~~~
+
+zr_tr was synthesized whole. It is far above the layout limit of about
+60,000 cells, but synthesis and timing do not need layout.
+
+============================== =================================
+Configuration                  zr_tr, 4 lanes
+Target                         ``sta-tr``
+Cells                          223,664
+Area                           28549.7 um2
+Worst setup slack              191.2 ps (met)
+Failing endpoints              0
+Start point                    ``csr_tr_ki[0]``
+End point                      ``u_loop.tr_int_step_s9[15]``
+Worst slack between registers  291.1 ps
+============================== =================================
+
+The worst path between registers is the loop update from ``u_loop.tr_int``
+to ``u_loop.tr_tau``.
+
+zr_win
+~~~~~~
+
+============================== ===============
+Configuration                  zr_win, 4 lanes
+Target                         ``sta-win``
+Cells                          2,557
+Area                           696.2 um2
+Worst setup slack              1116.3 ps (met)
+Failing endpoints              0
+Start point                    ``tr_sb[0]``
+End point                      ``win_xq[323]``
+Worst slack between registers  1823.5 ps
+============================== ===============
+
+Below five lanes the window takes its last samples straight from ``tr_*``
+through the valid gate, so at 4 lanes there is a path from input to output
+through one AND gate. That path does not exist at 52 lanes. At 4 lanes it
+adds about 130 ps in front of the zr_mimo multipliers.
+
+zr_mimo
+~~~~~~~
+
+The unit at 4 lanes is far too large for one run. Its lane, zr_mimo_lane with
+``TAPS_W`` 2688 and ``PAIR_X_W`` 1344 as zr_mimo passes them for the
+reference table, was tried first (``sta-mimo-lane``). That run did not
+finish, because ABC was still mapping about 550,000 generic gates when the
+60-minute limit ended it. The tile timed here is therefore one output
+component of a lane, zr_mimo_dot with ``FILT_PAIR`` 0 and ``IMAG`` 0 (the
+in-phase part of output X). A lane contains four of them, so a lane is near
+480,000 cells.
+
+============================== =====================================
+Configuration                  zr_mimo_dot tile, 4 lanes
+Target                         ``sta-mimo``
+Cells                          119,188
+Area                           14033.4 um2
+Worst setup slack              -753.7 ps (missed)
+Failing endpoints              113
+Start point                    ``dot_taps[900]``
+End point                      ``dot_group_s1[169]``
+Worst slack between registers  381.7 ps
+============================== =====================================
+
+The tile misses timing, with a TNS of -43,030 ps. Every failing endpoint is
+in the group register ``dot_group_s1`` at the end of the first stage. That
+stage multiplies seven complex taps by their samples (14 products of 16 by
+12 bits) and adds them in one cycle. Synthesis builds one carry-save tree
+over the partial products and ends it in a carry-propagate adder of the full
+accumulator width. On the worst path the tree takes about 1.85 ns and the
+adder about 0.45 ns. With no input delay at all the path would still miss by
+about 340 ps. The second and third stages meet timing.
+
+zr_err
+~~~~~~
+
+============================== ==============================
+Configuration                  zr_err, 4 lanes
+Target                         ``sta-err``
+Cells                          49,819
+Area                           6170.5 um2
+Worst setup slack              278.6 ps (met)
+Failing endpoints              0
+Start point                    ``csr_fmt``
+End point                      ``g_slot[1].s3_xdist[22]``
+Worst slack between registers  469.7 ps
+============================== ==============================
+
+zr_upd
+~~~~~~
+
+The unit at 4 lanes is far too large for one run. Its filter slice,
+zr_upd_slice with ``FILT`` 0, was tried first (``sta-upd-slice``). That run
+did not finish, because ABC was still mapping about 630,000 generic gates
+when the 60-minute limit ended it. The tile timed here is one tap of the
+slice, zr_upd_coef with ``BW`` 15, ``D`` 0 and ``SPIKE`` 0 (a full-width tap
+of the reference table). A slice contains 21 of them.
+
+============================== ==================================
+Configuration                  zr_upd_coef tile, 4 lanes
+Target                         ``sta-upd``
+Cells                          24,753
+Area                           2846.5 um2
+Worst setup slack              -235.3 ps (missed)
+Failing endpoints              96
+Start point                    ``err_im[0]``
+End point                      ``s1_a_re[28]``
+Worst slack between registers  120.9 ps
+============================== ==================================
+
+The tile misses timing only on paths that start at its input ports, with a
+TNS of -12,353 ps. Synthesis names the tap register after the output it
+drives, so ``h_re`` and ``h_im`` appear as ``tap_re`` and ``tap_im``.
+
+============================ ========================== ===========
+Endpoints                    Start points               Worst slack
+============================ ========================== ===========
+``s1_a_*``, ``s1_b_*``       ``err_re``, ``err_im``     -235.3 ps
+``s2_delta_*``               ``shift_a``, ``shift_b``   -219.4 ps
+Tap register and ``sat``     ``leak``                   -130.5 ps
+============================ ========================== ===========
+
+These paths meet timing if the ports arrive no later than about 180 ps
+after the clock edge. In zr_upd each of these nets drives 42 or 84 taps, so
+the buffer tree that drives them must fit in that time.
+
+zr_foe
+~~~~~~
+
+============================== ========================================================
+Configuration                  zr_foe, 4 lanes
+Target                         ``sta-foe``
+Cells                          108,736
+Area                           13640.4 um2
+Worst setup slack              345.5 ps (met)
+Failing endpoints              0
+Start point                    ``mimo_yq[2]``
+End point                      ``u_est.ab_q[2][23]``
+Worst slack between registers  481.8 ps
+============================== ========================================================
+
+The worst path between registers runs from ``data_q[2]`` into the
+derotator products of ``g_pol[0].g_lane[3].u_derot``.
+
+zr_cpr
+~~~~~~
+
+zr_cpr was not measured. The whole unit at 4 lanes reached ABC as about
+853,000 generic gates after 17 minutes of synthesis. Its metric tile,
+zr_cpr_metric with ``MSYMS`` 4 as zr_cpr sets it at 4 lanes (the 32 test
+phases of one polarization), reached ABC as about 281,000 generic gates.
+Both runs were stopped before ABC finished, to keep within the time
+available, so neither produced a cell count or a slack. You can repeat them
+with ``sta-cpr`` and ``sta-cpr-metric``. A tile of one symbol
+(``MSYMS`` 1) has not been tried.
+
+zr_cpr uses zr_sincos and zr_derot from ``rtl/foe``, and ``zr_cpr.f`` does
+not list them, so both runs read ``zr_foe.f`` as well.
+
+zr_dmap
+~~~~~~~
+
+============================== ======================
+Configuration                  zr_dmap, 4 lanes
+Target                         ``sta-dmap``
+Cells                          29,095
+Area                           3530.7 um2
+Worst setup slack              305.3 ps (met)
+Failing endpoints              0
+Start point                    ``sb_q[18]``
+End point                      ``count_q[63]``
+Worst slack between registers  305.3 ps
+============================== ======================
+
+The worst path is the carry of the 64-bit symbol index, which ABC maps as a
+chain of OR gates.
+
+Limits
+------
+
+The figures come before placement, with ideal wires and an ideal clock, so
+they are optimistic. Routing and clock skew will take a share of every
+slack above. A tile contains none of the logic its parent shares between
+tiles, and its inputs are driven by a single buffer, where in the parent a
+bus can fan out to every tile. zr_mon has no RTL in the repository, so it is
+not in the results.

@@ -1,0 +1,24 @@
+# ORFS design configuration for unit synthesis
+
+# Take the unit from the environment set by mk/syn.mk
+export PLATFORM = asap7
+export DESIGN_NAME = $(SYN_TOP)
+export DESIGN_NICKNAME = $(SYN_UNIT)
+export VERILOG_FILES = $(SYN_FILES)
+export VERILOG_INCLUDE_DIRS = $(SYN_ROOT)/rtl/include
+export VERILOG_DEFINES = -DZR_CFG_LANES=$(SYN_LANES)
+export VERILOG_TOP_PARAMS = $(SYN_PARAMS)
+export SDC_FILE = $(SYN_ROOT)/syn/constraints.sdc
+
+# Read with slang and map with the flow's own ABC pass
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# Slow corner, RVT only
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Map adders through ABC, not the platform full-adder cells
+export ADDER_MAP_FILE =

@@ -1,0 +1,80 @@
+# Unit static timing at the slow corner
+
+set top $::env(SYN_TOP)
+set out $::env(SYN_OUT)
+
+# Read the slow-corner libraries and the netlist
+puts "sta: $top: reading libraries"
+foreach lib $::env(SYN_LIBS) {
+  read_liberty $lib
+}
+puts "sta: $top: reading netlist"
+read_verilog $::env(SYN_NETLIST)
+link_design $top
+read_sdc $::env(SYN_SDC)
+
+# Refuse a netlist with nothing clocked
+if {[llength [all_registers]] == 0} {
+  puts "sta: $top: no registers found"
+  exit 1
+}
+set clocked [llength [all_registers -edge_triggered -clock clk]]
+if {$clocked != [llength [all_registers -edge_triggered]]} {
+  puts "sta: $top: some registers are not on clk"
+  exit 1
+}
+
+# Write the full reports
+puts "sta: $top: timing"
+report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} \
+  -digits 1 > $out/sta.rpt
+report_checks -path_delay max -slack_max 0 -group_path_count 100000 \
+  -endpoint_path_count 1 -format end > $out/violators.rpt
+report_tns -digits 1 >> $out/sta.rpt
+report_wns -digits 1 >> $out/sta.rpt
+
+# Summarize the worst setup path
+set paths [find_timing_paths -path_delay max -group_path_count 1]
+if {[llength $paths] == 0} {
+  puts "sta: $top: no constrained path"
+  exit 1
+}
+set worst [lindex $paths 0]
+set slack [get_property $worst slack]
+set start [get_full_name [get_property $worst startpoint]]
+set end [get_full_name [get_property $worst endpoint]]
+set tns [sta::time_sta_ui [sta::total_negative_slack_cmd max]]
+set failing [llength [find_timing_paths -path_delay max -slack_max 0 \
+  -group_path_count 100000 -endpoint_path_count 1]]
+
+# Summarize the worst path between registers, free of the port budget
+set inner [find_timing_paths -path_delay max -group_path_count 1 \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+if {[llength $inner] > 0} {
+  set inner_path [lindex $inner 0]
+  set inner_slack [format %.1f [get_property $inner_path slack]]
+  set inner_start [get_full_name [get_property $inner_path startpoint]]
+  set inner_end [get_full_name [get_property $inner_path endpoint]]
+} else {
+  set inner_slack none
+  set inner_start none
+  set inner_end none
+}
+
+set summary [open $out/timing.txt w]
+puts $summary "wns_ps [format %.1f [expr {$slack < 0 ? $slack : 0}]]"
+puts $summary "worst_slack_ps [format %.1f $slack]"
+puts $summary "tns_ps [format %.1f $tns]"
+puts $summary "failing_endpoints $failing"
+puts $summary "start $start"
+puts $summary "end $end"
+puts $summary "inner_slack_ps $inner_slack"
+puts $summary "inner_start $inner_start"
+puts $summary "inner_end $inner_end"
+close $summary
+
+puts "sta: $top: worst slack [format %.1f $slack] ps, $failing failing endpoints"
+puts "sta: $top: from $start"
+puts "sta: $top: to $end"
+puts "sta: $top: worst slack between registers $inner_slack ps"
+exit 0
