@@ -78,6 +78,12 @@ Unit references                             The ``*-l4`` and ``*-l8`` unit tests
                                             zr_mimo, zr_err and zr_upd with the independent C
                                             model. zr_foe, zr_cpr and zr_dmap are compared with
                                             it only as a chain (``dmap-chain-l8``).
+Long strobe interval at the top level        ``top-lock-ppm-ivl`` fails and is listed in
+                                            ``dv/known_issues.txt``. It counts the fine-phase
+                                            step that goes with each coarse step of about 0.1
+                                            sample as a jump, and does not check the whole
+                                            sampling phase. The unit tests of zr_tr cover long
+                                            intervals.
 52-lane lockstep                            ``make lockstep-52`` runs 3,000 cycles of the cold
                                             start. It is outside ``make test``.
 Long runs                                   The top-level lockstep runs are 2,000 to 10,000
@@ -104,5 +110,9 @@ Combinational path in zr_win at 4 lanes     One window element passes from ``tr_
 Window delay in zr_upd                      The 8-cycle delay of the update-lane windows is
                                             about 47,000 flops at 52 lanes. A RAM macro behind a
                                             wrapper would be smaller.
-Timing not closed                           See doc/timing.rst. No layout was run.
+Timing not closed                           At 4 lanes before placement the zr_mimo tile misses
+                                            2,080 ps by 753.7 ps in its first stage and the
+                                            zr_upd tile by 235.3 ps on paths from its ports
+                                            (``make sta-mimo``, ``make sta-upd``). zr_cpr was not
+                                            synthesized. No layout was run. See doc/timing.rst.
 =========================================== ==================================================

@@ -74,6 +74,7 @@ top-lock-reacq      Reacquisition followed within four beats by a preload
 top-lock-snap       Snapshot reads while the taps move
 top-lock-foe-*      Frequency offsets of 0 and plus or minus 2 GHz
 top-lock-ppm        100 ppm sampling offset over many word wraps
+top-lock-ppm-ivl    The same with a strobe interval of 64 cycles
 top-lock-phase      Acquisition from a random initial sampling phase, fine
                     phase within 0.1 sample and no saturation after settling
 top-lock-trgain     Timing loop gain commit at a mid-beat symbol and back

@@ -74,7 +74,7 @@ LOCK_LIBS := tb-lib-model tb-lib-chan
 
 TESTS += top-lock-noise top-lock-cold top-lock-format top-lock-preload top-lock-mkf
 TESTS += top-lock-reacq top-lock-snap top-lock-foe-p2g top-lock-foe-m2g top-lock-foe-zero
-TESTS += top-lock-ppm top-lock-phase top-lock-trgain top-lock-los
+TESTS += top-lock-ppm top-lock-ppm-ivl top-lock-phase top-lock-trgain top-lock-los
 
 test-top-lock-noise: $(TB8) tb-lib-model
 	@$(TB_LOCK) +test=lock-noise +seed=11 +cycles=3000 +watchdog=20000
@@ -109,6 +109,9 @@ test-top-lock-foe-zero: $(TB8) $(LOCK_LIBS)
 
 test-top-lock-ppm: $(TB8) $(LOCK_LIBS)
 	@$(TB_LOCK) +test=lock-ppm +source=chan +chan=ppm-p100 +cycles=7000 +watchdog=40000
+
+test-top-lock-ppm-ivl: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=lock-ppm +source=chan +chan=ppm-p100 +syn_ivl=64 +cycles=7000 +watchdog=40000
 
 test-top-lock-phase: $(TB8) $(LOCK_LIBS)
 	@$(TB_LOCK) +test=lock-phase +seed=21 +source=chan +chan=conv +cycles=6000 +watchdog=40000

@@ -187,6 +187,8 @@ module zr_top_chk (
 
   // synthesizer strobe spacing, against the smallest interval in force
   logic [7:0] ivl_active;
+  logic [7:0] ivl_old;
+  logic [8:0] ivl_settle;
   logic [7:0] ivl_floor;
   logic [15:0] since_stb;
   logic stb_seen;
@@ -195,12 +197,23 @@ module zr_top_chk (
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       ivl_active <= 8'(ZR_RST_TR_IVL);
+      ivl_old    <= 8'(ZR_RST_TR_IVL);
+      ivl_settle <= '0;
       ivl_floor  <= 8'(ZR_RST_TR_IVL);
       since_stb  <= '0;
       stb_seen   <= 1'b0;
       reacq_hold <= '0;
     end else begin
-      if (fe_sb[ZR_SB_VLD] && fe_sb[ZR_SB_SCMT]) ivl_active <= csr_tr_ivl;
+      // the counter may still run out an interval loaded before a change
+      if (fe_sb[ZR_SB_VLD] && fe_sb[ZR_SB_SCMT]) begin
+        ivl_active <= csr_tr_ivl;
+        if (csr_tr_ivl != ivl_active) begin
+          ivl_old    <= ivl_active;
+          ivl_settle <= 9'd300;
+        end
+      end else if (ivl_settle != '0) begin
+        ivl_settle <= ivl_settle - 9'd1;
+      end
 
       // a reacquisition restarts the interval, so spacing is not checked around it
       if (fe_sb[ZR_SB_VLD] && fe_sb[ZR_SB_REACQ]) reacq_hold <= 5'd16;
@@ -209,7 +222,7 @@ module zr_top_chk (
       if (syn_stb) begin
         since_stb <= 16'd1;
         stb_seen  <= (reacq_hold == '0);
-        ivl_floor <= ivl_active;
+        ivl_floor <= (ivl_settle != '0 && ivl_old < ivl_active) ? ivl_old : ivl_active;
       end else begin
         if (since_stb != 16'hffff) since_stb <= since_stb + 16'd1;
         if (fe_sb[ZR_SB_VLD] && fe_sb[ZR_SB_SCMT] && csr_tr_ivl < ivl_floor)

@@ -56,9 +56,9 @@ endtask
 task automatic lock_start();
   score_on = 1'b1;
   apply_reset(4);
-  if (syn_delay != ZR_RST_TR_DLY) begin
-    host.write(12'(ZR_TR_SYN), (ZR_TR_SYN_RESET & ~ZR_TR_SYN_DLY_MASK) | 32'(syn_delay));
-    arm_next_and_wait("synthesizer delay");
+  if (syn_delay != ZR_RST_TR_DLY || syn_ivl != ZR_RST_TR_IVL) begin
+    host.write(12'(ZR_TR_SYN), (32'(syn_ivl) << ZR_TR_SYN_IVL_SHIFT) | 32'(syn_delay));
+    arm_next_and_wait("synthesizer delay and interval");
   end
   host.write(12'(ZR_INT_ENABLE), ZR_INT_ALL);
 endtask
