@@ -78,7 +78,7 @@ Unit references                             The ``*-l4`` and ``*-l8`` unit tests
                                             zr_mimo, zr_err and zr_upd with the independent C
                                             model. zr_foe, zr_cpr and zr_dmap are compared with
                                             it only as a chain (``dmap-chain-l8``).
-Long strobe interval at the top level        ``top-lock-ppm-ivl`` fails and is listed in
+Long strobe interval at the top level       ``top-lock-ppm-ivl`` fails and is listed in
                                             ``dv/known_issues.txt``. It counts the fine-phase
                                             step that goes with each coarse step of about 0.1
                                             sample as a jump, and does not check the whole
