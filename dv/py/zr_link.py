@@ -213,6 +213,27 @@ def align(z, tx, first, count, max_delay=200, sub=64):
     return result
 
 
+def remove_offset(z, cfg, first, count):
+    """Take the carrier frequency offset off the equalizer output.
+
+    zr_foe acts after mimo_*, so on a channel with a frequency offset the
+    equalizer output still turns by up to 0.08 turn per symbol, which spoils
+    both the alignment and the data-aided phase window. The offset is
+    estimated blind from the fourth power over symbols first to
+    first + count, common to both polarizations, and removed from every
+    symbol. Channels without an offset are returned as they are.
+    """
+    if cfg["foffset_hz"] == 0:
+        return z, None
+    total = 0.0
+    for zp in z:
+        seg = zp[first:first + count] ** 4
+        total = total + np.sum(seg[1:] * np.conj(seg[:-1]))
+    offset = float(np.angle(total)) / (2.0 * math.pi) / 4.0
+    turn = np.exp(-2j * math.pi * offset * np.arange(len(z[0])))
+    return [zp * turn[:len(zp)] for zp in z], offset
+
+
 def matched_tx(tx, fmt, mapping, length):
     """Transmitted levels and formats lined up with output index k (format -1 where none)."""
     out = []
@@ -332,6 +353,10 @@ def run_channel(job):
     # Line the transmitted symbols up with the output
     n = min(len(z[0]), len(hard[0]), len(tx[0]) - 256)
     count = min(16384, n // 4)
+    z, offset = remove_offset(z, cfg, n // 2, n - n // 2)
+    if offset is not None:
+        log("link: %s, offset left on mimo_* %.4f turn per symbol (%.1f MHz), removed before scoring"
+            % (label, offset, offset * cfg["baud"] / 1e6))
     mapping = align(z, tx, n - count - 256, count)
     ref, ref_fmt = matched_tx(tx, fmt, mapping, n)
     return {"job": job, "cfg": cfg, "z": [zp[:n] for zp in z], "hard": hard[:, :n],
@@ -341,7 +366,10 @@ def run_channel(job):
 
 
 def snr_blocks(result, block):
-    """Equalizer SNR: signal and error power per block, summed over both polarizations."""
+    """Equalizer SNR: signal and error power per block, summed over both polarizations.
+
+    The frequency offset of the channel has been taken off z by run_channel.
+    """
     signal = error = 0.0
     for p in range(2):
         fmt = np.maximum(result["ref_fmt"][p], 0)
@@ -387,12 +415,17 @@ def output_blocks(result, block, sub=64):
 
 def run_all(jobs, workers=None):
     """Run jobs in parallel worker processes."""
+    return run_all_with(run_channel, jobs, workers)
+
+
+def run_all_with(function, jobs, workers=None):
+    """Run function on every job in parallel worker processes."""
     import multiprocessing
-    workers = workers or min(len(jobs), os.cpu_count() or 1)
+    workers = workers or min(len(jobs), int(os.environ.get("MEASURE_JOBS", 0)) or os.cpu_count() or 1)
     if workers <= 1:
-        return [run_channel(job) for job in jobs]
+        return [function(job) for job in jobs]
     with multiprocessing.Pool(workers) as pool:
-        return pool.map(run_channel, jobs)
+        return pool.map(function, jobs)
 
 
 def lanes_beats(lanes, symbols):
