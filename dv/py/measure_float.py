@@ -1,0 +1,133 @@
+#!/usr/bin/env python3
+"""AWGN accuracy of the double-precision model beside the bit-accurate model"""
+
+import argparse
+import math
+import sys
+
+import numpy as np
+
+import zr_float as zf
+import zr_link as zl
+
+zc = zl.zc
+
+POINTS = ("awgn-10", "awgn-12", "awgn-14", "awgn-16", "awgn-18")
+TARGET_DB = 0.3
+MIN_ERRORS = 100
+NOMINAL_RMS = math.sqrt(0.625)
+
+
+def run_job(job):
+    if job["model"] == "float":
+        return zf.run_float(job)
+    return zl.run_channel(job)
+
+
+def figures(result, settle, block):
+    """Accuracy figures of one run over its settled part."""
+    row = {}
+    signal, error = zl.snr_blocks(result, block)
+    first = int(len(signal) * settle)
+    row["eq"] = zl.snr_db(signal[first:], error[first:])
+    signal, error, turns = zl.output_blocks(result, block)
+    row["out"] = zl.snr_db(signal[first:], error[first:])
+    row["turns"] = int(turns[first:].sum())
+    start = first * block
+    row["amp"] = float(np.sqrt(np.mean([np.mean(np.abs(z[start:]) ** 2) for z in result["z"]])))
+    row["amp"] /= NOMINAL_RMS
+    errors = bits = short = 0
+    for p in range(2):
+        hard = result["hard"][p][start:]
+        ref = result["ref"][p][start:]
+        fmt = result["ref_fmt"][p][start:]
+        err, count, _ = zl.bit_errors(hard, ref, fmt, 1024)
+        errors += int(err.sum())
+        bits += int(count.sum())
+        err, _, _ = zl.bit_errors(hard, ref, fmt, 64)
+        short += int(err.sum())
+    row["errors"] = errors
+    row["symbols"] = bits // 8
+    row["ber"] = errors / bits
+    row["ber64"] = short / bits
+    snr = result["cfg"]["snr_db"]
+    row["curve"] = float(zc.ber_16qam(snr))
+    if not errors:
+        row["gap"] = float("nan")
+    elif row["ber"] >= zc.ber_16qam(-10.0):
+        row["gap"] = float("inf")
+    else:
+        row["gap"] = snr - zc.snr_for_ber_16qam(row["ber"])
+    return row
+
+
+def verdict(row):
+    if row["errors"] < MIN_ERRORS:
+        return "too few errors"
+    return "met" if abs(row["gap"]) <= TARGET_DB else "missed"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--lanes", type=int, default=52)
+    parser.add_argument("--symbols", type=int, default=0,
+                        help="symbols per polarization to run (default: 40,000 beats)")
+    parser.add_argument("--settle", type=float, default=0.5,
+                        help="fraction of the run left out as convergence")
+    parser.add_argument("--block", type=int, default=1024, help="symbols per SNR block")
+    parser.add_argument("--channels", nargs="+", default=list(POINTS))
+    parser.add_argument("--float-only", action="store_true",
+                        help="run the double-precision model alone")
+    parser.add_argument("--smoke", action="store_true",
+                        help="end with TEST PASS when the 18 dB BER is within the target of the curve")
+    parser.add_argument("--target", default="measure-float", help="make target named in the output")
+    args = parser.parse_args()
+
+    beats = zl.lanes_beats(args.lanes, args.symbols) if args.symbols else 40000
+    models = ["float"] if args.float_only else ["float", "fixed"]
+    jobs = [{"lanes": args.lanes, "channel": name, "beats": beats, "model": model}
+            for name in args.channels for model in models]
+    zl.log("float: %d runs of %d beats at %d lanes, reset settings" % (len(jobs), beats, args.lanes))
+    results = zl.run_all_with(run_job, jobs)
+
+    # Report both models channel by channel
+    rows = {}
+    for job, result in zip(jobs, results):
+        rows[job["channel"], job["model"]] = figures(result, args.settle, args.block)
+        zl.log("float: %s %s mapping %s, counters %s"
+               % (job["channel"], job["model"], result["mapping"], result["counters"]))
+    zl.log("float: results of make %s, %d lanes, reset settings" % (args.target, args.lanes))
+    zl.log("float: %-8s %-6s %8s %8s %6s %10s %10s %10s %7s %6s %s"
+           % ("channel", "model", "eq SNR", "out SNR", "amp", "BER", "BER 64", "curve",
+              "gap dB", "turns", "target 4"))
+    for name in args.channels:
+        for model in models:
+            row = rows[name, model]
+            zl.log("float: %-8s %-6s %8.2f %8.2f %6.3f %10.3e %10.3e %10.3e %7.2f %6d %s"
+                   % (name, model, row["eq"], row["out"], row["amp"], row["ber"], row["ber64"],
+                      row["curve"], row["gap"], row["turns"], verdict(row)))
+        if not args.float_only:
+            fixed = rows[name, "fixed"]
+            double = rows[name, "float"]
+            zl.log("float: %-8s fixed minus float: equalizer %.2f dB, output %.2f dB, gap %.2f dB"
+                   % (name, fixed["eq"] - double["eq"], fixed["out"] - double["out"],
+                      fixed["gap"] - double["gap"]))
+
+    if args.smoke:
+        row = rows.get(("awgn-18", "float"))
+        if row is None:
+            print("TEST FAIL: float-smoke needs awgn-18")
+            return 1
+        if row["errors"] < MIN_ERRORS:
+            print("TEST FAIL: float-smoke counted %d errors, fewer than %d" % (row["errors"], MIN_ERRORS))
+            return 1
+        if not abs(row["gap"]) <= TARGET_DB:
+            print("TEST FAIL: float-smoke, 18 dB BER %.3e is %.2f dB from the curve, band %.1f dB"
+                  % (row["ber"], row["gap"], TARGET_DB))
+            return 1
+        print("TEST PASS: float-smoke, 18 dB BER %.3e, %.2f dB from the curve" % (row["ber"], row["gap"]))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
