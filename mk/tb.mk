@@ -131,3 +131,16 @@ tb-opt: $(TB_DIR)/opt8/Vzr_tb_top tb-lib-model
 # Full-size lockstep, kept out of CI for its build time
 lockstep-52: $(TB52) $(LOCK_LIBS)
 	@$(TB_RUN52) +lockstep +test=lock-cold +source=chan +chan=conv +cycles=3000 +watchdog=20000
+
+# Outcome corner cases: m changes during fast rotation, a commit on a slip symbol
+TESTS += top-lock-mrot top-lock-slip
+
+test-top-lock-mrot: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=lock-mrot +source=chan +chan=rot-fast +watchdog=60000
+
+# The scout run finds a slip symbol, the second run commits on it
+test-top-lock-slip: $(TB8) $(LOCK_LIBS)
+	@mkdir -p $(TB_DIR)/slip
+	@$(TB_LOCK) +test=lock-slip-scout +source=chan +chan=conv +cycles=30000 +watchdog=60000 \
+	  +slip_file=$(TB_DIR)/slip/conv.txt
+	@$(TB_LOCK) +test=lock-slip +source=chan +chan=conv +watchdog=80000 +slip_file=$(TB_DIR)/slip/conv.txt

@@ -77,6 +77,7 @@ struct Channel {
   double (*fn_tx_pos)(const zr_chan *) = nullptr;
   int (*fn_tx)(const zr_chan *, int64_t, int, int *, int *) = nullptr;
   double (*fn_scale)(const zr_chan *) = nullptr;
+  double snr_db = 0.0;
 };
 Channel chan;
 
@@ -96,6 +97,7 @@ struct Scored {
   double z[2][2];
 };
 std::deque<Scored> scored;
+std::deque<Scored> fec_scored;
 std::vector<double> beat_tx_pos;
 const size_t kScoreKeep = 1 << 16;
 
@@ -244,8 +246,30 @@ int tb_chan_open(const char *lib_path, const char *set_path, const char *name,
     fprintf(stderr, "ERROR: channel %s not opened from %s\n", name, set_path);
     return -1;
   }
+
+  // keep the channel's Es/N0 for the outcome checks, overrides applied
+  auto fn_find = (int (*)(const char *, const char *, zr_chan_cfg *))need_symbol(
+      chan.lib, "zr_chan_set_find");
+  auto fn_cfg_set = (int (*)(zr_chan_cfg *, const char *, const char *))need_symbol(
+      chan.lib, "zr_chan_cfg_set");
+  zr_chan_cfg cfg;
+  if (!fn_find || !fn_cfg_set || fn_find(set_path, name, &cfg) != 0) return -1;
+  std::string words = overrides ? overrides : "";
+  size_t pos = 0;
+  while (pos < words.size()) {
+    size_t end = words.find(' ', pos);
+    if (end == std::string::npos) end = words.size();
+    std::string word = words.substr(pos, end - pos);
+    size_t eq = word.find('=');
+    if (eq != std::string::npos)
+      fn_cfg_set(&cfg, word.substr(0, eq).c_str(), word.substr(eq + 1).c_str());
+    pos = end + 1;
+  }
+  chan.snr_db = cfg.snr_db;
   return 0;
 }
+
+double tb_chan_snr_db() { return chan.snr_db; }
 
 // Next beat of the channel at the synthesizer's unwrapped phase
 void tb_chan_beat(double phase_samples, int lanes, svBitVecVal *xi, svBitVecVal *xq,
@@ -302,6 +326,10 @@ void tb_score_symbols(long long index, int lanes, const svBitVecVal *xi, const s
 
 void tb_score_clear() { scored.clear(); }
 
+}  // extern "C"
+
+namespace {
+
 /*
  * Output SNR over the last count symbols, in dB, per polarization. The
  * symbols are matched to the transmitted ones after resolving the delay,
@@ -310,10 +338,12 @@ void tb_score_clear() { scored.clear(); }
  * own block, and the number of quadrant changes is returned as slips.
  * Returns 0, or -1 when nothing could be matched.
  */
-int tb_score_snr(int count, int lanes, double *snr_x, double *snr_y, int *delay, int *swap,
-                 int *slips_x, int *slips_y) {
+int score_symbols(const std::deque<Scored> &scored, bool qam_only, int count, int lanes,
+                  double *snr_x, double *snr_y, int *delay, int *swap, int *slips_x, int *slips_y,
+                  double *gain_x, double *gain_y) {
   const int kBlock = 64;
   *snr_x = *snr_y = -99.0;
+  *gain_x = *gain_y = 0.0;
   if (!chan.chan || scored.size() < size_t(count) || count <= 0) return -1;
   size_t first = scored.size() - size_t(count);
   size_t blocks = (size_t(count) + kBlock - 1) / kBlock;
@@ -322,6 +352,8 @@ int tb_score_snr(int count, int lanes, double *snr_x, double *snr_y, int *delay,
   for (int shift = -16; shift <= 16; shift++) {
     // err[block][out_pol][tx_pol][quadrant]
     std::vector<double> err(blocks * 16, 0.0);
+    std::vector<double> corr(blocks * 16, 0.0);
+    std::vector<int> filled(blocks, 0);
     double pow[2][2] = {};
     size_t used = 0;
     for (size_t i = first; i < scored.size(); i++) {
@@ -336,7 +368,9 @@ int tb_score_snr(int count, int lanes, double *snr_x, double *snr_y, int *delay,
       fmt[0] = chan.fn_tx(chan.chan, k, 0, &tx[0][0], &tx[0][1]);
       fmt[1] = chan.fn_tx(chan.chan, k, 1, &tx[1][0], &tx[1][1]);
       if (fmt[0] < 0 || fmt[1] < 0) continue;
+      if (qam_only && (fmt[0] == ZR_CHAN_QPSK || fmt[1] == ZR_CHAN_QPSK)) continue;
       used++;
+      filled[block]++;
       for (int out_pol = 0; out_pol < 2; out_pol++)
         for (int tx_pol = 0; tx_pol < 2; tx_pol++) {
           double level = (fmt[tx_pol] == ZR_CHAN_QPSK) ? 0.559 : 0.25;
@@ -349,6 +383,7 @@ int tb_score_snr(int count, int lanes, double *snr_x, double *snr_y, int *delay,
             // rotate the output by a quarter turn per step back onto the transmitter
             err[block * 16 + size_t(out_pol * 8 + tx_pol * 4 + q)] +=
                 (zi - ti) * (zi - ti) + (zq - tq) * (zq - tq);
+            corr[block * 16 + size_t(out_pol * 8 + tx_pol * 4 + q)] += zi * ti + zq * tq;
             double t = zi;
             zi = zq;
             zq = -t;
@@ -358,11 +393,13 @@ int tb_score_snr(int count, int lanes, double *snr_x, double *snr_y, int *delay,
     if (used == 0) continue;
     for (int sw = 0; sw < 2; sw++) {
       double e[2] = {0, 0};
+      double c[2] = {0, 0};
       int changes[2] = {0, 0};
       for (int out_pol = 0; out_pol < 2; out_pol++) {
         int tx_pol = out_pol ^ sw;
         int last_q = -1;
         for (size_t b = 0; b < blocks; b++) {
+          if (!filled[b]) continue;
           const double *row = &err[b * 16 + size_t(out_pol * 8 + tx_pol * 4)];
           int q_best = 0;
           for (int q = 1; q < 4; q++)
@@ -370,6 +407,7 @@ int tb_score_snr(int count, int lanes, double *snr_x, double *snr_y, int *delay,
           if (last_q >= 0 && q_best != last_q) changes[out_pol]++;
           last_q = q_best;
           e[out_pol] += row[q_best];
+          c[out_pol] += corr[b * 16 + size_t(out_pol * 8 + tx_pol * 4 + q_best)];
         }
       }
       if (e[0] + e[1] < best_total) {
@@ -380,10 +418,61 @@ int tb_score_snr(int count, int lanes, double *snr_x, double *snr_y, int *delay,
         *slips_y = changes[1];
         *snr_x = 10.0 * std::log10(pow[0][sw] / std::max(e[0], 1e-30));
         *snr_y = 10.0 * std::log10(pow[1][1 ^ sw] / std::max(e[1], 1e-30));
+        *gain_x = c[0] / std::max(pow[0][sw], 1e-30);
+        *gain_y = c[1] / std::max(pow[1][1 ^ sw], 1e-30);
       }
     }
   }
   return (best_total >= 1e300) ? -1 : 0;
+}
+
+}  // namespace
+
+extern "C" {
+
+int tb_score_snr(int count, int lanes, double *snr_x, double *snr_y, int *delay, int *swap,
+                 int *slips_x, int *slips_y) {
+  double gain_x;
+  double gain_y;
+  return score_symbols(scored, false, count, lanes, snr_x, snr_y, delay, swap, slips_x, slips_y,
+                       &gain_x, &gain_y);
+}
+
+/*
+ * Keep one FEC beat as symbols rebuilt from the port. An axis takes its sign
+ * from the hard sign bit and its magnitude from the amplitude LLR, which is
+ * floor((Lam S + 1024) / 2048) with Lam = 4 |X| - 1024, so the middle of its
+ * interval is |X| = 512 LLR / S + 256. At the reset scale (S = 32) that is
+ * within 8 LSB up to |x| = 1.45, where the LLR saturates. QPSK symbols have
+ * no amplitude LLR and are left out of the score.
+ */
+void tb_fec_beat(long long index, int lanes, int llr_scale, const svBitVecVal *x_hard,
+                 const svBitVecVal *x_llr, const svBitVecVal *y_hard, const svBitVecVal *y_llr) {
+  const svBitVecVal *hard[2] = {x_hard, y_hard};
+  const svBitVecVal *llr[2] = {x_llr, y_llr};
+  double scale = std::max(llr_scale, 1);
+  for (int j = 0; j < lanes; j++) {
+    Scored s;
+    s.index = index + j;
+    for (int p = 0; p < 2; p++) {
+      int bits = get_bits(hard[p], 4 * j, 4);
+      for (int axis = 0; axis < 2; axis++) {
+        int amp = sign_extend(get_bits(llr[p], 24 * j + 6 * (2 * axis + 1), 6), 6);
+        double mag = (512.0 * amp / scale + 256.0) / 512.0;
+        if (mag < 0.0) mag = 0.0;
+        s.z[p][axis] = ((bits >> (2 * axis)) & 1) ? -mag : mag;
+      }
+    }
+    fec_scored.push_back(s);
+  }
+  while (fec_scored.size() > kScoreKeep) fec_scored.pop_front();
+}
+
+// Output SNR of the FEC port over the last count symbols, 16QAM only
+int tb_fec_snr(int count, int lanes, double *snr_x, double *snr_y, int *delay, int *swap,
+               int *changes_x, int *changes_y, double *gain_x, double *gain_y) {
+  return score_symbols(fec_scored, true, count, lanes, snr_x, snr_y, delay, swap, changes_x,
+                       changes_y, gain_x, gain_y);
 }
 
 }  // extern "C"

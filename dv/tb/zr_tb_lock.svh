@@ -93,6 +93,7 @@ task automatic test_lock_cold();
   lock_start();
   run_report(run_cycles, "lock-cold");
   report_snr("lock-cold final", 1024);
+  check_outcome("lock-cold");
 endtask
 
 // QPSK first, then a 16QAM commit on the transmitter's switch symbol
@@ -118,6 +119,7 @@ task automatic test_lock_format();
   if (cmt_symbol != switch_symbol) fail("lock-format: commit marker on the wrong symbol");
   run_report(run_cycles / 2, "lock-format 16qam");
   report_snr("lock-format after the switch");
+  check_outcome("lock-format", done_cycle);
 endtask
 
 // Preload commit at a symbol inside a beat, checked lane by lane
@@ -201,6 +203,7 @@ task automatic test_lock_preload();
   run_report(run_cycles, "lock-preload");
   $display("lock-preload: %0d preloads checked lane by lane", preload_checked);
   if (preload_checked != 3) fail("lock-preload: not every preload was checked");
+  check_outcome("lock-preload", done_cycle);
 endtask
 
 // m, k and freeze commits while the polarization turns fast
@@ -226,6 +229,7 @@ task automatic test_lock_mkf();
   commit_at(0, 2, 1'b0, "unfreeze, m 8", symbol);
   run_report(run_cycles / 4, "lock-mkf");
   report_snr("lock-mkf final");
+  check_outcome("lock-mkf", done_cycle);
 endtask
 
 // A reacquisition followed within four beats by a preload commit
@@ -256,6 +260,7 @@ task automatic test_lock_reacq();
   if (preload_watch) fail("lock-reacq: the preload never reached the equalizer");
   host.write(12'(ZR_INT_STATUS), ZR_INT_ALL);
   run_report(run_cycles / 2, "lock-reacq");
+  check_outcome("lock-reacq", done_cycle);
 endtask
 
 // Snapshot while the taps move, read back through the window
@@ -310,6 +315,7 @@ task automatic test_lock_snap();
     run(200);
   end
   run_report(run_cycles / 2, "lock-snap");
+  check_outcome("lock-snap");
 endtask
 
 // Timing recovery across many word wraps at a symbol clock offset
@@ -333,6 +339,36 @@ always @(negedge clk) begin : fine_monitor
   end
 end
 
+// Whole sampling phase of every beat on tr_*: the coarse phase that the
+// synthesizer applied to the beat on adc_* plus its fine phase. The unit
+// tests of zr_tr call a step below 0.05 sample continuous.
+localparam real PHASE_JUMP = 0.05;
+longint tr_beats = 0;
+longint phase_jumps = 0;
+real phase_step_peak = 0.0;
+real phase_last = 0.0;
+bit phase_have_last = 1'b0;
+
+always @(negedge clk) begin : phase_monitor
+  real phase;
+  real step;
+  if (!rst_n) begin
+    tr_beats = 0;
+    phase_have_last = 1'b0;
+  end else if (dut.tr_sb[ZR_SB_VLD]) begin
+    phase = beat_phase[tr_beats%PHASE_RING] + real'($signed(dut.tr_fine)) / 32768.0;
+    step = phase - phase_last;
+    if (step < 0.0) step = -step;
+    if (fine_watch && phase_have_last) begin
+      if (step > phase_step_peak) phase_step_peak = step;
+      if (step > PHASE_JUMP) phase_jumps++;
+    end
+    phase_last = phase;
+    phase_have_last = 1'b1;
+    tr_beats++;
+  end
+end
+
 // Start watching the fine phase of every beat afresh
 task automatic fine_watch_start();
   fine_watch = 1'b1;
@@ -340,6 +376,8 @@ task automatic fine_watch_start();
   fine_sat_beats = 0;
   fine_peak = 0;
   fine_last = int'($signed(dut.tr_fine));
+  phase_jumps = 0;
+  phase_step_peak = 0.0;
 endtask
 
 task automatic test_lock_ppm();
@@ -357,10 +395,17 @@ task automatic test_lock_ppm();
   $display(
       "lock-ppm: %0d strobes, phase %0d/256 sample, %0d word wraps, %0d fine-phase jumps, %0d saturated beats, CNT_TR_SAT %0d",
       syn.strobes - strobes, syn.phase, wraps, fine_jumps, fine_sat_beats, count);
+  $display("lock-ppm: whole sampling phase, largest step %.4f sample, %0d steps above %.2f",
+           phase_step_peak, phase_jumps, PHASE_JUMP);
   if (wraps < 10) fail($sformatf("lock-ppm: only %0d word wraps", wraps));
-  if (fine_jumps != 0) fail("lock-ppm: the fine phase jumped");
+
+  // Each coarse step moves the fine phase the other way by the same amount,
+  // about 0.1 sample at an interval of 64, so only the sum must be continuous.
+  if (phase_jumps != 0)
+    fail($sformatf("lock-ppm: the whole sampling phase stepped by %.4f sample", phase_step_peak));
   if (fine_sat_beats != 0 || count != 0) fail("lock-ppm: the fine phase saturated");
   report_snr("lock-ppm final");
+  check_outcome("lock-ppm");
 endtask
 
 // Read the live fine phase over APB
@@ -497,6 +542,7 @@ task automatic test_lock_phase();
          ));
   if (count != 0) fail($sformatf("lock-phase: CNT_TR_SAT counted %0d after settling", count));
   report_snr("lock-phase final", 1024);
+  check_outcome("lock-phase");
 endtask
 
 // Commit new timing loop gains and see COMMIT_DONE over APB
@@ -560,6 +606,7 @@ task automatic test_lock_trgain();
   tr_gain_commit(ZR_RST_TR_KP, ZR_RST_TR_KI, 1, 0, "lock-trgain reset");
   fine_report(run_cycles / 4, "lock-trgain reset gains again");
   report_snr("lock-trgain final", 1024);
+  check_outcome("lock-trgain", done_cycle);
 endtask
 
 // Loss of the optical input and its return, then a host reacquisition
@@ -637,4 +684,5 @@ task automatic test_lock_los();
          "lock-los: SNR %.2f / %.2f dB after the return, below %.1f dB", snr_x, snr_y, LOS_SNR_BOUND
          ));
   else $display("lock-los: SNR back above %.1f dB on both polarizations", LOS_SNR_BOUND);
+  check_outcome("lock-los", reacq_cycle);
 endtask

@@ -219,6 +219,9 @@ task automatic run_test(string name);
     "lock-phase": test_lock_phase();
     "lock-trgain": test_lock_trgain();
     "lock-los": test_lock_los();
+    "lock-mrot": test_lock_mrot();
+    "lock-slip-scout": test_lock_slip_scout();
+    "lock-slip": test_lock_slip();
     default: begin
       $display("TEST FAIL: no test named %s", name);
       $finish;

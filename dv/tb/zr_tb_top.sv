@@ -260,6 +260,10 @@ module zr_tb_top;
   longint irq_rise_cycle = -1;
   bit irq_last = 1'b0;
 
+  // Sampling phase of the last input beats in samples, coarse part as applied
+  localparam int PHASE_RING = 1024;
+  real beat_phase[PHASE_RING];
+
   // Number the beat now on the port as csr_sb does, and log its markers
   task automatic count_input_beat();
     longint index;
@@ -291,6 +295,7 @@ module zr_tb_top;
       reacq_cycle = now();
     end
     if (src_kind == SRC_CHAN) tb_score_beat(in_beats, beat_tx_pos);
+    beat_phase[in_beats%PHASE_RING] = real'(longint'(syn_start) + longint'(syn_sign) * syn.phase) / 256.0;
     in_beats++;
   endtask
 
@@ -560,6 +565,7 @@ module zr_tb_top;
   `include "zr_regs.svh"
   `include "zr_tb_host.svh"
   `include "zr_tb_lock.svh"
+  `include "zr_tb_outcome.svh"
   `include "zr_tb_tests.svh"
 
   initial begin

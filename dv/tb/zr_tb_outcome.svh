@@ -1,0 +1,288 @@
+// Receiver outcome at the FEC port, included in zr_tb_top
+
+import "DPI-C" function real tb_chan_snr_db();
+import "DPI-C" function void tb_fec_beat(
+  input longint index,
+  input int lanes,
+  input int llr_scale,
+  input bit [MAX_LANES*4-1:0] x_hard,
+  input bit [MAX_LANES*24-1:0] x_llr,
+  input bit [MAX_LANES*4-1:0] y_hard,
+  input bit [MAX_LANES*24-1:0] y_llr
+);
+import "DPI-C" function int tb_fec_snr(
+  input  int  count,
+  input  int  lanes,
+  output real snr_x,
+  output real snr_y,
+  output int  delay,
+  output int  swap,
+  output int  changes_x,
+  output int  changes_y,
+  output real gain_x,
+  output real gain_y
+);
+
+// The output SNR of a converged run may sit at most this far below the
+// channel's Es/N0: 0.3 dB of target 4, 0.4 dB of target 1, 0.5 dB of target
+// 3, and 0.3 dB for the window of 8192 symbols and the LLR quantization.
+localparam real OUTCOME_MARGIN_DB = 1.5;
+
+// Symbols per polarization scored at the end of a run
+localparam int OUTCOME_SYMBOLS = 8192;
+
+// Beats between the last disturbing event of a test and the scored window.
+// 32,768 symbols at 8 lanes, an eighth of the 262,144 of target 3.
+localparam int OUTCOME_SETTLE = 4096;
+
+// At 18 dB a quadrant change within the window costs about 64 bit errors.
+// Target 4 leaves room for about one per 270,000 symbols, so none is
+// allowed in 8192.
+localparam int OUTCOME_CHANGES = 0;
+
+// LLR scale that the block applies, needed to rebuild the amplitude
+int outcome_llr_scale = ZR_RST_LLR_SCALE;
+longint outcome_fec_beats = 0;
+
+// Keep every FEC beat of a channel run
+always @(negedge clk) begin : fec_capture
+  bit [MAX_LANES*4-1:0] x_hard;
+  bit [MAX_LANES*24-1:0] x_llr;
+  bit [MAX_LANES*4-1:0] y_hard;
+  bit [MAX_LANES*24-1:0] y_llr;
+  if (rst_n && fec_vld && src_kind == SRC_CHAN) begin
+    x_hard = '0;
+    x_llr = '0;
+    y_hard = '0;
+    y_llr = '0;
+    x_hard[L*4-1:0] = fec_x_hard;
+    x_llr[L*24-1:0] = fec_x_llr;
+    y_hard[L*4-1:0] = fec_y_hard;
+    y_llr[L*24-1:0] = fec_y_llr;
+    tb_fec_beat(longint'(fec_idx), L, outcome_llr_scale, x_hard, x_llr, y_hard, y_llr);
+    outcome_fec_beats++;
+  end
+end
+
+// Run until the scored window starts far enough after an event
+task automatic outcome_settle(longint event_cycle, string tag);
+  longint window_cycle = event_cycle + OUTCOME_SETTLE + OUTCOME_SYMBOLS / L + ZR_LAT_TOTAL;
+  if (now() < window_cycle) begin
+    $display("outcome: %s, running %0d more cycles so the window starts %0d beats after cycle %0d",
+             tag, window_cycle - now(), OUTCOME_SETTLE, event_cycle);
+    run_report(int'(window_cycle - now()), tag);
+  end
+endtask
+
+// Score the last symbols of the FEC port against the transmitter
+task automatic check_outcome(string tag, longint event_cycle = 0, real floor_db = -1.0,
+                             int max_changes = OUTCOME_CHANGES);
+  real snr_x;
+  real snr_y;
+  real gain_x;
+  real gain_y;
+  int delay;
+  int swap;
+  int changes_x;
+  int changes_y;
+  if (src_kind != SRC_CHAN) begin
+    fail($sformatf("outcome: %s has no channel to score against", tag));
+    return;
+  end
+  if (floor_db < 0.0) floor_db = tb_chan_snr_db() - OUTCOME_MARGIN_DB;
+  outcome_settle(event_cycle, tag);
+  if (tb_fec_snr(
+          OUTCOME_SYMBOLS,
+          L,
+          snr_x,
+          snr_y,
+          delay,
+          swap,
+          changes_x,
+          changes_y,
+          gain_x,
+          gain_y
+      ) != 0) begin
+    fail($sformatf("outcome: %s, no FEC symbols to score", tag));
+    return;
+  end
+  $display(
+      "outcome: %s, FEC port, last %0d symbols: X %.2f dB, Y %.2f dB (floor %.2f dB), quadrant changes %0d and %0d (bound %0d), amplitude %.3f and %.3f, delay %0d, swap %0d",
+      tag, OUTCOME_SYMBOLS, snr_x, snr_y, floor_db, changes_x, changes_y, max_changes, gain_x,
+      gain_y, delay, swap);
+  report_snr($sformatf("%s, same window at the zr_dmap input", tag), OUTCOME_SYMBOLS / L);
+  if (snr_x < floor_db || snr_y < floor_db)
+    fail($sformatf(
+         "outcome: %s, output SNR %.2f / %.2f dB below the floor of %.2f dB",
+         tag,
+         snr_x,
+         snr_y,
+         floor_db
+         ));
+  if (changes_x + changes_y > max_changes)
+    fail($sformatf(
+         "outcome: %s, %0d quadrant changes in the last %0d symbols, bound %0d",
+         tag,
+         changes_x + changes_y,
+         OUTCOME_SYMBOLS,
+         max_changes
+         ));
+endtask
+
+// m changes while the polarization turns fast, with no freeze
+task automatic test_lock_mrot();
+  longint symbol;
+  lock_start();
+  run_report(4000, "lock-mrot");
+  report_snr("lock-mrot converged", 1024);
+  host.write(12'(ZR_UPD_CTRL), (32'(ZR_RST_STEP) << ZR_UPD_CTRL_STEP_SHIFT) | 0);
+  commit_at(2, 3, 1'b0, "lock-mrot m 8 to 1", symbol);
+  run_report(1000, "lock-mrot");
+  host.write(12'(ZR_UPD_CTRL), (32'(ZR_RST_STEP) << ZR_UPD_CTRL_STEP_SHIFT) | 2);
+  commit_at(1, L - 1, 1'b0, "lock-mrot m 1 to 4", symbol);
+  run_report(1000, "lock-mrot");
+  host.write(12'(ZR_UPD_CTRL), (32'(ZR_RST_STEP) << ZR_UPD_CTRL_STEP_SHIFT) | 1);
+  commit_at(0, 5, 1'b0, "lock-mrot m 4 to 2", symbol);
+  run_report(1000, "lock-mrot");
+  host.write(12'(ZR_UPD_CTRL), (32'(ZR_RST_STEP) << ZR_UPD_CTRL_STEP_SHIFT) | 3);
+  commit_at(0, 0, 1'b0, "lock-mrot m 2 to 8", symbol);
+  check_outcome("lock-mrot", now());
+endtask
+
+// Slip scouting and the commit on a slip symbol
+localparam int SLIP_SETTLE = 2000;
+localparam int SLIP_LEAD = 200;
+localparam int SLIP_THR_NONE = 33;
+
+// Read the 64-bit slip index, low word first
+task automatic read_slip_idx(output longint index);
+  bit [31:0] lo;
+  bit [31:0] hi;
+  host.read(12'(ZR_SLIP_IDX_LO), lo);
+  host.read(12'(ZR_SLIP_IDX_HI), hi);
+  index = {hi, lo};
+endtask
+
+// Clear the counters after the settle, at the same cycle in both runs
+task automatic slip_start(string tag, output longint clear_cycle);
+  lock_start();
+  run_report(SLIP_SETTLE, tag);
+  host.write(12'(ZR_CMD), ZR_CMD_CNT_CLR);
+  clear_cycle = now();
+endtask
+
+// Find a counted slip well after the clear and write it to a file
+task automatic test_lock_slip_scout();
+  string path = "slip.txt";
+  bit [31:0] previous;
+  bit [31:0] count;
+  longint index;
+  longint clear_cycle;
+  int fd;
+  void'($value$plusargs("slip_file=%s", path));
+  slip_start("slip-scout", clear_cycle);
+  run(SLIP_LEAD);
+
+  // poll back to back until the count moves
+  host.read(12'(ZR_CNT_SLIP), previous);
+  count = previous;
+  while (count == previous && now() - clear_cycle < run_cycles) begin
+    previous = count;
+    host.read(12'(ZR_CNT_SLIP), count);
+  end
+  if (count == previous) begin
+    $display("TEST FAIL: slip-scout found no slip in %0d cycles", run_cycles);
+    $finish;
+  end
+  read_slip_idx(index);
+  $display(
+      "slip-scout: CNT_SLIP from %0d to %0d at cycle %0d, SLIP_IDX %0d (beat %0d, lane %0d), counters cleared at cycle %0d",
+      previous, count, now(), index, index / L, index % L, clear_cycle);
+  fd = $fopen(path, "w");
+  $fdisplay(fd, "%0d %0d %0d %0d", index, previous, count, clear_cycle);
+  $fclose(fd);
+  if (errors != 0) $display("TEST FAIL: slip-scout with %0d errors", errors);
+  else $display("slip-scout: wrote %s", path);
+  $finish;
+endtask
+
+// Commit a slip threshold that counts nothing on the symbol of a slip
+task automatic test_lock_slip();
+  string path = "slip.txt";
+  longint slip_symbol;
+  longint load_beat;
+  longint arm_index;
+  longint index;
+  longint clear_cycle;
+  longint scout_clear;
+  int count_before;
+  int count_after;
+  int fd;
+  bit [31:0] index_lo;
+  bit [31:0] count;
+  bit [31:0] count_later;
+  void'($value$plusargs("slip_file=%s", path));
+  fd = $fopen(path, "r");
+  if (fd == 0 ||
+      $fscanf(fd, "%d %d %d %d", slip_symbol, count_before, count_after, scout_clear) != 4) begin
+    fail($sformatf("lock-slip: no slip symbol in %s, run the scout first", path));
+    return;
+  end
+  $fclose(fd);
+
+  // the threshold loads on the first beat at or after the sample switch point
+  load_beat = (2 * slip_symbol - 10 - ZR_SMP_LOOKBACK + 2 * L - 1) / (2 * L);
+  $display(
+      "lock-slip: the scout counted %0d, then %0d with the last at symbol %0d (beat %0d lane %0d), threshold loads on beat %0d",
+      count_before, count_after, slip_symbol, slip_symbol / L, slip_symbol % L, load_beat);
+  slip_start("lock-slip", clear_cycle);
+  if (clear_cycle != scout_clear)
+    fail($sformatf("lock-slip: counters cleared at cycle %0d, the scout cleared them at %0d",
+                   clear_cycle, scout_clear));
+
+  // arm well ahead of the slip, at exactly its symbol
+  host.write(12'(ZR_CPR_CTRL), (32'(SLIP_THR_NONE) << ZR_CPR_CTRL_SLIP_THR_SHIFT) |
+             (32'(ZR_RST_CPR_EN) << ZR_CPR_CTRL_CPR_EN_SHIFT));
+  while (in_beats * L + 16 * L < slip_symbol) run(1);
+  host.read(12'(ZR_INDEX_LO), index_lo);
+  arm_index = longint'(index_lo) + 6 * L;
+  if (slip_symbol < arm_index + 3 * L) begin
+    fail($sformatf("lock-slip: slip symbol %0d is too close to index %0d to arm", slip_symbol,
+                   index_lo));
+    return;
+  end
+  host.write(12'(ZR_CMT_IDX_LO), slip_symbol[31:0], 1'b0, 4'hf, 0);
+  host.write(12'(ZR_CMT_IDX_HI), slip_symbol[63:32], 1'b0, 4'hf, 0);
+  host.write(12'(ZR_CMT_CTRL), ZR_CMT_CTRL_ARM, 1'b0, 4'hf, 0);
+  $display("lock-slip: SLIP_THR %0d armed at symbol %0d", SLIP_THR_NONE, slip_symbol);
+  wait_done(done_count + 1, ZR_LAT_TOTAL + 32 * L, "lock-slip");
+  if (cmt_symbol != slip_symbol)
+    fail($sformatf("lock-slip: marker at symbol %0d, armed at %0d", cmt_symbol, slip_symbol));
+  host.write(12'(ZR_INT_STATUS), ZR_INT_ALL);
+
+  // slips before the load beat count, none from it on
+  host.read(12'(ZR_CNT_SLIP), count);
+  read_slip_idx(index);
+  run_report(1000, "lock-slip");
+  host.read(12'(ZR_CNT_SLIP), count_later);
+  $display("lock-slip: CNT_SLIP %0d after the commit, %0d a thousand cycles later, SLIP_IDX %0d",
+           count, count_later, index);
+  if (count_later != count)
+    fail($sformatf("lock-slip: CNT_SLIP moved from %0d to %0d under SLIP_THR %0d", count,
+                   count_later, SLIP_THR_NONE));
+  if (load_beat > slip_symbol / L) begin
+    if (int'(count) < count_before + 1 || index != slip_symbol)
+      fail($sformatf(
+           "lock-slip: the slip at %0d lies before the load beat but was not counted (CNT_SLIP %0d, SLIP_IDX %0d)",
+           slip_symbol,
+           count,
+           index
+           ));
+  end else if (int'(count) < count_before || int'(count) > count_after - 1) begin
+    fail($sformatf("lock-slip: CNT_SLIP %0d, expected %0d to %0d", count, count_before,
+                   count_after - 1));
+  end else if (count != 0 && index >= load_beat * L) begin
+    fail($sformatf("lock-slip: SLIP_IDX %0d is at or after the load beat %0d", index, load_beat));
+  end
+  check_outcome("lock-slip", cmt_cycle);
+endtask
