@@ -30,25 +30,51 @@ are not acquired at 8 lanes                 model, 40,000 beats). At 8 lanes
                                             lets the estimate wrap instead of saturating, and
                                             shortens the smoothing right after reset and
                                             reacquisition. It is not built.
-Scoring of offsets in ``measure-snr``       ``dv/py/zr_link.py`` aligns and scores ``mimo_*``
-                                            with the carrier offset still on it, so a run on the
-                                            ``foe-*`` channels reads far too low. The figures in
-                                            doc/results.rst use channels without an offset.
 Equalizer gain collapses at low SNR         At 14 dB and below the equalizer settles at about a
                                             third of the nominal amplitude, and the BER target is
                                             missed at every AWGN point (doc/results.rst,
-                                            ``measure-ber``).
+                                            ``measure-ber``). The double-precision model settles
+                                            at the same amplitude (``measure-float``), so the
+                                            reset radii, thresholds and step are at fault, not
+                                            the number formats.
+BER target missed in double precision       At 16 and 18 dB the double-precision model misses
+                                            target 4 by 0.97 and 0.88 dB at 52 lanes
+                                            (``measure-float``), and the fixed point adds 0.37
+                                            and 0.15 dB. ``test-float-smoke`` fails for this
+                                            reason.
 Convergence target needs a smaller step     From cold start the 52-lane model converges in
                                             291,840 symbols with the reset step (target 262,144)
                                             and in 204,800 with ``STEP`` = 5 (``measure-conv``).
-Fast rotation with m, k and freeze commits  ``top-lock-mkf`` ends at 1.5 dB output SNR with 20 to
-                                            24 quadrant changes at 8 lanes (it passes, because
-                                            it checks lockstep only).
+Equalizer collapse after m = 1             ``top-lock-mkf`` and ``top-lock-mrot`` fail their
+                                            outcome check on ``rot-fast``: after ``m`` goes from
+                                            8 to 1 at the reset step the equalizer amplitude falls
+                                            to about 0.3 and the output SNR to 2 to 3 dB. The
+                                            double-precision model replays the ``m`` sequence of
+                                            ``top-lock-mrot`` and collapses the same way
+                                            (``measure-float-cases``), while it holds 0.98 of the
+                                            amplitude on the same channel without the commits.
+                                            ``m`` = 1 at ``k`` = 6 takes the whole step from one
+                                            lane, with eight times the gradient noise of
+                                            ``m`` = 8.
+Preload while RDE runs                      ``top-lock-preload`` fails its outcome check: after the
+                                            preloads the amplitude falls to 0.29 and the output
+                                            SNR to 2.4 dB. A preload does not restart the mode
+                                            ladder, so RDE starts from the preloaded set. The
+                                            double-precision model does the same
+                                            (``measure-float-cases``). After a reacquisition,
+                                            which restarts CMA, ``top-lock-reacq`` passes.
 Cycle slips can go uncounted                The phase-search window spreads a sudden phase change
                                             over several sub-blocks, so no single unwrap step
                                             reaches the threshold.
 Phase search at 8 lanes                     The window holds 10 symbols, and the carrier
-                                            recovery slips far more often than at 52 lanes.
+                                            recovery slips far more often than at 52 lanes. The
+                                            double-precision model slips as often
+                                            (``measure-float`` with ``FLOAT_LANES=8``), so this is
+                                            the algorithm at 8 lanes. ``top-lock-format``,
+                                            ``-snap``, ``-phase``, ``-foe-zero``, ``-ppm`` and
+                                            ``-ppm-ivl`` fail their outcome check on one to seven
+                                            quadrant changes per output in the last 8192 symbols,
+                                            and ``top-lock-format`` ends at 13.4 dB.
 Timing loop delay                           The longest supported synthesizer delay is 64 cycles.
 =========================================== ==================================================
 
@@ -78,12 +104,22 @@ Unit references                             The ``*-l4`` and ``*-l8`` unit tests
                                             zr_mimo, zr_err and zr_upd with the independent C
                                             model. zr_foe, zr_cpr and zr_dmap are compared with
                                             it only as a chain (``dmap-chain-l8``).
-Long strobe interval at the top level       ``top-lock-ppm-ivl`` fails and is listed in
-                                            ``dv/known_issues.txt``. It counts the fine-phase
-                                            step that goes with each coarse step of about 0.1
-                                            sample as a jump, and does not check the whole
-                                            sampling phase. The unit tests of zr_tr cover long
-                                            intervals.
+Outcome check at the FEC port              The checker rebuilds the amplitude from the LLRs at
+                                            the committed ``LLR_SCALE``. A block that scales the
+                                            LLRs by its own SNR estimate needs the checker to
+                                            take that scale. QPSK symbols are not scored, so the
+                                            QPSK part of ``top-lock-format`` is checked by
+                                            lockstep only. The limits are those of the product
+                                            and the tests run at 8 lanes, where the phase search
+                                            is weaker.
+Slip commit test                            ``top-lock-slip`` finds its slip in a first lockstep
+                                            run and relies on the second run repeating the same
+                                            stimulus up to the slip. It checks that the counters
+                                            were cleared on the same cycle, and it has been run
+                                            on ``conv`` at 8 lanes only.
+Double-precision model                      ``dv/py/zr_float.py`` has no timing loop and no DC
+                                            loop and samples the channel at a fixed phase, so it
+                                            is used on channels without clock offset or DC.
 52-lane lockstep                            ``make lockstep-52`` runs 3,000 cycles of the cold
                                             start. It is outside ``make test``.
 Long runs                                   The top-level lockstep runs are 2,000 to 10,000

@@ -26,8 +26,16 @@ Make target              Runs
 ``measure-conv``         ``conv`` and ``conv-qpsk`` at 52 lanes, once for
                          each entry of ``MEASURE_CONV_SETS``
 ``measure-all``          The three above
+``measure-float``        Five AWGN points, the double-precision model beside
+                         the bit-accurate model, at ``FLOAT_LANES`` (52)
+``measure-float-cases``  Commit sequences of two failing top-level tests,
+                         replayed on the double-precision model at 8 lanes
 ``test-measure-smoke``   8 lanes, ``awgn-18``, 16,000 symbols, reference
                          table. Passes when an SNR comes out, whatever it is
+``test-float-smoke``     Double-precision model alone, 52 lanes, ``awgn-18``,
+                         624,000 symbols. Passes when at least 100 bit
+                         errors were counted and the BER lies within 0.3 dB
+                         of the closed-form curve (target 4)
 ======================== ===================================================
 
 Each target runs its channels in parallel worker processes. The 52-lane
@@ -41,7 +49,7 @@ commit other settings before the measurement with ``MEASURE_SET``, a list of
 
    make measure-ber MEASURE_LANES=52 MEASURE_SET="UPD_CTRL=0x703"
 
-Only the smoke test is in the regression. The other targets report and never
+Only the two smoke tests are in the regression. The other targets report and never
 fail on a missed target.
 
 What is measured
@@ -53,6 +61,15 @@ and symbol delay that correlate best over the last 16,384 symbols of the run.
 On every channel here both outputs matched their own polarization at a delay
 of 0. The block does not resolve the quadrant, so the measurement does, from
 the transmitted symbols.
+
+zr_foe acts after the equalizer, so on a channel with a frequency offset
+``mimo_*`` still turns by up to 0.08 turn per symbol. Before the alignment
+the offset is estimated blind from the fourth power of ``mimo_*`` over the
+second half of the run, common to both polarizations, and removed. The
+estimate is printed. On ``foe-p2g`` at 8 lanes it read 1,990.5 MHz, and the
+equalizer SNR read 17.55 dB (``measure_snr.py --lanes 8 --channels foe-p2g
+foe-m2g conv --no-test-table``, 40,000 beats). The output SNR needs no such
+step, because it is taken after zr_foe and zr_cpr.
 
 ====================== =========================================================
 Figure                 Definition
@@ -75,6 +92,9 @@ BER 64                 The same with the quadrant chosen per 64 symbols, which
                        hides most of the errors that a cycle slip causes.
 Gap                    The channel's Es/N0 minus the Es/N0 at which the
                        closed-form Gray 16QAM curve gives the measured BER.
+Amplitude              RMS of ``mimo_*`` over the settled part, both
+                       polarizations, divided by the nominal 0.791 (16QAM
+                       levels of 0.25 and 0.75).
 Quadrant changes       Changes of the chosen quadrant between neighbouring
                        blocks, both polarizations, with blocks of 1,024
                        symbols in the BER tables and of 64 symbols elsewhere.
@@ -170,6 +190,122 @@ A smaller step size narrows the gap at 18 dB. With ``UPD_CTRL`` = 0x703
 over 998,400 symbols per polarization, a gap of 0.70 dB and an output SNR of
 17.42 dB (``measure_ber.py --lanes 52 --symbols 1000000 --channels awgn-18
 --set UPD_CTRL=0x703``). This is still outside the target.
+
+Double-precision model
+----------------------
+
+``dv/py/zr_float.py`` is a NumPy model of the equalizer, the carrier
+recovery and the slicer in double precision, written from the unit chapters.
+It keeps the structure of the block and drops only the number formats:
+
+* The 2x2 T/2-spaced 21-tap FIR runs on ``L`` symbols per beat, with the
+  taps of the beat in use for every lane.
+* The CMA error for the first 2,048 beats, then the three-radius RDE error,
+  both with the reset radii and thresholds, on the update lanes of zr_err.
+* One SGD update per beat from ``m`` of the update lanes, scaled by
+  ``2^-k / m``, that reaches the filter 13 beats after the beat it was
+  computed from, as in the block.
+* The fourth-power estimator on lane pairs ``(4i, 4i + 1)`` of both
+  polarizations, blocks of ``2^avg`` beats, smoothing by ``2^-alpha``, a new
+  step 29 beats after its block, and the NCO per lane.
+* Blind phase search with 32 test phases over a quarter turn, sub-blocks of
+  ``L/4`` symbols, a window of five sub-blocks, every symbol up to 8 lanes and
+  every other one above, the error clamped to 31/64 per axis, and the unwrap
+  and slip rule of zr_cpr.
+* Hard decisions at 0 and plus or minus 0.5 per axis.
+
+It takes the same channel model at a fixed sampling phase of 0, because it
+has no timing loop, and converts the ADC samples as zr_fe does (``8 a`` on the
+Q2.9 grid, so ``a / 64``). It runs without a DC loop, which the AWGN
+channels do not need. Every figure is computed by the same scoring functions
+as the bit-accurate figures, except that the output SNR of the
+double-precision model is taken on its phase-corrected symbols rather than on
+symbols rebuilt from LLRs.
+
+52 lanes (``make measure-float``), reset settings, 40,000 beats, second half:
+
+========= ====== ========= ========= ========= ========= ========= ======== ========
+Channel   Model  Equalizer Output    Amplitude BER       BER 64    Gap      Quadrant
+                 SNR       SNR                                              changes
+========= ====== ========= ========= ========= ========= ========= ======== ========
+awgn-10   double 9.85 dB   6.57 dB   0.373     3.71e-1   2.88e-1   13.97 dB 5067
+awgn-10   fixed  9.76 dB   6.29 dB   0.372     3.76e-1   2.90e-1   14.26 dB 5572
+awgn-12   double 11.73 dB  9.04 dB   0.378     3.13e-1   2.73e-1   13.09 dB 1913
+awgn-12   fixed  11.64 dB  8.74 dB   0.377     3.22e-1   2.74e-1   13.49 dB 2217
+awgn-14   double 13.36 dB  9.84 dB   0.381     3.15e-1   2.67e-1   15.16 dB 2381
+awgn-14   fixed  13.27 dB  9.36 dB   0.381     3.24e-1   2.68e-1   15.58 dB 2845
+awgn-16   double 15.50 dB  15.34 dB  0.965     4.37e-3   4.35e-3   0.97 dB  1
+awgn-16   fixed  15.37 dB  15.08 dB  0.963     5.88e-3   5.39e-3   1.35 dB  9
+awgn-18   double 17.61 dB  17.48 dB  0.983     4.98e-4   3.93e-4   0.88 dB  1
+awgn-18   fixed  17.46 dB  17.28 dB  0.982     6.01e-4   4.95e-4   1.03 dB  1
+========= ====== ========= ========= ========= ========= ========= ======== ========
+
+8 lanes (``make measure-float FLOAT_LANES=8``), the same settings and run
+length:
+
+========= ====== ========= ========= ========= ========= ========= ======== ========
+Channel   Model  Equalizer Output    Amplitude BER       BER 64    Gap      Quadrant
+                 SNR       SNR                                              changes
+========= ====== ========= ========= ========= ========= ========= ======== ========
+awgn-10   double 9.86 dB   1.32 dB   0.373     4.43e-1   3.23e-1   no fit   2669
+awgn-10   fixed  9.78 dB   -4.40 dB  0.372     4.63e-1   3.58e-1   no fit   3511
+awgn-12   double 11.74 dB  1.48 dB   0.378     4.42e-1   3.17e-1   no fit   2701
+awgn-12   fixed  11.66 dB  -2.50 dB  0.378     4.59e-1   3.44e-1   no fit   3384
+awgn-14   double 13.36 dB  3.23 dB   0.382     4.31e-1   3.01e-1   22.78 dB 2199
+awgn-14   fixed  13.21 dB  0.77 dB   0.381     4.41e-1   3.17e-1   no fit   2825
+awgn-16   double 15.51 dB  13.32 dB  0.965     6.01e-2   1.10e-2   6.06 dB  163
+awgn-16   fixed  15.43 dB  12.97 dB  0.964     6.37e-2   1.21e-2   6.26 dB  181
+awgn-18   double 17.60 dB  17.44 dB  0.983     4.93e-3   8.12e-4   3.12 dB  10
+awgn-18   fixed  17.54 dB  17.22 dB  0.983     8.84e-3   9.83e-4   3.91 dB  20
+========= ====== ========= ========= ========= ========= ========= ======== ========
+
+"Fixed" is the bit-accurate model with the reference tap table. Quadrant
+changes are counted between blocks of 1,024 symbols. Both models take the
+same channel seed, but the bit-accurate run samples at the phase of its
+timing loop, so their samples are not identical and the differences carry a
+few hundredths of a dB of spread.
+
+The figures separate the algorithm from the number formats as follows.
+
+* The fixed-point formats cost 0.09 to 0.15 dB of equalizer SNR and 0.20 to
+  0.48 dB of output SNR at every point. Target 1 compares two fixed-point
+  tables, so these losses are for information.
+* The amplitude collapse at 14 dB and below (Known limits) happens in double
+  precision as well, at the same amplitude of about 0.38. It is a fault of
+  the algorithm with the reset radii, thresholds and step, not of the formats.
+* At 8 lanes the double-precision model turns the quadrant about as often
+  as the bit-accurate one (10 against 20 changes at 18 dB, 163 against 181 at
+  16 dB), so the slips of the 8-lane builds come from the phase search
+  window of 10 symbols, not from the formats.
+* Target 4 is missed in double precision too: the gap is 0.88 dB at 18 dB
+  and 0.97 dB at 16 dB. The fixed point adds 0.15 and 0.37 dB. At 18 dB
+  the output SNR alone accounts for 0.52 dB of the gap, and the BER of
+  4.98e-4 lies above the 3.08e-4 that the curve gives at that SNR. The
+  amplitude sits 1.7 % low, which moves the slicer thresholds, so the rest
+  is the thresholds and noise that is not Gaussian.
+
+The two commit sequences below come from top-level tests that fail their
+outcome check at 8 lanes (doc/known_issues.rst). Replayed in double
+precision with ``make measure-float-cases`` (8 lanes, 12,000 beats), both
+collapse as the block does, so the algorithm is at fault in both:
+
+=========== ========== ============================================ ===========================
+Case        Channel    Sequence                                     Double precision
+=========== ========== ============================================ ===========================
+preload     conv       Spike set of 22000 with a tail of 410 on tap Amplitude 0.96 before, 0.38
+                       9, loaded at beat 4000 while RDE runs        from 2,000 beats after, and
+                                                                    2.8 dB output SNR at the end
+mrot        rot-fast   ``m`` from 8 to 1 at beat 4000, then to 4, 2 Amplitude 0.98 before, 0.38
+                       and 8, 1,000 beats apart                     from 3,000 beats after, and
+                                                                    4.7 dB output SNR at the end
+rot         rot-fast   None                                         Amplitude 0.97 to 0.98
+                                                                    throughout, 16.5 to 17.4 dB
+                                                                    from beat 6,144 on
+=========== ========== ============================================ ===========================
+
+Before the commits both cases sat at 13.7 to 14.5 dB and turned the
+quadrant several times per 1,024 beats, which is the phase search at 8 lanes
+(Known limits).
 
 Convergence
 -----------

@@ -57,6 +57,14 @@ testbench. The ``top-lock-*`` tests compare the FEC port, the synthesizer
 port, the interrupt, the tap register and every APB read with the C
 reference model in every cycle.
 
+Lockstep shows only that the RTL matches the model. Every ``top-lock-*`` test
+below except ``top-lock-noise`` also expects the receiver to converge, and
+ends with the outcome check of the testbench: symbols rebuilt from the FEC
+port, lined up with the transmitted ones, output SNR of X and Y at least the
+channel's Es/N0 less 1.5 dB (16.5 dB on every channel used) and no quadrant
+change over the last 8192 symbols, at least 4096 beats after the test's last
+disturbing event. ``dv/tb/README.rst`` gives the reasons for the limits.
+
 =================== =========================================================
 Test                What it covers
 =================== =========================================================
@@ -69,18 +77,37 @@ top-latency         Feedback latency of the equalizer loop
 top-lock-cold       Cold start on the convergence channel
 top-lock-format     QPSK to 16QAM commit at a mid-beat symbol
 top-lock-preload    Preload at a mid-beat symbol, checked lane by lane
+top-lock-noise      Random samples, lockstep only
 top-lock-mkf        ``m``, ``k`` and freeze commits during fast rotation
 top-lock-reacq      Reacquisition followed within four beats by a preload
 top-lock-snap       Snapshot reads while the taps move
 top-lock-foe-*      Frequency offsets of 0 and plus or minus 2 GHz
-top-lock-ppm        100 ppm sampling offset over many word wraps
+top-lock-ppm        100 ppm sampling offset over many word wraps, the whole
+                    sampling phase (coarse as applied plus fine) with no step
+                    above 0.05 sample between beats
 top-lock-ppm-ivl    The same with a strobe interval of 64 cycles
 top-lock-phase      Acquisition from a random initial sampling phase, fine
                     phase within 0.1 sample and no saturation after settling
 top-lock-trgain     Timing loop gain commit at a mid-beat symbol and back
 top-lock-los        Loss of the input for 300 beats, its return and a host
                     reacquisition, output SNR back above 14 dB
+top-lock-mrot       ``m`` from 8 to 1, 4, 2 and back to 8 on ``rot-fast``,
+                    without freeze
+top-lock-slip       ``SLIP_THR`` = 33 committed on the symbol of a cycle slip
+                    that a first lockstep run found: the marker on that
+                    symbol, the slips before the threshold's load beat
+                    counted and none after, lockstep through the commit
 =================== =========================================================
+
+Double-precision model
+----------------------
+
+``test-float-smoke`` runs the NumPy double-precision model of the equalizer,
+carrier recovery and slicer on ``awgn-18`` at 52 lanes (624,000 symbols) and
+passes when at least 100 bit errors were counted and the BER lies within
+0.3 dB of the closed-form Gray 16QAM curve. ``measure-float`` and
+``measure-float-cases`` are measurements outside ``make test``
+(doc/results.rst).
 
 Planned cases
 -------------
@@ -99,6 +126,6 @@ parts.
   and both reaching steady-state SNR after the reinit (monitor).
 * A sample-domain commit: symbols ``S - 10`` to ``S - 1`` computed under the
   old setting only (after the dual-path fix in zr_fe, zr_tr and zr_win).
-* A commit landing on the symbol of a cycle slip.
-* An ``m`` change during fast polarization rotation at 52 lanes.
+* An ``m`` change during fast polarization rotation at 52 lanes (the 8-lane
+  case is ``top-lock-mrot``).
 * Lockstep at 52 lanes over the convergence target's 262,144 symbols.

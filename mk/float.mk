@@ -5,7 +5,7 @@ FLOAT_LIBS := $(BUILD)/model/libzr_model.so $(BUILD)/chan/libzr_chan.so
 FLOAT_PY := ZR_MODEL_LIB=$(BUILD)/model/libzr_model.so ZR_CHAN_LIB=$(BUILD)/chan/libzr_chan.so \
 	MEASURE_JOBS=$(NPROC) python3 -u dv/py/measure_float.py
 
-.PHONY: measure-float test-float-smoke
+.PHONY: measure-float measure-float-cases test-float-smoke
 
 # Five AWGN points, both models, equalizer and output SNR, amplitude and BER
 measure-float: $(FLOAT_LIBS)
@@ -16,3 +16,7 @@ TESTS += float-smoke
 test-float-smoke: $(FLOAT_LIBS)
 	@$(FLOAT_PY) --lanes 52 --symbols 624000 --channels awgn-18 --float-only --smoke \
 	  --target $@
+
+# Commit sequences of failing top-level tests, replayed in double precision at 8 lanes
+measure-float-cases: $(FLOAT_LIBS)
+	@for c in preload mrot rot; do $(FLOAT_PY) --lanes 8 --case $$c --target $@ || exit 1; done

@@ -18,6 +18,39 @@ MIN_ERRORS = 100
 NOMINAL_RMS = math.sqrt(0.625)
 
 
+# Commit sequences replayed on the double-precision model, as in the top-level tests
+CASES = {
+    "preload": ("conv", "spike set of 22000 with a tail of 410 on tap 9, loaded at beat 4000",
+                lambda: [(4000, "taps", preload_taps())]),
+    "rot": ("rot-fast", "no commit", lambda: []),
+    "mrot": ("rot-fast", "m from 8 to 1 at beat 4000, to 4 at 5000, to 2 at 6000, to 8 at 7000",
+             lambda: [(4000, "msel", 0), (5000, "msel", 2), (6000, "msel", 1), (7000, "msel", 3)]),
+}
+
+
+def preload_taps():
+    taps = np.zeros((4, zf.NTAPS), dtype=np.complex128)
+    taps[0, zf.CENTRE] = taps[3, zf.CENTRE] = 22000 / 32768.0
+    taps[:, zf.CENTRE - 1] += 410 / 32768.0
+    return taps
+
+
+def run_case(name, lanes, beats, chunk=1024):
+    """Replay a commit sequence on the double-precision model and print its course."""
+    channel, what, events = CASES[name]
+    result = zf.run_float({"lanes": lanes, "channel": channel, "beats": beats,
+                           "float_settings": {"events": events()}})
+    zl.log("float: case %s on %s at %d lanes, %s" % (name, channel, lanes, what))
+    symbols = chunk * lanes
+    signal, error, turns = zl.output_blocks(result, symbols)
+    for n in range(len(signal)):
+        amp = np.sqrt(np.mean([np.mean(np.abs(z[n * symbols:(n + 1) * symbols]) ** 2)
+                               for z in result["z"]])) / NOMINAL_RMS
+        zl.log("float: case %s, beats %5d to %5d: output SNR %6.2f dB, amplitude %.3f, "
+               "%3d quadrant changes" % (name, n * chunk, (n + 1) * chunk,
+                                         zl.snr_db(signal[n:n + 1], error[n:n + 1]), amp, turns[n]))
+
+
 def run_job(job):
     if job["model"] == "float":
         return zf.run_float(job)
@@ -81,7 +114,13 @@ def main():
     parser.add_argument("--smoke", action="store_true",
                         help="end with TEST PASS when the 18 dB BER is within the target of the curve")
     parser.add_argument("--target", default="measure-float", help="make target named in the output")
+    parser.add_argument("--case", choices=sorted(CASES),
+                        help="replay a commit sequence of a top-level test instead")
     args = parser.parse_args()
+
+    if args.case:
+        run_case(args.case, args.lanes, zl.lanes_beats(args.lanes, args.symbols) if args.symbols else 12000)
+        return 0
 
     beats = zl.lanes_beats(args.lanes, args.symbols) if args.symbols else 40000
     models = ["float"] if args.float_only else ["float", "fixed"]

@@ -87,10 +87,22 @@ class FloatRx:
         lanes_used = np.array([self.slots[i] for i in use])
         mu = 2.0 ** -(s["msel"] + s["step"])
         pending = collections.deque()
+        events = sorted(s.get("events", []), key=lambda event: event[0])
         z = np.zeros((2, beats * lanes), dtype=np.complex128)
         for b in range(beats):
             while pending and pending[0][0] <= b:
                 taps += pending.popleft()[1]
+
+            # apply the commits of this beat: new taps drop the updates in flight
+            while events and events[0][0] <= b:
+                _, name, value = events.pop(0)
+                if name == "taps":
+                    taps = np.array(value, dtype=np.complex128)
+                    pending.clear()
+                elif name == "msel":
+                    stride = max(1, len(self.slots) >> value)
+                    lanes_used = np.array(self.slots[::stride])
+                    mu = 2.0 ** -(value + s["step"])
             window = pad[:, rows + 2 * lanes * b]
             zx = window[0] @ taps[0] + window[1] @ taps[1]
             zy = window[0] @ taps[2] + window[1] @ taps[3]
