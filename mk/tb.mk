@@ -138,9 +138,11 @@ TESTS += top-lock-mrot top-lock-slip
 test-top-lock-mrot: $(TB8) $(LOCK_LIBS)
 	@$(TB_LOCK) +test=lock-mrot +source=chan +chan=rot-fast +watchdog=60000
 
-# The scout run finds a slip symbol, the second run commits on it
+# The scout run finds a slip symbol, the second run commits on it. The
+# scout's verdict is renamed so that only the second run can pass the test.
 test-top-lock-slip: $(TB8) $(LOCK_LIBS)
 	@mkdir -p $(TB_DIR)/slip
+	@rm -f $(TB_DIR)/slip/conv.txt
 	@$(TB_LOCK) +test=lock-slip-scout +source=chan +chan=conv +cycles=30000 +watchdog=60000 \
-	  +slip_file=$(TB_DIR)/slip/conv.txt
+	  +slip_file=$(TB_DIR)/slip/conv.txt | sed -e 's/^TEST PASS/scout: PASS/'
 	@$(TB_LOCK) +test=lock-slip +source=chan +chan=conv +watchdog=80000 +slip_file=$(TB_DIR)/slip/conv.txt

@@ -335,8 +335,11 @@ namespace {
  * symbols are matched to the transmitted ones after resolving the delay,
  * the polarization order and the quadrant, which the block leaves open. The
  * quadrant is chosen per block of 64 symbols, so a cycle slip costs only its
- * own block, and the number of quadrant changes is returned as slips.
- * Returns 0, or -1 when nothing could be matched.
+ * own block, and the number of quadrant changes is returned as slips. Blocks
+ * without a scored symbol keep the quadrant of the block before. The gain is
+ * the real least-squares amplitude against the nominal levels. With qam_only
+ * set, symbols that were sent in QPSK are skipped. Returns 0, or -1 when
+ * nothing could be matched.
  */
 int score_symbols(const std::deque<Scored> &scored, bool qam_only, int count, int lanes,
                   double *snr_x, double *snr_y, int *delay, int *swap, int *slips_x, int *slips_y,

@@ -191,19 +191,20 @@ task automatic test_lock_slip_scout();
     host.read(12'(ZR_CNT_SLIP), count);
   end
   if (count == previous) begin
-    $display("TEST FAIL: slip-scout found no slip in %0d cycles", run_cycles);
-    $finish;
+    fail($sformatf("slip-scout: no slip in %0d cycles", run_cycles));
+    return;
   end
   read_slip_idx(index);
   $display(
       "slip-scout: CNT_SLIP from %0d to %0d at cycle %0d, SLIP_IDX %0d (beat %0d, lane %0d), counters cleared at cycle %0d",
       previous, count, now(), index, index / L, index % L, clear_cycle);
+  if (errors != 0) return;
+
+  // leave the slip for the second run
   fd = $fopen(path, "w");
   $fdisplay(fd, "%0d %0d %0d %0d", index, previous, count, clear_cycle);
   $fclose(fd);
-  if (errors != 0) $display("TEST FAIL: slip-scout with %0d errors", errors);
-  else $display("slip-scout: wrote %s", path);
-  $finish;
+  $display("slip-scout: wrote %s", path);
 endtask
 
 // Commit a slip threshold that counts nothing on the symbol of a slip
