@@ -66,10 +66,24 @@ zr_foe acts after the equalizer, so on a channel with a frequency offset
 ``mimo_*`` still turns by up to 0.08 turn per symbol. Before the alignment
 the offset is estimated blind from the fourth power of ``mimo_*`` over the
 second half of the run, common to both polarizations, and removed. The
-estimate is printed. On ``foe-p2g`` at 8 lanes it read 1,990.5 MHz, and the
-equalizer SNR read 17.55 dB (``measure_snr.py --lanes 8 --channels foe-p2g
-foe-m2g conv --no-test-table``, 40,000 beats). The output SNR needs no such
-step, because it is taken after zr_foe and zr_cpr.
+estimate is printed. The output SNR needs no such step, because it is taken
+after zr_foe and zr_cpr. With the reference table and reset settings, 40,000
+beats (``measure_snr.py --lanes L --channels foe-p2g foe-m2g
+--no-test-table``, the script of ``measure-snr``):
+
+========= ===== ============ ========= ========= ========
+Channel   Lanes Offset left  Equalizer Output    Quadrant
+                on mimo_*    SNR       SNR       changes
+========= ===== ============ ========= ========= ========
+foe-p2g   8     1,990.5 MHz  17.55 dB  0.16 dB   2024
+foe-m2g   8     -1,992.7 MHz 17.57 dB  10.64 dB  436
+foe-p2g   52    1,998.7 MHz  17.49 dB  17.06 dB  3
+foe-m2g   52    -1,997.9 MHz 17.50 dB  16.99 dB  1
+========= ===== ============ ========= ========= ========
+
+Quadrant changes are counted between blocks of 64 symbols here. The
+equalizer SNR is now that of the other 18 dB channels. The output SNR at
+8 lanes is the frequency estimator's failure to acquire (doc/known_issues.rst).
 
 ====================== =========================================================
 Figure                 Definition

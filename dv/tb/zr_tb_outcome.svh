@@ -42,7 +42,6 @@ localparam int OUTCOME_CHANGES = 0;
 
 // LLR scale that the block applies, needed to rebuild the amplitude
 int outcome_llr_scale = ZR_RST_LLR_SCALE;
-longint outcome_fec_beats = 0;
 
 // Keep every FEC beat of a channel run
 always @(negedge clk) begin : fec_capture
@@ -60,7 +59,6 @@ always @(negedge clk) begin : fec_capture
     y_hard[L*4-1:0] = fec_y_hard;
     y_llr[L*24-1:0] = fec_y_llr;
     tb_fec_beat(longint'(fec_idx), L, outcome_llr_scale, x_hard, x_llr, y_hard, y_llr);
-    outcome_fec_beats++;
   end
 end
 
