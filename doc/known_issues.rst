@@ -122,7 +122,7 @@ Double-precision model                      ``dv/py/zr_float.py`` has no timing 
                                             is used on channels without clock offset or DC.
 52-lane lockstep                            ``make lockstep-52`` runs 3,000 cycles of the cold
                                             start. It is outside ``make test``.
-Long runs                                   The top-level lockstep runs are 2,000 to 10,000
+Long runs                                   The top-level lockstep runs are 2,000 to 12,500
                                             cycles. The convergence target is measured only on
                                             the model.
 Accuracy targets                            Target 1 is not measured, because the tap table of
