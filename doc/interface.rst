@@ -199,6 +199,13 @@ marker is moved to the following beat. A reacquisition and a preload each
 advance the 5-bit tap epoch, and a normal update does not. Updates computed
 from a beat filtered with an older epoch are discarded.
 
+The polarization-singularity reinit of the Y filters ranks between the
+preload commit and the normal update. It writes filters yx and yy in one
+cycle, advances the tap epoch and restarts the mode ladder in CMA. A
+reacquisition or preload commit that is written while it runs, or in its
+write cycle, cancels it. The zr_upd chapter gives the arithmetic and the
+timing.
+
 Reset
 -----
 

@@ -143,6 +143,11 @@ radii.
 
 ``err_rde`` is high for the beats computed in RDE mode.
 
+A Y reinit also restarts the ladder. zr_err has a one-bit input
+``upd_reinit_done`` from zr_upd. When it is high in cycle ``t``, the beat in
+stage 2 in cycle ``t`` is a restart beat if it is valid. If that beat is not
+valid, ``n`` is set to 0, so the next valid beat sees ``n = 0``.
+
 Settings
 --------
 

@@ -174,13 +174,13 @@ Order Event               Effect
                           with the same values, the epoch is incremented,
                           and ``upd_taps_pre`` is high with ``upd_taps_off``
                           set to the commit offset ``o`` for that one cycle.
-3     Normal update       From the update pipeline, per filter, as above.
+3     Y reinit            Filters yx and yy are loaded from the reinit
+                          engine, the epoch is incremented (see Y reinit).
+4     Normal update       From the update pipeline, per filter, as above.
 ===== =================== ====================================================
 
 A higher event discards a lower one in the same cycle. A discarded update is
-lost, as are the updates still in the pipeline. Room is left in the order
-for the polarization-singularity reinit between the preload commit and the
-normal update.
+lost, as are the updates still in the pipeline.
 
 The epoch is a 5-bit counter, reset to 0, that wraps from 31 to 0. It is
 shown on ``upd_epoch`` and ``upd_taps_ep`` in the same cycle as the taps it
@@ -192,6 +192,195 @@ coefficients 10 (hxx) and 73 (hyy) equal to ``satW(rsym(spike, 15 - bw))``,
 every other part 0. ``spike`` is the active copy of ``csr_upd_spike``.
 After reset the tap register holds the centre-spike set of
 ``ZR_RST_SPIKE``.
+
+Y reinit
+--------
+
+When both equalizer outputs have converged onto one polarization, zr_mon
+pulses ``mon_sing_req``. zr_upd then rebuilds filters yx and yy from filters
+xx and xy, so that output Y takes the polarization orthogonal to output X
+and keeps the dispersion compensation that the X filters hold. The
+computation runs serially over 69 cycles and ends with one write of all 42
+Y coefficients.
+
+================ ====== ======= ==============================================
+Port             Dir    Width   Function
+================ ====== ======= ==============================================
+mon_sing_req     in     1       Reinit request, one cycle
+upd_reinit_busy  out    1       The reinit engine is running
+upd_reinit_done  out    1       The reinit taps are on ``upd_taps`` for the
+                                first cycle
+upd_reinit_sat   out    7       Parts that saturated in that write, valid
+                                with ``upd_reinit_done``, 0 otherwise
+================ ====== ======= ==============================================
+
+Filters
+~~~~~~~
+
+Let ``A`` and ``B`` be the DC gains of the X filters, the sums of the 21
+taps of hxx and of hxy. The new filters are
+
+.. code-block:: text
+
+   g   = conj(A) hxx + conj(B) hxy
+   hyy =  conj(A) g / (|A|^2 + |B|^2)
+   hyx = -conj(B) g / (|A|^2 + |B|^2)
+
+With ``a = conj(A)`` and ``b = -B`` this is the form ``hyy = (a^2 hxx - a
+conj(b) hxy) / (|a|^2 + |b|^2)``, ``hyx = (a conj(b) hxx - conj(b)^2 hxy) /
+(|a|^2 + |b|^2)``. To see why it works, write the converged X filters as
+``hxx = G conj(u)`` and ``hxy = G conj(v)``, where ``G`` is the common filter
+(dispersion compensation and gain) and ``(u, v)`` is the unit Jones vector
+that output X selects. Then ``A = G0 conj(u)`` and ``B = G0 conj(v)`` with
+``G0`` the DC gain of ``G``, and ``g = conj(G0) G``. The result is ``hyy =
+(conj(G0) / G0) G u`` and ``hyx = -(conj(G0) / G0) G v``: the orthogonal
+polarization, with the same ``G`` and the same gain, turned by a constant
+phase that carrier recovery removes. The time-reversed conjugate
+``conj(hxx(20 - n))`` would instead have the response ``conj(Hxx)``, which
+inverts the dispersion. The construction assumes a polarization rotation
+that is flat over the band. With DGD it is approximate, and the taps adapt
+from there in CMA.
+
+Arithmetic
+~~~~~~~~~~
+
+All values are integers. ``rhu`` and ``rsym`` are the helpers above, and the
+parts of a complex value are written ``r`` and ``i``.
+
+1. Snapshot. Each part of tap ``n`` of hxx and hxy, as shown on ``upd_taps``
+   in the request cycle, is put on the Q0.15 grid: ``x_n = H << (15 - bw)``
+   for hxx and ``y_n`` likewise for hxy (16 bits signed, exact).
+2. DC gains, exact (21 bits signed per part):
+   ``A = sum of x_n``, ``B = sum of y_n`` over ``n`` = 0 to 20.
+3. Normalization. ``m(v)`` is the smallest ``m >= 0`` with ``-2^m <= v <
+   2^m``, and ``K`` is the largest ``m`` of the four parts ``Ar``, ``Ai``,
+   ``Br``, ``Bi``. Each part is scaled to ``nrm(v) = v 2^(14 - K)`` when
+   ``K <= 14``, otherwise to ``nrm(v) = rhu(v, K - 14)``. This gives ``p =
+   nrm(A)`` and ``q = nrm(B)``, each part between ``-2^14`` and ``2^14``.
+   The result of the filters does not depend on a common scale of ``A`` and
+   ``B``, so only the rounding is affected.
+4. Products, exact:
+
+   .. code-block:: text
+
+      N  = pr^2 + pi^2 + qr^2 + qi^2                 unsigned
+      Ua = (pr^2 - pi^2,    -2 pr pi)                conj(p)^2
+      Ub = (pr qr - pi qi,  -pr qi - pi qr)          conj(p) conj(q)
+      Ud = (qr^2 - qi^2,    -2 qr qi)                conj(q)^2
+
+   Unless ``A`` and ``B`` are both zero, ``2^26 <= N <= 2^30``, and every
+   part of ``Ua``, ``Ub`` and ``Ud`` lies within ``-N .. N``.
+5. Divisor. ``t`` is 0 if ``N >= 2^29``, 1 if ``N >= 2^28``, 2 if ``N >=
+   2^27``, and 3 otherwise. ``D = rhu(N 2^t, 15)``, between ``2^14`` and
+   ``2^15``. Each of the six parts ``u`` of ``Ua``, ``Ub`` and ``Ud`` becomes
+   ``ur = rhu(u 2^t, 16)``, between ``-2^14`` and ``2^14``.
+6. Reciprocal: ``R = floor((2^29 - 1) / D)``, between ``2^14 - 1`` and
+   ``2^15 - 1``.
+7. Coefficients in Q1.14: each part is ``rhu(ur R, 14)``, which fits 16
+   bits signed. This gives ``alpha`` from ``Ua``, ``beta`` from ``Ub`` and
+   ``delta`` from ``Ud``, so ``alpha`` is close to ``conj(p)^2 / N``.
+8. Taps, for ``n`` = 0 to 20 with ``(xr, xi) = x_n`` and ``(yr, yi) = y_n``,
+   exact with LSB ``2^-29`` (34 bits signed):
+
+   .. code-block:: text
+
+      Syy_r =  alpha_r xr - alpha_i xi + beta_r yr  - beta_i yi
+      Syy_i =  alpha_r xi + alpha_i xr + beta_r yi  + beta_i yr
+      Syx_r = -beta_r xr  + beta_i xi  - delta_r yr + delta_i yi
+      Syx_i = -beta_r xi  - beta_i xr  - delta_r yi - delta_i yr
+
+   That is ``hyy = alpha x + beta y`` and ``hyx = -(beta x + delta y)``.
+9. Requantization. Each part of coefficient ``c`` (``63 + n`` for hyy,
+   ``42 + n`` for hyx) is stored as ``satW(rsym(S, 29 - bw))`` with the
+   ``bw`` and ``W`` of that coefficient. This is the rounding of a host
+   write, applied once to the exact sum. Every part that saturates counts
+   once.
+
+If all four parts of ``A`` and ``B`` are zero, the reinit writes nothing
+and ``upd_reinit_done`` stays low. The engine is still busy for the full
+run.
+
+Schedule
+~~~~~~~~
+
+A request is accepted in cycle ``r`` when ``mon_sing_req`` is high,
+``upd_reinit_busy`` is low and no reacquisition or preload commit is written
+at the end of cycle ``r``. The snapshot is taken at the end of cycle ``r``.
+The engine then steps through these stages (each register is loaded at the
+end of the cycles given):
+
+================= ==============================================================
+Cycles            Work
+================= ==============================================================
+r + 1 to r + 21   ``A`` and ``B``, one tap per cycle
+r + 22            ``K``
+r + 23            ``p`` and ``q``
+r + 24            The ten products of ``p`` and ``q``
+r + 25            ``N``, ``Ua``, ``Ub``, ``Ud``
+r + 26            ``t``
+r + 27            ``D`` and the six ``ur``
+r + 28 to r + 42  ``R``, one quotient bit per cycle, most significant first
+r + 43            The six products ``ur R``
+r + 44            ``alpha``, ``beta``, ``delta``
+r + 45 to r + 68  Tap ``n``: products in ``r + 45 + n``, sums in ``r + 46 + n``,
+                  rounding in ``r + 47 + n``, shift and saturation in
+                  ``r + 48 + n``
+r + 69            Write of filters yx and yy
+================= ==============================================================
+
+``upd_reinit_busy`` is high in cycles ``r + 1`` to ``r + 69``. The Y taps are
+written at the end of cycle ``r + 69`` as a tap event of order 3: filters yx
+and yy take the new values, filters xx and xy keep theirs, the normal update
+of that cycle is discarded for all four filters, and the epoch is
+incremented. In cycle ``r + 70`` the new taps and epoch are on ``upd_taps``
+and ``upd_epoch``, ``upd_reinit_done`` is high and ``upd_reinit_sat`` holds
+the count of saturated parts. ``upd_sat_cnt`` includes that count in cycle
+``r + 71``. ``upd_taps_pre`` stays low, so every lane of a beat sees the same
+taps. A new request can be accepted from cycle ``r + 70``. A request while
+the engine is busy is ignored, because zr_mon holds off after each request.
+
+Cancel and events in one cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A reacquisition or a preload commit written at the end of any cycle from
+``r`` to ``r + 69`` cancels the reinit. The event is written as usual,
+nothing of the reinit is written, ``upd_reinit_busy`` is low from the next
+cycle, ``upd_reinit_done`` stays low and nothing is counted. A cancelled
+reinit is not retried. A reinit is therefore only written from the X taps
+that are in the tap register when it starts, and only if no such event came
+in between.
+
+============================================= ===========================================
+Same cycle                                    Outcome
+============================================= ===========================================
+Request and a reacquisition or preload write  The request is dropped
+Reinit write and a reacquisition              Reacquisition, the reinit is cancelled
+Reinit write and a preload commit             Preload commit, the reinit is cancelled
+Reinit write and a normal update              Reinit, the update is discarded
+Reinit write and a snapshot                   The snapshot takes the taps before the write
+Reinit write and a host write                 Both, the host write goes to the preload buffer
+============================================= ===========================================
+
+Mode ladder restart
+~~~~~~~~~~~~~~~~~~~
+
+``upd_reinit_done`` drives the input of the same name on zr_err, which
+restarts the mode ladder in CMA. When it is high in cycle ``t``, the beat in
+stage 2 of zr_err in cycle ``t`` (the beat that was on ``mimo_*`` in cycle
+``t - 2``) is a restart beat if it is valid, and sees ``n = 0``. If that
+beat is not valid, ``n`` is set to 0 and the next valid beat sees ``n = 0``.
+A reacquisition or a format change in the same beat restarts the ladder in
+the same way.
+
+Reset and checks
+~~~~~~~~~~~~~~~~
+
+``rst_n`` stops the engine and clears ``upd_reinit_busy``,
+``upd_reinit_done`` and ``upd_reinit_sat``. The snapshot and the
+intermediate values are not reset. The bound checker ``zr_upd_reinit_chk``
+asserts that ``upd_reinit_busy`` lasts at most 69 cycles, that
+``upd_reinit_done`` follows the last busy cycle and comes with an epoch step,
+and that ``upd_reinit_sat`` is 0 without ``upd_reinit_done``.
 
 Host access
 -----------
