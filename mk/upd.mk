@@ -38,3 +38,26 @@ upd-run:
 	       echo "test-upd-l$(UPD_LANES)-$(UPD_TABLE): build failed"; exit 1; }
 	@echo "test-upd-l$(UPD_LANES)-$(UPD_TABLE): running"
 	@$(UPD_DIR)/upd-l$(UPD_LANES)-$(UPD_TABLE)/Vtb_zr_upd
+
+# Y reinit of zr_upd at L lanes with the reference or the test tap table
+TESTS += upd-reinit-l4-test upd-reinit-l8-test upd-reinit-l8-ref
+
+test-upd-reinit-l%-ref:
+	@$(MAKE) --no-print-directory upd-reinit-run UPD_LANES=$* UPD_TABLE=ref UPD_DEFS=
+
+test-upd-reinit-l%-test:
+	@$(MAKE) --no-print-directory upd-reinit-run UPD_LANES=$* UPD_TABLE=test UPD_DEFS=-DZR_CFG_TAPS_TEST
+
+.PHONY: upd-reinit-run
+upd-reinit-run:
+	@mkdir -p $(UPD_DIR)
+	@echo "test-upd-reinit-l$(UPD_LANES)-$(UPD_TABLE): building zr_upd at $(UPD_LANES) lanes"
+	@$(VERILATOR) $(UPD_VFLAGS) -DZR_CFG_LANES=$(UPD_LANES) $(UPD_DEFS) \
+	  -Mdir $(UPD_DIR)/reinit-l$(UPD_LANES)-$(UPD_TABLE) --top-module tb_zr_upd_reinit \
+	  -f rtl/upd/zr_upd.f dv/unit/upd/zr_upd_chk.sv dv/unit/upd/zr_upd_reinit_chk.sv \
+	  dv/unit/upd/tb_zr_upd_reinit.sv \
+	  >$(UPD_DIR)/reinit-l$(UPD_LANES)-$(UPD_TABLE).build.log 2>&1 \
+	  || { tail -40 $(UPD_DIR)/reinit-l$(UPD_LANES)-$(UPD_TABLE).build.log; \
+	       echo "test-upd-reinit-l$(UPD_LANES)-$(UPD_TABLE): build failed"; exit 1; }
+	@echo "test-upd-reinit-l$(UPD_LANES)-$(UPD_TABLE): running"
+	@$(UPD_DIR)/reinit-l$(UPD_LANES)-$(UPD_TABLE)/Vtb_zr_upd_reinit

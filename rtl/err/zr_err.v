@@ -24,7 +24,8 @@ module zr_err (
     err_yq,
     err_sb,
     err_ep,
-    err_rde
+    err_rde,
+    upd_reinit_done
 );
 
   `include "zr_params.vh"
@@ -77,6 +78,7 @@ module zr_err (
   output reg [ZR_SB_W-1:0] err_sb;
   output reg [EP_BUS_W-1:0] err_ep;
   output reg err_rde;
+  input wire upd_reinit_done;
 
   // Lane of update slot i, i (L - 1) / (U - 1) rounded to nearest
   function automatic integer slot_lane;
@@ -162,7 +164,7 @@ module zr_err (
   wire                      s2_cmt = s2_vld & s2_sb[ZR_SB_CMT];
   wire [      ZR_OFF_W-1:0] s2_off = s2_sb[ZR_SB_OFF_LSB+:ZR_OFF_W];
   wire                      fmt_change = s2_cmt & (csr_fmt != act_fmt);
-  wire                      restart = s2_vld & (s2_sb[ZR_SB_REACQ] | fmt_change);
+  wire                      restart = s2_vld & (s2_sb[ZR_SB_REACQ] | fmt_change | upd_reinit_done);
   wire [ZR_CMA_BEATS_W-1:0] cnt_beat = restart ? {ZR_CMA_BEATS_W{1'b0}} : cma_cnt;
   wire [ZR_CMA_BEATS_W-1:0] cma_len = s2_cmt ? csr_cma_beats : act_cma_beats;
   wire                      rde_beat = cnt_beat >= cma_len;
@@ -347,6 +349,8 @@ module zr_err (
       cma_cnt <= {ZR_CMA_BEATS_W{1'b0}};
     end else if (s2_vld) begin
       cma_cnt <= (cnt_beat == CMA_CNT_MAX) ? cnt_beat : cnt_beat + 1'b1;
+    end else if (upd_reinit_done) begin
+      cma_cnt <= {ZR_CMA_BEATS_W{1'b0}};
     end
   end
 

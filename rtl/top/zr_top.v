@@ -161,6 +161,15 @@ module zr_top (
   wire [             ZR_EPOCH_W-1:0] upd_taps_ep;
   wire                               upd_taps_pre;
   wire [               ZR_OFF_W-1:0] upd_taps_off;
+  wire                               upd_reinit_done;
+  // The monitor reads the reinit status once it is connected.
+  // verilator lint_off UNUSEDSIGNAL
+  wire                               upd_reinit_busy;
+  wire [                        6:0] upd_reinit_sat;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // singularity request
+  wire                               mon_sing_req = 1'b0;
 
   // zr_foe
   wire [              SYM_BUS_W-1:0] foe_xi;
@@ -357,7 +366,8 @@ module zr_top (
       .err_yq        (err_yq),
       .err_sb        (err_sb),
       .err_ep        (err_ep),
-      .err_rde       (err_rde)
+      .err_rde       (err_rde),
+      .upd_reinit_done(upd_reinit_done)
   );
 
   // tap register and update
@@ -392,7 +402,11 @@ module zr_top (
       .upd_tap_rdata (upd_tap_rdata),
       .upd_snap_seq  (upd_snap_seq),
       .upd_epoch     (upd_epoch),
-      .upd_sat_cnt   (upd_sat_cnt)
+      .upd_sat_cnt   (upd_sat_cnt),
+      .mon_sing_req  (mon_sing_req),
+      .upd_reinit_busy(upd_reinit_busy),
+      .upd_reinit_done(upd_reinit_done),
+      .upd_reinit_sat(upd_reinit_sat)
   );
 
   // frequency offset

@@ -3,3 +3,6 @@ rtl/upd/zr_upd_slice.v
 rtl/upd/zr_upd_coef.v
 rtl/upd/zr_upd_rsym.v
 rtl/upd/zr_upd_host.v
+rtl/upd/zr_upd_reinit.v
+rtl/upd/zr_upd_reinit_sat.v
+rtl/upd/zr_upd_recip.v

@@ -31,7 +31,11 @@ module zr_upd (
     upd_tap_rdata,
     upd_snap_seq,
     upd_epoch,
-    upd_sat_cnt
+    upd_sat_cnt,
+    mon_sing_req,
+    upd_reinit_busy,
+    upd_reinit_done,
+    upd_reinit_sat
 );
 
   `include "zr_params.vh"
@@ -49,6 +53,7 @@ module zr_upd (
   localparam integer SAT_FLAGS = 2 * ZR_NCOEF + 4;
   localparam integer SAT_CNT_W = 8;
   localparam [SHIFT_W-1:0] SHIFT_TOP = SHIFT_MAX[SHIFT_W-1:0];
+  localparam integer REINIT_CNT_W = 7;
 
   input wire clk;
   input wire rst_n;
@@ -84,6 +89,10 @@ module zr_upd (
   output wire [15:0] upd_snap_seq;
   output wire [ZR_EPOCH_W-1:0] upd_epoch;
   output reg [SAT_CNT_W-1:0] upd_sat_cnt;
+  input wire mon_sing_req;
+  output wire upd_reinit_busy;
+  output reg upd_reinit_done;
+  output reg [REINIT_CNT_W-1:0] upd_reinit_sat;
 
   // Lane of update slot i, i (L - 1) / (U - 1) rounded to nearest
   function automatic integer slot_lane;
@@ -249,13 +258,42 @@ module zr_upd (
     end
   end
 
+  // Y reinit engine
+  wire reinit_write;
+  wire [2*SLICE_W-1:0] reinit_taps;
+  wire [REINIT_CNT_W-1:0] reinit_sat;
+
+  zr_upd_reinit u_reinit (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .x_taps (upd_taps[0+:2*SLICE_W]),
+      .req    (mon_sing_req),
+      .cancel (event_now),
+      .busy   (upd_reinit_busy),
+      .write  (reinit_write),
+      .y_taps (reinit_taps),
+      .sat_cnt(reinit_sat)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_reinit_done <= 1'b0;
+      upd_reinit_sat  <= {REINIT_CNT_W{1'b0}};
+    end else begin
+      upd_reinit_done <= reinit_write;
+      upd_reinit_sat  <= reinit_write ? reinit_sat : {REINIT_CNT_W{1'b0}};
+    end
+  end
+
   // Discard the update if an event moved the epoch since it was checked
-  wire upd_live = s2_apply & (s2_tag == epoch) & !event_now;
+  wire upd_live = s2_apply & (s2_tag == epoch) & !event_now & !reinit_write;
 
   // Tap events
   wire [ZR_TAPBUS_W-1:0] pre_taps;
   wire [ZR_TAPBUS_W-1:0] start_taps;
-  wire [ZR_TAPBUS_W-1:0] load_taps = ev_reacq ? start_taps : pre_taps;
+  wire [ZR_TAPBUS_W-1:0] event_taps = ev_reacq ? start_taps : pre_taps;
+  wire [ZR_TAPBUS_W-1:0] load_taps = event_now ? event_taps
+      : {reinit_taps, event_taps[0+:2*SLICE_W]};
   wire [1:0] start_sat;
   wire [1:0] host_sat;
   reg [1:0] spike_sat;
@@ -267,7 +305,7 @@ module zr_upd (
       upd_taps_off <= {ZR_OFF_W{1'b0}};
       spike_sat    <= 2'b00;
     end else begin
-      if (event_now) begin
+      if (event_now | reinit_write) begin
         epoch <= epoch + 1'b1;
       end
       upd_taps_pre <= ev_pre;
@@ -302,7 +340,7 @@ module zr_upd (
           .shift_b  (s1_shift_b),
           .leak     (s2_leak),
           .upd_en   (upd_live & !s2_hold[filt]),
-          .load_en  (event_now),
+          .load_en  (event_now | (reinit_write & (OUT_Y != 0))),
           .load_taps(load_taps[SLICE_W*filt+:SLICE_W]),
           .taps     (upd_taps[SLICE_W*filt+:SLICE_W]),
           .sat      (tap_sat[2*ZR_NTAPS*filt+:2*ZR_NTAPS])
@@ -335,7 +373,7 @@ module zr_upd (
   integer flag;
 
   always @* begin
-    sat_sum = {SAT_CNT_W{1'b0}};
+    sat_sum = {1'b0, upd_reinit_sat};
     for (flag = 0; flag < SAT_FLAGS; flag = flag + 1) begin
       sat_sum = sat_sum + {{(SAT_CNT_W - 1) {1'b0}}, sat_flags[flag]};
     end

@@ -1,0 +1,596 @@
+// Y filter reinit from the X filters
+
+module zr_upd_reinit (
+    clk,
+    rst_n,
+    x_taps,
+    req,
+    cancel,
+    busy,
+    write,
+    y_taps,
+    sat_cnt
+);
+
+  `include "zr_params.vh"
+  `include "zr_cfg.vh"
+  `include "zr_taps.vh"
+
+  localparam integer SLICE_W = ZR_NTAPS * ZR_COEF_W;
+  localparam integer STEP_W = 7;
+  localparam integer SUM_W = 21;
+  localparam integer LEN_W = 5;
+  localparam integer NRM_W = 16;
+  localparam integer NRM_ONE = 14;
+  localparam integer PROD_W = 32;
+  localparam integer WIDE_W = 34;
+  localparam integer DIV_W = 16;
+  localparam integer QUO_W = DIV_W - 1;
+  localparam integer CF_W = 16;
+  localparam integer CF_FRAC = 14;
+  localparam integer ACC_W = 34;
+  localparam integer ACC_FRAC = CF_FRAC + ZR_TAP_FRAC;
+  localparam integer SHIFT_W = 5;
+  localparam integer IDX_W = 5;
+  localparam integer CNT_W = 7;
+  localparam integer COEF_YX = ZR_NTAPS * ZR_FILT_YX;
+  localparam integer COEF_YY = ZR_NTAPS * ZR_FILT_YY;
+
+  // Steps, counted in cycles after the request
+  localparam integer STEP_SUM_END = ZR_NTAPS;
+  localparam integer STEP_LEN = STEP_SUM_END + 1;
+  localparam integer STEP_NRM = STEP_LEN + 1;
+  localparam integer STEP_PROD = STEP_NRM + 1;
+  localparam integer STEP_NU = STEP_PROD + 1;
+  localparam integer STEP_SHIFT = STEP_NU + 1;
+  localparam integer STEP_DIV = STEP_SHIFT + 1;
+  localparam integer STEP_RECIP = STEP_DIV + 1;
+  localparam integer STEP_CPROD = STEP_RECIP + QUO_W;
+  localparam integer STEP_COEF = STEP_CPROD + 1;
+  localparam integer STEP_TAP = STEP_COEF + 1;
+  localparam integer STEP_ROUND = STEP_TAP + 2;
+  localparam integer STEP_OUT = STEP_TAP + 3;
+  localparam integer STEP_WRITE = STEP_OUT + ZR_NTAPS;
+
+  localparam [STEP_W-1:0] S_ONE = 1;
+  localparam [STEP_W-1:0] S_SUM_END = STEP_SUM_END[STEP_W-1:0];
+  localparam [STEP_W-1:0] S_LEN = STEP_LEN[STEP_W-1:0];
+  localparam [STEP_W-1:0] S_NRM = STEP_NRM[STEP_W-1:0];
+  localparam [STEP_W-1:0] S_PROD = STEP_PROD[STEP_W-1:0];
+  localparam [STEP_W-1:0] S_NU = STEP_NU[STEP_W-1:0];
+  localparam [STEP_W-1:0] S_SHIFT = STEP_SHIFT[STEP_W-1:0];
+  localparam [STEP_W-1:0] S_DIV = STEP_DIV[STEP_W-1:0];
+  localparam [STEP_W-1:0] S_RECIP = STEP_RECIP[STEP_W-1:0];
+  localparam [STEP_W-1:0] S_CPROD = STEP_CPROD[STEP_W-1:0];
+  localparam [STEP_W-1:0] S_COEF = STEP_COEF[STEP_W-1:0];
+  localparam [STEP_W-1:0] S_TAP = STEP_TAP[STEP_W-1:0];
+  localparam [STEP_W-1:0] S_ROUND = STEP_ROUND[STEP_W-1:0];
+  localparam [STEP_W-1:0] S_OUT = STEP_OUT[STEP_W-1:0];
+  localparam [STEP_W-1:0] S_WRITE = STEP_WRITE[STEP_W-1:0];
+  localparam integer LAST_TAP_INT = ZR_NTAPS - 1;
+  localparam [IDX_W-1:0] LAST_TAP = LAST_TAP_INT[IDX_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire [2*SLICE_W-1:0] x_taps;
+  input wire req;
+  input wire cancel;
+  output reg busy;
+  output wire write;
+  output wire [2*SLICE_W-1:0] y_taps;
+  output reg [CNT_W-1:0] sat_cnt;
+
+  // Bits needed by a signed value, sign bit excluded
+  function automatic [LEN_W-1:0] bit_len;
+    input [SUM_W-1:0] value;
+    integer bit_no;
+    begin
+      bit_len = {LEN_W{1'b0}};
+      for (bit_no = 0; bit_no < SUM_W; bit_no = bit_no + 1) begin
+        if (value[bit_no]) begin
+          bit_len = bit_no[LEN_W-1:0] + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Scale a DC gain part so that the largest part lands near 2^14
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic [NRM_W-1:0] scale_gain;
+    input [SUM_W-1:0] value;
+    input [LEN_W-1:0] len;
+    reg signed [SUM_W:0] wide;
+    reg signed [SUM_W:0] half;
+    reg signed [SUM_W:0] shifted;
+    reg [LEN_W-1:0] amount;
+    begin
+      wide = {value[SUM_W-1], value};
+      if (len <= NRM_ONE[LEN_W-1:0]) begin
+        amount  = NRM_ONE[LEN_W-1:0] - len;
+        half    = {(SUM_W + 1) {1'b0}};
+        shifted = wide <<< amount;
+      end else begin
+        amount  = len - NRM_ONE[LEN_W-1:0];
+        half    = {{SUM_W{1'b0}}, 1'b1} <<< (amount - 1'b1);
+        shifted = (wide + half) >>> amount;
+      end
+      scale_gain = shifted[NRM_W-1:0];
+    end
+  endfunction
+
+  // Round half up after a left shift by t
+  function automatic [NRM_W-1:0] scale_ratio;
+    input [PROD_W-1:0] value;
+    input [1:0] shift;
+    reg signed [WIDE_W-1:0] wide;
+    reg signed [WIDE_W-1:0] rounded;
+    begin
+      wide = {{(WIDE_W - PROD_W) {value[PROD_W-1]}}, value} <<< shift;
+      rounded = (wide + (1 <<< 15)) >>> 16;
+      scale_ratio = rounded[NRM_W-1:0];
+    end
+  endfunction
+
+  // Round a coefficient product half up to Q1.14
+  function automatic [CF_W-1:0] coef_round;
+    input [PROD_W-1:0] value;
+    reg signed [PROD_W-1:0] rounded;
+    begin
+      rounded = ($signed(value) + (1 <<< (CF_FRAC - 1))) >>> CF_FRAC;
+      coef_round = rounded[CF_W-1:0];
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Control
+  reg [STEP_W-1:0] step;
+  reg empty;
+
+  wire accept = req & !busy & !cancel;
+  wire last = busy & (step == S_WRITE);
+  wire in_sum = busy & (step <= S_SUM_END);
+  wire in_tap = busy & (step >= S_TAP) & (step < S_TAP + ZR_NTAPS[STEP_W-1:0]);
+  wire in_recip = busy & (step >= S_RECIP) & (step < S_CPROD);
+  wire in_out = busy & (step >= S_OUT) & (step < S_WRITE);
+  wire rotate = in_sum | in_tap;
+
+  assign write = last & !cancel & !empty;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      step <= {STEP_W{1'b0}};
+    end else if (accept) begin
+      busy <= 1'b1;
+      step <= S_ONE;
+    end else if (busy & (cancel | last)) begin
+      busy <= 1'b0;
+      step <= {STEP_W{1'b0}};
+    end else if (busy) begin
+      step <= step + 1'b1;
+    end
+  end
+
+  // Snapshot of the X taps on the Q0.15 grid, rotated one tap per step
+  reg signed [ZR_TAP_W-1:0] xx_re[0:ZR_NTAPS-1];
+  reg signed [ZR_TAP_W-1:0] xx_im[0:ZR_NTAPS-1];
+  reg signed [ZR_TAP_W-1:0] xy_re[0:ZR_NTAPS-1];
+  reg signed [ZR_TAP_W-1:0] xy_im[0:ZR_NTAPS-1];
+
+  genvar tap;
+
+  generate
+    for (tap = 0; tap < ZR_NTAPS; tap = tap + 1) begin : g_snap
+      localparam integer NEXT = (tap + 1) % ZR_NTAPS;
+      localparam integer COEF_XX = ZR_NTAPS * ZR_FILT_XX + tap;
+      localparam integer COEF_XY = ZR_NTAPS * ZR_FILT_XY + tap;
+      localparam integer SHIFT_XX = ZR_TAP_FRAC - {28'd0, ZR_TAP_BW[4*COEF_XX+:4]};
+      localparam integer SHIFT_XY = ZR_TAP_FRAC - {28'd0, ZR_TAP_BW[4*COEF_XY+:4]};
+
+      wire [ZR_TAP_W-1:0] load_xx_re = x_taps[ZR_COEF_W*COEF_XX+:ZR_TAP_W] << SHIFT_XX;
+      wire [ZR_TAP_W-1:0] load_xx_im = x_taps[ZR_COEF_W*COEF_XX+ZR_TAP_W+:ZR_TAP_W] << SHIFT_XX;
+      wire [ZR_TAP_W-1:0] load_xy_re = x_taps[ZR_COEF_W*COEF_XY+:ZR_TAP_W] << SHIFT_XY;
+      wire [ZR_TAP_W-1:0] load_xy_im = x_taps[ZR_COEF_W*COEF_XY+ZR_TAP_W+:ZR_TAP_W] << SHIFT_XY;
+
+      always @(posedge clk) begin
+        if (accept) begin
+          xx_re[tap] <= load_xx_re;
+          xx_im[tap] <= load_xx_im;
+          xy_re[tap] <= load_xy_re;
+          xy_im[tap] <= load_xy_im;
+        end else if (rotate) begin
+          xx_re[tap] <= xx_re[NEXT];
+          xx_im[tap] <= xx_im[NEXT];
+          xy_re[tap] <= xy_re[NEXT];
+          xy_im[tap] <= xy_im[NEXT];
+        end
+      end
+    end
+  endgenerate
+
+  // Sum the X taps into their DC gains
+  reg signed [SUM_W-1:0] gain_a_re;
+  reg signed [SUM_W-1:0] gain_a_im;
+  reg signed [SUM_W-1:0] gain_b_re;
+  reg signed [SUM_W-1:0] gain_b_im;
+
+  always @(posedge clk) begin
+    if (accept) begin
+      gain_a_re <= {SUM_W{1'b0}};
+      gain_a_im <= {SUM_W{1'b0}};
+      gain_b_re <= {SUM_W{1'b0}};
+      gain_b_im <= {SUM_W{1'b0}};
+    end else if (in_sum) begin
+      gain_a_re <= gain_a_re + {{(SUM_W - ZR_TAP_W) {xx_re[0][ZR_TAP_W-1]}}, xx_re[0]};
+      gain_a_im <= gain_a_im + {{(SUM_W - ZR_TAP_W) {xx_im[0][ZR_TAP_W-1]}}, xx_im[0]};
+      gain_b_re <= gain_b_re + {{(SUM_W - ZR_TAP_W) {xy_re[0][ZR_TAP_W-1]}}, xy_re[0]};
+      gain_b_im <= gain_b_im + {{(SUM_W - ZR_TAP_W) {xy_im[0][ZR_TAP_W-1]}}, xy_im[0]};
+    end
+  end
+
+  // Find the common scale of the gains
+  wire [SUM_W-1:0] mag_or = (gain_a_re ^ {SUM_W{gain_a_re[SUM_W-1]}})
+      | (gain_a_im ^ {SUM_W{gain_a_im[SUM_W-1]}})
+      | (gain_b_re ^ {SUM_W{gain_b_re[SUM_W-1]}})
+      | (gain_b_im ^ {SUM_W{gain_b_im[SUM_W-1]}});
+  wire gains_zero = (gain_a_re == {SUM_W{1'b0}}) & (gain_a_im == {SUM_W{1'b0}})
+      & (gain_b_re == {SUM_W{1'b0}}) & (gain_b_im == {SUM_W{1'b0}});
+
+  reg [LEN_W-1:0] gain_len;
+
+  always @(posedge clk) begin
+    if (busy & (step == S_LEN)) begin
+      gain_len <= bit_len(mag_or);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      empty <= 1'b0;
+    end else if (busy & (step == S_LEN)) begin
+      empty <= gains_zero;
+    end
+  end
+
+  // Scale the gains to p and q
+  reg signed [NRM_W-1:0] p_re;
+  reg signed [NRM_W-1:0] p_im;
+  reg signed [NRM_W-1:0] q_re;
+  reg signed [NRM_W-1:0] q_im;
+
+  always @(posedge clk) begin
+    if (busy & (step == S_NRM)) begin
+      p_re <= scale_gain(gain_a_re, gain_len);
+      p_im <= scale_gain(gain_a_im, gain_len);
+      q_re <= scale_gain(gain_b_re, gain_len);
+      q_im <= scale_gain(gain_b_im, gain_len);
+    end
+  end
+
+  // Multiply the scaled gains
+  reg signed [PROD_W-1:0] p_rr;
+  reg signed [PROD_W-1:0] p_ii;
+  reg signed [PROD_W-1:0] p_ri;
+  reg signed [PROD_W-1:0] q_rr;
+  reg signed [PROD_W-1:0] q_ii;
+  reg signed [PROD_W-1:0] q_ri;
+  reg signed [PROD_W-1:0] pq_rr;
+  reg signed [PROD_W-1:0] pq_ii;
+  reg signed [PROD_W-1:0] pq_ri;
+  reg signed [PROD_W-1:0] pq_ir;
+
+  always @(posedge clk) begin
+    if (busy & (step == S_PROD)) begin
+      p_rr  <= p_re * p_re;
+      p_ii  <= p_im * p_im;
+      p_ri  <= p_re * p_im;
+      q_rr  <= q_re * q_re;
+      q_ii  <= q_im * q_im;
+      q_ri  <= q_re * q_im;
+      pq_rr <= p_re * q_re;
+      pq_ii <= p_im * q_im;
+      pq_ri <= p_re * q_im;
+      pq_ir <= p_im * q_re;
+    end
+  end
+
+  // Form N and the numerators conj(p)^2, conj(p) conj(q), conj(q)^2
+  reg [PROD_W-1:0] norm;
+  reg signed [PROD_W-1:0] ua_re;
+  reg signed [PROD_W-1:0] ua_im;
+  reg signed [PROD_W-1:0] ub_re;
+  reg signed [PROD_W-1:0] ub_im;
+  reg signed [PROD_W-1:0] ud_re;
+  reg signed [PROD_W-1:0] ud_im;
+
+  always @(posedge clk) begin
+    if (busy & (step == S_NU)) begin
+      norm  <= p_rr + p_ii + q_rr + q_ii;
+      ua_re <= p_rr - p_ii;
+      ua_im <= -(p_ri <<< 1);
+      ub_re <= pq_rr - pq_ii;
+      ub_im <= -pq_ri - pq_ir;
+      ud_re <= q_rr - q_ii;
+      ud_im <= -(q_ri <<< 1);
+    end
+  end
+
+  // Shift N up to at least 2^29
+  reg [1:0] norm_shift;
+
+  always @(posedge clk) begin
+    if (busy & (step == S_SHIFT)) begin
+      norm_shift <= (norm[30] | norm[29]) ? 2'd0 : norm[28] ? 2'd1 : norm[27] ? 2'd2 : 2'd3;
+    end
+  end
+
+  // Round the divisor and the numerators to 16 bits
+  wire [PROD_W-1:0] norm_up = norm << norm_shift;
+  // Only the rounded top bits are kept.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [PROD_W-1:0] divisor_sum = norm_up + (32'd1 << 14);
+  // verilator lint_on UNUSEDSIGNAL
+
+  reg [DIV_W-1:0] divisor;
+  reg signed [NRM_W-1:0] na_re;
+  reg signed [NRM_W-1:0] na_im;
+  reg signed [NRM_W-1:0] nb_re;
+  reg signed [NRM_W-1:0] nb_im;
+  reg signed [NRM_W-1:0] nd_re;
+  reg signed [NRM_W-1:0] nd_im;
+
+  always @(posedge clk) begin
+    if (busy & (step == S_DIV)) begin
+      divisor <= divisor_sum[15+:DIV_W];
+      na_re   <= scale_ratio(ua_re, norm_shift);
+      na_im   <= scale_ratio(ua_im, norm_shift);
+      nb_re   <= scale_ratio(ub_re, norm_shift);
+      nb_im   <= scale_ratio(ub_im, norm_shift);
+      nd_re   <= scale_ratio(ud_re, norm_shift);
+      nd_im   <= scale_ratio(ud_im, norm_shift);
+    end
+  end
+
+  // Reciprocal R = floor((2^29 - 1) / D)
+  wire [QUO_W-1:0] recip;
+
+  zr_upd_recip #(
+      .DIV_W(DIV_W)
+  ) u_recip (
+      .clk     (clk),
+      .start   (busy & (step == S_RECIP)),
+      .run     (in_recip),
+      .divisor (divisor),
+      .quotient(recip)
+  );
+
+  // Scale the numerators by R
+  wire signed [NRM_W-1:0] recip_s = {1'b0, recip};
+
+  reg [PROD_W-1:0] ca_re_prod;
+  reg [PROD_W-1:0] ca_im_prod;
+  reg [PROD_W-1:0] cb_re_prod;
+  reg [PROD_W-1:0] cb_im_prod;
+  reg [PROD_W-1:0] cd_re_prod;
+  reg [PROD_W-1:0] cd_im_prod;
+
+  always @(posedge clk) begin
+    if (busy & (step == S_CPROD)) begin
+      ca_re_prod <= na_re * recip_s;
+      ca_im_prod <= na_im * recip_s;
+      cb_re_prod <= nb_re * recip_s;
+      cb_im_prod <= nb_im * recip_s;
+      cd_re_prod <= nd_re * recip_s;
+      cd_im_prod <= nd_im * recip_s;
+    end
+  end
+
+  // Round alpha, beta and delta to Q1.14
+  reg signed [CF_W-1:0] alpha_re;
+  reg signed [CF_W-1:0] alpha_im;
+  reg signed [CF_W-1:0] beta_re;
+  reg signed [CF_W-1:0] beta_im;
+  reg signed [CF_W-1:0] delta_re;
+  reg signed [CF_W-1:0] delta_im;
+
+  always @(posedge clk) begin
+    if (busy & (step == S_COEF)) begin
+      alpha_re <= coef_round(ca_re_prod);
+      alpha_im <= coef_round(ca_im_prod);
+      beta_re  <= coef_round(cb_re_prod);
+      beta_im  <= coef_round(cb_im_prod);
+      delta_re <= coef_round(cd_re_prod);
+      delta_im <= coef_round(cd_im_prod);
+    end
+  end
+
+  // Tap products, one tap per step
+  wire signed [ZR_TAP_W-1:0] xr = xx_re[0];
+  wire signed [ZR_TAP_W-1:0] xi = xx_im[0];
+  wire signed [ZR_TAP_W-1:0] yr = xy_re[0];
+  wire signed [ZR_TAP_W-1:0] yi = xy_im[0];
+
+  reg signed  [  PROD_W-1:0] t_ar_xr;
+  reg signed  [  PROD_W-1:0] t_ai_xi;
+  reg signed  [  PROD_W-1:0] t_ar_xi;
+  reg signed  [  PROD_W-1:0] t_ai_xr;
+  reg signed  [  PROD_W-1:0] t_br_xr;
+  reg signed  [  PROD_W-1:0] t_bi_xi;
+  reg signed  [  PROD_W-1:0] t_br_xi;
+  reg signed  [  PROD_W-1:0] t_bi_xr;
+  reg signed  [  PROD_W-1:0] t_br_yr;
+  reg signed  [  PROD_W-1:0] t_bi_yi;
+  reg signed  [  PROD_W-1:0] t_br_yi;
+  reg signed  [  PROD_W-1:0] t_bi_yr;
+  reg signed  [  PROD_W-1:0] t_dr_yr;
+  reg signed  [  PROD_W-1:0] t_di_yi;
+  reg signed  [  PROD_W-1:0] t_dr_yi;
+  reg signed  [  PROD_W-1:0] t_di_yr;
+
+  always @(posedge clk) begin
+    t_ar_xr <= alpha_re * xr;
+    t_ai_xi <= alpha_im * xi;
+    t_ar_xi <= alpha_re * xi;
+    t_ai_xr <= alpha_im * xr;
+    t_br_xr <= beta_re * xr;
+    t_bi_xi <= beta_im * xi;
+    t_br_xi <= beta_re * xi;
+    t_bi_xr <= beta_im * xr;
+    t_br_yr <= beta_re * yr;
+    t_bi_yi <= beta_im * yi;
+    t_br_yi <= beta_re * yi;
+    t_bi_yr <= beta_im * yr;
+    t_dr_yr <= delta_re * yr;
+    t_di_yi <= delta_im * yi;
+    t_dr_yi <= delta_re * yi;
+    t_di_yr <= delta_im * yr;
+  end
+
+  // Sum hyy = alpha x + beta y and hyx = -(beta x + delta y)
+  function automatic signed [ACC_W-1:0] ext;
+    input [PROD_W-1:0] value;
+    begin
+      ext = {{(ACC_W - PROD_W) {value[PROD_W-1]}}, value};
+    end
+  endfunction
+
+  reg signed [ACC_W-1:0] s_yy_re;
+  reg signed [ACC_W-1:0] s_yy_im;
+  reg signed [ACC_W-1:0] s_yx_re;
+  reg signed [ACC_W-1:0] s_yx_im;
+
+  always @(posedge clk) begin
+    s_yy_re <= ext(t_ar_xr) - ext(t_ai_xi) + ext(t_br_yr) - ext(t_bi_yi);
+    s_yy_im <= ext(t_ar_xi) + ext(t_ai_xr) + ext(t_br_yi) + ext(t_bi_yr);
+    s_yx_re <= ext(t_bi_xi) - ext(t_br_xr) + ext(t_di_yi) - ext(t_dr_yr);
+    s_yx_im <= -ext(t_br_xi) - ext(t_bi_xr) - ext(t_dr_yi) - ext(t_di_yr);
+  end
+
+  // Look up the widths of the taps in the last two stages
+  wire [IDX_W-1:0] round_idx_raw = step[IDX_W-1:0] - S_ROUND[IDX_W-1:0];
+  wire [IDX_W-1:0] round_idx = (round_idx_raw > LAST_TAP) ? {IDX_W{1'b0}} : round_idx_raw;
+  wire [6:0] round_yy = COEF_YY[6:0] + {2'b00, round_idx};
+  wire [6:0] round_yx = COEF_YX[6:0] + {2'b00, round_idx};
+  wire [3:0] round_yy_bw = ZR_TAP_BW[4*round_yy+:4];
+  wire [3:0] round_yx_bw = ZR_TAP_BW[4*round_yx+:4];
+
+  reg [IDX_W-1:0] out_idx;
+  wire [6:0] out_yy = COEF_YY[6:0] + {2'b00, out_idx};
+  wire [6:0] out_yx = COEF_YX[6:0] + {2'b00, out_idx};
+  wire [3:0] out_yy_bw = ZR_TAP_BW[4*out_yy+:4];
+  wire [3:0] out_yx_bw = ZR_TAP_BW[4*out_yx+:4];
+  wire [3:0] out_yy_int = out_yy_bw - ZR_TAP_D[4*out_yy+:4];
+  wire [3:0] out_yx_int = out_yx_bw - ZR_TAP_D[4*out_yx+:4];
+
+  // Add the rounding bias of 29 - bw fraction bits, half away from zero
+  function automatic signed [ACC_W-1:0] bias_sym;
+    input [ACC_W-1:0] value;
+    input [3:0] bw;
+    reg [SHIFT_W-1:0] shift;
+    begin
+      shift = ACC_FRAC[SHIFT_W-1:0] - {1'b0, bw};
+      bias_sym = value + ({{(ACC_W - 1) {1'b0}}, 1'b1} <<< (shift - 1'b1))
+          - {{(ACC_W - 1) {1'b0}}, value[ACC_W-1]};
+    end
+  endfunction
+
+  reg signed [ACC_W-1:0] b_yy_re;
+  reg signed [ACC_W-1:0] b_yy_im;
+  reg signed [ACC_W-1:0] b_yx_re;
+  reg signed [ACC_W-1:0] b_yx_im;
+
+  always @(posedge clk) begin
+    b_yy_re <= bias_sym(s_yy_re, round_yy_bw);
+    b_yy_im <= bias_sym(s_yy_im, round_yy_bw);
+    b_yx_re <= bias_sym(s_yx_re, round_yx_bw);
+    b_yx_im <= bias_sym(s_yx_im, round_yx_bw);
+    out_idx <= round_idx;
+  end
+
+  // Shift to the tap LSB and saturate to the stored width
+  wire [ZR_TAP_W-1:0] o_yy_re;
+  wire [ZR_TAP_W-1:0] o_yy_im;
+  wire [ZR_TAP_W-1:0] o_yx_re;
+  wire [ZR_TAP_W-1:0] o_yx_im;
+  wire [3:0] o_sat;
+
+  zr_upd_reinit_sat u_sat_yy_re (
+      .value (b_yy_re),
+      .bw    (out_yy_bw),
+      .int_w (out_yy_int),
+      .result(o_yy_re),
+      .sat   (o_sat[0])
+  );
+
+  zr_upd_reinit_sat u_sat_yy_im (
+      .value (b_yy_im),
+      .bw    (out_yy_bw),
+      .int_w (out_yy_int),
+      .result(o_yy_im),
+      .sat   (o_sat[1])
+  );
+
+  zr_upd_reinit_sat u_sat_yx_re (
+      .value (b_yx_re),
+      .bw    (out_yx_bw),
+      .int_w (out_yx_int),
+      .result(o_yx_re),
+      .sat   (o_sat[2])
+  );
+
+  zr_upd_reinit_sat u_sat_yx_im (
+      .value (b_yx_im),
+      .bw    (out_yx_bw),
+      .int_w (out_yx_int),
+      .result(o_yx_im),
+      .sat   (o_sat[3])
+  );
+
+  // Shift the finished taps into the Y buffer
+  reg [ZR_TAP_W-1:0] yy_re[0:ZR_NTAPS-1];
+  reg [ZR_TAP_W-1:0] yy_im[0:ZR_NTAPS-1];
+  reg [ZR_TAP_W-1:0] yx_re[0:ZR_NTAPS-1];
+  reg [ZR_TAP_W-1:0] yx_im[0:ZR_NTAPS-1];
+
+  generate
+    for (tap = 0; tap < ZR_NTAPS; tap = tap + 1) begin : g_out
+      if (tap == ZR_NTAPS - 1) begin : g_tail
+        always @(posedge clk) begin
+          if (in_out) begin
+            yy_re[tap] <= o_yy_re;
+            yy_im[tap] <= o_yy_im;
+            yx_re[tap] <= o_yx_re;
+            yx_im[tap] <= o_yx_im;
+          end
+        end
+      end else begin : g_body
+        always @(posedge clk) begin
+          if (in_out) begin
+            yy_re[tap] <= yy_re[tap+1];
+            yy_im[tap] <= yy_im[tap+1];
+            yx_re[tap] <= yx_re[tap+1];
+            yx_im[tap] <= yx_im[tap+1];
+          end
+        end
+      end
+
+      assign y_taps[ZR_COEF_W*tap+:ZR_COEF_W] = {yx_im[tap], yx_re[tap]};
+      assign y_taps[SLICE_W+ZR_COEF_W*tap+:ZR_COEF_W] = {yy_im[tap], yy_re[tap]};
+    end
+  endgenerate
+
+  // Count the saturated parts
+  wire [CNT_W-1:0] sat_add = {{(CNT_W - 1) {1'b0}}, o_sat[0]} + {{(CNT_W - 1) {1'b0}}, o_sat[1]}
+      + {{(CNT_W - 1) {1'b0}}, o_sat[2]} + {{(CNT_W - 1) {1'b0}}, o_sat[3]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_cnt <= {CNT_W{1'b0}};
+    end else if (accept) begin
+      sat_cnt <= {CNT_W{1'b0}};
+    end else if (in_out) begin
+      sat_cnt <= sat_cnt + sat_add;
+    end
+  end
+
+endmodule
