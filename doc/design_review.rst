@@ -84,8 +84,10 @@ First review
    * - A Y reinit by time-reversed conjugate inverted the dispersion
        compensation.
      - medium
-     - The Y filters are built from the X filters and their DC gains.
-     - planned (with the monitor)
+     - The Y filters are built from the X filters and their DC gains, which
+       keeps the common dispersion (zr_upd chapter, Y reinit).
+     - upd-reinit-l8-test, upd-reinit-l4-test, upd-reinit-l8-ref. Planned
+       with the monitor: top-lock-sing, top-lock-sing-cd
 
 Second review
 -------------
@@ -116,8 +118,11 @@ Second review
    * - A Y reinit in progress overwrites a later preload or reacquisition.
      - medium
      - Reacquisition and a preload commit cancel a running or pending reinit
-       and restart its hold-off.
-     - planned (with the monitor)
+       and restart its hold-off. In its write cycle the reinit ranks below
+       both.
+     - upd-reinit-l8-test, upd-reinit-l4-test (events 0 to 64 cycles after
+       the request). Planned with the monitor: top-lock-reinit-pre,
+       top-lock-reinit-reacq
    * - A cancel between the sample-domain marker and the commit marker left
        zr_fe and zr_tr switched and the rest not.
      - medium

@@ -38,6 +38,10 @@ err-l4/l8/l52      Update-slot mapping, radius select, rounding, the ladder,
 upd-*              Every ``m`` and ``k``, freeze, leakage, symmetric rounding
                    ties, the 1-bit edge tap saturating, host writes, snapshot,
                    epochs, preload and reacquisition, ``m`` commits in flight
+upd-reinit-*       Y reinit against the zr_upd chapter: random X taps, the
+                   narrowest Y taps saturating, rounding ties, preload and
+                   reacquisition during the reinit and in its write cycle,
+                   a write meeting a normal update, reset
 foe-*              CORDIC over the full range, NCO continuity, acquisition
 cpr-l4, cpr-l8     Every test phase, unwrap, slip count and index
 dmap-*             LLR grid, per-lane format switch, FEC index and valid

@@ -61,3 +61,10 @@ upd-reinit-run:
 	       echo "test-upd-reinit-l$(UPD_LANES)-$(UPD_TABLE): build failed"; exit 1; }
 	@echo "test-upd-reinit-l$(UPD_LANES)-$(UPD_TABLE): running"
 	@$(UPD_DIR)/reinit-l$(UPD_LANES)-$(UPD_TABLE)/Vtb_zr_upd_reinit
+
+# Synthesis and static timing of the Y reinit engine
+SYN_TOP_upd-reinit := zr_upd_reinit
+SYN_LIST_upd-reinit := rtl/upd/zr_upd.f
+SYN_PARAMS_upd-reinit := true
+$(eval $(call SYN_UNIT,upd-reinit))
+.PHONY: syn-upd-reinit sta-upd-reinit

@@ -200,7 +200,7 @@ When both equalizer outputs have converged onto one polarization, zr_mon
 pulses ``mon_sing_req``. zr_upd then rebuilds filters yx and yy from filters
 xx and xy, so that output Y takes the polarization orthogonal to output X
 and keeps the dispersion compensation that the X filters hold. The
-computation runs serially over 69 cycles and ends with one write of all 42
+computation runs serially over 63 cycles and ends with one write of all 42
 Y coefficients.
 
 ================ ====== ======= ==============================================
@@ -274,8 +274,10 @@ parts of a complex value are written ``r`` and ``i``.
    2^27``, and 3 otherwise. ``D = rhu(N 2^t, 15)``, between ``2^14`` and
    ``2^15``. Each of the six parts ``u`` of ``Ua``, ``Ub`` and ``Ud`` becomes
    ``ur = rhu(u 2^t, 16)``, between ``-2^14`` and ``2^14``.
-6. Reciprocal: ``R = floor((2^29 - 1) / D)``, between ``2^14 - 1`` and
-   ``2^15 - 1``.
+6. Reciprocal: ``R = floor(2^29 / D)``, between ``2^14`` and ``2^15``. It
+   is computed by ``zr_recip`` (described in the zr_mon chapter) with
+   ``DEN_W`` = 16, ``QUO_W`` = 16 and ``POW`` = 29, which never saturates
+   in this range.
 7. Coefficients in Q1.14: each part is ``rhu(ur R, 14)``, which fits 16
    bits signed. This gives ``alpha`` from ``Ua``, ``beta`` from ``Ub`` and
    ``delta`` from ``Ud``, so ``alpha`` is close to ``conj(p)^2 / N``.
@@ -319,31 +321,31 @@ r + 24            The ten products of ``p`` and ``q``
 r + 25            ``N``, ``Ua``, ``Ub``, ``Ud``
 r + 26            ``t``
 r + 27            ``D`` and the six ``ur``
-r + 28 to r + 42  ``R``, one quotient bit per cycle, most significant first
-r + 43            The six products ``ur R``
-r + 44            ``alpha``, ``beta``, ``delta``
-r + 45 to r + 68  Tap ``n``: products in ``r + 45 + n``, sums in ``r + 46 + n``,
-                  rounding in ``r + 47 + n``, shift and saturation in
-                  ``r + 48 + n``
-r + 69            Write of filters yx and yy
+r + 28 to r + 36  ``R``, started in ``r + 28``, two quotient bits per cycle
+r + 37            The six products ``ur R``
+r + 38            ``alpha``, ``beta``, ``delta``
+r + 39 to r + 62  Tap ``n``: products in ``r + 39 + n``, sums in ``r + 40 + n``,
+                  rounding in ``r + 41 + n``, shift and saturation in
+                  ``r + 42 + n``
+r + 63            Write of filters yx and yy
 ================= ==============================================================
 
-``upd_reinit_busy`` is high in cycles ``r + 1`` to ``r + 69``. The Y taps are
-written at the end of cycle ``r + 69`` as a tap event of order 3: filters yx
+``upd_reinit_busy`` is high in cycles ``r + 1`` to ``r + 63``. The Y taps are
+written at the end of cycle ``r + 63`` as a tap event of order 3: filters yx
 and yy take the new values, filters xx and xy keep theirs, the normal update
 of that cycle is discarded for all four filters, and the epoch is
-incremented. In cycle ``r + 70`` the new taps and epoch are on ``upd_taps``
+incremented. In cycle ``r + 64`` the new taps and epoch are on ``upd_taps``
 and ``upd_epoch``, ``upd_reinit_done`` is high and ``upd_reinit_sat`` holds
 the count of saturated parts. ``upd_sat_cnt`` includes that count in cycle
-``r + 71``. ``upd_taps_pre`` stays low, so every lane of a beat sees the same
-taps. A new request can be accepted from cycle ``r + 70``. A request while
+``r + 65``. ``upd_taps_pre`` stays low, so every lane of a beat sees the same
+taps. A new request can be accepted from cycle ``r + 64``. A request while
 the engine is busy is ignored, because zr_mon holds off after each request.
 
 Cancel and events in one cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A reacquisition or a preload commit written at the end of any cycle from
-``r`` to ``r + 69`` cancels the reinit. The event is written as usual,
+``r`` to ``r + 63`` cancels the reinit. The event is written as usual,
 nothing of the reinit is written, ``upd_reinit_busy`` is low from the next
 cycle, ``upd_reinit_done`` stays low and nothing is counted. A cancelled
 reinit is not retried. A reinit is therefore only written from the X taps
@@ -378,9 +380,41 @@ Reset and checks
 ``rst_n`` stops the engine and clears ``upd_reinit_busy``,
 ``upd_reinit_done`` and ``upd_reinit_sat``. The snapshot and the
 intermediate values are not reset. The bound checker ``zr_upd_reinit_chk``
-asserts that ``upd_reinit_busy`` lasts at most 69 cycles, that
+asserts that ``upd_reinit_busy`` lasts at most 63 cycles, that
 ``upd_reinit_done`` follows the last busy cycle and comes with an epoch step,
 and that ``upd_reinit_sat`` is 0 without ``upd_reinit_done``.
+
+Reinit tests
+~~~~~~~~~~~~
+
+The testbench ``tb_zr_upd_reinit`` keeps its own reference of the tap
+register (updates at the reset settings, reacquisition, preload commit and
+host writes) and of the reinit as given above. In every cycle it compares
+``upd_taps``, the epoch, ``upd_reinit_busy``, ``upd_reinit_done``,
+``upd_reinit_sat`` and ``upd_sat_cnt``. It runs these cases and fails
+unless each of them was reached:
+
+* a reinit from the reset taps,
+* twelve sets of random X taps loaded by a preload commit, over the full
+  Q0.15 range and small, so that both branches of the gain scaling are
+  taken and the narrowest Y taps saturate,
+* X taps with hxy zero, with hxx zero, with both zero (nothing is written),
+  with a strong centre tap, at full scale, and with equal real DC gains,
+  which puts Y sums on negative rounding ties,
+* reinits while the taps adapt, with requests 61 to 66 cycles apart, some of
+  them while the engine is busy, so that a write meets a normal update,
+* a preload commit and a reacquisition written 1, 5, 11, 30, 62 and 63
+  cycles after the request, and one cycle after the write,
+* a request in the cycle of a preload commit and of a reacquisition,
+* a reset during a reinit.
+
+=========================== =================================================
+Make target                 Configuration
+=========================== =================================================
+test-upd-reinit-l8-test     8 lanes, test tap table
+test-upd-reinit-l4-test     4 lanes, test tap table
+test-upd-reinit-l8-ref      8 lanes, reference tap table
+=========================== =================================================
 
 Host access
 -----------

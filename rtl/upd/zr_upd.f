@@ -5,4 +5,4 @@ rtl/upd/zr_upd_rsym.v
 rtl/upd/zr_upd_host.v
 rtl/upd/zr_upd_reinit.v
 rtl/upd/zr_upd_reinit_sat.v
-rtl/upd/zr_upd_recip.v
+rtl/common/zr_recip.v

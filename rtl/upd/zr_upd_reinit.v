@@ -25,7 +25,8 @@ module zr_upd_reinit (
   localparam integer PROD_W = 32;
   localparam integer WIDE_W = 34;
   localparam integer DIV_W = 16;
-  localparam integer QUO_W = DIV_W - 1;
+  localparam integer QUO_W = 16;
+  localparam integer RECIP_POW = 29;
   localparam integer CF_W = 16;
   localparam integer CF_FRAC = 14;
   localparam integer ACC_W = 34;
@@ -45,7 +46,7 @@ module zr_upd_reinit (
   localparam integer STEP_SHIFT = STEP_NU + 1;
   localparam integer STEP_DIV = STEP_SHIFT + 1;
   localparam integer STEP_RECIP = STEP_DIV + 1;
-  localparam integer STEP_CPROD = STEP_RECIP + QUO_W;
+  localparam integer STEP_CPROD = STEP_RECIP + QUO_W / 2 + 1;
   localparam integer STEP_COEF = STEP_CPROD + 1;
   localparam integer STEP_TAP = STEP_COEF + 1;
   localparam integer STEP_ROUND = STEP_TAP + 2;
@@ -150,7 +151,6 @@ module zr_upd_reinit (
   wire last = busy & (step == S_WRITE);
   wire in_sum = busy & (step <= S_SUM_END);
   wire in_tap = busy & (step >= S_TAP) & (step < S_TAP + ZR_NTAPS[STEP_W-1:0]);
-  wire in_recip = busy & (step >= S_RECIP) & (step < S_CPROD);
   wire in_out = busy & (step >= S_OUT) & (step < S_WRITE);
   wire rotate = in_sum | in_tap;
 
@@ -351,21 +351,28 @@ module zr_upd_reinit (
     end
   end
 
-  // Reciprocal R = floor((2^29 - 1) / D)
+  // Reciprocal R = floor(2^29 / D)
   wire [QUO_W-1:0] recip;
 
-  zr_upd_recip #(
-      .DIV_W(DIV_W)
+  // Busy and done are implied by the fixed schedule.
+  // verilator lint_off PINCONNECTEMPTY
+  zr_recip #(
+      .DEN_W(DIV_W),
+      .QUO_W(QUO_W),
+      .POW  (RECIP_POW)
   ) u_recip (
-      .clk     (clk),
-      .start   (busy & (step == S_RECIP)),
-      .run     (in_recip),
-      .divisor (divisor),
-      .quotient(recip)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(busy & (step == S_RECIP)),
+      .den  (divisor),
+      .busy (),
+      .done (),
+      .quo  (recip)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // Scale the numerators by R
-  wire signed [NRM_W-1:0] recip_s = {1'b0, recip};
+  wire signed [QUO_W:0] recip_s = {1'b0, recip};
 
   reg [PROD_W-1:0] ca_re_prod;
   reg [PROD_W-1:0] ca_im_prod;

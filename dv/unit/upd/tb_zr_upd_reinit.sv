@@ -17,7 +17,7 @@ module tb_zr_upd_reinit;
   localparam int SB_TO_WIN = ZR_LAT_FE + ZR_LAT_TR + ZR_LAT_WIN;
   localparam int WIN_TO_ERR = ZR_LAT_MIMO + ZR_LAT_ERR;
   localparam int EV_DLY = SB_TO_WIN - ZR_LAT_DIST - 1;
-  localparam int RUN = 69;
+  localparam int RUN = 63;
   localparam int MAX_CYCLES = 200000;
 
   typedef struct {
@@ -272,7 +272,7 @@ module tb_zr_upd_reinit;
     else if (n >= (longint'(1) << 27)) t = 2;
     else t = 3;
     dvs = rhu(n <<< t, 15);
-    rcp = ((longint'(1) << 29) - 1) / dvs;
+    rcp = (longint'(1) << 29) / dvs;
     for (int i = 0; i < 6; i++) begin
       ur[i] = rhu(u[i] <<< t, 16);
       c[i]  = rhu(ur[i] * rcp, 14);

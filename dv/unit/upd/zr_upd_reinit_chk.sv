@@ -11,7 +11,7 @@ module zr_upd_reinit_chk (
 
   `include "zr_params.vh"
 
-  localparam int RUN_CYCLES = 69;
+  localparam int RUN_CYCLES = 63;
 
   input logic clk;
   input logic rst_n;
