@@ -50,6 +50,13 @@ Cycle slips can go uncounted                The phase-search window spreads a su
 Phase search at 8 lanes                     The window holds 10 symbols, and the carrier
                                             recovery slips far more often than at 52 lanes.
 Timing loop delay                           The longest supported synthesizer delay is 64 cycles.
+Y reinit from the DC gains                  The Y reinit in zr_upd builds the Y filters from the
+                                            DC gains of the X filters. This is exact only for a
+                                            polarization rotation that is flat over the band.
+                                            With DGD the new Y filters are approximate, and CMA
+                                            continues from them. zr_mon is not connected, so
+                                            the reinit never runs at the top level and its
+                                            effect on the output SNR is not measured.
 =========================================== ==================================================
 
 Verification
@@ -86,6 +93,11 @@ Long strobe interval at the top level       ``top-lock-ppm-ivl`` fails and is li
                                             intervals.
 52-lane lockstep                            ``make lockstep-52`` runs 3,000 cycles of the cold
                                             start. It is outside ``make test``.
+Y reinit coverage                           Only the unit tests ``upd-reinit-*`` run the Y
+                                            reinit. The C model has no reinit yet, and the
+                                            top-level tests ``top-lock-sing``,
+                                            ``top-lock-sing-cd``, ``top-lock-reinit-pre`` and
+                                            ``top-lock-reinit-reacq`` do not exist yet.
 Long runs                                   The top-level lockstep runs are 2,000 to 10,000
                                             cycles. The convergence target is measured only on
                                             the model.

@@ -379,7 +379,7 @@ Reset and checks
 
 ``rst_n`` stops the engine and clears ``upd_reinit_busy``,
 ``upd_reinit_done`` and ``upd_reinit_sat``. The snapshot and the
-intermediate values are not reset. The bound checker ``zr_upd_reinit_chk``
+intermediate values need no reset, because every run loads them before use. The bound checker ``zr_upd_reinit_chk``
 asserts that ``upd_reinit_busy`` lasts at most 63 cycles, that
 ``upd_reinit_done`` follows the last busy cycle and comes with an epoch step,
 and that ``upd_reinit_sat`` is 0 without ``upd_reinit_done``.
