@@ -155,6 +155,8 @@ int main(int argc, char **argv) {
 
   // Hold reset for a few cycles
   auto reset = [&]() {
+    // Keep the Y reinit off, because the model has none
+    top->upd_reinit_done = 0;
     top->rst_n = 0;
     top->clk = 0;
     top->eval();

@@ -203,6 +203,8 @@ int main(int argc, char **argv) {
 
   // Hold reset for a few cycles
   auto reset = [&]() {
+    // Keep the Y reinit off, because the model has none
+    top->mon_sing_req = 0;
     top->rst_n = 0;
     top->clk = 0;
     top->eval();
