@@ -249,6 +249,26 @@ These paths meet timing if the ports arrive no later than about 180 ps
 after the clock edge. In zr_upd each of these nets drives 42 or 84 taps, so
 the buffer tree that drives them must fit in that time.
 
+zr_upd_reinit
+~~~~~~~~~~~~~
+
+The Y reinit engine of zr_upd has its own target, ``sta-upd-reinit``. It
+does not depend on the lane count. Its worst path is a 16 x 16 multiply, the
+square of a scaled DC gain part.
+
+============================== ==================================
+Configuration                  zr_upd_reinit, 4 lanes
+Target                         ``sta-upd-reinit``
+Cells                          71,990
+Area                           9242.9 um2
+Flip-flops                     4,443
+Worst setup slack              422.6 ps (met)
+Failing endpoints              0
+Start point                    ``q_re[4]``
+End point                      ``q_rr[30]``
+Worst slack between registers  422.6 ps
+============================== ==================================
+
 zr_foe
 ~~~~~~
 
