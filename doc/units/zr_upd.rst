@@ -388,10 +388,11 @@ Reinit tests
 ~~~~~~~~~~~~
 
 The testbench ``tb_zr_upd_reinit`` keeps its own reference of the tap
-register (updates at the reset settings, reacquisition, preload commit and
-host writes) and of the reinit as given above. In every cycle it compares
-``upd_taps``, the epoch, ``upd_reinit_busy``, ``upd_reinit_done``,
-``upd_reinit_sat`` and ``upd_sat_cnt``. It runs these cases and fails
+register (updates at the reset settings, reacquisition, preload commit, host
+writes and snapshot) and of the reinit as given above. In every cycle it
+compares ``upd_taps``, the epoch, ``upd_tap_rdata``, ``upd_snap_seq``,
+``upd_reinit_busy``, ``upd_reinit_done``, ``upd_reinit_sat`` and
+``upd_sat_cnt``. It runs these cases and fails
 unless each of them was reached:
 
 * a reinit from the reset taps,
@@ -405,6 +406,8 @@ unless each of them was reached:
   them while the engine is busy, so that a write meets a normal update,
 * a preload commit and a reacquisition written 1, 5, 11, 30, 62 and 63
   cycles after the request, and one cycle after the write,
+* a snapshot and a host write in the write cycle, read back through the
+  snapshot and a preload commit,
 * a request in the cycle of a preload commit and of a reacquisition,
 * a reset during a reinit.
 

@@ -108,6 +108,8 @@ module tb_zr_upd_reinit;
   int pre_buf[NC][2];
   int start_set[NC][2];
   bit started;
+  int snap[NC][2];
+  int seq;
   int epoch;
   int sat_count[HIST];
   pend_t pend[HIST];
@@ -155,6 +157,8 @@ module tb_zr_upd_reinit;
   int small_gain = 0;
   int narrow_y = NC - 1;
   int neg_ties = 0;
+  int snap_at_write = 0;
+  int host_at_write = 0;
 
   // Draw from a fixed-seed xorshift
   function automatic int unsigned rnd();
@@ -326,7 +330,9 @@ module tb_zr_upd_reinit;
         taps[c][0] = spike_tap(c, ZR_RST_SPIKE, dummy);
         taps[c][1] = 0;
         pre_buf[c] = '{0, 0};
+        snap[c] = '{0, 0};
       end
+      seq = 0;
       started = 1'b0;
       epoch = 0;
       r_busy = 1'b0;
@@ -448,7 +454,13 @@ module tb_zr_upd_reinit;
       end
     end
 
-    // Host write
+    // Snapshot and host write
+    if (csr_snap) begin
+      snap = taps_before;
+      seq  = (seq + 1) % 65536;
+      if (reinit_write) snap_at_write++;
+    end
+    if (csr_tap_we && reinit_write) host_at_write++;
     if (csr_tap_we && csr_tap_addr < NC) begin
       for (int part = 0; part < 2; part++) begin
         longint v, w;
@@ -463,6 +475,7 @@ module tb_zr_upd_reinit;
 
   // Compare the outputs as they stand before edge n
   task automatic compare(int n);
+    int exp_rd;
     bit bad;
     if (n < 2 || !rst_n) return;
     checks++;
@@ -509,6 +522,16 @@ module tb_zr_upd_reinit;
             r_done,
             r_done_sat
         );
+    end
+    exp_rd = 0;
+    if (csr_tap_addr < NC) begin
+      exp_rd = ((snap[csr_tap_addr][0] << (15 - bw[csr_tap_addr])) & 16'hffff)
+          | ((snap[csr_tap_addr][1] << (15 - bw[csr_tap_addr])) << 16);
+    end
+    if (upd_tap_rdata != 32'(exp_rd) || int'(upd_snap_seq) != seq) begin
+      bad = 1'b1;
+      if (errors < 10)
+        $display("tb_zr_upd_reinit: edge %0d read %h expected %h", n, upd_tap_rdata, 32'(exp_rd));
     end
     if (n - 2 > last_reset_edge && int'(upd_sat_cnt) != sat_count[(n-2)%HIST]) begin
       bad = 1'b1;
@@ -730,6 +753,29 @@ module tb_zr_upd_reinit;
       event_at(k, 1'b1);
     end
 
+    $display("tb_zr_upd_reinit: snapshot and host write in the write cycle, read back");
+    load_x(1);
+    request();
+    run(RUN);
+    step();
+    csr_snap = 1'b1;
+    csr_tap_we = 1'b1;
+    csr_tap_addr = 7'(3 * NT + NT / 2);
+    csr_tap_wdata = {16'(-1234), 16'(5678)};
+    run(4);
+    for (int c = 0; c < NC; c++) begin
+      step();
+      csr_tap_addr = 7'(c);
+    end
+    step();
+    csr_snap = 1'b1;
+    for (int c = 0; c < NC; c++) begin
+      step();
+      csr_tap_addr = 7'(c);
+    end
+    preload();
+    run(EV_DLY + 4);
+
     $display("tb_zr_upd_reinit: request in the cycle of an event");
     event_at(0, 1'b1);
     event_at(0, 1'b0);
@@ -758,7 +804,7 @@ module tb_zr_upd_reinit;
     if (writes < 20 || cancel_reacq == 0 || cancel_pre == 0 || cancel_last_reacq == 0
         || cancel_last_pre == 0 || dropped == 0 || ignored == 0 || empties == 0
         || cut_updates == 0 || big_gain == 0 || small_gain == 0 || narrow_sats == 0
-        || neg_ties == 0) begin
+        || neg_ties == 0 || snap_at_write == 0 || host_at_write == 0) begin
       errors++;
       $display("tb_zr_upd_reinit: a directed case was not reached");
     end
