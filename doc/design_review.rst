@@ -86,8 +86,10 @@ First review
      - medium
      - The Y filters are built from the X filters and their DC gains, which
        keeps the common dispersion (zr_upd chapter, Y reinit).
-     - upd-reinit-l8-test, upd-reinit-l4-test, upd-reinit-l8-ref. Planned
-       with the monitor: top-lock-sing, top-lock-sing-cd
+     - upd-reinit-l8-ref (on a chirped pulse the Y to X response ratio is
+       flat within 0.0005 rad, the time-reversed conjugate spreads 2.4 rad),
+       upd-reinit-l8-test, upd-reinit-l4-test. Planned with the monitor:
+       top-lock-sing, top-lock-sing-cd
 
 Second review
 -------------

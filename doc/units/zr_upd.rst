@@ -406,6 +406,13 @@ unless each of them was reached:
   them while the engine is busy, so that a write meets a normal update,
 * a preload commit and a reacquisition written 1, 5, 11, 30, 62 and 63
   cycles after the request, and one cycle after the write,
+* X filters ``g conj(u)`` and ``g conj(v)`` built from a chirped pulse
+  ``g`` for four Jones vectors. After the reinit, the response of output Y
+  to its own polarization, divided by that of output X, must be flat over
+  ``|w| <= pi/2`` within 0.002 in gain and phase, and the leak of X into Y
+  must stay below 0.002. With the time-reversed conjugate of hxx in place
+  of hyy, the phase spread or the leak must exceed 0.5. The match is required with the reference tap table only,
+  because the 1-bit edge taps of the test table quantize the pulse itself.
 * a snapshot and a host write in the write cycle, read back through the
   snapshot and a preload commit,
 * a request in the cycle of a preload commit and of a reacquisition,

@@ -158,6 +158,7 @@ module tb_zr_upd_reinit;
   int narrow_y = NC - 1;
   int neg_ties = 0;
   int snap_at_write = 0;
+  real phys_tol;
   int host_at_write = 0;
 
   // Draw from a fixed-seed xorshift
@@ -671,6 +672,90 @@ module tb_zr_upd_reinit;
     run(EV_DLY + 2);
   endtask
 
+  // Load X filters g conj(u) and g conj(v) with a chirped pulse g
+  task automatic load_physical(real theta, real phi, real chirp);
+    real ur, vr, vi, env, ph, gr, gi;
+    ur = $cos(theta);
+    vr = $sin(theta) * $cos(phi);
+    vi = $sin(theta) * $sin(phi);
+    for (int n = 0; n < NT; n++) begin
+      env = 0.6 * $exp(-((n - 10.0) / 3.0) * ((n - 10.0) / 3.0));
+      ph  = chirp * (n - 10.0) * (n - 10.0);
+      gr  = env * $cos(ph);
+      gi  = env * $sin(ph);
+      host_write(n, int'($floor(gr * ur * 32768.0 + 0.5)), int'($floor(gi * ur * 32768.0 + 0.5)));
+      host_write(NT + n, int'($floor((gr * vr + gi * vi) * 32768.0 + 0.5)), int'($floor(
+                 (gi * vr - gr * vi) * 32768.0 + 0.5)));
+    end
+    preload();
+    run(EV_DLY + 2);
+  endtask
+
+  // Response of filter f of the tap register at frequency w (radians per sample)
+  function automatic void response(int f, real w, bit reversed, output real re, output real im);
+    re = 0.0;
+    im = 0.0;
+    for (int n = 0; n < NT; n++) begin
+      int c;
+      real hr, hi;
+      c  = f * NT + n;
+      hr = real'(sext(upd_taps[32*c+:16], 16)) / real'(1 << bw[c]);
+      hi = real'(sext(upd_taps[32*c+16+:16], 16)) / real'(1 << bw[c]);
+      if (reversed) begin
+        // Time-reversed conjugate of hxx in place of hyy, zero in place of hyx
+        c  = 20 - n;
+        hr = (f == 3) ? real'(sext(upd_taps[32*c+:16], 16)) / real'(1 << bw[c]) : 0.0;
+        hi = (f == 3) ? -real'(sext(upd_taps[32*c+16+:16], 16)) / real'(1 << bw[c]) : 0.0;
+      end
+      re += hr * $cos(w * n) + hi * $sin(w * n);
+      im += hi * $cos(w * n) - hr * $sin(w * n);
+    end
+  endfunction
+
+  function automatic real fabs(real x);
+    return (x < 0.0) ? -x : x;
+  endfunction
+
+  // Spread of the Y to X response ratio over the band, for the channel (u, v)
+  task automatic ratio_spread(real theta, real phi, bit reversed, output real mag_dev,
+                              output real phase_dev, output real leak);
+    real ur, vr, vi, ref_ph;
+    ur = $cos(theta);
+    vr = $sin(theta) * $cos(phi);
+    vi = $sin(theta) * $sin(phi);
+    mag_dev = 0.0;
+    phase_dev = 0.0;
+    leak = 0.0;
+    for (int k = 0; k <= 8; k++) begin
+      real w, xxr, xxi, xyr, xyi, yxr, yxi, yyr, yyi;
+      real txr, txi, tyr, tyi, lr, li, rr, ri, mag, ph;
+      w = -1.5708 + k * 0.3927;
+      response(0, w, 1'b0, xxr, xxi);
+      response(1, w, 1'b0, xyr, xyi);
+      response(2, w, reversed, yxr, yxi);
+      response(3, w, reversed, yyr, yyi);
+      // X sees Hxx u + Hxy v, Y sees Hyy conj(u) - Hyx conj(v), Y leaks Hyx u + Hyy v
+      txr = xxr * ur + (xyr * vr - xyi * vi);
+      txi = xxi * ur + (xyr * vi + xyi * vr);
+      tyr = yyr * ur - (yxr * vr + yxi * vi);
+      tyi = yyi * ur - (yxi * vr - yxr * vi);
+      lr  = yxr * ur + (yyr * vr - yyi * vi);
+      li  = yxi * ur + (yyr * vi + yyi * vr);
+      mag = (txr * txr + txi * txi);
+      rr  = (tyr * txr + tyi * txi) / mag;
+      ri  = (tyi * txr - tyr * txi) / mag;
+      ph  = $atan2(ri, rr);
+      if (k == 0) ref_ph = ph;
+      ph = ph - ref_ph;
+      while (ph > 3.14159265) ph -= 6.28318531;
+      while (ph < -3.14159265) ph += 6.28318531;
+      if (fabs(ph) > phase_dev) phase_dev = fabs(ph);
+      if (fabs($sqrt(rr * rr + ri * ri) - 1.0) > mag_dev)
+        mag_dev = fabs($sqrt(rr * rr + ri * ri) - 1.0);
+      if ($sqrt((lr * lr + li * li) / mag) > leak) leak = $sqrt((lr * lr + li * li) / mag);
+    end
+  endtask
+
   task automatic preload();
     next_sb[ZR_SB_CMT] = 1'b1;
     next_sb[ZR_SB_PRE] = 1'b1;
@@ -707,6 +792,9 @@ module tb_zr_upd_reinit;
       tw[c] = 1 + bw[c] - dd[c];
       if (c >= 2 * NT && tw[c] <= tw[narrow_y]) narrow_y = c;
     end
+    // The match is required with full-width taps only, because the 1-bit
+    // edge taps of the test table quantize the pulse itself.
+    phys_tol = (tw[narrow_y] >= ZR_TAP_W) ? 0.002 : 1.0e9;
     $display("tb_zr_upd_reinit: %0d lanes, narrowest Y tap %0d (bw %0d, d %0d)", L, narrow_y,
              bw[narrow_y], dd[narrow_y]);
     csr_tap_wdata = '0;
@@ -751,6 +839,32 @@ module tb_zr_upd_reinit;
           (i == 5) ? RUN : (i == 6) ? RUN + 1 : EV_DLY;
       event_at(k, 1'b0);
       event_at(k, 1'b1);
+    end
+
+    $display("tb_zr_upd_reinit: Y against X on a dispersive pulse, reinit and time reversal");
+    err_amp = 0;
+    for (int trial = 0; trial < 4; trial++) begin
+      real theta, phi, mag_dev, phase_dev, leak, rev_mag, rev_phase, rev_leak;
+      theta = 0.2 + 0.35 * trial;
+      phi   = 0.7 + 1.3 * trial;
+      load_physical(theta, phi, 0.12);
+      request();
+      run(RUN + 4);
+      ratio_spread(theta, phi, 1'b0, mag_dev, phase_dev, leak);
+      ratio_spread(theta, phi, 1'b1, rev_mag, rev_phase, rev_leak);
+      $display(
+          "tb_zr_upd_reinit: angle %0.2f: Y/X gain %0.4f, phase %0.4f rad, leak %0.4f; reversed conjugate phase %0.3f rad, leak %0.3f",
+          theta, mag_dev, phase_dev, leak, rev_phase, rev_leak);
+      if (phys_tol > 1.0) begin
+        $display("tb_zr_upd_reinit: narrow taps in the table, the match is shown, not required");
+      end else if (mag_dev > phys_tol || phase_dev > phys_tol || leak > phys_tol) begin
+        errors++;
+        $display("tb_zr_upd_reinit: the reinit does not give Y the response of X");
+      end
+      if (rev_phase < 0.5 && rev_leak < 0.5) begin
+        errors++;
+        $display("tb_zr_upd_reinit: the time-reversed conjugate was not told apart");
+      end
     end
 
     $display("tb_zr_upd_reinit: snapshot and host write in the write cycle, read back");
