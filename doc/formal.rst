@@ -49,6 +49,9 @@ sign extension of its stored width, which zr_upd guarantees by construction
 and which the zr_upd proof asserts again as a lemma. On zr_upd every input
 is free, including the sideband, errors and window samples, so the taps move
 under updates, reacquisitions and preload commits.
+The Y reinit request ``mon_sing_req`` is a free input as well, so the proof
+also holds under reinit writes. With the reinit engine in the model,
+``formal-upd-snap`` took 110 s.
 
 The wrapper copies all 84 coefficients of ``upd_taps`` into a shadow in every
 cycle in which ``csr_snap`` is high, and counts those cycles.

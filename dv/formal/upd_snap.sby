@@ -17,7 +17,7 @@ smtbmc yices
 [script]
 host: read_slang -DZR_CFG_LANES=4 -DZR_CFG_TAPS_TEST -I . zr_upd_host.v zr_upd_rsym.v zr_upd_snap_prop.sv zr_upd_host_fv.sv --top zr_upd_host_fv
 host: prep -top zr_upd_host_fv
-upd_model: read_slang -DZR_CFG_LANES=4 -DZR_CFG_TAPS_TEST -I . zr_upd.v zr_upd_slice.v zr_upd_coef.v zr_upd_host.v zr_upd_rsym.v zr_upd_snap_prop.sv zr_upd_fv.sv --top zr_upd_fv
+upd_model: read_slang -DZR_CFG_LANES=4 -DZR_CFG_TAPS_TEST -I . zr_upd.v zr_upd_slice.v zr_upd_coef.v zr_upd_host.v zr_upd_rsym.v zr_upd_reinit.v zr_upd_reinit_tap.v zr_upd_reinit_sat.v zr_recip.v zr_upd_snap_prop.sv zr_upd_fv.sv --top zr_upd_fv
 upd_model: prep -top zr_upd_fv
 
 [files]
@@ -31,6 +31,10 @@ upd_model: prep -top zr_upd_fv
 ../../rtl/upd/zr_upd_coef.v
 ../../rtl/upd/zr_upd_host.v
 ../../rtl/upd/zr_upd_rsym.v
+../../rtl/upd/zr_upd_reinit.v
+../../rtl/upd/zr_upd_reinit_tap.v
+../../rtl/upd/zr_upd_reinit_sat.v
+../../rtl/common/zr_recip.v
 zr_upd_snap_prop.sv
 zr_upd_host_fv.sv
 zr_upd_fv.sv

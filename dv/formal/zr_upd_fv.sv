@@ -23,7 +23,8 @@ module zr_upd_fv (
     csr_snap,
     csr_tap_addr,
     csr_tap_we,
-    csr_tap_wdata
+    csr_tap_wdata,
+    mon_sing_req
 );
 
   `include "zr_params.vh"
@@ -58,6 +59,7 @@ module zr_upd_fv (
   input logic [ADDR_W-1:0] csr_tap_addr;
   input logic csr_tap_we;
   input logic [ZR_COEF_W-1:0] csr_tap_wdata;
+  input logic mon_sing_req;
 
   wire [ZR_TAPBUS_W-1:0] upd_taps;
   wire [ZR_EPOCH_W-1:0] upd_taps_ep;
@@ -110,7 +112,11 @@ module zr_upd_fv (
       .upd_tap_rdata (upd_tap_rdata),
       .upd_snap_seq  (upd_snap_seq),
       .upd_epoch     (upd_epoch),
-      .upd_sat_cnt   (upd_sat_cnt)
+      .upd_sat_cnt   (upd_sat_cnt),
+      .mon_sing_req  (mon_sing_req),
+      .upd_reinit_busy(),
+      .upd_reinit_done(),
+      .upd_reinit_sat()
   );
 
   zr_upd_snap_prop u_prop (
