@@ -76,6 +76,13 @@ Phase search at 8 lanes                     The window holds 10 symbols, and the
                                             quadrant changes per output in the last 8192 symbols,
                                             and ``top-lock-format`` ends at 13.4 dB.
 Timing loop delay                           The longest supported synthesizer delay is 64 cycles.
+Y reinit from the DC gains                  The Y reinit in zr_upd builds the Y filters from the
+                                            DC gains of the X filters. This is exact only for a
+                                            polarization rotation that is flat over the band.
+                                            With DGD the new Y filters are approximate, and CMA
+                                            continues from them. zr_mon is not connected, so
+                                            the reinit never runs at the top level and its
+                                            effect on the output SNR is not measured.
 =========================================== ==================================================
 
 Verification
@@ -122,6 +129,11 @@ Double-precision model                      ``dv/py/zr_float.py`` has no timing 
                                             is used on channels without clock offset or DC.
 52-lane lockstep                            ``make lockstep-52`` runs 3,000 cycles of the cold
                                             start. It is outside ``make test``.
+Y reinit coverage                           Only the unit tests ``upd-reinit-*`` run the Y
+                                            reinit. The C model has no reinit yet, and the
+                                            top-level tests ``top-lock-sing``,
+                                            ``top-lock-sing-cd``, ``top-lock-reinit-pre`` and
+                                            ``top-lock-reinit-reacq`` do not exist yet.
 Long runs                                   The top-level lockstep runs are 2,000 to 12,500
                                             cycles. The convergence target is measured only on
                                             the model.

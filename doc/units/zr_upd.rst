@@ -174,13 +174,13 @@ Order Event               Effect
                           with the same values, the epoch is incremented,
                           and ``upd_taps_pre`` is high with ``upd_taps_off``
                           set to the commit offset ``o`` for that one cycle.
-3     Normal update       From the update pipeline, per filter, as above.
+3     Y reinit            Filters yx and yy are loaded from the reinit
+                          engine, the epoch is incremented (see Y reinit).
+4     Normal update       From the update pipeline, per filter, as above.
 ===== =================== ====================================================
 
 A higher event discards a lower one in the same cycle. A discarded update is
-lost, as are the updates still in the pipeline. Room is left in the order
-for the polarization-singularity reinit between the preload commit and the
-normal update.
+lost, as are the updates still in the pipeline.
 
 The epoch is a 5-bit counter, reset to 0, that wraps from 31 to 0. It is
 shown on ``upd_epoch`` and ``upd_taps_ep`` in the same cycle as the taps it
@@ -192,6 +192,239 @@ coefficients 10 (hxx) and 73 (hyy) equal to ``satW(rsym(spike, 15 - bw))``,
 every other part 0. ``spike`` is the active copy of ``csr_upd_spike``.
 After reset the tap register holds the centre-spike set of
 ``ZR_RST_SPIKE``.
+
+Y reinit
+--------
+
+When both equalizer outputs have converged onto one polarization, zr_mon
+pulses ``mon_sing_req``. zr_upd then rebuilds filters yx and yy from filters
+xx and xy, so that output Y takes the polarization orthogonal to output X
+and keeps the dispersion compensation that the X filters hold. The
+computation runs serially over 63 cycles and ends with one write of all 42
+Y coefficients.
+
+================ ====== ======= ==============================================
+Port             Dir    Width   Function
+================ ====== ======= ==============================================
+mon_sing_req     in     1       Reinit request, one cycle
+upd_reinit_busy  out    1       The reinit engine is running
+upd_reinit_done  out    1       The reinit taps are on ``upd_taps`` for the
+                                first cycle
+upd_reinit_sat   out    7       Parts that saturated in that write, valid
+                                with ``upd_reinit_done``, 0 otherwise
+================ ====== ======= ==============================================
+
+Filters
+~~~~~~~
+
+Let ``A`` and ``B`` be the DC gains of the X filters, the sums of the 21
+taps of hxx and of hxy. The new filters are
+
+.. code-block:: text
+
+   g   = conj(A) hxx + conj(B) hxy
+   hyy =  conj(A) g / (|A|^2 + |B|^2)
+   hyx = -conj(B) g / (|A|^2 + |B|^2)
+
+With ``a = conj(A)`` and ``b = -B`` this is the form ``hyy = (a^2 hxx - a
+conj(b) hxy) / (|a|^2 + |b|^2)``, ``hyx = (a conj(b) hxx - conj(b)^2 hxy) /
+(|a|^2 + |b|^2)``. To see why it works, write the converged X filters as
+``hxx = G conj(u)`` and ``hxy = G conj(v)``, where ``G`` is the common filter
+(dispersion compensation and gain) and ``(u, v)`` is the unit Jones vector
+that output X selects. Then ``A = G0 conj(u)`` and ``B = G0 conj(v)`` with
+``G0`` the DC gain of ``G``, and ``g = conj(G0) G``. The result is ``hyy =
+(conj(G0) / G0) G u`` and ``hyx = -(conj(G0) / G0) G v``: the orthogonal
+polarization, with the same ``G`` and the same gain, turned by a constant
+phase that carrier recovery removes. The time-reversed conjugate
+``conj(hxx(20 - n))`` would instead have the response ``conj(Hxx)``, which
+inverts the dispersion. The construction assumes a polarization rotation
+that is flat over the band. With DGD it is approximate, and the taps adapt
+from there in CMA.
+
+Arithmetic
+~~~~~~~~~~
+
+All values are integers. ``rhu`` and ``rsym`` are the helpers above, and the
+parts of a complex value are written ``r`` and ``i``.
+
+1. Snapshot. Each part of tap ``n`` of hxx and hxy, as shown on ``upd_taps``
+   in the request cycle, is put on the Q0.15 grid: ``x_n = H << (15 - bw)``
+   for hxx and ``y_n`` likewise for hxy (16 bits signed, exact).
+2. DC gains, exact (21 bits signed per part):
+   ``A = sum of x_n``, ``B = sum of y_n`` over ``n`` = 0 to 20.
+3. Normalization. ``m(v)`` is the smallest ``m >= 0`` with ``-2^m <= v <
+   2^m``, and ``K`` is the largest ``m`` of the four parts ``Ar``, ``Ai``,
+   ``Br``, ``Bi``. Each part is scaled to ``nrm(v) = v 2^(14 - K)`` when
+   ``K <= 14``, otherwise to ``nrm(v) = rhu(v, K - 14)``. This gives ``p =
+   nrm(A)`` and ``q = nrm(B)``, each part between ``-2^14`` and ``2^14``.
+   The result of the filters does not depend on a common scale of ``A`` and
+   ``B``, so only the rounding is affected.
+4. Products, exact:
+
+   .. code-block:: text
+
+      N  = pr^2 + pi^2 + qr^2 + qi^2                 unsigned
+      Ua = (pr^2 - pi^2,    -2 pr pi)                conj(p)^2
+      Ub = (pr qr - pi qi,  -pr qi - pi qr)          conj(p) conj(q)
+      Ud = (qr^2 - qi^2,    -2 qr qi)                conj(q)^2
+
+   Unless ``A`` and ``B`` are both zero, ``2^26 <= N <= 2^30``, and every
+   part of ``Ua``, ``Ub`` and ``Ud`` lies within ``-N .. N``.
+5. Divisor. ``t`` is 0 if ``N >= 2^29``, 1 if ``N >= 2^28``, 2 if ``N >=
+   2^27``, and 3 otherwise. ``D = rhu(N 2^t, 15)``, between ``2^14`` and
+   ``2^15``. Each of the six parts ``u`` of ``Ua``, ``Ub`` and ``Ud`` becomes
+   ``ur = rhu(u 2^t, 16)``, between ``-2^14`` and ``2^14``.
+6. Reciprocal: ``R = floor(2^29 / D)``, between ``2^14`` and ``2^15``. It
+   is computed by ``zr_recip`` (described in the zr_mon chapter) with
+   ``DEN_W`` = 16, ``QUO_W`` = 16 and ``POW`` = 29, which never saturates
+   in this range.
+7. Coefficients in Q1.14: each part is ``rhu(ur R, 14)``, which fits 16
+   bits signed. This gives ``alpha`` from ``Ua``, ``beta`` from ``Ub`` and
+   ``delta`` from ``Ud``, so ``alpha`` is close to ``conj(p)^2 / N``.
+8. Taps, for ``n`` = 0 to 20 with ``(xr, xi) = x_n`` and ``(yr, yi) = y_n``,
+   exact with LSB ``2^-29`` (34 bits signed):
+
+   .. code-block:: text
+
+      Syy_r =  alpha_r xr - alpha_i xi + beta_r yr  - beta_i yi
+      Syy_i =  alpha_r xi + alpha_i xr + beta_r yi  + beta_i yr
+      Syx_r = -beta_r xr  + beta_i xi  - delta_r yr + delta_i yi
+      Syx_i = -beta_r xi  - beta_i xr  - delta_r yi - delta_i yr
+
+   That is ``hyy = alpha x + beta y`` and ``hyx = -(beta x + delta y)``.
+9. Requantization. Each part of coefficient ``c`` (``63 + n`` for hyy,
+   ``42 + n`` for hyx) is stored as ``satW(rsym(S, 29 - bw))`` with the
+   ``bw`` and ``W`` of that coefficient. This is the rounding of a host
+   write, applied once to the exact sum. Every part that saturates counts
+   once.
+
+If all four parts of ``A`` and ``B`` are zero, the reinit writes nothing
+and ``upd_reinit_done`` stays low. The engine is still busy for the full
+run.
+
+Schedule
+~~~~~~~~
+
+A request is accepted in cycle ``r`` when ``mon_sing_req`` is high,
+``upd_reinit_busy`` is low and no reacquisition or preload commit is written
+at the end of cycle ``r``. The snapshot is taken at the end of cycle ``r``.
+The engine then steps through these stages (each register is loaded at the
+end of the cycles given):
+
+================= ==============================================================
+Cycles            Work
+================= ==============================================================
+r + 1 to r + 21   ``A`` and ``B``, one tap per cycle
+r + 22            ``K``
+r + 23            ``p`` and ``q``
+r + 24            The ten products of ``p`` and ``q``
+r + 25            ``N``, ``Ua``, ``Ub``, ``Ud``
+r + 26            ``t``
+r + 27            ``D`` and the six ``ur``
+r + 28 to r + 36  ``R``, started in ``r + 28``, two quotient bits per cycle
+r + 37            The six products ``ur R``
+r + 38            ``alpha``, ``beta``, ``delta``
+r + 39 to r + 62  Tap ``n``: products in ``r + 39 + n``, sums in ``r + 40 + n``,
+                  rounding in ``r + 41 + n``, shift and saturation in
+                  ``r + 42 + n``
+r + 63            Write of filters yx and yy
+================= ==============================================================
+
+``upd_reinit_busy`` is high in cycles ``r + 1`` to ``r + 63``. The Y taps are
+written at the end of cycle ``r + 63`` as a tap event of order 3: filters yx
+and yy take the new values, filters xx and xy keep theirs, the normal update
+of that cycle is discarded for all four filters, and the epoch is
+incremented. In cycle ``r + 64`` the new taps and epoch are on ``upd_taps``
+and ``upd_epoch``, ``upd_reinit_done`` is high and ``upd_reinit_sat`` holds
+the count of saturated parts. ``upd_sat_cnt`` includes that count in cycle
+``r + 65``. ``upd_taps_pre`` stays low, so every lane of a beat sees the same
+taps. A new request can be accepted from cycle ``r + 64``. A request while
+the engine is busy is ignored, because zr_mon holds off after each request.
+
+Cancel and events in one cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A reacquisition or a preload commit written at the end of any cycle from
+``r`` to ``r + 63`` cancels the reinit. The event is written as usual,
+nothing of the reinit is written, ``upd_reinit_busy`` is low from the next
+cycle, ``upd_reinit_done`` stays low and nothing is counted. A cancelled
+reinit is not retried. A reinit is therefore only written from the X taps
+that are in the tap register when it starts, and only if no such event came
+in between.
+
+============================================= ===========================================
+Same cycle                                    Outcome
+============================================= ===========================================
+Request and a reacquisition or preload write  The request is dropped
+Reinit write and a reacquisition              Reacquisition, the reinit is cancelled
+Reinit write and a preload commit             Preload commit, the reinit is cancelled
+Reinit write and a normal update              Reinit, the update is discarded
+Reinit write and a snapshot                   The snapshot takes the taps before the write
+Reinit write and a host write                 Both, the host write goes to the preload buffer
+============================================= ===========================================
+
+Mode ladder restart
+~~~~~~~~~~~~~~~~~~~
+
+``upd_reinit_done`` drives the input of the same name on zr_err, which
+restarts the mode ladder in CMA. When it is high in cycle ``t``, the beat in
+stage 2 of zr_err in cycle ``t`` (the beat that was on ``mimo_*`` in cycle
+``t - 2``) is a restart beat if it is valid, and sees ``n = 0``. If that
+beat is not valid, ``n`` is set to 0 and the next valid beat sees ``n = 0``.
+A reacquisition or a format change in the same beat restarts the ladder in
+the same way.
+
+Reset and checks
+~~~~~~~~~~~~~~~~
+
+``rst_n`` stops the engine and clears ``upd_reinit_busy``,
+``upd_reinit_done`` and ``upd_reinit_sat``. The snapshot and the
+intermediate values need no reset, because every run loads them before use. The bound checker ``zr_upd_reinit_chk``
+asserts that ``upd_reinit_busy`` lasts at most 63 cycles, that
+``upd_reinit_done`` follows the last busy cycle and comes with an epoch step,
+and that ``upd_reinit_sat`` is 0 without ``upd_reinit_done``.
+
+Reinit tests
+~~~~~~~~~~~~
+
+The testbench ``tb_zr_upd_reinit`` keeps its own reference of the tap
+register (updates at the reset settings, reacquisition, preload commit, host
+writes and snapshot) and of the reinit as given above. In every cycle it
+compares ``upd_taps``, the epoch, ``upd_tap_rdata``, ``upd_snap_seq``,
+``upd_reinit_busy``, ``upd_reinit_done``, ``upd_reinit_sat`` and
+``upd_sat_cnt``. It runs these cases and fails
+unless each of them was reached:
+
+* a reinit from the reset taps,
+* twelve sets of random X taps loaded by a preload commit, over the full
+  Q0.15 range and small, so that both branches of the gain scaling are
+  taken and the narrowest Y taps saturate,
+* X taps with hxy zero, with hxx zero, with both zero (nothing is written),
+  with a strong centre tap, at full scale, and with equal real DC gains,
+  which puts Y sums on negative rounding ties,
+* reinits while the taps adapt, with requests 61 to 66 cycles apart, some of
+  them while the engine is busy, so that a write meets a normal update,
+* a preload commit and a reacquisition written 1, 5, 11, 30, 62 and 63
+  cycles after the request, and one cycle after the write,
+* X filters ``g conj(u)`` and ``g conj(v)`` built from a chirped pulse
+  ``g`` for four Jones vectors. After the reinit, the response of output Y
+  to its own polarization, divided by that of output X, must be flat over
+  ``|w| <= pi/2`` within 0.002 in gain and phase, and the leak of X into Y
+  must stay below 0.002. With the time-reversed conjugate of hxx in place
+  of hyy, the phase spread or the leak must exceed 0.5. The match is required with the reference tap table only,
+  because the 1-bit edge taps of the test table quantize the pulse itself.
+* a snapshot and a host write in the write cycle, read back through the
+  snapshot and a preload commit,
+* a request in the cycle of a preload commit and of a reacquisition,
+* a reset during a reinit.
+
+=========================== =================================================
+Make target                 Configuration
+=========================== =================================================
+test-upd-reinit-l8-test     8 lanes, test tap table
+test-upd-reinit-l4-test     4 lanes, test tap table
+test-upd-reinit-l8-ref      8 lanes, reference tap table
+=========================== =================================================
 
 Host access
 -----------
