@@ -56,7 +56,7 @@ Byte address    Group
 0x030 to 0x034  Interrupt
 0x100 to 0x190  Shadowed settings
 0x200 to 0x208  Counters
-0x210 to 0x228  Monitor readouts
+0x210 to 0x22C  Monitor readouts and the front-end counter
 0x800 to 0x94C  Tap window (84 words)
 =============== ====================================================
 
@@ -164,6 +164,7 @@ INT_STATUS  1     CMT_FAIL   0           an arm is refused or a cancel accepted
 INT_STATUS  2     TAP_SAT    0           ``upd_sat_cnt`` is not 0 in a cycle
 INT_STATUS  3     TR_SAT     0           ``tr_sat`` is high in a cycle
 INT_STATUS  4     SLIP       0           ``cpr_slip_cnt`` is not 0 in a cycle
+INT_STATUS  13    FE_SAT     0           ``fe_sat`` is not 0 in a cycle
 =========== ===== ========== =========== ======================================
 
 ``INT_STATUS`` is at 0x030 with access W1C. ``INT_ENABLE`` at 0x034 is RW,
@@ -188,7 +189,18 @@ Address Register       Bits   Field         Reset     Port
 ======= ============== ====== ============= ========= ========================
 0x100   MODE           0      FMT           1         ``csr_fmt`` (1 = 16QAM)
 0x110   FE_CTRL        0      DC_EN         1         ``csr_dc_en``
+0x110   FE_CTRL        1      GS_EN         0         ``csr_gs_en``
+0x110   FE_CTRL        2      GS_FRZ        0         ``csr_gs_frz``
 0x110   FE_CTRL        11:8   DC_SHIFT      10        ``csr_dc_shift``
+0x110   FE_CTRL        15:12  GS_BLK        4         ``csr_gs_blk``
+0x110   FE_CTRL        19:16  GS_STEP       14        ``csr_gs_step``
+0x110   FE_CTRL        31:20  GS_PWR        400       ``csr_gs_pwr``
+0x114   FE_GAIN_X      15:0   GAIN_XI       16384     ``csr_gain_xi``
+0x114   FE_GAIN_X      31:16  GAIN_XQ       16384     ``csr_gain_xq``
+0x118   FE_GAIN_Y      15:0   GAIN_YI       16384     ``csr_gain_yi``
+0x118   FE_GAIN_Y      31:16  GAIN_YQ       16384     ``csr_gain_yq``
+0x11C   FE_SKEW        6:0    SKEW_X        0         ``csr_skew_x``
+0x11C   FE_SKEW        14:8   SKEW_Y        0         ``csr_skew_y``
 0x120   TR_CTRL        0      TR_EN         1         ``csr_tr_en``
 0x120   TR_CTRL        12:8   KP            7         ``csr_tr_kp``
 0x120   TR_CTRL        20:16  KI            14        ``csr_tr_ki``
@@ -221,7 +233,10 @@ The whole-word reset values are:
 Register       Reset
 ============== ===========================================
 MODE           0x00000001
-FE_CTRL        0x00000A01
+FE_CTRL        0x190E4A01
+FE_GAIN_X      0x40004000
+FE_GAIN_Y      0x40004000
+FE_SKEW        0x00000000
 TR_CTRL        0x000E0701
 TR_SYN         0x00000408
 ERR_CMA_BEATS  0x00000800
@@ -238,6 +253,12 @@ FOE_CTRL       0x00060501
 CPR_CTRL       0x00001801
 DMAP_CTRL      0x00000020
 ============== ===========================================
+
+The gains are unsigned Q2.14 (16384 is 1.0). SKEW_X and SKEW_Y are two's
+complement in units of 1/64 sample, -64 to 63. A positive skew delays Q of
+that polarization, a negative one delays I. GS_PWR is the target power of
+each output component in units of 2^-10. The zr_fe chapter gives the
+arithmetic and when each field takes effect.
 
 MSEL selects ``m = 2^MSEL`` update lanes. Its reset value is the largest
 ``m`` that the build supports (3 with 8 or more lanes, 2 with 4 lanes). A
@@ -262,11 +283,13 @@ Address Register     Bits   Access Reset Content
 0x220   FOE_FREQ     15:0   RO     \-    ``foe_freq``
 0x224   SNAP_SEQ     15:0   RO     \-    ``upd_snap_seq``
 0x228   TAP_EPOCH    4:0    RO     \-    ``upd_epoch``
+0x22C   CNT_FE_SAT   31:0   RO     0     Sum of ``fe_sat`` over all cycles
 ======= ============ ====== ====== ===== ========================================
 
 The counters add their input in every cycle and saturate at 0xFFFFFFFF.
-CNT_CLR clears them. Readouts marked with a dash show the live value of
-another unit's output, and their reset value is that unit's reset value.
+CNT_CLR clears them, ``CNT_FE_SAT`` included. Readouts marked with a dash
+show the live value of another unit's output, and their reset value is that
+unit's reset value.
 A read of ``SLIP_IDX_LO`` latches the high word for ``SLIP_IDX_HI`` in the
 same way as the input index.
 
@@ -317,12 +340,12 @@ arm. The markers are then placed on ``csr_sb``:
 * ``cmt`` with ``off = S - I_b`` on the beat whose index ``I_b`` satisfies
   ``I_b <= S < I_b + L``. ``pre`` is set on the same beat if the arm had PRE.
 * ``scmt`` with ``soff = P - 2 I_b`` on the beat that holds sample
-  ``P = 2S - 10 - ZR_SMP_LOOKBACK`` (``P = 2S - 12``), that is the beat with
+  ``P = 2S - 10 - ZR_SMP_LOOKBACK`` (``P = 2S - 14``), that is the beat with
   ``2 I_b <= P < 2 I_b + 2L``.
 
 The ``scmt`` beat is never later than the ``cmt`` beat. It is the same beat
-when ``off >= 6`` and otherwise the beat before it, or two beats before it
-when ``L`` = 4 and ``off`` is 0 or 1. Each commit sets exactly one ``cmt``
+when ``off >= 7`` and otherwise the beat before it, or two beats before it
+when ``L`` = 4 and ``off`` is 0, 1 or 2. Each commit sets exactly one ``cmt``
 and one ``scmt``.
 
 The commit completes at the edge that ends the first cycle in which

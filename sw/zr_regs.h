@@ -47,7 +47,8 @@
 #define ZR_INT_TAP_SAT 0x00000004u
 #define ZR_INT_TR_SAT 0x00000008u
 #define ZR_INT_SLIP 0x00000010u
-#define ZR_INT_ALL 0x0000001Fu
+#define ZR_INT_FE_SAT 0x00002000u
+#define ZR_INT_ALL 0x0000201Fu
 
 /* Shadowed settings */
 #define ZR_MODE 0x100u
@@ -60,7 +61,33 @@
 #define ZR_FE_CTRL_DC_EN_MASK 0x00000001u
 #define ZR_FE_CTRL_DC_SHIFT_SHIFT 8
 #define ZR_FE_CTRL_DC_SHIFT_MASK 0x00000F00u
-#define ZR_FE_CTRL_RESET 0x00000A01u
+#define ZR_FE_CTRL_GS_EN_SHIFT 1
+#define ZR_FE_CTRL_GS_EN_MASK 0x00000002u
+#define ZR_FE_CTRL_GS_FRZ_SHIFT 2
+#define ZR_FE_CTRL_GS_FRZ_MASK 0x00000004u
+#define ZR_FE_CTRL_GS_BLK_SHIFT 12
+#define ZR_FE_CTRL_GS_BLK_MASK 0x0000F000u
+#define ZR_FE_CTRL_GS_STEP_SHIFT 16
+#define ZR_FE_CTRL_GS_STEP_MASK 0x000F0000u
+#define ZR_FE_CTRL_GS_PWR_SHIFT 20
+#define ZR_FE_CTRL_GS_PWR_MASK 0xFFF00000u
+#define ZR_FE_CTRL_RESET 0x190E4A01u
+
+#define ZR_FE_GAIN_X 0x114u
+#define ZR_FE_GAIN_Y 0x118u
+#define ZR_FE_GAIN_I_SHIFT 0
+#define ZR_FE_GAIN_I_MASK 0x0000FFFFu
+#define ZR_FE_GAIN_Q_SHIFT 16
+#define ZR_FE_GAIN_Q_MASK 0xFFFF0000u
+#define ZR_FE_GAIN_ONE 0x4000u
+#define ZR_FE_GAIN_RESET 0x40004000u
+
+#define ZR_FE_SKEW 0x11Cu
+#define ZR_FE_SKEW_X_SHIFT 0
+#define ZR_FE_SKEW_X_MASK 0x0000007Fu
+#define ZR_FE_SKEW_Y_SHIFT 8
+#define ZR_FE_SKEW_Y_MASK 0x00007F00u
+#define ZR_FE_SKEW_RESET 0x00000000u
 
 #define ZR_TR_CTRL 0x120u
 #define ZR_TR_CTRL_TR_EN_SHIFT 0
@@ -149,6 +176,7 @@
 #define ZR_SNAP_SEQ_MASK 0x0000FFFFu
 #define ZR_TAP_EPOCH 0x228u
 #define ZR_TAP_EPOCH_MASK 0x0000001Fu
+#define ZR_CNT_FE_SAT 0x22Cu
 
 /* Tap window: word c = 21 * filter + tap, Q0.15 {im, re} */
 #define ZR_TAP_BASE 0x800u
@@ -204,7 +232,13 @@
   X(INT_ENABLE, ZR_INT_ENABLE, ZR_ACC_RW, 0, 0u, ZR_INT_ALL)                  \
   X(MODE, ZR_MODE, ZR_ACC_RW, ZR_FLAG_SHADOW, ZR_MODE_RESET, 0x00000001u)     \
   X(FE_CTRL, ZR_FE_CTRL, ZR_ACC_RW,                                           \
-    ZR_FLAG_SHADOW, ZR_FE_CTRL_RESET, 0x00000F01u)                            \
+    ZR_FLAG_SHADOW, ZR_FE_CTRL_RESET, 0xFFFFFF07u)                            \
+  X(FE_GAIN_X, ZR_FE_GAIN_X, ZR_ACC_RW,                                       \
+    ZR_FLAG_SHADOW, ZR_FE_GAIN_RESET, 0xFFFFFFFFu)                            \
+  X(FE_GAIN_Y, ZR_FE_GAIN_Y, ZR_ACC_RW,                                       \
+    ZR_FLAG_SHADOW, ZR_FE_GAIN_RESET, 0xFFFFFFFFu)                            \
+  X(FE_SKEW, ZR_FE_SKEW, ZR_ACC_RW,                                           \
+    ZR_FLAG_SHADOW, ZR_FE_SKEW_RESET, 0x00007F7Fu)                            \
   X(TR_CTRL, ZR_TR_CTRL, ZR_ACC_RW,                                           \
     ZR_FLAG_SHADOW, ZR_TR_CTRL_RESET, 0x001F1F01u)                            \
   X(TR_SYN, ZR_TR_SYN, ZR_ACC_RW,                                             \
@@ -244,6 +278,7 @@
   X(TR_FINE, ZR_TR_FINE, ZR_ACC_RO, ZR_FLAG_LIVE, 0u, ZR_TR_FINE_MASK)        \
   X(FOE_FREQ, ZR_FOE_FREQ, ZR_ACC_RO, ZR_FLAG_LIVE, 0u, ZR_FOE_FREQ_MASK)     \
   X(SNAP_SEQ, ZR_SNAP_SEQ, ZR_ACC_RO, ZR_FLAG_LIVE, 0u, ZR_SNAP_SEQ_MASK)     \
-  X(TAP_EPOCH, ZR_TAP_EPOCH, ZR_ACC_RO, ZR_FLAG_LIVE, 0u, ZR_TAP_EPOCH_MASK)
+  X(TAP_EPOCH, ZR_TAP_EPOCH, ZR_ACC_RO, ZR_FLAG_LIVE, 0u, ZR_TAP_EPOCH_MASK) \
+  X(CNT_FE_SAT, ZR_CNT_FE_SAT, ZR_ACC_RO, 0, 0u, 0xFFFFFFFFu)
 
 #endif

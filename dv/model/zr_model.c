@@ -12,6 +12,7 @@ typedef struct {
   zr_csr_out csr;
   zr_smp_beat fe;
   int fe_pow;
+  int fe_sat;
   zr_smp_beat tr;
   int tr_sat;
   int tr_fine;
@@ -106,6 +107,7 @@ void zr_model_reset(zr_model *m) {
 static void fill_csr_in(const zr_model *m, zr_csr_in *in) {
   const zr_ports *p = &m->port;
   in->fe_pow = p->fe_pow;
+  in->fe_sat = p->fe_sat;
   in->fe_sb = p->fe.sb;
   in->tr_sat = p->tr_sat;
   in->tr_fine = p->tr_fine;
@@ -234,7 +236,8 @@ void zr_model_step(zr_model *m, const int8_t adc[4][ZR_MAX_SMPS],
   zr_csr_step(m->csr, &in, &n->csr);
 
   /* Step the front end and timing */
-  zr_fe_step(m->fe, adc, &p->csr.sb, p->csr.beat, cfg, &n->fe, &n->fe_pow);
+  zr_fe_step(m->fe, adc, &p->csr.sb, p->csr.beat, cfg, &n->fe, &n->fe_pow,
+             &n->fe_sat);
   zr_tr_step(m->tr, &p->fe, cfg, &n->tr, &n->tr_sat, &n->tr_fine, &n->syn_phase,
              &n->syn_stb);
 

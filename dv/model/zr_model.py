@@ -265,7 +265,7 @@ class SelfTest:
             if out.fec_vld:
                 if self.first_vld is None:
                     self.first_vld = self.cycle
-                    self.check(self.cycle == 38, "fec_vld rose at cycle %d, not 38" % self.cycle)
+                    self.check(self.cycle == 41, "fec_vld rose at cycle %d, not 41" % self.cycle)
                 self.check(out.fec_idx == self.next_idx,
                            "fec_idx %d, expected %d" % (out.fec_idx, self.next_idx))
                 self.next_idx = out.fec_idx + self.lanes
@@ -425,7 +425,7 @@ class SelfTest:
         s = index + 5 * self.lanes + off
         self.write("CMT_IDX_LO", s)
         self.check(self.write("CMT_CTRL", 1) == 0, "arm at offset %d refused" % off)
-        p = 2 * s - 12
+        p = 2 * s - 14
         seen = {}
         for _ in range(80):
             self.step()
@@ -444,7 +444,7 @@ class SelfTest:
                    "cmt marker %s for S=%d" % (seen.get("cmt"), s))
         self.check(seen.get("scmt") == (p // (2 * L), p % (2 * L)),
                    "scmt marker %s for P=%d" % (seen.get("scmt"), p))
-        self.check(seen.get("dmap", 0) - seen.get("cmt", (0, 0, 0))[2] == 35,
+        self.check(seen.get("dmap", 0) - seen.get("cmt", (0, 0, 0))[2] == 38,
                    "marker took %s cycles to zr_dmap" % (seen.get("dmap", 0) - seen.get("cmt", (0, 0, 0))[2]))
         status, _ = self.read("STATUS")
         self.check(status & 0xF == 0x6, "STATUS 0x%x in the completion cycle" % status)
@@ -511,7 +511,7 @@ class SelfTest:
                 at = self.cycle
             if out.taps_ep != ep:
                 break
-        self.check(at is not None and self.cycle - at == 12,
+        self.check(at is not None and self.cycle - at == 15,
                    "reacquisition reached the taps after %s cycles" % (None if at is None else self.cycle - at))
         self.check(out.taps_ep == (ep + 1) % 32, "epoch %d after a reacquisition" % out.taps_ep)
         print("selftest: reacquisition checked")

@@ -20,6 +20,9 @@ enum {
   REG_INT_ENABLE = 0x034,
   REG_MODE = 0x100,
   REG_FE_CTRL = 0x110,
+  REG_FE_GAIN_X = 0x114,
+  REG_FE_GAIN_Y = 0x118,
+  REG_FE_SKEW = 0x11C,
   REG_TR_CTRL = 0x120,
   REG_TR_SYN = 0x124,
   REG_ERR_CMA_BEATS = 0x130,
@@ -39,6 +42,7 @@ enum {
   REG_FOE_FREQ = 0x220,
   REG_SNAP_SEQ = 0x224,
   REG_TAP_EPOCH = 0x228,
+  REG_CNT_FE_SAT = 0x22C,
   REG_TAP_BASE = 0x800,
   REG_TAP_END = 0xA00
 };
@@ -66,12 +70,16 @@ enum {
 #define INT_TAP_SAT 0x04u
 #define INT_TR_SAT 0x08u
 #define INT_SLIP 0x10u
-#define INT_MASK 0x1Fu
+#define INT_FE_SAT 0x2000u
+#define INT_MASK (0x1Fu | INT_FE_SAT)
 
 /* Shadowed registers, their writable bits and reset values */
 enum {
   SH_MODE,
   SH_FE_CTRL,
+  SH_FE_GAIN_X,
+  SH_FE_GAIN_Y,
+  SH_FE_SKEW,
   SH_TR_CTRL,
   SH_TR_SYN,
   SH_CMA_BEATS,
@@ -96,7 +104,9 @@ static const struct {
   uint32_t addr;
   uint32_t mask;
 } shadow_regs[SH_COUNT] = {
-    {REG_MODE, 0x00000001u},      {REG_FE_CTRL, 0x00000F01u},
+    {REG_MODE, 0x00000001u},      {REG_FE_CTRL, 0xFFFFFF07u},
+    {REG_FE_GAIN_X, 0xFFFFFFFFu}, {REG_FE_GAIN_Y, 0xFFFFFFFFu},
+    {REG_FE_SKEW, 0x00007F7Fu},
     {REG_TR_CTRL, 0x001F1F01u},   {REG_TR_SYN, 0x0000FFFFu},
     {0x130, 0x0000FFFFu},         {0x134, 0x0000FFFFu},
     {0x138, 0x0000FFFFu},         {0x13C, 0x0000FFFFu},
@@ -140,6 +150,7 @@ struct zr_csr {
   uint32_t cnt_tr_sat;
   uint32_t cnt_slip;
   uint32_t fe_pow;
+  uint32_t cnt_fe_sat;
   int64_t next_beat;
   const zr_upd *upd;
   csr_xfer xfer;
@@ -173,6 +184,17 @@ static void drive_cfg(const zr_csr *u, zr_cfg *cfg) {
   cfg->fmt = (int)field(s[SH_MODE], 0, 1);
   cfg->dc_en = (int)field(s[SH_FE_CTRL], 0, 1);
   cfg->dc_shift = (int)field(s[SH_FE_CTRL], 8, ZR_DC_SHIFT_W);
+  cfg->gs_en = (int)field(s[SH_FE_CTRL], 1, 1);
+  cfg->gs_frz = (int)field(s[SH_FE_CTRL], 2, 1);
+  cfg->gs_blk = (int)field(s[SH_FE_CTRL], 12, ZR_GS_BLK_W);
+  cfg->gs_step = (int)field(s[SH_FE_CTRL], 16, ZR_GS_STEP_W);
+  cfg->gs_pwr = (int)field(s[SH_FE_CTRL], 20, ZR_GS_PWR_W);
+  for (int c = 0; c < 4; c++)
+    cfg->fe_gain[c] = (int)field(s[SH_FE_GAIN_X + c / 2], 16 * (c % 2), ZR_GAIN_W);
+  for (int p = 0; p < 2; p++) {
+    int skew = (int)field(s[SH_FE_SKEW], 8 * p, ZR_SKEW_W);
+    cfg->fe_skew[p] = skew >= 1 << (ZR_SKEW_W - 1) ? skew - (1 << ZR_SKEW_W) : skew;
+  }
   cfg->tr_en = (int)field(s[SH_TR_CTRL], 0, 1);
   cfg->tr_kp = (int)field(s[SH_TR_CTRL], 8, ZR_TR_KP_W);
   cfg->tr_ki = (int)field(s[SH_TR_CTRL], 16, ZR_TR_KI_W);
@@ -208,7 +230,12 @@ void zr_csr_reset(zr_csr *u, zr_csr_out *out) {
   u->upd = upd;
 
   u->shadow[SH_MODE] = ZR_RST_FMT;
-  u->shadow[SH_FE_CTRL] = ZR_RST_DC_EN | ZR_RST_DC_SHIFT << 8;
+  u->shadow[SH_FE_CTRL] = ZR_RST_DC_EN | ZR_RST_GS_EN << 1 | ZR_RST_GS_FRZ << 2 |
+                         ZR_RST_DC_SHIFT << 8 | ZR_RST_GS_BLK << 12 | ZR_RST_GS_STEP << 16 |
+                         (uint32_t)ZR_RST_GS_PWR << 20;
+  u->shadow[SH_FE_GAIN_X] = (uint32_t)ZR_RST_GAIN | (uint32_t)ZR_RST_GAIN << 16;
+  u->shadow[SH_FE_GAIN_Y] = (uint32_t)ZR_RST_GAIN | (uint32_t)ZR_RST_GAIN << 16;
+  u->shadow[SH_FE_SKEW] = (ZR_RST_SKEW & 0x7F) | (ZR_RST_SKEW & 0x7F) << 8;
   u->shadow[SH_TR_CTRL] = ZR_RST_TR_EN | ZR_RST_TR_KP << 8 | ZR_RST_TR_KI << 16;
   u->shadow[SH_TR_SYN] = ZR_RST_TR_DLY | ZR_RST_TR_IVL << 8;
   u->shadow[SH_CMA_BEATS] = ZR_RST_CMA_BEATS;
@@ -332,6 +359,8 @@ static uint32_t read_reg(const zr_csr *u, const zr_csr_in *in, uint32_t addr, in
       return (uint32_t)in->upd.snap_seq & 0xFFFFu;
     case REG_TAP_EPOCH:
       return (uint32_t)in->upd.epoch & ZR_EPOCH_MASK;
+    case REG_CNT_FE_SAT:
+      return u->cnt_fe_sat;
     default:
       *err = 1;
       return 0;
@@ -539,10 +568,12 @@ void zr_csr_step(zr_csr *u, const zr_csr_in *in, zr_csr_out *out) {
   /* Update counters and readouts */
   if (cnt_clr) {
     u->cnt_tap_sat = u->cnt_tr_sat = u->cnt_slip = 0;
+    u->cnt_fe_sat = 0;
   } else {
     u->cnt_tap_sat = sat_add(u->cnt_tap_sat, (uint32_t)in->upd.sat_cnt);
     u->cnt_tr_sat = sat_add(u->cnt_tr_sat, in->tr_sat ? 1u : 0u);
     u->cnt_slip = sat_add(u->cnt_slip, (uint32_t)in->slip_cnt);
+    u->cnt_fe_sat = sat_add(u->cnt_fe_sat, (uint32_t)in->fe_sat);
   }
   if (in->fe_sb.vld) u->fe_pow = (uint32_t)in->fe_pow & 0xFFFFFFu;
 
@@ -550,6 +581,7 @@ void zr_csr_step(zr_csr *u, const zr_csr_in *in, zr_csr_out *out) {
   if (in->upd.sat_cnt) raise |= INT_TAP_SAT;
   if (in->tr_sat) raise |= INT_TR_SAT;
   if (in->slip_cnt) raise |= INT_SLIP;
+  if (in->fe_sat) raise |= INT_FE_SAT;
   u->int_status = (u->int_status & ~int_clear) | raise;
   out->irq = irq_cause != 0;
 

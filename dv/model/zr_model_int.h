@@ -21,6 +21,13 @@ typedef struct {
   int fmt;
   int dc_en;
   int dc_shift;
+  int gs_en;
+  int gs_frz;
+  int gs_blk;
+  int gs_step;
+  int gs_pwr;
+  int fe_gain[4];
+  int fe_skew[2];
   int tr_en;
   int tr_kp;
   int tr_ki;
@@ -141,7 +148,8 @@ void zr_fe_free(zr_fe *u);
 void zr_fe_reset(zr_fe *u);
 void zr_fe_step(zr_fe *u, const int8_t adc[ZR_NCOMP][ZR_MAX_SMPS],
                 const zr_sb *sb, int64_t beat, const zr_cfg *cfg,
-                zr_smp_beat *out, int *pow);
+                zr_smp_beat *out, int *pow, int *sat);
+void zr_fe_skew_coef(int mu, int coef[4]);
 
 /* zr_tr */
 typedef struct zr_tr zr_tr;
@@ -208,6 +216,7 @@ uint32_t zr_upd_snap_word(const zr_upd *u, int addr);
 typedef struct zr_csr zr_csr;
 typedef struct {
   int fe_pow;
+  int fe_sat;
   zr_sb fe_sb;
   int tr_sat;
   int tr_fine;

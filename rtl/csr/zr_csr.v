@@ -18,6 +18,17 @@ module zr_csr (
     csr_fmt,
     csr_dc_en,
     csr_dc_shift,
+    csr_gs_en,
+    csr_gs_frz,
+    csr_gs_blk,
+    csr_gs_step,
+    csr_gs_pwr,
+    csr_gain_xi,
+    csr_gain_xq,
+    csr_gain_yi,
+    csr_gain_yq,
+    csr_skew_x,
+    csr_skew_y,
     csr_tr_en,
     csr_tr_kp,
     csr_tr_ki,
@@ -51,6 +62,7 @@ module zr_csr (
     upd_epoch,
     upd_sat_cnt,
     fe_pow,
+    fe_sat,
     fe_sb,
     tr_sat,
     tr_fine,
@@ -96,6 +108,7 @@ module zr_csr (
   localparam [WORD_W-1:0] REG_FOE_FREQ = 10'h088;
   localparam [WORD_W-1:0] REG_SNAP_SEQ = 10'h089;
   localparam [WORD_W-1:0] REG_TAP_EPOCH = 10'h08A;
+  localparam [WORD_W-1:0] REG_CNT_FE_SAT = 10'h08B;
   localparam [WORD_W-TAP_INDEX_W-1:0] TAP_PAGE = 3'b100;
 
   // Register kinds
@@ -118,12 +131,13 @@ module zr_csr (
   localparam integer CONFIG_UPD_LSB = 8;
 
   // Interrupt bits
-  localparam integer INT_W = 5;
+  localparam integer INT_W = 14;
   localparam integer INT_CMT_DONE = 0;
   localparam integer INT_CMT_FAIL = 1;
   localparam integer INT_TAP_SAT = 2;
   localparam integer INT_TR_SAT = 3;
   localparam integer INT_SLIP = 4;
+  localparam integer INT_FE_SAT = 13;
 
   // Constants
   localparam [DATA_W-1:0] ID_VALUE = 32'h5A52_0100;
@@ -157,6 +171,17 @@ module zr_csr (
   output wire csr_fmt;
   output wire csr_dc_en;
   output wire [ZR_DC_SHIFT_W-1:0] csr_dc_shift;
+  output wire csr_gs_en;
+  output wire csr_gs_frz;
+  output wire [ZR_GS_BLK_W-1:0] csr_gs_blk;
+  output wire [ZR_GS_STEP_W-1:0] csr_gs_step;
+  output wire [ZR_GS_PWR_W-1:0] csr_gs_pwr;
+  output wire [ZR_GAIN_W-1:0] csr_gain_xi;
+  output wire [ZR_GAIN_W-1:0] csr_gain_xq;
+  output wire [ZR_GAIN_W-1:0] csr_gain_yi;
+  output wire [ZR_GAIN_W-1:0] csr_gain_yq;
+  output wire [ZR_SKEW_W-1:0] csr_skew_x;
+  output wire [ZR_SKEW_W-1:0] csr_skew_y;
   output wire csr_tr_en;
   output wire [ZR_TR_KP_W-1:0] csr_tr_kp;
   output wire [ZR_TR_KI_W-1:0] csr_tr_ki;
@@ -192,6 +217,7 @@ module zr_csr (
   input wire [ZR_EPOCH_W-1:0] upd_epoch;
   input wire [CNT_IN_W-1:0] upd_sat_cnt;
   input wire [ZR_POW_W-1:0] fe_pow;
+  input wire [ZR_FE_SAT_W-1:0] fe_sat;
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [ZR_SB_W-1:0] fe_sb;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -268,6 +294,8 @@ module zr_csr (
   reg  [    HALF_W-1:0] index_hi_latch_q;
   reg  [    HALF_W-1:0] slip_hi_latch_q;
   reg  [  ZR_POW_W-1:0] fe_pow_q;
+  reg  [    HALF_W-1:0] fe_sat_count_q;
+  wire [      HALF_W:0] fe_sat_sum;
   reg                   snap_q;
   reg                   tap_we_q;
   reg  [TAP_DATA_W-1:0] tap_wdata_q;
@@ -377,6 +405,9 @@ module zr_csr (
       REG_TAP_EPOCH: begin
         read_word[ZR_EPOCH_W-1:0] = upd_epoch;
       end
+      REG_CNT_FE_SAT: begin
+        read_word = fe_sat_count_q;
+      end
       default: begin
         if (bank_hit) begin
           kind      = KIND_SHADOW;
@@ -455,6 +486,17 @@ module zr_csr (
       .csr_fmt(csr_fmt),
       .csr_dc_en(csr_dc_en),
       .csr_dc_shift(csr_dc_shift),
+      .csr_gs_en(csr_gs_en),
+      .csr_gs_frz(csr_gs_frz),
+      .csr_gs_blk(csr_gs_blk),
+      .csr_gs_step(csr_gs_step),
+      .csr_gs_pwr(csr_gs_pwr),
+      .csr_gain_xi(csr_gain_xi),
+      .csr_gain_xq(csr_gain_xq),
+      .csr_gain_yi(csr_gain_yi),
+      .csr_gain_yq(csr_gain_yq),
+      .csr_skew_x(csr_skew_x),
+      .csr_skew_y(csr_skew_y),
       .csr_tr_en(csr_tr_en),
       .csr_tr_kp(csr_tr_kp),
       .csr_tr_ki(csr_tr_ki),
@@ -526,6 +568,8 @@ module zr_csr (
   assign int_set[INT_TAP_SAT] = (upd_sat_cnt != {CNT_IN_W{1'b0}});
   assign int_set[INT_TR_SAT] = tr_sat;
   assign int_set[INT_SLIP] = (cpr_slip_cnt != {CNT_IN_W{1'b0}});
+  assign int_set[INT_FE_SAT-1:INT_SLIP+1] = {(INT_FE_SAT - INT_SLIP - 1) {1'b0}};
+  assign int_set[INT_FE_SAT] = (fe_sat != {ZR_FE_SAT_W{1'b0}});
   assign int_write = write_ok && (addr_q == REG_INT_STATUS);
   assign int_clear = int_write ? (pwdata[INT_W-1:0] & byte_mask[INT_W-1:0]) : {INT_W{1'b0}};
 
@@ -564,6 +608,19 @@ module zr_csr (
       tap_sat_count_q <= tap_sat_sum[HALF_W] ? COUNT_FULL : tap_sat_sum[HALF_W-1:0];
       tr_sat_count_q  <= tr_sat_sum[HALF_W] ? COUNT_FULL : tr_sat_sum[HALF_W-1:0];
       slip_count_q    <= slip_sum[HALF_W] ? COUNT_FULL : slip_sum[HALF_W-1:0];
+    end
+  end
+
+  // Count saturated front-end samples
+  assign fe_sat_sum = {1'b0, fe_sat_count_q} + {{(HALF_W + 1 - ZR_FE_SAT_W) {1'b0}}, fe_sat};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_sat_count_q <= {HALF_W{1'b0}};
+    end else if (count_clear) begin
+      fe_sat_count_q <= {HALF_W{1'b0}};
+    end else begin
+      fe_sat_count_q <= fe_sat_sum[HALF_W] ? COUNT_FULL : fe_sat_sum[HALF_W-1:0];
     end
   end
 

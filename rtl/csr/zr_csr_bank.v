@@ -13,6 +13,17 @@ module zr_csr_bank (
     csr_fmt,
     csr_dc_en,
     csr_dc_shift,
+    csr_gs_en,
+    csr_gs_frz,
+    csr_gs_blk,
+    csr_gs_step,
+    csr_gs_pwr,
+    csr_gain_xi,
+    csr_gain_xq,
+    csr_gain_yi,
+    csr_gain_yq,
+    csr_skew_x,
+    csr_skew_y,
     csr_tr_en,
     csr_tr_kp,
     csr_tr_ki,
@@ -48,6 +59,9 @@ module zr_csr_bank (
   // Register word addresses
   localparam [WORD_W-1:0] REG_MODE = 10'h040;
   localparam [WORD_W-1:0] REG_FE_CTRL = 10'h044;
+  localparam [WORD_W-1:0] REG_FE_GAIN_X = 10'h045;
+  localparam [WORD_W-1:0] REG_FE_GAIN_Y = 10'h046;
+  localparam [WORD_W-1:0] REG_FE_SKEW = 10'h047;
   localparam [WORD_W-1:0] REG_TR_CTRL = 10'h048;
   localparam [WORD_W-1:0] REG_TR_SYN = 10'h049;
   localparam [WORD_W-1:0] REG_ERR_CMA_BEATS = 10'h04C;
@@ -66,6 +80,13 @@ module zr_csr_bank (
 
   // Field positions
   localparam integer FE_DC_SHIFT_LSB = 8;
+  localparam integer FE_GS_EN_BIT = 1;
+  localparam integer FE_GS_FRZ_BIT = 2;
+  localparam integer FE_GS_BLK_LSB = 12;
+  localparam integer FE_GS_STEP_LSB = 16;
+  localparam integer FE_GS_PWR_LSB = 20;
+  localparam integer FE_GAIN_HI_LSB = 16;
+  localparam integer FE_SKEW_Y_LSB = 8;
   localparam integer TR_KP_LSB = 8;
   localparam integer TR_KI_LSB = 16;
   localparam integer TR_IVL_LSB = 8;
@@ -123,6 +144,17 @@ module zr_csr_bank (
   output wire csr_fmt;
   output wire csr_dc_en;
   output wire [ZR_DC_SHIFT_W-1:0] csr_dc_shift;
+  output wire csr_gs_en;
+  output wire csr_gs_frz;
+  output wire [ZR_GS_BLK_W-1:0] csr_gs_blk;
+  output wire [ZR_GS_STEP_W-1:0] csr_gs_step;
+  output wire [ZR_GS_PWR_W-1:0] csr_gs_pwr;
+  output wire [ZR_GAIN_W-1:0] csr_gain_xi;
+  output wire [ZR_GAIN_W-1:0] csr_gain_xq;
+  output wire [ZR_GAIN_W-1:0] csr_gain_yi;
+  output wire [ZR_GAIN_W-1:0] csr_gain_yq;
+  output wire [ZR_SKEW_W-1:0] csr_skew_x;
+  output wire [ZR_SKEW_W-1:0] csr_skew_y;
   output wire csr_tr_en;
   output wire [ZR_TR_KP_W-1:0] csr_tr_kp;
   output wire [ZR_TR_KI_W-1:0] csr_tr_ki;
@@ -151,6 +183,17 @@ module zr_csr_bank (
   reg                       fmt_q;
   reg                       dc_en_q;
   reg  [ ZR_DC_SHIFT_W-1:0] dc_shift_q;
+  reg                       gs_en_q;
+  reg                       gs_frz_q;
+  reg  [   ZR_GS_BLK_W-1:0] gs_blk_q;
+  reg  [  ZR_GS_STEP_W-1:0] gs_step_q;
+  reg  [   ZR_GS_PWR_W-1:0] gs_pwr_q;
+  reg  [     ZR_GAIN_W-1:0] gain_xi_q;
+  reg  [     ZR_GAIN_W-1:0] gain_xq_q;
+  reg  [     ZR_GAIN_W-1:0] gain_yi_q;
+  reg  [     ZR_GAIN_W-1:0] gain_yq_q;
+  reg  [     ZR_SKEW_W-1:0] skew_x_q;
+  reg  [     ZR_SKEW_W-1:0] skew_y_q;
   reg                       tr_en_q;
   reg  [    ZR_TR_KP_W-1:0] tr_kp_q;
   reg  [    ZR_TR_KI_W-1:0] tr_ki_q;
@@ -193,6 +236,23 @@ module zr_csr_bank (
       REG_FE_CTRL: begin
         bank_word[0]                              = dc_en_q;
         bank_word[FE_DC_SHIFT_LSB+:ZR_DC_SHIFT_W] = dc_shift_q;
+        bank_word[FE_GS_EN_BIT]                   = gs_en_q;
+        bank_word[FE_GS_FRZ_BIT]                  = gs_frz_q;
+        bank_word[FE_GS_BLK_LSB+:ZR_GS_BLK_W]     = gs_blk_q;
+        bank_word[FE_GS_STEP_LSB+:ZR_GS_STEP_W]   = gs_step_q;
+        bank_word[FE_GS_PWR_LSB+:ZR_GS_PWR_W]     = gs_pwr_q;
+      end
+      REG_FE_GAIN_X: begin
+        bank_word[ZR_GAIN_W-1:0]             = gain_xi_q;
+        bank_word[FE_GAIN_HI_LSB+:ZR_GAIN_W] = gain_xq_q;
+      end
+      REG_FE_GAIN_Y: begin
+        bank_word[ZR_GAIN_W-1:0]             = gain_yi_q;
+        bank_word[FE_GAIN_HI_LSB+:ZR_GAIN_W] = gain_yq_q;
+      end
+      REG_FE_SKEW: begin
+        bank_word[ZR_SKEW_W-1:0]            = skew_x_q;
+        bank_word[FE_SKEW_Y_LSB+:ZR_SKEW_W] = skew_y_q;
       end
       REG_TR_CTRL: begin
         bank_word[0]                     = tr_en_q;
@@ -359,10 +419,62 @@ module zr_csr_bank (
   end
 
 
+  // Write the front-end corrections
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gs_en_q   <= ZR_RST_GS_EN[0];
+      gs_frz_q  <= ZR_RST_GS_FRZ[0];
+      gs_blk_q  <= ZR_RST_GS_BLK[ZR_GS_BLK_W-1:0];
+      gs_step_q <= ZR_RST_GS_STEP[ZR_GS_STEP_W-1:0];
+      gs_pwr_q  <= ZR_RST_GS_PWR[ZR_GS_PWR_W-1:0];
+      gain_xi_q <= ZR_RST_GAIN[ZR_GAIN_W-1:0];
+      gain_xq_q <= ZR_RST_GAIN[ZR_GAIN_W-1:0];
+      gain_yi_q <= ZR_RST_GAIN[ZR_GAIN_W-1:0];
+      gain_yq_q <= ZR_RST_GAIN[ZR_GAIN_W-1:0];
+      skew_x_q  <= ZR_RST_SKEW[ZR_SKEW_W-1:0];
+      skew_y_q  <= ZR_RST_SKEW[ZR_SKEW_W-1:0];
+    end else if (write_en) begin
+      case (addr)
+        REG_FE_CTRL: begin
+          gs_en_q   <= write_word[FE_GS_EN_BIT];
+          gs_frz_q  <= write_word[FE_GS_FRZ_BIT];
+          gs_blk_q  <= write_word[FE_GS_BLK_LSB+:ZR_GS_BLK_W];
+          gs_step_q <= write_word[FE_GS_STEP_LSB+:ZR_GS_STEP_W];
+          gs_pwr_q  <= write_word[FE_GS_PWR_LSB+:ZR_GS_PWR_W];
+        end
+        REG_FE_GAIN_X: begin
+          gain_xi_q <= write_word[ZR_GAIN_W-1:0];
+          gain_xq_q <= write_word[FE_GAIN_HI_LSB+:ZR_GAIN_W];
+        end
+        REG_FE_GAIN_Y: begin
+          gain_yi_q <= write_word[ZR_GAIN_W-1:0];
+          gain_yq_q <= write_word[FE_GAIN_HI_LSB+:ZR_GAIN_W];
+        end
+        REG_FE_SKEW: begin
+          skew_x_q <= write_word[ZR_SKEW_W-1:0];
+          skew_y_q <= write_word[FE_SKEW_Y_LSB+:ZR_SKEW_W];
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
   // Settings outputs
   assign csr_fmt = fmt_q;
   assign csr_dc_en = dc_en_q;
   assign csr_dc_shift = dc_shift_q;
+  assign csr_gs_en = gs_en_q;
+  assign csr_gs_frz = gs_frz_q;
+  assign csr_gs_blk = gs_blk_q;
+  assign csr_gs_step = gs_step_q;
+  assign csr_gs_pwr = gs_pwr_q;
+  assign csr_gain_xi = gain_xi_q;
+  assign csr_gain_xq = gain_xq_q;
+  assign csr_gain_yi = gain_yi_q;
+  assign csr_gain_yq = gain_yq_q;
+  assign csr_skew_x = skew_x_q;
+  assign csr_skew_y = skew_y_q;
   assign csr_tr_en = tr_en_q;
   assign csr_tr_kp = tr_kp_q;
   assign csr_tr_ki = tr_ki_q;

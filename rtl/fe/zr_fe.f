@@ -1,3 +1,7 @@
 rtl/fe/zr_fe_dc.v
 rtl/fe/zr_fe_pow.v
+rtl/fe/zr_fe_gain.v
+rtl/fe/zr_fe_skew_table.v
+rtl/fe/zr_fe_skew.v
+rtl/fe/zr_fe_gs.v
 rtl/fe/zr_fe.v

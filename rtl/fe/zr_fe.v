@@ -10,12 +10,24 @@ module zr_fe (
     csr_sb,
     csr_dc_en,
     csr_dc_shift,
+    csr_gs_en,
+    csr_gs_frz,
+    csr_gs_blk,
+    csr_gs_step,
+    csr_gs_pwr,
+    csr_gain_xi,
+    csr_gain_xq,
+    csr_gain_yi,
+    csr_gain_yq,
+    csr_skew_x,
+    csr_skew_y,
     fe_xi,
     fe_xq,
     fe_yi,
     fe_yq,
     fe_sb,
-    fe_pow
+    fe_pow,
+    fe_sat
 );
 
   `include "zr_params.vh"
@@ -25,8 +37,16 @@ module zr_fe (
   localparam integer SMP_BUS_W = ZR_SMPS * ZR_SMP_W;
   localparam integer ADC_LANES = 4;
   localparam integer LANES_BUS_W = ADC_LANES * SMP_BUS_W;
-  localparam integer SB_STAGES = 6;
-  localparam integer OUT_STAGES = 4;
+  localparam integer SB_STAGES = ZR_LAT_FE + 3;
+  localparam integer POW_STAGES = ZR_LAT_FE - 6;
+  localparam integer SAT_GROUP = 16;
+  localparam integer SAT_GROUPS = (ADC_LANES * ZR_SMPS + SAT_GROUP - 1) / SAT_GROUP;
+  localparam integer SAT_GROUP_W = 5;
+  localparam integer GS_COUNT_W = (1 << ZR_GS_BLK_W) + 1;
+  localparam integer GS_SHIFT_W = ZR_GS_BLK_W + 1;
+  localparam integer GS_ACC_W = 48;
+  localparam integer GS_TARGET_W = ZR_GS_PWR_W + 8;
+  localparam [GS_ACC_W-1:0] GS_SMPS = {{(GS_ACC_W - 32) {1'b0}}, ZR_SMPS[31:0]};
 
   input wire clk;
   input wire rst_n;
@@ -37,35 +57,103 @@ module zr_fe (
   input wire [ZR_SB_W-1:0] csr_sb;
   input wire csr_dc_en;
   input wire [ZR_DC_SHIFT_W-1:0] csr_dc_shift;
+  input wire csr_gs_en;
+  input wire csr_gs_frz;
+  input wire [ZR_GS_BLK_W-1:0] csr_gs_blk;
+  input wire [ZR_GS_STEP_W-1:0] csr_gs_step;
+  input wire [ZR_GS_PWR_W-1:0] csr_gs_pwr;
+  input wire [ZR_GAIN_W-1:0] csr_gain_xi;
+  input wire [ZR_GAIN_W-1:0] csr_gain_xq;
+  input wire [ZR_GAIN_W-1:0] csr_gain_yi;
+  input wire [ZR_GAIN_W-1:0] csr_gain_yq;
+  input wire [ZR_SKEW_W-1:0] csr_skew_x;
+  input wire [ZR_SKEW_W-1:0] csr_skew_y;
   output wire [SMP_BUS_W-1:0] fe_xi;
   output wire [SMP_BUS_W-1:0] fe_xq;
   output wire [SMP_BUS_W-1:0] fe_yi;
   output wire [SMP_BUS_W-1:0] fe_yq;
   output wire [ZR_SB_W-1:0] fe_sb;
   output wire [ZR_POW_W-1:0] fe_pow;
+  output wire [ZR_FE_SAT_W-1:0] fe_sat;
 
   reg [ZR_SB_W-1:0] fe_sb_q[1:SB_STAGES];
   reg fe_dc_en_act;
   reg [ZR_DC_SHIFT_W-1:0] fe_dc_shift_act;
   reg fe_shift_pend;
-  reg [LANES_BUS_W-1:0] fe_out_q[3:SB_STAGES];
+  reg [ZR_GAIN_W-1:0] fe_gain_act[0:ADC_LANES-1];
+  reg [ZR_SKEW_W-1:0] fe_skew_x_act;
+  reg [ZR_SKEW_W-1:0] fe_skew_y_act;
+  reg fe_gs_en_act;
+  reg fe_gs_frz_act;
+  reg [ZR_GS_BLK_W-1:0] fe_gs_blk_act;
+  reg [ZR_GS_STEP_W-1:0] fe_gs_step_act;
+  reg [ZR_GS_PWR_W-1:0] fe_gs_pwr_act;
+  reg fe_gs_pend;
+  reg [GS_COUNT_W-1:0] fe_gs_count_q;
+  reg fe_gs_done_s13;
+  reg fe_gs_frz_s13;
+  reg [GS_SHIFT_W-1:0] fe_gs_shift_s13;
+  reg [GS_ACC_W-1:0] fe_gs_target_s13;
+  reg fe_gs_upd_s14;
+  reg [ZR_POW_W-1:0] fe_pow_q[1:POW_STAGES];
+  reg [SAT_GROUP_W-1:0] fe_sat_grp_s5[0:SAT_GROUPS-1];
+  reg [ZR_FE_SAT_W-1:0] fe_sat_q[6:ZR_LAT_FE];
 
   reg [ZR_SMPS-1:0] fe_dc_en_s1;
   reg fe_shift_load_s4;
   reg [ZR_DC_SHIFT_W-1:0] fe_dc_shift_s4;
+  reg [ZR_SMPS-1:0] fe_new_s2;
+  reg [ZR_SMPS-1:0] fe_new_s5;
+  reg [ZR_SMPS-1:0] fe_gs_sel_s7;
+  reg [ZR_SKEW_W-1:0] fe_mu_old[0:ADC_LANES-1];
+  reg [ZR_SKEW_W-1:0] fe_mu_new[0:ADC_LANES-1];
+  reg fe_gs_load_s12;
+  reg fe_gs_frz_s12;
+  reg [ZR_GS_BLK_W-1:0] fe_gs_blk_s12;
+  reg [ZR_GS_STEP_W-1:0] fe_gs_step_s12;
+  reg [ZR_GS_PWR_W-1:0] fe_gs_pwr_s12;
+  reg [GS_COUNT_W-1:0] fe_gs_count_next;
+  reg fe_gs_done_s12;
+  reg [SAT_GROUP_W-1:0] fe_sat_grp[0:SAT_GROUPS-1];
+  reg [ZR_FE_SAT_W-1:0] fe_sat_sum;
 
-  wire [SMP_BUS_W-1:0] fe_y_xi_s2;
-  wire [SMP_BUS_W-1:0] fe_y_xq_s2;
-  wire [SMP_BUS_W-1:0] fe_y_yi_s2;
-  wire [SMP_BUS_W-1:0] fe_y_yq_s2;
+  wire [SMP_BUS_W-1:0] fe_y_s2[0:ADC_LANES-1];
+  wire [SMP_BUS_W-1:0] fe_g_s4[0:ADC_LANES-1];
+  wire [ZR_SMPS-1:0] fe_sat_s4[0:ADC_LANES-1];
+  wire [SMP_BUS_W-1:0] fe_k_s7[0:ADC_LANES-1];
+  wire [SMP_BUS_W-1:0] fe_out_s9[0:ADC_LANES-1];
+  wire [ZR_POW_W-1:0] fe_pow_s6;
+  wire [ADC_BUS_W-1:0] fe_adc[0:ADC_LANES-1];
+  wire [ZR_GAIN_W-1:0] fe_gain_new[0:ADC_LANES-1];
+  wire [ADC_LANES*ZR_SMPS-1:0] fe_sat_flags_s4;
 
   wire fe_scmt_s1 = fe_sb_q[1][ZR_SB_SCMT];
   wire [ZR_SOFF_W-1:0] fe_soff_s1 = fe_sb_q[1][ZR_SB_SOFF_LSB+:ZR_SOFF_W];
+  wire fe_scmt_s2 = fe_sb_q[2][ZR_SB_SCMT];
+  wire [ZR_SOFF_W-1:0] fe_soff_s2 = fe_sb_q[2][ZR_SB_SOFF_LSB+:ZR_SOFF_W];
   wire fe_scmt_s4 = fe_sb_q[4][ZR_SB_SCMT];
   wire fe_soff_zero_s4 = (fe_sb_q[4][ZR_SB_SOFF_LSB+:ZR_SOFF_W] == {ZR_SOFF_W{1'b0}});
+  wire fe_scmt_s5 = fe_sb_q[5][ZR_SB_SCMT];
+  wire [ZR_SOFF_W-1:0] fe_soff_s5 = fe_sb_q[5][ZR_SB_SOFF_LSB+:ZR_SOFF_W];
+  wire fe_scmt_s7 = fe_sb_q[7][ZR_SB_SCMT];
+  wire [ZR_SOFF_W-1:0] fe_soff_s7 = fe_sb_q[7][ZR_SB_SOFF_LSB+:ZR_SOFF_W];
+  wire fe_vld_s12 = fe_sb_q[12][ZR_SB_VLD];
+  wire fe_scmt_s12 = fe_sb_q[12][ZR_SB_SCMT];
+  wire fe_soff_zero_s12 = (fe_sb_q[12][ZR_SB_SOFF_LSB+:ZR_SOFF_W] == {ZR_SOFF_W{1'b0}});
 
   integer stage;
   integer s;
+  integer lane;
+  integer g;
+
+  assign fe_adc[0] = adc_xi;
+  assign fe_adc[1] = adc_xq;
+  assign fe_adc[2] = adc_yi;
+  assign fe_adc[3] = adc_yq;
+  assign fe_gain_new[0] = csr_gain_xi;
+  assign fe_gain_new[1] = csr_gain_xq;
+  assign fe_gain_new[2] = csr_gain_yi;
+  assign fe_gain_new[3] = csr_gain_yq;
 
   // delay the sideband
   always @(posedge clk or negedge rst_n) begin
@@ -116,71 +204,238 @@ module zr_fe (
     end
   end
 
-  // remove DC per lane
-  zr_fe_dc u_dc_xi (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .adc_lane   (adc_xi),
-      .dc_en_s1   (fe_dc_en_s1),
-      .dc_shift_s4(fe_dc_shift_s4),
-      .vld_s5     (fe_sb_q[5][ZR_SB_VLD]),
-      .dc_y_s2    (fe_y_xi_s2)
+  // mark the new-setting samples of the gain and skew stages
+  always @* begin
+    for (s = 0; s < ZR_SMPS; s = s + 1) begin
+      fe_new_s2[s] = fe_scmt_s2 && (s >= fe_soff_s2);
+      fe_new_s5[s] = fe_scmt_s5 && (s >= fe_soff_s5);
+      if (fe_scmt_s7 && (s >= fe_soff_s7)) begin
+        fe_gs_sel_s7[s] = csr_gs_en;
+      end else begin
+        fe_gs_sel_s7[s] = fe_gs_en_act;
+      end
+    end
+  end
+
+  // switch the sample-domain corrections as the marked beat passes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
+        fe_gain_act[lane] <= ZR_RST_GAIN[ZR_GAIN_W-1:0];
+      end
+      fe_skew_x_act <= ZR_RST_SKEW[ZR_SKEW_W-1:0];
+      fe_skew_y_act <= ZR_RST_SKEW[ZR_SKEW_W-1:0];
+      fe_gs_en_act  <= ZR_RST_GS_EN[0];
+    end else begin
+      if (fe_scmt_s2) begin
+        for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
+          fe_gain_act[lane] <= fe_gain_new[lane];
+        end
+      end
+      if (fe_scmt_s5) begin
+        fe_skew_x_act <= csr_skew_x;
+        fe_skew_y_act <= csr_skew_y;
+      end
+      if (fe_scmt_s7) begin
+        fe_gs_en_act <= csr_gs_en;
+      end
+    end
+  end
+
+  // split each skew into the delays of I and Q
+  always @* begin
+    fe_mu_old[0] = fe_skew_x_act[ZR_SKEW_W-1] ? -fe_skew_x_act : {ZR_SKEW_W{1'b0}};
+    fe_mu_old[1] = fe_skew_x_act[ZR_SKEW_W-1] ? {ZR_SKEW_W{1'b0}} : fe_skew_x_act;
+    fe_mu_old[2] = fe_skew_y_act[ZR_SKEW_W-1] ? -fe_skew_y_act : {ZR_SKEW_W{1'b0}};
+    fe_mu_old[3] = fe_skew_y_act[ZR_SKEW_W-1] ? {ZR_SKEW_W{1'b0}} : fe_skew_y_act;
+    fe_mu_new[0] = csr_skew_x[ZR_SKEW_W-1] ? -csr_skew_x : {ZR_SKEW_W{1'b0}};
+    fe_mu_new[1] = csr_skew_x[ZR_SKEW_W-1] ? {ZR_SKEW_W{1'b0}} : csr_skew_x;
+    fe_mu_new[2] = csr_skew_y[ZR_SKEW_W-1] ? -csr_skew_y : {ZR_SKEW_W{1'b0}};
+    fe_mu_new[3] = csr_skew_y[ZR_SKEW_W-1] ? {ZR_SKEW_W{1'b0}} : csr_skew_y;
+  end
+
+  // remove DC, apply the gain and the skew per lane
+  genvar k;
+  generate
+    for (k = 0; k < ADC_LANES; k = k + 1) begin : g_lane
+      zr_fe_dc u_dc (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .adc_lane   (fe_adc[k]),
+          .dc_en_s1   (fe_dc_en_s1),
+          .dc_shift_s4(fe_dc_shift_s4),
+          .vld_s5     (fe_sb_q[5][ZR_SB_VLD]),
+          .dc_y_s2    (fe_y_s2[k])
+      );
+
+      zr_fe_gain u_gain (
+          .clk        (clk),
+          .gain_y_s2  (fe_y_s2[k]),
+          .gain_old   (fe_gain_act[k]),
+          .gain_new   (fe_gain_new[k]),
+          .gain_sel_s2(fe_new_s2),
+          .gain_g_s4  (fe_g_s4[k]),
+          .gain_sat_s4(fe_sat_s4[k])
+      );
+
+      zr_fe_skew u_skew (
+          .clk        (clk),
+          .skew_g_s4  (fe_g_s4[k]),
+          .skew_vld_s4(fe_sb_q[4][ZR_SB_VLD]),
+          .skew_vld_s5(fe_sb_q[5][ZR_SB_VLD]),
+          .skew_mu_old(fe_mu_old[k]),
+          .skew_mu_new(fe_mu_new[k]),
+          .skew_sel_s5(fe_new_s5),
+          .skew_k_s7  (fe_k_s7[k])
+      );
+
+      assign fe_sat_flags_s4[ZR_SMPS*k+:ZR_SMPS] = fe_sat_s4[k];
+    end
+  endgenerate
+
+  // switch the Gram-Schmidt loop settings at the first whole beat
+  always @* begin
+    fe_gs_load_s12 = fe_gs_pend || (fe_scmt_s12 && fe_soff_zero_s12);
+    fe_gs_frz_s12 = fe_gs_load_s12 ? csr_gs_frz : fe_gs_frz_act;
+    fe_gs_blk_s12 = fe_gs_load_s12 ? csr_gs_blk : fe_gs_blk_act;
+    fe_gs_step_s12 = fe_gs_load_s12 ? csr_gs_step : fe_gs_step_act;
+    fe_gs_pwr_s12 = fe_gs_load_s12 ? csr_gs_pwr : fe_gs_pwr_act;
+    fe_gs_count_next = (fe_gs_load_s12 ? {GS_COUNT_W{1'b0}} : fe_gs_count_q)
+        + {{(GS_COUNT_W - 1) {1'b0}}, fe_vld_s12};
+    fe_gs_done_s12 = fe_vld_s12
+        && (fe_gs_count_next == ({{(GS_COUNT_W - 1) {1'b0}}, 1'b1} << fe_gs_blk_s12));
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_gs_pend       <= 1'b0;
+      fe_gs_frz_act    <= ZR_RST_GS_FRZ[0];
+      fe_gs_blk_act    <= ZR_RST_GS_BLK[ZR_GS_BLK_W-1:0];
+      fe_gs_step_act   <= ZR_RST_GS_STEP[ZR_GS_STEP_W-1:0];
+      fe_gs_pwr_act    <= ZR_RST_GS_PWR[ZR_GS_PWR_W-1:0];
+      fe_gs_count_q    <= {GS_COUNT_W{1'b0}};
+      fe_gs_done_s13   <= 1'b0;
+      fe_gs_frz_s13    <= 1'b0;
+      fe_gs_shift_s13  <= {GS_SHIFT_W{1'b0}};
+      fe_gs_target_s13 <= {GS_ACC_W{1'b0}};
+      fe_gs_upd_s14    <= 1'b0;
+    end else begin
+      fe_gs_pend <= fe_scmt_s12 && !fe_soff_zero_s12;
+      fe_gs_frz_act <= fe_gs_frz_s12;
+      fe_gs_blk_act <= fe_gs_blk_s12;
+      fe_gs_step_act <= fe_gs_step_s12;
+      fe_gs_pwr_act <= fe_gs_pwr_s12;
+      fe_gs_count_q <= fe_gs_done_s12 ? {GS_COUNT_W{1'b0}} : fe_gs_count_next;
+      fe_gs_done_s13 <= fe_gs_done_s12;
+      fe_gs_frz_s13 <= fe_gs_frz_s12;
+      fe_gs_shift_s13 <= {1'b0, fe_gs_blk_s12} + {1'b0, fe_gs_step_s12};
+      fe_gs_target_s13 <= {{(GS_ACC_W - GS_TARGET_W) {1'b0}}, fe_gs_pwr_s12, 8'd0}
+          * GS_SMPS << fe_gs_blk_s12;
+      fe_gs_upd_s14 <= fe_gs_done_s13 && !fe_gs_frz_s13;
+    end
+  end
+
+  // orthogonalize and normalize each polarization
+  zr_fe_gs u_gs_x (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .gs_a_s7      (fe_k_s7[0]),
+      .gs_b_s7      (fe_k_s7[1]),
+      .gs_sel_s7    (fe_gs_sel_s7),
+      .gs_vld_s12   (fe_vld_s12),
+      .gs_clr_s12   (fe_gs_load_s12),
+      .gs_done_s12  (fe_gs_done_s12),
+      .gs_done_s13  (fe_gs_done_s13),
+      .gs_shift_s13 (fe_gs_shift_s13),
+      .gs_target_s13(fe_gs_target_s13),
+      .gs_upd_s14   (fe_gs_upd_s14),
+      .gs_i_s9      (fe_out_s9[0]),
+      .gs_q_s9      (fe_out_s9[1])
   );
 
-  zr_fe_dc u_dc_xq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .adc_lane   (adc_xq),
-      .dc_en_s1   (fe_dc_en_s1),
-      .dc_shift_s4(fe_dc_shift_s4),
-      .vld_s5     (fe_sb_q[5][ZR_SB_VLD]),
-      .dc_y_s2    (fe_y_xq_s2)
-  );
-
-  zr_fe_dc u_dc_yi (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .adc_lane   (adc_yi),
-      .dc_en_s1   (fe_dc_en_s1),
-      .dc_shift_s4(fe_dc_shift_s4),
-      .vld_s5     (fe_sb_q[5][ZR_SB_VLD]),
-      .dc_y_s2    (fe_y_yi_s2)
-  );
-
-  zr_fe_dc u_dc_yq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .adc_lane   (adc_yq),
-      .dc_en_s1   (fe_dc_en_s1),
-      .dc_shift_s4(fe_dc_shift_s4),
-      .vld_s5     (fe_sb_q[5][ZR_SB_VLD]),
-      .dc_y_s2    (fe_y_yq_s2)
+  zr_fe_gs u_gs_y (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .gs_a_s7      (fe_k_s7[2]),
+      .gs_b_s7      (fe_k_s7[3]),
+      .gs_sel_s7    (fe_gs_sel_s7),
+      .gs_vld_s12   (fe_vld_s12),
+      .gs_clr_s12   (fe_gs_load_s12),
+      .gs_done_s12  (fe_gs_done_s12),
+      .gs_done_s13  (fe_gs_done_s13),
+      .gs_shift_s13 (fe_gs_shift_s13),
+      .gs_target_s13(fe_gs_target_s13),
+      .gs_upd_s14   (fe_gs_upd_s14),
+      .gs_i_s9      (fe_out_s9[2]),
+      .gs_q_s9      (fe_out_s9[3])
   );
 
   // measure the beat power
   zr_fe_pow u_pow (
       .clk      (clk),
       .rst_n    (rst_n),
-      .pow_xi_s2(fe_y_xi_s2),
-      .pow_xq_s2(fe_y_xq_s2),
-      .pow_yi_s2(fe_y_yi_s2),
-      .pow_yq_s2(fe_y_yq_s2),
+      .pow_xi_s2(fe_y_s2[0]),
+      .pow_xq_s2(fe_y_s2[1]),
+      .pow_yi_s2(fe_y_s2[2]),
+      .pow_yq_s2(fe_y_s2[3]),
       .vld_s5   (fe_sb_q[5][ZR_SB_VLD]),
-      .pow_s6   (fe_pow)
+      .pow_s6   (fe_pow_s6)
   );
 
-  // delay the samples to the output
-  always @(posedge clk) begin
-    fe_out_q[3] <= {fe_y_yq_s2, fe_y_yi_s2, fe_y_xq_s2, fe_y_xi_s2};
-    for (stage = 4; stage <= SB_STAGES; stage = stage + 1) begin
-      fe_out_q[stage] <= fe_out_q[stage-1];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stage = 1; stage <= POW_STAGES; stage = stage + 1) begin
+        fe_pow_q[stage] <= {ZR_POW_W{1'b0}};
+      end
+    end else begin
+      fe_pow_q[1] <= fe_pow_s6;
+      for (stage = 2; stage <= POW_STAGES; stage = stage + 1) begin
+        fe_pow_q[stage] <= fe_pow_q[stage-1];
+      end
     end
   end
 
-  assign fe_xi = fe_out_q[SB_STAGES][0*SMP_BUS_W+:SMP_BUS_W];
-  assign fe_xq = fe_out_q[SB_STAGES][1*SMP_BUS_W+:SMP_BUS_W];
-  assign fe_yi = fe_out_q[SB_STAGES][2*SMP_BUS_W+:SMP_BUS_W];
-  assign fe_yq = fe_out_q[SB_STAGES][3*SMP_BUS_W+:SMP_BUS_W];
-  assign fe_sb = fe_sb_q[SB_STAGES];
+  // count the saturated gain samples
+  always @* begin
+    for (g = 0; g < SAT_GROUPS; g = g + 1) begin
+      fe_sat_grp[g] = {SAT_GROUP_W{1'b0}};
+      for (s = SAT_GROUP * g; s < SAT_GROUP * g + SAT_GROUP; s = s + 1) begin
+        if (s < ADC_LANES * ZR_SMPS) begin
+          fe_sat_grp[g] = fe_sat_grp[g] + {{(SAT_GROUP_W - 1) {1'b0}}, fe_sat_flags_s4[s]};
+        end
+      end
+    end
+    fe_sat_sum = {ZR_FE_SAT_W{1'b0}};
+    for (g = 0; g < SAT_GROUPS; g = g + 1) begin
+      fe_sat_sum = fe_sat_sum + {{(ZR_FE_SAT_W - SAT_GROUP_W) {1'b0}}, fe_sat_grp_s5[g]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (g = 0; g < SAT_GROUPS; g = g + 1) begin
+        fe_sat_grp_s5[g] <= {SAT_GROUP_W{1'b0}};
+      end
+      for (stage = 6; stage <= ZR_LAT_FE; stage = stage + 1) begin
+        fe_sat_q[stage] <= {ZR_FE_SAT_W{1'b0}};
+      end
+    end else begin
+      for (g = 0; g < SAT_GROUPS; g = g + 1) begin
+        fe_sat_grp_s5[g] <= fe_sb_q[4][ZR_SB_VLD] ? fe_sat_grp[g] : {SAT_GROUP_W{1'b0}};
+      end
+      fe_sat_q[6] <= fe_sat_sum;
+      for (stage = 7; stage <= ZR_LAT_FE; stage = stage + 1) begin
+        fe_sat_q[stage] <= fe_sat_q[stage-1];
+      end
+    end
+  end
+
+  assign fe_xi  = fe_out_s9[0];
+  assign fe_xq  = fe_out_s9[1];
+  assign fe_yi  = fe_out_s9[2];
+  assign fe_yq  = fe_out_s9[3];
+  assign fe_sb  = fe_sb_q[ZR_LAT_FE];
+  assign fe_pow = fe_pow_q[POW_STAGES];
+  assign fe_sat = fe_sat_q[ZR_LAT_FE];
 
 endmodule

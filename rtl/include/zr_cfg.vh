@@ -13,6 +13,23 @@ localparam integer ZR_DC_SHIFT_W = 4;
 localparam integer ZR_RST_DC_EN = 1;
 localparam integer ZR_RST_DC_SHIFT = 10;
 
+// zr_fe corrections: gains unsigned Q2.14, skew in 1/64 sample
+localparam integer ZR_GAIN_W = 16;
+localparam integer ZR_GAIN_FRAC = 14;
+localparam integer ZR_SKEW_W = 7;
+localparam integer ZR_SKEW_FRAC = 6;
+localparam integer ZR_GS_BLK_W = 4;
+localparam integer ZR_GS_STEP_W = 4;
+localparam integer ZR_GS_PWR_W = 12;
+localparam integer ZR_FE_SAT_W = 9;
+localparam integer ZR_RST_GAIN = 16384;
+localparam integer ZR_RST_SKEW = 0;
+localparam integer ZR_RST_GS_EN = 0;
+localparam integer ZR_RST_GS_FRZ = 0;
+localparam integer ZR_RST_GS_BLK = 4;
+localparam integer ZR_RST_GS_STEP = 14;
+localparam integer ZR_RST_GS_PWR = 400;
+
 // zr_tr
 localparam integer ZR_TR_KP_W = 5;
 localparam integer ZR_TR_KI_W = 5;

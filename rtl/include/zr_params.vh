@@ -53,7 +53,7 @@ localparam integer ZR_SB_PRE = ZR_SB_REACQ + 1;
 localparam integer ZR_SB_W = ZR_SB_PRE + 1;
 
 // Unit latencies in cycles, input port to output port
-localparam integer ZR_LAT_FE = 6;
+localparam integer ZR_LAT_FE = 9;
 localparam integer ZR_LAT_TR = 6;
 localparam integer ZR_LAT_WIN = 2;
 localparam integer ZR_LAT_MIMO = 3;
@@ -67,7 +67,7 @@ localparam integer ZR_LAT_TOTAL = ZR_LAT_FE + ZR_LAT_TR + ZR_LAT_WIN + ZR_LAT_MI
     + ZR_LAT_FOE + ZR_LAT_CPR + ZR_LAT_DMAP;
 
 // Sample-domain look-back of the filters ahead of zr_win
-localparam integer ZR_SMP_LOOKBACK = 2;
+localparam integer ZR_SMP_LOOKBACK = 4;
 
 // Commit lead in beats
 localparam integer ZR_CMT_LEAD = 3;

@@ -77,6 +77,17 @@ module zr_top (
   wire                               csr_fmt;
   wire                               csr_dc_en;
   wire [          ZR_DC_SHIFT_W-1:0] csr_dc_shift;
+  wire                               csr_gs_en;
+  wire                               csr_gs_frz;
+  wire [            ZR_GS_BLK_W-1:0] csr_gs_blk;
+  wire [           ZR_GS_STEP_W-1:0] csr_gs_step;
+  wire [            ZR_GS_PWR_W-1:0] csr_gs_pwr;
+  wire [              ZR_GAIN_W-1:0] csr_gain_xi;
+  wire [              ZR_GAIN_W-1:0] csr_gain_xq;
+  wire [              ZR_GAIN_W-1:0] csr_gain_yi;
+  wire [              ZR_GAIN_W-1:0] csr_gain_yq;
+  wire [              ZR_SKEW_W-1:0] csr_skew_x;
+  wire [              ZR_SKEW_W-1:0] csr_skew_y;
   wire                               csr_tr_en;
   wire [             ZR_TR_KP_W-1:0] csr_tr_kp;
   wire [             ZR_TR_KI_W-1:0] csr_tr_ki;
@@ -122,6 +133,7 @@ module zr_top (
   wire [              SMP_BUS_W-1:0] fe_yq;
   wire [                ZR_SB_W-1:0] fe_sb;
   wire [               ZR_POW_W-1:0] fe_pow;
+  wire [            ZR_FE_SAT_W-1:0] fe_sat;
 
   // zr_tr
   wire [              SMP_BUS_W-1:0] tr_xi;
@@ -208,6 +220,17 @@ module zr_top (
       .csr_fmt       (csr_fmt),
       .csr_dc_en     (csr_dc_en),
       .csr_dc_shift  (csr_dc_shift),
+      .csr_gs_en     (csr_gs_en),
+      .csr_gs_frz    (csr_gs_frz),
+      .csr_gs_blk    (csr_gs_blk),
+      .csr_gs_step   (csr_gs_step),
+      .csr_gs_pwr    (csr_gs_pwr),
+      .csr_gain_xi   (csr_gain_xi),
+      .csr_gain_xq   (csr_gain_xq),
+      .csr_gain_yi   (csr_gain_yi),
+      .csr_gain_yq   (csr_gain_yq),
+      .csr_skew_x    (csr_skew_x),
+      .csr_skew_y    (csr_skew_y),
       .csr_tr_en     (csr_tr_en),
       .csr_tr_kp     (csr_tr_kp),
       .csr_tr_ki     (csr_tr_ki),
@@ -241,6 +264,7 @@ module zr_top (
       .upd_epoch     (upd_epoch),
       .upd_sat_cnt   (upd_sat_cnt),
       .fe_pow        (fe_pow),
+      .fe_sat        (fe_sat),
       .fe_sb         (fe_sb),
       .tr_sat        (tr_sat),
       .tr_fine       (tr_fine),
@@ -262,12 +286,24 @@ module zr_top (
       .csr_sb      (csr_sb),
       .csr_dc_en   (csr_dc_en),
       .csr_dc_shift(csr_dc_shift),
+      .csr_gs_en   (csr_gs_en),
+      .csr_gs_frz  (csr_gs_frz),
+      .csr_gs_blk  (csr_gs_blk),
+      .csr_gs_step (csr_gs_step),
+      .csr_gs_pwr  (csr_gs_pwr),
+      .csr_gain_xi (csr_gain_xi),
+      .csr_gain_xq (csr_gain_xq),
+      .csr_gain_yi (csr_gain_yi),
+      .csr_gain_yq (csr_gain_yq),
+      .csr_skew_x  (csr_skew_x),
+      .csr_skew_y  (csr_skew_y),
       .fe_xi       (fe_xi),
       .fe_xq       (fe_xq),
       .fe_yi       (fe_yi),
       .fe_yq       (fe_yq),
       .fe_sb       (fe_sb),
-      .fe_pow      (fe_pow)
+      .fe_pow      (fe_pow),
+      .fe_sat      (fe_sat)
   );
 
   // timing recovery

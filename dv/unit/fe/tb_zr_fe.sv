@@ -23,6 +23,7 @@ module tb_zr_fe;
   wire [SmpBusW-1:0] fe_bus[AdcLanes];
   wire [ZR_SB_W-1:0] fe_sb;
   wire [ZR_POW_W-1:0] fe_pow;
+  wire [ZR_FE_SAT_W-1:0] fe_sat;
 
   zr_fe dut (
       .clk         (clk),
@@ -34,12 +35,24 @@ module tb_zr_fe;
       .csr_sb      (csr_sb),
       .csr_dc_en   (csr_dc_en),
       .csr_dc_shift(csr_dc_shift),
+      .csr_gs_en   (ZR_RST_GS_EN[0]),
+      .csr_gs_frz  (ZR_RST_GS_FRZ[0]),
+      .csr_gs_blk  (ZR_RST_GS_BLK[ZR_GS_BLK_W-1:0]),
+      .csr_gs_step (ZR_RST_GS_STEP[ZR_GS_STEP_W-1:0]),
+      .csr_gs_pwr  (ZR_RST_GS_PWR[ZR_GS_PWR_W-1:0]),
+      .csr_gain_xi (ZR_RST_GAIN[ZR_GAIN_W-1:0]),
+      .csr_gain_xq (ZR_RST_GAIN[ZR_GAIN_W-1:0]),
+      .csr_gain_yi (ZR_RST_GAIN[ZR_GAIN_W-1:0]),
+      .csr_gain_yq (ZR_RST_GAIN[ZR_GAIN_W-1:0]),
+      .csr_skew_x  (ZR_RST_SKEW[ZR_SKEW_W-1:0]),
+      .csr_skew_y  (ZR_RST_SKEW[ZR_SKEW_W-1:0]),
       .fe_xi       (fe_bus[0]),
       .fe_xq       (fe_bus[1]),
       .fe_yi       (fe_bus[2]),
       .fe_yq       (fe_bus[3]),
       .fe_sb       (fe_sb),
-      .fe_pow      (fe_pow)
+      .fe_pow      (fe_pow),
+      .fe_sat      (fe_sat)
   );
 
   // clock and watchdog
@@ -185,7 +198,7 @@ module tb_zr_fe;
 
   // compare the outputs of cycle t with the model
   task automatic check_outputs(int t);
-    int n = ring(t - 6);
+    int n = ring(t - ZR_LAT_FE);
     checks++;
     if (in_reset) begin
       if (fe_sb !== '0 || fe_pow !== '0) note_error("reset outputs", t, 1, 0);
@@ -193,6 +206,7 @@ module tb_zr_fe;
     end
     if (fe_sb !== m_sb[n][ZR_SB_W-1:0]) note_error("fe_sb", t, fe_sb, m_sb[n]);
     if (fe_pow !== m_pow[n][ZR_POW_W-1:0]) note_error("fe_pow", t, fe_pow, m_pow[n]);
+    if (fe_sat !== '0) note_error("fe_sat at unit gain", t, fe_sat, 0);
     if (m_vld[n]) begin
       for (int lane = 0; lane < AdcLanes; lane++) begin
         for (int s = 0; s < ZR_SMPS; s++) begin

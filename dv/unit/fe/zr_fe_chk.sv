@@ -9,7 +9,16 @@ module zr_fe_chk (
     dc_en_act,
     dc_en_switch,
     dc_shift_act,
-    dc_shift_switch
+    dc_shift_switch,
+    fe_sat,
+    gain_act,
+    gain_switch,
+    skew_act,
+    skew_switch,
+    gs_en_act,
+    gs_en_switch,
+    gs_loop_act,
+    gs_loop_switch
 );
 
   `include "zr_params.vh"
@@ -26,6 +35,15 @@ module zr_fe_chk (
   input logic dc_en_switch;
   input logic [ZR_DC_SHIFT_W-1:0] dc_shift_act;
   input logic dc_shift_switch;
+  input logic [ZR_FE_SAT_W-1:0] fe_sat;
+  input logic [4*ZR_GAIN_W-1:0] gain_act;
+  input logic gain_switch;
+  input logic [2*ZR_SKEW_W-1:0] skew_act;
+  input logic skew_switch;
+  input logic gs_en_act;
+  input logic gs_en_switch;
+  input logic [ZR_GS_BLK_W+ZR_GS_STEP_W+ZR_GS_PWR_W:0] gs_loop_act;
+  input logic gs_loop_switch;
 
   int since_reset;
 
@@ -45,7 +63,39 @@ module zr_fe_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !fe_sb[ZR_SB_VLD] |-> (fe_pow == '0))
   else $error("zr_fe_chk: fe_pow is %0d on a beat that is not valid", fe_pow);
 
+  // no saturation count for a beat that is not valid
+  assert property (@(posedge clk) disable iff (!rst_n) !fe_sb[ZR_SB_VLD] |-> (fe_sat == '0))
+  else $error("zr_fe_chk: fe_sat is %0d on a beat that is not valid", fe_sat);
+
   // settings change only at their switch points
+  assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 1 && gain_act != $past(
+      gain_act
+  )) |-> $past(
+      gain_switch
+  ))
+  else $error("zr_fe_chk: a lane gain changed away from a switch point");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 1 && skew_act != $past(
+      skew_act
+  )) |-> $past(
+      skew_switch
+  ))
+  else $error("zr_fe_chk: a skew changed away from a switch point");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 1 && gs_en_act != $past(
+      gs_en_act
+  )) |-> $past(
+      gs_en_switch
+  ))
+  else $error("zr_fe_chk: gs_en changed away from a switch point");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 1 && gs_loop_act != $past(
+      gs_loop_act
+  )) |-> $past(
+      gs_loop_switch
+  ))
+  else $error("zr_fe_chk: a Gram-Schmidt loop setting changed away from a switch point");
+
   assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 1 && dc_en_act != $past(
       dc_en_act
   )) |-> $past(
@@ -71,5 +121,14 @@ bind zr_fe zr_fe_chk u_chk (
     .dc_en_act      (fe_dc_en_act),
     .dc_en_switch   (fe_scmt_s1),
     .dc_shift_act   (fe_dc_shift_act),
-    .dc_shift_switch(fe_shift_load_s4)
+    .dc_shift_switch(fe_shift_load_s4),
+    .fe_sat         (fe_sat),
+    .gain_act       ({fe_gain_act[3], fe_gain_act[2], fe_gain_act[1], fe_gain_act[0]}),
+    .gain_switch    (fe_scmt_s2),
+    .skew_act       ({fe_skew_y_act, fe_skew_x_act}),
+    .skew_switch    (fe_scmt_s5),
+    .gs_en_act      (fe_gs_en_act),
+    .gs_en_switch   (fe_scmt_s7),
+    .gs_loop_act    ({fe_gs_frz_act, fe_gs_blk_act, fe_gs_step_act, fe_gs_pwr_act}),
+    .gs_loop_switch (fe_gs_load_s12)
 );

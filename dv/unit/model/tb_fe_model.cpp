@@ -164,6 +164,14 @@ struct Stimulus {
   void random_cfg(zr_cfg &cfg) {
     cfg.dc_en = chance(75) ? 1 : 0;
     cfg.dc_shift = chance(70) ? uniform(0, 15) : uniform(0, 4);
+    cfg.gs_en = chance(60) ? 1 : 0;
+    cfg.gs_frz = chance(15) ? 1 : 0;
+    cfg.gs_blk = chance(50) ? uniform(0, 3) : uniform(0, 15);
+    cfg.gs_step = chance(20) ? uniform(0, 15) : uniform(4, 12);
+    cfg.gs_pwr = chance(80) ? uniform(100, 800) : uniform(0, 4095);
+    for (int c = 0; c < ZR_NCOMP; c++)
+      cfg.fe_gain[c] = chance(30) ? ZR_RST_GAIN : chance(80) ? uniform(8000, 30000) : uniform(0, 65535);
+    for (int p = 0; p < 2; p++) cfg.fe_skew[p] = chance(30) ? 0 : uniform(-64, 63);
   }
 };
 
@@ -193,11 +201,20 @@ int main(int argc, char **argv) {
   memset(&cfg, 0, sizeof(cfg));
   cfg.dc_en = ZR_RST_DC_EN;
   cfg.dc_shift = ZR_RST_DC_SHIFT;
+  cfg.gs_en = ZR_RST_GS_EN;
+  cfg.gs_frz = ZR_RST_GS_FRZ;
+  cfg.gs_blk = ZR_RST_GS_BLK;
+  cfg.gs_step = ZR_RST_GS_STEP;
+  cfg.gs_pwr = ZR_RST_GS_PWR;
+  for (int c = 0; c < ZR_NCOMP; c++) cfg.fe_gain[c] = ZR_RST_GAIN;
+  cfg.fe_skew[0] = cfg.fe_skew[1] = ZR_RST_SKEW;
 
   int8_t adc[ZR_NCOMP][ZR_MAX_SMPS];
   memset(adc, 0, sizeof(adc));
   zr_smp_beat expect;
   int expect_pow = 0;
+  int expect_sat = 0;
+  int64_t sat_total = 0;
 
   int64_t beat_index = 0;
   int64_t valid_out = 0;
@@ -277,11 +294,23 @@ int main(int argc, char **argv) {
     dut->csr_sb = pack_sb(sb);
     dut->csr_dc_en = cfg.dc_en;
     dut->csr_dc_shift = cfg.dc_shift;
+    dut->csr_gs_en = cfg.gs_en;
+    dut->csr_gs_frz = cfg.gs_frz;
+    dut->csr_gs_blk = cfg.gs_blk;
+    dut->csr_gs_step = cfg.gs_step;
+    dut->csr_gs_pwr = cfg.gs_pwr;
+    dut->csr_gain_xi = cfg.fe_gain[ZR_XI];
+    dut->csr_gain_xq = cfg.fe_gain[ZR_XQ];
+    dut->csr_gain_yi = cfg.fe_gain[ZR_YI];
+    dut->csr_gain_yq = cfg.fe_gain[ZR_YQ];
+    dut->csr_skew_x = static_cast<uint32_t>(cfg.fe_skew[0]) & ((1u << ZR_SKEW_W) - 1);
+    dut->csr_skew_y = static_cast<uint32_t>(cfg.fe_skew[1]) & ((1u << ZR_SKEW_W) - 1);
 
     // Step both across one rising edge
     dut->clk = 1;
     dut->eval();
-    zr_fe_step(model, adc, &sb, sb.vld ? beat_index - 1 : -1, &cfg, &expect, &expect_pow);
+    zr_fe_step(model, adc, &sb, sb.vld ? beat_index - 1 : -1, &cfg, &expect, &expect_pow,
+               &expect_sat);
     dut->clk = 0;
     dut->eval();
 
@@ -301,6 +330,13 @@ int main(int argc, char **argv) {
              expect_pow, seen_pow);
       mismatches++;
     }
+    int seen_sat = static_cast<int>(dut->fe_sat);
+    if (seen_sat != expect_sat) {
+      printf("fe-model: MISMATCH cycle %d output fe_sat expected %d seen %d\n", cycle,
+             expect_sat, seen_sat);
+      mismatches++;
+    }
+    sat_total += expect_sat;
     if (expect.sb.vld) {
       const uint32_t *seen_bus[ZR_NCOMP] = {bus_words(dut->fe_xi), bus_words(dut->fe_xq),
                                             bus_words(dut->fe_yi), bus_words(dut->fe_yq)};
@@ -330,14 +366,15 @@ int main(int argc, char **argv) {
              static_cast<long long>(valid_out), static_cast<long long>(commits));
   }
 
-  printf("fe-model: %d cycles, %lld valid beats, %lld commits, %lld switch beats, %d resets\n",
+  printf("fe-model: %d cycles, %lld valid beats, %lld commits, %lld switch beats, %d resets, "
+         "%lld saturated gain samples\n",
          kCycles, static_cast<long long>(valid_out), static_cast<long long>(commits),
-         static_cast<long long>(switch_beats), resets);
+         static_cast<long long>(switch_beats), resets, static_cast<long long>(sat_total));
   zr_fe_free(model);
   dut->final();
 
   // Refuse a run that never reached the paths it is meant to cover
-  if (valid_out < kCycles / 2 || commits < 10 || switch_beats < 10) {
+  if (valid_out < kCycles / 2 || commits < 10 || switch_beats < 10 || sat_total == 0) {
     printf("fe-model: too little coverage for a verdict\nTEST FAIL fe-model-l%d\n", kLanes);
     return 1;
   }
