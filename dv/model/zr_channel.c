@@ -30,6 +30,8 @@ struct zr_chan {
   int los;
   double scale;
   double sigma;
+  double iq_gain[2][2];
+  double iq_phase[2];
   double pn_step;
   double pn_phase;
   double tx_pos;
@@ -264,6 +266,10 @@ int zr_chan_cfg_set(zr_chan_cfg *cfg, const char *key, const char *value) {
       {"rolloff", offsetof(zr_chan_cfg, rolloff)},
       {"adc_rms", offsetof(zr_chan_cfg, adc_rms)},
       {"los_rms", offsetof(zr_chan_cfg, los_rms)},
+      {"iq_gain_x_db", offsetof(zr_chan_cfg, iq_gain_db)},
+      {"iq_gain_y_db", offsetof(zr_chan_cfg, iq_gain_db) + sizeof(double)},
+      {"iq_phase_x_deg", offsetof(zr_chan_cfg, iq_phase_deg)},
+      {"iq_phase_y_deg", offsetof(zr_chan_cfg, iq_phase_deg) + sizeof(double)},
   };
   size_t i;
   double real;
@@ -297,6 +303,12 @@ int zr_chan_cfg_set(zr_chan_cfg *cfg, const char *key, const char *value) {
     if (parse_double(value, &real)) return -1;
     cfg->skew_ps[0] = real;
     cfg->skew_ps[1] = -real;
+    return 0;
+  }
+  if (!strcmp(key, "iq_gain_db") || !strcmp(key, "iq_phase_deg")) {
+    double *pair = key[3] == 'g' ? cfg->iq_gain_db : cfg->iq_phase_deg;
+    if (parse_double(value, &real)) return -1;
+    pair[0] = pair[1] = real;
     return 0;
   }
   for (i = 0; i < sizeof(reals) / sizeof(reals[0]); i++) {
@@ -346,7 +358,7 @@ int zr_chan_set_load(const char *path, zr_chan_cfg *cfg, int max) {
     }
     n = split_words(line, words, 32);
     if (n == 0) continue;
-    if (n != ncol || count == max) goto bad;
+    if (n > ncol || count == max) goto bad;
     zr_chan_cfg_default(&cfg[count]);
     for (i = 0; i < n; i++)
       if (zr_chan_cfg_set(&cfg[count], header[i], words[i])) goto bad;
@@ -491,6 +503,11 @@ zr_chan *zr_chan_new(const zr_chan_cfg *cfg, int lanes) {
   snr = pow(10.0, cfg->snr_db / 10.0);
   ch->sigma = (cfg->snr_db >= ZR_CHAN_NO_NOISE) ? 0.0 : sqrt(1.0 / snr);
   ch->scale = cfg->adc_rms / sqrt(0.5 + ch->sigma * ch->sigma);
+  for (int pol = 0; pol < 2; pol++) {
+    ch->iq_gain[pol][0] = pow(10.0, cfg->iq_gain_db[pol] / 40.0);
+    ch->iq_gain[pol][1] = pow(10.0, -cfg->iq_gain_db[pol] / 40.0);
+    ch->iq_phase[pol] = cfg->iq_phase_deg[pol] * CHAN_PI / 180.0;
+  }
   ch->pn_step = sqrt(2.0 * CHAN_PI * cfg->linewidth_hz / (2.0 * cfg->baud));
 
   ch->next_sym = -CHAN_PRE;
@@ -626,15 +643,26 @@ static void run_beat(zr_chan *ch, double phase, int8_t adc[4][ZR_CHAN_MAX_SMPS],
     /* Sample I and Q of each polarization at their own instants */
     field_at(ch, t, ch->pn_phase, at_i);
     for (pol = 0; pol < 2; pol++) {
-      double q;
+      double i, q, i_at_q;
       if (skew[pol] != 0.0) {
         field_at(ch, t + skew[pol], ch->pn_phase, at_q);
         q = at_q[pol][1];
+        i_at_q = at_q[pol][0];
       } else {
         q = at_i[pol][1];
+        i_at_q = at_i[pol][0];
       }
-      adc[2 * pol][s] = quantize(ch->scale * (at_i[pol][0] + ch->sigma * noise[2 * pol]));
-      adc[2 * pol + 1][s] = quantize(ch->scale * (q + ch->sigma * noise[2 * pol + 1]));
+      i = at_i[pol][0] + ch->sigma * noise[2 * pol];
+      q += ch->sigma * noise[2 * pol + 1];
+
+      /* Unbalance the receiver's I and Q branches */
+      if (ch->iq_phase[pol] != 0.0 || ch->iq_gain[pol][0] != 1.0) {
+        i_at_q += ch->sigma * noise[2 * pol];
+        q = ch->iq_gain[pol][1] * (cos(ch->iq_phase[pol]) * q + sin(ch->iq_phase[pol]) * i_at_q);
+        i *= ch->iq_gain[pol][0];
+      }
+      adc[2 * pol][s] = quantize(ch->scale * i);
+      adc[2 * pol + 1][s] = quantize(ch->scale * q);
     }
   }
   ch->beat++;
@@ -835,6 +863,28 @@ int main(int argc, char **argv) {
   check(!bad, "hard bits of a turned symbol");
   printf("chan-unit: tx_pos after 200 beats of 8 lanes %.6f\n", zr_chan_tx_pos(ch1));
   check(fabs(zr_chan_tx_pos(ch1) - 199 * 8) < 1e-9, "tx_pos of beat 199 is symbol 1592");
+  zr_chan_free(ch1);
+
+  /* IQ imbalance: power ratio on X, correlation on Y */
+  ch1 = zr_chan_open(path, "ideal", "iq_gain_x_db=2 iq_phase_y_deg=10", 8);
+  {
+    double pxi = 0.0, pxq = 0.0, pyi = 0.0, pyq = 0.0, cyiq = 0.0, ratio_db, rho;
+    for (beat = 0; beat < 2000; beat++) {
+      zr_chan_beat(ch1, 0.0, a);
+      for (i = 0; i < 16; i++) {
+        pxi += (double)a[0][i] * a[0][i];
+        pxq += (double)a[1][i] * a[1][i];
+        pyi += (double)a[2][i] * a[2][i];
+        pyq += (double)a[3][i] * a[3][i];
+        cyiq += (double)a[2][i] * a[3][i];
+      }
+    }
+    ratio_db = 10.0 * log10(pxi / pxq);
+    rho = cyiq / sqrt(pyi * pyq);
+    printf("chan-unit: IQ power ratio on X %.2f dB, IQ correlation on Y %.3f\n", ratio_db, rho);
+    check(fabs(ratio_db - 2.0) < 0.3, "IQ gain imbalance of 2 dB on X");
+    check(fabs(rho - sin(10.0 * CHAN_PI / 180.0)) < 0.03, "IQ phase imbalance of 10 degrees on Y");
+  }
   zr_chan_free(ch1);
 
   /* Clock offset moves the transmitter grid */

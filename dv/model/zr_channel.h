@@ -41,6 +41,8 @@ typedef struct {
   double adc_rms;       /* rms per component at the ADC, signal and noise, LSB */
   double los_rms;       /* rms per component while the signal is lost, LSB */
   uint64_t seed;
+  double iq_gain_db[2];   /* I above Q, per polarization */
+  double iq_phase_deg[2]; /* Q axis turned toward I, per polarization */
 } zr_chan_cfg;
 
 typedef struct zr_chan zr_chan;
@@ -56,7 +58,8 @@ int zr_chan_cfg_size(void);
 int zr_chan_cfg_set(zr_chan_cfg *cfg, const char *key, const char *value);
 
 /*
- * Read the channel set file into cfg[0 .. max-1]. Returns the number of
+ * Read the channel set file into cfg[0 .. max-1]. A line may end before the
+ * last columns of the header, which then keep their defaults. Returns the number of
  * channels, or -1 after printing the file name and line that failed.
  */
 int zr_chan_set_load(const char *path, zr_chan_cfg *cfg, int max);

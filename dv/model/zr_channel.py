@@ -53,6 +53,10 @@ def default_cfg():
         "adc_rms": 40.0,
         "los_rms": 1.0,
         "seed": 1,
+        "iq_gain_x_db": 0.0,
+        "iq_gain_y_db": 0.0,
+        "iq_phase_x_deg": 0.0,
+        "iq_phase_y_deg": 0.0,
     }
 
 
@@ -77,6 +81,10 @@ def set_field(cfg, key, value):
     elif key == "skew_ps":
         cfg["skew_x_ps"] = _real(value)
         cfg["skew_y_ps"] = -_real(value)
+    elif key in ("iq_gain_db", "iq_phase_deg"):
+        base = key.rsplit("_", 1)
+        cfg[base[0] + "_x_" + base[1]] = _real(value)
+        cfg[base[0] + "_y_" + base[1]] = _real(value)
     elif key in cfg and key != "name":
         cfg[key] = _real(value)
     else:
@@ -96,7 +104,7 @@ def load_set(path=DEFAULT_SET):
                 continue
             if not words:
                 continue
-            if len(words) != len(header):
+            if len(words) > len(header):
                 raise ValueError("%s line %d: %d fields, header has %d"
                                  % (path, lineno, len(words), len(header)))
             cfg = default_cfg()
@@ -136,6 +144,8 @@ class ChanCfg(ctypes.Structure):
         ("adc_rms", ctypes.c_double),
         ("los_rms", ctypes.c_double),
         ("seed", ctypes.c_uint64),
+        ("iq_gain_db", ctypes.c_double * 2),
+        ("iq_phase_deg", ctypes.c_double * 2),
     ]
 
 
@@ -147,6 +157,10 @@ def to_struct(cfg):
         elif key == "skew_ps":
             out.skew_ps[0] = cfg["skew_x_ps"]
             out.skew_ps[1] = cfg["skew_y_ps"]
+        elif key in ("iq_gain_db", "iq_phase_deg"):
+            base = key.rsplit("_", 1)
+            getattr(out, key)[0] = cfg[base[0] + "_x_" + base[1]]
+            getattr(out, key)[1] = cfg[base[0] + "_y_" + base[1]]
         else:
             setattr(out, key, cfg[key])
     return out
@@ -160,6 +174,10 @@ def from_struct(st):
         elif key == "skew_ps":
             cfg["skew_x_ps"] = st.skew_ps[0]
             cfg["skew_y_ps"] = st.skew_ps[1]
+        elif key in ("iq_gain_db", "iq_phase_deg"):
+            base = key.rsplit("_", 1)
+            cfg[base[0] + "_x_" + base[1]] = getattr(st, key)[0]
+            cfg[base[0] + "_y_" + base[1]] = getattr(st, key)[1]
         else:
             cfg[key] = getattr(st, key)
     return cfg
