@@ -108,7 +108,7 @@ of ``S`` from accepted writes to ``CMT_IDX_LO`` and ``CMT_IDX_HI`` (with
 ``pstrb``) and from arms with NEXT, and follows each commit from the access
 edge of an accepted arm until the edge that ends the cycle in which
 ``dmap_sb`` shows the ``cmt`` marker, or until an accepted cancel. In the
-table this interval is called open. The sample index is ``P = 2S - 12``.
+table this interval is called open. The sample index is ``P = 2S - 14``.
 
 ================= ============================================================
 Property          Statement

@@ -140,8 +140,9 @@ marked beat passes:
   preload, slicer, LLR scale) switch per lane on the marked beat. Lane ``j``
   uses the new copy when ``j >= o``, and every later beat uses it in full.
 * Sample-domain settings act on each sample and switch at the sample
-  ``P = 2S - 10 - ZR_SMP_LOOKBACK``, so that every symbol from ``S`` on is
-  made only of new-setting samples. The beat that holds ``P`` carries
+  ``P = 2S - 10 - ZR_SMP_LOOKBACK`` (``P = 2S - 14``), so that every symbol
+  from ``S`` on is made only of new-setting samples. They are ``DC_EN``,
+  ``GS_EN``, the lane gains and the skews of zr_fe. The beat that holds ``P`` carries
   ``scmt`` with ``soff = P - 2LI'`` (``I'`` its beat number).
 * Settings of loops and estimators that act on sums over a beat or a block
   switch at the first beat that begins at or after ``P``.
@@ -162,14 +163,30 @@ Symbols next to a sample-domain switch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The window of symbol ``k`` spans samples ``2k - 10`` to ``2k + 10``. With the
-switch at sample ``P``, symbols from ``S`` on see only new-setting samples,
-but the windows of symbols ``S - 10`` to ``S - 1`` hold samples of both
-settings. This breaks the rule that no symbol is processed under a mix of
-old and new settings, and it is a known limitation of this release. It
-affects only sample-domain settings, which today is ``DC_EN`` of zr_fe. The
-planned fix computes the straddling samples under both settings and lets
-zr_win pick the old copy for symbols before ``S`` and the new copy from
-``S``.
+switch at sample ``P = 2S - 14``, symbols from ``S`` on see only new-setting
+samples. The skew filter of zr_fe and the interpolator of zr_tr also read up
+to three samples ahead, so the windows of the symbols from about ``S - 13``
+to ``S - 1`` hold samples of both settings. This breaks the rule that no
+symbol is processed under a mix of old and new settings, and it is a known
+limitation of this release.
+
+It affects the sample-domain settings of zr_fe: ``DC_EN``, the four lane
+gains (``FE_GAIN_X``, ``FE_GAIN_Y``), the skews (``FE_SKEW``) and
+``GS_EN``. The loop settings of zr_fe and zr_tr change the loop state only
+from the first beat at or after ``P``, and their effect reaches the samples
+later than the windows of symbols before ``S``.
+
+The top-level test ``top-fe-mixed`` commits each of these settings at a
+symbol inside a beat and compares the equalizer window of every symbol from
+``S - 12`` to ``S + 12`` with a run that kept the old value (symbols before
+``S``) or had the new value from before the window (symbols from ``S``). It
+finds every symbol from ``S - 12`` to ``S - 1`` mixed for each
+sample-domain setting, and is listed in ``dv/known_issues.txt``.
+
+The fix computes the straddling samples under both settings, in a second,
+narrow copy of the zr_fe and zr_tr path with its own filter history, and
+lets zr_win build the windows of symbols before ``S`` from the old copy and
+those from ``S`` on from the new copy. It is not built in this release.
 
 Loss of signal and the Y reinit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -2,15 +2,19 @@ zr_fe front end
 ===============
 
 zr_fe takes the four ADC lanes, converts every 8-bit sample to Q2.9 and
-removes the DC offset of each lane with a slow adaptive loop. It also
-measures the power of every beat for the loss-of-signal detector. The four
-lanes (XI, XQ, YI, YQ) are processed identically and independently, each
-with its own DC estimate.
+corrects the front end's imperfections in four steps:
 
-The Gram-Schmidt orthogonalization, the per-lane gain and the fractional IQ
-skew correction are not part of this release. The DC-free samples pass
-through delay registers to the output, so that ``ZR_LAT_FE`` = 6 already
-holds the budget of those stages.
+#. DC removal per lane with a slow adaptive loop.
+#. A committed gain per lane, with every saturated sample counted.
+#. A fractional skew per polarization: a 4-tap interpolating filter delays
+   I or Q by a committed fraction of a sample, in either direction.
+#. Gram-Schmidt orthogonalization per polarization: Q is made orthogonal to
+   I and both are normalized to a committed power, with coefficients that
+   adapt once per block of beats.
+
+It also measures the power of every beat, after DC removal, for the
+loss-of-signal detector. The output is Q2.9 and the latency is
+``ZR_LAT_FE`` = 9 cycles.
 
 Ports
 -----
@@ -27,16 +31,28 @@ adc_yq        in   2L x 8           ADC lane YQ
 csr_sb        in   ``ZR_SB_W``      Sideband of the beat on ``adc_*``
 csr_dc_en     in   1                Shadow value of the DC subtraction enable
 csr_dc_shift  in   4                Shadow value of the DC loop shift
+csr_gs_en     in   1                Gram-Schmidt output enable
+csr_gs_frz    in   1                Gram-Schmidt coefficient freeze
+csr_gs_blk    in   4                Block length, ``2^blk`` beats
+csr_gs_step   in   4                Step shift of the coefficient update
+csr_gs_pwr    in   12               Target power per component, LSB 2^-10
+csr_gain_xi   in   16               Gain of lane XI, unsigned Q2.14
+csr_gain_xq   in   16               Gain of lane XQ
+csr_gain_yi   in   16               Gain of lane YI
+csr_gain_yq   in   16               Gain of lane YQ
+csr_skew_x    in   7                Skew of X, signed, LSB 1/64 sample
+csr_skew_y    in   7                Skew of Y
 fe_xi         out  2L x 12          Samples XI in Q2.9, ``[12s +: 12]``
 fe_xq         out  2L x 12          Samples XQ
 fe_yi         out  2L x 12          Samples YI
 fe_yq         out  2L x 12          Samples YQ
 fe_sb         out  ``ZR_SB_W``      Sideband of the beat on ``fe_*``
 fe_pow        out  24               Power of the beat on ``fe_*``
+fe_sat        out  9                Saturated gain samples of that beat
 ============= ==== ================ ==========================================
 
 Beat ``n`` below is the beat on ``adc_*`` in cycle ``n``. It appears on
-``fe_*``, ``fe_sb`` and ``fe_pow`` in cycle ``n + 6``.
+``fe_*``, ``fe_sb``, ``fe_pow`` and ``fe_sat`` in cycle ``n + 9``.
 
 Arithmetic
 ----------
@@ -58,8 +74,8 @@ Quantity         Width   LSB          Definition
 ``A``            34 s    2^-31        DC accumulator, per lane
 ================ ======= ============ =========================================
 
-The output sample is ``y = sat12(d)`` when the DC enable of that sample is 1,
-and ``y = x`` when it is 0. ``x`` lies in -1024 to 1016, so only the
+The DC-free sample is ``y = sat12(d)`` when the DC enable of that sample is
+1, and ``y = x`` when it is 0. ``x`` lies in -1024 to 1016, so only the
 subtraction can saturate.
 
 The loop updates each lane's accumulator with the sum of the errors of a
@@ -96,6 +112,102 @@ beats. At 52 lanes, shifts below 3 give a gain above 0.1 and ring, and shifts
 of 1 or less are unstable. The reset value 10 gives a time constant of about
 1260 beats at 52 lanes.
 
+Lane gain
+---------
+
+Each DC-free sample is multiplied by the gain ``G`` of its lane, an unsigned
+16-bit value with LSB 2^-14 (16384 is 1.0, the reset value):
+
+``g = sat12((y * G + 2^13) >>> 14)``
+
+A sample whose rounded product lies outside -2048 to 2047 is clamped and
+counted. ``fe_sat`` is the number of such samples in the beat, over all four
+lanes, and 0 for a beat whose ``vld`` is 0. zr_csr adds it to
+``CNT_FE_SAT`` and raises ``INT_STATUS.FE_SAT``. At unit gain nothing
+saturates.
+
+Skew filter
+-----------
+
+The skew ``v`` of a polarization is a signed 7-bit value in 1/64 sample
+(-64 to 63). A positive ``v`` delays Q by ``v/64`` sample, which undoes a Q
+that was sampled ``v/64`` after I. A negative ``v`` delays I by ``-v/64``.
+The other component passes unchanged. Each lane is filtered with the delay
+``mu`` (0 to 64) that applies to it:
+
+``k(n) = sat12((c0 g(n + 1) + c1 g(n) + c2 g(n - 1) + c3 g(n - 2) + 2^13) >>> 14)``
+
+The coefficients are the cubic Lagrange weights for the point ``n - mu/64``,
+rounded half up to LSB 2^-14. With ``a = mu``, ``p = 64 + mu``,
+``m = 64 - mu`` and ``t = 128 - mu``:
+
+=========== ============================
+Coefficient Value
+=========== ============================
+``c0``      ``round(-a m t / 96)``
+``c1``      ``round(p m t / 32)``
+``c2``      ``round(a p t / 32)``
+``c3``      ``round(-a p m / 96)``
+=========== ============================
+
+At ``mu`` = 0 the filter is the identity (``c1`` = 16384), and at 64 it is a
+delay of one sample. ``rtl/fe/gen_skew_table.py`` writes the 65 entries as
+the constant table ``zr_fe_skew_table.v``.
+
+The filter reads one sample ahead and two behind. ``g(n + 1)`` of the last
+sample of a beat is sample 0 of the next beat, and ``g(n - 1)`` and
+``g(n - 2)`` of the first samples are the last two of the beat before. A
+neighbour from a beat whose ``vld`` is 0 reads as 0. Between a valid beat
+and an invalid one, the samples next to the gap therefore see zeros.
+
+Gram-Schmidt stage
+------------------
+
+Each polarization has its own coefficients: the gains ``GI`` and ``GQ``
+(unsigned 16 bits, LSB 2^-14, reset 16384), the correlation ``RHO`` (signed
+16 bits, LSB 2^-14, reset 0) and the cross term ``CQ`` (signed 18 bits, LSB
+2^-14, reset 0). With ``a`` and ``b`` the filtered I and Q of the
+polarization,
+
+``u = sat12((GI a + 2^13) >>> 14)``
+
+``w = sat12((GQ b - CQ a + 2^13) >>> 14)``
+
+The difference is formed exactly before the rounding, so ``w`` is Q minus
+its projection on I, scaled by ``GQ``. The output is ``(u, w)`` for a sample
+whose GS enable is 1 and ``(a, b)`` for a sample whose enable is 0.
+
+The coefficients adapt once per block of ``2^blk`` valid beats, whether or
+not the output uses them. Over a block the unit sums, per polarization and
+over the ``2L`` samples of each beat, ``SII = sum u^2``, ``SQQ = sum w^2``
+and ``SIQ = sum u w`` (LSB 2^-18, exact). At the end of a block, with
+``sh = blk + step`` and the target ``T = (2L * pwr) << (blk + 8)``:
+
+* ``GI`` takes ``clamp(GI + rnd(T - SII, sh), 0, 65535)``
+* ``GQ`` takes ``clamp(GQ + rnd(T - SQQ, sh), 0, 65535)``
+* ``RHO`` takes ``sat16(RHO + rnd(SIQ, sh))``
+* ``CQ`` takes ``sat18(rnd(GQ * RHO, 14))`` of the new ``GQ`` and ``RHO``
+
+where ``rnd(x, s) = (x + 2^(s - 1)) >>> s`` for ``s > 0`` and ``x`` for
+``s = 0``. Both polarizations keep their coefficients while ``frz`` is 1.
+The loop drives the power of each output component to ``pwr * 2^-10`` and
+the correlation of ``u`` and ``w`` to zero. ``T - SII`` is ``2L`` times the
+mean power error of the block, so the gain of the power loop per block is
+about ``2L * 32 * P * 2^-step`` for a component power ``P``. With
+``pwr`` = 400 (0.39, the power of a 40 LSB rms ADC signal) that is 0.08 at
+52 lanes with the reset step of 14, and 0.2 at 8 lanes with a step of 10.
+
+Gram-Schmidt loop timing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sums of beat ``n`` enter the block accumulator at the end of cycle
+``n + 12``. When beat ``n`` completes a block, the new ``GI``, ``GQ`` and
+``RHO`` are computed in cycles ``n + 13`` and ``n + 14``, and ``CQ`` and the
+coefficients in use change together at the end of cycle ``n + 15``. Beat
+``n + 9`` is the first beat that uses them. A block that completes before
+the update of the previous one is used steps from the newest values, so no
+update is lost at ``blk`` = 0.
+
 Beat power
 ----------
 
@@ -119,32 +231,48 @@ zr_fe keeps its own active copy of each setting, reset to the values in
 ============ ===== ===== ======== ==============================================
 Setting      Width Reset Domain   Switch
 ============ ===== ===== ======== ==============================================
-dc_en        1     1     sample   From sample ``soff`` of the beat with ``scmt``
-dc_shift     4     10    loop     From the first beat that begins at or after
-                                  the switch point
+dc_en        1     1     sample   At the DC subtraction, cycle ``n + 1``
+gain (4)     16    16384 sample   At the gain multiply, cycle ``n + 2``
+skew (2)     7     0     sample   At the skew filter, cycle ``n + 5``
+gs_en        1     0     sample   At the Gram-Schmidt multiply, cycle ``n + 7``
+dc_shift     4     10    loop     At the DC accumulator, cycle ``n + 4``
+gs_frz       1     0     loop     At the block accumulator, cycle ``n + 12``
+gs_blk       4     4     loop     At the block accumulator
+gs_step      4     14    loop     At the block accumulator
+gs_pwr       12    400   loop     At the block accumulator
 ============ ===== ===== ======== ==============================================
 
-On the beat that carries ``scmt``, samples ``s < soff`` use the old
-``dc_en`` and samples ``s >= soff`` use ``csr_dc_en``. Every later beat uses
-the new value.
+A sample-domain setting switches per sample on the beat that carries
+``scmt``: samples ``s < soff`` of that beat use the old value and samples
+``s >= soff`` the value on ``csr_*``, read in the cycle given. Every later
+beat uses the new value. For the skew filter the switch applies to the
+output sample, whose look-ahead and history may come from the other side
+of the switch.
 
-For ``dc_shift`` the first beat with the new value is the ``scmt`` beat when
-``soff`` is 0, and the beat after it otherwise. The new shift applies to the
-``inc`` of that beat and of every later beat. ``csr_dc_shift`` is read in
-cycle ``n + 4`` of that beat.
+A loop setting takes effect with the first beat that begins at or after the
+switch point: the ``scmt`` beat when ``soff`` is 0, and the beat after it
+otherwise, in the cycle given for that beat. The new ``dc_shift`` applies
+to the ``inc`` of that beat and of every later beat. The Gram-Schmidt block
+accumulator restarts with that beat as the first of a new block, so no
+block mixes settings, and the partial block before it is dropped.
+
+The filters of zr_fe and zr_tr look back up to ``ZR_SMP_LOOKBACK`` = 4
+samples (two in the skew filter, two in the Farrow interpolator). The
+interface specification gives the resulting switch point and its limits.
 
 Reset and reacquisition
 -----------------------
 
-Reset clears ``A`` and ``R`` to 0, the sideband pipeline to 0 and the active
-settings to their reset values. The sample registers are not reset, and
-``fe_*`` is undefined while ``fe_sb`` shows ``vld`` low. ``fe_pow`` is 0 for
-those beats.
+Reset clears ``A`` and ``R`` to 0, the Gram-Schmidt accumulators and block
+count to 0, the Gram-Schmidt coefficients to ``GI = GQ = 16384`` and
+``RHO = CQ = 0``, the sideband pipeline, ``fe_pow`` and ``fe_sat`` to 0 and
+the active settings to their reset values. The sample registers are not
+reset, and ``fe_*`` is undefined while ``fe_sb`` shows ``vld`` low.
 
-Reacquisition does not clear the DC estimate. The offset belongs to the
-front end and not to the received signal, so keeping it shortens the
-recovery after a loss of signal. The ``reacq`` bit passes through with the
-sideband.
+Reacquisition clears neither the DC estimate nor the Gram-Schmidt
+coefficients. Both describe the front end and not the received signal, so
+keeping them shortens the recovery after a loss of signal. The ``reacq``
+bit passes through with the sideband.
 
 Pipeline
 --------
@@ -157,20 +285,25 @@ Cycle        Registers
 ``n``        Beat on ``adc_*``
 ``n + 1``    ``x``
 ``n + 2``    ``d`` and ``y``, formed with ``R(n + 1)``
-``n + 3``    Group sums of ``d`` (16 samples a group), squares of ``y``
-``n + 4``    ``E`` per lane, group sums of the squares
-``n + 5``    ``inc``, formed with the beat's shift, and power per lane
-``n + 6``    ``A`` includes beat ``n``, and the beat is on ``fe_*`` with
-             ``fe_sb`` and ``fe_pow``
+``n + 3``    Gain products, group sums of ``d``, squares of ``y``
+``n + 4``    ``g`` and its saturation flags, ``E`` per lane
+``n + 5``    ``g`` held for its look-ahead, ``inc``, saturation group counts
+``n + 6``    Skew filter products, beat power and saturation count
+``n + 7``    ``k``
+``n + 8``    Gram-Schmidt products
+``n + 9``    Output on ``fe_*`` with ``fe_sb``, ``fe_pow`` and ``fe_sat``
+``n + 10``   Squares and cross products of ``u`` and ``w``
+``n + 11``   Group sums of 16 samples
+``n + 12``   Beat sums ``SII``, ``SQQ`` and ``SIQ``
 ============ ==================================================================
 
 Checks
 ------
 
 The bound checker ``zr_fe_chk`` asserts that ``fe_sb`` equals ``csr_sb``
-delayed by six cycles, that ``fe_pow`` is 0 whenever the output beat is not
-valid, and that the active settings change only on a beat that carries or
-follows a switch point.
+delayed by nine cycles, that ``fe_pow`` and ``fe_sat`` are 0 whenever the
+output beat is not valid, and that every active setting changes only on a
+beat that carries or follows its switch point.
 
 Unit tests
 ----------
@@ -180,16 +313,22 @@ Make target         What it checks
 =================== ===========================================================
 test-fe-l4          Conversion, DC convergence on a constant offset,
                     ``fe_pow``, ``dc_en`` switching at the commit sample,
-                    ``dc_shift`` switching, valid gaps and reset, at 4 lanes
+                    ``dc_shift`` switching, valid gaps and reset, at 4 lanes,
+                    with the corrections at their reset values
 test-fe-l8          The same at 8 lanes
+test-fe-model-l4    Every output in every cycle against the reference model,
+                    with random gains, skews, Gram-Schmidt settings and
+                    commits at random sample offsets, valid gaps, clipping
+                    and a reset in mid-traffic, at 4 lanes
+test-fe-model-l8    The same at 8 lanes
 =================== ===========================================================
 
-Every test compares ``fe_*``, ``fe_sb`` and ``fe_pow`` in every cycle with a
-bit-exact model of this chapter written in the testbench. The ADC samples
-are a constant offset per lane plus uniform noise of plus or minus 40 ADC
-steps, and the convergence checks run with a shift of 1 (4 lanes) or 2
-(8 lanes), a per-beat gain of 1/32. The estimate, averaged over 512 cycles,
-must lie within 4 LSB of the offset.
+The tests ``test-fe-l4`` and ``test-fe-l8`` compare ``fe_*``, ``fe_sb`` and
+``fe_pow`` in every cycle with a bit-exact model of the DC loop written in
+the testbench. The ADC samples are a constant offset per lane plus uniform
+noise of plus or minus 40 ADC steps, and the convergence checks run with a
+shift of 1 (4 lanes) or 2 (8 lanes), a per-beat gain of 1/32. The estimate,
+averaged over 512 cycles, must lie within 4 LSB of the offset.
 
 ====== ============= ============== ==============
 Lane   Offset (LSB)  Mean, 4 lanes  Mean, 8 lanes
@@ -199,3 +338,6 @@ XQ     -72           -72.7          -71.9
 YI     40            42.2           42.2
 YQ     -160          -162.5         -159.3
 ====== ============= ============== ==============
+
+The top-level tests of the corrections are given in the testbench guide
+(``dv/tb/README.rst``).

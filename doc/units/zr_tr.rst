@@ -183,7 +183,7 @@ three steps:
 
 #. Lead. ``r = en ? (I >>> 12) : 0``, a rate with an LSB of 2^-20 sample per
    beat, and ``G = 2 dly + 2 ZR_LAT_FE - 3 + max(ivl, 1)``, which is
-   ``2 dly + 9 + max(ivl, 1)`` at ``ZR_LAT_FE`` = 6. The lead is
+   ``2 dly + 15 + max(ivl, 1)`` at ``ZR_LAT_FE`` = 9. The lead is
    ``r * G`` with an LSB of 2^-21.
 #. Target. ``T = (tau + 8 r G + 2^15) mod 2^32`` and the target word is
    ``T >> 16``, 16 bits.
@@ -207,13 +207,14 @@ Fine phase
 
 A delay line ``Q[0]`` to ``Q[255]`` follows ``C``. In every cycle ``Q[0]``
 takes ``C``, ``Q[i]`` takes ``Q[i - 1]`` and a register ``Ca`` takes
-``Q[dly + ZR_LAT_FE - 6]``, which is ``Q[dly]`` at ``ZR_LAT_FE`` = 6. ``Ca`` is the coarse phase that the beat entering the weight
-pipeline in that cycle was sampled with, because
+``Q[dly + ZR_LAT_FE - 6]``, which is ``Q[dly + 3]`` at ``ZR_LAT_FE`` = 9.
+``Ca`` is the coarse phase that the beat entering the weight pipeline in
+that cycle was sampled with, because
 
-``Ca(t) = C(t - 2 - dly)``
+``Ca(t) = C(t - 5 - dly)``
 
 and beat ``n``, which enters the weight pipeline in cycle ``n - 4``, was on
-``adc_*`` in cycle ``n - 6``. Its fine phase is formed from ``tau(n - 4)``
+``adc_*`` in cycle ``n - 9``. Its fine phase is formed from ``tau(n - 4)``
 and ``Ca(n - 4)``:
 
 #. ``f = tau - Ca * 2^16``, taken modulo 2^32 as a signed value
@@ -385,13 +386,13 @@ from the last commit or reset.
 Scenario       Settling   Max fine   Max fine   Max timing
                (4 / 8)    (4 lanes)  (8 lanes)  error (8)
 ============== ========== ========== ========== ==========
-acquisition    163 / 29   0.037      0.022      0.013
-100ppm         173 / 135  0.047      0.022      0.012
-long-interval  0 / 0      0.120      0.165      0.046
-longest-delay  0 / 0      0.135      0.113      0.042
-delay-52       0 / 2118   0.134      0.058      0.017
+acquisition    166 / 29   0.043      0.021      0.013
+100ppm         177 / 137  0.058      0.022      0.012
+long-interval  0 / 0      0.125      0.163      0.046
+longest-delay  0 / 0      0.160      0.093      0.028
+delay-52       0 / 0      0.173      0.087      0.028
 ============== ========== ========== ========== ==========
 
-At 8 lanes the ``delay-52`` scenario slipped whole symbols before it
-settled, and the synthesizer turned 28 samples against the 83 that the
-offset implies. No unit test covers the 52-lane build.
+The figures were taken with ``ZR_LAT_FE`` = 9 (``make test-tr-l4`` and
+``make test-tr-l8``). At 8 lanes the ``delay-52`` scenario turned the word
+66 times without a saturated beat. No unit test covers the 52-lane build.

@@ -4,7 +4,7 @@
 
 #include "zr_model_int.h"
 
-#define TR_QLEN 256
+#define TR_QLEN (256 + ZR_LAT_FE - 6)
 #define TR_MU_MAX 16384
 /* Cycles from a beat on fe_* to its fine phase, its loop update and the
  * settings switch */

@@ -219,6 +219,7 @@ task automatic run_test(string name);
     "lock-phase": test_lock_phase();
     "lock-trgain": test_lock_trgain();
     "lock-los": test_lock_los();
+    "fe-iq", "fe-skew-p", "fe-skew-m", "fe-gain", "fe-mixed": run_fe_test(name);
     default: begin
       $display("TEST FAIL: no test named %s", name);
       $finish;

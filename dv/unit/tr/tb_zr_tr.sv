@@ -10,7 +10,7 @@ module tb_zr_tr;
   localparam int SmpBusW = ZR_SMPS * ZR_SMP_W;
   localparam int AdcLanes = 4;
   localparam int Ring = 64;
-  localparam int LineLen = 256;
+  localparam int LineLen = 256 + ZR_LAT_FE - 6;
   localparam int PulseSpan = 10;
   localparam int PulseRes = 256;
   localparam int PulseLen = (2 * PulseSpan + 2) * PulseRes + 1;
@@ -287,7 +287,7 @@ module tb_zr_tr;
         m_tau = tau_next;
         m_int = int_next;
       end
-      m_applied = m_line[m_dly_act];
+      m_applied = m_line[m_dly_act+ZR_LAT_FE-6];
       for (int i = 0; i < LineLen; i++) m_line[i] = new_line[i];
       if (m_d2_vld && diff != 0) begin
         m_coarse = (m_coarse + int'(diff)) & 16'hffff;

@@ -1,0 +1,23 @@
+# Top-level front-end correction tests
+#
+# This fragment is read before mk/tb.mk, so the prerequisites name the
+# 8-lane bench and the libraries directly.
+
+FE_TB8 := $(BUILD)/tb/l8/Vzr_tb_top
+
+TESTS += top-fe-iq top-fe-skew-p top-fe-skew-m top-fe-gain top-fe-mixed
+
+test-top-fe-iq: $(FE_TB8) tb-lib-model tb-lib-chan
+	@$(TB_LOCK) +test=fe-iq +seed=31 +source=chan +chan=fe-iq +cycles=12000 +watchdog=60000
+
+test-top-fe-skew-p: $(FE_TB8) tb-lib-model tb-lib-chan
+	@$(TB_LOCK) +test=fe-skew-p +seed=32 +source=chan +chan=fe-skew-p +cycles=12000 +watchdog=60000
+
+test-top-fe-skew-m: $(FE_TB8) tb-lib-model tb-lib-chan
+	@$(TB_LOCK) +test=fe-skew-m +seed=33 +source=chan +chan=fe-skew-m +cycles=12000 +watchdog=60000
+
+test-top-fe-gain: $(FE_TB8) tb-lib-model
+	@$(TB_LOCK) +test=fe-gain +seed=34 +source=noise +noise_amp=100 +watchdog=20000
+
+test-top-fe-mixed: $(FE_TB8) tb-lib-model
+	@$(TB_LOCK) +test=fe-mixed +seed=35 +source=noise +watchdog=60000
