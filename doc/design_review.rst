@@ -110,9 +110,11 @@ Second review
        from samples of both settings.
      - high
      - Not fixed yet, and stated as a limitation in the interface
-       specification. The fix computes the straddling samples under both
-       settings and lets zr_win select per symbol.
-     - planned (test plan), listed in doc/known_issues.rst
+       specification. With the skew filter of zr_fe the mixed symbols are
+       ``S-12`` to ``S-1``. The fix computes the straddling samples under
+       both settings and lets zr_win select per symbol. It is not built.
+     - top-fe-mixed (fails, listed in dv/known_issues.txt and
+       doc/known_issues.rst)
    * - A Y reinit in progress overwrites a later preload or reacquisition.
      - medium
      - Reacquisition and a preload commit cancel a running or pending reinit

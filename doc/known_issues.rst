@@ -12,10 +12,15 @@ Function and performance
 =========================================== ==================================================
 Issue                                       Detail
 =========================================== ==================================================
-Mixed-setting symbols on a sample-domain    Symbols ``S - 10`` to ``S - 1`` of a commit that
-commit                                      changes ``DC_EN`` are filtered from samples of both
-                                            settings. The fix (both settings on the straddling
-                                            samples, selected per symbol in zr_win) is not built.
+Mixed-setting symbols on a sample-domain    Symbols ``S - 12`` to ``S - 1`` of a commit that
+commit                                      changes ``DC_EN``, a lane gain, a skew or ``GS_EN``
+                                            are filtered from samples of both settings
+                                            (``top-fe-mixed``, which fails and is listed in
+                                            ``dv/known_issues.txt``). The fix (both settings on
+                                            the straddling samples in a narrow second copy of
+                                            the zr_fe and zr_tr path, selected per symbol in
+                                            zr_win) is not built. Nothing of it is in the RTL or
+                                            the model yet.
 Frequency offsets of plus or minus 2 GHz    Acquired at 52 lanes (17.1 dB output SNR in the
 are not acquired at 8 lanes                 model, 40,000 beats). At 8 lanes
                                             ``top-lock-foe-p2g`` and ``top-lock-foe-m2g`` match
@@ -50,6 +55,15 @@ Cycle slips can go uncounted                The phase-search window spreads a su
 Phase search at 8 lanes                     The window holds 10 symbols, and the carrier
                                             recovery slips far more often than at 52 lanes.
 Timing loop delay                           The longest supported synthesizer delay is 64 cycles.
+Gram-Schmidt stage off at reset             ``GS_EN`` resets to 0, so the host must enable the
+                                            orthogonalization. Its clamped outputs are not
+                                            counted, only the lane gain saturations.
+Lost lock does not return after a           In ``top-fe-skew-p`` and ``-m`` an uncorrected skew of
+front-end correction                        0.4 sample left the output near 1.5 dB with constant
+                                            quadrant changes, and a skew correction committed
+                                            later did not bring it back within 6,000 cycles (it
+                                            stayed near 2 dB) without a reacquisition. The tests
+                                            therefore start each case from reset.
 =========================================== ==================================================
 
 Verification
@@ -89,6 +103,19 @@ Long strobe interval at the top level       ``top-lock-ppm-ivl`` fails and is li
 Long runs                                   The top-level lockstep runs are 2,000 to 10,000
                                             cycles. The convergence target is measured only on
                                             the model.
+Front-end scoring                           The front-end tests rebuild each symbol from the
+                                            hard bits and the LLR of the amplitude bit, which
+                                            assumes the committed LLR scale. With a scale that
+                                            follows the SNR estimate the rebuild needs that
+                                            scale. Alignment with the transmitted symbols and
+                                            the quadrant per block of 64 symbols use the
+                                            testbench's scoring routine over DPI-C.
+Mixed-setting test, loop settings           For the Gram-Schmidt loop and the timing loop
+                                            settings ``top-fe-mixed`` checks only the symbols
+                                            before ``S``, because a run with the new loop
+                                            setting from the start has another loop state.
+                                            The look-ahead of the filters also reaches symbol
+                                            ``S - 13``, which the test does not capture.
 Accuracy targets                            Target 1 is not measured, because the tap table of
                                             the genetic search does not exist. Targets 3 and 4
                                             are measured on the model only.
@@ -110,6 +137,11 @@ Combinational path in zr_win at 4 lanes     One window element passes from ``tr_
 Window delay in zr_upd                      The 8-cycle delay of the update-lane windows is
                                             about 47,000 flops at 52 lanes. A RAM macro behind a
                                             wrapper would be smaller.
+Front-end timing not rerun                  The lane gain, skew and Gram-Schmidt stages of zr_fe
+                                            were not synthesized. The doc/timing.rst figure of
+                                            zr_fe is from the release before them. The
+                                            Gram-Schmidt cross term forms a 17 by 16 product,
+                                            rounds and saturates in one cycle.
 Timing not closed                           At 4 lanes before placement the zr_mimo tile misses
                                             2,080 ps by 753.7 ps in its first stage and the
                                             zr_upd tile by 235.3 ps on paths from its ports

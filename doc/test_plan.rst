@@ -28,6 +28,9 @@ csr-reset          Reset alone, in mid-transfer and mid-commit, an access in
                    the first cycle after reset
 fe-l4, fe-l8       Conversion, DC loop, input power, ``DC_EN`` switching at
                    the marked sample
+fe-model-l4/l8     Lane gains with saturation count, skew filter, Gram-Schmidt
+                   loop, every front-end setting committed at random sample
+                   offsets, against the C model
 tr-l4, tr-l8       Acquisition, 100 ppm over ten word wraps, a long strobe
                    interval, the longest delay, a gain commit, reacquisition
 win-l4, win-l8     Window contents and valid gaps
@@ -80,6 +83,20 @@ top-lock-phase      Acquisition from a random initial sampling phase, fine
 top-lock-trgain     Timing loop gain commit at a mid-beat symbol and back
 top-lock-los        Loss of the input for 300 beats, its return and a host
                     reacquisition, output SNR back above 14 dB
+top-fe-iq           IQ gain and phase imbalance (1.5 dB, 10 degrees), output
+                    SNR of at least 14 dB with the Gram-Schmidt stage, and
+                    1 dB more than without it
+top-fe-skew-p       Skew of +0.4 sample on X and -0.4 on Y, the same floor
+                    and gain with the skew filter
+top-fe-skew-m       Skew of -0.4 sample on X and +0.4 on Y
+top-fe-gain         Lane gain commits, ``CNT_FE_SAT``, ``INT_STATUS.FE_SAT``
+                    and CNT_CLR
+top-fe-mixed        Commits of ``DC_EN``, the lane gains, the skews, ``GS_EN``,
+                    the Gram-Schmidt loop and the timing loop inside a beat:
+                    the window of every symbol from ``S - 12`` to ``S + 12``
+                    equals that of a run with only the old setting (before
+                    ``S``) or only the new one (from ``S``). Listed in
+                    ``dv/known_issues.txt``
 =================== =========================================================
 
 Planned cases
@@ -97,8 +114,9 @@ parts.
 * A singularity reinit followed by loss of signal, with the epoch check.
 * Both outputs converging onto one polarization with 20 km of dispersion,
   and both reaching steady-state SNR after the reinit (monitor).
-* A sample-domain commit: symbols ``S - 10`` to ``S - 1`` computed under the
-  old setting only (after the dual-path fix in zr_fe, zr_tr and zr_win).
+* A sample-domain commit: symbols ``S - 12`` to ``S - 1`` computed under the
+  old setting only, once the dual path of zr_fe, zr_tr and zr_win is built
+  (``top-fe-mixed`` checks it and fails today).
 * A commit landing on the symbol of a cycle slip.
 * An ``m`` change during fast polarization rotation at 52 lanes.
 * Lockstep at 52 lanes over the convergence target's 262,144 symbols.

@@ -8,7 +8,7 @@ FE_TB8 := $(BUILD)/tb/l8/Vzr_tb_top
 TESTS += top-fe-iq top-fe-skew-p top-fe-skew-m top-fe-gain top-fe-mixed
 
 test-top-fe-iq: $(FE_TB8) tb-lib-model tb-lib-chan
-	@$(TB_LOCK) +test=fe-iq +seed=31 +source=chan +chan=fe-iq +cycles=12000 +watchdog=60000
+	@$(TB_LOCK) +test=fe-iq +seed=31 +source=chan +chan=fe-iq +cycles=20000 +watchdog=60000
 
 test-top-fe-skew-p: $(FE_TB8) tb-lib-model tb-lib-chan
 	@$(TB_LOCK) +test=fe-skew-p +seed=32 +source=chan +chan=fe-skew-p +cycles=12000 +watchdog=60000

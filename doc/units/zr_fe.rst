@@ -339,5 +339,33 @@ YI     40            42.2           42.2
 YQ     -160          -162.5         -159.3
 ====== ============= ============== ==============
 
-The top-level tests of the corrections are given in the testbench guide
-(``dv/tb/README.rst``).
+Top-level tests
+---------------
+
+The top-level tests run the 8-lane block in lockstep with the reference
+model (``dv/tb/zr_tb_fe.svh``). The SNR tests start from reset twice on the
+same channel, once with the correction off and once with it committed
+before the equalizer converges, and score the last 1,024 beats of each run.
+The output SNR is taken from the FEC port: each axis is rebuilt from its
+sign bit and the LLR of its amplitude bit (``|x| = LLR / scale + 0.5``),
+then aligned with the transmitted symbols, with the quadrant resolved per
+block of 64 symbols. The lower of the two polarizations is reported. Each
+test requires at least 14 dB with the correction and 1 dB more than
+without it. The Gram-Schmidt stage runs with ``blk`` = 4 and ``step`` = 11.
+
+================== ======================= ========= =========== ==================
+Make target        Channel                 Corrected Uncorrected Correction
+================== ======================= ========= =========== ==================
+test-top-fe-iq     1.5 dB and 10 degrees   15.90 dB  6.43 dB     ``GS_EN``
+                   IQ imbalance on X and Y
+test-top-fe-skew-p Skew +0.4 sample on X,  16.69 dB  1.52 dB     ``SKEW_X`` = 26,
+                   -0.4 on Y                                     ``SKEW_Y`` = -26
+test-top-fe-skew-m Skew -0.4 sample on X,  15.64 dB  1.11 dB     ``SKEW_X`` = -26,
+                   +0.4 on Y                                     ``SKEW_Y`` = 26
+================== ======================= ========= =========== ==================
+
+Every channel has 18 dB SNR, 20 km of dispersion, a turning polarization
+and 500 kHz linewidth. ``test-top-fe-gain`` commits gains of 0.5 to 2.5 and
+back to 1.0 on a noise input, and checks ``CNT_FE_SAT``, ``INT_STATUS.FE_SAT``
+and CNT_CLR. ``test-top-fe-mixed`` is described in the interface
+specification under Commits, and fails on this release.

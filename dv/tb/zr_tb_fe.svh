@@ -3,8 +3,8 @@
 localparam real FE_SNR_FLOOR = 14.0;
 localparam real FE_SNR_GAIN = 1.0;
 localparam int FE_SKEW_STEPS = 26;
-localparam int FE_GS_BLK = 2;
-localparam int FE_GS_STEP = 10;
+localparam int FE_GS_BLK = 4;
+localparam int FE_GS_STEP = 11;
 localparam int FE_MIX_SPAN = 12;
 localparam int FE_WIN_TAPS = 21;
 

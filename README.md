@@ -22,7 +22,7 @@ everyday tests).
 
 | Unit | What it does in this release |
 |---|---|
-| zr_fe | Conversion to Q2.9, adaptive DC removal per lane, per-beat input power |
+| zr_fe | Conversion to Q2.9, adaptive DC removal per lane, lane gains with saturation count, fractional IQ skew per polarization, adaptive Gram-Schmidt orthogonalization, per-beat input power |
 | zr_tr | Cubic Farrow interpolator, Gardner detector, PI loop, 8-bit coarse phase word with strobe and a rate lead, fine phase with saturation count |
 | zr_win | Overlapped window of 2L + 19 samples per component |
 | zr_mimo | 2x2 T/2-spaced 21-tap complex FIR per lane, multipliers only as wide as each tap's stored width, two tap distribution stages with the per-lane preload hold |
@@ -34,8 +34,7 @@ everyday tests).
 | zr_csr | APB4 slave with PSLVERR, shadow bank, commit at any symbol index, cancel, interrupt, counters, 84-word tap window |
 
 Not in this release: the monitor (zr_mon: SNR estimate, lock, loss of
-signal, polarization-singularity reinit), Gram-Schmidt orthogonalization,
-per-lane gain and IQ skew correction in zr_fe, and the hybrid tap-width table
+signal, polarization-singularity reinit) and the hybrid tap-width table
 from the genetic search. The reference tap table (Q0.15 everywhere) and a
 non-uniform test table are included.
 
@@ -81,6 +80,8 @@ the measurements (`make measure-*`) and the 52-lane lockstep
 | Lockstep of the RTL against the C model, 8 lanes, all top-level scenarios | bit-exact in every compared cycle | `make test-top-lock-*` |
 | Lockstep at 52 lanes, cold start on the convergence channel, 3,000 cycles (outside `make test`, the build takes about 7 minutes) | bit-exact, output SNR 14.8 dB after 154,000 symbols | `make lockstep-52` |
 | Output SNR after a cold start, 8 lanes, convergence channel (18 dB) | 16.8 dB (X), 17.0 dB (Y) | `make test-top-lock-cold` |
+| Output SNR with 1.5 dB and 10 degrees of IQ imbalance, 8 lanes, Gram-Schmidt stage on (off) | 15.9 dB (6.4 dB) | `make test-top-fe-iq` |
+| Output SNR with 0.4 sample of IQ skew, 8 lanes, skew filter on (off) | 16.7 dB (1.5 dB) and 15.6 dB (1.1 dB) | `make test-top-fe-skew-p`, `make test-top-fe-skew-m` |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
 | Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_fe, zr_tr, zr_win, zr_err, zr_foe and zr_dmap; missed by the zr_mimo tile (-753.7 ps) and the zr_upd tile (-235.3 ps); zr_cpr not run | `make sta-<unit>` (doc/timing.rst) |
 
