@@ -280,6 +280,14 @@ dly     8     8     Synthesizer delay in cycles, delay line tap and lead
 ivl     8     4     Cycles between coarse decisions (0 acts as 1)
 ======= ===== ===== ===========================================================
 
+A loop setting changes only the updates from beat ``m`` on, so it reaches
+the sampling phase after the loop delay, later than the windows of the
+symbols before the commit symbol ``S``. The interpolator reads two samples
+ahead of its output and one behind. Together with the skew filter of zr_fe
+this makes ``ZR_SMP_LOOKBACK`` = 4, and the look-ahead widens the symbols
+whose windows straddle a sample-domain switch of zr_fe to ``S - 12`` to
+``S - 1`` (see the interface specification under Commits).
+
 The settings are read when the switch beat ``m`` is at the loop filter input
 in cycle ``m + 8``. ``kp``, ``ki`` and ``en`` of beat ``m`` and of every
 later beat are the new values. The registers that the cycle-based parts use

@@ -86,6 +86,19 @@ all of ``win_*`` comes from registers.
 ``win_*`` is the input register of zr_mimo. ``doc/units/loop_timing.rst``
 counts the equalizer loop from the cycle in which a beat is on ``win_*``.
 
+Sample-domain commits
+---------------------
+
+zr_win has no setting of its own and places every sample as it arrives.
+Around a commit of a sample-domain setting of zr_fe (``DC_EN``, a lane gain,
+a skew or ``GS_EN``), the samples switch at ``P = 2S - 14``, so the windows
+of symbols ``S - 12`` to ``S - 1`` hold samples of both settings. This is a
+known limitation of this release (``top-fe-mixed``, listed in
+``dv/known_issues.txt``). The planned fix gives zr_win a second, narrow
+input with the straddling samples computed under the old setting, and the
+windows of lanes before the commit offset on the marked beats take their
+elements from it. It is not built.
+
 Reset
 -----
 
