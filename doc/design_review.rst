@@ -111,7 +111,7 @@ Second review
      - high
      - Not fixed yet, and stated as a limitation in the interface
        specification. With the skew filter of zr_fe the mixed symbols are
-       ``S-12`` to ``S-1``. The fix computes the straddling samples under
+       ``S-13`` to ``S-1``. The fix computes the straddling samples under
        both settings and lets zr_win select per symbol. It is not built.
      - top-fe-mixed (fails, listed in dv/known_issues.txt and
        doc/known_issues.rst)

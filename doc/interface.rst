@@ -165,7 +165,7 @@ Symbols next to a sample-domain switch
 The window of symbol ``k`` spans samples ``2k - 10`` to ``2k + 10``. With the
 switch at sample ``P = 2S - 14``, symbols from ``S`` on see only new-setting
 samples. The skew filter of zr_fe and the interpolator of zr_tr also read up
-to three samples ahead, so the windows of the symbols from about ``S - 13``
+to three samples ahead, so the windows of the symbols from ``S - 13``
 to ``S - 1`` hold samples of both settings. This breaks the rule that no
 symbol is processed under a mix of old and new settings, and it is a known
 limitation of this release.

@@ -12,7 +12,7 @@ Function and performance
 =========================================== ==================================================
 Issue                                       Detail
 =========================================== ==================================================
-Mixed-setting symbols on a sample-domain    Symbols ``S - 12`` to ``S - 1`` of a commit that
+Mixed-setting symbols on a sample-domain    Symbols ``S - 13`` to ``S - 1`` of a commit that
 commit                                      changes ``DC_EN``, a lane gain, a skew or ``GS_EN``
                                             are filtered from samples of both settings
                                             (``top-fe-mixed``, which fails and is listed in

@@ -114,7 +114,7 @@ parts.
 * A singularity reinit followed by loss of signal, with the epoch check.
 * Both outputs converging onto one polarization with 20 km of dispersion,
   and both reaching steady-state SNR after the reinit (monitor).
-* A sample-domain commit: symbols ``S - 12`` to ``S - 1`` computed under the
+* A sample-domain commit: symbols ``S - 13`` to ``S - 1`` computed under the
   old setting only, once the dual path of zr_fe, zr_tr and zr_win is built
   (``top-fe-mixed`` checks it and fails today).
 * A commit landing on the symbol of a cycle slip.

@@ -285,7 +285,7 @@ the sampling phase after the loop delay, later than the windows of the
 symbols before the commit symbol ``S``. The interpolator reads two samples
 ahead of its output and one behind. Together with the skew filter of zr_fe
 this makes ``ZR_SMP_LOOKBACK`` = 4, and the look-ahead widens the symbols
-whose windows straddle a sample-domain switch of zr_fe to ``S - 12`` to
+whose windows straddle a sample-domain switch of zr_fe to ``S - 13`` to
 ``S - 1`` (see the interface specification under Commits).
 
 The settings are read when the switch beat ``m`` is at the loop filter input

@@ -92,7 +92,7 @@ Sample-domain commits
 zr_win has no setting of its own and places every sample as it arrives.
 Around a commit of a sample-domain setting of zr_fe (``DC_EN``, a lane gain,
 a skew or ``GS_EN``), the samples switch at ``P = 2S - 14``, so the windows
-of symbols ``S - 12`` to ``S - 1`` hold samples of both settings. This is a
+of symbols ``S - 13`` to ``S - 1`` hold samples of both settings. This is a
 known limitation of this release (``top-fe-mixed``, listed in
 ``dv/known_issues.txt``). The planned fix gives zr_win a second, narrow
 input with the straddling samples computed under the old setting, and the
