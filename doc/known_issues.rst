@@ -103,6 +103,12 @@ Long strobe interval at the top level       ``top-lock-ppm-ivl`` fails and is li
 Long runs                                   The top-level lockstep runs are 2,000 to 10,000
                                             cycles. The convergence target is measured only on
                                             the model.
+Figures from before the front-end stages   The model measurements of doc/results.rst, the
+                                            52-lane lockstep figure and the timing figures were
+                                            taken with ``ZR_LAT_FE`` = 6 and were not run again
+                                            after zr_fe grew to 9 cycles. With the corrections
+                                            at their reset values the samples are the same, but
+                                            the timing loop sees a three cycles longer delay.
 Front-end scoring                           The front-end tests rebuild each symbol from the
                                             hard bits and the LLR of the amplitude bit, which
                                             assumes the committed LLR scale. With a scale that

@@ -191,8 +191,9 @@ and ``SIQ = sum u w`` (LSB 2^-18, exact). At the end of a block, with
 where ``rnd(x, s) = (x + 2^(s - 1)) >>> s`` for ``s > 0`` and ``x`` for
 ``s = 0``. Both polarizations keep their coefficients while ``frz`` is 1.
 The loop drives the power of each output component to ``pwr * 2^-10`` and
-the correlation of ``u`` and ``w`` to zero. ``T - SII`` is ``2L`` times the
-mean power error of the block, so the gain of the power loop per block is
+the correlation of ``u`` and ``w`` to zero. ``T - SII`` shifted right by
+``blk`` is ``2L`` times the mean power error of the block, so the gain of
+the power loop per block is
 about ``2L * 32 * P * 2^-step`` for a component power ``P``. With
 ``pwr`` = 400 (0.39, the power of a 40 LSB rms ADC signal) that is 0.08 at
 52 lanes with the reset step of 14, and 0.2 at 8 lanes with a step of 10.
