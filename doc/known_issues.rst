@@ -12,10 +12,15 @@ Function and performance
 =========================================== ==================================================
 Issue                                       Detail
 =========================================== ==================================================
-Mixed-setting symbols on a sample-domain    Symbols ``S - 10`` to ``S - 1`` of a commit that
-commit                                      changes ``DC_EN`` are filtered from samples of both
-                                            settings. The fix (both settings on the straddling
-                                            samples, selected per symbol in zr_win) is not built.
+Mixed-setting symbols on a sample-domain    Symbols ``S - 13`` to ``S - 1`` of a commit that
+commit                                      changes ``DC_EN``, a lane gain, a skew or ``GS_EN``
+                                            are filtered from samples of both settings
+                                            (``top-fe-mixed``, which fails and is listed in
+                                            ``dv/known_issues.txt``). The fix (both settings on
+                                            the straddling samples in a narrow second copy of
+                                            the zr_fe and zr_tr path, selected per symbol in
+                                            zr_win) is not built. Nothing of it is in the RTL or
+                                            the model yet.
 Frequency offsets of plus or minus 2 GHz    Acquired at 52 lanes (17.1 dB output SNR in the
 are not acquired at 8 lanes                 model, 40,000 beats). At 8 lanes
                                             ``top-lock-foe-p2g`` and ``top-lock-foe-m2g`` match
@@ -83,6 +88,15 @@ Y reinit from the DC gains                  The Y reinit in zr_upd builds the Y 
                                             continues from them. zr_mon is not connected, so
                                             the reinit never runs at the top level and its
                                             effect on the output SNR is not measured.
+Gram-Schmidt stage off at reset             ``GS_EN`` resets to 0, so the host must enable the
+                                            orthogonalization. Its clamped outputs are not
+                                            counted, only the lane gain saturations.
+Lost lock does not return after a           In ``top-fe-skew-p`` and ``-m`` an uncorrected skew of
+front-end correction                        0.4 sample left the output near 1.5 dB with constant
+                                            quadrant changes, and a skew correction committed
+                                            later did not bring it back within 6,000 cycles (it
+                                            stayed near 2 dB) without a reacquisition. The tests
+                                            therefore start each case from reset.
 =========================================== ==================================================
 
 Verification
@@ -137,6 +151,25 @@ Y reinit coverage                           Only the unit tests ``upd-reinit-*``
 Long runs                                   The top-level lockstep runs are 2,000 to 12,500
                                             cycles. The convergence target is measured only on
                                             the model.
+Figures from before the front-end stages   The model measurements of doc/results.rst, the
+                                            52-lane lockstep figure and the timing figures were
+                                            taken with ``ZR_LAT_FE`` = 6 and were not run again
+                                            after zr_fe grew to 9 cycles. With the corrections
+                                            at their reset values the samples are the same, but
+                                            the timing loop sees a three cycles longer delay.
+Front-end scoring                           The front-end tests rebuild each symbol from the
+                                            hard bits and the LLR of the amplitude bit, which
+                                            assumes the committed LLR scale. With a scale that
+                                            follows the SNR estimate the rebuild needs that
+                                            scale. Alignment with the transmitted symbols and
+                                            the quadrant per block of 64 symbols use the
+                                            testbench's scoring routine over DPI-C.
+Mixed-setting test, loop settings           For the Gram-Schmidt loop and the timing loop
+                                            settings ``top-fe-mixed`` checks only the symbols
+                                            before ``S``, because a run with the new loop
+                                            setting from the start has another loop state.
+                                            The look-ahead of the filters also reaches symbol
+                                            ``S - 13``, which the test does not capture.
 Accuracy targets                            Target 1 is not measured, because the tap table of
                                             the genetic search does not exist. Targets 3 and 4
                                             are measured on the model only.
@@ -158,6 +191,11 @@ Combinational path in zr_win at 4 lanes     One window element passes from ``tr_
 Window delay in zr_upd                      The 8-cycle delay of the update-lane windows is
                                             about 47,000 flops at 52 lanes. A RAM macro behind a
                                             wrapper would be smaller.
+Front-end timing not rerun                  The lane gain, skew and Gram-Schmidt stages of zr_fe
+                                            were not synthesized. The doc/timing.rst figure of
+                                            zr_fe is from the release before them. The
+                                            Gram-Schmidt cross term forms a 17 by 16 product,
+                                            rounds and saturates in one cycle.
 Timing not closed                           At 4 lanes before placement the zr_mimo tile misses
                                             2,080 ps by 753.7 ps in its first stage and the
                                             zr_upd tile by 235.3 ps on paths from its ports

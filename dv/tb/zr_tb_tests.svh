@@ -222,6 +222,7 @@ task automatic run_test(string name);
     "lock-mrot": test_lock_mrot();
     "lock-slip-scout": test_lock_slip_scout();
     "lock-slip": test_lock_slip();
+    "fe-iq", "fe-skew-p", "fe-skew-m", "fe-gain", "fe-mixed": run_fe_test(name);
     default: begin
       $display("TEST FAIL: no test named %s", name);
       $finish;
