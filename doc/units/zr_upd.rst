@@ -36,8 +36,10 @@ err_yi         in     U x 13       Error Y real
 err_yq         in     U x 13       Error Y imaginary
 err_sb         in     ZR_SB_W      Sideband of the error beat
 err_ep         in     U x 5        Tap epoch of each slot
+err_rung       in     4            Step-ladder rung of the error beat
 csr_upd_msel   in     2            ``log2 m``, the lane average
-csr_upd_step   in     4            ``k``, the step size ``2^-k``
+csr_upd_step   in     4            ``k``, the final step size ``2^-k``
+csr_upd_start  in     4            First step of the step ladder
 csr_upd_freeze in     4            Freeze per filter, bit ``f``
 csr_upd_leak   in     4            Leakage shift, 0 disables leakage
 csr_upd_spike  in     16           Centre spike of the default start set, signed Q0.15
@@ -93,8 +95,19 @@ The slot's term is ``e conj(r)`` as an exact integer with LSB ``2^-19``:
    T_re = EI RI + EQ RQ        (26 bits signed)
    T_im = EQ RI - EI RQ        (26 bits signed)
 
-Each slot brings its own settings (see Settings): ``msel_i``, ``k_i`` and
-``freeze_i``. The slot is in the sum of filter ``f`` when all of these hold:
+Each slot brings its own settings (see Settings): ``msel_i``, ``step_i``,
+``start_i`` and ``freeze_i``. Its step exponent follows the step ladder:
+
+.. code-block:: text
+
+   k_i = min(start_i + r, step_i)
+
+where ``r`` is ``err_rung`` of the beat. After a restart of the ladder in
+zr_err, the step is therefore ``2^-start`` for the first rung and is halved
+after every rung until it reaches ``2^-step``. With ``start >= step``, or
+with the ladder off (``r = 15``), ``k_i = step_i`` throughout.
+
+The slot is in the sum of filter ``f`` when all of these hold:
 
 * the beat has ``vld`` high on ``err_sb``,
 * ``i`` is a multiple of ``U >> msel_i`` (all slots if ``msel_i > log2 U``),
@@ -235,8 +248,8 @@ centre-spike set. The largest count is 170 (168 parts and one host write).
 Settings
 --------
 
-zr_upd keeps active copies of ``m``, ``k``, freeze and leakage, reset to the
-``ZR_RST_*`` values. They switch with the commit marker on ``err_sb``. On a
+zr_upd keeps active copies of ``m``, ``k``, the ladder start, freeze and
+leakage, reset to the ``ZR_RST_*`` values. They switch with the commit marker on ``err_sb``. On a
 beat with ``vld`` and ``cmt`` high and offset ``o``, slot ``i`` uses the
 ``csr_*`` values when ``lane(i) >= o`` and the active copy otherwise, and the
 active copy takes the ``csr_*`` values for the following beats. Because
@@ -247,8 +260,8 @@ Each stage uses the settings that travelled with its beat, so a change of
 
 The spike has its own active copy, loaded from ``csr_upd_spike`` by any
 commit marker on the delayed ``csr_sb``. A reacquisition in the same cycle
-uses the value from before the commit. ``m``, ``k``, freeze and leakage are
-sampled in the cycle the commit beat is on ``err_*``, and the spike in the
+uses the value from before the commit. ``m``, ``k``, the ladder start,
+freeze and leakage are sampled in the cycle the commit beat is on ``err_*``, and the spike in the
 cycle the delayed sideband carries the marker.
 
 Reset

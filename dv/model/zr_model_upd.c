@@ -12,6 +12,7 @@
 typedef struct {
   int msel;
   int step;
+  int start;
   int freeze;
   int leak;
 } upd_cfg;
@@ -131,6 +132,7 @@ void zr_upd_reset(zr_upd *u, zr_tap_bus *taps, zr_upd_host *host) {
   u->taps_off = 0;
   u->active.msel = ZR_RST_MSEL_L(u->lanes);
   u->active.step = ZR_RST_STEP;
+  u->active.start = ZR_RST_START_STEP;
   u->active.freeze = ZR_RST_FREEZE;
   u->active.leak = ZR_RST_LEAK;
 
@@ -167,6 +169,7 @@ static void slot_terms(zr_upd *u, const zr_err_beat *err, const zr_win_beat *win
   if (commit) {
     fresh.msel = cfg->upd_msel;
     fresh.step = cfg->upd_step;
+    fresh.start = cfg->upd_start;
     fresh.freeze = cfg->upd_freeze;
     fresh.leak = cfg->upd_leak;
   }
@@ -175,7 +178,8 @@ static void slot_terms(zr_upd *u, const zr_err_beat *err, const zr_win_beat *win
     int lane = u->slot_lane[i];
     const upd_cfg *s = commit && lane >= err->sb.off ? &fresh : &u->active;
     int every = s->msel > u->log2_upd ? 1 : u->upd_lanes >> s->msel;
-    int shift = 18 - s->msel - s->step;
+    int step = s->start + err->rung < s->step ? s->start + err->rung : s->step;
+    int shift = 18 - s->msel - step;
     pd->ep[i] = err->ep[i];
     if (i == u->upd_lanes - 1) {
       pd->last_ep = err->ep[i];

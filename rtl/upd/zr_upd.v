@@ -15,8 +15,10 @@ module zr_upd (
     err_yq,
     err_sb,
     err_ep,
+    err_rung,
     csr_upd_msel,
     csr_upd_step,
+    csr_upd_start,
     csr_upd_freeze,
     csr_upd_leak,
     csr_upd_spike,
@@ -67,8 +69,10 @@ module zr_upd (
   input wire [ERR_BUS_W-1:0] err_yq;
   input wire [ZR_SB_W-1:0] err_sb;
   input wire [EP_BUS_W-1:0] err_ep;
+  input wire [ZR_RUNG_W-1:0] err_rung;
   input wire [ZR_MSEL_W-1:0] csr_upd_msel;
   input wire [ZR_STEP_W-1:0] csr_upd_step;
+  input wire [ZR_STEP_W-1:0] csr_upd_start;
   input wire [ZR_NFILT-1:0] csr_upd_freeze;
   input wire [ZR_LEAK_W-1:0] csr_upd_leak;
   input wire [ZR_TAP_W-1:0] csr_upd_spike;
@@ -147,6 +151,7 @@ module zr_upd (
   // Active settings
   reg [ZR_MSEL_W-1:0] act_msel;
   reg [ZR_STEP_W-1:0] act_step;
+  reg [ZR_STEP_W-1:0] act_start;
   reg [ZR_NFILT-1:0] act_freeze;
   reg [ZR_LEAK_W-1:0] act_leak;
   reg [ZR_TAP_W-1:0] act_spike;
@@ -159,6 +164,7 @@ module zr_upd (
     if (!rst_n) begin
       act_msel   <= ZR_RST_MSEL[ZR_MSEL_W-1:0];
       act_step   <= ZR_RST_STEP[ZR_STEP_W-1:0];
+      act_start  <= ZR_RST_START_STEP[ZR_STEP_W-1:0];
       act_freeze <= ZR_RST_FREEZE[ZR_NFILT-1:0];
       act_leak   <= ZR_RST_LEAK[ZR_LEAK_W-1:0];
       act_spike  <= ZR_RST_SPIKE[ZR_TAP_W-1:0];
@@ -166,6 +172,7 @@ module zr_upd (
       if (err_cmt) begin
         act_msel   <= csr_upd_msel;
         act_step   <= csr_upd_step;
+        act_start  <= csr_upd_start;
         act_freeze <= csr_upd_freeze;
         act_leak   <= csr_upd_leak;
       end
@@ -207,10 +214,17 @@ module zr_upd (
 
   // Carry the beat's own scaling, leakage and hold down the pipeline
   wire last_new = slot_new[ZR_UPD_LANES-1];
+
+  // Climb the step ladder from the start step to the final step
+  wire [ZR_STEP_W:0] rung_step_a = {1'b0, act_start} + {{(ZR_STEP_W + 1 - ZR_RUNG_W) {1'b0}}, err_rung};
+  wire [ZR_STEP_W:0] rung_step_b = {1'b0, csr_upd_start} + {{(ZR_STEP_W + 1 - ZR_RUNG_W) {1'b0}}, err_rung};
+  wire [ZR_STEP_W-1:0] step_a = (rung_step_a < {1'b0, act_step}) ? rung_step_a[ZR_STEP_W-1:0] : act_step;
+  wire [ZR_STEP_W-1:0] step_b = (rung_step_b < {1'b0, csr_upd_step}) ? rung_step_b[ZR_STEP_W-1:0]
+      : csr_upd_step;
   wire [SHIFT_W-1:0] shift_a = SHIFT_TOP - {{(SHIFT_W - ZR_MSEL_W) {1'b0}}, act_msel}
-      - {{(SHIFT_W - ZR_STEP_W) {1'b0}}, act_step};
+      - {{(SHIFT_W - ZR_STEP_W) {1'b0}}, step_a};
   wire [SHIFT_W-1:0] shift_b = SHIFT_TOP - {{(SHIFT_W - ZR_MSEL_W) {1'b0}}, csr_upd_msel}
-      - {{(SHIFT_W - ZR_STEP_W) {1'b0}}, csr_upd_step};
+      - {{(SHIFT_W - ZR_STEP_W) {1'b0}}, step_b};
 
   reg [SHIFT_W-1:0] s1_shift_a;
   reg [SHIFT_W-1:0] s1_shift_b;

@@ -19,6 +19,7 @@ static void reset_settings(zr_cfg &cfg, int lanes) {
   std::memset(&cfg, 0, sizeof(cfg));
   cfg.upd_msel = ZR_RST_MSEL_L(lanes);
   cfg.upd_step = ZR_RST_STEP;
+  cfg.upd_start = ZR_RST_START_STEP;
   cfg.upd_freeze = ZR_RST_FREEZE;
   cfg.upd_leak = ZR_RST_LEAK;
   cfg.upd_spike = ZR_RST_SPIKE;
@@ -94,6 +95,7 @@ int main(int argc, char **argv) {
   zr_upd_host host = {};
   int scale = 4;
   uint64_t updates = 0, sat_cycles = 0, snapshots = 0, writes = 0, stale = 0, leaks = 0;
+  uint64_t ladder_beats = 0, final_beats = 0;
 
   // Ports by component
   Port<decltype(top->win_xi)> *const window_port[ZR_NCOMP] = {
@@ -105,6 +107,7 @@ int main(int argc, char **argv) {
   auto new_settings = [&]() {
     cfg.upd_msel = int(rng.range(0, log2_slots));
     cfg.upd_step = int(rng.range(0, 15));
+    cfg.upd_start = int(rng.range(0, 15));
     cfg.upd_freeze = rng.chance(0.7) ? 0 : int(rng.bits(ZR_NFILT));
     cfg.upd_leak = rng.chance(0.6) ? 0 : int(rng.range(1, 15));
     cfg.upd_spike = rng.chance(0.5) ? int(rng.range(16384, 32767)) : int(sext(rng.bits(16), 16));
@@ -139,6 +142,11 @@ int main(int argc, char **argv) {
     error.sb = err_line.shift(window.sb);
     error.beat = error.sb.vld ? int64_t(cycle) : -1;
     const std::vector<int> lane_ep = echo.step(taps);
+    if (rng.chance(0.05)) error.rung = int(rng.range(0, 15));
+    if (error.sb.vld) {
+      ladder_beats += cfg.upd_start + error.rung < cfg.upd_step;
+      final_beats += cfg.upd_start + error.rung >= cfg.upd_step;
+    }
     for (int i = 0; i < slots; i++) {
       error.ep[i] = lane_ep[zr_upd_slot_lane(lanes, i)];
       for (int c = 0; c < ZR_NCOMP; c++)
@@ -173,8 +181,10 @@ int main(int argc, char **argv) {
       put(top->err_ep, ZR_EPOCH_W * i, ZR_EPOCH_W, uint64_t(error.ep[i]));
     }
     top->err_sb = pack_sb(error.sb);
+    top->err_rung = error.rung;
     top->csr_upd_msel = cfg.upd_msel;
     top->csr_upd_step = cfg.upd_step;
+    top->csr_upd_start = cfg.upd_start;
     top->csr_upd_freeze = cfg.upd_freeze;
     top->csr_upd_leak = cfg.upd_leak;
     top->csr_upd_spike = uint32_t(cfg.upd_spike) & 0xFFFF;
@@ -264,7 +274,7 @@ int main(int argc, char **argv) {
   top->final();
   zr_upd_free(model);
   if (updates == 0 || source.preloads == 0 || source.reacqs == 0 || sat_cycles == 0 ||
-      stale == 0 || leaks == 0) {
+      stale == 0 || leaks == 0 || ladder_beats == 0 || final_beats == 0) {
     std::printf("upd-model: too little coverage\nTEST FAIL upd-model\n");
     return 1;
   }

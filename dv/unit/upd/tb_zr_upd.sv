@@ -44,6 +44,8 @@ module tb_zr_upd;
   logic [U*ZR_EPOCH_W-1:0] err_ep;
   logic [ZR_MSEL_W-1:0] csr_upd_msel;
   logic [ZR_STEP_W-1:0] csr_upd_step;
+  logic [ZR_STEP_W-1:0] csr_upd_start;
+  logic [ZR_RUNG_W-1:0] err_rung;
   logic [ZR_NFILT-1:0] csr_upd_freeze;
   logic [ZR_LEAK_W-1:0] csr_upd_leak;
   logic [ZR_TAP_W-1:0] csr_upd_spike;
@@ -75,8 +77,10 @@ module tb_zr_upd;
       .err_yq        (err_yq),
       .err_sb        (err_sb),
       .err_ep        (err_ep),
+      .err_rung      (err_rung),
       .csr_upd_msel  (csr_upd_msel),
       .csr_upd_step  (csr_upd_step),
+      .csr_upd_start (csr_upd_start),
       .csr_upd_freeze(csr_upd_freeze),
       .csr_upd_leak  (csr_upd_leak),
       .csr_upd_spike (csr_upd_spike),
@@ -111,6 +115,9 @@ module tb_zr_upd;
   int epoch;
   int act_msel;
   int act_step;
+  int act_start;
+  int rung_mode = 0;
+  int ladder_seen = 0;
   int act_freeze;
   int act_leak;
   int act_spike;
@@ -242,6 +249,7 @@ module tb_zr_upd;
       epoch = 0;
       act_msel = ZR_RST_MSEL;
       act_step = ZR_RST_STEP;
+      act_start = ZR_RST_START_STEP;
       act_freeze = ZR_RST_FREEZE;
       act_leak = ZR_RST_LEAK;
       act_spike = ZR_RST_SPIKE;
@@ -266,10 +274,15 @@ module tb_zr_upd;
     pd.vld = esb[ZR_SB_VLD] && (n - 2 > last_reset_edge);
     for (int i = 0; i < U; i++) begin
       bit use_new;
-      int msel, k, frz;
+      int msel, k, frz, first;
       use_new = cmt && (slot_lane(i) >= int'(esb[ZR_SB_OFF_LSB+:ZR_OFF_W]));
       msel = use_new ? int'(csr_upd_msel) : act_msel;
       k = use_new ? int'(csr_upd_step) : act_step;
+      first = use_new ? int'(csr_upd_start) : act_start;
+      if (first + int'(err_rung) < k) begin
+        k = first + int'(err_rung);
+        if (pd.vld) ladder_seen++;
+      end
       frz = use_new ? int'(csr_upd_freeze) : act_freeze;
       if (i == U - 1) begin
         pd.leak = use_new ? int'(csr_upd_leak) : act_leak;
@@ -299,6 +312,7 @@ module tb_zr_upd;
     if (cmt) begin
       act_msel   = int'(csr_upd_msel);
       act_step   = int'(csr_upd_step);
+      act_start  = int'(csr_upd_start);
       act_freeze = int'(csr_upd_freeze);
       act_leak   = int'(csr_upd_leak);
     end
@@ -540,6 +554,7 @@ module tb_zr_upd;
       if (ep_corrupt != 0 && (rnd() % 5) == 0) ep = ep + rnd_range(1, 31);
       err_ep[ZR_EPOCH_W*i+:ZR_EPOCH_W] = 5'(ep);
     end
+    err_rung = (rung_mode != 0) ? 4'(rnd_range(0, 15)) : 4'hF;
     if (err_mode == 2) tie_sign = -tie_sign;
     csr_snap = 1'b0;
     csr_tap_we = 1'b0;
@@ -594,6 +609,8 @@ module tb_zr_upd;
              bw[narrow], dd[narrow]);
     csr_upd_msel = 2'(ZR_RST_MSEL);
     csr_upd_step = 4'(ZR_RST_STEP);
+    csr_upd_start = 4'(ZR_RST_START_STEP);
+    err_rung = 4'hF;
     csr_upd_freeze = 4'(ZR_RST_FREEZE);
     csr_upd_leak = 4'(ZR_RST_LEAK);
     csr_upd_spike = 16'(ZR_RST_SPIKE);
@@ -615,6 +632,17 @@ module tb_zr_upd;
         run(CMT_GAP);
       end
     end
+    run(30);
+
+    $display("tb_zr_upd: step ladder with random rungs and start steps");
+    rung_mode = 1;
+    for (int first = 0; first < 16; first += 3) begin
+      csr_upd_start = 4'(first);
+      commit(msel_max, rnd_range(0, 15), 0, 0, rnd_range(0, L - 1), 1'b0);
+      run(CMT_GAP);
+    end
+    rung_mode = 0;
+    csr_upd_start = 4'(ZR_RST_START_STEP);
     run(30);
 
     $display("tb_zr_upd: m changes 8 to 1 and 1 to 8 with updates in flight");
@@ -773,7 +801,9 @@ module tb_zr_upd;
         end
       end
     end
+    $display("tb_zr_upd: %0d slot updates on a ladder step", ladder_seen);
     if (narrow_sat_hi == 0 || narrow_sat_lo == 0 || slot_discards == 0 || beat_discards == 0
+        || ladder_seen == 0
         || snaps_moving == 0 || leak_ties == 0 || (tw[narrow] < ZR_TAP_W && host_sats == 0)) begin
       errors++;
       $display("tb_zr_upd: a directed case was not reached");
