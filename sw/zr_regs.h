@@ -96,6 +96,23 @@
 #define ZR_ERR_QAM_THR_HI_RESET 0x00003800u
 #define ZR_ERR_VALUE_MASK 0x0000FFFFu
 
+#define ZR_ERR_AMP 0x150u
+#define ZR_ERR_AMP_SHIFT_SHIFT 0
+#define ZR_ERR_AMP_SHIFT_MASK 0x0000000Fu
+#define ZR_ERR_AMP_RESET 0x0000000Cu
+
+#define ZR_ERR_AMP_TGT 0x154u
+#define ZR_ERR_AMP_TGT_QAM_SHIFT 0
+#define ZR_ERR_AMP_TGT_QAM_MASK 0x0000FFFFu
+#define ZR_ERR_AMP_TGT_QPSK_SHIFT 16
+#define ZR_ERR_AMP_TGT_QPSK_MASK 0xFFFF0000u
+#define ZR_ERR_AMP_TGT_RESET 0x19001100u
+
+#define ZR_ERR_LADDER 0x158u
+#define ZR_ERR_LADDER_RUNG_BEATS_SHIFT 0
+#define ZR_ERR_LADDER_RUNG_BEATS_MASK 0x0000FFFFu
+#define ZR_ERR_LADDER_RESET 0x00000400u
+
 #define ZR_UPD_CTRL 0x160u
 #define ZR_UPD_CTRL_MSEL_SHIFT 0
 #define ZR_UPD_CTRL_MSEL_MASK 0x00000003u
@@ -109,6 +126,11 @@
 #define ZR_UPD_SPIKE 0x164u
 #define ZR_UPD_SPIKE_MASK 0x0000FFFFu
 #define ZR_UPD_SPIKE_RESET 0x00006000u
+
+#define ZR_UPD_LADDER 0x168u
+#define ZR_UPD_LADDER_START_SHIFT 0
+#define ZR_UPD_LADDER_START_MASK 0x0000000Fu
+#define ZR_UPD_LADDER_RESET 0x00000004u
 
 #define ZR_FOE_CTRL 0x170u
 #define ZR_FOE_CTRL_FOE_EN_SHIFT 0
@@ -229,6 +251,14 @@
     ZR_FLAG_SHADOW, ZR_UPD_CTRL_RESET(lanes), 0x0F0F0F03u)                    \
   X(UPD_SPIKE, ZR_UPD_SPIKE, ZR_ACC_RW,                                       \
     ZR_FLAG_SHADOW, ZR_UPD_SPIKE_RESET, ZR_UPD_SPIKE_MASK)                    \
+  X(ERR_AMP, ZR_ERR_AMP, ZR_ACC_RW,                                           \
+    ZR_FLAG_SHADOW, ZR_ERR_AMP_RESET, ZR_ERR_AMP_SHIFT_MASK)                  \
+  X(ERR_AMP_TGT, ZR_ERR_AMP_TGT, ZR_ACC_RW,                                   \
+    ZR_FLAG_SHADOW, ZR_ERR_AMP_TGT_RESET, 0xFFFFFFFFu)                        \
+  X(ERR_LADDER, ZR_ERR_LADDER, ZR_ACC_RW,                                     \
+    ZR_FLAG_SHADOW, ZR_ERR_LADDER_RESET, ZR_ERR_LADDER_RUNG_BEATS_MASK)       \
+  X(UPD_LADDER, ZR_UPD_LADDER, ZR_ACC_RW,                                     \
+    ZR_FLAG_SHADOW, ZR_UPD_LADDER_RESET, ZR_UPD_LADDER_START_MASK)            \
   X(FOE_CTRL, ZR_FOE_CTRL, ZR_ACC_RW,                                         \
     ZR_FLAG_SHADOW, ZR_FOE_CTRL_RESET, 0x000F0F01u)                           \
   X(CPR_CTRL, ZR_CPR_CTRL, ZR_ACC_RW,                                         \

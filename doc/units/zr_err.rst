@@ -7,6 +7,12 @@ where ``U = ZR_UPD_LANES = min(8, L)``. Each slot and polarization gets one
 complex error in Q2.10. The error is CMA for a committed number of beats after
 a start, and radius-directed (RDE) after that.
 
+Every radius is offset by an amplitude loop of each output, which holds the
+signal part of the equalizer output at the nominal constellation size at any
+SNR. zr_err also counts the rungs of the step ladder, with which zr_upd
+starts with a large step and reduces it after every committed number of
+beats.
+
 Ports
 -----
 
@@ -30,6 +36,10 @@ csr_qam_r2b    in     16           Middle 16QAM radius squared, unsigned Q2.14
 csr_qam_r2c    in     16           Outer 16QAM radius squared, unsigned Q2.14
 csr_qam_thr_lo in     16           Threshold between inner and middle ring, unsigned Q2.14
 csr_qam_thr_hi in     16           Threshold between middle and outer ring, unsigned Q2.14
+csr_amp_shift  in     4            Amplitude loop gain ``2^-s``, 0 turns the loop off
+csr_amp_qam    in     16           Amplitude target for 16QAM, unsigned Q2.14
+csr_amp_qpsk   in     16           Amplitude target for QPSK, unsigned Q2.14
+csr_rung_beats in     16           Valid beats per rung of the step ladder, 0 is off
 err_xi         out    U x 13       Error X real, slot ``i`` at ``[13i +: 13]``, Q2.10
 err_xq         out    U x 13       Error X imaginary
 err_yi         out    U x 13       Error Y real
@@ -37,6 +47,7 @@ err_yq         out    U x 13       Error Y imaginary
 err_sb         out    ZR_SB_W      ``mimo_sb`` of the same beat
 err_ep         out    U x 5        Tap epoch of each slot, slot ``i`` at ``[5i +: 5]``
 err_rde        out    1            The beat on ``err_*`` was computed in RDE mode
+err_rung       out    4            Step-ladder rung of the beat on ``err_*``
 ============== ====== ============ ==============================================
 
 Update slots
@@ -90,14 +101,97 @@ rounding.
    outer of the two radii. The tests are applied in the order given, so
    ``thr_lo > thr_hi`` is legal and selects ``qam_r2c`` for every power at
    or above ``thr_lo``.
-3. Distance: ``D = 16 R2 - P``, signed, 25 bits, LSB ``2^-18``.
+3. Distance: ``D = 16 R2 + A_p - P``, signed, 25 bits, LSB ``2^-18``, where
+   ``A_p`` is the radius offset of output ``p`` from the amplitude loop.
 4. Product: ``EI = ZI D`` and ``EQ = ZQ D``, signed, 37 bits, LSB ``2^-27``.
 5. Rounding: ``e = sat13((E + 2^16) >>> 17)``, which rounds half up to Q2.10.
    ``sat13`` clamps to -4096 .. 4095.
 
-The result is ``e_p = z_p (R^2 - |z_p|^2)`` in Q2.10, and ``err_xi``,
+The result is ``e_p = z_p (R^2 + a_p - |z_p|^2)`` in Q2.10, and ``err_xi``,
 ``err_xq``, ``err_yi``, ``err_yq`` carry ``EI`` and ``EQ`` of X and Y after
 rounding.
+
+Amplitude loop
+--------------
+
+With noise on the output, the CMA and RDE errors balance at an output whose
+signal part is smaller than the radii describe, because the noise adds to
+``|z|^2`` on every ring. With the nearest-radius test at low SNR most
+symbols then fall inside the inner ring, whose error pulls them further in,
+and the output settles at about a third of its size at 14 dB and below.
+The slicer of zr_dmap and the metric of zr_cpr assume the nominal levels, so
+both need the signal part at its nominal size.
+
+Each output therefore has a loop that estimates the size of its signal part
+blindly from the second and fourth moments of ``|z|^2`` and offsets every
+radius until that size is right. For a constellation with kurtosis
+``kappa = E|s|^4 / (E|s|^2)^2`` (1.32 for 16QAM, 1 for QPSK) plus circular
+Gaussian noise,
+
+.. math::
+
+   2 M_2^2 - M_4 = (2 - \kappa) S^2
+
+where ``M_2`` and ``M_4`` are the means of ``|z|^2`` and ``|z|^4`` and ``S``
+is the power of the signal part. The noise terms cancel exactly, so the
+estimate holds at every SNR. The target ``T`` is ``(2 - kappa) S^2`` at the
+nominal power, 17/64 for 16QAM (4352 in Q2.14) and 25/64 for QPSK (6400).
+The loop integrates ``T - (2 M_2^2 - M_4)`` into a radius offset ``a_p``
+that is added to every radius of the output, in CMA and in RDE and for both
+formats.
+
+The loop of output ``p`` works on the powers ``P`` of its ``U`` slots in
+integers as follows. ``>>`` is an arithmetic shift right, ``u = log2 U``.
+
+1. Moments of the beat: ``Q_i = P_i >> 8`` (16 bits, LSB ``2^-10``),
+   ``S2 = sum Q_i`` and ``S4 = sum Q_i^2``.
+2. Power average: ``M2 <- M2 + (((S2 << 8) >> u) - M2) >> 4``, 24 bits, LSB
+   ``2^-18``. On a restart beat ``M2 <- (S2 << 8) >> u``.
+3. Square: ``M2SQ <- (M2 >> 8)^2``, LSB ``2^-20``, taken every cycle from the
+   ``M2`` of the cycle before.
+4. Moment error: ``E = (T << 6) - 2 M2SQ + (S4 >> u)``, LSB ``2^-20``.
+5. Integration: ``ACC <- sat40(ACC + (E << (20 - s)))``, where ``s`` is
+   ``csr_amp_shift`` and ``sat40`` clamps to ``-2^39 .. 2^39 - 1``. On a
+   restart beat, and on every beat with ``s = 0``, ``ACC <- 0``.
+6. Offset: ``A_p = ACC >> 22``, 18 bits signed, LSB ``2^-18``, which limits
+   ``a_p`` to plus or minus 0.5.
+
+Steps 2 to 5 act only on valid beats and hold their registers otherwise.
+The stages of the loop are fixed, so a beat's own data reaches ``A_p``
+late.
+
+===== ================================================================
+Cycle Register written at the end of the cycle, for the beat whose
+      power is in stage 2 in cycle 0
+===== ================================================================
+0     ``Q_i``, ``Q_i^2``, valid, restart, ``s`` and ``T`` of the beat
+1     ``S2`` and ``S4``
+2     ``M2`` (step 2) and ``E`` (step 4, with the ``M2SQ`` of cycle 2)
+3     ``ACC`` (step 5)
+===== ================================================================
+
+``M2SQ`` is written in every cycle. A beat in stage 2 in cycle ``t`` uses
+``A_p`` as it is in cycle ``t``, so it sees the data of the beats up to the
+one four beats earlier. ``s`` and ``T`` travel with the beat, ``T`` chosen
+by the beat's format (the committed format on a commit beat).
+
+Step ladder
+-----------
+
+A second counter pair gives each beat a rung ``r`` (0 to 15) that zr_upd
+turns into its step size (see the zr_upd chapter). The rung counter and a
+16-bit beat counter are handled in stage 3 with the mode ladder:
+
+1. A restart beat (as in Mode ladder) sees rung 0 and beat count 0.
+2. The beat's rung on ``err_rung`` is 15 when the beat's ``rung_beats``
+   ``R`` is 0, and the rung count otherwise.
+3. After a valid beat whose rung count is below 15, the beat count is
+   incremented, and when it reaches ``R`` the rung count is incremented and
+   the beat count cleared. At rung 15 both hold.
+
+After reset, a reacquisition and a format change you therefore get ``R``
+beats on each of rungs 0 to 14, and rung 15 from then on. ``err_rung`` is
+delayed with the data like ``err_rde``.
 
 Pipeline
 --------
@@ -110,7 +204,8 @@ Stage Content of the register at its output
 ===== ================================================================
 1     Gathered slots, sideband and slot epochs
 2     ``P`` of each slot and polarization
-3     ``D``, after the commit select, the mode and the radius select
+3     ``D``, after the commit select, the mode, the radius select and
+      the amplitude offset
 4     Partial products of ``ZI D`` and ``ZQ D``
 5     Rounded and saturated ``e`` on ``err_*``
 ===== ================================================================
@@ -143,6 +238,9 @@ radii.
 
 ``err_rde`` is high for the beats computed in RDE mode.
 
+The rung counters of the step ladder and the amplitude loop restart on the
+same beats as ``n``.
+
 Settings
 --------
 
@@ -158,6 +256,9 @@ Format             Slot ``i`` uses ``csr_fmt`` when ``lane(i) >= o``, and the
                    active copy otherwise
 Radii, thresholds  Per slot, by the same rule as the format
 CMA length         The whole beat uses ``csr_cma_beats``
+Amplitude loop     The whole beat uses ``csr_amp_shift`` and the target of
+                   ``csr_fmt``, ``csr_amp_qam`` and ``csr_amp_qpsk``
+Rung length        The whole beat uses ``csr_rung_beats``
 ================== ===========================================================
 
 After the commit beat the active copy holds the ``csr_*`` values, and every
@@ -173,9 +274,10 @@ the shadow bank covers.
 Reset
 -----
 
-``rst_n`` clears the ladder counter, the active settings (to their reset
-values), the sideband and the slot epochs in every stage. The data registers
-are not reset.
+``rst_n`` clears the ladder counters, the amplitude loop (``M2``, ``M2SQ``,
+``E``, ``ACC`` and its stage registers), the active settings (to their reset
+values), the sideband, the rungs and the slot epochs in every stage. The data
+registers of the error path are not reset.
 
 Checks
 ------
@@ -199,8 +301,15 @@ test-err-l4         Slot map at 4 lanes, random beats over the full Q2.9
                     exactly on both thresholds and one LSB of the threshold
                     away, and ladders of 5, 9 and 1 CMA beats after a
                     reacquisition and after a format change, with invalid
-                    beats in between
+                    beats in between. Amplitude and rung settings stay at
+                    their reset values (the model tests below cover them)
 test-err-l8         The same at 8 lanes
 test-err-l52        The same at 52 lanes, and the slot map 0, 7, 15, 22, 29,
                     36, 44, 51
+test-err-model-l4   Every output against the C model in every cycle at 4
+                    lanes, with random commits of every setting, amplitude
+                    loop gains 0 to 15 and random targets. Fails unless
+                    the offset was seen at both limits and between them, and
+                    a beat was seen on a middle rung
+test-err-model-l8   The same at 8 lanes
 =================== =========================================================

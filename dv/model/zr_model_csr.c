@@ -24,8 +24,12 @@ enum {
   REG_TR_SYN = 0x124,
   REG_ERR_CMA_BEATS = 0x130,
   REG_ERR_QAM_THR_HI = 0x14C,
+  REG_ERR_AMP = 0x150,
+  REG_ERR_AMP_TGT = 0x154,
+  REG_ERR_LADDER = 0x158,
   REG_UPD_CTRL = 0x160,
   REG_UPD_SPIKE = 0x164,
+  REG_UPD_LADDER = 0x168,
   REG_FOE_CTRL = 0x170,
   REG_CPR_CTRL = 0x180,
   REG_DMAP_CTRL = 0x190,
@@ -89,6 +93,10 @@ enum {
   SH_DMAP_CTRL,
   SH_CMT_IDX_LO,
   SH_CMT_IDX_HI,
+  SH_ERR_AMP,
+  SH_ERR_AMP_TGT,
+  SH_ERR_LADDER,
+  SH_UPD_LADDER,
   SH_COUNT
 };
 
@@ -106,6 +114,8 @@ static const struct {
     {REG_FOE_CTRL, 0x000F0F01u},  {REG_CPR_CTRL, 0x0000FF01u},
     {REG_DMAP_CTRL, 0x000000FFu}, {REG_CMT_IDX_LO, 0xFFFFFFFFu},
     {REG_CMT_IDX_HI, 0xFFFFFFFFu},
+    {REG_ERR_AMP, 0x0000000Fu},   {REG_ERR_AMP_TGT, 0xFFFFFFFFu},
+    {REG_ERR_LADDER, 0x0000FFFFu}, {REG_UPD_LADDER, 0x0000000Fu},
 };
 
 /* A transfer accepted in the access phase, applied at its edge */
@@ -191,6 +201,11 @@ static void drive_cfg(const zr_csr *u, zr_cfg *cfg) {
   cfg->upd_freeze = (int)field(s[SH_UPD_CTRL], 16, ZR_NFILT);
   cfg->upd_leak = (int)field(s[SH_UPD_CTRL], 24, ZR_LEAK_W);
   cfg->upd_spike = (int)field(s[SH_UPD_SPIKE], 0, ZR_TAP_W);
+  cfg->amp_shift = (int)field(s[SH_ERR_AMP], 0, ZR_AMP_SHIFT_W);
+  cfg->amp_qam = (int)field(s[SH_ERR_AMP_TGT], 0, ZR_AMP_TGT_W);
+  cfg->amp_qpsk = (int)field(s[SH_ERR_AMP_TGT], 16, ZR_AMP_TGT_W);
+  cfg->rung_beats = (int)field(s[SH_ERR_LADDER], 0, ZR_RUNG_BEATS_W);
+  cfg->upd_start = (int)field(s[SH_UPD_LADDER], 0, ZR_STEP_W);
   cfg->foe_en = (int)field(s[SH_FOE_CTRL], 0, 1);
   cfg->foe_avg = (int)field(s[SH_FOE_CTRL], 8, ZR_FOE_AVG_W);
   cfg->foe_alpha = (int)field(s[SH_FOE_CTRL], 16, ZR_FOE_ALPHA_W);
@@ -222,6 +237,10 @@ void zr_csr_reset(zr_csr *u, zr_csr_out *out) {
   u->shadow[SH_UPD_CTRL] = (uint32_t)ZR_RST_MSEL_L(lanes) | ZR_RST_STEP << 8 |
                            ZR_RST_FREEZE << 16 | ZR_RST_LEAK << 24;
   u->shadow[SH_UPD_SPIKE] = ZR_RST_SPIKE;
+  u->shadow[SH_ERR_AMP] = ZR_RST_AMP_SHIFT;
+  u->shadow[SH_ERR_AMP_TGT] = ZR_RST_AMP_QAM | (uint32_t)ZR_RST_AMP_QPSK << 16;
+  u->shadow[SH_ERR_LADDER] = ZR_RST_RUNG_BEATS;
+  u->shadow[SH_UPD_LADDER] = ZR_RST_START_STEP;
   u->shadow[SH_FOE_CTRL] = ZR_RST_FOE_EN | ZR_RST_FOE_AVG << 8 | ZR_RST_FOE_ALPHA << 16;
   u->shadow[SH_CPR_CTRL] = ZR_RST_CPR_EN | ZR_RST_SLIP_THR << 8;
   u->shadow[SH_DMAP_CTRL] = ZR_RST_LLR_SCALE;

@@ -5,6 +5,10 @@
 #include "zr_model_int.h"
 
 #define LADDER_MAX 65535
+#define RUNG_MAX 15
+#define AMP_AVG 4
+#define AMP_FRAC 22
+#define AMP_LIMIT ((int64_t)1 << 39)
 
 typedef struct {
   int fmt;
@@ -16,7 +20,29 @@ typedef struct {
   int qam_r2c;
   int qam_thr_lo;
   int qam_thr_hi;
+  int amp_shift;
+  int amp_qam;
+  int amp_qpsk;
+  int rung_beats;
 } err_cfg;
+
+/* Amplitude loop registers of one polarization */
+typedef struct {
+  int64_t q_sum;
+  int64_t q_sq_sum;
+  int64_t m2;
+  int64_t m2_sq;
+  int64_t amp_err;
+  int64_t alpha;
+} amp_pol;
+
+/* Beat state in the amplitude pipeline */
+typedef struct {
+  int vld;
+  int restart;
+  int shift;
+  int target;
+} amp_beat;
 
 struct zr_err {
   int lanes;
@@ -24,6 +50,12 @@ struct zr_err {
   int slot_lane[ZR_MAX_UPD];
   err_cfg active;
   int count;
+  int rung;
+  int rung_count;
+  int64_t q[2][ZR_MAX_UPD];
+  int64_t q_sq[2][ZR_MAX_UPD];
+  amp_beat a3, a4, a5;
+  amp_pol amp[2];
   zr_pipe pipe;
 };
 
@@ -53,6 +85,18 @@ void zr_err_reset(zr_err *u) {
   idle.beat = -1;
   zr_pipe_clear(&u->pipe, &idle);
   u->count = 0;
+  u->rung = 0;
+  u->rung_count = 0;
+  memset(u->q, 0, sizeof(u->q));
+  memset(u->q_sq, 0, sizeof(u->q_sq));
+  memset(&u->a3, 0, sizeof(u->a3));
+  memset(&u->a4, 0, sizeof(u->a4));
+  memset(&u->a5, 0, sizeof(u->a5));
+  memset(u->amp, 0, sizeof(u->amp));
+  u->active.amp_shift = ZR_RST_AMP_SHIFT;
+  u->active.amp_qam = ZR_RST_AMP_QAM;
+  u->active.amp_qpsk = ZR_RST_AMP_QPSK;
+  u->active.rung_beats = ZR_RST_RUNG_BEATS;
   u->active.fmt = ZR_RST_FMT;
   u->active.cma_beats = ZR_RST_CMA_BEATS;
   u->active.cma_r2 = ZR_RST_CMA_R2;
@@ -74,6 +118,66 @@ static void shadow(const zr_cfg *cfg, err_cfg *e) {
   e->qam_r2c = cfg->qam_r2c;
   e->qam_thr_lo = cfg->qam_thr_lo;
   e->qam_thr_hi = cfg->qam_thr_hi;
+  e->amp_shift = cfg->amp_shift;
+  e->amp_qam = cfg->amp_qam;
+  e->amp_qpsk = cfg->amp_qpsk;
+  e->rung_beats = cfg->rung_beats;
+}
+
+/* Offset of the radii on the power grid, from the loop accumulator */
+static int64_t amp_offset(const amp_pol *a) { return a->alpha >> AMP_FRAC; }
+
+int zr_err_amp_offset(const zr_err *u, int pol) { return (int)amp_offset(&u->amp[pol]); }
+
+/* Advance the amplitude pipeline by one beat */
+static void amp_advance(zr_err *u, const amp_beat *in, int64_t q[2][ZR_MAX_UPD],
+                        int64_t q_sq[2][ZR_MAX_UPD]) {
+  int log2u = 0;
+  while ((1 << log2u) < u->upd_lanes) log2u++;
+
+  for (int pol = 0; pol < 2; pol++) {
+    amp_pol *a = &u->amp[pol];
+
+    /* Update the offset from the beat in stage 5 */
+    if (u->a5.vld) {
+      if (u->a5.restart || !u->a5.shift) {
+        a->alpha = 0;
+      } else {
+        int64_t next = a->alpha + a->amp_err * ((int64_t)1 << (20 - u->a5.shift));
+        a->alpha = next >= AMP_LIMIT ? AMP_LIMIT - 1 : next < -AMP_LIMIT ? -AMP_LIMIT : next;
+      }
+    }
+
+    /* Form the moment error of the beat in stage 4 */
+    int64_t target = (int64_t)u->a4.target << 6;
+    int64_t err = target - 2 * a->m2_sq + (a->q_sq_sum >> log2u);
+
+    /* Average the power of the beat in stage 4 */
+    int64_t m2_next = a->m2;
+    if (u->a4.vld) {
+      int64_t mean = (a->q_sum << 8) >> log2u;
+      m2_next = u->a4.restart ? mean : a->m2 + ((mean - a->m2) >> AMP_AVG);
+    }
+    int64_t m2_top = a->m2 >> 8;
+    a->m2_sq = m2_top * m2_top;
+    a->m2 = m2_next;
+    a->amp_err = err;
+
+    /* Sum the slot moments of the beat in stage 3 */
+    int64_t sum = 0, sum_sq = 0;
+    for (int i = 0; i < u->upd_lanes; i++) {
+      sum += u->q[pol][i];
+      sum_sq += u->q_sq[pol][i];
+    }
+    a->q_sum = sum;
+    a->q_sq_sum = sum_sq;
+  }
+
+  u->a5 = u->a4;
+  u->a4 = u->a3;
+  u->a3 = *in;
+  memcpy(u->q, q, sizeof(u->q));
+  memcpy(u->q_sq, q_sq, sizeof(u->q_sq));
 }
 
 static int radius(const err_cfg *s, int rde, int64_t pow) {
@@ -100,9 +204,17 @@ void zr_err_step(zr_err *u, const zr_sym_beat *in, const zr_cfg *cfg,
   int commit = in->sb.vld && in->sb.cmt;
   err_cfg next = u->active;
   if (commit) shadow(cfg, &next);
-  if (in->sb.vld && (in->sb.reacq || (commit && next.fmt != u->active.fmt))) u->count = 0;
+  int restart = in->sb.vld && (in->sb.reacq || (commit && next.fmt != u->active.fmt));
+  if (restart) {
+    u->count = 0;
+    u->rung = 0;
+    u->rung_count = 0;
+  }
   int rde = u->count >= next.cma_beats;
   res.rde = rde;
+  res.rung = next.rung_beats ? u->rung : RUNG_MAX;
+  int64_t offset[2] = {amp_offset(&u->amp[0]), amp_offset(&u->amp[1])};
+  int64_t q[2][ZR_MAX_UPD], q_sq[2][ZR_MAX_UPD];
 
   /* Compute each slot's error */
   for (int i = 0; i < u->upd_lanes; i++) {
@@ -113,13 +225,26 @@ void zr_err_step(zr_err *u, const zr_sym_beat *in, const zr_cfg *cfg,
       int zi = in->v[2 * pol][lane];
       int zq = in->v[2 * pol + 1][lane];
       int64_t pow = (int64_t)zi * zi + (int64_t)zq * zq;
-      int64_t dist = 16 * (int64_t)radius(s, rde, pow) - pow;
+      int64_t dist = 16 * (int64_t)radius(s, rde, pow) + offset[pol] - pow;
+      q[pol][i] = pow >> 8;
+      q_sq[pol][i] = q[pol][i] * q[pol][i];
       res.e[2 * pol][i] = error(zi, dist);
       res.e[2 * pol + 1][i] = error(zq, dist);
     }
   }
 
   if (in->sb.vld && u->count < LADDER_MAX) u->count++;
+  if (in->sb.vld && u->rung < RUNG_MAX) {
+    if (u->rung_count + 1 >= next.rung_beats) {
+      u->rung++;
+      u->rung_count = 0;
+    } else {
+      u->rung_count++;
+    }
+  }
+  amp_beat beat = {in->sb.vld, restart, next.amp_shift,
+                   next.fmt == ZR_FMT_QPSK ? next.amp_qpsk : next.amp_qam};
+  amp_advance(u, &beat, q, q_sq);
   u->active = next;
   zr_pipe_shift(&u->pipe, &res, out);
 }

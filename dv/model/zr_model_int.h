@@ -34,6 +34,11 @@ typedef struct {
   int qam_r2c;
   int qam_thr_lo;
   int qam_thr_hi;
+  int amp_shift;
+  int amp_qam;
+  int amp_qpsk;
+  int rung_beats;
+  int upd_start;
   int upd_msel;
   int upd_step;
   int upd_freeze;
@@ -85,6 +90,7 @@ typedef struct {
   int16_t e[ZR_NCOMP][ZR_MAX_UPD];
   int ep[ZR_MAX_UPD];
   int rde;
+  int rung;
 } zr_err_beat;
 
 /* Tap register as seen on upd_taps */
@@ -187,6 +193,7 @@ void zr_err_reset(zr_err *u);
 void zr_err_step(zr_err *u, const zr_sym_beat *in, const zr_cfg *cfg,
                  zr_err_beat *out);
 int zr_upd_slot_lane(int lanes, int slot);
+int zr_err_amp_offset(const zr_err *u, int pol);
 
 /* zr_upd */
 typedef struct zr_upd zr_upd;

@@ -36,6 +36,11 @@ module zr_csr (
     csr_upd_freeze,
     csr_upd_leak,
     csr_upd_spike,
+    csr_amp_shift,
+    csr_amp_qam,
+    csr_amp_qpsk,
+    csr_rung_beats,
+    csr_upd_start,
     csr_foe_en,
     csr_foe_avg,
     csr_foe_alpha,
@@ -175,6 +180,11 @@ module zr_csr (
   output wire [ZR_NFILT-1:0] csr_upd_freeze;
   output wire [ZR_LEAK_W-1:0] csr_upd_leak;
   output wire [ZR_TAP_W-1:0] csr_upd_spike;
+  output wire [ZR_AMP_SHIFT_W-1:0] csr_amp_shift;
+  output wire [ZR_AMP_TGT_W-1:0] csr_amp_qam;
+  output wire [ZR_AMP_TGT_W-1:0] csr_amp_qpsk;
+  output wire [ZR_RUNG_BEATS_W-1:0] csr_rung_beats;
+  output wire [ZR_STEP_W-1:0] csr_upd_start;
   output wire csr_foe_en;
   output wire [ZR_FOE_AVG_W-1:0] csr_foe_avg;
   output wire [ZR_FOE_ALPHA_W-1:0] csr_foe_alpha;
@@ -473,6 +483,11 @@ module zr_csr (
       .csr_upd_freeze(csr_upd_freeze),
       .csr_upd_leak(csr_upd_leak),
       .csr_upd_spike(csr_upd_spike),
+      .csr_amp_shift(csr_amp_shift),
+      .csr_amp_qam(csr_amp_qam),
+      .csr_amp_qpsk(csr_amp_qpsk),
+      .csr_rung_beats(csr_rung_beats),
+      .csr_upd_start(csr_upd_start),
       .csr_foe_en(csr_foe_en),
       .csr_foe_avg(csr_foe_avg),
       .csr_foe_alpha(csr_foe_alpha),

@@ -31,6 +31,11 @@ module zr_csr_bank (
     csr_upd_freeze,
     csr_upd_leak,
     csr_upd_spike,
+    csr_amp_shift,
+    csr_amp_qam,
+    csr_amp_qpsk,
+    csr_rung_beats,
+    csr_upd_start,
     csr_foe_en,
     csr_foe_avg,
     csr_foe_alpha,
@@ -60,6 +65,11 @@ module zr_csr_bank (
   localparam [WORD_W-1:0] REG_ERR_QAM_THR_HI = 10'h053;
   localparam [WORD_W-1:0] REG_UPD_CTRL = 10'h058;
   localparam [WORD_W-1:0] REG_UPD_SPIKE = 10'h059;
+  localparam [WORD_W-1:0] REG_ERR_AMP = 10'h054;
+  localparam [WORD_W-1:0] REG_ERR_AMP_TGT = 10'h055;
+  localparam [WORD_W-1:0] REG_ERR_LADDER = 10'h056;
+  localparam [WORD_W-1:0] REG_UPD_LADDER = 10'h05A;
+  localparam integer AMP_QPSK_LSB = 16;
   localparam [WORD_W-1:0] REG_FOE_CTRL = 10'h05C;
   localparam [WORD_W-1:0] REG_CPR_CTRL = 10'h060;
   localparam [WORD_W-1:0] REG_DMAP_CTRL = 10'h064;
@@ -101,6 +111,11 @@ module zr_csr_bank (
   localparam [ZR_NFILT-1:0] RST_FREEZE = ZR_RST_FREEZE[ZR_NFILT-1:0];
   localparam [ZR_LEAK_W-1:0] RST_LEAK = ZR_RST_LEAK[ZR_LEAK_W-1:0];
   localparam [ZR_TAP_W-1:0] RST_SPIKE = ZR_RST_SPIKE[ZR_TAP_W-1:0];
+  localparam [ZR_AMP_SHIFT_W-1:0] RST_AMP_SHIFT = ZR_RST_AMP_SHIFT[ZR_AMP_SHIFT_W-1:0];
+  localparam [ZR_AMP_TGT_W-1:0] RST_AMP_QAM = ZR_RST_AMP_QAM[ZR_AMP_TGT_W-1:0];
+  localparam [ZR_AMP_TGT_W-1:0] RST_AMP_QPSK = ZR_RST_AMP_QPSK[ZR_AMP_TGT_W-1:0];
+  localparam [ZR_RUNG_BEATS_W-1:0] RST_RUNG_BEATS = ZR_RST_RUNG_BEATS[ZR_RUNG_BEATS_W-1:0];
+  localparam [ZR_STEP_W-1:0] RST_START_STEP = ZR_RST_START_STEP[ZR_STEP_W-1:0];
   localparam [ZR_FOE_AVG_W-1:0] RST_FOE_AVG = ZR_RST_FOE_AVG[ZR_FOE_AVG_W-1:0];
   localparam [ZR_FOE_ALPHA_W-1:0] RST_FOE_ALPHA = ZR_RST_FOE_ALPHA[ZR_FOE_ALPHA_W-1:0];
   localparam [ZR_SLIP_THR_W-1:0] RST_SLIP_THR = ZR_RST_SLIP_THR[ZR_SLIP_THR_W-1:0];
@@ -141,6 +156,11 @@ module zr_csr_bank (
   output wire [ZR_NFILT-1:0] csr_upd_freeze;
   output wire [ZR_LEAK_W-1:0] csr_upd_leak;
   output wire [ZR_TAP_W-1:0] csr_upd_spike;
+  output wire [ZR_AMP_SHIFT_W-1:0] csr_amp_shift;
+  output wire [ZR_AMP_TGT_W-1:0] csr_amp_qam;
+  output wire [ZR_AMP_TGT_W-1:0] csr_amp_qpsk;
+  output wire [ZR_RUNG_BEATS_W-1:0] csr_rung_beats;
+  output wire [ZR_STEP_W-1:0] csr_upd_start;
   output wire csr_foe_en;
   output wire [ZR_FOE_AVG_W-1:0] csr_foe_avg;
   output wire [ZR_FOE_ALPHA_W-1:0] csr_foe_alpha;
@@ -169,6 +189,11 @@ module zr_csr_bank (
   reg  [      ZR_NFILT-1:0] freeze_q;
   reg  [     ZR_LEAK_W-1:0] leak_q;
   reg  [      ZR_TAP_W-1:0] spike_q;
+  reg  [ZR_AMP_SHIFT_W-1:0] amp_shift_q;
+  reg  [  ZR_AMP_TGT_W-1:0] amp_qam_q;
+  reg  [  ZR_AMP_TGT_W-1:0] amp_qpsk_q;
+  reg  [ZR_RUNG_BEATS_W-1:0] rung_beats_q;
+  reg  [     ZR_STEP_W-1:0] upd_start_q;
   reg                       foe_en_q;
   reg  [  ZR_FOE_AVG_W-1:0] foe_avg_q;
   reg  [ZR_FOE_ALPHA_W-1:0] foe_alpha_q;
@@ -236,6 +261,19 @@ module zr_csr_bank (
       REG_UPD_SPIKE: begin
         bank_word[ZR_TAP_W-1:0] = spike_q;
       end
+      REG_ERR_AMP: begin
+        bank_word[ZR_AMP_SHIFT_W-1:0] = amp_shift_q;
+      end
+      REG_ERR_AMP_TGT: begin
+        bank_word[ZR_AMP_TGT_W-1:0]               = amp_qam_q;
+        bank_word[AMP_QPSK_LSB+:ZR_AMP_TGT_W] = amp_qpsk_q;
+      end
+      REG_ERR_LADDER: begin
+        bank_word[ZR_RUNG_BEATS_W-1:0] = rung_beats_q;
+      end
+      REG_UPD_LADDER: begin
+        bank_word[ZR_STEP_W-1:0] = upd_start_q;
+      end
       REG_FOE_CTRL: begin
         bank_word[0]                             = foe_en_q;
         bank_word[FOE_AVG_LSB+:ZR_FOE_AVG_W]     = foe_avg_q;
@@ -283,6 +321,11 @@ module zr_csr_bank (
       freeze_q     <= RST_FREEZE;
       leak_q       <= RST_LEAK;
       spike_q      <= RST_SPIKE;
+      amp_shift_q  <= RST_AMP_SHIFT;
+      amp_qam_q    <= RST_AMP_QAM;
+      amp_qpsk_q   <= RST_AMP_QPSK;
+      rung_beats_q <= RST_RUNG_BEATS;
+      upd_start_q  <= RST_START_STEP;
       foe_en_q     <= RST_FOE_EN;
       foe_avg_q    <= RST_FOE_AVG;
       foe_alpha_q  <= RST_FOE_ALPHA;
@@ -340,6 +383,19 @@ module zr_csr_bank (
         REG_UPD_SPIKE: begin
           spike_q <= write_word[ZR_TAP_W-1:0];
         end
+        REG_ERR_AMP: begin
+          amp_shift_q <= write_word[ZR_AMP_SHIFT_W-1:0];
+        end
+        REG_ERR_AMP_TGT: begin
+          amp_qam_q  <= write_word[ZR_AMP_TGT_W-1:0];
+          amp_qpsk_q <= write_word[AMP_QPSK_LSB+:ZR_AMP_TGT_W];
+        end
+        REG_ERR_LADDER: begin
+          rung_beats_q <= write_word[ZR_RUNG_BEATS_W-1:0];
+        end
+        REG_UPD_LADDER: begin
+          upd_start_q <= write_word[ZR_STEP_W-1:0];
+        end
         REG_FOE_CTRL: begin
           foe_en_q    <= write_word[0];
           foe_avg_q   <= write_word[FOE_AVG_LSB+:ZR_FOE_AVG_W];
@@ -381,6 +437,11 @@ module zr_csr_bank (
   assign csr_upd_freeze = freeze_q;
   assign csr_upd_leak = leak_q;
   assign csr_upd_spike = spike_q;
+  assign csr_amp_shift = amp_shift_q;
+  assign csr_amp_qam = amp_qam_q;
+  assign csr_amp_qpsk = amp_qpsk_q;
+  assign csr_rung_beats = rung_beats_q;
+  assign csr_upd_start = upd_start_q;
   assign csr_foe_en = foe_en_q;
   assign csr_foe_avg = foe_avg_q;
   assign csr_foe_alpha = foe_alpha_q;

@@ -1,1 +1,2 @@
+rtl/err/zr_err_amp.v
 rtl/err/zr_err.v

@@ -18,13 +18,18 @@ module zr_err (
     csr_qam_r2c,
     csr_qam_thr_lo,
     csr_qam_thr_hi,
+    csr_amp_shift,
+    csr_amp_qam,
+    csr_amp_qpsk,
+    csr_rung_beats,
     err_xi,
     err_xq,
     err_yi,
     err_yq,
     err_sb,
     err_ep,
-    err_rde
+    err_rde,
+    err_rung
 );
 
   `include "zr_params.vh"
@@ -49,6 +54,10 @@ module zr_err (
   localparam signed [RND_W-1:0] ERR_MAX = (1 << (ZR_ERR_W - 1)) - 1;
   localparam signed [RND_W-1:0] ERR_MIN = -(1 << (ZR_ERR_W - 1));
   localparam [ZR_CMA_BEATS_W-1:0] CMA_CNT_MAX = {ZR_CMA_BEATS_W{1'b1}};
+  localparam [ZR_RUNG_W-1:0] RUNG_MAX = {ZR_RUNG_W{1'b1}};
+  localparam integer Q_W = 16;
+  localparam integer Q_SQ_W = 2 * Q_W;
+  localparam integer OFFSET_W = 18;
 
   input wire clk;
   input wire rst_n;
@@ -70,6 +79,10 @@ module zr_err (
   input wire [ZR_R2_W-1:0] csr_qam_r2c;
   input wire [ZR_R2_W-1:0] csr_qam_thr_lo;
   input wire [ZR_R2_W-1:0] csr_qam_thr_hi;
+  input wire [ZR_AMP_SHIFT_W-1:0] csr_amp_shift;
+  input wire [ZR_AMP_TGT_W-1:0] csr_amp_qam;
+  input wire [ZR_AMP_TGT_W-1:0] csr_amp_qpsk;
+  input wire [ZR_RUNG_BEATS_W-1:0] csr_rung_beats;
   output wire [ERR_BUS_W-1:0] err_xi;
   output wire [ERR_BUS_W-1:0] err_xq;
   output wire [ERR_BUS_W-1:0] err_yi;
@@ -77,6 +90,7 @@ module zr_err (
   output reg [ZR_SB_W-1:0] err_sb;
   output reg [EP_BUS_W-1:0] err_ep;
   output reg err_rde;
+  output reg [ZR_RUNG_W-1:0] err_rung;
 
   // Lane of update slot i, i (L - 1) / (U - 1) rounded to nearest
   function automatic integer slot_lane;
@@ -133,39 +147,75 @@ module zr_err (
   // verilator lint_on UNUSEDSIGNAL
 
   // Active settings
-  reg                       act_fmt;
-  reg  [ZR_CMA_BEATS_W-1:0] act_cma_beats;
-  reg  [       ZR_R2_W-1:0] act_cma_r2;
-  reg  [       ZR_R2_W-1:0] act_qpsk_r2;
-  reg  [       ZR_R2_W-1:0] act_qam_r2a;
-  reg  [       ZR_R2_W-1:0] act_qam_r2b;
-  reg  [       ZR_R2_W-1:0] act_qam_r2c;
-  reg  [       ZR_R2_W-1:0] act_qam_thr_lo;
-  reg  [       ZR_R2_W-1:0] act_qam_thr_hi;
+  reg act_fmt;
+  reg [ZR_CMA_BEATS_W-1:0] act_cma_beats;
+  reg [ZR_R2_W-1:0] act_cma_r2;
+  reg [ZR_R2_W-1:0] act_qpsk_r2;
+  reg [ZR_R2_W-1:0] act_qam_r2a;
+  reg [ZR_R2_W-1:0] act_qam_r2b;
+  reg [ZR_R2_W-1:0] act_qam_r2c;
+  reg [ZR_R2_W-1:0] act_qam_thr_lo;
+  reg [ZR_R2_W-1:0] act_qam_thr_hi;
+  reg [ZR_AMP_SHIFT_W-1:0] act_amp_shift;
+  reg [ZR_AMP_TGT_W-1:0] act_amp_qam;
+  reg [ZR_AMP_TGT_W-1:0] act_amp_qpsk;
+  reg [ZR_RUNG_BEATS_W-1:0] act_rung_beats;
 
   // Sideband and epochs per stage
-  reg  [       ZR_SB_W-1:0] s1_sb;
-  reg  [       ZR_SB_W-1:0] s2_sb;
-  reg  [       ZR_SB_W-1:0] s3_sb;
-  reg  [       ZR_SB_W-1:0] s4_sb;
-  reg  [      EP_BUS_W-1:0] s1_ep;
-  reg  [      EP_BUS_W-1:0] s2_ep;
-  reg  [      EP_BUS_W-1:0] s3_ep;
-  reg  [      EP_BUS_W-1:0] s4_ep;
-  reg                       s3_rde;
-  reg                       s4_rde;
+  reg [ZR_SB_W-1:0] s1_sb;
+  reg [ZR_SB_W-1:0] s2_sb;
+  reg [ZR_SB_W-1:0] s3_sb;
+  reg [ZR_SB_W-1:0] s4_sb;
+  reg [EP_BUS_W-1:0] s1_ep;
+  reg [EP_BUS_W-1:0] s2_ep;
+  reg [EP_BUS_W-1:0] s3_ep;
+  reg [EP_BUS_W-1:0] s4_ep;
+  reg s3_rde;
+  reg s4_rde;
+  reg [ZR_RUNG_W-1:0] s3_rung;
+  reg [ZR_RUNG_W-1:0] s4_rung;
+
+  // Amplitude loop inputs of stage 3
+  reg [ZR_UPD_LANES*Q_W-1:0] s3_xq;
+  reg [ZR_UPD_LANES*Q_SQ_W-1:0] s3_xq_sq;
+  reg [ZR_UPD_LANES*Q_W-1:0] s3_yq;
+  reg [ZR_UPD_LANES*Q_SQ_W-1:0] s3_yq_sq;
+  reg s3_amp_vld;
+  reg s3_amp_restart;
+  reg [ZR_AMP_SHIFT_W-1:0] s3_amp_shift;
+  reg [ZR_AMP_TGT_W-1:0] s3_amp_target;
+  wire signed [OFFSET_W-1:0] x_offset;
+  wire signed [OFFSET_W-1:0] y_offset;
+  wire [DIST_W-1:0] x_offset_ext = {{(DIST_W - OFFSET_W) {x_offset[OFFSET_W-1]}}, x_offset};
+  wire [DIST_W-1:0] y_offset_ext = {{(DIST_W - OFFSET_W) {y_offset[OFFSET_W-1]}}, y_offset};
 
   // Mode ladder, decided in stage 3
-  reg  [ZR_CMA_BEATS_W-1:0] cma_cnt;
+  reg [ZR_CMA_BEATS_W-1:0] cma_cnt;
 
-  wire                      s2_vld = s2_sb[ZR_SB_VLD];
-  wire                      s2_cmt = s2_vld & s2_sb[ZR_SB_CMT];
-  wire [      ZR_OFF_W-1:0] s2_off = s2_sb[ZR_SB_OFF_LSB+:ZR_OFF_W];
-  wire                      fmt_change = s2_cmt & (csr_fmt != act_fmt);
-  wire                      restart = s2_vld & (s2_sb[ZR_SB_REACQ] | fmt_change);
+  // Step ladder, decided in stage 3
+  reg [ZR_RUNG_W-1:0] rung;
+  reg [ZR_RUNG_BEATS_W-1:0] rung_cnt;
+
+  wire s2_vld = s2_sb[ZR_SB_VLD];
+  wire s2_cmt = s2_vld & s2_sb[ZR_SB_CMT];
+  wire [ZR_OFF_W-1:0] s2_off = s2_sb[ZR_SB_OFF_LSB+:ZR_OFF_W];
+  wire fmt_change = s2_cmt & (csr_fmt != act_fmt);
+  wire restart = s2_vld & (s2_sb[ZR_SB_REACQ] | fmt_change);
   wire [ZR_CMA_BEATS_W-1:0] cnt_beat = restart ? {ZR_CMA_BEATS_W{1'b0}} : cma_cnt;
   wire [ZR_CMA_BEATS_W-1:0] cma_len = s2_cmt ? csr_cma_beats : act_cma_beats;
-  wire                      rde_beat = cnt_beat >= cma_len;
+  wire rde_beat = cnt_beat >= cma_len;
+  wire [ZR_RUNG_W-1:0] rung_beat = restart ? {ZR_RUNG_W{1'b0}} : rung;
+  wire [ZR_RUNG_BEATS_W-1:0] rung_cnt_beat = restart ? {ZR_RUNG_BEATS_W{1'b0}} : rung_cnt;
+  wire [ZR_RUNG_BEATS_W-1:0] rung_len = s2_cmt ? csr_rung_beats : act_rung_beats;
+  wire rung_end = {1'b0, rung_cnt_beat} + 1'b1 >= {1'b0, rung_len};
+  wire [ZR_RUNG_W-1:0] rung_out = (rung_len == {ZR_RUNG_BEATS_W{1'b0}}) ? RUNG_MAX : rung_beat;
+
+  // Take the amplitude settings of the whole beat
+  wire beat_fmt = s2_cmt ? csr_fmt : act_fmt;
+  wire [ZR_AMP_SHIFT_W-1:0] beat_amp_shift = s2_cmt ? csr_amp_shift : act_amp_shift;
+  wire [ZR_AMP_TGT_W-1:0] beat_amp_qam = s2_cmt ? csr_amp_qam : act_amp_qam;
+  wire [ZR_AMP_TGT_W-1:0] beat_amp_qpsk = s2_cmt ? csr_amp_qpsk : act_amp_qpsk;
+  wire [   ZR_AMP_TGT_W-1:0] beat_amp_target = (beat_fmt == ZR_FMT_QPSK[0]) ? beat_amp_qpsk : beat_amp_qam;
 
   genvar slot;
 
@@ -223,16 +273,16 @@ module zr_err (
 
       // Subtract every candidate radius in parallel so that the compare
       // and the subtract do not chain in one cycle.
-      wire        [   DIST_W-1:0] x_one = align_r2(r2_one) - {1'b0, s2_xpow};
-      wire        [   DIST_W-1:0] x_a = align_r2(r2a) - {1'b0, s2_xpow};
-      wire        [   DIST_W-1:0] x_b = align_r2(r2b) - {1'b0, s2_xpow};
-      wire        [   DIST_W-1:0] x_c = align_r2(r2c) - {1'b0, s2_xpow};
+      wire        [   DIST_W-1:0] x_one = align_r2(r2_one) + x_offset_ext - {1'b0, s2_xpow};
+      wire        [   DIST_W-1:0] x_a = align_r2(r2a) + x_offset_ext - {1'b0, s2_xpow};
+      wire        [   DIST_W-1:0] x_b = align_r2(r2b) + x_offset_ext - {1'b0, s2_xpow};
+      wire        [   DIST_W-1:0] x_c = align_r2(r2c) + x_offset_ext - {1'b0, s2_xpow};
       wire                        x_lo = s2_xpow < align_thr(thr_lo);
       wire                        x_mid = s2_xpow < align_thr(thr_hi);
-      wire        [   DIST_W-1:0] y_one = align_r2(r2_one) - {1'b0, s2_ypow};
-      wire        [   DIST_W-1:0] y_a = align_r2(r2a) - {1'b0, s2_ypow};
-      wire        [   DIST_W-1:0] y_b = align_r2(r2b) - {1'b0, s2_ypow};
-      wire        [   DIST_W-1:0] y_c = align_r2(r2c) - {1'b0, s2_ypow};
+      wire        [   DIST_W-1:0] y_one = align_r2(r2_one) + y_offset_ext - {1'b0, s2_ypow};
+      wire        [   DIST_W-1:0] y_a = align_r2(r2a) + y_offset_ext - {1'b0, s2_ypow};
+      wire        [   DIST_W-1:0] y_b = align_r2(r2b) + y_offset_ext - {1'b0, s2_ypow};
+      wire        [   DIST_W-1:0] y_c = align_r2(r2c) + y_offset_ext - {1'b0, s2_ypow};
       wire                        y_lo = s2_ypow < align_thr(thr_lo);
       wire                        y_mid = s2_ypow < align_thr(thr_hi);
 
@@ -303,6 +353,17 @@ module zr_err (
         end
       end
 
+      // Square the power for the amplitude loop
+      wire [Q_W-1:0] xq = s2_xpow[POW_W-1:POW_W-Q_W];
+      wire [Q_W-1:0] yq = s2_ypow[POW_W-1:POW_W-Q_W];
+
+      always @(posedge clk) begin
+        s3_xq[Q_W*slot+:Q_W] <= xq;
+        s3_xq_sq[Q_SQ_W*slot+:Q_SQ_W] <= xq * xq;
+        s3_yq[Q_W*slot+:Q_W] <= yq;
+        s3_yq_sq[Q_SQ_W*slot+:Q_SQ_W] <= yq * yq;
+      end
+
       assign err_xi[ZR_ERR_W*slot+:ZR_ERR_W] = s5_exi;
       assign err_xq[ZR_ERR_W*slot+:ZR_ERR_W] = s5_exq;
       assign err_yi[ZR_ERR_W*slot+:ZR_ERR_W] = s5_eyi;
@@ -313,33 +374,91 @@ module zr_err (
   // Delay sideband, epochs and mode
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_sb   <= {ZR_SB_W{1'b0}};
-      s2_sb   <= {ZR_SB_W{1'b0}};
-      s3_sb   <= {ZR_SB_W{1'b0}};
-      s4_sb   <= {ZR_SB_W{1'b0}};
-      err_sb  <= {ZR_SB_W{1'b0}};
-      s2_ep   <= {EP_BUS_W{1'b0}};
-      s3_ep   <= {EP_BUS_W{1'b0}};
-      s4_ep   <= {EP_BUS_W{1'b0}};
-      err_ep  <= {EP_BUS_W{1'b0}};
-      s3_rde  <= 1'b0;
-      s4_rde  <= 1'b0;
+      s1_sb <= {ZR_SB_W{1'b0}};
+      s2_sb <= {ZR_SB_W{1'b0}};
+      s3_sb <= {ZR_SB_W{1'b0}};
+      s4_sb <= {ZR_SB_W{1'b0}};
+      err_sb <= {ZR_SB_W{1'b0}};
+      s2_ep <= {EP_BUS_W{1'b0}};
+      s3_ep <= {EP_BUS_W{1'b0}};
+      s4_ep <= {EP_BUS_W{1'b0}};
+      err_ep <= {EP_BUS_W{1'b0}};
+      s3_rde <= 1'b0;
+      s4_rde <= 1'b0;
       err_rde <= 1'b0;
+      s3_rung <= {ZR_RUNG_W{1'b0}};
+      s4_rung <= {ZR_RUNG_W{1'b0}};
+      err_rung <= {ZR_RUNG_W{1'b0}};
+      s3_amp_vld <= 1'b0;
+      s3_amp_restart <= 1'b0;
+      s3_amp_shift <= {ZR_AMP_SHIFT_W{1'b0}};
+      s3_amp_target <= {ZR_AMP_TGT_W{1'b0}};
     end else begin
-      s1_sb   <= mimo_sb;
-      s2_sb   <= s1_sb;
-      s3_sb   <= s2_sb;
-      s4_sb   <= s3_sb;
-      err_sb  <= s4_sb;
-      s2_ep   <= s1_ep;
-      s3_ep   <= s2_ep;
-      s4_ep   <= s3_ep;
-      err_ep  <= s4_ep;
-      s3_rde  <= rde_beat;
-      s4_rde  <= s3_rde;
+      s1_sb <= mimo_sb;
+      s2_sb <= s1_sb;
+      s3_sb <= s2_sb;
+      s4_sb <= s3_sb;
+      err_sb <= s4_sb;
+      s2_ep <= s1_ep;
+      s3_ep <= s2_ep;
+      s4_ep <= s3_ep;
+      err_ep <= s4_ep;
+      s3_rde <= rde_beat;
+      s4_rde <= s3_rde;
       err_rde <= s4_rde;
+      s3_rung <= rung_out;
+      s4_rung <= s3_rung;
+      err_rung <= s4_rung;
+      s3_amp_vld <= s2_vld;
+      s3_amp_restart <= restart;
+      s3_amp_shift <= beat_amp_shift;
+      s3_amp_target <= beat_amp_target;
     end
   end
+
+  // Count the beats of each rung since the last restart
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rung     <= {ZR_RUNG_W{1'b0}};
+      rung_cnt <= {ZR_RUNG_BEATS_W{1'b0}};
+    end else if (s2_vld) begin
+      if (rung_beat == RUNG_MAX) begin
+        rung     <= rung_beat;
+        rung_cnt <= rung_cnt_beat;
+      end else if (rung_end) begin
+        rung     <= rung_beat + 1'b1;
+        rung_cnt <= {ZR_RUNG_BEATS_W{1'b0}};
+      end else begin
+        rung     <= rung_beat;
+        rung_cnt <= rung_cnt_beat + 1'b1;
+      end
+    end
+  end
+
+  // Amplitude loop of each output
+  zr_err_amp u_amp_x (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .amp_q      (s3_xq),
+      .amp_q_sq   (s3_xq_sq),
+      .amp_vld    (s3_amp_vld),
+      .amp_restart(s3_amp_restart),
+      .amp_shift  (s3_amp_shift),
+      .amp_target (s3_amp_target),
+      .amp_offset (x_offset)
+  );
+
+  zr_err_amp u_amp_y (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .amp_q      (s3_yq),
+      .amp_q_sq   (s3_yq_sq),
+      .amp_vld    (s3_amp_vld),
+      .amp_restart(s3_amp_restart),
+      .amp_shift  (s3_amp_shift),
+      .amp_target (s3_amp_target),
+      .amp_offset (y_offset)
+  );
 
   // Count valid beats since the last restart
   always @(posedge clk or negedge rst_n) begin
@@ -362,6 +481,10 @@ module zr_err (
       act_qam_r2c    <= ZR_RST_QAM_R2C[ZR_R2_W-1:0];
       act_qam_thr_lo <= ZR_RST_QAM_THR_LO[ZR_R2_W-1:0];
       act_qam_thr_hi <= ZR_RST_QAM_THR_HI[ZR_R2_W-1:0];
+      act_amp_shift  <= ZR_RST_AMP_SHIFT[ZR_AMP_SHIFT_W-1:0];
+      act_amp_qam    <= ZR_RST_AMP_QAM[ZR_AMP_TGT_W-1:0];
+      act_amp_qpsk   <= ZR_RST_AMP_QPSK[ZR_AMP_TGT_W-1:0];
+      act_rung_beats <= ZR_RST_RUNG_BEATS[ZR_RUNG_BEATS_W-1:0];
     end else if (s2_cmt) begin
       act_fmt        <= csr_fmt;
       act_cma_beats  <= csr_cma_beats;
@@ -372,6 +495,10 @@ module zr_err (
       act_qam_r2c    <= csr_qam_r2c;
       act_qam_thr_lo <= csr_qam_thr_lo;
       act_qam_thr_hi <= csr_qam_thr_hi;
+      act_amp_shift  <= csr_amp_shift;
+      act_amp_qam    <= csr_amp_qam;
+      act_amp_qpsk   <= csr_amp_qpsk;
+      act_rung_beats <= csr_rung_beats;
     end
   end
 

@@ -36,6 +36,16 @@ localparam integer ZR_RST_QAM_R2C = 18432;
 localparam integer ZR_RST_QAM_THR_LO = 6144;
 localparam integer ZR_RST_QAM_THR_HI = 14336;
 
+// zr_err: amplitude loop and step ladder
+localparam integer ZR_AMP_SHIFT_W = 4;
+localparam integer ZR_AMP_TGT_W = 16;
+localparam integer ZR_RUNG_BEATS_W = 16;
+localparam integer ZR_RUNG_W = 4;
+localparam integer ZR_RST_AMP_SHIFT = 12;
+localparam integer ZR_RST_AMP_QAM = 4352;
+localparam integer ZR_RST_AMP_QPSK = 6400;
+localparam integer ZR_RST_RUNG_BEATS = 1024;
+
 // zr_upd
 localparam integer ZR_MSEL_W = 2;
 localparam integer ZR_STEP_W = 4;
@@ -45,6 +55,7 @@ localparam integer ZR_RST_STEP = 6;
 localparam integer ZR_RST_FREEZE = 0;
 localparam integer ZR_RST_LEAK = 0;
 localparam integer ZR_RST_SPIKE = 24576;
+localparam integer ZR_RST_START_STEP = 4;
 
 // zr_foe
 localparam integer ZR_FOE_AVG_W = 4;

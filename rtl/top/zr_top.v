@@ -95,6 +95,11 @@ module zr_top (
   wire [               ZR_NFILT-1:0] csr_upd_freeze;
   wire [              ZR_LEAK_W-1:0] csr_upd_leak;
   wire [               ZR_TAP_W-1:0] csr_upd_spike;
+  wire [         ZR_AMP_SHIFT_W-1:0] csr_amp_shift;
+  wire [           ZR_AMP_TGT_W-1:0] csr_amp_qam;
+  wire [           ZR_AMP_TGT_W-1:0] csr_amp_qpsk;
+  wire [        ZR_RUNG_BEATS_W-1:0] csr_rung_beats;
+  wire [              ZR_STEP_W-1:0] csr_upd_start;
   wire                               csr_foe_en;
   wire [           ZR_FOE_AVG_W-1:0] csr_foe_avg;
   wire [         ZR_FOE_ALPHA_W-1:0] csr_foe_alpha;
@@ -155,6 +160,7 @@ module zr_top (
   wire [                ZR_SB_W-1:0] err_sb;
   wire [ZR_UPD_LANES*ZR_EPOCH_W-1:0] err_ep;
   wire                               err_rde;
+  wire [              ZR_RUNG_W-1:0] err_rung;
 
   // zr_upd
   wire [            ZR_TAPBUS_W-1:0] upd_taps;
@@ -226,6 +232,11 @@ module zr_top (
       .csr_upd_freeze(csr_upd_freeze),
       .csr_upd_leak  (csr_upd_leak),
       .csr_upd_spike (csr_upd_spike),
+      .csr_amp_shift (csr_amp_shift),
+      .csr_amp_qam   (csr_amp_qam),
+      .csr_amp_qpsk  (csr_amp_qpsk),
+      .csr_rung_beats(csr_rung_beats),
+      .csr_upd_start (csr_upd_start),
       .csr_foe_en    (csr_foe_en),
       .csr_foe_avg   (csr_foe_avg),
       .csr_foe_alpha (csr_foe_alpha),
@@ -351,13 +362,18 @@ module zr_top (
       .csr_qam_r2c   (csr_qam_r2c),
       .csr_qam_thr_lo(csr_qam_thr_lo),
       .csr_qam_thr_hi(csr_qam_thr_hi),
+      .csr_amp_shift (csr_amp_shift),
+      .csr_amp_qam   (csr_amp_qam),
+      .csr_amp_qpsk  (csr_amp_qpsk),
+      .csr_rung_beats(csr_rung_beats),
       .err_xi        (err_xi),
       .err_xq        (err_xq),
       .err_yi        (err_yi),
       .err_yq        (err_yq),
       .err_sb        (err_sb),
       .err_ep        (err_ep),
-      .err_rde       (err_rde)
+      .err_rde       (err_rde),
+      .err_rung      (err_rung)
   );
 
   // tap register and update
@@ -376,8 +392,10 @@ module zr_top (
       .err_yq        (err_yq),
       .err_sb        (err_sb),
       .err_ep        (err_ep),
+      .err_rung      (err_rung),
       .csr_upd_msel  (csr_upd_msel),
       .csr_upd_step  (csr_upd_step),
+      .csr_upd_start (csr_upd_start),
       .csr_upd_freeze(csr_upd_freeze),
       .csr_upd_leak  (csr_upd_leak),
       .csr_upd_spike (csr_upd_spike),

@@ -23,6 +23,10 @@ module tb_zr_err;
     int r2c;
     int thr_lo;
     int thr_hi;
+    int amp_shift;
+    int amp_qam;
+    int amp_qpsk;
+    int rung_beats;
   } cfg_t;
 
   typedef struct {
@@ -36,7 +40,28 @@ module tb_zr_err;
     logic [ZR_SB_W-1:0] sb;
     int ep[U];
     bit rde;
+    int rung;
   } exp_t;
+
+  // Amplitude loop registers of one output
+  typedef struct {
+    longint q[U];
+    longint q_sq[U];
+    longint q_sum;
+    longint q_sq_sum;
+    longint m2;
+    longint m2_sq;
+    longint amp_err;
+    longint alpha;
+  } amp_t;
+
+  // Beat control in the amplitude loop stages
+  typedef struct {
+    bit vld;
+    bit restart;
+    int shift;
+    int target;
+  } amp_ctl_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -53,6 +78,7 @@ module tb_zr_err;
   wire [ZR_SB_W-1:0] err_sb;
   wire [U*ZR_EPOCH_W-1:0] err_ep;
   wire err_rde;
+  wire [ZR_RUNG_W-1:0] err_rung;
 
   cfg_t csr;
   cfg_t act;
@@ -60,6 +86,15 @@ module tb_zr_err;
   beat_t in_hist[HIST];
   exp_t exp_hist[HIST];
   int cma_cnt;
+  int rung;
+  int rung_cnt;
+  amp_t amp[2];
+  amp_ctl_t amp_s3;
+  amp_ctl_t amp_s4;
+  amp_ctl_t amp_s5;
+  int offset_seen = 0;
+  int offset_sat = 0;
+  int rung_seen = 0;
   int edge_no = 0;
   int last_reset_edge = 0;
   int checked = 0;
@@ -89,13 +124,18 @@ module tb_zr_err;
       .csr_qam_r2c   (csr.r2c[ZR_R2_W-1:0]),
       .csr_qam_thr_lo(csr.thr_lo[ZR_R2_W-1:0]),
       .csr_qam_thr_hi(csr.thr_hi[ZR_R2_W-1:0]),
+      .csr_amp_shift (csr.amp_shift[ZR_AMP_SHIFT_W-1:0]),
+      .csr_amp_qam   (csr.amp_qam[ZR_AMP_TGT_W-1:0]),
+      .csr_amp_qpsk  (csr.amp_qpsk[ZR_AMP_TGT_W-1:0]),
+      .csr_rung_beats(csr.rung_beats[ZR_RUNG_BEATS_W-1:0]),
       .err_xi        (err_xi),
       .err_xq        (err_xq),
       .err_yi        (err_yi),
       .err_yq        (err_yq),
       .err_sb        (err_sb),
       .err_ep        (err_ep),
-      .err_rde       (err_rde)
+      .err_rde       (err_rde),
+      .err_rung      (err_rung)
   );
 
   always #1 clk = ~clk;
@@ -127,8 +167,72 @@ module tb_zr_err;
     c.r2c = ZR_RST_QAM_R2C;
     c.thr_lo = ZR_RST_QAM_THR_LO;
     c.thr_hi = ZR_RST_QAM_THR_HI;
+    c.amp_shift = ZR_RST_AMP_SHIFT;
+    c.amp_qam = ZR_RST_AMP_QAM;
+    c.amp_qpsk = ZR_RST_AMP_QPSK;
+    c.rung_beats = ZR_RST_RUNG_BEATS;
     return c;
   endfunction
+
+  // Radius offset of one output, LSB 2^-18
+  function automatic longint amp_offset(int p);
+    return amp[p].alpha >>> 22;
+  endfunction
+
+  // Advance the amplitude loop by one edge
+  task automatic amp_advance(amp_ctl_t in, longint q[2][U]);
+    int u;
+    u = (U >= 8) ? 3 : (U >= 4) ? 2 : 1;
+    for (int p = 0; p < 2; p++) begin
+      longint err;
+      longint m2_next;
+      longint m2_top;
+      longint sum;
+      longint sum_sq;
+      if (amp_s5.vld) begin
+        if (amp_s5.restart || amp_s5.shift == 0) amp[p].alpha = 0;
+        else begin
+          longint next;
+          next = amp[p].alpha + (amp[p].amp_err <<< (20 - amp_s5.shift));
+          if (next > (64'sd1 <<< 39) - 1) begin
+            next = (64'sd1 <<< 39) - 1;
+            offset_sat++;
+          end
+          if (next < -(64'sd1 <<< 39)) begin
+            next = -(64'sd1 <<< 39);
+            offset_sat++;
+          end
+          amp[p].alpha = next;
+        end
+      end
+      err = (longint'(amp_s4.target) <<< 6) - 2 * amp[p].m2_sq + (amp[p].q_sq_sum >>> u);
+      m2_next = amp[p].m2;
+      if (amp_s4.vld) begin
+        longint mean;
+        mean = (amp[p].q_sum <<< 8) >>> u;
+        m2_next = amp_s4.restart ? mean : amp[p].m2 + ((mean - amp[p].m2) >>> 4);
+      end
+      m2_top = amp[p].m2 >>> 8;
+      amp[p].m2_sq = m2_top * m2_top;
+      amp[p].m2 = m2_next;
+      amp[p].amp_err = err;
+      sum = 0;
+      sum_sq = 0;
+      for (int i = 0; i < U; i++) begin
+        sum += amp[p].q[i];
+        sum_sq += amp[p].q_sq[i];
+      end
+      amp[p].q_sum = sum;
+      amp[p].q_sq_sum = sum_sq;
+      for (int i = 0; i < U; i++) begin
+        amp[p].q[i] = q[p][i];
+        amp[p].q_sq[i] = q[p][i] * q[p][i];
+      end
+    end
+    amp_s5 = amp_s4;
+    amp_s4 = amp_s3;
+    amp_s3 = in;
+  endtask
 
   // Reference error of one component, as the unit chapter gives it
   function automatic int ref_err(int z, longint radial);
@@ -148,7 +252,7 @@ module tb_zr_err;
     return int'(rounded);
   endfunction
 
-  function automatic longint ref_dist(int zi, int zq, cfg_t c, bit rde);
+  function automatic longint ref_dist(int zi, int zq, cfg_t c, bit rde, longint offset);
     longint pow;
     int r2;
     pow = longint'(zi) * zi + longint'(zq) * zq;
@@ -167,7 +271,7 @@ module tb_zr_err;
         ring_hits[2]++;
       end
     end
-    return 16 * longint'(r2) - pow;
+    return 16 * longint'(r2) + offset - pow;
   endfunction
 
   function automatic int sext(logic [31:0] v, int w);
@@ -179,8 +283,11 @@ module tb_zr_err;
     beat_t b;
     exp_t  x;
     bit vld, cmt, restart;
-    int off, cnt_beat, len;
+    int off, cnt_beat, len, rung_beat, rung_len;
     cfg_t cfg;
+    cfg_t next;
+    amp_ctl_t ctl;
+    longint q[2][U];
     for (int j = 0; j < L; j++) begin
       b.z[0][j] = sext(32'(mimo_xi[ZR_SMP_W*j+:ZR_SMP_W]), ZR_SMP_W);
       b.z[1][j] = sext(32'(mimo_xq[ZR_SMP_W*j+:ZR_SMP_W]), ZR_SMP_W);
@@ -193,6 +300,13 @@ module tb_zr_err;
     if (!rst_n) begin
       act = reset_cfg();
       cma_cnt = 0;
+      rung = 0;
+      rung_cnt = 0;
+      amp[0] = '{default: 0};
+      amp[1] = '{default: 0};
+      amp_s3 = '{default: 0};
+      amp_s4 = '{default: 0};
+      amp_s5 = '{default: 0};
       last_reset_edge = edge_no;
     end else if (edge_no >= 2) begin
       b = in_hist[(edge_no-2)%HIST];
@@ -203,11 +317,22 @@ module tb_zr_err;
       cnt_beat = restart ? 0 : cma_cnt;
       len = cmt ? csr.cma_beats : act.cma_beats;
       x.rde = cnt_beat >= len;
+      next = cmt ? csr : act;
+      rung_beat = restart ? 0 : rung;
+      rung_len = next.rung_beats;
+      x.rung = (rung_len == 0) ? 15 : rung_beat;
+      if (vld && x.rung > 0 && x.rung < 15) rung_seen++;
+      for (int p = 0; p < 2; p++) if (amp_offset(p) != 0) offset_seen++;
       for (int i = 0; i < U; i++) begin
         cfg = (cmt && slot_lane(i) >= off) ? csr : act;
         for (int p = 0; p < 2; p++) begin
           longint radial;
-          radial = ref_dist(b.z[2*p][slot_lane(i)], b.z[2*p+1][slot_lane(i)], cfg, x.rde);
+          int zi;
+          int zq;
+          zi = b.z[2*p][slot_lane(i)];
+          zq = b.z[2*p+1][slot_lane(i)];
+          q[p][i] = (longint'(zi) * zi + longint'(zq) * zq) >>> 8;
+          radial = ref_dist(zi, zq, cfg, x.rde, amp_offset(p));
           x.e[2*p][i] = ref_err(b.z[2*p][slot_lane(i)], radial);
           x.e[2*p+1][i] = ref_err(b.z[2*p+1][slot_lane(i)], radial);
         end
@@ -215,6 +340,19 @@ module tb_zr_err;
       end
       x.sb = b.sb;
       if (vld) cma_cnt = (cnt_beat == 65535) ? cnt_beat : cnt_beat + 1;
+      rung = rung_beat;
+      if (restart) rung_cnt = 0;
+      if (vld && rung_beat < 15) begin
+        if (rung_cnt + 1 >= rung_len) begin
+          rung = rung_beat + 1;
+          rung_cnt = 0;
+        end else rung_cnt = rung_cnt + 1;
+      end
+      ctl.vld = vld;
+      ctl.restart = restart;
+      ctl.shift = next.amp_shift;
+      ctl.target = (next.fmt == ZR_FMT_QPSK) ? next.amp_qpsk : next.amp_qam;
+      amp_advance(ctl, q);
       if (cmt) act = csr;
       exp_hist[(edge_no-2)%HIST] = x;
     end
@@ -229,10 +367,11 @@ module tb_zr_err;
     if (k > last_reset_edge + 1 && rst_n) begin
       x = exp_hist[k%HIST];
       checked++;
-      if (err_sb !== x.sb || err_rde !== x.rde) begin
+      if (err_sb !== x.sb || err_rde !== x.rde || int'(err_rung) != x.rung) begin
         errors++;
         if (errors < 20)
-          $display("tb_zr_err: beat %0d sb %h/%h rde %0d/%0d", k, err_sb, x.sb, err_rde, x.rde);
+          $display("tb_zr_err: beat %0d sb %h/%h rde %0d/%0d rung %0d/%0d", k, err_sb, x.sb,
+                   err_rde, x.rde, err_rung, x.rung);
       end
       for (int i = 0; i < U; i++) begin
         int got[4];
@@ -362,6 +501,10 @@ module tb_zr_err;
     c.r2c = rnd_range(17000, 20000);
     c.thr_lo = rnd_range(5000, 7000);
     c.thr_hi = rnd_range(13000, 15000);
+    c.amp_shift = rnd_range(0, 15);
+    c.amp_qam = rnd_range(3000, 6000);
+    c.amp_qpsk = rnd_range(5000, 8000);
+    c.rung_beats = rnd_range(0, 6);
     return c;
   endfunction
 
@@ -436,6 +579,7 @@ module tb_zr_err;
     begin
       cfg_t c;
       c = reset_cfg();
+      c.amp_shift = 0;
       c.cma_beats = 0;
       c.thr_lo = (256 * 256) / 16;
       c.thr_hi = (400 * 400) / 16;
@@ -464,6 +608,7 @@ module tb_zr_err;
     begin
       cfg_t c;
       c = reset_cfg();
+      c.amp_shift = 0;
       c.cma_beats = 65535;
       for (int t = 0; t < 2; t++) begin
         c.cma_r2 = (t == 0) ? 16392 : 65532;
@@ -502,8 +647,11 @@ module tb_zr_err;
     $display("tb_zr_err: %0d beats checked, %0d ties, %0d/%0d saturations, rings %0d/%0d/%0d",
              checked, ties, sat_hi, sat_lo, ring_hits[0], ring_hits[1], ring_hits[2]);
     $display("tb_zr_err: %0d powers equal to a threshold", thr_equal);
+    $display("tb_zr_err: %0d nonzero offsets, %0d offset saturations, %0d beats on a middle rung",
+             offset_seen, offset_sat, rung_seen);
     if (ties == 0 || sat_hi == 0 || sat_lo == 0 || thr_equal == 0 || ring_hits[0] == 0
-        || ring_hits[1] == 0 || ring_hits[2] == 0 || ladder_done != 3) begin
+        || ring_hits[1] == 0 || ring_hits[2] == 0 || ladder_done != 3 || offset_seen == 0
+        || offset_sat == 0 || rung_seen == 0) begin
       errors++;
       $display("tb_zr_err: a directed case was not reached");
     end

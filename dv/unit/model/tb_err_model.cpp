@@ -26,6 +26,10 @@ static void reset_settings(zr_cfg &cfg) {
   cfg.qam_r2c = ZR_RST_QAM_R2C;
   cfg.qam_thr_lo = ZR_RST_QAM_THR_LO;
   cfg.qam_thr_hi = ZR_RST_QAM_THR_HI;
+  cfg.amp_shift = ZR_RST_AMP_SHIFT;
+  cfg.amp_qam = ZR_RST_AMP_QAM;
+  cfg.amp_qpsk = ZR_RST_AMP_QPSK;
+  cfg.rung_beats = ZR_RST_RUNG_BEATS;
 }
 
 int main(int argc, char **argv) {
@@ -50,6 +54,7 @@ int main(int argc, char **argv) {
   int epoch = 0;
   int ties = 0, fmt_changes = 0;
   uint64_t rde_beats = 0, cma_beats = 0, saturated = 0;
+  uint64_t rung_steps = 0, offset_low = 0, offset_high = 0, offset_inside = 0;
 
   // Ports by component
   Port<decltype(top->mimo_xi)> *const input[ZR_NCOMP] = {
@@ -85,6 +90,14 @@ int main(int argc, char **argv) {
     cfg.qam_r2c = radius(ZR_RST_QAM_R2C);
     cfg.qam_thr_lo = rng.chance(0.5) ? threshold(lo_point) : radius(ZR_RST_QAM_THR_LO);
     cfg.qam_thr_hi = rng.chance(0.5) ? threshold(hi_point) : radius(ZR_RST_QAM_THR_HI);
+
+    // Loop gains from fast enough to saturate down to off
+    const int gain = int(rng.range(0, 9));
+    cfg.amp_shift = gain == 0 ? 0 : gain < 5 ? int(rng.range(1, 4)) : int(rng.range(5, 15));
+    cfg.amp_qam = radius(ZR_RST_AMP_QAM);
+    cfg.amp_qpsk = radius(ZR_RST_AMP_QPSK);
+    const int rungs = int(rng.range(0, 9));
+    cfg.rung_beats = rungs == 0 ? 0 : rungs < 8 ? int(rng.range(1, 12)) : int(rng.bits(ZR_RUNG_BEATS_W));
   };
 
   // Draw one symbol component pair
@@ -151,6 +164,10 @@ int main(int argc, char **argv) {
     top->csr_qam_r2c = cfg.qam_r2c;
     top->csr_qam_thr_lo = cfg.qam_thr_lo;
     top->csr_qam_thr_hi = cfg.qam_thr_hi;
+    top->csr_amp_shift = cfg.amp_shift;
+    top->csr_amp_qam = cfg.amp_qam;
+    top->csr_amp_qpsk = cfg.amp_qpsk;
+    top->csr_rung_beats = cfg.rung_beats;
   };
 
   // Hold reset for a few cycles
@@ -196,6 +213,7 @@ int main(int argc, char **argv) {
       check.same("err_ep", i, expected.ep[i], get(top->err_ep, ZR_EPOCH_W * i, ZR_EPOCH_W), "slot");
     if (since_reset >= ZR_LAT_ERR) {
       check.same("err_rde", -1, expected.rde, top->err_rde);
+      check.same("err_rung", -1, expected.rung, top->err_rung);
       for (int c = 0; c < ZR_NCOMP; c++)
         for (int i = 0; i < slots; i++) {
           const int value = expected.e[c][i];
@@ -206,6 +224,13 @@ int main(int argc, char **argv) {
       if (expected.sb.vld) {
         rde_beats += expected.rde;
         cma_beats += !expected.rde;
+        rung_steps += expected.rung > 0 && expected.rung < 15;
+        for (int pol = 0; pol < 2; pol++) {
+          const int offset = zr_err_amp_offset(model, pol);
+          offset_low += offset == -(1 << 17);
+          offset_high += offset == (1 << 17) - 1;
+          offset_inside += offset != 0 && offset > -(1 << 17) && offset < (1 << 17) - 1;
+        }
       }
     }
 
@@ -219,7 +244,12 @@ int main(int argc, char **argv) {
 
   top->final();
   zr_err_free(model);
-  if (rde_beats == 0 || cma_beats == 0 || fmt_changes == 0 || source.reacqs == 0 || ties == 0) {
+  std::printf("err-model: %llu beats on a middle rung, offset at the low limit %llu, at the high "
+              "limit %llu, inside %llu\n",
+              (unsigned long long)rung_steps, (unsigned long long)offset_low,
+              (unsigned long long)offset_high, (unsigned long long)offset_inside);
+  if (rde_beats == 0 || cma_beats == 0 || fmt_changes == 0 || source.reacqs == 0 || ties == 0 ||
+      rung_steps == 0 || offset_low == 0 || offset_high == 0 || offset_inside == 0) {
     std::printf("err-model: too little coverage\nTEST FAIL err-model\n");
     return 1;
   }
