@@ -215,7 +215,8 @@ module zr_err (
   wire [ZR_AMP_SHIFT_W-1:0] beat_amp_shift = s2_cmt ? csr_amp_shift : act_amp_shift;
   wire [ZR_AMP_TGT_W-1:0] beat_amp_qam = s2_cmt ? csr_amp_qam : act_amp_qam;
   wire [ZR_AMP_TGT_W-1:0] beat_amp_qpsk = s2_cmt ? csr_amp_qpsk : act_amp_qpsk;
-  wire [   ZR_AMP_TGT_W-1:0] beat_amp_target = (beat_fmt == ZR_FMT_QPSK[0]) ? beat_amp_qpsk : beat_amp_qam;
+  wire beat_qpsk = beat_fmt == ZR_FMT_QPSK[0];
+  wire [ZR_AMP_TGT_W-1:0] beat_amp_target = beat_qpsk ? beat_amp_qpsk : beat_amp_qam;
 
   genvar slot;
 

@@ -216,11 +216,13 @@ module zr_upd (
   wire last_new = slot_new[ZR_UPD_LANES-1];
 
   // Climb the step ladder from the start step to the final step
-  wire [ZR_STEP_W:0] rung_step_a = {1'b0, act_start} + {{(ZR_STEP_W + 1 - ZR_RUNG_W) {1'b0}}, err_rung};
-  wire [ZR_STEP_W:0] rung_step_b = {1'b0, csr_upd_start} + {{(ZR_STEP_W + 1 - ZR_RUNG_W) {1'b0}}, err_rung};
-  wire [ZR_STEP_W-1:0] step_a = (rung_step_a < {1'b0, act_step}) ? rung_step_a[ZR_STEP_W-1:0] : act_step;
-  wire [ZR_STEP_W-1:0] step_b = (rung_step_b < {1'b0, csr_upd_step}) ? rung_step_b[ZR_STEP_W-1:0]
-      : csr_upd_step;
+  wire [ZR_STEP_W:0] rung_ext = {{(ZR_STEP_W + 1 - ZR_RUNG_W) {1'b0}}, err_rung};
+  wire [ZR_STEP_W:0] rung_step_a = {1'b0, act_start} + rung_ext;
+  wire [ZR_STEP_W:0] rung_step_b = {1'b0, csr_upd_start} + rung_ext;
+  wire rung_low_a = rung_step_a < {1'b0, act_step};
+  wire rung_low_b = rung_step_b < {1'b0, csr_upd_step};
+  wire [ZR_STEP_W-1:0] step_a = rung_low_a ? rung_step_a[ZR_STEP_W-1:0] : act_step;
+  wire [ZR_STEP_W-1:0] step_b = rung_low_b ? rung_step_b[ZR_STEP_W-1:0] : csr_upd_step;
   wire [SHIFT_W-1:0] shift_a = SHIFT_TOP - {{(SHIFT_W - ZR_MSEL_W) {1'b0}}, act_msel}
       - {{(SHIFT_W - ZR_STEP_W) {1'b0}}, step_a};
   wire [SHIFT_W-1:0] shift_b = SHIFT_TOP - {{(SHIFT_W - ZR_MSEL_W) {1'b0}}, csr_upd_msel}
