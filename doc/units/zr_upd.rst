@@ -37,7 +37,7 @@ err_yq         in     U x 13       Error Y imaginary
 err_sb         in     ZR_SB_W      Sideband of the error beat
 err_ep         in     U x 5        Tap epoch of each slot
 err_rung       in     4            Step-ladder rung of the error beat
-csr_upd_msel   in     2            ``log2 m``, the lane average
+csr_upd_msel   in     2            ``log2 m``, the number of slots in the gradient sum
 csr_upd_step   in     4            ``k``, the final step size ``2^-k``
 csr_upd_start  in     4            First step of the step ladder
 csr_upd_freeze in     4            Freeze per filter, bit ``f``
@@ -118,22 +118,28 @@ The slot is in the sum of filter ``f`` when all of these hold:
 With ``U = 8`` that selects slot 0 for ``m = 1``, slots 0 and 4 for ``m = 2``,
 slots 0, 2, 4, 6 for ``m = 4``, and every slot for ``m = 8``. With ``U = 4``,
 ``m = 8`` is refused by zr_csr with PSLVERR. Should it still arrive, every
-slot is used and scaled by ``1/8``.
+slot is used.
 
 Each part is then processed as follows (shown for one part, ``I`` being the
 set of slots in the sum):
 
 .. code-block:: text
 
-   X      = sum over i in I of ( T_i << (18 - msel_i - k_i) )     LSB 2^-37, exact
+   X      = sum over i in I of ( T_i << (18 - log2 U - k_i) )    LSB 2^-37, exact
    delta  = sat16( rhu(X, 22) )                                  Q0.15
    dq     = rsym(delta, 15 - bw)                                 LSB 2^-bw
    lk     = rsym(H, leak) if leak != 0, else 0
    H'     = satW(H + dq - lk)
 
-``X`` is the sum ``(1/m) 2^-k sum e conj(r)`` with each slot scaled by its
-own ``m`` and ``k``, and no fraction bit is dropped before the single
-rounding to Q0.15. ``msel + k`` is at most 18. ``leak`` and the freeze
+``X`` is the gradient sum ``(1/U) 2^-k sum e conj(r)`` over the ``m`` slots
+in use, with each slot scaled by its own ``k``, and no fraction bit is
+dropped before the single rounding to Q0.15. The scale is ``1/U`` whatever
+``m`` is, so every gradient sample moves the taps by the same step and a
+smaller ``m`` adapts ``U/m`` times more slowly. A lane average (``1/m``) would
+give each of the fewer samples a larger share: with ``m = 1`` and a step
+chosen for ``m = 8``, the gradient noise of one symbol per beat drives the
+taps far enough from their solution during fast polarization rotation that
+both outputs can reconverge onto one polarization. ``leak`` and the freeze
 hold below are those of slot ``U - 1``.
 
 The update is written to filter ``f`` when the beat is valid, the epoch of

@@ -179,7 +179,7 @@ static void slot_terms(zr_upd *u, const zr_err_beat *err, const zr_win_beat *win
     const upd_cfg *s = commit && lane >= err->sb.off ? &fresh : &u->active;
     int every = s->msel > u->log2_upd ? 1 : u->upd_lanes >> s->msel;
     int step = s->start + err->rung < s->step ? s->start + err->rung : s->step;
-    int shift = 18 - s->msel - step;
+    int shift = 18 - u->log2_upd - step;
     pd->ep[i] = err->ep[i];
     if (i == u->upd_lanes - 1) {
       pd->last_ep = err->ep[i];

@@ -51,6 +51,7 @@ module zr_upd (
   localparam integer SAT_FLAGS = 2 * ZR_NCOEF + 4;
   localparam integer SAT_CNT_W = 8;
   localparam [SHIFT_W-1:0] SHIFT_TOP = SHIFT_MAX[SHIFT_W-1:0];
+  localparam [SHIFT_W-1:0] SHIFT_SUM = SHIFT_TOP - LOG_U[SHIFT_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -223,10 +224,8 @@ module zr_upd (
   wire rung_low_b = rung_step_b < {1'b0, csr_upd_step};
   wire [ZR_STEP_W-1:0] step_a = rung_low_a ? rung_step_a[ZR_STEP_W-1:0] : act_step;
   wire [ZR_STEP_W-1:0] step_b = rung_low_b ? rung_step_b[ZR_STEP_W-1:0] : csr_upd_step;
-  wire [SHIFT_W-1:0] shift_a = SHIFT_TOP - {{(SHIFT_W - ZR_MSEL_W) {1'b0}}, act_msel}
-      - {{(SHIFT_W - ZR_STEP_W) {1'b0}}, step_a};
-  wire [SHIFT_W-1:0] shift_b = SHIFT_TOP - {{(SHIFT_W - ZR_MSEL_W) {1'b0}}, csr_upd_msel}
-      - {{(SHIFT_W - ZR_STEP_W) {1'b0}}, step_b};
+  wire [SHIFT_W-1:0] shift_a = SHIFT_SUM - {{(SHIFT_W - ZR_STEP_W) {1'b0}}, step_a};
+  wire [SHIFT_W-1:0] shift_b = SHIFT_SUM - {{(SHIFT_W - ZR_STEP_W) {1'b0}}, step_b};
 
   reg [SHIFT_W-1:0] s1_shift_a;
   reg [SHIFT_W-1:0] s1_shift_b;

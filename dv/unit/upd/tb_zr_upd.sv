@@ -304,8 +304,8 @@ module tb_zr_upd;
         eq = e[2*p+1][i];
         ri = win_h[(n-WIN_TO_ERR)%HIST][2*q][w];
         rq = win_h[(n-WIN_TO_ERR)%HIST][2*q+1][w];
-        pd.x[c][0][i] = (ei * ri + eq * rq) <<< (18 - msel - k);
-        pd.x[c][1][i] = (eq * ri - ei * rq) <<< (18 - msel - k);
+        pd.x[c][0][i] = (ei * ri + eq * rq) <<< (18 - (U >= 8 ? 3 : 2) - k);
+        pd.x[c][1][i] = (eq * ri - ei * rq) <<< (18 - (U >= 8 ? 3 : 2) - k);
       end
     end
     pend[n%HIST] = pd;
@@ -540,7 +540,7 @@ module tb_zr_upd;
         case (err_mode)
           0: v[r] = rnd_range(-4096, 4095);
           1: v[r] = rnd_range(-200, 200);
-          2: v[r] = (r == 0) ? 16 * tie_sign : 0;
+          2: v[r] = (r == 0) ? 16 * U * tie_sign : 0;
           3: v[r] = 0;
           4: v[r] = (r == 0 || r == 2) ? 4095 : 0;
           default: v[r] = (r == 0 || r == 2) ? -4096 : 0;
@@ -737,7 +737,7 @@ module tb_zr_upd;
       commit(0, 0, 0, 0, 0, 1'b0);
       run(30);
       if (tgt >= 0) begin
-        // e x = 16 and r x = 16 give delta = 16 on every hxx tap
+        // e x = 16 U and r x = 16 give delta = 16 on every hxx tap
         start_re = taps[tgt][0];
         moved = 0;
         for (int n = 0; n < ZR_NTAPS; n++) begin
