@@ -205,13 +205,13 @@ Address Register       Bits   Field         Reset     Port
 0x150   ERR_AMP        3:0    SHIFT         12        ``csr_amp_shift``
 0x154   ERR_AMP_TGT    15:0   QAM           4352      ``csr_amp_qam``
 0x154   ERR_AMP_TGT    31:16  QPSK          6400      ``csr_amp_qpsk``
-0x158   ERR_LADDER     15:0   RUNG_BEATS    1024      ``csr_rung_beats``
+0x158   ERR_LADDER     15:0   RUNG_BEATS    2048      ``csr_rung_beats``
 0x160   UPD_CTRL       1:0    MSEL          see below ``csr_upd_msel``
-0x160   UPD_CTRL       11:8   STEP          6         ``csr_upd_step``
+0x160   UPD_CTRL       11:8   STEP          7         ``csr_upd_step``
 0x160   UPD_CTRL       19:16  FREEZE        0         ``csr_upd_freeze``
 0x160   UPD_CTRL       27:24  LEAK          0         ``csr_upd_leak``
 0x164   UPD_SPIKE      15:0   SPIKE         24576     ``csr_upd_spike``
-0x168   UPD_LADDER     3:0    START         4         ``csr_upd_start``
+0x168   UPD_LADDER     3:0    START         5         ``csr_upd_start``
 0x170   FOE_CTRL       0      FOE_EN        1         ``csr_foe_en``
 0x170   FOE_CTRL       11:8   AVG           5         ``csr_foe_avg``
 0x170   FOE_CTRL       19:16  ALPHA         6         ``csr_foe_alpha``
@@ -239,10 +239,10 @@ ERR_QAM_THR_LO 0x00001800
 ERR_QAM_THR_HI 0x00003800
 ERR_AMP        0x0000000C
 ERR_AMP_TGT    0x19001100
-ERR_LADDER     0x00000400
-UPD_CTRL       0x00000603 (0x00000602 at 4 lanes)
+ERR_LADDER     0x00000800
+UPD_CTRL       0x00000703 (0x00000702 at 4 lanes)
 UPD_SPIKE      0x00006000
-UPD_LADDER     0x00000004
+UPD_LADDER     0x00000005
 FOE_CTRL       0x00060501
 CPR_CTRL       0x00001801
 DMAP_CTRL      0x00000020
@@ -259,7 +259,7 @@ and 0 turns the loop off with a zero radius offset. ERR_AMP_TGT holds the
 loop's target ``(2 - kappa) S^2`` for each format in unsigned Q2.14, and its
 reset values belong to the reset radii. ERR_LADDER RUNG_BEATS is the number
 of valid beats on each rung of the step ladder, and 0 turns the ladder off.
-UPD_LADDER START is the step exponent of the first rung. The step then
+UPD_LADDER START is the step exponent of the first rung. The exponent then
 grows by one per rung up to STEP of ``UPD_CTRL``. The zr_err chapter gives
 the loop and the ladder.
 

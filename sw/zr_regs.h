@@ -111,7 +111,7 @@
 #define ZR_ERR_LADDER 0x158u
 #define ZR_ERR_LADDER_RUNG_BEATS_SHIFT 0
 #define ZR_ERR_LADDER_RUNG_BEATS_MASK 0x0000FFFFu
-#define ZR_ERR_LADDER_RESET 0x00000400u
+#define ZR_ERR_LADDER_RESET 0x00000800u
 
 #define ZR_UPD_CTRL 0x160u
 #define ZR_UPD_CTRL_MSEL_SHIFT 0
@@ -130,7 +130,7 @@
 #define ZR_UPD_LADDER 0x168u
 #define ZR_UPD_LADDER_START_SHIFT 0
 #define ZR_UPD_LADDER_START_MASK 0x0000000Fu
-#define ZR_UPD_LADDER_RESET 0x00000004u
+#define ZR_UPD_LADDER_RESET 0x00000005u
 
 #define ZR_FOE_CTRL 0x170u
 #define ZR_FOE_CTRL_FOE_EN_SHIFT 0
@@ -193,7 +193,7 @@
   ((unsigned)(lanes) | ((unsigned)ZR_UPD_LANES_OF(lanes) << 8))
 #define ZR_MSEL_RESET(lanes) \
   (ZR_UPD_LANES_OF(lanes) >= 8 ? 3u : ZR_UPD_LANES_OF(lanes) >= 4 ? 2u : 1u)
-#define ZR_UPD_CTRL_RESET(lanes) (0x00000600u | ZR_MSEL_RESET(lanes))
+#define ZR_UPD_CTRL_RESET(lanes) (0x00000700u | ZR_MSEL_RESET(lanes))
 
 /* Commit lead: an arm needs S >= I + ZR_CMT_LEAD_BEATS * lanes */
 #define ZR_CMT_LEAD_BEATS 3

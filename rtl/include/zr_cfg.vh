@@ -44,18 +44,18 @@ localparam integer ZR_RUNG_W = 4;
 localparam integer ZR_RST_AMP_SHIFT = 12;
 localparam integer ZR_RST_AMP_QAM = 4352;
 localparam integer ZR_RST_AMP_QPSK = 6400;
-localparam integer ZR_RST_RUNG_BEATS = 1024;
+localparam integer ZR_RST_RUNG_BEATS = 2048;
 
 // zr_upd
 localparam integer ZR_MSEL_W = 2;
 localparam integer ZR_STEP_W = 4;
 localparam integer ZR_LEAK_W = 4;
 localparam integer ZR_RST_MSEL = (ZR_UPD_LANES >= 8) ? 3 : (ZR_UPD_LANES >= 4) ? 2 : 1;
-localparam integer ZR_RST_STEP = 6;
+localparam integer ZR_RST_STEP = 7;
 localparam integer ZR_RST_FREEZE = 0;
 localparam integer ZR_RST_LEAK = 0;
 localparam integer ZR_RST_SPIKE = 24576;
-localparam integer ZR_RST_START_STEP = 4;
+localparam integer ZR_RST_START_STEP = 5;
 
 // zr_foe
 localparam integer ZR_FOE_AVG_W = 4;
