@@ -38,3 +38,12 @@ upd-run:
 	       echo "test-upd-l$(UPD_LANES)-$(UPD_TABLE): build failed"; exit 1; }
 	@echo "test-upd-l$(UPD_LANES)-$(UPD_TABLE): running"
 	@$(UPD_DIR)/upd-l$(UPD_LANES)-$(UPD_TABLE)/Vtb_zr_upd
+
+# Signal amplitude on the AWGN channels over the reference model
+MEASURE_AMP_LANES ?= 52
+
+.PHONY: measure-amp
+measure-amp: $(MEASURE_LIBS)
+	@for lanes in $(MEASURE_AMP_LANES); do \
+	  $(MEASURE_PY)/measure_amp.py --lanes $$lanes --target $@ $(if $(MEASURE_SET),--set $(MEASURE_SET)) || exit 1; \
+	done
