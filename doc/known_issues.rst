@@ -34,16 +34,29 @@ Scoring of offsets in ``measure-snr``       ``dv/py/zr_link.py`` aligns and scor
                                             with the carrier offset still on it, so a run on the
                                             ``foe-*`` channels reads far too low. The figures in
                                             doc/results.rst use channels without an offset.
-Equalizer gain collapses at low SNR         At 14 dB and below the equalizer settles at about a
-                                            third of the nominal amplitude, and the BER target is
-                                            missed at every AWGN point (doc/results.rst,
-                                            ``measure-ber``).
-Convergence target needs a smaller step     From cold start the 52-lane model converges in
-                                            291,840 symbols with the reset step (target 262,144)
-                                            and in 204,800 with ``STEP`` = 5 (``measure-conv``).
-Fast rotation with m, k and freeze commits  ``top-lock-mkf`` ends at 1.5 dB output SNR with 20 to
-                                            24 quadrant changes at 8 lanes (it passes, because
-                                            it checks lockstep only).
+BER target missed on AWGN                   The decided-symbol BER misses target 4 at every
+                                            point at 52 lanes (``measure-ber``). The gap is
+                                            0.64 dB at 16 dB and 0.69 dB at 18 dB, where the
+                                            equalizer loses about 0.4 dB to blind-error gradient
+                                            noise and timing jitter. At 14 dB and below the
+                                            gap is 2.2 to 6.4 dB, dominated by cycle slips of
+                                            zr_cpr (230 to 1,055 quadrant changes per run).
+Amplitude loop model                        The loop assumes circular Gaussian noise and the
+                                            kurtosis of the committed format. Residual
+                                            intersymbol interference counts as signal, so the
+                                            output sits slightly high before the taps converge.
+                                            The target in ``ERR_AMP_TGT`` must be changed with
+                                            the radii. The loop is cleared only by a restart of
+                                            the mode ladder, so it winds up to its limit of
+                                            plus or minus 0.5 on an input without signal.
+Equalizer changes not reviewed              The amplitude loop and step ladder of zr_err and the
+                                            1/U scaling of the update in zr_upd change the
+                                            equalizer architecture and have not been through
+                                            the design review.
+Tap-format SNR tables not rerun             The target 1 tables in doc/results.rst
+                                            (``measure-snr``) were measured before the amplitude
+                                            loop, the step ladder and the ``STEP`` reset value of
+                                            7, and were not run again.
 Cycle slips can go uncounted                The phase-search window spreads a sudden phase change
                                             over several sub-blocks, so no single unwrap step
                                             reaches the threshold.

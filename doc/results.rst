@@ -130,6 +130,47 @@ At 14 dB and below, the output SNR is limited by carrier recovery and the
 equalizer gain, not by the tap formats (see Known limits below), so the
 differences there say little about the tables.
 
+Signal amplitude
+----------------
+
+zr_dmap slices at the nominal 16QAM levels and zr_cpr scores its test phases
+against them, so both need the signal part of the equalizer output at its
+nominal size at every SNR. The amplitude loop of zr_err (see the zr_err
+chapter) holds it there. The figure is the real gain of the signal part
+against the nominal levels (plus or minus 0.25 and 0.75), fitted per block of
+1,024 symbols and averaged over the second half of the run. For the equalizer
+output the carrier phase is removed as for the equalizer SNR. For the FEC
+port each axis is rebuilt as for the output SNR, with the quadrant chosen
+per 64 symbols.
+
+52 lanes, reset settings, 40,000 beats (``make measure-amp``):
+
+========= ========== ========== ===========
+Channel   Equalizer  FEC port   FEC port
+          output                spread
+========= ========== ========== ===========
+awgn-10   1.0001     0.9539     0.0584
+awgn-12   1.0005     0.9943     0.0163
+awgn-14   1.0012     0.9951     0.0167
+awgn-16   1.0005     1.0015     0.0058
+awgn-18   1.0009     1.0022     0.0042
+========= ========== ========== ===========
+
+The spread is the standard deviation of the per-block gain. Below 16 dB the
+FEC port figure is lowered by the blocks that zr_cpr turned by a quarter
+for part of the block (the quadrant changes in the BER table), not by the
+equalizer, whose output stays within 0.12 % of the nominal size.
+
+Before the amplitude loop, the equalizer output settled at about a third of
+its size at 14 dB and below, and about 6 % and 3 % low at 16 and 18 dB. The
+CMA and RDE errors balance at an output whose power, noise included, matches
+the radii, so the signal part is always small by the noise. With
+nearest-radius decisions at low SNR most symbols then fall inside the inner
+ring, whose error pulls them further in, and the RDE has a second, stable
+state at about a third of the amplitude. The loop estimates the signal power
+from the second and fourth moments of ``|z|^2``, which the Gaussian noise
+does not bias, and offsets the radii until it is nominal.
+
 Decided-symbol BER on AWGN
 --------------------------
 
@@ -137,39 +178,53 @@ Target 4 asks for a decided-symbol BER within 0.3 dB of the closed-form Gray
 16QAM curve on an AWGN-only channel. The reference tap table and the reset
 settings are used. Every point counted well over 100 errors.
 
-52 lanes (``make measure-ber``), 1,038,336 symbols per polarization:
+52 lanes, 1,038,336 symbols per polarization (``make measure-ber
+MEASURE_LANES=52``, run as ``measure_ber.py --lanes 52`` over the channels
+awgn-10 to awgn-14 and awgn-16 to awgn-18 so that at most three worker
+processes ran):
 
 ========= ========= ========= ========= ========= ========= ======== ========
 Channel   BER       Curve     Gap       BER 64    Output    Quadrant Target
                                                   SNR       changes  0.3 dB
 ========= ========= ========= ========= ========= ========= ======== ========
-awgn-10   3.73e-1   5.90e-2   14.12 dB  2.90e-1   6.29 dB   1383     missed
-awgn-12   3.23e-1   2.81e-2   13.52 dB  2.74e-1   8.74 dB   1080     missed
-awgn-14   3.24e-1   9.38e-3   15.58 dB  2.68e-1   9.36 dB   1030     missed
-awgn-16   5.93e-3   1.79e-3   1.36 dB   5.39e-3   15.08 dB  9        missed
-awgn-18   5.43e-4   1.43e-4   0.95 dB   4.99e-4   17.28 dB  1        missed
+awgn-10   1.98e-1   5.90e-2   6.43 dB   1.11e-1   6.17 dB   1055     missed
+awgn-12   6.28e-2   2.81e-2   2.21 dB   4.56e-2   10.59 dB  259      missed
+awgn-14   4.36e-2   9.38e-3   3.09 dB   2.36e-2   12.17 dB  230      missed
+awgn-16   3.30e-3   1.79e-3   0.64 dB   3.30e-3   15.44 dB  1        missed
+awgn-18   3.87e-4   1.43e-4   0.69 dB   3.42e-4   17.47 dB  1        missed
 ========= ========= ========= ========= ========= ========= ======== ========
 
-8 lanes (``make measure-ber``), 159,744 symbols per polarization:
+Target 4 is missed at every point. At 16 and 18 dB the gap is the SNR that
+the receiver loses. On ``awgn-18`` at the reset settings the equalizer SNR
+is 17.65 dB and the output SNR 17.47 dB (``measure_snr.py --lanes 52
+--no-test-table --channels awgn-18``, the script of ``make measure-snr``), so
+the equalizer itself loses about 0.35 dB and zr_foe, zr_cpr and zr_dmap a
+further 0.18 dB. With the timing loop off (``TR_CTRL`` = 0x000E0700, the
+channel has no clock offset) the equalizer SNR rose to 17.78 dB, so about
+0.13 dB is timing jitter. The rest is the gradient noise of the blind error.
+A smaller final step does not help, because updates below the Q0.15 tap LSB
+stall: ``STEP`` = 8 gave 17.62 dB and ``STEP`` = 10 gave 17.31 dB. At 14 dB and below, cycle slips of zr_cpr dominate: the BER with
+the quadrant chosen per 64 symbols is about half the BER with the quadrant
+per 1,024 symbols, and the counted slips (``CNT_SLIP``) were 18,483, 6,743
+and 2,987 at 10, 12 and 14 dB.
 
-========= ========= ========= ========= ========= ========= ======== ========
-Channel   BER       Curve     Gap       BER 64    Output    Quadrant Target
-                                                  SNR       changes  0.3 dB
-========= ========= ========= ========= ========= ========= ======== ========
-awgn-10   4.64e-1   5.90e-2   no fit    3.58e-1   -4.40 dB  229      missed
-awgn-12   4.60e-1   2.81e-2   no fit    3.44e-1   -2.50 dB  240      missed
-awgn-14   4.42e-1   9.38e-3   no fit    3.17e-1   0.77 dB   227      missed
-awgn-16   6.66e-2   1.79e-3   6.41 dB   1.18e-2   12.97 dB  111      missed
-awgn-18   9.06e-3   1.43e-4   3.95 dB   1.20e-3   17.22 dB  20       missed
-========= ========= ========= ========= ========= ========= ======== ========
+The 18 dB figures of the attempts below come from 40,000 beats on
+``awgn-18`` at 52 lanes. The reset row is from ``measure-ber`` and
+``measure-snr``. The others were taken with a one-off script over
+``dv/py/zr_link.py`` that computes the figures as those targets do, and no
+make target reproduces them. The equalizer SNR was not taken on every run.
 
-"No fit" means the BER is above the curve's value at -10 dB.
-
-A smaller step size narrows the gap at 18 dB. With ``UPD_CTRL`` = 0x703
-(STEP = 7) from cold start, ``awgn-18`` at 52 lanes gave a BER of 3.95e-4
-over 998,400 symbols per polarization, a gap of 0.70 dB and an output SNR of
-17.42 dB (``measure_ber.py --lanes 52 --symbols 1000000 --channels awgn-18
---set UPD_CTRL=0x703``). This is still outside the target.
+============================================== ======= ========= =========
+Settings                                       Gap     Equalizer Output
+                                                       SNR       SNR
+============================================== ======= ========= =========
+Amplitude loop off, ``STEP`` = 6, no ladder    0.98 dB           17.26 dB
+Amplitude loop, ``STEP`` = 6, no ladder        0.89 dB 17.45 dB  17.26 dB
+Amplitude loop, ``STEP`` = 7, no ladder        0.73 dB           17.43 dB
+Amplitude loop, ladder 5 to 8, 1,024 beats    0.71 dB 17.62 dB  17.44 dB
+Amplitude loop, ladder 5 to 10, 1,024 beats    1.01 dB 17.31 dB  17.12 dB
+Reset settings (ladder 5 to 7, 2,048 beats)    0.69 dB 17.65 dB  17.47 dB
+============================================== ======= ========= =========
 
 Convergence
 -----------
@@ -192,32 +247,53 @@ outside that band.
 For ``conv-qpsk`` the block starts in QPSK (``MODE`` = 0 committed at the
 first beat) and commits ``MODE`` = 1 at symbol 131,072, where the channel
 switches to 16QAM. The commit symbol is the switch symbol plus the measured
-delay, which was 0. At 52 lanes the equalizer is still converging in QPSK
-when the commit arrives, so part of the figure is the cold start.
+delay, which was 0. The format commit restarts the mode ladder, the step
+ladder and the amplitude loop.
 
-52 lanes (``make measure-conv``):
+The reset settings run the step ladder from ``2^-5`` to ``2^-7``: 2,048 beats
+(106,496 symbols per polarization at 52 lanes) at each of ``2^-5`` and
+``2^-6``, then ``2^-7``. The first rung coincides with the CMA phase.
 
-=========== ============== ========= ========== ========= =========== ========
-Channel     Settings       SNR       Steady     Reached   Last        Target
-                                     state                outside
-=========== ============== ========= ========== ========= =========== ========
-conv        reset          output    16.96 dB   291,840   1,827,840   missed
-conv        reset          equalizer 17.44 dB   360,448   470,016     missed
-conv-qpsk   reset          output    17.06 dB   217,088   1,517,568   met
-conv-qpsk   reset          equalizer 17.46 dB   133,120   247,808     met
-conv        STEP = 5       output    16.42 dB   204,800   1,831,936   met
-conv        STEP = 5       equalizer 16.88 dB   204,800   210,944     met
-conv-qpsk   STEP = 5       output    16.48 dB   215,040   1,530,880   met
-conv-qpsk   STEP = 5       equalizer 16.90 dB   133,120   438,272     met
-=========== ============== ========= ========== ========= =========== ========
+52 lanes, reset settings (``make measure-conv MEASURE_CONV_SETS=reset``):
 
-With the reset settings the cold start misses the target. Committing
-``UPD_CTRL`` = 0x503 (STEP = 5, step size 2^-5, m = 8) at the first beat
-meets it in both cases, at the cost of about 0.55 dB of steady-state output
-SNR. The late "last outside" figures of the output SNR come from single
-windows that hold a cycle slip of zr_cpr, which sets the quadrant back for a
-short stretch. The runs saw 57 (reset) and 87 (STEP = 5) quadrant changes on
-``conv``.
+=========== ========= ========== ========= =========== ========
+Channel     SNR       Steady     Reached   Last        Target
+                      state                outside
+=========== ========= ========== ========= =========== ========
+conv        output    17.16 dB   226,304   1,826,816   met
+conv        equalizer 17.62 dB   228,352   347,136     met
+conv-qpsk   output    17.27 dB   174,080   215,040     met
+conv-qpsk   equalizer 17.65 dB   136,192   136,192     met
+=========== ========= ========== ========= =========== ========
+
+The late "last outside" figure of the output SNR on ``conv`` comes from
+single windows that hold a cycle slip of zr_cpr, which sets the quadrant
+back for a short stretch. The runs saw 87 (``conv``) and 8 (``conv-qpsk``)
+quadrant changes.
+
+Ladders that were tried on ``conv`` from cold start are listed below. The
+``2^-5``, 1,024 beats row is from ``measure_conv.py --lanes 52 --set
+UPD_CTRL=0x803 UPD_LADDER=5`` (the script of ``measure-conv``, when the rung
+length reset value was 1,024). The others were taken with a one-off script
+that runs the same convergence function on ``conv`` alone, and no make
+target reproduces them.
+
+================================= ========= =========== ===========
+Start, rung length, final step    Output    Output      Equalizer
+                                  steady    reached     reached
+================================= ========= =========== ===========
+``2^-4``, 1,024 beats, ``2^-8``   16.79 dB  290,816     257,024
+``2^-4``, 1,536 beats, ``2^-8``   17.19 dB  302,080     355,328
+``2^-5``, 1,024 beats, ``2^-8``   17.16 dB  263,168     382,976
+``2^-5``, 1,536 beats, ``2^-8``   17.20 dB  226,304     256,000
+``2^-5``, 2,048 beats, ``2^-8``   17.22 dB  226,304     230,400
+``2^-5``, 2,048 beats, ``2^-7``   17.17 dB  224,256     228,352
+================================= ========= =========== ===========
+
+A start at ``2^-4`` made the CMA phase unstable, with the output SNR below 0
+dB for the first 100,000 symbols. The final step ``2^-7`` was chosen over
+``2^-8`` because it loses little and leaves the taps with fewer fractional
+bits of the hybrid table further above their update LSB.
 
 Settings
 --------
@@ -230,12 +306,15 @@ Register        Value        Where
 =============== ============ =================================================
 ``MODE``        0, then 1    ``conv-qpsk``: QPSK from the first beat, 16QAM
                              from symbol 131,072
-``UPD_CTRL``    0x503        Second half of the convergence table
-``UPD_CTRL``    0x703        The STEP = 7 BER figure at 18 dB
+``UPD_CTRL``,   see tables   The attempts at 18 dB in the BER section and the
+``UPD_LADDER``,              ladders tried in the convergence section
+``ERR_LADDER``,
+``ERR_AMP``
+``TR_CTRL``     0x000E0700   The equalizer SNR with the timing loop off
 =============== ============ =================================================
 
-Settings that were tried and did not help, with ``measure_ber.py`` at 52
-lanes over 1,000,000 symbols on ``awgn-12``:
+Settings that were tried before the amplitude loop and did not help, with
+``measure_ber.py`` at 52 lanes over 1,000,000 symbols on ``awgn-12``:
 
 ======================================= ========= ======== ==================
 Setting                                 BER       Output   Quadrant changes
@@ -248,7 +327,8 @@ off, step held at 0)
 ``ERR_CMA_BEATS`` = 8192                3.78e-1   4.21 dB  661
 ``ERR_CMA_BEATS`` = 65535 (CMA for the  1.32e-1   8.48 dB  353
 whole run)
-``UPD_CTRL`` = 0x703 (STEP = 7)         4.18e-1   2.12 dB  701
+``UPD_CTRL`` = 0x703 (STEP = 7, then    4.18e-1   2.12 dB  701
+not the reset value)
 ======================================= ========= ======== ==================
 
 A timing loop with larger gains (``TR_CTRL`` with KP = 6 and KI = 12) lost
@@ -256,17 +336,6 @@ lock on ``conv`` at 52 lanes, so the timing loop keeps its reset gains.
 
 Known limits
 ------------
-
-At 14 dB and below the equalizer settles at the wrong amplitude. On
-``awgn-12`` at 52 lanes the rms of ``mimo_*`` settled at 0.30, where the
-16QAM levels of the RDE radii with the channel noise give 0.815, while the
-fitted equalizer SNR stayed at 11.6 dB. At that amplitude most symbols fall inside the inner RDE ring,
-whose error pulls them further in, so the RDE does not recover. The slicer
-in zr_dmap and the metric of zr_cpr assume the nominal levels, so the BER
-and the output SNR collapse and zr_cpr slips often. At 16 and 18 dB the
-amplitude settled about 6 % and 3 % low, which moves the slicer thresholds
-of zr_dmap off the middle between levels and adds to the BER gap. A run in CMA alone keeps the amplitude
-but leaves the BER at 0.13 on ``awgn-12``.
 
 At 8 lanes the metric window of zr_cpr holds 10 symbols and slips every few
 thousand symbols even at 18 dB, which the 8-lane tables show. The 8-lane

@@ -34,10 +34,12 @@ win-l4, win-l8     Window contents and valid gaps
 mimo-*             FIR arithmetic with both tap tables, saturation, rounding
                    ties, distribution timing, the per-lane preload hold
 err-l4/l8/l52      Update-slot mapping, radius select, rounding, the ladder,
-                   a format commit per lane
+                   a format commit per lane, the amplitude loop at its limits,
+                   step-ladder rungs
 upd-*              Every ``m`` and ``k``, freeze, leakage, symmetric rounding
                    ties, the 1-bit edge tap saturating, host writes, snapshot,
-                   epochs, preload and reacquisition, ``m`` commits in flight
+                   epochs, preload and reacquisition, ``m`` commits in flight,
+                   random step-ladder rungs and start steps
 foe-*              CORDIC over the full range, NCO continuity, acquisition
 cpr-l4, cpr-l8     Every test phase, unwrap, slip count and index
 dmap-*             LLR grid, per-lane format switch, FEC index and valid

@@ -26,8 +26,8 @@ everyday tests).
 | zr_tr | Cubic Farrow interpolator, Gardner detector, PI loop, 8-bit coarse phase word with strobe and a rate lead, fine phase with saturation count |
 | zr_win | Overlapped window of 2L + 19 samples per component |
 | zr_mimo | 2x2 T/2-spaced 21-tap complex FIR per lane, multipliers only as wide as each tap's stored width, two tap distribution stages with the per-lane preload hold |
-| zr_err | CMA and three-radius RDE error on up to eight update lanes, QPSK and 16QAM radius sets, mode ladder |
-| zr_upd | Tap register with per-tap widths, m of 1, 2, 4 or 8, step 2^-k, symmetric rounding, saturation count, leakage, freeze, preload, snapshot, 5-bit tap epoch |
+| zr_err | CMA and three-radius RDE error on up to eight update lanes, QPSK and 16QAM radius sets, mode ladder, blind amplitude loop per output, step-ladder rungs |
+| zr_upd | Tap register with per-tap widths, gradient sum over m of 1, 2, 4 or 8 slots, step 2^-k from a step ladder, symmetric rounding, saturation count, leakage, freeze, preload, snapshot, 5-bit tap epoch |
 | zr_foe | Fourth-power frequency estimator (plus or minus 2 GHz), CORDIC, NCO and derotation |
 | zr_cpr | Blind phase search with 32 test phases, unwrap and cycle-slip count |
 | zr_dmap | Gray-mapped hard decisions and max-log LLRs for 16QAM and QPSK, FEC port |
@@ -86,7 +86,7 @@ the measurements (`make measure-*`) and the 52-lane lockstep
 
 The accuracy targets are measured on the C model in doc/results.rst. In this
 release the BER target is missed at every AWGN point, the convergence target
-is met only with a smaller step than the reset value, and the SNR target of
+is met with the reset settings, and the SNR target of
 the hybrid tap table is not measured, because that table does not exist yet.
 doc/known_issues.rst lists these and every other open point, among them the
 plus or minus 2 GHz frequency offset, which the block does not acquire.
