@@ -26,6 +26,8 @@ Make target              Runs
 ``measure-conv``         ``conv`` and ``conv-qpsk`` at 52 lanes, once for
                          each entry of ``MEASURE_CONV_SETS``
 ``measure-all``          The three above
+``measure-amp``          Five AWGN points at 52 lanes (``MEASURE_AMP_LANES``),
+                         signal amplitude against the nominal levels
 ``test-measure-smoke``   8 lanes, ``awgn-18``, 16,000 symbols, reference
                          table. Passes when an SNR comes out, whatever it is
 ======================== ===================================================
