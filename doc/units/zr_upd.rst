@@ -305,6 +305,8 @@ directed case was reached.
 * Every ``m`` and every ``k``, committed at random lane offsets (``m = 8``
   included at 4 lanes), and ``m`` changed from the largest value to 1 and
   back with updates in flight.
+* Random rungs on ``err_rung`` with start steps 0 to 15 committed at random
+  offsets, so that both the ladder step and the final step are used.
 * Freeze of each filter and of all four, and leakage shifts 1 to 15 with
   zero error, so that leakage ties are hit.
 * Host writes of every coefficient with rounding ties and out-of-range
