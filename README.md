@@ -79,7 +79,7 @@ the measurements (`make measure-*`) and the 52-lane lockstep
 |---|---|---|
 | Feedback latency, sample at the zr_mimo input to the first FIR use of its update, 8 lanes (target at most 16 cycles) | 13 cycles | `make test-top-latency` |
 | Lockstep of the RTL against the C model, 8 lanes, all top-level scenarios | bit-exact in every compared cycle | `make test-top-lock-*` |
-| Lockstep at 52 lanes, cold start on the convergence channel, 3,000 cycles (outside `make test`, the build takes about 7 minutes) | bit-exact, output SNR 14.8 dB after 154,000 symbols | `make lockstep-52` |
+| Lockstep at 52 lanes, cold start on the convergence channel, 3,000 cycles (outside `make test`, the build takes about 7 minutes) | bit-exact, output SNR 14.9 dB (X), 15.0 dB (Y) after 154,000 symbols | `make lockstep-52` |
 | Output SNR after a cold start, 8 lanes, convergence channel (18 dB) | 17.25 dB (X), 17.24 dB (Y) | `make test-top-lock-cold` |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
 | Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_fe, zr_tr, zr_win, zr_err, zr_foe and zr_dmap; missed by the zr_mimo tile (-753.7 ps) and the zr_upd tile (-235.3 ps); zr_cpr not run | `make sta-<unit>` (doc/timing.rst) |
