@@ -202,14 +202,18 @@ zr_err
 ============================== ==============================
 Configuration                  zr_err, 4 lanes
 Target                         ``sta-err``
-Cells                          49,819
-Area                           6170.5 um2
-Worst setup slack              278.6 ps (met)
+Cells                          67,773
+Area                           8449.4 um2
+Worst setup slack              36.5 ps (met)
 Failing endpoints              0
 Start point                    ``csr_fmt``
-End point                      ``g_slot[1].s3_xdist[22]``
-Worst slack between registers  469.7 ps
+End point                      ``g_slot[2].s3_xdist[23]``
+Worst slack between registers  297.4 ps
 ============================== ==============================
+
+The amplitude offset is a third operand of the radius subtraction in stage
+3, which brought the worst slack down from 278.6 ps before the amplitude
+loop. The loop's own registers are not on the worst path.
 
 zr_upd
 ~~~~~~
