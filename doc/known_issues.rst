@@ -97,6 +97,11 @@ Long strobe interval at the top level       ``top-lock-ppm-ivl`` fails and is li
                                             sample as a jump, and does not check the whole
                                             sampling phase. The unit tests of zr_tr cover long
                                             intervals.
+Locked-bank check                           The top-level check that no ``csr_*`` setting changes
+                                            while the shadow bank is locked does not cover
+                                            ``csr_amp_*``, ``csr_rung_beats`` and
+                                            ``csr_upd_start``. The unit and lockstep tests
+                                            compare their effect on the errors and taps.
 52-lane lockstep                            ``make lockstep-52`` runs 3,000 cycles of the cold
                                             start. It is outside ``make test``.
 Long runs                                   The top-level lockstep runs are 2,000 to 10,000

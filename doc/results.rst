@@ -221,9 +221,9 @@ Settings                                       Gap     Equalizer Output
                                                        SNR       SNR
 ============================================== ======= ========= =========
 Amplitude loop off, ``STEP`` = 6, no ladder    0.98 dB           17.26 dB
-Amplitude loop, ``STEP`` = 6, no ladder        0.89 dB 17.45 dB  17.26 dB
+Amplitude loop, ``STEP`` = 6, no ladder        0.90 dB 17.45 dB  17.25 dB
 Amplitude loop, ``STEP`` = 7, no ladder        0.73 dB           17.43 dB
-Amplitude loop, ladder 5 to 8, 1,024 beats    0.71 dB 17.62 dB  17.44 dB
+Amplitude loop, ladder 5 to 8, 1,024 beats     0.71 dB 17.62 dB  17.44 dB
 Amplitude loop, ladder 5 to 10, 1,024 beats    1.01 dB 17.31 dB  17.12 dB
 Reset settings (ladder 5 to 7, 2,048 beats)    0.69 dB 17.65 dB  17.47 dB
 ============================================== ======= ========= =========
