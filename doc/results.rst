@@ -226,7 +226,15 @@ Amplitude loop, ``STEP`` = 7, no ladder        0.73 dB           17.43 dB
 Amplitude loop, ladder 5 to 8, 1,024 beats     0.71 dB 17.62 dB  17.44 dB
 Amplitude loop, ladder 5 to 10, 1,024 beats    1.01 dB 17.31 dB  17.12 dB
 Reset settings (ladder 5 to 7, 2,048 beats)    0.69 dB 17.65 dB  17.47 dB
+Reset, ``ERR_QAM_THR_LO`` = 4604 and           0.73 dB 17.62 dB  17.43 dB
+``ERR_QAM_THR_HI`` = 13697
+Reset, ``ERR_QAM_THR_HI`` = 15000              0.69 dB 17.65 dB  17.47 dB
 ============================================== ======= ========= =========
+
+The thresholds 4604 and 13697 (0.281 and 0.836) lie where the noisy rings
+are equally many standard deviations away at 18 dB. They did not narrow the
+gap. The amplitude stayed nominal with every threshold tried, because the
+loop does not depend on the ring decisions.
 
 Convergence
 -----------
