@@ -4,15 +4,18 @@ module zr_err_chk (
     clk,
     rst_n,
     mimo_sb,
-    err_sb
+    err_sb,
+    err_rung
 );
 
   `include "zr_params.vh"
+  `include "zr_cfg.vh"
 
   input logic clk;
   input logic rst_n;
   input logic [ZR_SB_W-1:0] mimo_sb;
   input logic [ZR_SB_W-1:0] err_sb;
+  input logic [ZR_RUNG_W-1:0] err_rung;
 
   logic [2:0] fill;
 
@@ -28,11 +31,37 @@ module zr_err_chk (
   )))
   else $error("zr_err: err_sb is not mimo_sb delayed by %0d cycles", ZR_LAT_ERR);
 
+
+  // Remember the rung of the last valid error beat
+  logic rung_seen;
+  logic [ZR_RUNG_W-1:0] rung_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rung_seen <= 1'b0;
+      rung_last <= '0;
+    end else if (err_sb[ZR_SB_VLD]) begin
+      rung_seen <= 1'b1;
+      rung_last <= err_rung;
+    end
+  end
+
+  // The rung holds, climbs by one, restarts at 0 or shows the ladder off.
+  // A commit that turns the ladder back on may leave rung 15 for any rung.
+  logic rung_check;
+  assign rung_check = rung_seen && err_sb[ZR_SB_VLD] && rung_last != '1;
+
+  a_rung_step :
+  assert property (@(posedge clk) disable iff (!rst_n) rung_check |-> (err_rung == rung_last
+      || err_rung == rung_last + 1'b1 || err_rung == '0 || err_rung == '1))
+  else $error("zr_err: err_rung went from %0d to %0d", rung_last, err_rung);
+
 endmodule
 
 bind zr_err zr_err_chk u_chk (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .mimo_sb(mimo_sb),
-    .err_sb (err_sb)
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .mimo_sb (mimo_sb),
+    .err_sb  (err_sb),
+    .err_rung(err_rung)
 );
