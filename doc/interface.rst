@@ -183,6 +183,7 @@ it is added.
   ladder stays in CMA. All of them are released on the same beat, once the
   input power has stayed above the release threshold for the committed
   number of beats. The ladder then runs its CMA count from that beat.
+  The step ladder and the amplitude loop of zr_err restart with it.
 * A reacquisition or a preload commit cancels a polarization-singularity
   reinit that is being computed or waits to be written, discards the
   singularity measurement block in progress and restarts the hold-off. A
