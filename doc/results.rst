@@ -311,17 +311,20 @@ Settings
 Every figure above uses the reset value of every register except those in
 this table.
 
-=============== ============ =================================================
-Register        Value        Where
-=============== ============ =================================================
-``MODE``        0, then 1    ``conv-qpsk``: QPSK from the first beat, 16QAM
-                             from symbol 131,072
-``UPD_CTRL``,   see tables   The attempts at 18 dB in the BER section and the
-``UPD_LADDER``,              ladders tried in the convergence section
-``ERR_LADDER``,
-``ERR_AMP``
-``TR_CTRL``     0x000E0700   The equalizer SNR with the timing loop off
-=============== ============ =================================================
+==================== ============ =============================================
+Register             Value        Where
+==================== ============ =============================================
+``MODE``             0, then 1    ``conv-qpsk``: QPSK from the first beat,
+                                  16QAM from symbol 131,072
+``UPD_CTRL``         see tables   The attempts at 18 dB in the BER section and
+                                  the ladders tried in the convergence section
+``UPD_LADDER``       see tables   The same
+``ERR_LADDER``       see tables   The same
+``ERR_AMP``          0            The 18 dB attempt with the loop off
+``ERR_QAM_THR_LO``   4604         The ring-threshold attempt at 18 dB
+``ERR_QAM_THR_HI``   see table    The ring-threshold attempts at 18 dB
+``TR_CTRL``          0x000E0700   The equalizer SNR with the timing loop off
+==================== ============ =============================================
 
 Settings that were tried before the amplitude loop and did not help, with
 ``measure_ber.py`` at 52 lanes over 1,000,000 symbols on ``awgn-12``:
