@@ -35,32 +35,34 @@ are not acquired at 8 lanes                 model, 40,000 beats). At 8 lanes
                                             lets the estimate wrap instead of saturating, and
                                             shortens the smoothing right after reset and
                                             reacquisition. It is not built.
-Equalizer gain collapses at low SNR         At 14 dB and below the equalizer settles at about a
-                                            third of the nominal amplitude, and the BER target is
-                                            missed at every AWGN point (doc/results.rst,
-                                            ``measure-ber``). The double-precision model settles
-                                            at the same amplitude (``measure-float``), so the
-                                            reset radii, thresholds and step are at fault, not
-                                            the number formats.
+BER target missed on AWGN                   The decided-symbol BER misses target 4 at every
+                                            point at 52 lanes (``measure-ber``). The gap is
+                                            0.64 dB at 16 dB and 0.69 dB at 18 dB, where the
+                                            equalizer loses about 0.4 dB to blind-error gradient
+                                            noise and timing jitter. At 14 dB and below the
+                                            gap is 2.2 to 6.4 dB, dominated by cycle slips of
+                                            zr_cpr (230 to 1,055 quadrant changes per run).
+Amplitude loop model                        The loop assumes circular Gaussian noise and the
+                                            kurtosis of the committed format. Residual
+                                            intersymbol interference counts as signal, so the
+                                            output sits slightly high before the taps converge.
+                                            The target in ``ERR_AMP_TGT`` must be changed with
+                                            the radii. The loop is cleared only by a restart of
+                                            the mode ladder, so it winds up to its limit of
+                                            plus or minus 0.5 on an input without signal.
+Equalizer changes not reviewed              The amplitude loop and step ladder of zr_err and the
+                                            1/U scaling of the update in zr_upd change the
+                                            equalizer architecture and have not been through
+                                            the design review.
+Tap-format SNR tables not rerun             The target 1 tables in doc/results.rst
+                                            (``measure-snr``) were measured before the amplitude
+                                            loop, the step ladder and the ``STEP`` reset value of
+                                            7, and were not run again.
 BER target missed in double precision       At 16 and 18 dB the double-precision model misses
                                             target 4 by 0.97 and 0.88 dB at 52 lanes
                                             (``measure-float``), and the fixed point adds 0.37
                                             and 0.15 dB. ``test-float-smoke`` fails for this
                                             reason.
-Convergence target needs a smaller step     From cold start the 52-lane model converges in
-                                            291,840 symbols with the reset step (target 262,144)
-                                            and in 204,800 with ``STEP`` = 5 (``measure-conv``).
-Equalizer collapse after m = 1             ``top-lock-mkf`` and ``top-lock-mrot`` fail their
-                                            outcome check on ``rot-fast``: after ``m`` goes from
-                                            8 to 1 at the reset step the equalizer amplitude falls
-                                            to about 0.3 and the output SNR to 2 to 3 dB. The
-                                            double-precision model replays the ``m`` sequence of
-                                            ``top-lock-mrot`` and collapses the same way
-                                            (``measure-float-cases``), while it holds 0.98 of the
-                                            amplitude on the same channel without the commits.
-                                            ``m`` = 1 at ``k`` = 6 takes the whole step from one
-                                            lane, with eight times the gradient noise of
-                                            ``m`` = 8.
 Preload while RDE runs                      ``top-lock-preload`` fails its outcome check: after the
                                             preloads the amplitude falls to 0.29 and the output
                                             SNR to 2.4 dB. A preload does not restart the mode
@@ -141,6 +143,11 @@ Slip commit test                            ``top-lock-slip`` finds its slip in 
 Double-precision model                      ``dv/py/zr_float.py`` has no timing loop and no DC
                                             loop and samples the channel at a fixed phase, so it
                                             is used on channels without clock offset or DC.
+Locked-bank check                           The top-level check that no ``csr_*`` setting changes
+                                            while the shadow bank is locked does not cover
+                                            ``csr_amp_*``, ``csr_rung_beats`` and
+                                            ``csr_upd_start``. The unit and lockstep tests
+                                            compare their effect on the errors and taps.
 52-lane lockstep                            ``make lockstep-52`` runs 3,000 cycles of the cold
                                             start. It is outside ``make test``.
 Y reinit coverage                           Only the unit tests ``upd-reinit-*`` run the Y

@@ -37,10 +37,12 @@ win-l4, win-l8     Window contents and valid gaps
 mimo-*             FIR arithmetic with both tap tables, saturation, rounding
                    ties, distribution timing, the per-lane preload hold
 err-l4/l8/l52      Update-slot mapping, radius select, rounding, the ladder,
-                   a format commit per lane
+                   a format commit per lane, the amplitude loop at its limits,
+                   step-ladder rungs
 upd-*              Every ``m`` and ``k``, freeze, leakage, symmetric rounding
                    ties, the 1-bit edge tap saturating, host writes, snapshot,
-                   epochs, preload and reacquisition, ``m`` commits in flight
+                   epochs, preload and reacquisition, ``m`` commits in flight,
+                   random step-ladder rungs and start steps
 upd-reinit-*       Y reinit against the zr_upd chapter: random X taps, the
                    narrowest Y taps saturating, rounding ties, preload and
                    reacquisition during the reinit and in its write cycle,

@@ -68,3 +68,12 @@ SYN_LIST_upd-reinit := rtl/upd/zr_upd.f
 SYN_PARAMS_upd-reinit := true
 $(eval $(call SYN_UNIT,upd-reinit))
 .PHONY: syn-upd-reinit sta-upd-reinit
+
+# Signal amplitude on the AWGN channels over the reference model
+MEASURE_AMP_LANES ?= 52
+
+.PHONY: measure-amp
+measure-amp: $(MEASURE_LIBS)
+	@for lanes in $(MEASURE_AMP_LANES); do \
+	  $(MEASURE_PY)/measure_amp.py --lanes $$lanes --target $@ $(if $(MEASURE_SET),--set $(MEASURE_SET)) || exit 1; \
+	done

@@ -36,8 +36,10 @@ err_yi         in     U x 13       Error Y real
 err_yq         in     U x 13       Error Y imaginary
 err_sb         in     ZR_SB_W      Sideband of the error beat
 err_ep         in     U x 5        Tap epoch of each slot
-csr_upd_msel   in     2            ``log2 m``, the lane average
-csr_upd_step   in     4            ``k``, the step size ``2^-k``
+err_rung       in     4            Step-ladder rung of the error beat
+csr_upd_msel   in     2            ``log2 m``, the number of slots in the gradient sum
+csr_upd_step   in     4            ``k``, the final step size ``2^-k``
+csr_upd_start  in     4            First step of the step ladder
 csr_upd_freeze in     4            Freeze per filter, bit ``f``
 csr_upd_leak   in     4            Leakage shift, 0 disables leakage
 csr_upd_spike  in     16           Centre spike of the default start set, signed Q0.15
@@ -93,8 +95,19 @@ The slot's term is ``e conj(r)`` as an exact integer with LSB ``2^-19``:
    T_re = EI RI + EQ RQ        (26 bits signed)
    T_im = EQ RI - EI RQ        (26 bits signed)
 
-Each slot brings its own settings (see Settings): ``msel_i``, ``k_i`` and
-``freeze_i``. The slot is in the sum of filter ``f`` when all of these hold:
+Each slot brings its own settings (see Settings): ``msel_i``, ``step_i``,
+``start_i`` and ``freeze_i``. Its step exponent follows the step ladder:
+
+.. code-block:: text
+
+   k_i = min(start_i + r, step_i)
+
+where ``r`` is ``err_rung`` of the beat. After a restart of the ladder in
+zr_err, the step is therefore ``2^-start`` for the first rung and is halved
+after every rung until it reaches ``2^-step``. With ``start >= step``, or
+with the ladder off (``r = 15``), ``k_i = step_i`` throughout.
+
+The slot is in the sum of filter ``f`` when all of these hold:
 
 * the beat has ``vld`` high on ``err_sb``,
 * ``i`` is a multiple of ``U >> msel_i`` (all slots if ``msel_i > log2 U``),
@@ -105,22 +118,28 @@ Each slot brings its own settings (see Settings): ``msel_i``, ``k_i`` and
 With ``U = 8`` that selects slot 0 for ``m = 1``, slots 0 and 4 for ``m = 2``,
 slots 0, 2, 4, 6 for ``m = 4``, and every slot for ``m = 8``. With ``U = 4``,
 ``m = 8`` is refused by zr_csr with PSLVERR. Should it still arrive, every
-slot is used and scaled by ``1/8``.
+slot is used.
 
 Each part is then processed as follows (shown for one part, ``I`` being the
 set of slots in the sum):
 
 .. code-block:: text
 
-   X      = sum over i in I of ( T_i << (18 - msel_i - k_i) )     LSB 2^-37, exact
+   X      = sum over i in I of ( T_i << (18 - log2 U - k_i) )    LSB 2^-37, exact
    delta  = sat16( rhu(X, 22) )                                  Q0.15
    dq     = rsym(delta, 15 - bw)                                 LSB 2^-bw
    lk     = rsym(H, leak) if leak != 0, else 0
    H'     = satW(H + dq - lk)
 
-``X`` is the sum ``(1/m) 2^-k sum e conj(r)`` with each slot scaled by its
-own ``m`` and ``k``, and no fraction bit is dropped before the single
-rounding to Q0.15. ``msel + k`` is at most 18. ``leak`` and the freeze
+``X`` is the gradient sum ``(1/U) 2^-k sum e conj(r)`` over the ``m`` slots
+in use, with each slot scaled by its own ``k``, and no fraction bit is
+dropped before the single rounding to Q0.15. The scale is ``1/U`` whatever
+``m`` is, so every gradient sample moves the taps by the same step and a
+smaller ``m`` adapts ``U/m`` times more slowly. A lane average (``1/m``) would
+give each of the fewer samples a larger share: with ``m = 1`` and a step
+chosen for ``m = 8``, the gradient noise of one symbol per beat drives the
+taps far enough from their solution during fast polarization rotation that
+both outputs can reconverge onto one polarization. ``leak`` and the freeze
 hold below are those of slot ``U - 1``.
 
 The update is written to filter ``f`` when the beat is valid, the epoch of
@@ -468,8 +487,8 @@ centre-spike set. The largest count is 170 (168 parts and one host write).
 Settings
 --------
 
-zr_upd keeps active copies of ``m``, ``k``, freeze and leakage, reset to the
-``ZR_RST_*`` values. They switch with the commit marker on ``err_sb``. On a
+zr_upd keeps active copies of ``m``, ``k``, the ladder start, freeze and
+leakage, reset to the ``ZR_RST_*`` values. They switch with the commit marker on ``err_sb``. On a
 beat with ``vld`` and ``cmt`` high and offset ``o``, slot ``i`` uses the
 ``csr_*`` values when ``lane(i) >= o`` and the active copy otherwise, and the
 active copy takes the ``csr_*`` values for the following beats. Because
@@ -480,8 +499,8 @@ Each stage uses the settings that travelled with its beat, so a change of
 
 The spike has its own active copy, loaded from ``csr_upd_spike`` by any
 commit marker on the delayed ``csr_sb``. A reacquisition in the same cycle
-uses the value from before the commit. ``m``, ``k``, freeze and leakage are
-sampled in the cycle the commit beat is on ``err_*``, and the spike in the
+uses the value from before the commit. ``m``, ``k``, the ladder start,
+freeze and leakage are sampled in the cycle the commit beat is on ``err_*``, and the spike in the
 cycle the delayed sideband carries the marker.
 
 Reset
@@ -519,6 +538,8 @@ directed case was reached.
 * Every ``m`` and every ``k``, committed at random lane offsets (``m = 8``
   included at 4 lanes), and ``m`` changed from the largest value to 1 and
   back with updates in flight.
+* Random rungs on ``err_rung`` with start steps 0 to 15 committed at random
+  offsets, so that both the ladder step and the final step are used.
 * Freeze of each filter and of all four, and leakage shifts 1 to 15 with
   zero error, so that leakage ties are hit.
 * Host writes of every coefficient with rounding ties and out-of-range

@@ -106,6 +106,11 @@ module zr_top (
   wire [               ZR_NFILT-1:0] csr_upd_freeze;
   wire [              ZR_LEAK_W-1:0] csr_upd_leak;
   wire [               ZR_TAP_W-1:0] csr_upd_spike;
+  wire [         ZR_AMP_SHIFT_W-1:0] csr_amp_shift;
+  wire [           ZR_AMP_TGT_W-1:0] csr_amp_qam;
+  wire [           ZR_AMP_TGT_W-1:0] csr_amp_qpsk;
+  wire [        ZR_RUNG_BEATS_W-1:0] csr_rung_beats;
+  wire [              ZR_STEP_W-1:0] csr_upd_start;
   wire                               csr_foe_en;
   wire [           ZR_FOE_AVG_W-1:0] csr_foe_avg;
   wire [         ZR_FOE_ALPHA_W-1:0] csr_foe_alpha;
@@ -167,6 +172,7 @@ module zr_top (
   wire [                ZR_SB_W-1:0] err_sb;
   wire [ZR_UPD_LANES*ZR_EPOCH_W-1:0] err_ep;
   wire                               err_rde;
+  wire [              ZR_RUNG_W-1:0] err_rung;
 
   // zr_upd
   wire [            ZR_TAPBUS_W-1:0] upd_taps;
@@ -258,6 +264,11 @@ module zr_top (
       .csr_upd_freeze(csr_upd_freeze),
       .csr_upd_leak  (csr_upd_leak),
       .csr_upd_spike (csr_upd_spike),
+      .csr_amp_shift (csr_amp_shift),
+      .csr_amp_qam   (csr_amp_qam),
+      .csr_amp_qpsk  (csr_amp_qpsk),
+      .csr_rung_beats(csr_rung_beats),
+      .csr_upd_start (csr_upd_start),
       .csr_foe_en    (csr_foe_en),
       .csr_foe_avg   (csr_foe_avg),
       .csr_foe_alpha (csr_foe_alpha),
@@ -379,70 +390,77 @@ module zr_top (
 
   // equalizer error
   zr_err u_err (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .mimo_xi       (mimo_xi),
-      .mimo_xq       (mimo_xq),
-      .mimo_yi       (mimo_yi),
-      .mimo_yq       (mimo_yq),
-      .mimo_sb       (mimo_sb),
-      .mimo_ep       (mimo_ep),
-      .csr_fmt       (csr_fmt),
-      .csr_cma_beats (csr_cma_beats),
-      .csr_cma_r2    (csr_cma_r2),
-      .csr_qpsk_r2   (csr_qpsk_r2),
-      .csr_qam_r2a   (csr_qam_r2a),
-      .csr_qam_r2b   (csr_qam_r2b),
-      .csr_qam_r2c   (csr_qam_r2c),
-      .csr_qam_thr_lo(csr_qam_thr_lo),
-      .csr_qam_thr_hi(csr_qam_thr_hi),
-      .err_xi        (err_xi),
-      .err_xq        (err_xq),
-      .err_yi        (err_yi),
-      .err_yq        (err_yq),
-      .err_sb        (err_sb),
-      .err_ep        (err_ep),
-      .err_rde       (err_rde),
-      .upd_reinit_done(upd_reinit_done)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .mimo_xi        (mimo_xi),
+      .mimo_xq        (mimo_xq),
+      .mimo_yi        (mimo_yi),
+      .mimo_yq        (mimo_yq),
+      .mimo_sb        (mimo_sb),
+      .mimo_ep        (mimo_ep),
+      .csr_fmt        (csr_fmt),
+      .csr_cma_beats  (csr_cma_beats),
+      .csr_cma_r2     (csr_cma_r2),
+      .csr_qpsk_r2    (csr_qpsk_r2),
+      .csr_qam_r2a    (csr_qam_r2a),
+      .csr_qam_r2b    (csr_qam_r2b),
+      .csr_qam_r2c    (csr_qam_r2c),
+      .csr_qam_thr_lo (csr_qam_thr_lo),
+      .csr_qam_thr_hi (csr_qam_thr_hi),
+      .csr_amp_shift  (csr_amp_shift),
+      .csr_amp_qam    (csr_amp_qam),
+      .csr_amp_qpsk   (csr_amp_qpsk),
+      .csr_rung_beats (csr_rung_beats),
+      .err_xi         (err_xi),
+      .err_xq         (err_xq),
+      .err_yi         (err_yi),
+      .err_yq         (err_yq),
+      .err_sb         (err_sb),
+      .err_ep         (err_ep),
+      .err_rde        (err_rde),
+      .upd_reinit_done(upd_reinit_done),
+      .err_rung       (err_rung)
   );
 
   // tap register and update
   zr_upd u_upd (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .csr_sb        (csr_sb),
-      .win_xi        (win_xi),
-      .win_xq        (win_xq),
-      .win_yi        (win_yi),
-      .win_yq        (win_yq),
-      .win_sb        (win_sb),
-      .err_xi        (err_xi),
-      .err_xq        (err_xq),
-      .err_yi        (err_yi),
-      .err_yq        (err_yq),
-      .err_sb        (err_sb),
-      .err_ep        (err_ep),
-      .csr_upd_msel  (csr_upd_msel),
-      .csr_upd_step  (csr_upd_step),
-      .csr_upd_freeze(csr_upd_freeze),
-      .csr_upd_leak  (csr_upd_leak),
-      .csr_upd_spike (csr_upd_spike),
-      .csr_snap      (csr_snap),
-      .csr_tap_addr  (csr_tap_addr),
-      .csr_tap_we    (csr_tap_we),
-      .csr_tap_wdata (csr_tap_wdata),
-      .upd_taps      (upd_taps),
-      .upd_taps_ep   (upd_taps_ep),
-      .upd_taps_pre  (upd_taps_pre),
-      .upd_taps_off  (upd_taps_off),
-      .upd_tap_rdata (upd_tap_rdata),
-      .upd_snap_seq  (upd_snap_seq),
-      .upd_epoch     (upd_epoch),
-      .upd_sat_cnt   (upd_sat_cnt),
-      .mon_sing_req  (mon_sing_req),
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .csr_sb         (csr_sb),
+      .win_xi         (win_xi),
+      .win_xq         (win_xq),
+      .win_yi         (win_yi),
+      .win_yq         (win_yq),
+      .win_sb         (win_sb),
+      .err_xi         (err_xi),
+      .err_xq         (err_xq),
+      .err_yi         (err_yi),
+      .err_yq         (err_yq),
+      .err_sb         (err_sb),
+      .err_ep         (err_ep),
+      .err_rung       (err_rung),
+      .csr_upd_msel   (csr_upd_msel),
+      .csr_upd_step   (csr_upd_step),
+      .csr_upd_start  (csr_upd_start),
+      .csr_upd_freeze (csr_upd_freeze),
+      .csr_upd_leak   (csr_upd_leak),
+      .csr_upd_spike  (csr_upd_spike),
+      .csr_snap       (csr_snap),
+      .csr_tap_addr   (csr_tap_addr),
+      .csr_tap_we     (csr_tap_we),
+      .csr_tap_wdata  (csr_tap_wdata),
+      .upd_taps       (upd_taps),
+      .upd_taps_ep    (upd_taps_ep),
+      .upd_taps_pre   (upd_taps_pre),
+      .upd_taps_off   (upd_taps_off),
+      .upd_tap_rdata  (upd_tap_rdata),
+      .upd_snap_seq   (upd_snap_seq),
+      .upd_epoch      (upd_epoch),
+      .upd_sat_cnt    (upd_sat_cnt),
+      .mon_sing_req   (mon_sing_req),
       .upd_reinit_busy(upd_reinit_busy),
       .upd_reinit_done(upd_reinit_done),
-      .upd_reinit_sat(upd_reinit_sat)
+      .upd_reinit_sat (upd_reinit_sat)
   );
 
   // frequency offset

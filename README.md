@@ -26,8 +26,8 @@ everyday tests).
 | zr_tr | Cubic Farrow interpolator, Gardner detector, PI loop, 8-bit coarse phase word with strobe and a rate lead, fine phase with saturation count |
 | zr_win | Overlapped window of 2L + 19 samples per component |
 | zr_mimo | 2x2 T/2-spaced 21-tap complex FIR per lane, multipliers only as wide as each tap's stored width, two tap distribution stages with the per-lane preload hold |
-| zr_err | CMA and three-radius RDE error on up to eight update lanes, QPSK and 16QAM radius sets, mode ladder |
-| zr_upd | Tap register with per-tap widths, m of 1, 2, 4 or 8, step 2^-k, symmetric rounding, saturation count, leakage, freeze, preload, snapshot, 5-bit tap epoch |
+| zr_err | CMA and three-radius RDE error on up to eight update lanes, QPSK and 16QAM radius sets, mode ladder, blind amplitude loop per output, step-ladder rungs |
+| zr_upd | Tap register with per-tap widths, gradient sum over m of 1, 2, 4 or 8 slots, step 2^-k from a step ladder, symmetric rounding, saturation count, leakage, freeze, preload, snapshot, 5-bit tap epoch |
 | zr_foe | Fourth-power frequency estimator (plus or minus 2 GHz), CORDIC, NCO and derotation |
 | zr_cpr | Blind phase search with 32 test phases, unwrap and cycle-slip count |
 | zr_dmap | Gray-mapped hard decisions and max-log LLRs for 16QAM and QPSK, FEC port |
@@ -78,8 +78,8 @@ the measurements (`make measure-*`) and the 52-lane lockstep
 |---|---|---|
 | Feedback latency, sample at the zr_mimo input to the first FIR use of its update, 8 lanes (target at most 16 cycles) | 13 cycles | `make test-top-latency` |
 | Lockstep of the RTL against the C model, 8 lanes, all top-level scenarios | bit-exact in every compared cycle | `make test-top-lock-*` |
-| Lockstep at 52 lanes, cold start on the convergence channel, 3,000 cycles (outside `make test`, the build takes about 7 minutes) | bit-exact, output SNR 14.8 dB after 154,000 symbols | `make lockstep-52` |
-| Output SNR after a cold start, 8 lanes, convergence channel (18 dB) | 16.8 dB (X), 16.6 dB (Y) | `make test-top-lock-cold` |
+| Lockstep at 52 lanes, cold start on the convergence channel, 3,000 cycles (outside `make test`, the build takes about 7 minutes) | bit-exact, output SNR 14.9 dB (X), 15.0 dB (Y) after 154,000 symbols | `make lockstep-52` |
+| Output SNR after a cold start, 8 lanes, convergence channel (18 dB) | 17.25 dB (X), 17.24 dB (Y) | `make test-top-lock-cold` |
 | Output SNR with 1.5 dB and 10 degrees of IQ imbalance, 8 lanes, Gram-Schmidt stage on (off) | 15.9 dB (6.4 dB) | `make test-top-fe-iq` |
 | Output SNR with 0.4 sample of IQ skew, 8 lanes, skew filter on (off) | 16.7 dB (1.5 dB) and 15.6 dB (1.1 dB) | `make test-top-fe-skew-p`, `make test-top-fe-skew-m` |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
@@ -87,7 +87,7 @@ the measurements (`make measure-*`) and the 52-lane lockstep
 
 The accuracy targets are measured on the C model in doc/results.rst. In this
 release the BER target is missed at every AWGN point, the convergence target
-is met only with a smaller step than the reset value, and the SNR target of
+is met with the reset settings, and the SNR target of
 the hybrid tap table is not measured, because that table does not exist yet.
 doc/known_issues.rst lists these and every other open point, among them the
 plus or minus 2 GHz frequency offset, which the block does not acquire.
