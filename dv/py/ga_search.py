@@ -1,0 +1,240 @@
+#!/usr/bin/env python3
+"""Genetic search of the per-tap fractional widths"""
+
+import argparse
+import json
+import math
+import multiprocessing
+import os
+import random
+import sys
+import time
+
+import ga_eval as ge
+import zr_link as zl
+
+UPPER = 15
+
+
+def log(text):
+    print(text, flush=True)
+
+
+class Search:
+    """Population search with the cost and penalty of the hybrid-precision method."""
+
+    def __init__(self, args, evaluator):
+        self.args = args
+        self.ev = evaluator
+        self.rng = random.Random(args.seed)
+        self.elites = math.ceil(args.elite * args.population)
+        self.history = []
+
+    def cost(self, bw):
+        return sum(bw)
+
+    def fitness(self, bw, losses):
+        """Total fractional bits plus the penalty of every constraint over the threshold."""
+        loss, mean = losses
+        over = max(0.0, mean - self.args.threshold)
+        for name in ge.TRACKING:
+            over += max(0.0, loss[name] - self.args.threshold)
+        return self.cost(bw) + self.args.penalty * over
+
+    def initial(self):
+        """The reference table, then tables drawn between a random floor and the top."""
+        population = [[UPPER] * ge.NCOEF]
+        while len(population) < self.args.population:
+            floor = self.rng.randint(0, UPPER - 1)
+            population.append([self.rng.randint(floor, UPPER) for _ in range(ge.NCOEF)])
+        return population
+
+    def select(self, ranked, count):
+        """Roulette wheel over rank-scaled fitness, weight 1 / sqrt(rank)."""
+        weights = [1.0 / math.sqrt(rank + 1) for rank in range(len(ranked))]
+        return self.rng.choices(ranked, weights=weights, k=count)
+
+    def crossover(self, mother, father):
+        """Swap the genes at equal positions, each with probability one half."""
+        child_a = list(mother)
+        child_b = list(father)
+        for i in range(ge.NCOEF):
+            if self.rng.random() < 0.5:
+                child_a[i], child_b[i] = child_b[i], child_a[i]
+        return child_a, child_b
+
+    def mutate(self, child):
+        if self.rng.random() < self.args.mutation:
+            child[self.rng.randrange(ge.NCOEF)] = self.rng.randint(0, UPPER)
+        return child
+
+    def next_generation(self, ranked):
+        """Elites, then children of roulette-selected pairs."""
+        population = [list(bw) for bw in ranked[:self.elites]]
+        while len(population) < self.args.population:
+            mother, father = self.select(ranked, 2)
+            if self.rng.random() < self.args.crossover:
+                children = self.crossover(mother, father)
+            else:
+                children = (list(mother), list(father))
+            for child in children:
+                if len(population) < self.args.population:
+                    population.append(self.mutate(child))
+        return population
+
+    def run(self):
+        population = self.initial()
+        best = None
+        stall = 0
+        started = time.time()
+        for gen in range(self.args.generations):
+            tic = time.time()
+            losses, fresh = self.ev.evaluate(population)
+            scored = sorted(
+                ((self.fitness(bw, ls), bw, ls) for bw, ls in zip(population, losses)),
+                key=lambda item: (item[0], item[1]))
+            fit, bw, ls = scored[0]
+            if best is None or fit < best[0] - self.args.tolerance:
+                best = (fit, list(bw), ls)
+                stall = 0
+            else:
+                stall += 1
+            elapsed = time.time() - tic
+            self.history.append({"generation": gen, "best_fitness": fit, "best_bw": list(bw),
+                                 "mean_loss": ls[1], "evaluated": fresh, "seconds": elapsed})
+            log("ga: generation %d, best fitness %.2f (%d bits, AWGN loss %.3f dB, conv %.3f dB, "
+                "conv-qpsk %.3f dB), %d new tables, %.1f s"
+                % (gen, fit, self.cost(bw), ls[1], ls[0]["conv"], ls[0]["conv-qpsk"],
+                   fresh, elapsed))
+            if stall >= self.args.stall:
+                log("ga: no improvement for %d generations, stopping" % stall)
+                break
+            if gen + 1 < self.args.generations:
+                population = self.next_generation([item[1] for item in scored])
+        return best, time.time() - started
+
+
+def arguments(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--population", type=int, default=50)
+    parser.add_argument("--generations", type=int, default=500)
+    parser.add_argument("--crossover", type=float, default=0.8)
+    parser.add_argument("--elite", type=float, default=0.05, help="fraction of the population")
+    parser.add_argument("--mutation", type=float, default=0.2,
+                        help="probability that a child gets one random gene")
+    parser.add_argument("--threshold", type=float, default=0.4, help="SNR loss threshold in dB")
+    parser.add_argument("--penalty", type=float, default=1000.0, help="penalty factor, bits per dB")
+    parser.add_argument("--stall", type=int, default=50,
+                        help="generations without improvement that end the search")
+    parser.add_argument("--tolerance", type=float, default=1e-6)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--lanes", type=int, default=8)
+    parser.add_argument("--beats", type=int, default=8000, help="beats per channel")
+    parser.add_argument("--workers", type=int, default=ge.default_workers())
+    parser.add_argument("--set", nargs="*", help="register settings REGISTER=value")
+    parser.add_argument("--out", default="build/ga", help="folder of the result")
+    parser.add_argument("--smoke", action="store_true",
+                        help="run twice, compare, and score the reference against itself")
+    return parser.parse_args(argv)
+
+
+def finish(args, ev, best, seconds):
+    """Redundant bits of the best table from its range under adaptation, then a check run."""
+    fit, bw, losses = best
+    log("ga: best table %d fractional bits, fitness %.2f, average AWGN loss %.3f dB"
+        % (sum(bw), fit, losses[1]))
+    results = ev.map(ev.expand(bw, peaks=True))
+    tap_min = [[min(r["peaks"][0][c][p] for r in results) for p in range(2)]
+               for c in range(ge.NCOEF)]
+    tap_max = [[max(r["peaks"][1][c][p] for r in results) for p in range(2)]
+               for c in range(ge.NCOEF)]
+    d = ge.redundant_bits(bw, tap_min, tap_max)
+    log("ga: %d redundant bits removed, stored bits %d (reference %d)"
+        % (sum(d), sum(1 + b - r for b, r in zip(bw, d)), 16 * ge.NCOEF))
+    check = ev.map(ev.expand(bw, d))
+    loss, mean = ev.losses(check)
+    saturations = sum(r["counters"]["CNT_TAP_SAT"] for r in check)
+    log("ga: with the redundant bits removed, average AWGN loss %.3f dB, conv %.3f dB, "
+        "conv-qpsk %.3f dB, %d tap saturations" % (mean, loss["conv"], loss["conv-qpsk"],
+                                                    saturations))
+    return {"bw": bw, "d": d, "fitness": fit, "cost": sum(bw),
+            "loss": losses[0], "mean_loss": losses[1],
+            "loss_after_shift": loss, "mean_loss_after_shift": mean,
+            "saturations_after_shift": saturations,
+            "tap_min": tap_min, "tap_max": tap_max,
+            "reference_snr": {k: v["snr"] for k, v in ev.reference.items()},
+            "search_seconds": seconds}
+
+
+def smoke(args, pool):
+    """Two runs with one seed must agree, and the reference must lose nothing."""
+    runs = []
+    for attempt in range(2):
+        ev = ge.Evaluator(args.lanes, args.beats, args.workers, zl.parse_settings(args.set), pool)
+        ev.start()
+        search = Search(args, ev)
+        best, seconds = search.run()
+        runs.append((best, search.history, ev))
+        log("ga-smoke: run %d took %.1f s, %d channel runs" % (attempt + 1, seconds, ev.runs))
+    ok = True
+    first, second = ([dict(h, seconds=0) for h in run[1]] for run in runs)
+    if first != second or runs[0][0][:2] != runs[1][0][:2]:
+        log("ga-smoke: FAIL the two runs with seed %d differ" % args.seed)
+        ok = False
+    else:
+        log("ga-smoke: both runs with seed %d gave the same generations" % args.seed)
+    ev = runs[0][2]
+    ev.cache.clear()
+    (losses,), _ = ev.evaluate([[UPPER] * ge.NCOEF])
+    loss, mean = losses
+    log("ga-smoke: reference against itself, losses %s dB"
+        % ", ".join("%s %.3f" % item for item in sorted(loss.items())))
+    if any(value != 0.0 for value in loss.values()):
+        log("ga-smoke: FAIL the reference table does not score zero loss against itself")
+        ok = False
+    if not all(math.isfinite(r["snr"]) for r in ev.reference.values()):
+        log("ga-smoke: FAIL the reference SNR is not finite")
+        ok = False
+    print("TEST PASS ga-smoke" if ok else "TEST FAIL ga-smoke", flush=True)
+    return 0 if ok else 1
+
+
+def main(argv=None):
+    args = arguments(argv)
+    log("ga: population %d, %d generations, crossover %.2f, %d elites, mutation %.2f, "
+        "threshold %.2f dB, penalty %.0f per dB, seed %d"
+        % (args.population, args.generations, args.crossover,
+           math.ceil(args.elite * args.population), args.mutation, args.threshold,
+           args.penalty, args.seed))
+    log("ga: %d lanes, %d beats per channel, %d worker processes, %s"
+        % (args.lanes, args.beats, args.workers, zl.describe(zl.parse_settings(args.set))))
+    pool = multiprocessing.Pool(args.workers) if args.workers > 1 else None
+    try:
+        if args.smoke:
+            return smoke(args, pool)
+        ev = ge.Evaluator(args.lanes, args.beats, args.workers, zl.parse_settings(args.set), pool)
+        tic = time.time()
+        reference = ev.start()
+        for name, result in reference.items():
+            log("ga: reference %-9s equalizer SNR %.2f dB, mapping %s"
+                % (name, result["snr"], result["mapping"]))
+        if reference["conv-qpsk"]["mapping"][0][1] != 0:
+            raise RuntimeError("conv-qpsk is delayed, the format commit would miss the switch")
+        log("ga: reference runs took %.1f s" % (time.time() - tic))
+        best, seconds = Search(args, ev).run()
+        result = finish(args, ev, best, seconds)
+        result["settings"] = vars(args)
+        os.makedirs(args.out, exist_ok=True)
+        path = os.path.join(args.out, "ga_best.json")
+        with open(path, "w") as handle:
+            json.dump(result, handle, indent=1)
+        log("ga: search took %.1f s, %d channel runs, result in %s" % (seconds, ev.runs, path))
+    finally:
+        if pool is not None:
+            pool.close()
+            pool.join()
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
