@@ -219,6 +219,7 @@ task automatic run_test(string name);
     "lock-phase": test_lock_phase();
     "lock-trgain": test_lock_trgain();
     "lock-los": test_lock_los();
+    "taps-sat": test_taps_sat();
     default: begin
       $display("TEST FAIL: no test named %s", name);
       $finish;
