@@ -43,13 +43,15 @@ always @(negedge clk) begin : taps_monitor
       c = taps_edge_list[i];
       if (dut.u_upd.tap_sat[2*c+:2] != 2'b00) taps_edge_sat++;
       for (int part = 0; part < 2; part++)
-        if (dut.upd_taps[32*c+16*part+:16] != 16'h0000 && dut.upd_taps[32*c+16*part+:16] != 16'hffff)
-          fail($sformatf(
-               "taps-sat: %s part %0d holds 0x%04h, outside its one stored bit",
-               filter_name(c),
-               part,
-               dut.upd_taps[32*c+16*part+:16]
-               ));
+      if (dut.upd_taps[32*c+16*part+:16] != 16'h0000 && dut.upd_taps[32*c+16*part+:16] != 16'hffff)
+        fail($sformatf(
+             "taps-sat: %s part %0d holds 0x%04h, outside its one stored bit",
+             filter_name(
+                 c
+             ),
+             part,
+             dut.upd_taps[32*c+16*part+:16]
+             ));
     end
   end
 end
@@ -66,8 +68,8 @@ task automatic taps_check_count(string when);
   host.read(12'(ZR_CNT_TAP_SAT), count);
   $display("taps-sat: CNT_TAP_SAT %0d %s, %0d seen on upd_sat_cnt", count, when, taps_sat_sum);
   if (longint'(count) != taps_sat_sum)
-    fail($sformatf("taps-sat: CNT_TAP_SAT is %0d %s, upd_sat_cnt summed to %0d", count, when,
-                   taps_sat_sum));
+    fail($sformatf(
+         "taps-sat: CNT_TAP_SAT is %0d %s, upd_sat_cnt summed to %0d", count, when, taps_sat_sum));
 endtask
 
 // One-bit edge taps pushed past their range by a preload and by updates
@@ -109,7 +111,7 @@ task automatic test_taps_sat();
   taps_check_count("after the clear");
 
   // write the preload with the centre spike and the edge values
-  expect_sat = 0;
+  expect_sat   = 0;
   preload_taps = '0;
   for (int c = 0; c < ZR_NCOEF; c++) begin
     bw = int'(ZR_TAP_BW[4*c+:4]);
@@ -148,7 +150,9 @@ task automatic test_taps_sat();
     if (dut.upd_taps[32*c+:32] != preload_taps[32*c+:32])
       fail($sformatf(
            "taps-sat: %s holds 0x%08h after the preload, expected 0x%08h",
-           filter_name(c),
+           filter_name(
+               c
+           ),
            dut.upd_taps[32*c+:32],
            preload_taps[32*c+:32]
            ));
@@ -174,8 +178,10 @@ task automatic test_taps_sat();
   end
 
   // let xy alone adapt at step 2^0, which pushes its edge taps past their range
-  taps_upd_ctrl((upd_reset & ~(ZR_UPD_CTRL_STEP_MASK | ZR_UPD_CTRL_FREEZE_MASK)) |
-                  (32'hd << ZR_UPD_CTRL_FREEZE_SHIFT), "xy at step 1");
+  taps_upd_ctrl(
+      (upd_reset & ~(ZR_UPD_CTRL_STEP_MASK | ZR_UPD_CTRL_FREEZE_MASK)) |
+                  (32'hd << ZR_UPD_CTRL_FREEZE_SHIFT),
+      "xy at step 1");
   run_report(run_cycles, "taps-sat");
   taps_upd_ctrl(frozen, "freeze again");
   run(ZR_LAT_TOTAL + 40);
