@@ -50,6 +50,25 @@ Cycle slips can go uncounted                The phase-search window spreads a su
 Phase search at 8 lanes                     The window holds 10 symbols, and the carrier
                                             recovery slips far more often than at 52 lanes.
 Timing loop delay                           The longest supported synthesizer delay is 64 cycles.
+Product tap table not searched              ``zr_taps_prod.vh`` does not exist yet and the
+                                            reference table is the default, so target 1 is not
+                                            measured. The search (``make ga``) waits for the
+                                            equalizer amplitude and carrier recovery fixes
+                                            (doc/units/tap_search.rst).
+Tap search scores at 8 lanes on short runs  The search scores each table on 8,000-beat runs at
+                                            8 lanes, where the taps converge faster in symbols
+                                            than at 52 lanes and are not fully settled at the
+                                            end of a run. Only ``measure-target1`` at 52 lanes
+                                            checks a result.
+Target 1 points carry no dispersion         The five AWGN points leave the edge taps near zero,
+                                            so a search on them alone prunes taps that 20 km of
+                                            dispersion needs. The search adds ``conv`` and
+                                            ``conv-qpsk`` as constraints to keep them.
+Redundant bits from seven channels          ``d`` of each coefficient comes from its range on
+                                            the seven evaluation channels. A coefficient that
+                                            never moved there keeps one stored bit and can
+                                            saturate on another channel (counted, never
+                                            wrapped). ``--guard`` keeps extra bits.
 =========================================== ==================================================
 
 Verification

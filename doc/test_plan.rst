@@ -80,6 +80,11 @@ top-lock-phase      Acquisition from a random initial sampling phase, fine
 top-lock-trgain     Timing loop gain commit at a mid-beat symbol and back
 top-lock-los        Loss of the input for 300 beats, its return and a host
                     reacquisition, output SNR back above 14 dB
+top-taps-sat        One-bit edge taps of the test table saturating on a
+                    preload and under adaptation, never wrapping, counted
+                    in ``CNT_TAP_SAT`` (own build with the test table)
+ga-smoke            Tap-width search: two generations, repeatable with its
+                    seed, zero loss of the reference table against itself
 =================== =========================================================
 
 Planned cases

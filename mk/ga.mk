@@ -12,15 +12,19 @@ TARGET1_TABLE ?= rtl/include/zr_taps_test.vh
 # Full search, then the product table into the build folder
 ga: $(GA_LIBS)
 	@mkdir -p $(GA_DIR)
-	@$(GA_PY)/ga_search.py --workers $(GA_WORKERS) --out $(GA_DIR) $(GA_ARGS) 2>&1 | tee $(GA_DIR)/ga.log
+	@set -o pipefail; $(GA_PY)/ga_search.py --workers $(GA_WORKERS) --out $(GA_DIR) $(GA_ARGS) 2>&1 | tee $(GA_DIR)/ga.log
 	@python3 rtl/include/gen_tap_tables.py $(GA_DIR) --product $(GA_DIR)/ga_best.json
+	@slang -q -DZR_CFG_LANES=52 -DZR_CFG_TAPS_PROD -I $(GA_DIR) -f rtl/zr_top.f --top zr_top \
+	  && echo "ga: the product table elaborates at 52 lanes"
 
 # A few generations, to check the path from search to table
 ga-short: $(GA_LIBS)
 	@mkdir -p $(GA_DIR)-short
-	@$(GA_PY)/ga_search.py --workers $(GA_WORKERS) --generations 4 --beats 3000 \
+	@set -o pipefail; $(GA_PY)/ga_search.py --workers $(GA_WORKERS) --generations 4 --beats 3000 \
 	  --out $(GA_DIR)-short $(GA_ARGS) 2>&1 | tee $(GA_DIR)-short/ga.log
 	@python3 rtl/include/gen_tap_tables.py $(GA_DIR)-short --product $(GA_DIR)-short/ga_best.json
+	@slang -q -DZR_CFG_LANES=52 -DZR_CFG_TAPS_PROD -I $(GA_DIR)-short -f rtl/zr_top.f --top zr_top \
+	  && echo "ga: the product table elaborates at 52 lanes"
 
 # Two generations of four tables on short runs, twice with one seed
 TESTS += ga-smoke

@@ -186,8 +186,9 @@ class Evaluator:
         return [self.cache[tuple(bw)] for bw in population], len(todo)
 
 
-def redundant_bits(bw, tap_min, tap_max):
-    """Sign bits that every coefficient can drop, from its range under adaptation."""
+def redundant_bits(bw, tap_min, tap_max, guard=0):
+    """Sign bits that every coefficient can drop, from its range under adaptation,
+    less guard bits kept as margin."""
     d = []
     for c in range(NCOEF):
         low = min(tap_min[c])
@@ -198,7 +199,7 @@ def redundant_bits(bw, tap_min, tap_max):
             if high > top - 1 or low < -top:
                 break
             bits += 1
-        d.append(bits)
+        d.append(max(0, bits - guard))
     return d
 
 

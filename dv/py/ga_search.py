@@ -127,6 +127,8 @@ def arguments(argv=None):
     parser.add_argument("--stall", type=int, default=50,
                         help="generations without improvement that end the search")
     parser.add_argument("--tolerance", type=float, default=1e-6)
+    parser.add_argument("--guard", type=int, default=0,
+                        help="sign bits kept above the measured tap range")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--lanes", type=int, default=8)
     parser.add_argument("--beats", type=int, default=8000, help="beats per channel")
@@ -148,7 +150,7 @@ def finish(args, ev, best, seconds):
                for c in range(ge.NCOEF)]
     tap_max = [[max(r["peaks"][1][c][p] for r in results) for p in range(2)]
                for c in range(ge.NCOEF)]
-    d = ge.redundant_bits(bw, tap_min, tap_max)
+    d = ge.redundant_bits(bw, tap_min, tap_max, args.guard)
     log("ga: %d redundant bits removed, stored bits %d (reference %d)"
         % (sum(d), sum(1 + b - r for b, r in zip(bw, d)), 16 * ge.NCOEF))
     check = ev.map(ev.expand(bw, d))

@@ -1,0 +1,264 @@
+Tap-width search
+================
+
+The stored width of every equalizer coefficient comes from the tap table
+(``ZR_TAP_BW`` and ``ZR_TAP_D``, see the zr_mimo and zr_upd chapters). The
+product table is found in two steps, as in the hybrid-precision method of
+the reference documents. A genetic search picks the fractional width ``bw``
+of each of the 84 coefficients and leaves the integer part alone. The
+redundant sign bits ``d`` of each coefficient are then taken from the
+largest value that its real and imaginary parts reach under adaptation, and
+the left shift removes them. The search runs in Python over the bit-accurate
+C model, so a table is judged by exactly the arithmetic that the RTL
+performs.
+
+The product table is ``rtl/include/zr_taps_prod.vh``. It does not exist in
+this release, because the search can only give a meaningful table once the
+receiver reaches its accuracy at low SNR (see Status). ``zr_taps.vh`` selects
+it when ``ZR_CFG_TAPS_PROD`` is defined. Without a define the reference table
+is used, and ``ZR_CFG_TAPS_TEST`` still selects the test table.
+
+Cost and constraints
+--------------------
+
+The search minimizes the fitness
+
+.. code-block:: text
+
+   fitness(bw) = sum over c of bw(c)
+               + alpha * max(0, mean_awgn - tau)
+               + alpha * max(0, loss_conv - tau)
+               + alpha * max(0, loss_conv_qpsk - tau)
+
+The first term is the hardware cost of the reference documents, the total
+number of fractional bits of the 84 coefficients (1,260 for the reference
+table). ``loss`` on a channel is the equalizer SNR of the reference table
+minus that of the candidate, in dB, on the same channel with the same seed
+and the same settings. ``mean_awgn`` is the average loss over the five SNR
+points of target 1 (``awgn-10``, ``awgn-12``, ``awgn-14``, ``awgn-16`` and
+``awgn-18``). The threshold ``tau`` is 0.4 dB, and the penalty factor
+``alpha`` is 1,000 bits per dB, so a table that breaks a constraint by 0.01 dB
+costs 10 bits more.
+
+``conv`` and ``conv-qpsk`` enter as two constraints of their own, with the
+same threshold. They are needed for two reasons. A tap with a small ``bw``
+moves only when its update reaches half its LSB, so a table must be scored
+while the taps converge and track: ``conv`` starts cold with a rotating
+polarization and 5 ps of DGD, and ``conv-qpsk`` restarts the mode ladder
+with a QPSK-to-16QAM commit. And the five AWGN points have no dispersion, so
+their edge taps stay near zero and the AWGN constraint alone would prune
+them, although the 20 km of dispersion on ``conv`` needs them.
+
+Genetic operators
+-----------------
+
+================== ==========================================================
+Setting            Value
+================== ==========================================================
+Genes              ``bw`` of coefficients 0 to 83, integers 0 to 15
+Population         50
+Generations        At most 500
+Stall              The search stops after 50 generations without an
+                   improvement of the best fitness by more than 1e-6
+Elites             3 (5 % of 50, rounded up), copied unchanged
+Selection          Roulette wheel over the rank, weight ``1 / sqrt(rank)``
+Crossover          Probability 0.8 per pair of parents. Each gene is swapped
+                   between the two children with probability 0.5. Otherwise
+                   the parents are copied.
+Mutation           Probability 0.2 per child that one random gene takes a
+                   random value from 0 to 15
+Initial population The reference table (all 15), and 49 tables whose genes
+                   are drawn from a floor to 15, with a floor drawn from 0
+                   to 14 for each table
+Seed               1 (``--seed``). The channels have their own fixed seeds.
+================== ==========================================================
+
+The best table of all generations is the result. A table that has been
+scored is kept in a cache, so elites and repeated children are not run
+again. The model and the channels are deterministic, so two searches with
+the same seed give the same generations.
+
+Evaluation
+----------
+
+Each candidate is run on the seven channels of ``dv/tests/cases/channels.txt``
+below, with the reference model at 8 lanes (``m`` = 8, every symbol on an
+update lane), the reset settings and its tap table with ``d`` = 0. The
+timing loop is closed through the synthesizer stand-in of ``zr_link.py``.
+During the search the candidates are scored with ``d`` = 0, which keeps the
+integer part of every coefficient.
+
+=========== ============ ============================ ==========================
+Channel     Run          Scored window                Purpose
+=========== ============ ============================ ==========================
+awgn-10 to  8,000 beats  Beats 4,000 to 8,000         Target 1 points
+awgn-18     from reset   (32,000 symbols per
+                         polarization)
+conv        8,000 beats  Beats 2,000 to 8,000, which  Convergence and tracking
+            from reset   includes the end of the
+                         convergence
+conv-qpsk   8,000 beats  From 64 beats after the      Mode ladder restart
+            from reset   commit to the end
+=========== ============ ============================ ==========================
+
+On ``conv-qpsk`` the channel switches to 16QAM at symbol 32,000 (beat 4,000,
+``switch_sym`` overridden), and ``MODE`` = 1 is committed on that symbol after
+``MODE`` = 0 at the first beat. The search stops if the reference run of
+``conv-qpsk`` shows a delay other than 0, because the commit would then miss
+the switch.
+
+The score is the equalizer SNR of ``mimo_*`` as doc/results.rst defines it,
+with the carrier phase taken from the transmitted symbols and a real gain
+per block of 512 symbols, over both polarizations of the scored window. The
+equalizer SNR is used rather than the output SNR, because at 8 lanes the
+output SNR is dominated by the cycle slips of zr_cpr. Each channel run of
+each candidate is one job for a pool of worker processes (3 by default,
+``GA_WORKERS``).
+
+The reference table is run once at the start, and its scores are the
+reference of every loss. The reference runs line up the output with the
+transmitted symbols over delays of up to 200 symbols, and the candidates
+over delays of up to 8 symbols, which is enough because every reference run
+lines up at a delay of 0.
+
+Redundant bits
+--------------
+
+When the search ends, the best table is run once more on the seven channels
+with ``d`` = 0, and the smallest and largest value of the real and imaginary
+part of every coefficient in the tap register are kept over every cycle of
+every run. ``d`` of a coefficient is the largest number of bits that still
+holds that range in ``W = 1 + bw - d`` bits, less ``--guard`` bits of
+margin (0 by default). The table with those ``d`` is run again, and the
+losses and the sum of ``CNT_TAP_SAT`` over the runs are printed. A
+coefficient that did not move in any run keeps a single stored bit, so a
+channel outside the evaluation set can saturate it. That saturation is
+counted and never wraps.
+
+Running the search
+------------------
+
+========================== ====================================================
+Make target                Runs
+========================== ====================================================
+``ga``                     The full search, then ``build/ga/zr_taps_prod.vh``
+                           and an elaboration of the block with it at 52 lanes.
+                           Not in ``make test``.
+``ga-short``               Four generations on runs of 3,000 beats, writing
+                           ``build/ga-short/zr_taps_prod.vh``
+``test-ga-smoke``          Population 4, two generations, runs of 1,200
+                           beats. The search runs twice with one seed and
+                           must give the same generations, and the reference
+                           table must score a loss of exactly 0 dB on every
+                           channel against itself.
+``measure-target1``        Target 1 at 52 lanes for ``TARGET1_TABLE``
+========================== ====================================================
+
+``GA_ARGS`` passes options to ``dv/py/ga_search.py``, for example
+``make ga GA_ARGS="--beats 6000 --set UPD_CTRL=0x503"`` to score at another
+step size. The result ``ga_best.json`` holds ``bw``, ``d``, the losses, the
+tap ranges and the settings. To install a product table, copy the result
+next to the generator and run::
+
+   python3 rtl/include/gen_tap_tables.py rtl/include --product ga_best.json
+
+The generator writes only ``zr_taps_prod.vh`` when ``--product`` is given,
+and names the result file in its header. Without it, it writes the reference
+and test tables as before.
+
+Runtimes
+--------
+
+The times below were taken with 3 worker processes on an 8-core machine
+that was running other builds at the same time (load average about 23).
+
+================================================ ===========================
+Run                                              Time
+================================================ ===========================
+``test-ga-smoke`` (two searches)                 About 30 s
+Reference runs, 7 channels of 3,000 beats        3.1 s
+One table, 7 channels of 3,000 beats             About 3.4 s
+One generation, 50 new tables, 3,000 beats       170 s
+``ga-short``, 4 generations                      432 s
+================================================ ===========================
+
+A table costs about 56,000 model beats at the default 8,000 beats per
+channel, about 9 s with 3 workers at the rate above. A generation with 40
+to 50 new tables therefore takes 6 to 8 minutes, and 500 generations about
+50 to 60 hours, less when the stall rule ends the search early. ``--beats``
+and ``--workers`` trade accuracy and machine share for time.
+
+Target 1 measurement
+--------------------
+
+``make measure-target1`` runs the five AWGN points at 52 lanes for
+40,000 beats each, with the reference table and with ``TARGET1_TABLE``
+(default ``rtl/include/zr_taps_test.vh``), and averages the output SNR at the
+FEC port and the equalizer SNR over the second half of each run, as
+doc/results.rst defines them. It prints the loss of the table's average
+output SNR against the reference and the margin to the 0.4 dB target, and
+the equalizer SNR loss beside it. It reports and never fails on a missed
+target.
+
+Saturation of a one-bit edge tap
+--------------------------------
+
+``make test-top-taps-sat`` builds the 8-lane testbench with the test table
+(``ZR_CFG_TAPS_TEST``) under ``build/tb/taps8`` and runs the ``taps-sat``
+test in lockstep with the model on the ``conv`` channel. The test table has
+``bw`` = 0 and ``d`` = 0 on taps 0 and 20 of ``hxy`` and ``hyx``, which hold
+-1 or 0.
+
+1. After 2,000 cycles every filter is frozen, and ``CNT_TAP_SAT`` is cleared.
+2. The preload is written with the centre spike and with values on the four
+   edge taps that sit on both sides of the rounding and saturation points
+   (+16,384 and +32,767 saturate to 0, +16,383 and -1 round to 0, -16,384,
+   -16,385 and -32,768 round to -1). ``CNT_TAP_SAT`` must equal the number
+   of saturated parts (3) and the count summed from ``upd_sat_cnt``, and
+   ``INT_STATUS.TAP_SAT`` must be set.
+3. A preload commit loads the taps. Every edge tap must hold its saturated
+   value on ``upd_taps`` and read back through a snapshot as 0 or -32,768. A
+   wrap would read +1 as -1.
+4. ``hxy`` alone adapts with ``STEP`` = 0, which pushes its edge taps past
+   their range. The edge taps must saturate at least once, every part must
+   stay a one-bit value, and after a final freeze ``CNT_TAP_SAT`` must equal
+   the sum of ``upd_sat_cnt`` over the whole test.
+
+The lockstep compares the tap register and every APB read with the model in
+every cycle. In the run of this release 4,947 saturating writes of the edge
+taps were seen and ``CNT_TAP_SAT`` read 91,472. With the reference table the
+test fails at once, because no coefficient has ``bw`` = 0. It will run on the
+product table once that table has such taps.
+
+Status
+------
+
+The search, its smoke test, the generator and the target 1 measurement are
+in place. The full search has not been run, because other parts of the
+receiver (equalizer amplitude at low SNR, carrier recovery) are still being
+fixed and a table searched before that would be tuned to those faults. Target
+1 is therefore not measured and not claimed.
+
+``ga-short`` was run once to check the path from search to include file. Its
+best table, after 4 of 500 generations, has 867 fractional bits (reference
+1,260) and an average AWGN loss of -0.11 dB, with losses of 0.13 dB on
+``conv`` and 0.01 dB on ``conv-qpsk``. The redundant bits removed 291 more
+bits, leaving 660 stored bits per part (reference 1,344), with no saturation
+in the check runs and the same losses. That table was written only to
+``build/ga-short`` and elaborates at 52 lanes. It is not a product table.
+
+Limits
+------
+
+* The search scores at 8 lanes. The update arithmetic per beat is the same
+  as at 52 lanes, but an 8-lane beat holds 8 symbols, so the taps converge
+  about 6.5 times faster in symbols and the tracking load per update is
+  lower. ``measure-target1`` at 52 lanes is the check of a result.
+* Runs of 8,000 beats end before full convergence at 8 lanes. The reference
+  equalizer SNR on ``awgn-18`` is about 17.0 dB at the end of the scored
+  window and about 17.3 dB after 11,000 beats, so part of a loss can be
+  slower convergence rather than steady-state precision.
+* The tap ranges for ``d`` come from the seven evaluation channels only.
+* The SNR points are AWGN only, and at 14 dB and below the equalizer
+  amplitude collapses in this release (doc/results.rst, Known limits), which
+  makes the losses at those points noisy.
