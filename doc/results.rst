@@ -130,6 +130,10 @@ At 14 dB and below, the output SNR is limited by carrier recovery and the
 equalizer gain, not by the tap formats (see Known limits below), so the
 differences there say little about the tables.
 
+``make measure-target1`` measures target 1 for any table, by default the test
+table, and prints the loss against the 0.4 dB target. The product table and
+the search that writes it are described in doc/units/tap_search.rst.
+
 Decided-symbol BER on AWGN
 --------------------------
 

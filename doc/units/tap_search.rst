@@ -200,6 +200,21 @@ output SNR against the reference and the margin to the 0.4 dB target, and
 the equalizer SNR loss beside it. It reports and never fails on a missed
 target.
 
+The target was run once with the test table, which was not chosen for
+accuracy, to show the measurement. It took 7 minutes with 3 workers and
+repeats the 52-lane figures of ``measure-snr`` in doc/results.rst.
+
+================================ ============= ============= ==========
+``make measure-target1``,        Reference     Test table    Loss
+52 lanes, 40,000 beats
+================================ ============= ============= ==========
+Average output SNR, 5 points     11.35 dB      10.01 dB      1.34 dB
+Average equalizer SNR, 5 points  13.50 dB      12.50 dB      1.01 dB
+================================ ============= ============= ==========
+
+The test table misses the 0.4 dB target by 0.94 dB. This says nothing about
+the product table, which has not been searched.
+
 Saturation of a one-bit edge tap
 --------------------------------
 

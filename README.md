@@ -72,6 +72,8 @@ NumPy and SciPy, and SymbiYosys with Yosys and Yices for the formal proofs,
 which run inside `make test`. Synthesis and static timing (`make syn-all`),
 the measurements (`make measure-*`) and the 52-lane lockstep
 (`make lockstep-52`) are separate targets outside `make test`.
+The genetic search of the tap widths (`make ga`, doc/units/tap_search.rst)
+runs outside `make test` too, and only its smoke test runs inside.
 
 ## Measured results
 
