@@ -7,7 +7,7 @@ GA_WORKERS ?= 3
 GA_ARGS ?=
 TARGET1_TABLE ?= rtl/include/zr_taps_test.vh
 
-.PHONY: ga ga-short measure-target1 test-ga-smoke
+.PHONY: ga ga-short ga-smoke measure-target1 test-ga-smoke
 
 # Full search, then the product table into the build folder
 ga: $(GA_LIBS)
@@ -28,6 +28,8 @@ ga-short: $(GA_LIBS)
 
 # Two generations of four tables on short runs, twice with one seed
 TESTS += ga-smoke
+ga-smoke: test-ga-smoke
+
 test-ga-smoke: $(GA_LIBS)
 	@$(GA_PY)/ga_search.py --smoke --population 4 --generations 2 --beats 1200 --workers $(GA_WORKERS)
 

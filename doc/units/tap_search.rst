@@ -156,7 +156,9 @@ Make target                Runs
 
 ``GA_ARGS`` passes options to ``dv/py/ga_search.py``, for example
 ``make ga GA_ARGS="--beats 6000 --set UPD_CTRL=0x503"`` to score at another
-step size. The result ``ga_best.json`` holds ``bw``, ``d``, the losses, the
+step size. The search saves its state after every generation in
+``ga_state.pkl`` in its output folder, and ``GA_ARGS=--resume`` continues
+a search that was stopped. The result ``ga_best.json`` holds ``bw``, ``d``, the losses, the
 tap ranges and the settings. To install a product table, copy the result
 next to the generator and run::
 
@@ -172,21 +174,26 @@ Runtimes
 The times below were taken with 3 worker processes on an 8-core machine
 that was running other builds at the same time (load average about 23).
 
-================================================ ===========================
-Run                                              Time
-================================================ ===========================
-``test-ga-smoke`` (two searches)                 About 30 s
-Reference runs, 7 channels of 3,000 beats        3.1 s
-One table, 7 channels of 3,000 beats             About 3.4 s
-One generation, 50 new tables, 3,000 beats       170 s
-``ga-short``, 4 generations                      432 s
-================================================ ===========================
+=============================================== =========== ==================
+Run                                             Time        Make target
+=============================================== =========== ==================
+Two searches of the smoke test                  18 s        ``test-ga-smoke``
+Reference runs, 7 channels of 3,000 beats       3.1 s       ``ga-short``
+One generation, 50 new tables, 3,000 beats      170 s       ``ga-short``
+Four generations, 3,000 beats                   432 s       ``ga-short``
+Reference runs, 7 channels of 8,000 beats       12 s        ``ga``
+One generation, 50 new tables, 8,000 beats      285 s       ``ga``, one
+                                                            generation
+Whole target with one generation, including     312 s       ``ga``, one
+the redundant-bit runs and the elaboration                  generation
+=============================================== =========== ==================
 
-A table costs about 56,000 model beats at the default 8,000 beats per
-channel, about 9 s with 3 workers at the rate above. A generation with 40
-to 50 new tables therefore takes 6 to 8 minutes, and 500 generations about
-50 to 60 hours, less when the stall rule ends the search early. ``--beats``
-and ``--workers`` trade accuracy and machine share for time.
+At the default 8,000 beats a table costs about 5.7 s of the 3 workers. A
+generation has 35 to 50 new tables, because elites and repeated children
+come from the cache, so it takes 3.5 to 5 minutes, and 500 generations take
+about 30 to 40 hours on this machine, less when the stall rule ends the
+search early. ``--beats`` and ``--workers`` trade accuracy and machine share
+for time.
 
 Target 1 measurement
 --------------------
@@ -254,6 +261,12 @@ receiver (equalizer amplitude at low SNR, carrier recovery) are still being
 fixed and a table searched before that would be tuned to those faults. Target
 1 is therefore not measured and not claimed.
 
+In this release the reference table itself gives an equalizer SNR of 7.1,
+7.0, 6.4, 14.9 and 16.9 dB on the five points at the end of an 8,000-beat
+run at 8 lanes. The three lowest points are in the amplitude collapse of
+doc/results.rst (Known limits), so a loss there measures where each table's
+collapse happens to settle, not its precision.
+
 ``ga-short`` was run once to check the path from search to include file. Its
 best table, after 4 of 500 generations, has 867 fractional bits (reference
 1,260) and an average AWGN loss of -0.11 dB, with losses of 0.13 dB on
@@ -261,6 +274,9 @@ best table, after 4 of 500 generations, has 867 fractional bits (reference
 bits, leaving 660 stored bits per part (reference 1,344), with no saturation
 in the check runs and the same losses. That table was written only to
 ``build/ga-short`` and elaborates at 52 lanes. It is not a product table.
+One generation of ``ga`` at the default settings was also run to time it.
+Its best table had 959 fractional bits and 767 stored bits per part after
+the shift, and it stayed in ``build/ga-gen1``.
 
 Limits
 ------

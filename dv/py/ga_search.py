@@ -6,6 +6,7 @@ import json
 import math
 import multiprocessing
 import os
+import pickle
 import random
 import sys
 import time
@@ -82,12 +83,36 @@ class Search:
                     population.append(self.mutate(child))
         return population
 
-    def run(self):
+    def save(self, path, gen, population, best, stall):
+        """Write the state after a generation, so that a long search can resume."""
+        state = {"generation": gen, "population": population, "best": best, "stall": stall,
+                 "rng": self.rng.getstate(), "cache": self.ev.cache, "history": self.history,
+                 "args": vars(self.args)}
+        with open(path + ".tmp", "wb") as handle:
+            pickle.dump(state, handle)
+        os.replace(path + ".tmp", path)
+
+    def run(self, state_path=None, resume=False):
         population = self.initial()
         best = None
         stall = 0
+        first = 0
         started = time.time()
-        for gen in range(self.args.generations):
+
+        # Pick up a saved search where it stopped
+        if resume and state_path and os.path.exists(state_path):
+            with open(state_path, "rb") as handle:
+                state = pickle.load(handle)
+            first = state["generation"]
+            population = state["population"]
+            best = state["best"]
+            stall = state["stall"]
+            self.rng.setstate(state["rng"])
+            self.ev.cache.update(state["cache"])
+            self.history = state["history"]
+            log("ga: resuming at generation %d from %s" % (first, state_path))
+
+        for gen in range(first, self.args.generations):
             tic = time.time()
             losses, fresh = self.ev.evaluate(population)
             scored = sorted(
@@ -111,6 +136,8 @@ class Search:
                 break
             if gen + 1 < self.args.generations:
                 population = self.next_generation([item[1] for item in scored])
+                if state_path:
+                    self.save(state_path, gen + 1, population, best, stall)
         return best, time.time() - started
 
 
@@ -135,6 +162,8 @@ def arguments(argv=None):
     parser.add_argument("--workers", type=int, default=ge.default_workers())
     parser.add_argument("--set", nargs="*", help="register settings REGISTER=value")
     parser.add_argument("--out", default="build/ga", help="folder of the result")
+    parser.add_argument("--resume", action="store_true",
+                        help="continue from ga_state.pkl in the output folder")
     parser.add_argument("--smoke", action="store_true",
                         help="run twice, compare, and score the reference against itself")
     return parser.parse_args(argv)
@@ -223,7 +252,8 @@ def main(argv=None):
         if reference["conv-qpsk"]["mapping"][0][1] != 0:
             raise RuntimeError("conv-qpsk is delayed, the format commit would miss the switch")
         log("ga: reference runs took %.1f s" % (time.time() - tic))
-        best, seconds = Search(args, ev).run()
+        os.makedirs(args.out, exist_ok=True)
+        best, seconds = Search(args, ev).run(os.path.join(args.out, "ga_state.pkl"), args.resume)
         result = finish(args, ev, best, seconds)
         result["settings"] = vars(args)
         os.makedirs(args.out, exist_ok=True)
