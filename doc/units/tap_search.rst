@@ -289,6 +289,11 @@ Limits
   equalizer SNR on ``awgn-18`` is about 17.0 dB at the end of the scored
   window and about 17.3 dB after 11,000 beats, so part of a loss can be
   slower convergence rather than steady-state precision.
+* The 1 kHz rotation of ``conv`` turns the polarization by only about
+  0.016 rad during a run of 8,000 beats at 8 lanes (2.56 us). The tracking
+  that the score sees is therefore mainly the convergence from the centre
+  spike through 20 km of dispersion and the restart of the mode ladder
+  after the format commit, not the rotation.
 * The tap ranges for ``d`` come from the seven evaluation channels only.
 * The SNR points are AWGN only, and at 14 dB and below the equalizer
   amplitude collapses in this release (doc/results.rst, Known limits), which
