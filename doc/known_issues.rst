@@ -58,8 +58,9 @@ Product tap table not searched              ``zr_taps_prod.vh`` does not exist y
 Tap search scores at 8 lanes on short runs  The search scores each table on 8,000-beat runs at
                                             8 lanes, where the taps converge faster in symbols
                                             than at 52 lanes and are not fully settled at the
-                                            end of a run. Only ``measure-target1`` at 52 lanes
-                                            checks a result.
+                                            end of a run, and the polarization of ``conv`` turns
+                                            by only 0.016 rad in a run. Only
+                                            ``measure-target1`` at 52 lanes checks a result.
 Target 1 points carry no dispersion         The five AWGN points leave the edge taps near zero,
                                             so a search on them alone prunes taps that 20 km of
                                             dispersion needs. The search adds ``conv`` and
