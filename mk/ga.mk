@@ -21,6 +21,7 @@ ga: $(GA_LIBS)
 ga-short: $(GA_LIBS)
 	@mkdir -p $(GA_DIR)-short
 	@set -o pipefail; $(GA_PY)/ga_search.py --workers $(GA_WORKERS) --generations 4 --beats 3000 \
+	  --range-lanes 8 --range-beats 3000 \
 	  --out $(GA_DIR)-short $(GA_ARGS) 2>&1 | tee $(GA_DIR)-short/ga.log
 	@python3 rtl/include/gen_tap_tables.py $(GA_DIR)-short --product $(GA_DIR)-short/ga_best.json
 	@slang -q -DZR_CFG_LANES=52 -DZR_CFG_TAPS_PROD -I $(GA_DIR)-short -f rtl/zr_top.f --top zr_top \

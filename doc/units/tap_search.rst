@@ -127,7 +127,11 @@ Redundant bits
 When the search ends, the best table is run once more on the seven channels
 with ``d`` = 0, and the smallest and largest value of the real and imaginary
 part of every coefficient in the tap register are kept over every cycle of
-every run. ``d`` of a coefficient is the largest number of bits that still
+every run. These range runs use their own lane count and length
+(``--range-lanes`` and ``--range-beats``, 52 lanes and 40,000 beats by
+default), because the taps of a long 52-lane run reach values that a short
+8-lane run never shows (see Status). The reference table is run again at the
+same size, and the loss of the best table before the shift is printed. ``d`` of a coefficient is the largest number of bits that still
 holds that range in ``W = 1 + bw - d`` bits, less ``--guard`` bits of
 margin (0 by default). The table with those ``d`` is run again, and the
 losses and the sum of ``CNT_TAP_SAT`` over the runs are printed. A
@@ -144,7 +148,8 @@ Make target                Runs
 ``ga``                     The full search, then ``build/ga/zr_taps_prod.vh``
                            and an elaboration of the block with it at 52 lanes.
                            Not in ``make test``.
-``ga-short``               Four generations on runs of 3,000 beats, writing
+``ga-short``               Four generations on runs of 3,000 beats, and the
+                           range runs at 8 lanes and 3,000 beats, writing
                            ``build/ga-short/zr_taps_prod.vh``
 ``test-ga-smoke``          Population 4, two generations, runs of 1,200
                            beats. The search runs twice with one seed and
@@ -188,7 +193,8 @@ Whole target with one generation, including     312 s       ``ga``, one
 the redundant-bit runs and the elaboration                  generation
 =============================================== =========== ==================
 
-At the default 8,000 beats a table costs about 5.7 s of the 3 workers. A
+The range and check runs at 52 lanes add 21 runs of 40,000 beats, about
+10 to 15 minutes with 3 workers. At the default 8,000 beats a table costs about 5.7 s of the 3 workers. A
 generation has 35 to 50 new tables, because elites and repeated children
 come from the cache, so it takes 3.5 to 5 minutes, and 500 generations take
 about 30 to 40 hours on this machine, less when the stall rule ends the

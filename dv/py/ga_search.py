@@ -156,6 +156,10 @@ def arguments(argv=None):
     parser.add_argument("--tolerance", type=float, default=1e-6)
     parser.add_argument("--guard", type=int, default=0,
                         help="sign bits kept above the measured tap range")
+    parser.add_argument("--range-lanes", type=int, default=52,
+                        help="lanes of the tap range and check runs")
+    parser.add_argument("--range-beats", type=int, default=40000,
+                        help="beats per channel of the tap range and check runs")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--lanes", type=int, default=8)
     parser.add_argument("--beats", type=int, default=8000, help="beats per channel")
@@ -174,7 +178,18 @@ def finish(args, ev, best, seconds):
     fit, bw, losses = best
     log("ga: best table %d fractional bits, fitness %.2f, average AWGN loss %.3f dB"
         % (sum(bw), fit, losses[1]))
+
+    # Measure the tap range on runs of their own length and lane count
+    if (args.range_lanes, args.range_beats) != (args.lanes, args.beats):
+        ev = ge.Evaluator(args.range_lanes, args.range_beats, args.workers,
+                          zl.parse_settings(args.set), ev.pool)
+        ev.start()
+    log("ga: tap range and check runs at %d lanes, %d beats per channel"
+        % (args.range_lanes, args.range_beats))
     results = ev.map(ev.expand(bw, peaks=True))
+    loss_full, mean_full = ev.losses(results)
+    log("ga: before the shift, average AWGN loss %.3f dB, conv %.3f dB, conv-qpsk %.3f dB"
+        % (mean_full, loss_full["conv"], loss_full["conv-qpsk"]))
     tap_min = [[min(r["peaks"][0][c][p] for r in results) for p in range(2)]
                for c in range(ge.NCOEF)]
     tap_max = [[max(r["peaks"][1][c][p] for r in results) for p in range(2)]
@@ -190,6 +205,7 @@ def finish(args, ev, best, seconds):
                                                     saturations))
     return {"bw": bw, "d": d, "fitness": fit, "cost": sum(bw),
             "loss": losses[0], "mean_loss": losses[1],
+            "loss_range_runs": loss_full, "mean_loss_range_runs": mean_full,
             "loss_after_shift": loss, "mean_loss_after_shift": mean,
             "saturations_after_shift": saturations,
             "tap_min": tap_min, "tap_max": tap_max,
