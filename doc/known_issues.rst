@@ -60,7 +60,10 @@ Tap search scores at 8 lanes on short runs  The search scores each table on 8,00
                                             than at 52 lanes and are not fully settled at the
                                             end of a run, and the polarization of ``conv`` turns
                                             by only 0.016 rad in a run. Only
-                                            ``measure-target1`` at 52 lanes checks a result.
+                                            ``measure-target1`` at 52 lanes checks a result. A
+                                            4-generation table that lost -0.11 dB at 8 lanes
+                                            lost 2.7 dB of equalizer SNR at 52 lanes in this
+                                            release.
 Target 1 points carry no dispersion         The five AWGN points leave the edge taps near zero,
                                             so a search on them alone prunes taps that 20 km of
                                             dispersion needs. The search adds ``conv`` and

@@ -280,6 +280,28 @@ best table, after 4 of 500 generations, has 867 fractional bits (reference
 bits, leaving 660 stored bits per part (reference 1,344), with no saturation
 in the check runs and the same losses. That table was written only to
 ``build/ga-short`` and elaborates at 52 lanes. It is not a product table.
+The same table was then measured at 52 lanes, with its ``d`` and once more
+with ``d`` = 0, to see how the 8-lane score carries over:
+
+==================================== ========== ========== ============== ==========
+``make measure-target1``, 52 lanes,  Output     Equalizer  Output loss at ``CNT_TAP_SAT``
+40,000 beats, 4-generation table     SNR loss   SNR loss   16 and 18 dB   at 16 and
+                                                                          18 dB
+==================================== ========== ========== ============== ==========
+With ``d`` from the 8-lane range     4.32 dB    2.79 dB    0.49, 0.61 dB  1,342, 1,691
+With ``d`` = 0                       3.45 dB    2.74 dB    0.32, 0.51 dB  0, 0
+==================================== ========== ========== ============== ==========
+
+Two lessons follow. The ranges of a 3,000-beat run at 8 lanes are far too
+narrow for a long 52-lane run, which is why the range runs now default to 52
+lanes and 40,000 beats. And a table that scored -0.11 dB at 8 lanes loses
+about 2.7 dB of equalizer SNR at 52 lanes, most of it at the three low
+points, where the amplitude collapse decides the result. The full search
+must therefore wait for the receiver fixes, and its result must be checked
+with ``measure-target1`` before it is installed. If the 8-lane score still
+does not carry over once the receiver is fixed, the search can score at 52
+lanes (``GA_ARGS="--lanes 52"``) at about five times the run time.
+
 One generation of ``ga`` at the default settings was also run to time it.
 Its best table had 959 fractional bits and 767 stored bits per part after
 the shift, and it stayed in ``build/ga-gen1``.
