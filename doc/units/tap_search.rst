@@ -300,7 +300,7 @@ points, where the amplitude collapse decides the result. The full search
 must therefore wait for the receiver fixes, and its result must be checked
 with ``measure-target1`` before it is installed. If the 8-lane score still
 does not carry over once the receiver is fixed, the search can score at 52
-lanes (``GA_ARGS="--lanes 52"``) at about five times the run time.
+lanes (``GA_ARGS="--lanes 52"``) at about ten times the run time per beat.
 
 One generation of ``ga`` at the default settings was also run to time it.
 Its best table had 959 fractional bits and 767 stored bits per part after
