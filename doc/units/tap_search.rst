@@ -177,29 +177,33 @@ Runtimes
 --------
 
 The times below were taken with 3 worker processes on an 8-core machine
-that was running other builds at the same time (load average about 23).
+that was running other builds at the same time (load average 18 to 23). A
+second run of ``ga-short`` gave the same table in less time, and the ranges
+show that spread.
 
-=============================================== =========== ==================
-Run                                             Time        Make target
-=============================================== =========== ==================
-Two searches of the smoke test                  18 s        ``test-ga-smoke``
-Reference runs, 7 channels of 3,000 beats       3.1 s       ``ga-short``
-One generation, 50 new tables, 3,000 beats      170 s       ``ga-short``
-Four generations, 3,000 beats                   432 s       ``ga-short``
-Reference runs, 7 channels of 8,000 beats       12 s        ``ga``
-One generation, 50 new tables, 8,000 beats      285 s       ``ga``, one
-                                                            generation
-Whole target with one generation, including     312 s       ``ga``, one
-the redundant-bit runs and the elaboration                  generation
-=============================================== =========== ==================
+================================================ ============= =================
+Run                                              Time          Make target
+================================================ ============= =================
+Two searches of the smoke test                   18 s          ``test-ga-smoke``
+Reference runs, 7 channels of 3,000 beats        3.1 s         ``ga-short``
+One generation, 50 new tables, 3,000 beats       73 to 170 s   ``ga-short``
+Four generations, 3,000 beats                    286 to 432 s  ``ga-short``
+Reference runs, 7 channels of 8,000 beats        12 s          ``ga``, one
+                                                               generation
+One generation, 50 new tables, 8,000 beats       285 s         ``ga``, one
+                                                               generation
+Whole target with one generation, with the range 312 s         ``ga``, one
+and check runs at 8 lanes and 8,000 beats                      generation
+================================================ ============= =================
 
-The range and check runs at 52 lanes add 21 runs of 40,000 beats, about
-10 to 15 minutes with 3 workers. At the default 8,000 beats a table costs about 5.7 s of the 3 workers. A
+At the default 8,000 beats a table costs about 5.7 s of the 3 workers. A
 generation has 35 to 50 new tables, because elites and repeated children
 come from the cache, so it takes 3.5 to 5 minutes, and 500 generations take
 about 30 to 40 hours on this machine, less when the stall rule ends the
-search early. ``--beats`` and ``--workers`` trade accuracy and machine share
-for time.
+search early. The range and check runs at 52 lanes, now the default, add 21
+runs of 40,000 beats, which is about 10 to 15 minutes with 3 workers (a
+52-lane run of 40,000 beats took about 70 s in ``measure-target1``).
+``--beats`` and ``--workers`` trade accuracy and machine share for time.
 
 Target 1 measurement
 --------------------
