@@ -99,6 +99,29 @@ front-end correction                        0.4 sample left the output near 1.5 
                                             later did not bring it back within 6,000 cycles (it
                                             stayed near 2 dB) without a reacquisition. The tests
                                             therefore start each case from reset.
+Product tap table not searched              ``zr_taps_prod.vh`` does not exist yet and the
+                                            reference table is the default, so target 1 is not
+                                            measured. The search (``make ga``) waits for the
+                                            equalizer amplitude and carrier recovery fixes
+                                            (doc/units/tap_search.rst).
+Tap search scores at 8 lanes on short runs  The search scores each table on 8,000-beat runs at
+                                            8 lanes, where the taps converge faster in symbols
+                                            than at 52 lanes and are not fully settled at the
+                                            end of a run, and the polarization of ``conv`` turns
+                                            by only 0.016 rad in a run. Only
+                                            ``measure-target1`` at 52 lanes checks a result. A
+                                            4-generation table that lost -0.11 dB at 8 lanes
+                                            lost 2.7 dB of equalizer SNR at 52 lanes in this
+                                            release.
+Target 1 points carry no dispersion         The five AWGN points leave the edge taps near zero,
+                                            so a search on them alone prunes taps that 20 km of
+                                            dispersion needs. The search adds ``conv`` and
+                                            ``conv-qpsk`` as constraints to keep them.
+Redundant bits from seven channels          ``d`` of each coefficient comes from its range on
+                                            the seven evaluation channels. A coefficient that
+                                            never moved there keeps one stored bit and can
+                                            saturate on another channel (counted, never
+                                            wrapped). ``--guard`` keeps extra bits.
 =========================================== ==================================================
 
 Verification

@@ -166,22 +166,6 @@ At 14 dB and below, the output SNR is limited by carrier recovery and the
 equalizer gain, not by the tap formats (see Known limits below), so the
 differences there say little about the tables.
 
-Signal amplitude
-----------------
-
-zr_dmap slices at the nominal 16QAM levels and zr_cpr scores its test phases
-against them, so both need the signal part of the equalizer output at its
-nominal size at every SNR. The amplitude loop of zr_err (see the zr_err
-chapter) holds it there. The figure is the real gain of the signal part
-against the nominal levels (plus or minus 0.25 and 0.75), fitted per block of
-1,024 symbols and averaged over the second half of the run. For the equalizer
-output the carrier phase is removed as for the equalizer SNR. For the FEC
-port each axis is rebuilt as for the output SNR, with the quadrant chosen
-per 64 symbols.
-
-52 lanes, reset settings, 40,000 beats (``make measure-amp``):
-
-========= ========== ========== ===========
 Channel   Equalizer  FEC port   FEC port
           output                spread
 ========= ========== ========== ===========
@@ -206,7 +190,27 @@ ring, whose error pulls them further in, and the RDE has a second, stable
 state at about a third of the amplitude. The loop estimates the signal power
 from the second and fourth moments of ``|z|^2``, which the Gaussian noise
 does not bias, and offsets the radii until it is nominal.
+=======
+``make measure-target1`` measures target 1 for any table, by default the test
+table, and prints the loss against the 0.4 dB target. The product table and
+the search that writes it are described in doc/units/tap_search.rst.
 
+Signal amplitude
+----------------
+
+zr_dmap slices at the nominal 16QAM levels and zr_cpr scores its test phases
+against them, so both need the signal part of the equalizer output at its
+nominal size at every SNR. The amplitude loop of zr_err (see the zr_err
+chapter) holds it there. The figure is the real gain of the signal part
+against the nominal levels (plus or minus 0.25 and 0.75), fitted per block of
+1,024 symbols and averaged over the second half of the run. For the equalizer
+output the carrier phase is removed as for the equalizer SNR. For the FEC
+port each axis is rebuilt as for the output SNR, with the quadrant chosen
+per 64 symbols.
+
+52 lanes, reset settings, 40,000 beats (``make measure-amp``):
+
+========= ========== ========== ====
 Decided-symbol BER on AWGN
 --------------------------
 

@@ -120,6 +120,11 @@ top-fe-mixed        Commits of ``DC_EN``, the lane gains, the skews, ``GS_EN``,
                     equals that of a run with only the old setting (before
                     ``S``) or only the new one (from ``S``). Listed in
                     ``dv/known_issues.txt``
+top-taps-sat        One-bit edge taps of the test table saturating on a
+                    preload and under adaptation, never wrapping, counted
+                    in ``CNT_TAP_SAT`` (own build with the test table)
+ga-smoke            Tap-width search: two generations, repeatable with its
+                    seed, zero loss of the reference table against itself
 =================== =========================================================
 
 Double-precision model
