@@ -174,20 +174,44 @@ zr_win pick the old copy for symbols before ``S`` and the new copy from
 Loss of signal and the Y reinit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These rules belong to the monitor, which is not part of this release, and
-are fixed here so that the design and the reference model follow them when
-it is added.
+zr_mon asserts loss of signal when the beat power of zr_fe has stayed below
+``MON_LOS_THR.LO`` for ``MON_LOS_BEATS.ON`` valid beats in a row, and
+releases it when the power has stayed above ``MON_LOS_THR.HI`` for
+``MON_LOS_BEATS.OFF`` valid beats in a row (the zr_mon chapter gives the
+rules). While it is asserted:
 
-* While loss of signal is asserted, the taps are held at the start set,
-  zr_tr, zr_foe and zr_cpr are held in their cleared state and the mode
-  ladder stays in CMA. All of them are released on the same beat, once the
-  input power has stayed above the release threshold for the committed
-  number of beats. The ladder then runs its CMA count from that beat.
-* A reacquisition or a preload commit cancels a polarization-singularity
-  reinit that is being computed or waits to be written, discards the
-  singularity measurement block in progress and restarts the hold-off. A
-  reinit is written only from the X taps that are in the tap register when
-  its computation starts, and only if no such event came in between.
+* zr_csr sets ``reacq`` on every beat of ``csr_sb``. The request enters the
+  same path as a host REACQ, so the beat on ``csr_sb`` in cycle ``t + 2``
+  carries ``reacq`` when ``mon_los`` is high in cycle ``t``, and a beat that
+  carries ``cmt`` never carries ``reacq``. Such a beat passes the commit, and
+  the beat after it carries ``reacq`` again, whether or not ``mon_los`` is
+  still high.
+* Every unit treats each of these beats as a reacquisition. The taps are
+  loaded with the start set on every beat, zr_tr, zr_foe and zr_cpr are
+  cleared on every beat, and the mode ladder restarts in CMA on every beat,
+  so nothing adapts on noise. The output keeps flowing at full rate.
+* A preload commit that falls inside the loss of signal loads the preload,
+  which becomes the start set, and the next beat reloads it as the start set.
+
+The last beat on ``csr_sb`` that carries ``reacq`` is the reacquisition from
+which every unit starts together. The ladder runs its CMA count from that
+beat. A loss of signal is counted once in ``CNT_LOS`` when it is asserted and
+once in ``CNT_REACQ`` at its first ``reacq`` beat. A host REACQ while loss of
+signal is asserted is merged into it.
+
+When zr_mon finds a polarization singularity it drives ``mon_sing_req`` high
+for one cycle. zr_upd then computes new Y filters from the X filters and
+writes them into the tap register in one beat, as the zr_upd chapter gives.
+
+* A reinit is written only from the X taps that are in the tap register when
+  its computation starts, and only if no reacquisition or preload commit
+  reached the tap register in between. A reacquisition or a preload commit
+  cancels a reinit that is being computed or waits to be written.
+* In zr_mon, a reacquisition or a preload commit discards the singularity
+  measurement block in progress and restarts the hold-off, so no request
+  follows from measurements taken before the event.
+* In the tap register a reinit ranks after a reacquisition and a preload
+  commit and before a normal update, and it advances the tap epoch.
 
 Tap events
 ----------

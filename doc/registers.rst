@@ -55,8 +55,11 @@ Byte address    Group
 0x020 to 0x028  Status and input index
 0x030 to 0x034  Interrupt
 0x100 to 0x190  Shadowed settings
+0x1A0 to 0x1B4  Shadowed monitor settings
 0x200 to 0x208  Counters
 0x210 to 0x228  Monitor readouts
+0x230 to 0x250  Monitor estimates
+0x260 to 0x27C  64-bit event counters
 0x800 to 0x94C  Tap window (84 words)
 =============== ====================================================
 
@@ -138,6 +141,12 @@ Address Register  Bits   Access Reset Field
 0x020   STATUS    5      RO     0     CANCEL_REFUSED, the last cancel was refused
 0x020   STATUS    6      RO     0     PRE, the commit in flight loads the preload
 0x020   STATUS    8      RO     0     RDE, zr_err runs RDE (``err_rde``)
+0x020   STATUS    9      RO     0     EQ_LOCK, equalizer lock (``mon_eq_lock``)
+0x020   STATUS    10     RO     0     CAR_LOCK, carrier lock (``mon_car_lock``)
+0x020   STATUS    11     RO     0     TIM_LOCK, timing lock (``mon_tim_lock``)
+0x020   STATUS    12     RO     0     LOS, loss of signal (``mon_los``)
+0x020   STATUS    13     RO     1     SING_HOLD, the singularity hold-off runs
+                                      (``mon_sing_hold``)
 0x024   INDEX_LO  31:0   RO     0     Input index I, bits 31:0
 0x028   INDEX_HI  31:0   RO     0     Input index I, bits 63:32, as latched
 ======= ========= ====== ====== ===== ===========================================
@@ -164,6 +173,12 @@ INT_STATUS  1     CMT_FAIL   0           an arm is refused or a cancel accepted
 INT_STATUS  2     TAP_SAT    0           ``upd_sat_cnt`` is not 0 in a cycle
 INT_STATUS  3     TR_SAT     0           ``tr_sat`` is high in a cycle
 INT_STATUS  4     SLIP       0           ``cpr_slip_cnt`` is not 0 in a cycle
+INT_STATUS  5     LOCK       0           one of the three lock states rises
+INT_STATUS  6     UNLOCK     0           one of the three lock states falls
+INT_STATUS  7     LOS        0           ``mon_los`` rises
+INT_STATUS  8     LOS_END    0           ``mon_los`` falls
+INT_STATUS  9     SING       0           ``mon_sing_req`` is high
+INT_STATUS  10    SNR        0           ``mon_snr_stb`` is high (new estimate)
 =========== ===== ========== =========== ======================================
 
 ``INT_STATUS`` is at 0x030 with access W1C. ``INT_ENABLE`` at 0x034 is RW,
@@ -213,6 +228,22 @@ Address Register       Bits   Field         Reset     Port
 0x180   CPR_CTRL       0      CPR_EN        1         ``csr_cpr_en``
 0x180   CPR_CTRL       15:8   SLIP_THR      24        ``csr_slip_thr``
 0x190   DMAP_CTRL      7:0    LLR_SCALE     32        ``csr_llr_scale``
+0x190   DMAP_CTRL      8      LLR_AUTO      1         ``csr_llr_auto``
+0x1A0   MON_CTRL       3:0    BLK           8         ``csr_mon_blk``
+0x1A0   MON_CTRL       8      LOS_EN        1         ``csr_mon_los_en``
+0x1A0   MON_CTRL       9      SING_EN       1         ``csr_mon_sing_en``
+0x1A0   MON_CTRL       19:16  LOCK_N        3         ``csr_mon_lock_n``
+0x1A0   MON_CTRL       23:20  UNLOCK_N      3         ``csr_mon_unlock_n``
+0x1A4   MON_LOS_THR    15:0   LO            64        ``csr_mon_los_lo``
+0x1A4   MON_LOS_THR    31:16  HI            128       ``csr_mon_los_hi``
+0x1A8   MON_LOS_BEATS  15:0   ON            256       ``csr_mon_los_on``
+0x1A8   MON_LOS_BEATS  31:16  OFF           256       ``csr_mon_los_off``
+0x1AC   MON_LOCK       7:0    EQ_THR        26        ``csr_mon_eq_thr``
+0x1AC   MON_LOCK       15:8   SLIP_MAX      0         ``csr_mon_slip_max``
+0x1AC   MON_LOCK       31:16  TR_THR        2048      ``csr_mon_tr_thr``
+0x1B0   MON_SING       7:0    THR           230       ``csr_mon_sing_thr``
+0x1B0   MON_SING       31:16  HOLD          4096      ``csr_mon_sing_hold``
+0x1B4   MON_LLR        7:0    GAIN          128       ``csr_mon_llr_gain``
 ======= ============== ====== ============= ========= ========================
 
 The whole-word reset values are:
@@ -236,7 +267,13 @@ UPD_CTRL       0x00000603 (0x00000602 at 4 lanes)
 UPD_SPIKE      0x00006000
 FOE_CTRL       0x00060501
 CPR_CTRL       0x00001801
-DMAP_CTRL      0x00000020
+DMAP_CTRL      0x00000120
+MON_CTRL       0x00330308
+MON_LOS_THR    0x00800040
+MON_LOS_BEATS  0x01000100
+MON_LOCK       0x0800001A
+MON_SING       0x100000E6
+MON_LLR        0x00000080
 ============== ===========================================
 
 MSEL selects ``m = 2^MSEL`` update lanes. Its reset value is the largest
@@ -244,6 +281,12 @@ MSEL selects ``m = 2^MSEL`` update lanes. Its reset value is the largest
 write to ``UPD_CTRL`` whose resulting MSEL gives an ``m`` above
 ``ZR_UPD_LANES`` is refused, so MSEL = 3 is refused in a 4-lane build. FREEZE
 bit ``f`` freezes filter ``f`` (0 = xx, 1 = xy, 2 = yx, 3 = yy).
+
+LLR_AUTO selects the LLR scale of zr_dmap per symbol, like LLR_SCALE: with
+1 the scale is the monitor's estimate ``mon_llr_scale``, with 0 it is
+LLR_SCALE. The monitor settings are given with their arithmetic in the zr_mon
+chapter. zr_mon takes them when the commit marker reaches ``cpr_sb``, and
+every block uses the values that were active at its first beat.
 
 Counters and monitor readouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -269,6 +312,45 @@ CNT_CLR clears them. Readouts marked with a dash show the live value of
 another unit's output, and their reset value is that unit's reset value.
 A read of ``SLIP_IDX_LO`` latches the high word for ``SLIP_IDX_HI`` in the
 same way as the input index.
+
+Monitor estimates and event counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======= ============= ====== ====== ===== ========================================
+Address Register      Bits   Access Reset Content
+======= ============= ====== ====== ===== ========================================
+0x230   MON_SNR_X     15:0   RO     0     ``mon_snr_x``, SNR of X, unsigned Q10.6
+0x234   MON_SNR_Y     15:0   RO     0     ``mon_snr_y``
+0x238   MON_ERR_POW_X 31:0   RO     0     ``mon_err_pow_x``, error energy per beat
+0x23C   MON_ERR_POW_Y 31:0   RO     0     ``mon_err_pow_y``
+0x240   MON_SIG_POW_X 31:0   RO     0     ``mon_sig_pow_x``, decision energy per
+                                          beat
+0x244   MON_SIG_POW_Y 31:0   RO     0     ``mon_sig_pow_y``
+0x248   MON_LLR_SCALE 7:0    RO     32    ``mon_llr_scale``, estimated LLR scale
+0x24C   MON_ACT       15:0   RO     0     ``mon_tr_act``, timing activity
+0x24C   MON_ACT       31:16  RO     0     ``mon_blk_slips``, slips of the last
+                                          carrier block
+0x250   MON_SNR_SEQ   15:0   RO     0     ``mon_snr_seq``, estimates since reset
+0x260   CNT_SYM_LO    31:0   RO     0     Symbols delivered, bits 31:0
+0x264   CNT_SYM_HI    31:0   RO     0     Symbols delivered, bits 63:32, as
+                                          latched
+0x268   CNT_LOS_LO    31:0   RO     0     Loss-of-signal events, bits 31:0
+0x26C   CNT_LOS_HI    31:0   RO     0     Loss-of-signal events, bits 63:32
+0x270   CNT_REACQ_LO  31:0   RO     0     Reacquisitions, bits 31:0
+0x274   CNT_REACQ_HI  31:0   RO     0     Reacquisitions, bits 63:32
+0x278   CNT_SING_LO   31:0   RO     0     Singularity reinit requests, bits 31:0
+0x27C   CNT_SING_HI   31:0   RO     0     Singularity reinit requests, bits 63:32
+======= ============= ====== ====== ===== ========================================
+
+The estimates show the monitor's outputs as they change, at the cycles that
+the zr_mon chapter gives. Read ``MON_SNR_SEQ`` before and after a group of
+estimate reads to be sure that they belong to one block.
+
+The four 64-bit counters count as the zr_mon chapter describes, never
+saturate and are cleared only by reset (CNT_CLR leaves them). A read of a
+``_LO`` word latches the high word of the same counter at the access edge,
+and a later read of the ``_HI`` word returns the latched value, as for
+``INDEX_LO``. Each counter has its own latch. Read the ``_LO`` word first.
 
 Tap window
 ~~~~~~~~~~

@@ -36,6 +36,12 @@
 #define ZR_STATUS_CANCEL_REFUSED 0x00000020u
 #define ZR_STATUS_PRE 0x00000040u
 #define ZR_STATUS_RDE 0x00000100u
+#define ZR_STATUS_EQ_LOCK 0x00000200u
+#define ZR_STATUS_CAR_LOCK 0x00000400u
+#define ZR_STATUS_TIM_LOCK 0x00000800u
+#define ZR_STATUS_LOS 0x00001000u
+#define ZR_STATUS_SING_HOLD 0x00002000u
+#define ZR_STATUS_RESET 0x00002000u
 #define ZR_INDEX_LO 0x024u
 #define ZR_INDEX_HI 0x028u
 
@@ -47,7 +53,13 @@
 #define ZR_INT_TAP_SAT 0x00000004u
 #define ZR_INT_TR_SAT 0x00000008u
 #define ZR_INT_SLIP 0x00000010u
-#define ZR_INT_ALL 0x0000001Fu
+#define ZR_INT_LOCK 0x00000020u
+#define ZR_INT_UNLOCK 0x00000040u
+#define ZR_INT_LOS 0x00000080u
+#define ZR_INT_LOS_END 0x00000100u
+#define ZR_INT_SING 0x00000200u
+#define ZR_INT_SNR 0x00000400u
+#define ZR_INT_ALL 0x000007FFu
 
 /* Shadowed settings */
 #define ZR_MODE 0x100u
@@ -129,7 +141,58 @@
 #define ZR_DMAP_CTRL 0x190u
 #define ZR_DMAP_CTRL_LLR_SCALE_SHIFT 0
 #define ZR_DMAP_CTRL_LLR_SCALE_MASK 0x000000FFu
-#define ZR_DMAP_CTRL_RESET 0x00000020u
+#define ZR_DMAP_CTRL_LLR_AUTO_SHIFT 8
+#define ZR_DMAP_CTRL_LLR_AUTO_MASK 0x00000100u
+#define ZR_DMAP_CTRL_RESET 0x00000120u
+
+/* Monitor settings */
+#define ZR_MON_CTRL 0x1A0u
+#define ZR_MON_CTRL_BLK_SHIFT 0
+#define ZR_MON_CTRL_BLK_MASK 0x0000000Fu
+#define ZR_MON_CTRL_LOS_EN_SHIFT 8
+#define ZR_MON_CTRL_LOS_EN_MASK 0x00000100u
+#define ZR_MON_CTRL_SING_EN_SHIFT 9
+#define ZR_MON_CTRL_SING_EN_MASK 0x00000200u
+#define ZR_MON_CTRL_LOCK_N_SHIFT 16
+#define ZR_MON_CTRL_LOCK_N_MASK 0x000F0000u
+#define ZR_MON_CTRL_UNLOCK_N_SHIFT 20
+#define ZR_MON_CTRL_UNLOCK_N_MASK 0x00F00000u
+#define ZR_MON_CTRL_RESET 0x00330308u
+
+#define ZR_MON_LOS_THR 0x1A4u
+#define ZR_MON_LOS_THR_LO_SHIFT 0
+#define ZR_MON_LOS_THR_LO_MASK 0x0000FFFFu
+#define ZR_MON_LOS_THR_HI_SHIFT 16
+#define ZR_MON_LOS_THR_HI_MASK 0xFFFF0000u
+#define ZR_MON_LOS_THR_RESET 0x00800040u
+
+#define ZR_MON_LOS_BEATS 0x1A8u
+#define ZR_MON_LOS_BEATS_ON_SHIFT 0
+#define ZR_MON_LOS_BEATS_ON_MASK 0x0000FFFFu
+#define ZR_MON_LOS_BEATS_OFF_SHIFT 16
+#define ZR_MON_LOS_BEATS_OFF_MASK 0xFFFF0000u
+#define ZR_MON_LOS_BEATS_RESET 0x01000100u
+
+#define ZR_MON_LOCK 0x1ACu
+#define ZR_MON_LOCK_EQ_THR_SHIFT 0
+#define ZR_MON_LOCK_EQ_THR_MASK 0x000000FFu
+#define ZR_MON_LOCK_SLIP_MAX_SHIFT 8
+#define ZR_MON_LOCK_SLIP_MAX_MASK 0x0000FF00u
+#define ZR_MON_LOCK_TR_THR_SHIFT 16
+#define ZR_MON_LOCK_TR_THR_MASK 0xFFFF0000u
+#define ZR_MON_LOCK_RESET 0x0800001Au
+
+#define ZR_MON_SING 0x1B0u
+#define ZR_MON_SING_THR_SHIFT 0
+#define ZR_MON_SING_THR_MASK 0x000000FFu
+#define ZR_MON_SING_HOLD_SHIFT 16
+#define ZR_MON_SING_HOLD_MASK 0xFFFF0000u
+#define ZR_MON_SING_RESET 0x100000E6u
+
+#define ZR_MON_LLR 0x1B4u
+#define ZR_MON_LLR_GAIN_SHIFT 0
+#define ZR_MON_LLR_GAIN_MASK 0x000000FFu
+#define ZR_MON_LLR_RESET 0x00000080u
 
 /* Counters */
 #define ZR_CNT_TAP_SAT 0x200u
@@ -149,6 +212,35 @@
 #define ZR_SNAP_SEQ_MASK 0x0000FFFFu
 #define ZR_TAP_EPOCH 0x228u
 #define ZR_TAP_EPOCH_MASK 0x0000001Fu
+
+/* Monitor estimates */
+#define ZR_MON_SNR_X 0x230u
+#define ZR_MON_SNR_Y 0x234u
+#define ZR_MON_SNR_MASK 0x0000FFFFu
+#define ZR_MON_ERR_POW_X 0x238u
+#define ZR_MON_ERR_POW_Y 0x23Cu
+#define ZR_MON_SIG_POW_X 0x240u
+#define ZR_MON_SIG_POW_Y 0x244u
+#define ZR_MON_LLR_SCALE 0x248u
+#define ZR_MON_LLR_SCALE_MASK 0x000000FFu
+#define ZR_MON_LLR_SCALE_RESET 0x00000020u
+#define ZR_MON_ACT 0x24Cu
+#define ZR_MON_ACT_TR_SHIFT 0
+#define ZR_MON_ACT_TR_MASK 0x0000FFFFu
+#define ZR_MON_ACT_SLIPS_SHIFT 16
+#define ZR_MON_ACT_SLIPS_MASK 0xFFFF0000u
+#define ZR_MON_SNR_SEQ 0x250u
+#define ZR_MON_SNR_SEQ_MASK 0x0000FFFFu
+
+/* 64-bit event counters, high word latched by the low-word read */
+#define ZR_CNT_SYM_LO 0x260u
+#define ZR_CNT_SYM_HI 0x264u
+#define ZR_CNT_LOS_LO 0x268u
+#define ZR_CNT_LOS_HI 0x26Cu
+#define ZR_CNT_REACQ_LO 0x270u
+#define ZR_CNT_REACQ_HI 0x274u
+#define ZR_CNT_SING_LO 0x278u
+#define ZR_CNT_SING_HI 0x27Cu
 
 /* Tap window: word c = 21 * filter + tap, Q0.15 {im, re} */
 #define ZR_TAP_BASE 0x800u
@@ -197,7 +289,7 @@
   X(CMT_CTRL, ZR_CMT_CTRL, ZR_ACC_WO, 0, 0u, 0x0000000Fu)                     \
   X(CMT_IDX_LO, ZR_CMT_IDX_LO, ZR_ACC_RW, ZR_FLAG_SHADOW, 0u, 0xFFFFFFFFu)    \
   X(CMT_IDX_HI, ZR_CMT_IDX_HI, ZR_ACC_RW, ZR_FLAG_SHADOW, 0u, 0xFFFFFFFFu)    \
-  X(STATUS, ZR_STATUS, ZR_ACC_RO, 0, 0u, 0x0000017Fu)                         \
+  X(STATUS, ZR_STATUS, ZR_ACC_RO, 0, ZR_STATUS_RESET, 0x00003F7Fu)            \
   X(INDEX_LO, ZR_INDEX_LO, ZR_ACC_RO, ZR_FLAG_LIVE, 0u, 0xFFFFFFFFu)          \
   X(INDEX_HI, ZR_INDEX_HI, ZR_ACC_RO, 0, 0u, 0xFFFFFFFFu)                     \
   X(INT_STATUS, ZR_INT_STATUS, ZR_ACC_W1C, 0, 0u, ZR_INT_ALL)                 \
@@ -234,7 +326,19 @@
   X(CPR_CTRL, ZR_CPR_CTRL, ZR_ACC_RW,                                         \
     ZR_FLAG_SHADOW, ZR_CPR_CTRL_RESET, 0x0000FF01u)                           \
   X(DMAP_CTRL, ZR_DMAP_CTRL, ZR_ACC_RW,                                       \
-    ZR_FLAG_SHADOW, ZR_DMAP_CTRL_RESET, 0x000000FFu)                          \
+    ZR_FLAG_SHADOW, ZR_DMAP_CTRL_RESET, 0x000001FFu)                          \
+  X(MON_CTRL, ZR_MON_CTRL, ZR_ACC_RW,                                         \
+    ZR_FLAG_SHADOW, ZR_MON_CTRL_RESET, 0x00FF030Fu)                           \
+  X(MON_LOS_THR, ZR_MON_LOS_THR, ZR_ACC_RW,                                   \
+    ZR_FLAG_SHADOW, ZR_MON_LOS_THR_RESET, 0xFFFFFFFFu)                        \
+  X(MON_LOS_BEATS, ZR_MON_LOS_BEATS, ZR_ACC_RW,                               \
+    ZR_FLAG_SHADOW, ZR_MON_LOS_BEATS_RESET, 0xFFFFFFFFu)                      \
+  X(MON_LOCK, ZR_MON_LOCK, ZR_ACC_RW,                                         \
+    ZR_FLAG_SHADOW, ZR_MON_LOCK_RESET, 0xFFFFFFFFu)                           \
+  X(MON_SING, ZR_MON_SING, ZR_ACC_RW,                                         \
+    ZR_FLAG_SHADOW, ZR_MON_SING_RESET, 0xFFFF00FFu)                           \
+  X(MON_LLR, ZR_MON_LLR, ZR_ACC_RW,                                           \
+    ZR_FLAG_SHADOW, ZR_MON_LLR_RESET, 0x000000FFu)                            \
   X(CNT_TAP_SAT, ZR_CNT_TAP_SAT, ZR_ACC_RO, 0, 0u, 0xFFFFFFFFu)               \
   X(CNT_TR_SAT, ZR_CNT_TR_SAT, ZR_ACC_RO, 0, 0u, 0xFFFFFFFFu)                 \
   X(CNT_SLIP, ZR_CNT_SLIP, ZR_ACC_RO, 0, 0u, 0xFFFFFFFFu)                     \
@@ -244,6 +348,24 @@
   X(TR_FINE, ZR_TR_FINE, ZR_ACC_RO, ZR_FLAG_LIVE, 0u, ZR_TR_FINE_MASK)        \
   X(FOE_FREQ, ZR_FOE_FREQ, ZR_ACC_RO, ZR_FLAG_LIVE, 0u, ZR_FOE_FREQ_MASK)     \
   X(SNAP_SEQ, ZR_SNAP_SEQ, ZR_ACC_RO, ZR_FLAG_LIVE, 0u, ZR_SNAP_SEQ_MASK)     \
-  X(TAP_EPOCH, ZR_TAP_EPOCH, ZR_ACC_RO, ZR_FLAG_LIVE, 0u, ZR_TAP_EPOCH_MASK)
+  X(TAP_EPOCH, ZR_TAP_EPOCH, ZR_ACC_RO, ZR_FLAG_LIVE, 0u, ZR_TAP_EPOCH_MASK) \
+  X(MON_SNR_X, ZR_MON_SNR_X, ZR_ACC_RO, 0, 0u, ZR_MON_SNR_MASK)               \
+  X(MON_SNR_Y, ZR_MON_SNR_Y, ZR_ACC_RO, 0, 0u, ZR_MON_SNR_MASK)               \
+  X(MON_ERR_POW_X, ZR_MON_ERR_POW_X, ZR_ACC_RO, 0, 0u, 0xFFFFFFFFu)           \
+  X(MON_ERR_POW_Y, ZR_MON_ERR_POW_Y, ZR_ACC_RO, 0, 0u, 0xFFFFFFFFu)           \
+  X(MON_SIG_POW_X, ZR_MON_SIG_POW_X, ZR_ACC_RO, 0, 0u, 0xFFFFFFFFu)           \
+  X(MON_SIG_POW_Y, ZR_MON_SIG_POW_Y, ZR_ACC_RO, 0, 0u, 0xFFFFFFFFu)           \
+  X(MON_LLR_SCALE, ZR_MON_LLR_SCALE, ZR_ACC_RO, 0,                            \
+    ZR_MON_LLR_SCALE_RESET, ZR_MON_LLR_SCALE_MASK)                            \
+  X(MON_ACT, ZR_MON_ACT, ZR_ACC_RO, 0, 0u, 0xFFFFFFFFu)                       \
+  X(MON_SNR_SEQ, ZR_MON_SNR_SEQ, ZR_ACC_RO, 0, 0u, ZR_MON_SNR_SEQ_MASK)       \
+  X(CNT_SYM_LO, ZR_CNT_SYM_LO, ZR_ACC_RO, ZR_FLAG_LIVE, 0u, 0xFFFFFFFFu)      \
+  X(CNT_SYM_HI, ZR_CNT_SYM_HI, ZR_ACC_RO, 0, 0u, 0xFFFFFFFFu)                 \
+  X(CNT_LOS_LO, ZR_CNT_LOS_LO, ZR_ACC_RO, 0, 0u, 0xFFFFFFFFu)                 \
+  X(CNT_LOS_HI, ZR_CNT_LOS_HI, ZR_ACC_RO, 0, 0u, 0xFFFFFFFFu)                 \
+  X(CNT_REACQ_LO, ZR_CNT_REACQ_LO, ZR_ACC_RO, 0, 0u, 0xFFFFFFFFu)             \
+  X(CNT_REACQ_HI, ZR_CNT_REACQ_HI, ZR_ACC_RO, 0, 0u, 0xFFFFFFFFu)             \
+  X(CNT_SING_LO, ZR_CNT_SING_LO, ZR_ACC_RO, 0, 0u, 0xFFFFFFFFu)               \
+  X(CNT_SING_HI, ZR_CNT_SING_HI, ZR_ACC_RO, 0, 0u, 0xFFFFFFFFu)
 
 #endif

@@ -10,8 +10,9 @@ port. The latency is ``ZR_LAT_DMAP`` = 3 cycles.
 
 In this chapter ``X`` is one axis of a symbol (the real or the imaginary part
 on ``cpr_*``) as a 12-bit integer in Q2.9, ``x = X / 512`` is its value, and
-``S`` is the 8-bit integer on ``csr_llr_scale`` (unsigned Q4.4, so the scale is
-``S / 16``).
+``S`` is the 8-bit LLR scale of the symbol (unsigned Q4.4, so the scale is
+``S / 16``), taken from ``csr_llr_scale`` or from ``mon_llr_scale`` as given
+under Settings.
 
 Ports
 -----
@@ -27,7 +28,9 @@ cpr_yi         in     L x 12       Symbol Y real
 cpr_yq         in     L x 12       Symbol Y imaginary
 cpr_sb         in     ZR_SB_W      Beat sideband
 csr_fmt        in     1            Modulation format (0 QPSK, 1 16QAM)
-csr_llr_scale  in     8            LLR scale, unsigned Q4.4
+csr_llr_scale  in     8            LLR scale override, unsigned Q4.4
+csr_llr_auto   in     1            Use the scale of zr_mon (1) or the override
+mon_llr_scale  in     8            LLR scale estimated by zr_mon, unsigned Q4.4
 fec_vld        out    1            FEC port valid
 fec_idx        out    64           Symbol index of lane 0 of the beat
 fec_x_hard     out    L x 4        Hard bits of X, lane ``j`` at ``[4j +: 4]``
@@ -109,13 +112,21 @@ Settings
 Setting        Reset value       Switches Effect
 ============== ================= ======== =======================================
 csr_fmt        ZR_RST_FMT        lane     Gray map and LLR of the symbol
-csr_llr_scale  ZR_RST_LLR_SCALE  lane     Scale ``S`` of the symbol's LLRs
+csr_llr_scale  ZR_RST_LLR_SCALE  lane     Override scale of the symbol's LLRs
+csr_llr_auto   ZR_RST_LLR_AUTO   lane     Selects ``S`` of the symbol
 ============== ================= ======== =======================================
 
-zr_dmap keeps its own active copy of both settings. On the beat on ``cpr_*``
+zr_dmap keeps its own active copy of these settings. On the beat on ``cpr_*``
 that carries ``cmt``, lanes ``j >= off`` use the values on ``csr_*`` and lanes
 ``j < off`` use the active copy. The active copy is then loaded from
 ``csr_*`` for every later beat.
+
+A symbol whose ``llr_auto`` is 1 takes ``S`` from ``mon_llr_scale`` in the
+cycle in which its beat is on ``cpr_*``, and a symbol whose ``llr_auto`` is 0
+takes the override. ``mon_llr_scale`` is not a shadowed setting and needs no
+commit. zr_mon changes it only between beats, so every lane of a beat that
+uses the estimate sees the same value. The zr_mon chapter gives the cycle in
+which a new estimate appears, and so the first symbol that uses it.
 
 FEC port
 --------

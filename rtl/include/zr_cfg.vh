@@ -62,3 +62,28 @@ localparam integer ZR_RST_SLIP_THR = 24;
 // zr_dmap: LLR scale is unsigned Q4.4
 localparam integer ZR_LLR_SCALE_W = 8;
 localparam integer ZR_RST_LLR_SCALE = 32;
+localparam integer ZR_RST_LLR_AUTO = 1;
+
+// zr_mon
+localparam integer ZR_MON_BLK_W = 4;
+localparam integer ZR_MON_CNT_W = 4;
+localparam integer ZR_MON_THR_W = 16;
+localparam integer ZR_MON_BEATS_W = 16;
+localparam integer ZR_MON_RATIO_W = 8;
+localparam integer ZR_MON_SNR_W = 16;
+localparam integer ZR_MON_POW_W = 32;
+localparam integer ZR_RST_MON_BLK = 8;
+localparam integer ZR_RST_MON_LOS_EN = 1;
+localparam integer ZR_RST_MON_SING_EN = 1;
+localparam integer ZR_RST_MON_LOCK_N = 3;
+localparam integer ZR_RST_MON_UNLOCK_N = 3;
+localparam integer ZR_RST_MON_LOS_LO = 64;
+localparam integer ZR_RST_MON_LOS_HI = 128;
+localparam integer ZR_RST_MON_LOS_ON = 256;
+localparam integer ZR_RST_MON_LOS_OFF = 256;
+localparam integer ZR_RST_MON_EQ_THR = 26;
+localparam integer ZR_RST_MON_SLIP_MAX = 0;
+localparam integer ZR_RST_MON_TR_THR = 2048;
+localparam integer ZR_RST_MON_SING_THR = 230;
+localparam integer ZR_RST_MON_SING_HOLD = 4096;
+localparam integer ZR_RST_MON_LLR_GAIN = 128;
