@@ -23,6 +23,8 @@ typedef struct {
   zr_tap_bus taps;
   zr_upd_host upd;
   zr_back_out back;
+  zr_mon_out mon;
+  zr_reinit_port reinit;
 } zr_ports;
 
 struct zr_model {
@@ -41,6 +43,7 @@ struct zr_model {
   zr_err *err;
   zr_upd *upd;
   zr_back *back;
+  zr_mon *mon;
 
   zr_ports port;
   zr_ports next;
@@ -65,6 +68,7 @@ zr_model *zr_model_new(int lanes, const int *bw, const int *d) {
   m->err = zr_err_new(lanes);
   m->upd = zr_upd_new(lanes, bw, d);
   m->back = zr_back_new(lanes);
+  m->mon = zr_mon_new(lanes);
   zr_csr_attach_upd(m->csr, m->upd);
   zr_trace_init(&m->trace);
   zr_model_reset(m);
@@ -81,6 +85,7 @@ void zr_model_free(zr_model *m) {
   zr_err_free(m->err);
   zr_upd_free(m->upd);
   zr_back_free(m->back);
+  zr_mon_free(m->mon);
   if (m->trace.fp && m->trace.fp != stderr) fclose(m->trace.fp);
   free(m);
 }
@@ -101,6 +106,7 @@ void zr_model_reset(zr_model *m) {
   zr_err_reset(m->err);
   zr_upd_reset(m->upd, &m->port.taps, &m->port.upd);
   zr_back_reset(m->back);
+  zr_mon_reset(m->mon, &m->port.mon);
 }
 
 static void fill_csr_in(const zr_model *m, zr_csr_in *in) {
@@ -115,6 +121,7 @@ static void fill_csr_in(const zr_model *m, zr_csr_in *in) {
   in->slip_idx = p->back.slip_idx;
   in->dmap_sb = p->back.dmap_sb;
   in->upd = p->upd;
+  in->mon = p->mon;
 }
 
 int zr_model_apb(zr_model *m, int write, uint32_t addr, uint32_t wdata,
@@ -135,7 +142,7 @@ int zr_model_apb(zr_model *m, int write, uint32_t addr, uint32_t wdata,
   return err;
 }
 
-static void back_cfg(const zr_cfg *cfg, zr_back_cfg *b) {
+static void back_cfg(const zr_cfg *cfg, const zr_mon_out *mon, zr_back_cfg *b) {
   b->fmt = cfg->fmt;
   b->foe_en = cfg->foe_en;
   b->foe_avg = cfg->foe_avg;
@@ -143,6 +150,8 @@ static void back_cfg(const zr_cfg *cfg, zr_back_cfg *b) {
   b->cpr_en = cfg->cpr_en;
   b->slip_thr = cfg->slip_thr;
   b->llr_scale = cfg->llr_scale;
+  b->llr_auto = cfg->llr_auto;
+  b->mon_llr_scale = mon->llr_scale;
 }
 
 static void fill_out(const zr_model *m, zr_model_out *out) {
@@ -241,16 +250,30 @@ void zr_model_step(zr_model *m, const int8_t adc[4][ZR_MAX_SMPS],
   /* Step the equalizer loop */
   zr_win_step(m->win, &p->tr, &n->tr, &n->win);
   zr_mimo_step(m->mimo, &p->win, &p->taps, &n->mimo);
+  zr_err_set_reinit_done(m->err, p->reinit.done);
   zr_err_step(m->err, &p->mimo, cfg, &n->err);
+  zr_upd_set_sing_req(m->upd, p->mon.sing_req);
   zr_upd_step(m->upd, &p->csr.sb, &p->win, &p->err, cfg, &p->csr.cmd, &n->taps, &n->upd);
+  zr_upd_reinit_port(m->upd, &n->reinit);
 
   /* Step the back end */
   int z[2][2][ZR_MAX_LANES];
   for (int c = 0; c < ZR_NCOMP; c++)
     for (int j = 0; j < m->lanes; j++) z[c / 2][c % 2][j] = p->mimo.v[c][j];
   zr_back_cfg bcfg;
-  back_cfg(cfg, &bcfg);
+  back_cfg(cfg, &p->mon, &bcfg);
   zr_back_step(m->back, (const int(*)[2][ZR_MAX_LANES])z, &p->mimo.sb, &bcfg, &n->back);
+
+  /* Step the monitor beside the path */
+  zr_mon_in mon_in;
+  mon_in.fe_pow = p->fe_pow;
+  mon_in.fe_sb = p->fe.sb;
+  mon_in.tr_fine = p->tr_fine;
+  mon_in.tr_sat = p->tr_sat;
+  mon_in.tr_sb = p->tr.sb;
+  mon_in.mimo = &p->mimo;
+  mon_in.cpr = &p->back;
+  zr_mon_step(m->mon, &mon_in, cfg, &n->mon);
 
   m->port = *n;
   trace_ports(m);

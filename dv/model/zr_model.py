@@ -376,6 +376,7 @@ class SelfTest:
             self.commit_at(off)
         self.commit_next()
         self.cancel()
+        self.loss_of_signal()
         self.reacquire()
 
         # random traffic
@@ -500,6 +501,18 @@ class SelfTest:
         pending, _ = self.read("INT_STATUS")
         self.check(pending & 0x2, "CMT_FAIL not set by the cancel")
         print("selftest: cancel checked")
+
+    def loss_of_signal(self):
+        """The quiet input since reset holds loss of signal, noise releases it."""
+        status, _ = self.read("STATUS")
+        self.check(status & 0x1000, "no loss of signal on a quiet input")
+        self.quiet = False
+        self.step(300)
+        status, _ = self.read("STATUS")
+        self.check(not status & 0x1000, "loss of signal held on a noisy input")
+        count, _ = self.read("CNT_LOS_LO")
+        self.check(count == 1, "CNT_LOS_LO %d after one loss of signal" % count)
+        print("selftest: loss of signal checked")
 
     def reacquire(self):
         ep = self.step().taps_ep

@@ -103,6 +103,7 @@ struct zr_back {
   /* zr_dmap */
   int dmap_fmt;
   int dmap_scale;
+  int dmap_auto;
   int fec_vld;
   uint64_t fec_count;
 };
@@ -239,6 +240,7 @@ void zr_back_reset(zr_back *b) {
 
   b->dmap_fmt = ZR_RST_FMT;
   b->dmap_scale = ZR_RST_LLR_SCALE;
+  b->dmap_auto = ZR_RST_LLR_AUTO;
 }
 
 /* zr_foe: F as it stands from cycle cyc on */
@@ -505,6 +507,8 @@ static void dmap_step(zr_back *b, const bk_beat *in, const zr_back_cfg *cfg, bk_
     int use_new = in->sb.cmt && j >= in->sb.off;
     int fmt = use_new ? cfg->fmt : b->dmap_fmt;
     int scale = use_new ? cfg->llr_scale : b->dmap_scale;
+    int automatic = use_new ? cfg->llr_auto : b->dmap_auto;
+    if (automatic) scale = cfg->mon_llr_scale;
     for (pol = 0; pol < 2; pol++) {
       int hard[4], llr[4];
       dmap_axis(in->v[pol][0][j], fmt, scale, &hard[0], &llr[0]);
@@ -516,6 +520,7 @@ static void dmap_step(zr_back *b, const bk_beat *in, const zr_back_cfg *cfg, bk_
   if (in->sb.cmt) {
     b->dmap_fmt = cfg->fmt;
     b->dmap_scale = cfg->llr_scale;
+    b->dmap_auto = cfg->llr_auto;
   }
 
   /* Valid rises with the first valid beat and the index counts valid beats */
@@ -559,6 +564,8 @@ void zr_back_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *sb,
   out->foe_freq = (int)(asr(b->foe_f, 16) & 0xffff);
   out->slip_cnt = cpr->slip_cnt;
   out->slip_idx = cpr->slip_idx;
+  memcpy(out->cpr_v, cpr->beat.v, sizeof(out->cpr_v));
+  out->cpr_sb = cpr->beat.sb;
 }
 
 

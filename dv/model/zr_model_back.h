@@ -19,6 +19,8 @@ typedef struct {
   int cpr_en;
   int slip_thr;
   int llr_scale;
+  int llr_auto;      /* csr_llr_auto */
+  int mon_llr_scale; /* mon_llr_scale port in this cycle */
 } zr_back_cfg;
 
 /* What the three units show on their output ports in one cycle */
@@ -31,6 +33,8 @@ typedef struct {
   int foe_freq;     /* foe_freq port, as an unsigned 16-bit pattern */
   int slip_cnt;     /* cpr_slip_cnt port */
   uint64_t slip_idx; /* cpr_slip_idx port */
+  int cpr_v[2][2][ZR_MAX_LANES]; /* cpr_* port, [pol][re, im][lane] */
+  zr_sb cpr_sb;                  /* cpr_sb port */
 } zr_back_out;
 
 zr_back *zr_back_new(int lanes);

@@ -39,11 +39,25 @@ enum {
   REG_FOE_FREQ = 0x220,
   REG_SNAP_SEQ = 0x224,
   REG_TAP_EPOCH = 0x228,
+  REG_MON_SNR_X = 0x230,
+  REG_MON_SNR_Y = 0x234,
+  REG_MON_ERR_POW_X = 0x238,
+  REG_MON_ERR_POW_Y = 0x23C,
+  REG_MON_SIG_POW_X = 0x240,
+  REG_MON_SIG_POW_Y = 0x244,
+  REG_MON_LLR_SCALE = 0x248,
+  REG_MON_ACT = 0x24C,
+  REG_MON_SNR_SEQ = 0x250,
+  REG_CNT64_BASE = 0x260,
+  REG_CNT64_END = 0x280,
   REG_TAP_BASE = 0x800,
   REG_TAP_END = 0xA00
 };
 
 #define ZR_ID 0x5A520100u
+
+/* 64-bit event counters, in address order */
+enum { CNT64_SYM, CNT64_LOS, CNT64_REACQ, CNT64_SING };
 
 /* Command and status bits */
 #define CMD_REACQ 0x1u
@@ -61,12 +75,23 @@ enum {
 #define ST_CANCEL_REFUSED 0x020u
 #define ST_PRE 0x040u
 #define ST_RDE 0x100u
+#define ST_EQ_LOCK 0x200u
+#define ST_CAR_LOCK 0x400u
+#define ST_TIM_LOCK 0x800u
+#define ST_LOS 0x1000u
+#define ST_SING_HOLD 0x2000u
 #define INT_CMT_DONE 0x01u
 #define INT_CMT_FAIL 0x02u
 #define INT_TAP_SAT 0x04u
 #define INT_TR_SAT 0x08u
 #define INT_SLIP 0x10u
-#define INT_MASK 0x1Fu
+#define INT_LOCK 0x20u
+#define INT_UNLOCK 0x40u
+#define INT_LOS 0x80u
+#define INT_LOS_END 0x100u
+#define INT_SING 0x200u
+#define INT_SNR 0x400u
+#define INT_MASK 0x7FFu
 
 /* Shadowed registers, their writable bits and reset values */
 enum {
@@ -87,6 +112,12 @@ enum {
   SH_FOE_CTRL,
   SH_CPR_CTRL,
   SH_DMAP_CTRL,
+  SH_MON_CTRL,
+  SH_MON_LOS_THR,
+  SH_MON_LOS_BEATS,
+  SH_MON_LOCK,
+  SH_MON_SING,
+  SH_MON_LLR,
   SH_CMT_IDX_LO,
   SH_CMT_IDX_HI,
   SH_COUNT
@@ -104,7 +135,10 @@ static const struct {
     {0x148, 0x0000FFFFu},         {0x14C, 0x0000FFFFu},
     {REG_UPD_CTRL, 0x0F0F0F03u},  {REG_UPD_SPIKE, 0x0000FFFFu},
     {REG_FOE_CTRL, 0x000F0F01u},  {REG_CPR_CTRL, 0x0000FF01u},
-    {REG_DMAP_CTRL, 0x000000FFu}, {REG_CMT_IDX_LO, 0xFFFFFFFFu},
+    {REG_DMAP_CTRL, 0x000001FFu}, {0x1A0, 0x00FF030Fu},
+    {0x1A4, 0xFFFFFFFFu},         {0x1A8, 0xFFFFFFFFu},
+    {0x1AC, 0xFFFFFFFFu},         {0x1B0, 0xFFFF00FFu},
+    {0x1B4, 0x000000FFu},         {REG_CMT_IDX_LO, 0xFFFFFFFFu},
     {REG_CMT_IDX_HI, 0xFFFFFFFFu},
 };
 
@@ -140,6 +174,10 @@ struct zr_csr {
   uint32_t cnt_tr_sat;
   uint32_t cnt_slip;
   uint32_t fe_pow;
+  uint64_t cnt64[4];
+  uint32_t cnt64_hi[4];
+  int mon_last[2];
+  int reacq_last;
   int64_t next_beat;
   const zr_upd *upd;
   csr_xfer xfer;
@@ -197,6 +235,22 @@ static void drive_cfg(const zr_csr *u, zr_cfg *cfg) {
   cfg->cpr_en = (int)field(s[SH_CPR_CTRL], 0, 1);
   cfg->slip_thr = (int)field(s[SH_CPR_CTRL], 8, ZR_SLIP_THR_W);
   cfg->llr_scale = (int)field(s[SH_DMAP_CTRL], 0, ZR_LLR_SCALE_W);
+  cfg->llr_auto = (int)field(s[SH_DMAP_CTRL], 8, 1);
+  cfg->mon_blk = (int)field(s[SH_MON_CTRL], 0, ZR_MON_BLK_W);
+  cfg->mon_los_en = (int)field(s[SH_MON_CTRL], 8, 1);
+  cfg->mon_sing_en = (int)field(s[SH_MON_CTRL], 9, 1);
+  cfg->mon_lock_n = (int)field(s[SH_MON_CTRL], 16, ZR_MON_CNT_W);
+  cfg->mon_unlock_n = (int)field(s[SH_MON_CTRL], 20, ZR_MON_CNT_W);
+  cfg->mon_los_lo = (int)field(s[SH_MON_LOS_THR], 0, ZR_MON_THR_W);
+  cfg->mon_los_hi = (int)field(s[SH_MON_LOS_THR], 16, ZR_MON_THR_W);
+  cfg->mon_los_on = (int)field(s[SH_MON_LOS_BEATS], 0, ZR_MON_BEATS_W);
+  cfg->mon_los_off = (int)field(s[SH_MON_LOS_BEATS], 16, ZR_MON_BEATS_W);
+  cfg->mon_eq_thr = (int)field(s[SH_MON_LOCK], 0, ZR_MON_RATIO_W);
+  cfg->mon_slip_max = (int)field(s[SH_MON_LOCK], 8, 8);
+  cfg->mon_tr_thr = (int)field(s[SH_MON_LOCK], 16, 16);
+  cfg->mon_sing_thr = (int)field(s[SH_MON_SING], 0, ZR_MON_RATIO_W);
+  cfg->mon_sing_hold = (int)field(s[SH_MON_SING], 16, 16);
+  cfg->mon_llr_gain = (int)field(s[SH_MON_LLR], 0, 8);
 }
 
 void zr_csr_reset(zr_csr *u, zr_csr_out *out) {
@@ -224,7 +278,15 @@ void zr_csr_reset(zr_csr *u, zr_csr_out *out) {
   u->shadow[SH_UPD_SPIKE] = ZR_RST_SPIKE;
   u->shadow[SH_FOE_CTRL] = ZR_RST_FOE_EN | ZR_RST_FOE_AVG << 8 | ZR_RST_FOE_ALPHA << 16;
   u->shadow[SH_CPR_CTRL] = ZR_RST_CPR_EN | ZR_RST_SLIP_THR << 8;
-  u->shadow[SH_DMAP_CTRL] = ZR_RST_LLR_SCALE;
+  u->shadow[SH_DMAP_CTRL] = ZR_RST_LLR_SCALE | ZR_RST_LLR_AUTO << 8;
+  u->shadow[SH_MON_CTRL] = ZR_RST_MON_BLK | ZR_RST_MON_LOS_EN << 8 | ZR_RST_MON_SING_EN << 9 |
+                           ZR_RST_MON_LOCK_N << 16 | ZR_RST_MON_UNLOCK_N << 20;
+  u->shadow[SH_MON_LOS_THR] = ZR_RST_MON_LOS_LO | (uint32_t)ZR_RST_MON_LOS_HI << 16;
+  u->shadow[SH_MON_LOS_BEATS] = ZR_RST_MON_LOS_ON | (uint32_t)ZR_RST_MON_LOS_OFF << 16;
+  u->shadow[SH_MON_LOCK] = ZR_RST_MON_EQ_THR | ZR_RST_MON_SLIP_MAX << 8 |
+                           (uint32_t)ZR_RST_MON_TR_THR << 16;
+  u->shadow[SH_MON_SING] = ZR_RST_MON_SING_THR | (uint32_t)ZR_RST_MON_SING_HOLD << 16;
+  u->shadow[SH_MON_LLR] = ZR_RST_MON_LLR_GAIN;
 
   u->out.beat = -1;
   drive_cfg(u, &u->out.cfg);
@@ -267,6 +329,11 @@ static uint32_t status_word(const zr_csr *u, const zr_csr_in *in) {
   if (u->cancel_refused) st |= ST_CANCEL_REFUSED;
   if (u->pre && locked(u)) st |= ST_PRE;
   if (in->err_rde) st |= ST_RDE;
+  if (in->mon.eq_lock) st |= ST_EQ_LOCK;
+  if (in->mon.car_lock) st |= ST_CAR_LOCK;
+  if (in->mon.tim_lock) st |= ST_TIM_LOCK;
+  if (in->mon.los) st |= ST_LOS;
+  if (in->mon.sing_hold) st |= ST_SING_HOLD;
   return st;
 }
 
@@ -332,7 +399,29 @@ static uint32_t read_reg(const zr_csr *u, const zr_csr_in *in, uint32_t addr, in
       return (uint32_t)in->upd.snap_seq & 0xFFFFu;
     case REG_TAP_EPOCH:
       return (uint32_t)in->upd.epoch & ZR_EPOCH_MASK;
+    case REG_MON_SNR_X:
+      return (uint32_t)in->mon.snr[0] & 0xFFFFu;
+    case REG_MON_SNR_Y:
+      return (uint32_t)in->mon.snr[1] & 0xFFFFu;
+    case REG_MON_ERR_POW_X:
+      return in->mon.err_pow[0];
+    case REG_MON_ERR_POW_Y:
+      return in->mon.err_pow[1];
+    case REG_MON_SIG_POW_X:
+      return in->mon.sig_pow[0];
+    case REG_MON_SIG_POW_Y:
+      return in->mon.sig_pow[1];
+    case REG_MON_LLR_SCALE:
+      return (uint32_t)in->mon.llr_scale & 0xFFu;
+    case REG_MON_ACT:
+      return ((uint32_t)in->mon.tr_act & 0xFFFFu) | ((uint32_t)in->mon.blk_slips & 0xFFFFu) << 16;
+    case REG_MON_SNR_SEQ:
+      return (uint32_t)in->mon.snr_seq & 0xFFFFu;
     default:
+      if (addr >= REG_CNT64_BASE && addr < REG_CNT64_END) {
+        int n = (int)(addr - REG_CNT64_BASE) >> 3;
+        return (addr & 4) ? u->cnt64_hi[n] : (uint32_t)u->cnt64[n];
+      }
       *err = 1;
       return 0;
   }
@@ -423,6 +512,10 @@ static uint32_t apply_xfer(zr_csr *u, const zr_csr_in *in, zr_csr_out *out,
   if (!x->write) {
     if (x->addr == REG_INDEX_LO) u->index_hi = (uint32_t)(input_index(u) >> 32);
     if (x->addr == REG_SLIP_IDX_LO) u->slip_hi = (uint32_t)(in->slip_idx >> 32);
+    if (x->addr >= REG_CNT64_BASE && x->addr < REG_CNT64_END && !(x->addr & 4)) {
+      int n = (int)(x->addr - REG_CNT64_BASE) >> 3;
+      u->cnt64_hi[n] = (uint32_t)(u->cnt64[n] >> 32);
+    }
     return 0;
   }
 
@@ -528,9 +621,13 @@ void zr_csr_step(zr_csr *u, const zr_csr_in *in, zr_csr_out *out) {
     u->reacq_pending = 0;
   }
 
+  /* Count a reacquisition once, at the first beat of its run */
+  if (sb.reacq && !u->reacq_last) u->cnt64[CNT64_REACQ]++;
+  if (!sb.cmt) u->reacq_last = sb.reacq;
+
   /* Apply the host transfer */
   raise |= apply_xfer(u, in, out, &reacq, &cnt_clr, &int_clear);
-  if (reacq) u->reacq_pending = 1;
+  if (reacq || in->mon.los) u->reacq_pending = 1;
 
   out->sb = sb;
   out->beat = u->next_beat;
@@ -545,6 +642,21 @@ void zr_csr_step(zr_csr *u, const zr_csr_in *in, zr_csr_out *out) {
     u->cnt_slip = sat_add(u->cnt_slip, (uint32_t)in->slip_cnt);
   }
   if (in->fe_sb.vld) u->fe_pow = (uint32_t)in->fe_pow & 0xFFFFFFu;
+
+  /* Count the monitor events */
+  const zr_mon_out *mon = &in->mon;
+  int locks = mon->eq_lock | mon->car_lock << 1 | mon->tim_lock << 2;
+  if (in->dmap_sb.vld) u->cnt64[CNT64_SYM] += (uint64_t)u->lanes;
+  if (mon->los && !u->mon_last[0]) u->cnt64[CNT64_LOS]++;
+  if (mon->sing_req) u->cnt64[CNT64_SING]++;
+  if (locks & ~u->mon_last[1]) raise |= INT_LOCK;
+  if (~locks & u->mon_last[1]) raise |= INT_UNLOCK;
+  if (mon->los && !u->mon_last[0]) raise |= INT_LOS;
+  if (!mon->los && u->mon_last[0]) raise |= INT_LOS_END;
+  if (mon->sing_req) raise |= INT_SING;
+  if (mon->snr_stb) raise |= INT_SNR;
+  u->mon_last[0] = mon->los;
+  u->mon_last[1] = locks;
 
   /* Raise interrupts, events before clears */
   if (in->upd.sat_cnt) raise |= INT_TAP_SAT;

@@ -24,8 +24,14 @@ struct zr_err {
   int slot_lane[ZR_MAX_UPD];
   err_cfg active;
   int count;
+  int reinit_done;
+  zr_pipe stage_pipe;
+  zr_sym_beat stage2;
   zr_pipe pipe;
 };
+
+/* The Y reinit restarts the ladder on the beat in stage 2 */
+#define ERR_STAGE 2
 
 int zr_upd_slot_lane(int lanes, int slot) {
   int u = ZR_UPD_LANES_L(lanes);
@@ -37,12 +43,14 @@ zr_err *zr_err_new(int lanes) {
   u->lanes = lanes;
   u->upd_lanes = ZR_UPD_LANES_L(lanes);
   for (int i = 0; i < u->upd_lanes; i++) u->slot_lane[i] = zr_upd_slot_lane(lanes, i);
-  zr_pipe_init(&u->pipe, sizeof(zr_err_beat), ZR_LAT_ERR - 1);
+  zr_pipe_init(&u->stage_pipe, sizeof(zr_sym_beat), ERR_STAGE);
+  zr_pipe_init(&u->pipe, sizeof(zr_err_beat), ZR_LAT_ERR - 1 - ERR_STAGE);
   return u;
 }
 
 void zr_err_free(zr_err *u) {
   if (!u) return;
+  zr_pipe_free(&u->stage_pipe);
   zr_pipe_free(&u->pipe);
   free(u);
 }
@@ -52,7 +60,12 @@ void zr_err_reset(zr_err *u) {
   memset(&idle, 0, sizeof(idle));
   idle.beat = -1;
   zr_pipe_clear(&u->pipe, &idle);
+  zr_sym_beat idle_sym;
+  memset(&idle_sym, 0, sizeof(idle_sym));
+  idle_sym.beat = -1;
+  zr_pipe_clear(&u->stage_pipe, &idle_sym);
   u->count = 0;
+  u->reinit_done = 0;
   u->active.fmt = ZR_RST_FMT;
   u->active.cma_beats = ZR_RST_CMA_BEATS;
   u->active.cma_r2 = ZR_RST_CMA_R2;
@@ -89,8 +102,12 @@ static int16_t error(int zi, int64_t dist) {
   return (int16_t)zr_sat((e + ((int64_t)1 << 16)) >> 17, ZR_ERR_W, NULL);
 }
 
-void zr_err_step(zr_err *u, const zr_sym_beat *in, const zr_cfg *cfg,
+void zr_err_set_reinit_done(zr_err *u, int done) { u->reinit_done = done; }
+
+void zr_err_step(zr_err *u, const zr_sym_beat *port, const zr_cfg *cfg,
                  zr_err_beat *out) {
+  const zr_sym_beat *in = &u->stage2;
+  zr_pipe_shift(&u->stage_pipe, port, &u->stage2);
   zr_err_beat res;
   memset(&res, 0, sizeof(res));
   res.sb = in->sb;
@@ -100,7 +117,9 @@ void zr_err_step(zr_err *u, const zr_sym_beat *in, const zr_cfg *cfg,
   int commit = in->sb.vld && in->sb.cmt;
   err_cfg next = u->active;
   if (commit) shadow(cfg, &next);
-  if (in->sb.vld && (in->sb.reacq || (commit && next.fmt != u->active.fmt))) u->count = 0;
+  if (in->sb.vld && (in->sb.reacq || u->reinit_done || (commit && next.fmt != u->active.fmt)))
+    u->count = 0;
+  if (!in->sb.vld && u->reinit_done) u->count = 0;
   int rde = u->count >= next.cma_beats;
   res.rde = rde;
 

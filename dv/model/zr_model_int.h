@@ -45,6 +45,22 @@ typedef struct {
   int cpr_en;
   int slip_thr;
   int llr_scale;
+  int llr_auto;
+  int mon_blk;
+  int mon_los_en;
+  int mon_sing_en;
+  int mon_lock_n;
+  int mon_unlock_n;
+  int mon_los_lo;
+  int mon_los_hi;
+  int mon_los_on;
+  int mon_los_off;
+  int mon_eq_thr;
+  int mon_slip_max;
+  int mon_tr_thr;
+  int mon_sing_thr;
+  int mon_sing_hold;
+  int mon_llr_gain;
 } zr_cfg;
 
 /* Host tap window and commands toward zr_upd */
@@ -204,6 +220,56 @@ void zr_upd_step(zr_upd *u, const zr_sb *csr_sb, const zr_win_beat *win,
                  const zr_tap_cmd *cmd, zr_tap_bus *taps, zr_upd_host *host);
 uint32_t zr_upd_snap_word(const zr_upd *u, int addr);
 
+/* Y reinit engine inside zr_upd */
+typedef struct {
+  int busy;
+  int done;
+  int sat;
+} zr_reinit_port;
+void zr_upd_set_sing_req(zr_upd *u, int req);
+void zr_upd_reinit_port(const zr_upd *u, zr_reinit_port *port);
+void zr_err_set_reinit_done(zr_err *u, int done);
+
+typedef struct zr_reinit zr_reinit;
+zr_reinit *zr_reinit_new(const int *bw, const int *width);
+void zr_reinit_free(zr_reinit *r);
+void zr_reinit_reset(zr_reinit *r);
+int zr_reinit_step(zr_reinit *r, int req, int event, const int32_t taps[ZR_NCOEF][2]);
+int zr_reinit_write(zr_reinit *r, int32_t taps[ZR_NCOEF][2]);
+void zr_reinit_port_next(const zr_reinit *r, zr_reinit_port *port);
+
+/* zr_mon */
+typedef struct zr_mon zr_mon;
+typedef struct {
+  int fe_pow;
+  zr_sb fe_sb;
+  int tr_fine;
+  int tr_sat;
+  zr_sb tr_sb;
+  const zr_sym_beat *mimo;
+  const zr_back_out *cpr;
+} zr_mon_in;
+typedef struct {
+  int llr_scale;
+  int los;
+  int sing_req;
+  int snr[2];
+  uint32_t err_pow[2];
+  uint32_t sig_pow[2];
+  int tr_act;
+  int blk_slips;
+  int snr_seq;
+  int eq_lock;
+  int car_lock;
+  int tim_lock;
+  int sing_hold;
+  int snr_stb;
+} zr_mon_out;
+zr_mon *zr_mon_new(int lanes);
+void zr_mon_free(zr_mon *u);
+void zr_mon_reset(zr_mon *u, zr_mon_out *out);
+void zr_mon_step(zr_mon *u, const zr_mon_in *in, const zr_cfg *cfg, zr_mon_out *out);
+
 /* zr_csr */
 typedef struct zr_csr zr_csr;
 typedef struct {
@@ -217,6 +283,7 @@ typedef struct {
   uint64_t slip_idx;
   zr_sb dmap_sb;
   zr_upd_host upd;
+  zr_mon_out mon;
 } zr_csr_in;
 typedef struct {
   zr_sb sb;

@@ -54,6 +54,10 @@ struct zr_upd {
   zr_pipe upd_pipe;
   zr_win_beat win_delayed;
   upd_pending pending;
+
+  zr_reinit *reinit;
+  int sing_req;
+  zr_reinit_port reinit_port;
 };
 
 zr_upd *zr_upd_new(int lanes, const int *bw, const int *d) {
@@ -69,6 +73,7 @@ zr_upd *zr_upd_new(int lanes, const int *bw, const int *d) {
   zr_pipe_init(&u->event_pipe, sizeof(zr_sb), UPD_EVENT_DELAY);
   zr_pipe_init(&u->win_pipe, sizeof(zr_win_beat), ZR_LAT_MIMO + ZR_LAT_ERR);
   zr_pipe_init(&u->upd_pipe, sizeof(upd_pending), UPD_WRITE_DELAY);
+  u->reinit = zr_reinit_new(u->bw, u->width);
   return u;
 }
 
@@ -77,6 +82,7 @@ void zr_upd_free(zr_upd *u) {
   zr_pipe_free(&u->event_pipe);
   zr_pipe_free(&u->win_pipe);
   zr_pipe_free(&u->upd_pipe);
+  zr_reinit_free(u->reinit);
   free(u);
 }
 
@@ -144,6 +150,9 @@ void zr_upd_reset(zr_upd *u, zr_tap_bus *taps, zr_upd_host *host) {
   upd_pending idle_upd;
   memset(&idle_upd, 0, sizeof(idle_upd));
   zr_pipe_clear(&u->upd_pipe, &idle_upd);
+  zr_reinit_reset(u->reinit);
+  u->sing_req = 0;
+  memset(&u->reinit_port, 0, sizeof(u->reinit_port));
 
   tap_bus(u, taps, host);
 }
@@ -255,6 +264,9 @@ void zr_upd_step(zr_upd *u, const zr_sb *csr_sb, const zr_win_beat *win,
   memcpy(preload_before, u->preload, sizeof(u->preload));
   u->taps_pre = 0;
   u->taps_off = 0;
+  int reinit_write = zr_reinit_step(u->reinit, u->sing_req, ev.vld && (ev.reacq || (ev.cmt && ev.pre)),
+                                    (const int32_t(*)[2])u->taps);
+  zr_reinit_port_next(u->reinit, &u->reinit_port);
   if (ev.vld && ev.reacq) {
     if (u->start_is_spike)
       sat += spike_set(u, u->spike, u->taps);
@@ -268,6 +280,9 @@ void zr_upd_step(zr_upd *u, const zr_sb *csr_sb, const zr_win_beat *win,
     u->epoch = (u->epoch + 1) & ZR_EPOCH_MASK;
     u->taps_pre = 1;
     u->taps_off = ev.off;
+  } else if (reinit_write) {
+    sat += zr_reinit_write(u->reinit, u->taps);
+    u->epoch = (u->epoch + 1) & ZR_EPOCH_MASK;
   } else {
     sat += apply_update(u, &u->pending);
   }
@@ -287,3 +302,8 @@ void zr_upd_step(zr_upd *u, const zr_sb *csr_sb, const zr_win_beat *win,
   u->sat_next = sat;
   tap_bus(u, taps, host);
 }
+
+/* Y reinit request and ports */
+void zr_upd_set_sing_req(zr_upd *u, int req) { u->sing_req = req; }
+
+void zr_upd_reinit_port(const zr_upd *u, zr_reinit_port *port) { *port = u->reinit_port; }

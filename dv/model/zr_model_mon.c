@@ -1,0 +1,493 @@
+/* Reference model of zr_mon */
+#include <stdlib.h>
+#include <string.h>
+
+#include "zr_model_int.h"
+
+/* Cycles from a stream's port to the outputs of its block */
+#define MON_SING_STAGE 8
+#define MON_SING_EVAL 4
+#define MON_DLY_TR 3
+#define MON_DLY_POW 10
+#define MON_DLY_LOCK 11
+#define MON_DLY_SNR 24
+#define MON_DLY_SCALE 25
+#define MON_MAX_EVENTS 64
+#define MON_MIN_BLK 6
+
+typedef struct {
+  int blk;
+  int los_en;
+  int sing_en;
+  int lock_n;
+  int unlock_n;
+  int los_lo;
+  int los_hi;
+  int los_on;
+  int los_off;
+  int eq_thr;
+  int slip_max;
+  int tr_thr;
+  int sing_thr;
+  int sing_hold;
+  int llr_gain;
+} mon_cfg;
+
+enum { EV_POW, EV_LOCK, EV_SNR, EV_SCALE, EV_TR_ACT, EV_TIM_LOCK };
+
+/* An output change on its way, visible from cycle due */
+typedef struct {
+  uint64_t due;
+  int kind;
+  uint32_t err_pow[2];
+  uint32_t sig_pow[2];
+  int slips;
+  int good[2];
+  int lock_n;
+  int unlock_n;
+  int snr[2];
+  int value;
+} mon_event;
+
+typedef struct {
+  int state;
+  int run;
+} mon_lock;
+
+/* A block in progress on one stream */
+typedef struct {
+  int open;
+  int beats;
+  mon_cfg cfg;
+  int64_t sum[4];
+  int sat;
+  int mu1;
+  int mu2;
+} mon_block;
+
+struct zr_mon {
+  int lanes;
+  uint64_t cyc;
+  mon_cfg active;
+  int fmt;
+
+  int los;
+  int los_run;
+
+  mon_block snr_blk;
+  mon_block tr_blk;
+  mon_block sing_blk;
+  mon_lock lock[3];
+
+  zr_pipe sing_pipe;
+  zr_sym_beat sing_beat;
+  int hold;
+  int sing_pending;
+  uint64_t sing_due;
+  int sing_singular;
+
+  mon_event ev[MON_MAX_EVENTS];
+  int nev;
+  zr_mon_out out;
+};
+
+enum { LOCK_EQ, LOCK_CAR, LOCK_TIM };
+
+zr_mon *zr_mon_new(int lanes) {
+  zr_mon *u = calloc(1, sizeof(*u));
+  u->lanes = lanes;
+  zr_pipe_init(&u->sing_pipe, sizeof(zr_sym_beat), MON_SING_STAGE);
+  return u;
+}
+
+void zr_mon_free(zr_mon *u) {
+  if (!u) return;
+  zr_pipe_free(&u->sing_pipe);
+  free(u);
+}
+
+static void take_cfg(const zr_cfg *c, mon_cfg *m) {
+  m->blk = c->mon_blk;
+  m->los_en = c->mon_los_en;
+  m->sing_en = c->mon_sing_en;
+  m->lock_n = c->mon_lock_n;
+  m->unlock_n = c->mon_unlock_n;
+  m->los_lo = c->mon_los_lo;
+  m->los_hi = c->mon_los_hi;
+  m->los_on = c->mon_los_on;
+  m->los_off = c->mon_los_off;
+  m->eq_thr = c->mon_eq_thr;
+  m->slip_max = c->mon_slip_max;
+  m->tr_thr = c->mon_tr_thr;
+  m->sing_thr = c->mon_sing_thr;
+  m->sing_hold = c->mon_sing_hold;
+  m->llr_gain = c->mon_llr_gain;
+}
+
+void zr_mon_reset(zr_mon *u, zr_mon_out *out) {
+  int lanes = u->lanes;
+  zr_pipe pipe = u->sing_pipe;
+  memset(u, 0, sizeof(*u));
+  u->lanes = lanes;
+  u->sing_pipe = pipe;
+
+  zr_sym_beat idle;
+  memset(&idle, 0, sizeof(idle));
+  idle.beat = -1;
+  zr_pipe_clear(&u->sing_pipe, &idle);
+
+  u->active.blk = ZR_RST_MON_BLK;
+  u->active.los_en = ZR_RST_MON_LOS_EN;
+  u->active.sing_en = ZR_RST_MON_SING_EN;
+  u->active.lock_n = ZR_RST_MON_LOCK_N;
+  u->active.unlock_n = ZR_RST_MON_UNLOCK_N;
+  u->active.los_lo = ZR_RST_MON_LOS_LO;
+  u->active.los_hi = ZR_RST_MON_LOS_HI;
+  u->active.los_on = ZR_RST_MON_LOS_ON;
+  u->active.los_off = ZR_RST_MON_LOS_OFF;
+  u->active.eq_thr = ZR_RST_MON_EQ_THR;
+  u->active.slip_max = ZR_RST_MON_SLIP_MAX;
+  u->active.tr_thr = ZR_RST_MON_TR_THR;
+  u->active.sing_thr = ZR_RST_MON_SING_THR;
+  u->active.sing_hold = ZR_RST_MON_SING_HOLD;
+  u->active.llr_gain = ZR_RST_MON_LLR_GAIN;
+  u->fmt = ZR_RST_FMT;
+  u->hold = ZR_RST_MON_SING_HOLD;
+
+  u->out.llr_scale = ZR_RST_LLR_SCALE;
+  u->out.sing_hold = 1;
+  *out = u->out;
+}
+
+static int at_least_one(int n) { return n ? n : 1; }
+
+static int block_log(const mon_cfg *c) { return c->blk < MON_MIN_BLK ? MON_MIN_BLK : c->blk; }
+
+static void block_open(mon_block *b, const mon_cfg *active) {
+  memset(b, 0, sizeof(*b));
+  b->open = 1;
+  b->cfg = *active;
+}
+
+static void schedule(zr_mon *u, const mon_event *ev) {
+  if (u->nev >= MON_MAX_EVENTS) {
+    fprintf(stderr, "zr_model: zr_mon event queue full\n");
+    return;
+  }
+  u->ev[u->nev++] = *ev;
+}
+
+/* Drop the lock evaluations of one kind that have not been applied */
+static void drop_events(zr_mon *u, int kind) {
+  int k = 0;
+  for (int i = 0; i < u->nev; i++)
+    if (u->ev[i].kind != kind) u->ev[k++] = u->ev[i];
+  u->nev = k;
+}
+
+static void lock_eval(mon_lock *l, int good, int lock_n, int unlock_n) {
+  if (!l->state) {
+    l->run = good ? l->run + 1 : 0;
+    if (l->run >= at_least_one(lock_n)) {
+      l->state = 1;
+      l->run = 0;
+    }
+  } else {
+    l->run = good ? 0 : l->run + 1;
+    if (l->run >= at_least_one(unlock_n)) {
+      l->state = 0;
+      l->run = 0;
+    }
+  }
+}
+
+static int clz32(uint32_t v) {
+  int n = 0;
+  while (!(v & 0x80000000u)) {
+    v <<= 1;
+    n++;
+  }
+  return n;
+}
+
+static uint32_t sat32(int64_t v) { return v > 0xFFFFFFFFll ? 0xFFFFFFFFu : (uint32_t)v; }
+
+/* SNR in Q10.6 from the per-beat powers, through the serial reciprocal */
+static int snr_q6(uint32_t pe, uint32_t ps) {
+  if (pe == 0) return 65535;
+  int n = clz32(pe);
+  uint64_t en = (uint64_t)pe << n;
+  uint64_t r = ((uint64_t)1 << 47) / en;
+  if (r > 65535) r = 65535;
+  uint64_t p = (uint64_t)ps * r;
+  uint64_t snr = (p + ((uint64_t)1 << (40 - n))) >> (41 - n);
+  return snr > 65535 ? 65535 : (int)snr;
+}
+
+/* Hard decision of one axis, as zr_dmap slices it */
+static int decide(int v, int fmt) {
+  if (fmt == ZR_FMT_QPSK) return v >= 0 ? 288 : -288;
+  if (v >= 256) return 384;
+  if (v >= 0) return 128;
+  if (v > -256) return -128;
+  return -384;
+}
+
+/* SNR, power and carrier lock on cpr_* */
+static void snr_stream(zr_mon *u, const zr_back_out *cpr, const zr_cfg *cfg) {
+  const zr_sb *sb = &cpr->cpr_sb;
+  if (!sb->vld) return;
+  mon_block *b = &u->snr_blk;
+
+  if (sb->reacq) {
+    b->open = 0;
+    u->lock[LOCK_EQ].state = u->lock[LOCK_EQ].run = 0;
+    u->lock[LOCK_CAR].state = u->lock[LOCK_CAR].run = 0;
+    drop_events(u, EV_LOCK);
+  }
+  if (!b->open) block_open(b, &u->active);
+
+  /* Sum the error and decision energies of every lane */
+  for (int j = 0; j < u->lanes; j++) {
+    int fmt = sb->cmt && j >= sb->off ? cfg->fmt : u->fmt;
+    for (int pol = 0; pol < 2; pol++) {
+      int i = cpr->cpr_v[pol][0][j], q = cpr->cpr_v[pol][1][j];
+      int di = decide(i, fmt), dq = decide(q, fmt);
+      b->sum[pol] += (int64_t)(i - di) * (i - di) + (int64_t)(q - dq) * (q - dq);
+      b->sum[2 + pol] += (int64_t)di * di + (int64_t)dq * dq;
+    }
+  }
+  b->sat += cpr->slip_cnt;
+  if (++b->beats < (1 << block_log(&b->cfg))) return;
+
+  /* Finish the block and send its results down the pipeline */
+  int shift = block_log(&b->cfg);
+  mon_event ev;
+  memset(&ev, 0, sizeof(ev));
+  for (int pol = 0; pol < 2; pol++) {
+    ev.err_pow[pol] = sat32(b->sum[pol] >> shift);
+    ev.sig_pow[pol] = sat32(b->sum[2 + pol] >> shift);
+    ev.snr[pol] = snr_q6(ev.err_pow[pol], ev.sig_pow[pol]);
+  }
+  ev.slips = b->sat > 65535 ? 65535 : b->sat;
+  ev.good[0] = 1;
+  for (int pol = 0; pol < 2; pol++)
+    if (!(256 * (int64_t)ev.err_pow[pol] < (int64_t)b->cfg.eq_thr * ev.sig_pow[pol])) ev.good[0] = 0;
+  ev.good[1] = b->sat <= b->cfg.slip_max;
+  ev.lock_n = b->cfg.lock_n;
+  ev.unlock_n = b->cfg.unlock_n;
+  ev.value = (int)(((int64_t)b->cfg.llr_gain * (ev.snr[0] + ev.snr[1]) + (1 << 14)) >> 15);
+  if (ev.value > 255) ev.value = 255;
+
+  ev.kind = EV_POW;
+  ev.due = u->cyc + MON_DLY_POW;
+  schedule(u, &ev);
+  ev.kind = EV_LOCK;
+  ev.due = u->cyc + MON_DLY_LOCK;
+  schedule(u, &ev);
+  ev.kind = EV_SNR;
+  ev.due = u->cyc + MON_DLY_SNR;
+  schedule(u, &ev);
+  ev.kind = EV_SCALE;
+  ev.due = u->cyc + MON_DLY_SCALE;
+  schedule(u, &ev);
+  b->open = 0;
+}
+
+/* Timing activity and timing lock on tr_* */
+static void tr_stream(zr_mon *u, const zr_mon_in *in) {
+  if (!in->tr_sb.vld) return;
+  mon_block *b = &u->tr_blk;
+
+  if (in->tr_sb.reacq) {
+    b->open = 0;
+    u->lock[LOCK_TIM].state = u->lock[LOCK_TIM].run = 0;
+    drop_events(u, EV_TIM_LOCK);
+  }
+  if (!b->open) block_open(b, &u->active);
+
+  /* Add the second difference of the fine phase */
+  int mu = (int16_t)in->tr_fine;
+  if (b->beats >= 2) {
+    int64_t term = (int64_t)mu - 2 * (int64_t)b->mu1 + b->mu2;
+    b->sum[0] += term < 0 ? -term : term;
+  }
+  b->mu2 = b->mu1;
+  b->mu1 = mu;
+  b->sat |= in->tr_sat != 0;
+  if (++b->beats < (1 << block_log(&b->cfg))) return;
+
+  mon_event ev;
+  memset(&ev, 0, sizeof(ev));
+  int64_t act = b->sum[0] >> block_log(&b->cfg);
+  ev.value = act > 65535 ? 65535 : (int)act;
+  ev.good[0] = ev.value <= b->cfg.tr_thr && !b->sat;
+  ev.lock_n = b->cfg.lock_n;
+  ev.unlock_n = b->cfg.unlock_n;
+  ev.due = u->cyc + MON_DLY_TR;
+  ev.kind = EV_TR_ACT;
+  schedule(u, &ev);
+  ev.kind = EV_TIM_LOCK;
+  schedule(u, &ev);
+  b->open = 0;
+}
+
+/* Singularity block stage, eight cycles after mimo_* */
+static void sing_stream(zr_mon *u, const zr_sym_beat *beat) {
+  const zr_sb *sb = &beat->sb;
+  mon_block *b = &u->sing_blk;
+  int enter = 0;
+
+  if (sb->vld) {
+    if (sb->reacq || (sb->cmt && sb->pre)) {
+      b->open = 0;
+      u->sing_pending = 0;
+      u->hold = u->active.sing_hold;
+      enter = u->hold == 0;
+    } else if (u->hold > 0) {
+      u->hold--;
+    } else {
+      enter = 1;
+    }
+  }
+
+  /* Sum the cross and self products of the two outputs */
+  if (enter) {
+    if (!b->open) block_open(b, &u->active);
+    for (int j = 0; j < u->lanes; j++) {
+      int64_t xi = beat->v[ZR_XI][j], xq = beat->v[ZR_XQ][j];
+      int64_t yi = beat->v[ZR_YI][j], yq = beat->v[ZR_YQ][j];
+      b->sum[0] += xi * yi + xq * yq;
+      b->sum[1] += xq * yi - xi * yq;
+      b->sum[2] += xi * xi + xq * xq;
+      b->sum[3] += yi * yi + yq * yq;
+    }
+    if (++b->beats >= (1 << block_log(&b->cfg))) {
+      uint64_t both = (uint64_t)(b->sum[2] | b->sum[3]);
+      int len = 0;
+      while (both >> len) len++;
+      int s = len > 16 ? len - 16 : 0;
+      int64_t cr = b->sum[0] >> s, ci = b->sum[1] >> s;
+      int64_t px = b->sum[2] >> s, py = b->sum[3] >> s;
+      u->sing_pending = 1;
+      u->sing_due = u->cyc + MON_SING_EVAL;
+      u->sing_singular = b->cfg.sing_en && 256 * (cr * cr + ci * ci) > b->cfg.sing_thr * px * py;
+      b->open = 0;
+    }
+  }
+
+  /* Evaluate the finished block four cycles later */
+  u->out.sing_req = 0;
+  if (u->sing_pending && u->sing_due == u->cyc) {
+    u->sing_pending = 0;
+    if (u->sing_singular) {
+      u->out.sing_req = 1;
+      u->hold = u->active.sing_hold;
+      b->open = 0;
+    }
+  }
+  u->out.sing_hold = u->hold > 0;
+}
+
+/* Loss of signal on fe_*, with the active settings */
+static void los_stream(zr_mon *u, const zr_mon_in *in) {
+  const mon_cfg *c = &u->active;
+  if (!c->los_en) {
+    u->los = 0;
+    u->los_run = 0;
+    return;
+  }
+  if (!in->fe_sb.vld) return;
+  int64_t pow = (uint32_t)in->fe_pow & 0xFFFFFF;
+  if (!u->los) {
+    if (pow < (int64_t)c->los_lo * u->lanes) {
+      if (++u->los_run >= at_least_one(c->los_on)) {
+        u->los = 1;
+        u->los_run = 0;
+      }
+    } else {
+      u->los_run = 0;
+    }
+  } else {
+    if (pow > (int64_t)c->los_hi * u->lanes) {
+      if (++u->los_run >= at_least_one(c->los_off)) {
+        u->los = 0;
+        u->los_run = 0;
+      }
+    } else {
+      u->los_run = 0;
+    }
+  }
+}
+
+/* Apply the output changes that become visible in the next cycle */
+static void apply_events(zr_mon *u) {
+  uint64_t next = u->cyc + 1;
+  int k = 0;
+  u->out.snr_stb = 0;
+  for (int i = 0; i < u->nev; i++) {
+    mon_event *ev = &u->ev[i];
+    if (ev->due != next) {
+      u->ev[k++] = *ev;
+      continue;
+    }
+    switch (ev->kind) {
+      case EV_POW:
+        for (int pol = 0; pol < 2; pol++) {
+          u->out.err_pow[pol] = ev->err_pow[pol];
+          u->out.sig_pow[pol] = ev->sig_pow[pol];
+        }
+        u->out.blk_slips = ev->slips;
+        break;
+      case EV_LOCK:
+        lock_eval(&u->lock[LOCK_EQ], ev->good[0], ev->lock_n, ev->unlock_n);
+        lock_eval(&u->lock[LOCK_CAR], ev->good[1], ev->lock_n, ev->unlock_n);
+        break;
+      case EV_SNR:
+        u->out.snr[0] = ev->snr[0];
+        u->out.snr[1] = ev->snr[1];
+        u->out.snr_seq = (u->out.snr_seq + 1) & 0xFFFF;
+        u->out.snr_stb = 1;
+        break;
+      case EV_SCALE:
+        u->out.llr_scale = ev->value;
+        break;
+      case EV_TR_ACT:
+        u->out.tr_act = ev->value;
+        break;
+      case EV_TIM_LOCK:
+        lock_eval(&u->lock[LOCK_TIM], ev->good[0], ev->lock_n, ev->unlock_n);
+        break;
+      default:
+        break;
+    }
+  }
+  u->nev = k;
+}
+
+void zr_mon_step(zr_mon *u, const zr_mon_in *in, const zr_cfg *cfg, zr_mon_out *out) {
+  /* Watch the input power */
+  los_stream(u, in);
+
+  /* Run the three block estimators */
+  tr_stream(u, in);
+  snr_stream(u, in->cpr, cfg);
+  zr_pipe_shift(&u->sing_pipe, in->mimo, &u->sing_beat);
+  sing_stream(u, &u->sing_beat);
+
+  apply_events(u);
+  u->out.los = u->los;
+  u->out.eq_lock = u->lock[LOCK_EQ].state;
+  u->out.car_lock = u->lock[LOCK_CAR].state;
+  u->out.tim_lock = u->lock[LOCK_TIM].state;
+
+  /* Take the settings and the format behind the commit marker */
+  const zr_sb *sb = &in->cpr->cpr_sb;
+  if (sb->vld && sb->cmt) {
+    take_cfg(cfg, &u->active);
+    u->fmt = cfg->fmt;
+  }
+
+  u->cyc++;
+  *out = u->out;
+}
