@@ -10,4 +10,5 @@ rtl/common/zr_rst_sync.v
 -f rtl/foe/zr_foe.f
 -f rtl/cpr/zr_cpr.f
 -f rtl/dmap/zr_dmap.f
+-f rtl/mon/zr_mon.f
 rtl/top/zr_top.v

@@ -93,10 +93,13 @@ beats long, which is longer than the SNR computation.
 zr_mon keeps one active copy of these settings. It takes the ``csr_mon_*``
 values at the edge that ends a cycle in which ``cpr_sb`` shows ``vld`` and
 ``cmt``, so a commit reaches the monitor when its marker has passed the last
-stream that the monitor reads. The loss-of-signal detector uses the active
-copy from the next cycle. Every block copies the settings it uses (``blk``,
-the thresholds and the gain) from the active copy at its first beat, so no
-block mixes settings.
+stream that the monitor reads. The loss-of-signal detector, the hold-off
+load and the lock counts (``lock_n``, ``unlock_n``) use the active copy of the
+cycle in which they act. Every block copies the other settings it uses
+(``blk``, the thresholds, ``sing_en`` and the gain) from the active copy in
+the cycle in which its first beat reaches the block stage, so no block mixes
+settings. The block stage is reached 8 cycles after a beat is on ``cpr_*`` or
+``mimo_*`` and 1 cycle after it is on ``tr_*``.
 
 The format of each symbol follows zr_dmap: zr_mon keeps an active copy of
 ``csr_fmt``, and on the beat on ``cpr_*`` that carries ``cmt`` lanes
@@ -185,8 +188,9 @@ Timing       ``tr_*``  ``A <= tr_thr`` and no beat of the block had ``tr_sat`` 1
 The timing activity ``A`` measures how much the fine phase moves apart from
 a steady drift. For each valid beat on ``tr_*`` with fine phase ``mu``, the
 term is ``|mu - 2 mu1 + mu2|``, where ``mu1`` and ``mu2`` are the fine phases
-of the two previous valid beats of the same block. The first two beats of a
-block add 0. ``A = min(65535, (sum of the terms) >> b)``, and it is shown on
+of the two previous valid beats. After reset and on a restart beat the
+history is empty, so the restart beat and the next valid beat add 0 (the
+history does not restart at a block boundary). ``A = min(65535, (sum of the terms) >> b)``, and it is shown on
 ``mon_tr_act``. The slip sum of the carrier block is shown, saturated to 16
 bits, on ``mon_blk_slips``.
 
@@ -253,12 +257,16 @@ squared correlation of the two outputs exceeds 0.9.
 When a block is singular and the block's ``sing_en`` is 1, ``mon_sing_req`` is
 high for one cycle, the singularity is counted in ``CNT_SING`` and the
 ``SING`` interrupt is raised. At the same edge the hold-off counter is loaded
-with the active ``sing_hold`` and the block in progress is discarded. The
+with the active ``sing_hold`` and the block in progress is discarded, with
+the beat that reaches the block stage at that edge. The
 hold-off counts down by one on every valid beat on ``mimo_*``. A beat that
 arrives while it is above 0 does not enter a block, so the next block starts
 with the first valid beat after ``sing_hold`` valid beats. A restart beat
 (reacquisition, or a preload commit with ``cmt`` and ``pre``) also loads the
-hold-off and discards the block in progress. Reset loads the hold-off with
+hold-off, does not enter a block itself, discards the block in progress and
+drops the evaluation of any block that ended before it and has not yet led
+to a request, so no request follows from measurements taken before the
+event. Reset loads the hold-off with
 the reset value 4096. ``mon_sing_hold`` is high while the hold-off is above 0.
 
 zr_mon does not wait for the reinit. The hold-off must be long enough for

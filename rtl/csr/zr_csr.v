@@ -58,7 +58,40 @@ module zr_csr (
     foe_freq,
     cpr_slip_cnt,
     cpr_slip_idx,
-    dmap_sb
+    dmap_sb,
+    csr_llr_auto,
+    csr_mon_blk,
+    csr_mon_los_en,
+    csr_mon_sing_en,
+    csr_mon_lock_n,
+    csr_mon_unlock_n,
+    csr_mon_los_lo,
+    csr_mon_los_hi,
+    csr_mon_los_on,
+    csr_mon_los_off,
+    csr_mon_eq_thr,
+    csr_mon_slip_max,
+    csr_mon_tr_thr,
+    csr_mon_sing_thr,
+    csr_mon_sing_hold,
+    csr_mon_llr_gain,
+    mon_llr_scale,
+    mon_los,
+    mon_sing_req,
+    mon_snr_x,
+    mon_snr_y,
+    mon_err_pow_x,
+    mon_err_pow_y,
+    mon_sig_pow_x,
+    mon_sig_pow_y,
+    mon_tr_act,
+    mon_blk_slips,
+    mon_snr_seq,
+    mon_eq_lock,
+    mon_car_lock,
+    mon_tim_lock,
+    mon_sing_hold,
+    mon_snr_stb
 );
 
   `include "zr_params.vh"
@@ -118,12 +151,17 @@ module zr_csr (
   localparam integer CONFIG_UPD_LSB = 8;
 
   // Interrupt bits
-  localparam integer INT_W = 5;
+  localparam integer INT_W = 11;
   localparam integer INT_CMT_DONE = 0;
   localparam integer INT_CMT_FAIL = 1;
   localparam integer INT_TAP_SAT = 2;
   localparam integer INT_TR_SAT = 3;
   localparam integer INT_SLIP = 4;
+  localparam integer INT_MON_LSB = 5;
+  localparam integer INT_MON_W = 6;
+  localparam integer STAT_LSB = 9;
+  localparam integer STAT_W = 5;
+  localparam integer ACT_W = 16;
 
   // Constants
   localparam [DATA_W-1:0] ID_VALUE = 32'h5A52_0100;
@@ -205,6 +243,41 @@ module zr_csr (
   input wire [ZR_SB_W-1:0] dmap_sb;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Monitor settings and readouts
+  output wire csr_llr_auto;
+  output wire [ZR_MON_BLK_W-1:0] csr_mon_blk;
+  output wire csr_mon_los_en;
+  output wire csr_mon_sing_en;
+  output wire [ZR_MON_CNT_W-1:0] csr_mon_lock_n;
+  output wire [ZR_MON_CNT_W-1:0] csr_mon_unlock_n;
+  output wire [ZR_MON_THR_W-1:0] csr_mon_los_lo;
+  output wire [ZR_MON_THR_W-1:0] csr_mon_los_hi;
+  output wire [ZR_MON_BEATS_W-1:0] csr_mon_los_on;
+  output wire [ZR_MON_BEATS_W-1:0] csr_mon_los_off;
+  output wire [ZR_MON_RATIO_W-1:0] csr_mon_eq_thr;
+  output wire [ZR_MON_RATIO_W-1:0] csr_mon_slip_max;
+  output wire [ZR_MON_THR_W-1:0] csr_mon_tr_thr;
+  output wire [ZR_MON_RATIO_W-1:0] csr_mon_sing_thr;
+  output wire [ZR_MON_BEATS_W-1:0] csr_mon_sing_hold;
+  output wire [ZR_MON_RATIO_W-1:0] csr_mon_llr_gain;
+  input wire [ZR_LLR_SCALE_W-1:0] mon_llr_scale;
+  input wire mon_los;
+  input wire mon_sing_req;
+  input wire [ZR_MON_SNR_W-1:0] mon_snr_x;
+  input wire [ZR_MON_SNR_W-1:0] mon_snr_y;
+  input wire [ZR_MON_POW_W-1:0] mon_err_pow_x;
+  input wire [ZR_MON_POW_W-1:0] mon_err_pow_y;
+  input wire [ZR_MON_POW_W-1:0] mon_sig_pow_x;
+  input wire [ZR_MON_POW_W-1:0] mon_sig_pow_y;
+  input wire [ACT_W-1:0] mon_tr_act;
+  input wire [ACT_W-1:0] mon_blk_slips;
+  input wire [ZR_MON_SNR_W-1:0] mon_snr_seq;
+  input wire mon_eq_lock;
+  input wire mon_car_lock;
+  input wire mon_tim_lock;
+  input wire mon_sing_hold;
+  input wire mon_snr_stb;
+
   // Transfer state
   reg                   ready_q;
   reg  [    WORD_W-1:0] addr_q;
@@ -272,6 +345,13 @@ module zr_csr (
   reg                   tap_we_q;
   reg  [TAP_DATA_W-1:0] tap_wdata_q;
 
+  // Monitor registers
+  wire                  mon_hit;
+  wire                  mon_shadow;
+  wire [    DATA_W-1:0] mon_word;
+  wire [ INT_MON_W-1:0] mon_int_set;
+  wire [    STAT_W-1:0] mon_status;
+
   // Raise ready and capture the address
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -332,6 +412,7 @@ module zr_csr (
         read_word[5] = cancel_refused_q;
         read_word[6] = seq_pre;
         read_word[8] = err_rde;
+        read_word[STAT_LSB+:STAT_W] = mon_status;
       end
       REG_INDEX_LO: begin
         read_word = in_idx[HALF_W-1:0];
@@ -381,6 +462,9 @@ module zr_csr (
         if (bank_hit) begin
           kind      = KIND_SHADOW;
           read_word = bank_word;
+        end else if (mon_hit) begin
+          kind      = mon_shadow ? KIND_SHADOW : KIND_RO;
+          read_word = mon_word;
         end else if (tap_page && (addr_q[TAP_INDEX_W-1:0] < TAP_WORDS)) begin
           kind      = KIND_TAP;
           read_word = upd_tap_rdata;
@@ -425,7 +509,7 @@ module zr_csr (
       .arm_pre   (pwdata[CTRL_PRE]),
       .arm_next  (pwdata[CTRL_NEXT]),
       .cancel_req(cancel_cmd),
-      .reacq_req (cmd_write && pwdata[CMD_REACQ]),
+      .reacq_req ((cmd_write && pwdata[CMD_REACQ]) || mon_los),
       .drain_mark(dmap_sb[ZR_SB_VLD] && dmap_sb[ZR_SB_CMT]),
       .arm_ok    (arm_ok),
       .cancel_ok (cancel_ok),
@@ -478,7 +562,58 @@ module zr_csr (
       .csr_foe_alpha(csr_foe_alpha),
       .csr_cpr_en(csr_cpr_en),
       .csr_slip_thr(csr_slip_thr),
-      .csr_llr_scale(csr_llr_scale)
+      .csr_llr_scale(csr_llr_scale),
+      .csr_llr_auto(csr_llr_auto)
+  );
+
+  // Monitor settings, readouts and event counters
+  zr_csr_mon u_mon (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .addr             (addr_q),
+      .write_en         (write_ok),
+      .read_en          (read_ok),
+      .write_data       (pwdata),
+      .write_mask       (byte_mask),
+      .csr_sb           (csr_sb),
+      .dmap_sb          (dmap_sb),
+      .mon_hit          (mon_hit),
+      .mon_shadow       (mon_shadow),
+      .mon_word         (mon_word),
+      .mon_int_set      (mon_int_set),
+      .mon_status       (mon_status),
+      .csr_mon_blk      (csr_mon_blk),
+      .csr_mon_los_en   (csr_mon_los_en),
+      .csr_mon_sing_en  (csr_mon_sing_en),
+      .csr_mon_lock_n   (csr_mon_lock_n),
+      .csr_mon_unlock_n (csr_mon_unlock_n),
+      .csr_mon_los_lo   (csr_mon_los_lo),
+      .csr_mon_los_hi   (csr_mon_los_hi),
+      .csr_mon_los_on   (csr_mon_los_on),
+      .csr_mon_los_off  (csr_mon_los_off),
+      .csr_mon_eq_thr   (csr_mon_eq_thr),
+      .csr_mon_slip_max (csr_mon_slip_max),
+      .csr_mon_tr_thr   (csr_mon_tr_thr),
+      .csr_mon_sing_thr (csr_mon_sing_thr),
+      .csr_mon_sing_hold(csr_mon_sing_hold),
+      .csr_mon_llr_gain (csr_mon_llr_gain),
+      .mon_llr_scale    (mon_llr_scale),
+      .mon_los          (mon_los),
+      .mon_sing_req     (mon_sing_req),
+      .mon_snr_x        (mon_snr_x),
+      .mon_snr_y        (mon_snr_y),
+      .mon_err_pow_x    (mon_err_pow_x),
+      .mon_err_pow_y    (mon_err_pow_y),
+      .mon_sig_pow_x    (mon_sig_pow_x),
+      .mon_sig_pow_y    (mon_sig_pow_y),
+      .mon_tr_act       (mon_tr_act),
+      .mon_blk_slips    (mon_blk_slips),
+      .mon_snr_seq      (mon_snr_seq),
+      .mon_eq_lock      (mon_eq_lock),
+      .mon_car_lock     (mon_car_lock),
+      .mon_tim_lock     (mon_tim_lock),
+      .mon_sing_hold    (mon_sing_hold),
+      .mon_snr_stb      (mon_snr_stb)
   );
 
   // Load the commit index from the host or from a next-boundary arm
@@ -526,6 +661,7 @@ module zr_csr (
   assign int_set[INT_TAP_SAT] = (upd_sat_cnt != {CNT_IN_W{1'b0}});
   assign int_set[INT_TR_SAT] = tr_sat;
   assign int_set[INT_SLIP] = (cpr_slip_cnt != {CNT_IN_W{1'b0}});
+  assign int_set[INT_MON_LSB+:INT_MON_W] = mon_int_set;
   assign int_write = write_ok && (addr_q == REG_INT_STATUS);
   assign int_clear = int_write ? (pwdata[INT_W-1:0] & byte_mask[INT_W-1:0]) : {INT_W{1'b0}};
 

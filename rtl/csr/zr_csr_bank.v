@@ -36,7 +36,8 @@ module zr_csr_bank (
     csr_foe_alpha,
     csr_cpr_en,
     csr_slip_thr,
-    csr_llr_scale
+    csr_llr_scale,
+    csr_llr_auto
 );
 
   `include "zr_params.vh"
@@ -75,6 +76,7 @@ module zr_csr_bank (
   localparam integer FOE_AVG_LSB = 8;
   localparam integer FOE_ALPHA_LSB = 16;
   localparam integer CPR_SLIP_THR_LSB = 8;
+  localparam integer DMAP_LLR_AUTO = 8;
 
 
   // MSEL values allowed by the update-lane count
@@ -147,6 +149,7 @@ module zr_csr_bank (
   output wire csr_cpr_en;
   output wire [ZR_SLIP_THR_W-1:0] csr_slip_thr;
   output wire [ZR_LLR_SCALE_W-1:0] csr_llr_scale;
+  output wire csr_llr_auto;
 
   reg                       fmt_q;
   reg                       dc_en_q;
@@ -175,6 +178,7 @@ module zr_csr_bank (
   reg                       cpr_en_q;
   reg  [ ZR_SLIP_THR_W-1:0] slip_thr_q;
   reg  [ZR_LLR_SCALE_W-1:0] llr_scale_q;
+  reg                       llr_auto_q;
 
 
   // Reserved bits of the merged word are dropped
@@ -247,6 +251,7 @@ module zr_csr_bank (
       end
       REG_DMAP_CTRL: begin
         bank_word[ZR_LLR_SCALE_W-1:0] = llr_scale_q;
+        bank_word[DMAP_LLR_AUTO]      = llr_auto_q;
       end
       default: begin
         bank_hit = 1'b0;
@@ -289,6 +294,7 @@ module zr_csr_bank (
       cpr_en_q     <= RST_CPR_EN;
       slip_thr_q   <= RST_SLIP_THR;
       llr_scale_q  <= RST_LLR_SCALE;
+      llr_auto_q   <= ZR_RST_LLR_AUTO[0];
     end else if (write_en) begin
       case (addr)
         REG_MODE: begin
@@ -351,6 +357,7 @@ module zr_csr_bank (
         end
         REG_DMAP_CTRL: begin
           llr_scale_q <= write_word[ZR_LLR_SCALE_W-1:0];
+          llr_auto_q  <= write_word[DMAP_LLR_AUTO];
         end
         default: begin
         end
@@ -387,5 +394,6 @@ module zr_csr_bank (
   assign csr_cpr_en = cpr_en_q;
   assign csr_slip_thr = slip_thr_q;
   assign csr_llr_scale = llr_scale_q;
+  assign csr_llr_auto = llr_auto_q;
 
 endmodule

@@ -10,6 +10,8 @@ module zr_dmap (
     cpr_sb,
     csr_fmt,
     csr_llr_scale,
+    csr_llr_auto,
+    mon_llr_scale,
     fec_vld,
     fec_idx,
     fec_x_hard,
@@ -47,6 +49,8 @@ module zr_dmap (
   input wire [ZR_SB_W-1:0] cpr_sb;
   input wire csr_fmt;
   input wire [ZR_LLR_SCALE_W-1:0] csr_llr_scale;
+  input wire csr_llr_auto;
+  input wire [ZR_LLR_SCALE_W-1:0] mon_llr_scale;
   output reg fec_vld;
   output reg [ZR_IDX_W-1:0] fec_idx;
   output wire [HARD_BUS_W-1:0] fec_x_hard;
@@ -57,6 +61,7 @@ module zr_dmap (
 
   reg active_fmt_q;
   reg [ZR_LLR_SCALE_W-1:0] active_scale_q;
+  reg active_auto_q;
   reg [ZR_LANES-1:0] lane_fmt;
   reg [ZR_LLR_SCALE_W-1:0] lane_scale[0:ZR_LANES-1];
   reg [ZR_LLR_SCALE_W-1:0] scale1_q[0:ZR_LANES-1];
@@ -84,10 +89,10 @@ module zr_dmap (
     for (j = 0; j < ZR_LANES; j = j + 1) begin
       if (cpr_sb[ZR_SB_CMT] && j >= cmt_off) begin
         lane_fmt[j]   = csr_fmt;
-        lane_scale[j] = csr_llr_scale;
+        lane_scale[j] = csr_llr_auto ? mon_llr_scale : csr_llr_scale;
       end else begin
         lane_fmt[j]   = active_fmt_q;
-        lane_scale[j] = active_scale_q;
+        lane_scale[j] = active_auto_q ? mon_llr_scale : active_scale_q;
       end
     end
   end
@@ -96,9 +101,11 @@ module zr_dmap (
     if (!rst_n) begin
       active_fmt_q   <= ZR_RST_FMT[0];
       active_scale_q <= ZR_RST_LLR_SCALE[ZR_LLR_SCALE_W-1:0];
+      active_auto_q  <= ZR_RST_LLR_AUTO[0];
     end else if (cpr_sb[ZR_SB_CMT]) begin
       active_fmt_q   <= csr_fmt;
       active_scale_q <= csr_llr_scale;
+      active_auto_q  <= csr_llr_auto;
     end
   end
 

@@ -182,6 +182,44 @@ module zr_top (
   // zr_dmap
   wire [                ZR_SB_W-1:0] dmap_sb;
 
+  // zr_mon
+  // verilog_format: off
+  wire                   csr_llr_auto;
+  wire [ZR_MON_BLK_W-1:0] csr_mon_blk;
+  wire                   csr_mon_los_en;
+  wire                   csr_mon_sing_en;
+  wire [ZR_MON_CNT_W-1:0] csr_mon_lock_n;
+  wire [ZR_MON_CNT_W-1:0] csr_mon_unlock_n;
+  wire [ZR_MON_THR_W-1:0] csr_mon_los_lo;
+  wire [ZR_MON_THR_W-1:0] csr_mon_los_hi;
+  wire [ZR_MON_BEATS_W-1:0] csr_mon_los_on;
+  wire [ZR_MON_BEATS_W-1:0] csr_mon_los_off;
+  wire [ZR_MON_RATIO_W-1:0] csr_mon_eq_thr;
+  wire [ZR_MON_RATIO_W-1:0] csr_mon_slip_max;
+  wire [ZR_MON_THR_W-1:0] csr_mon_tr_thr;
+  wire [ZR_MON_RATIO_W-1:0] csr_mon_sing_thr;
+  wire [ZR_MON_BEATS_W-1:0] csr_mon_sing_hold;
+  wire [ZR_MON_RATIO_W-1:0] csr_mon_llr_gain;
+  wire [ZR_LLR_SCALE_W-1:0] mon_llr_scale;
+  wire                   mon_los;
+  wire                   mon_sing_req;
+  wire [ZR_MON_SNR_W-1:0] mon_snr_x;
+  wire [ZR_MON_SNR_W-1:0] mon_snr_y;
+  wire [ZR_MON_POW_W-1:0] mon_err_pow_x;
+  wire [ZR_MON_POW_W-1:0] mon_err_pow_y;
+  wire [ZR_MON_POW_W-1:0] mon_sig_pow_x;
+  wire [ZR_MON_POW_W-1:0] mon_sig_pow_y;
+  wire [16-1:0] mon_tr_act;
+  wire [16-1:0] mon_blk_slips;
+  wire [ZR_MON_SNR_W-1:0] mon_snr_seq;
+  wire                   mon_eq_lock;
+  wire                   mon_car_lock;
+  wire                   mon_tim_lock;
+  wire                   mon_sing_hold;
+  wire                   mon_snr_stb;
+  // verilog_format: on
+
+
   // reset release
   zr_rst_sync u_rst_sync (
       .clk        (clk),
@@ -248,7 +286,42 @@ module zr_top (
       .foe_freq      (foe_freq),
       .cpr_slip_cnt  (cpr_slip_cnt),
       .cpr_slip_idx  (cpr_slip_idx),
-      .dmap_sb       (dmap_sb)
+      .dmap_sb       (dmap_sb),
+      // verilog_format: off
+      .csr_llr_auto(csr_llr_auto),
+      .csr_mon_blk(csr_mon_blk),
+      .csr_mon_los_en(csr_mon_los_en),
+      .csr_mon_sing_en(csr_mon_sing_en),
+      .csr_mon_lock_n(csr_mon_lock_n),
+      .csr_mon_unlock_n(csr_mon_unlock_n),
+      .csr_mon_los_lo(csr_mon_los_lo),
+      .csr_mon_los_hi(csr_mon_los_hi),
+      .csr_mon_los_on(csr_mon_los_on),
+      .csr_mon_los_off(csr_mon_los_off),
+      .csr_mon_eq_thr(csr_mon_eq_thr),
+      .csr_mon_slip_max(csr_mon_slip_max),
+      .csr_mon_tr_thr(csr_mon_tr_thr),
+      .csr_mon_sing_thr(csr_mon_sing_thr),
+      .csr_mon_sing_hold(csr_mon_sing_hold),
+      .csr_mon_llr_gain(csr_mon_llr_gain),
+      .mon_llr_scale(mon_llr_scale),
+      .mon_los(mon_los),
+      .mon_sing_req(mon_sing_req),
+      .mon_snr_x(mon_snr_x),
+      .mon_snr_y(mon_snr_y),
+      .mon_err_pow_x(mon_err_pow_x),
+      .mon_err_pow_y(mon_err_pow_y),
+      .mon_sig_pow_x(mon_sig_pow_x),
+      .mon_sig_pow_y(mon_sig_pow_y),
+      .mon_tr_act(mon_tr_act),
+      .mon_blk_slips(mon_blk_slips),
+      .mon_snr_seq(mon_snr_seq),
+      .mon_eq_lock(mon_eq_lock),
+      .mon_car_lock(mon_car_lock),
+      .mon_tim_lock(mon_tim_lock),
+      .mon_sing_hold(mon_sing_hold),
+      .mon_snr_stb(mon_snr_stb)
+      // verilog_format: on
   );
 
   // front end
@@ -447,6 +520,8 @@ module zr_top (
       .cpr_sb       (cpr_sb),
       .csr_fmt      (csr_fmt),
       .csr_llr_scale(csr_llr_scale),
+      .csr_llr_auto (csr_llr_auto),
+      .mon_llr_scale(mon_llr_scale),
       .fec_vld      (fec_vld),
       .fec_idx      (fec_idx),
       .fec_x_hard   (fec_x_hard),
@@ -455,5 +530,63 @@ module zr_top (
       .fec_y_llr    (fec_y_llr),
       .dmap_sb      (dmap_sb)
   );
+
+  // monitor
+  zr_mon u_mon (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .fe_pow           (fe_pow),
+      .fe_sb            (fe_sb),
+      .tr_fine          (tr_fine),
+      .tr_sat           (tr_sat),
+      .tr_sb            (tr_sb),
+      .mimo_xi          (mimo_xi),
+      .mimo_xq          (mimo_xq),
+      .mimo_yi          (mimo_yi),
+      .mimo_yq          (mimo_yq),
+      .mimo_sb          (mimo_sb),
+      .cpr_xi           (cpr_xi),
+      .cpr_xq           (cpr_xq),
+      .cpr_yi           (cpr_yi),
+      .cpr_yq           (cpr_yq),
+      .cpr_sb           (cpr_sb),
+      .cpr_slip_cnt     (cpr_slip_cnt),
+      .csr_fmt          (csr_fmt),
+      .csr_mon_blk      (csr_mon_blk),
+      .csr_mon_los_en   (csr_mon_los_en),
+      .csr_mon_sing_en  (csr_mon_sing_en),
+      .csr_mon_lock_n   (csr_mon_lock_n),
+      .csr_mon_unlock_n (csr_mon_unlock_n),
+      .csr_mon_los_lo   (csr_mon_los_lo),
+      .csr_mon_los_hi   (csr_mon_los_hi),
+      .csr_mon_los_on   (csr_mon_los_on),
+      .csr_mon_los_off  (csr_mon_los_off),
+      .csr_mon_eq_thr   (csr_mon_eq_thr),
+      .csr_mon_slip_max (csr_mon_slip_max),
+      .csr_mon_tr_thr   (csr_mon_tr_thr),
+      .csr_mon_sing_thr (csr_mon_sing_thr),
+      .csr_mon_sing_hold(csr_mon_sing_hold),
+      .csr_mon_llr_gain (csr_mon_llr_gain),
+      .mon_llr_scale    (mon_llr_scale),
+      .mon_los          (mon_los),
+      .mon_sing_req     (mon_sing_req),
+      .mon_snr_x        (mon_snr_x),
+      .mon_snr_y        (mon_snr_y),
+      .mon_err_pow_x    (mon_err_pow_x),
+      .mon_err_pow_y    (mon_err_pow_y),
+      .mon_sig_pow_x    (mon_sig_pow_x),
+      .mon_sig_pow_y    (mon_sig_pow_y),
+      .mon_tr_act       (mon_tr_act),
+      .mon_blk_slips    (mon_blk_slips),
+      .mon_snr_seq      (mon_snr_seq),
+      .mon_eq_lock      (mon_eq_lock),
+      .mon_car_lock     (mon_car_lock),
+      .mon_tim_lock     (mon_tim_lock),
+      .mon_sing_hold    (mon_sing_hold),
+      .mon_snr_stb      (mon_snr_stb)
+  );
+
+  // The Y reinit request mon_sing_req also drives the mon_sing_req port of
+  // zr_upd. zr_mon uses none of the reinit status outputs of zr_upd.
 
 endmodule

@@ -1,0 +1,9 @@
+rtl/common/zr_recip.v
+rtl/mon/zr_mon_tree.v
+rtl/mon/zr_mon_block.v
+rtl/mon/zr_mon_lock.v
+rtl/mon/zr_mon_los.v
+rtl/mon/zr_mon_tim.v
+rtl/mon/zr_mon_sing.v
+rtl/mon/zr_mon_snr.v
+rtl/mon/zr_mon.v
