@@ -4,14 +4,18 @@
 
 #include "zr_model_int.h"
 
-/* Cycles from a stream's port to the outputs of its block */
-#define MON_SING_STAGE 8
+/* Cycles from a stream's port to its block stage */
+#define MON_STAGE_CPR 8
+#define MON_STAGE_MIMO 8
+#define MON_STAGE_TR 1
+
+/* Cycles from the block stage of the last beat to each output */
 #define MON_SING_EVAL 4
-#define MON_DLY_TR 3
-#define MON_DLY_POW 10
-#define MON_DLY_LOCK 11
-#define MON_DLY_SNR 24
-#define MON_DLY_SCALE 25
+#define MON_DLY_TR 2
+#define MON_DLY_POW 2
+#define MON_DLY_LOCK 3
+#define MON_DLY_SNR 16
+#define MON_DLY_SCALE 17
 #define MON_MAX_EVENTS 64
 #define MON_MIN_BLK 6
 
@@ -43,8 +47,6 @@ typedef struct {
   uint32_t sig_pow[2];
   int slips;
   int good[2];
-  int lock_n;
-  int unlock_n;
   int snr[2];
   int value;
 } mon_event;
@@ -61,9 +63,16 @@ typedef struct {
   mon_cfg cfg;
   int64_t sum[4];
   int sat;
-  int mu1;
-  int mu2;
 } mon_block;
+
+/* Sums of one beat on its way to the block stage */
+typedef struct {
+  zr_sb sb;
+  int64_t sum[4];
+  int slips;
+  int mu;
+  int sat;
+} mon_beat;
 
 struct zr_mon {
   int lanes;
@@ -79,8 +88,12 @@ struct zr_mon {
   mon_block sing_blk;
   mon_lock lock[3];
 
+  zr_pipe cpr_pipe;
+  zr_pipe tr_pipe;
   zr_pipe sing_pipe;
-  zr_sym_beat sing_beat;
+  int mu1;
+  int mu2;
+  int mu_hist;
   int hold;
   int sing_pending;
   uint64_t sing_due;
@@ -96,12 +109,16 @@ enum { LOCK_EQ, LOCK_CAR, LOCK_TIM };
 zr_mon *zr_mon_new(int lanes) {
   zr_mon *u = calloc(1, sizeof(*u));
   u->lanes = lanes;
-  zr_pipe_init(&u->sing_pipe, sizeof(zr_sym_beat), MON_SING_STAGE);
+  zr_pipe_init(&u->cpr_pipe, sizeof(mon_beat), MON_STAGE_CPR);
+  zr_pipe_init(&u->tr_pipe, sizeof(mon_beat), MON_STAGE_TR);
+  zr_pipe_init(&u->sing_pipe, sizeof(mon_beat), MON_STAGE_MIMO);
   return u;
 }
 
 void zr_mon_free(zr_mon *u) {
   if (!u) return;
+  zr_pipe_free(&u->cpr_pipe);
+  zr_pipe_free(&u->tr_pipe);
   zr_pipe_free(&u->sing_pipe);
   free(u);
 }
@@ -126,14 +143,17 @@ static void take_cfg(const zr_cfg *c, mon_cfg *m) {
 
 void zr_mon_reset(zr_mon *u, zr_mon_out *out) {
   int lanes = u->lanes;
-  zr_pipe pipe = u->sing_pipe;
+  zr_pipe pipes[3] = {u->cpr_pipe, u->tr_pipe, u->sing_pipe};
   memset(u, 0, sizeof(*u));
   u->lanes = lanes;
-  u->sing_pipe = pipe;
+  u->cpr_pipe = pipes[0];
+  u->tr_pipe = pipes[1];
+  u->sing_pipe = pipes[2];
 
-  zr_sym_beat idle;
+  mon_beat idle;
   memset(&idle, 0, sizeof(idle));
-  idle.beat = -1;
+  zr_pipe_clear(&u->cpr_pipe, &idle);
+  zr_pipe_clear(&u->tr_pipe, &idle);
   zr_pipe_clear(&u->sing_pipe, &idle);
 
   u->active.blk = ZR_RST_MON_BLK;
@@ -185,7 +205,8 @@ static void drop_events(zr_mon *u, int kind) {
   u->nev = k;
 }
 
-static void lock_eval(mon_lock *l, int good, int lock_n, int unlock_n) {
+static void lock_eval(mon_lock *l, int good, const mon_cfg *c) {
+  int lock_n = c->lock_n, unlock_n = c->unlock_n;
   if (!l->state) {
     l->run = good ? l->run + 1 : 0;
     if (l->run >= at_least_one(lock_n)) {
@@ -233,31 +254,38 @@ static int decide(int v, int fmt) {
   return -384;
 }
 
-/* SNR, power and carrier lock on cpr_* */
-static void snr_stream(zr_mon *u, const zr_back_out *cpr, const zr_cfg *cfg) {
+/* Sums of the beat on cpr_*, with the format of each lane */
+static void cpr_beat(zr_mon *u, const zr_back_out *cpr, const zr_cfg *cfg, mon_beat *mb) {
   const zr_sb *sb = &cpr->cpr_sb;
+  memset(mb, 0, sizeof(*mb));
+  mb->sb = *sb;
   if (!sb->vld) return;
+  for (int j = 0; j < u->lanes; j++) {
+    int fmt = sb->cmt && j >= sb->off ? cfg->fmt : u->fmt;
+    for (int pol = 0; pol < 2; pol++) {
+      int i = cpr->cpr_v[pol][0][j], q = cpr->cpr_v[pol][1][j];
+      int di = decide(i, fmt), dq = decide(q, fmt);
+      mb->sum[pol] += (int64_t)(i - di) * (i - di) + (int64_t)(q - dq) * (q - dq);
+      mb->sum[2 + pol] += (int64_t)di * di + (int64_t)dq * dq;
+    }
+  }
+  mb->slips = cpr->slip_cnt;
+}
+
+/* SNR, power and carrier lock at the block stage of cpr_* */
+static void snr_stage(zr_mon *u, const mon_beat *mb) {
+  if (!mb->sb.vld) return;
   mon_block *b = &u->snr_blk;
 
-  if (sb->reacq) {
+  if (mb->sb.reacq) {
     b->open = 0;
     u->lock[LOCK_EQ].state = u->lock[LOCK_EQ].run = 0;
     u->lock[LOCK_CAR].state = u->lock[LOCK_CAR].run = 0;
     drop_events(u, EV_LOCK);
   }
   if (!b->open) block_open(b, &u->active);
-
-  /* Sum the error and decision energies of every lane */
-  for (int j = 0; j < u->lanes; j++) {
-    int fmt = sb->cmt && j >= sb->off ? cfg->fmt : u->fmt;
-    for (int pol = 0; pol < 2; pol++) {
-      int i = cpr->cpr_v[pol][0][j], q = cpr->cpr_v[pol][1][j];
-      int di = decide(i, fmt), dq = decide(q, fmt);
-      b->sum[pol] += (int64_t)(i - di) * (i - di) + (int64_t)(q - dq) * (q - dq);
-      b->sum[2 + pol] += (int64_t)di * di + (int64_t)dq * dq;
-    }
-  }
-  b->sat += cpr->slip_cnt;
+  for (int k = 0; k < 4; k++) b->sum[k] += mb->sum[k];
+  b->sat += mb->slips;
   if (++b->beats < (1 << block_log(&b->cfg))) return;
 
   /* Finish the block and send its results down the pipeline */
@@ -274,8 +302,6 @@ static void snr_stream(zr_mon *u, const zr_back_out *cpr, const zr_cfg *cfg) {
   for (int pol = 0; pol < 2; pol++)
     if (!(256 * (int64_t)ev.err_pow[pol] < (int64_t)b->cfg.eq_thr * ev.sig_pow[pol])) ev.good[0] = 0;
   ev.good[1] = b->sat <= b->cfg.slip_max;
-  ev.lock_n = b->cfg.lock_n;
-  ev.unlock_n = b->cfg.unlock_n;
   ev.value = (int)(((int64_t)b->cfg.llr_gain * (ev.snr[0] + ev.snr[1]) + (1 << 14)) >> 15);
   if (ev.value > 255) ev.value = 255;
 
@@ -294,27 +320,28 @@ static void snr_stream(zr_mon *u, const zr_back_out *cpr, const zr_cfg *cfg) {
   b->open = 0;
 }
 
-/* Timing activity and timing lock on tr_* */
-static void tr_stream(zr_mon *u, const zr_mon_in *in) {
-  if (!in->tr_sb.vld) return;
+/* Timing activity and timing lock at the block stage of tr_* */
+static void tr_stage(zr_mon *u, const mon_beat *mb) {
+  if (!mb->sb.vld) return;
   mon_block *b = &u->tr_blk;
 
-  if (in->tr_sb.reacq) {
+  if (mb->sb.reacq) {
     b->open = 0;
+    u->mu_hist = 0;
     u->lock[LOCK_TIM].state = u->lock[LOCK_TIM].run = 0;
     drop_events(u, EV_TIM_LOCK);
   }
   if (!b->open) block_open(b, &u->active);
 
-  /* Add the second difference of the fine phase */
-  int mu = (int16_t)in->tr_fine;
-  if (b->beats >= 2) {
-    int64_t term = (int64_t)mu - 2 * (int64_t)b->mu1 + b->mu2;
+  /* Add the second difference of the fine phase, history across blocks */
+  if (u->mu_hist >= 2) {
+    int64_t term = (int64_t)mb->mu - 2 * (int64_t)u->mu1 + u->mu2;
     b->sum[0] += term < 0 ? -term : term;
   }
-  b->mu2 = b->mu1;
-  b->mu1 = mu;
-  b->sat |= in->tr_sat != 0;
+  u->mu2 = u->mu1;
+  u->mu1 = mb->mu;
+  if (u->mu_hist < 2) u->mu_hist++;
+  b->sat |= mb->sat;
   if (++b->beats < (1 << block_log(&b->cfg))) return;
 
   mon_event ev;
@@ -322,8 +349,6 @@ static void tr_stream(zr_mon *u, const zr_mon_in *in) {
   int64_t act = b->sum[0] >> block_log(&b->cfg);
   ev.value = act > 65535 ? 65535 : (int)act;
   ev.good[0] = ev.value <= b->cfg.tr_thr && !b->sat;
-  ev.lock_n = b->cfg.lock_n;
-  ev.unlock_n = b->cfg.unlock_n;
   ev.due = u->cyc + MON_DLY_TR;
   ev.kind = EV_TR_ACT;
   schedule(u, &ev);
@@ -332,9 +357,24 @@ static void tr_stream(zr_mon *u, const zr_mon_in *in) {
   b->open = 0;
 }
 
-/* Singularity block stage, eight cycles after mimo_* */
-static void sing_stream(zr_mon *u, const zr_sym_beat *beat) {
-  const zr_sb *sb = &beat->sb;
+/* Cross and self products of the two equalizer outputs */
+static void mimo_beat(zr_mon *u, const zr_sym_beat *beat, mon_beat *mb) {
+  memset(mb, 0, sizeof(*mb));
+  mb->sb = beat->sb;
+  if (!beat->sb.vld) return;
+  for (int j = 0; j < u->lanes; j++) {
+    int64_t xi = beat->v[ZR_XI][j], xq = beat->v[ZR_XQ][j];
+    int64_t yi = beat->v[ZR_YI][j], yq = beat->v[ZR_YQ][j];
+    mb->sum[0] += xi * yi + xq * yq;
+    mb->sum[1] += xq * yi - xi * yq;
+    mb->sum[2] += xi * xi + xq * xq;
+    mb->sum[3] += yi * yi + yq * yq;
+  }
+}
+
+/* Singularity at the block stage of mimo_* */
+static void sing_stage(zr_mon *u, const mon_beat *mb) {
+  const zr_sb *sb = &mb->sb;
   mon_block *b = &u->sing_blk;
   int enter = 0;
 
@@ -343,7 +383,6 @@ static void sing_stream(zr_mon *u, const zr_sym_beat *beat) {
       b->open = 0;
       u->sing_pending = 0;
       u->hold = u->active.sing_hold;
-      enter = u->hold == 0;
     } else if (u->hold > 0) {
       u->hold--;
     } else {
@@ -351,17 +390,9 @@ static void sing_stream(zr_mon *u, const zr_sym_beat *beat) {
     }
   }
 
-  /* Sum the cross and self products of the two outputs */
   if (enter) {
     if (!b->open) block_open(b, &u->active);
-    for (int j = 0; j < u->lanes; j++) {
-      int64_t xi = beat->v[ZR_XI][j], xq = beat->v[ZR_XQ][j];
-      int64_t yi = beat->v[ZR_YI][j], yq = beat->v[ZR_YQ][j];
-      b->sum[0] += xi * yi + xq * yq;
-      b->sum[1] += xq * yi - xi * yq;
-      b->sum[2] += xi * xi + xq * xq;
-      b->sum[3] += yi * yi + yq * yq;
-    }
+    for (int k = 0; k < 4; k++) b->sum[k] += mb->sum[k];
     if (++b->beats >= (1 << block_log(&b->cfg))) {
       uint64_t both = (uint64_t)(b->sum[2] | b->sum[3]);
       int len = 0;
@@ -440,8 +471,8 @@ static void apply_events(zr_mon *u) {
         u->out.blk_slips = ev->slips;
         break;
       case EV_LOCK:
-        lock_eval(&u->lock[LOCK_EQ], ev->good[0], ev->lock_n, ev->unlock_n);
-        lock_eval(&u->lock[LOCK_CAR], ev->good[1], ev->lock_n, ev->unlock_n);
+        lock_eval(&u->lock[LOCK_EQ], ev->good[0], &u->active);
+        lock_eval(&u->lock[LOCK_CAR], ev->good[1], &u->active);
         break;
       case EV_SNR:
         u->out.snr[0] = ev->snr[0];
@@ -456,7 +487,7 @@ static void apply_events(zr_mon *u) {
         u->out.tr_act = ev->value;
         break;
       case EV_TIM_LOCK:
-        lock_eval(&u->lock[LOCK_TIM], ev->good[0], ev->lock_n, ev->unlock_n);
+        lock_eval(&u->lock[LOCK_TIM], ev->good[0], &u->active);
         break;
       default:
         break;
@@ -469,11 +500,20 @@ void zr_mon_step(zr_mon *u, const zr_mon_in *in, const zr_cfg *cfg, zr_mon_out *
   /* Watch the input power */
   los_stream(u, in);
 
-  /* Run the three block estimators */
-  tr_stream(u, in);
-  snr_stream(u, in->cpr, cfg);
-  zr_pipe_shift(&u->sing_pipe, in->mimo, &u->sing_beat);
-  sing_stream(u, &u->sing_beat);
+  /* Take each stream's beat to its block stage */
+  mon_beat port, stage;
+  memset(&port, 0, sizeof(port));
+  port.sb = in->tr_sb;
+  port.mu = (int16_t)in->tr_fine;
+  port.sat = in->tr_sat != 0;
+  zr_pipe_shift(&u->tr_pipe, &port, &stage);
+  tr_stage(u, &stage);
+  cpr_beat(u, in->cpr, cfg, &port);
+  zr_pipe_shift(&u->cpr_pipe, &port, &stage);
+  snr_stage(u, &stage);
+  mimo_beat(u, in->mimo, &port);
+  zr_pipe_shift(&u->sing_pipe, &port, &stage);
+  sing_stage(u, &stage);
 
   apply_events(u);
   u->out.los = u->los;
