@@ -219,6 +219,9 @@ task automatic run_test(string name);
     "lock-phase": test_lock_phase();
     "lock-trgain": test_lock_trgain();
     "lock-los": test_lock_los();
+    "lock-sing", "lock-sing-cd", "lock-los-long", "lock-los-short", "lock-reinit-pre",
+        "lock-reinit-reacq", "lock-llr", "apb-mon":
+    run_mon_test(name);
     default: begin
       $display("TEST FAIL: no test named %s", name);
       $finish;

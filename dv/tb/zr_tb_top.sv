@@ -560,6 +560,7 @@ module zr_tb_top;
   `include "zr_regs.svh"
   `include "zr_tb_host.svh"
   `include "zr_tb_lock.svh"
+  `include "zr_tb_mon.svh"
   `include "zr_tb_tests.svh"
 
   initial begin
