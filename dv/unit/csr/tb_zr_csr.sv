@@ -89,6 +89,41 @@ module tb_zr_csr;
   logic [63:0] cpr_slip_idx = 64'h0123_4567_89AB_CDEF;
   logic [ZR_SB_W-1:0] dmap_sb;
 
+  // Monitor settings and inputs
+  logic csr_llr_auto;
+  logic [ZR_MON_BLK_W-1:0] csr_mon_blk;
+  logic csr_mon_los_en;
+  logic csr_mon_sing_en;
+  logic [ZR_MON_CNT_W-1:0] csr_mon_lock_n;
+  logic [ZR_MON_CNT_W-1:0] csr_mon_unlock_n;
+  logic [ZR_MON_THR_W-1:0] csr_mon_los_lo;
+  logic [ZR_MON_THR_W-1:0] csr_mon_los_hi;
+  logic [ZR_MON_BEATS_W-1:0] csr_mon_los_on;
+  logic [ZR_MON_BEATS_W-1:0] csr_mon_los_off;
+  logic [ZR_MON_RATIO_W-1:0] csr_mon_eq_thr;
+  logic [ZR_MON_RATIO_W-1:0] csr_mon_slip_max;
+  logic [ZR_MON_THR_W-1:0] csr_mon_tr_thr;
+  logic [ZR_MON_RATIO_W-1:0] csr_mon_sing_thr;
+  logic [ZR_MON_BEATS_W-1:0] csr_mon_sing_hold;
+  logic [ZR_MON_RATIO_W-1:0] csr_mon_llr_gain;
+  logic [ZR_LLR_SCALE_W-1:0] mon_llr_scale = 8'd32;
+  logic mon_los = 1'b0;
+  logic mon_sing_req = 1'b0;
+  logic [ZR_MON_SNR_W-1:0] mon_snr_x = '0;
+  logic [ZR_MON_SNR_W-1:0] mon_snr_y = '0;
+  logic [ZR_MON_POW_W-1:0] mon_err_pow_x = '0;
+  logic [ZR_MON_POW_W-1:0] mon_err_pow_y = '0;
+  logic [ZR_MON_POW_W-1:0] mon_sig_pow_x = '0;
+  logic [ZR_MON_POW_W-1:0] mon_sig_pow_y = '0;
+  logic [16-1:0] mon_tr_act = '0;
+  logic [16-1:0] mon_blk_slips = '0;
+  logic [ZR_MON_SNR_W-1:0] mon_snr_seq = '0;
+  logic mon_eq_lock = 1'b0;
+  logic mon_car_lock = 1'b0;
+  logic mon_tim_lock = 1'b0;
+  logic mon_sing_hold = 1'b1;
+  logic mon_snr_stb = 1'b0;
+
   zr_csr dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -147,7 +182,40 @@ module tb_zr_csr;
       .foe_freq      (foe_freq),
       .cpr_slip_cnt  (cpr_slip_cnt),
       .cpr_slip_idx  (cpr_slip_idx),
-      .dmap_sb       (dmap_sb)
+      .dmap_sb       (dmap_sb),
+      .csr_llr_auto(csr_llr_auto),
+      .csr_mon_blk(csr_mon_blk),
+      .csr_mon_los_en(csr_mon_los_en),
+      .csr_mon_sing_en(csr_mon_sing_en),
+      .csr_mon_lock_n(csr_mon_lock_n),
+      .csr_mon_unlock_n(csr_mon_unlock_n),
+      .csr_mon_los_lo(csr_mon_los_lo),
+      .csr_mon_los_hi(csr_mon_los_hi),
+      .csr_mon_los_on(csr_mon_los_on),
+      .csr_mon_los_off(csr_mon_los_off),
+      .csr_mon_eq_thr(csr_mon_eq_thr),
+      .csr_mon_slip_max(csr_mon_slip_max),
+      .csr_mon_tr_thr(csr_mon_tr_thr),
+      .csr_mon_sing_thr(csr_mon_sing_thr),
+      .csr_mon_sing_hold(csr_mon_sing_hold),
+      .csr_mon_llr_gain(csr_mon_llr_gain),
+      .mon_llr_scale(mon_llr_scale),
+      .mon_los(mon_los),
+      .mon_sing_req(mon_sing_req),
+      .mon_snr_x(mon_snr_x),
+      .mon_snr_y(mon_snr_y),
+      .mon_err_pow_x(mon_err_pow_x),
+      .mon_err_pow_y(mon_err_pow_y),
+      .mon_sig_pow_x(mon_sig_pow_x),
+      .mon_sig_pow_y(mon_sig_pow_y),
+      .mon_tr_act(mon_tr_act),
+      .mon_blk_slips(mon_blk_slips),
+      .mon_snr_seq(mon_snr_seq),
+      .mon_eq_lock(mon_eq_lock),
+      .mon_car_lock(mon_car_lock),
+      .mon_tim_lock(mon_tim_lock),
+      .mon_sing_hold(mon_sing_hold),
+      .mon_snr_stb(mon_snr_stb)
   );
 
   bind zr_csr zr_csr_chk u_chk (
@@ -196,7 +264,23 @@ module tb_zr_csr;
         csr_foe_alpha,
         csr_cpr_en,
         csr_slip_thr,
-        csr_llr_scale
+        csr_llr_scale,
+        csr_llr_auto,
+        csr_mon_blk,
+        csr_mon_los_en,
+        csr_mon_sing_en,
+        csr_mon_lock_n,
+        csr_mon_unlock_n,
+        csr_mon_los_lo,
+        csr_mon_los_hi,
+        csr_mon_los_on,
+        csr_mon_los_off,
+        csr_mon_eq_thr,
+        csr_mon_slip_max,
+        csr_mon_tr_thr,
+        csr_mon_sing_thr,
+        csr_mon_sing_hold,
+        csr_mon_llr_gain
       }))
   );
 
@@ -255,12 +339,24 @@ module tb_zr_csr;
   logic [63:0] sum_tap_sat = '0;
   logic [63:0] sum_tr_sat = '0;
   logic [63:0] sum_slip = '0;
+  bit los_d1 = 1'b0;
+  bit los_d2 = 1'b0;
+  bit los_carry = 1'b0;
+  bit reacq_prev = 1'b0;
+  logic [63:0] sym_count = '0;
+  logic [63:0] reacq_runs = '0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_idx = '0;
       exp_active = 1'b0;
       reacq_pending = 1'b0;
+      los_d1 = 1'b0;
+      los_d2 = 1'b0;
+      los_carry = 1'b0;
+      reacq_prev = 1'b0;
+      sym_count = '0;
+      reacq_runs = '0;
     end else begin
       cycle++;
       if (cycle > WATCHDOG) begin
@@ -288,6 +384,9 @@ module tb_zr_csr;
       sum_tap_sat += 64'(upd_sat_cnt);
       sum_tr_sat += 64'(tr_sat);
       sum_slip += 64'(cpr_slip_cnt);
+      if (dmap_sb[ZR_SB_VLD]) sym_count += 64'(L);
+      los_d2 = los_d1;
+      los_d1 = mon_los;
     end
   end
 
@@ -343,9 +442,23 @@ module tb_zr_csr;
         reacq_pending = 1'b0;
       end
     end
+    // Loss of signal two cycles earlier sets reacq, and a commit beat passes it on
+    if (los_d2 || los_carry) begin
+      if (csr_sb[ZR_SB_CMT]) begin
+        los_carry = 1'b1;
+      end else begin
+        want_reacq = 1'b1;
+        los_carry  = 1'b0;
+        if (reacq_pending && idx == reacq_idx) reacq_pending = 1'b0;
+      end
+    end
     if (csr_sb[ZR_SB_REACQ] != want_reacq)
       fail($sformatf("beat %0d: reacq %0d, want %0d", idx, csr_sb[ZR_SB_REACQ], want_reacq));
     if (csr_sb[ZR_SB_REACQ]) reacq_count++;
+
+    // A reacquisition counts once per run of reacq beats
+    if (csr_sb[ZR_SB_REACQ] && !reacq_prev) reacq_runs++;
+    if (!csr_sb[ZR_SB_CMT]) reacq_prev = csr_sb[ZR_SB_REACQ];
   endfunction
 
   // pready must stay low through reset
@@ -531,7 +644,7 @@ module tb_zr_csr;
       if (zr_reg_name(i) == "SLIP_IDX_HI") want = cpr_slip_idx[63:32];
 
       // The running index is checked exactly in test_index
-      if (zr_reg_name(i) == "INDEX_LO") begin
+      if (zr_reg_name(i) == "INDEX_LO" || zr_reg_name(i) == "CNT_SYM_LO") begin
         read(zr_reg_addr(i), data);
         continue;
       end
@@ -586,7 +699,8 @@ module tb_zr_csr;
         ZR_ACC_RO: begin
           read(addr, previous);
           write(addr, ~previous, 1'b1);
-          if (!(zr_reg_flags(i) & ZR_FLAG_LIVE) && zr_reg_name(i) != "INDEX_LO")
+          if (!(zr_reg_flags(i) & ZR_FLAG_LIVE) && zr_reg_name(i) != "INDEX_LO"
+              && zr_reg_name(i) != "CNT_SYM_HI")
             expect_read(addr, previous);
         end
         ZR_ACC_RW: begin
@@ -700,6 +814,8 @@ module tb_zr_csr;
 
     // Locked bank refuses settings, tap writes and a second arm
     write(ZR_FE_CTRL, 32'h0000_0300, 1'b1);
+    write(ZR_MON_LOS_THR, 32'h0001_0001, 1'b1);
+    write(ZR_DMAP_CTRL, 32'h0000_0010, 1'b1);
     write(ZR_CMT_IDX_LO, 32'h1, 1'b1);
     write(ZR_TAP_BASE + 8, 32'h1111_2222, 1'b1);
     write(ZR_CMT_CTRL, ZR_CMT_CTRL_ARM, 1'b1);
@@ -707,6 +823,8 @@ module tb_zr_csr;
     if (!(status & ZR_STATUS_ARM_REFUSED)) fail("ARM_REFUSED not set by an arm in flight");
     check_commit_status(ZR_INT_CMT_FAIL);
     expect_read(ZR_FE_CTRL, ZR_FE_CTRL_RESET);
+    expect_read(ZR_MON_LOS_THR, ZR_MON_LOS_THR_RESET);
+    expect_read(ZR_DMAP_CTRL, ZR_DMAP_CTRL_RESET);
     expect_read(ZR_CMT_IDX_LO, s[31:0]);
 
     wait_done();
@@ -1061,6 +1179,181 @@ module tb_zr_csr;
     expect_read(ZR_STATUS, 0, ZR_STATUS_RDE);
   endtask
 
+  task automatic expect_count(input int unsigned low_addr, input logic [63:0] want);
+    int unsigned low;
+    int unsigned high;
+    read(low_addr, low);
+    read(low_addr + 4, high);
+    if ({high, low} != want)
+      fail($sformatf("counter at 0x%03h reads 0x%08h%08h, want 0x%016h", low_addr, high, low, want));
+  endtask
+
+  task automatic pulse(ref logic signal);
+    @(negedge clk);
+    signal = 1'b1;
+    @(negedge clk);
+    signal = 1'b0;
+  endtask
+
+  task automatic test_monitor();
+    int unsigned data;
+    int unsigned low;
+    int unsigned high;
+    logic [63:0] earlier;
+    logic [63:0] later;
+    $display("csr: monitor settings, estimates, status, interrupts and 64-bit counters");
+
+    // Settings drive the csr_mon_* outputs
+    write(ZR_MON_LOS_THR, 32'h0123_0045);
+    write(ZR_MON_SING, 32'h0777_00C8);
+    write(ZR_DMAP_CTRL, 32'h0000_0033);
+    if (csr_mon_los_lo !== 16'h0045 || csr_mon_los_hi !== 16'h0123)
+      fail("csr_mon_los_* do not follow MON_LOS_THR");
+    if (csr_mon_sing_thr !== 8'hC8 || csr_mon_sing_hold !== 16'h0777)
+      fail("csr_mon_sing_* do not follow MON_SING");
+    if (csr_llr_auto !== 1'b0 || csr_llr_scale !== 8'h33) fail("DMAP_CTRL fields do not follow");
+    write(ZR_MON_LOS_THR, ZR_MON_LOS_THR_RESET);
+    write(ZR_MON_SING, ZR_MON_SING_RESET);
+    write(ZR_DMAP_CTRL, ZR_DMAP_CTRL_RESET);
+    if (csr_llr_auto !== 1'b1) fail("LLR_AUTO does not reset to 1");
+
+    // Estimates show the monitor outputs
+    mon_snr_x = 16'h1234;
+    mon_snr_y = 16'h8765;
+    mon_err_pow_x = 32'hDEAD_0001;
+    mon_err_pow_y = 32'h0000_BEEF;
+    mon_sig_pow_x = 32'h7000_0002;
+    mon_sig_pow_y = 32'h0001_0003;
+    mon_llr_scale = 8'hA5;
+    mon_tr_act = 16'h4321;
+    mon_blk_slips = 16'h0009;
+    mon_snr_seq = 16'hFFFE;
+    expect_read(ZR_MON_SNR_X, 32'h0000_1234);
+    expect_read(ZR_MON_SNR_Y, 32'h0000_8765);
+    expect_read(ZR_MON_ERR_POW_X, 32'hDEAD_0001);
+    expect_read(ZR_MON_ERR_POW_Y, 32'h0000_BEEF);
+    expect_read(ZR_MON_SIG_POW_X, 32'h7000_0002);
+    expect_read(ZR_MON_SIG_POW_Y, 32'h0001_0003);
+    expect_read(ZR_MON_LLR_SCALE, 32'h0000_00A5);
+    expect_read(ZR_MON_ACT, 32'h0009_4321);
+    expect_read(ZR_MON_SNR_SEQ, 32'h0000_FFFE);
+    write(ZR_MON_SNR_X, 32'h0, 1'b1);
+    write(ZR_CNT_SING_LO, 32'h0, 1'b1);
+    write(ZR_CNT_SYM_HI, 32'h0, 1'b1);
+
+    // Status bits follow the lock and loss-of-signal states
+    write(ZR_INT_STATUS, ZR_INT_ALL);
+    mon_sing_hold = 1'b0;
+    mon_eq_lock = 1'b1;
+    expect_read(ZR_STATUS, ZR_STATUS_EQ_LOCK, 32'h3E00);
+    mon_car_lock = 1'b1;
+    mon_tim_lock = 1'b1;
+    mon_sing_hold = 1'b1;
+    expect_read(ZR_STATUS,
+                ZR_STATUS_EQ_LOCK | ZR_STATUS_CAR_LOCK | ZR_STATUS_TIM_LOCK | ZR_STATUS_SING_HOLD,
+                32'h3E00);
+
+    // Lock changes, the singularity and a new estimate set their own bits
+    expect_read(ZR_INT_STATUS, ZR_INT_LOCK);
+    write(ZR_INT_STATUS, ZR_INT_ALL);
+    mon_car_lock = 1'b0;
+    wait_cycles(2);
+    expect_read(ZR_INT_STATUS, ZR_INT_UNLOCK);
+    write(ZR_INT_STATUS, ZR_INT_ALL);
+    pulse(mon_snr_stb);
+    wait_cycles(1);
+    expect_read(ZR_INT_STATUS, ZR_INT_SNR);
+    write(ZR_INT_ENABLE, ZR_INT_SING);
+    pulse(mon_sing_req);
+    wait_cycles(2);
+    if (!irq) fail("irq low with SING pending and enabled");
+    expect_read(ZR_INT_STATUS, ZR_INT_SNR | ZR_INT_SING);
+    write(ZR_INT_STATUS, ZR_INT_ALL);
+    write(ZR_INT_ENABLE, 0);
+    pulse(mon_sing_req);
+    pulse(mon_sing_req);
+    expect_count(ZR_CNT_SING_LO, 64'd3);
+
+    // Loss of signal: every beat carries reacq, and one reacquisition is counted
+    earlier = reacq_runs;
+    mon_los = 1'b1;
+    wait_cycles(40);
+    expect_read(ZR_STATUS, ZR_STATUS_LOS, ZR_STATUS_LOS);
+    mon_los = 1'b0;
+    wait_cycles(4);
+    expect_read(ZR_INT_STATUS, ZR_INT_LOS | ZR_INT_LOS_END, ZR_INT_LOS | ZR_INT_LOS_END);
+    write(ZR_INT_STATUS, ZR_INT_ALL);
+    expect_count(ZR_CNT_LOS_LO, 64'd1);
+    if (reacq_runs != earlier + 1)
+      fail($sformatf("%0d reacquisition runs in a loss of signal", reacq_runs - earlier));
+    expect_count(ZR_CNT_REACQ_LO, reacq_runs);
+
+    // A host reacquisition counts once
+    write(ZR_CMD, ZR_CMD_REACQ);
+    reacq_idx = next_idx + 64'(L);
+    reacq_pending = 1'b1;
+    wait_cycles(4);
+    expect_count(ZR_CNT_REACQ_LO, reacq_runs);
+
+    // Loss of signal across a commit beat: the commit passes and reacq resumes
+    begin
+      logic [63:0] s;
+      s = beat_ahead(24, 4);
+      arm(s, 1'b1);
+      wait_beats_seen(beat_of(s) - 64'(4 * L));
+      mon_los = 1'b1;
+      wait_beats_seen(beat_of(s) + 64'(3 * L));
+      mon_los = 1'b0;
+      wait_done();
+      check_commit_status(ZR_INT_CMT_DONE);
+    end
+    expect_count(ZR_CNT_LOS_LO, 64'd2);
+    expect_count(ZR_CNT_REACQ_LO, reacq_runs);
+    write(ZR_INT_STATUS, ZR_INT_ALL);
+
+    // Symbols delivered, read coherently
+    fixed_timing = 1'b1;
+    earlier = sym_count;
+    read(ZR_CNT_SYM_LO, low);
+    later = sym_count;
+    fixed_timing = 1'b0;
+    wait_cycles(20);
+    read(ZR_CNT_SYM_HI, high);
+    if ({high, low} < earlier || {high, low} > later || (low % L) != 0)
+      fail($sformatf("CNT_SYM 0x%08h%08h outside %0d to %0d", high, low, earlier, later));
+
+    // The high word is latched by the low-word read across the 32-bit carry
+    force dut.u_mon.g_count[1].u_count.low_q = 32'hFFFF_FFFF;
+    #1;
+    release dut.u_mon.g_count[1].u_count.low_q;
+    read(ZR_CNT_LOS_LO, low);
+    mon_los = 1'b1;
+    wait_cycles(3);
+    mon_los = 1'b0;
+    wait_cycles(4);
+    read(ZR_CNT_LOS_HI, high);
+    if (low != 32'hFFFF_FFFF || high != 0)
+      fail($sformatf("CNT_LOS read 0x%08h%08h before the carry", high, low));
+    expect_count(ZR_CNT_LOS_LO, 64'h0000_0001_0000_0000);
+    write(ZR_INT_STATUS, ZR_INT_ALL);
+
+    // Restore the monitor inputs
+    mon_eq_lock = 1'b0;
+    mon_tim_lock = 1'b0;
+    mon_llr_scale = 8'd32;
+    mon_snr_x = '0;
+    mon_snr_y = '0;
+    mon_err_pow_x = '0;
+    mon_err_pow_y = '0;
+    mon_sig_pow_x = '0;
+    mon_sig_pow_y = '0;
+    mon_tr_act = '0;
+    mon_blk_slips = '0;
+    mon_snr_seq = '0;
+    wait_cycles(2);
+    write(ZR_INT_STATUS, ZR_INT_ALL);
+  endtask
+
   task automatic test_wide_index();
     logic [63:0] s;
     $display("csr: commits across the 32-bit boundary and far ahead");
@@ -1162,6 +1455,7 @@ module tb_zr_csr;
     test_counters();
     test_commands();
     test_irq();
+    test_monitor();
     idle_max = 0;
     test_access_types();
     idle_max = 3;
@@ -1176,6 +1470,7 @@ module tb_zr_csr;
     test_lead();
     test_commit(1, 1'b0);
     test_cancel();
+    test_monitor();
   endtask
 
   task automatic run_commit();

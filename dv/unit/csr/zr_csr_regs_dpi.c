@@ -19,7 +19,7 @@ typedef struct {
 #define ZR_ROW(name, addr, access, flags, reset, bits) \
   {#name, addr, access, flags, reset, bits},
 
-static reg_row rows[64];
+static reg_row rows[128];
 static int row_count;
 
 /* Expand the header's list for one lane count */
