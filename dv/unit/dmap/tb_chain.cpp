@@ -48,6 +48,9 @@ int main(int argc, char **argv) {
   src.noise = 0.04;
   src.freq = 1.3 / 25.0;
   zr_back_cfg cfg = {1, 1, 4, 4, 1, 32, 32};
+  // the wrapper ties the estimated scale to its reset value, 32, and LLR_AUTO to 0
+  cfg.llr_auto = 0;
+  cfg.mon_llr_scale = 32;
   int busy = 0, errors = 0, checked = 0, commits = 0;
   int z[2][2][ZR_MAX_LANES] = {};
 

@@ -99,6 +99,8 @@ class Bench {
     top_->cpr_sb = in.sb;
     top_->csr_fmt = fmt;
     top_->csr_llr_scale = scale;
+    top_->csr_llr_auto = 0;
+    top_->mon_llr_scale = ZR_RST_LLR_SCALE;
     queue_.push_back(in);
     clock();
     if (queue_.size() > size_t(kLatency)) queue_.pop_front();

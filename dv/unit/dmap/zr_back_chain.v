@@ -117,6 +117,8 @@ module zr_back_chain (
       .cpr_sb       (cpr_sb),
       .csr_fmt      (csr_fmt),
       .csr_llr_scale(csr_llr_scale),
+      .csr_llr_auto (1'b0),
+      .mon_llr_scale(ZR_RST_LLR_SCALE[ZR_LLR_SCALE_W-1:0]),
       .fec_vld      (fec_vld),
       .fec_idx      (fec_idx),
       .fec_x_hard   (fec_x_hard),
