@@ -15,9 +15,9 @@ cover: depth 30
 smtbmc yices
 
 [script]
-commit: read_slang -DZR_CFG_LANES=4 -I . zr_csr_cnt64.v zr_csr_seq.v zr_csr_bank.v zr_csr.v zr_csr_fv.sv --top zr_csr_fv
-commit_l8: read_slang -DZR_CFG_LANES=8 -I . zr_csr_cnt64.v zr_csr_seq.v zr_csr_bank.v zr_csr.v zr_csr_fv.sv --top zr_csr_fv
-cover: read_slang -DZR_CFG_LANES=4 -I . zr_csr_cnt64.v zr_csr_seq.v zr_csr_bank.v zr_csr.v zr_csr_fv.sv --top zr_csr_fv
+commit: read_slang -DZR_CFG_LANES=4 -I . zr_csr_cnt64.v zr_csr_seq.v zr_csr_bank.v zr_csr_mon.v zr_csr.v zr_csr_fv.sv --top zr_csr_fv
+commit_l8: read_slang -DZR_CFG_LANES=8 -I . zr_csr_cnt64.v zr_csr_seq.v zr_csr_bank.v zr_csr_mon.v zr_csr.v zr_csr_fv.sv --top zr_csr_fv
+cover: read_slang -DZR_CFG_LANES=4 -I . zr_csr_cnt64.v zr_csr_seq.v zr_csr_bank.v zr_csr_mon.v zr_csr.v zr_csr_fv.sv --top zr_csr_fv
 prep -top zr_csr_fv
 
 [files]
@@ -26,5 +26,6 @@ prep -top zr_csr_fv
 ../../rtl/csr/zr_csr_cnt64.v
 ../../rtl/csr/zr_csr_seq.v
 ../../rtl/csr/zr_csr_bank.v
+../../rtl/csr/zr_csr_mon.v
 ../../rtl/csr/zr_csr.v
 zr_csr_fv.sv
