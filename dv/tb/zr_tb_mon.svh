@@ -4,7 +4,6 @@
 localparam int MON_RING = 1 << 16;
 byte mon_tx[][4];
 int mon_tx_count = 0;
-int mon_delay_hint = -1000;
 
 // Read the transmitted symbols that the make target wrote for the channel
 task automatic mon_load_tx(string plusarg = "tx_file");
@@ -13,7 +12,6 @@ task automatic mon_load_tx(string plusarg = "tx_file");
   int count;
   int level[4];
   mon_tx_count = 0;
-  mon_delay_hint = -1000;
   if (!$value$plusargs({plusarg, "=%s"}, path)) begin
     fail($sformatf("mon: no +%s with the transmitted symbols", plusarg));
     return;
@@ -210,17 +208,22 @@ task automatic mon_score(input string tag, input int count, output mon_score_t s
     fail($sformatf("%s: symbols %0d to %0d were not captured from the FEC port", tag, first, last));
     return;
   end
+  lo = -64;
+  hi = 448;
+  if (last + longint'(hi) >= longint'(mon_tx_count)) begin
+    fail($sformatf("%s: symbol %0d is past the %0d transmitted symbols of the file", tag, last + hi,
+                   mon_tx_count));
+    return;
+  end
   mon_read_scale();
   mon_rebuild(first, count);
 
-  // find the polarization and delay of each output on 512 symbols
-  lo = (mon_delay_hint > -1000) ? mon_delay_hint - 8 : -64;
-  hi = (mon_delay_hint > -1000) ? mon_delay_hint + 8 : 448;
+  // find the polarization and delay of each output on 256 symbols
   for (int p = 0; p < 2; p++) begin
     best = -1.0;
     for (int q = 0; q < 2; q++)
       for (int d = lo; d <= hi; d++) begin
-        metric = mon_match(512, p, q, d);
+        metric = mon_match(256, p, q, d);
         if (metric > best) begin
           best = metric;
           s.pol[p] = q;
@@ -228,7 +231,6 @@ task automatic mon_score(input string tag, input int count, output mon_score_t s
         end
       end
   end
-  if (s.delay[0] == s.delay[1]) mon_delay_hint = s.delay[0];
 
   // score each output against its match and against the other polarization
   for (int p = 0; p < 2; p++) begin
@@ -523,6 +525,7 @@ task automatic test_lock_los_short();
   longint value;
   longint reacqs;
   longint moves;
+  longint moves_ref;
   longint lost;
   int steps;
   bit [31:0] status;
@@ -538,9 +541,13 @@ task automatic test_lock_los_short();
   host.write(12'(ZR_INT_STATUS), ZR_INT_ALL);
   host.write(12'(ZR_INT_ENABLE), ZR_INT_LOS | ZR_INT_LOS_END);
 
+  // count the cycles in which the taps move with the light on
+  moves = mon_tap_moves;
+  run(MON_LOS_SHORT);
+  moves_ref = mon_tap_moves - moves;
+
   // drop the light for fewer beats than MON_LOS_BEATS.ON
   reacqs = reacq_count;
-  moves = mon_tap_moves;
   steps = mon_ep_steps.size();
   tb_chan_set_los(1);
   lost = now();
@@ -554,10 +561,16 @@ task automatic test_lock_los_short();
   end
   run(int'(lost + MON_LOS_SHORT - now()));
   tb_chan_set_los(0);
-  $display("lock-los-short: input back at cycle %0d, taps changed in %0d cycles of the loss", now(),
-           mon_tap_moves - moves);
-  if (mon_tap_moves - moves < MON_LOS_SHORT / 2)
-    fail($sformatf("lock-los-short: taps changed in only %0d cycles of the loss", mon_tap_moves - moves));
+
+  // the taps go on adapting from where they were, with no tap event
+  run(ZR_LAT_TOTAL);
+  moves = mon_tap_moves;
+  run(MON_LOS_SHORT);
+  $display("lock-los-short: input back at cycle %0d, taps moved in %0d of %0d cycles, %0d before the loss",
+           now(), mon_tap_moves - moves, MON_LOS_SHORT, moves_ref);
+  if (2 * (mon_tap_moves - moves) < moves_ref)
+    fail($sformatf("lock-los-short: taps moved in %0d cycles after the loss, %0d before it",
+                   mon_tap_moves - moves, moves_ref));
   mon_run(1000, "lock-los-short");
 
   // nothing was declared, counted or restarted
