@@ -105,7 +105,10 @@ Second review
        zr_tr, zr_foe and zr_cpr are held cleared and the ladder stays in CMA.
        They are released together when the input power has returned, with
        hysteresis.
-     - planned (with the monitor)
+     - top-lock-los-long, top-lock-los-short (a loss longer and shorter than
+       the assertion count, recovery checked on the FEC port), csr-regs
+       (``reacq`` on every beat, across a commit beat), mon-l4, mon-l8
+       (thresholds and counts)
    * - A front-end or timing commit processes symbols ``S-10`` to ``S-1``
        from samples of both settings.
      - high
@@ -117,7 +120,9 @@ Second review
      - medium
      - Reacquisition and a preload commit cancel a running or pending reinit
        and restart its hold-off.
-     - planned (with the monitor)
+     - top-lock-reinit-pre, top-lock-reinit-reacq (a preload and a
+       reacquisition landing during a reinit), mon-l4, mon-l8 (hold-off
+       restart and dropped block on both events)
    * - A cancel between the sample-domain marker and the commit marker left
        zr_fe and zr_tr switched and the rest not.
      - medium

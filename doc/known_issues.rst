@@ -50,6 +50,22 @@ Cycle slips can go uncounted                The phase-search window spreads a su
 Phase search at 8 lanes                     The window holds 10 symbols, and the carrier
                                             recovery slips far more often than at 52 lanes.
 Timing loop delay                           The longest supported synthesizer delay is 64 cycles.
+Monitor thresholds not tuned                The reset values of the loss-of-signal, lock and
+                                            singularity thresholds (``MON_LOS_THR``,
+                                            ``MON_LOCK``, ``MON_SING``) and of ``MON_LLR.GAIN``
+                                            were set from the nominal signal levels, not from a
+                                            measurement on the channel set. No BER or FEC gain
+                                            of the estimated LLR scale was measured.
+Decision-directed SNR                       The SNR and error power are measured against the
+                                            hard decisions, so at low SNR decision errors make
+                                            the error power read low and the SNR high.
+One LLR scale for both polarizations        ``mon_llr_scale`` follows the mean SNR of X and Y.
+                                            With polarization-dependent loss one polarization
+                                            gets LLRs scaled for the other's noise.
+Estimated LLR scale is on after reset       ``DMAP_CTRL.LLR_AUTO`` resets to 1, so the LLRs of
+                                            every run change at the first SNR estimate
+                                            (``2^8`` beats after the first valid beat with the
+                                            reset block length).
 =========================================== ==================================================
 
 Verification
@@ -92,6 +108,14 @@ Long runs                                   The top-level lockstep runs are 2,00
 Accuracy targets                            Target 1 is not measured, because the tap table of
                                             the genetic search does not exist. Targets 3 and 4
                                             are measured on the model only.
+Monitor unit reference                      ``mon-l4`` and ``mon-l8`` compare zr_mon with a
+                                            reference written from its chapter by its designer.
+                                            The C model of zr_mon is compared with the RTL only
+                                            in the top-level lockstep tests.
+Formal harness of zr_csr                    ``csr_commit.sby`` reads ``zr_csr_mon.v``, but
+                                            ``zr_csr_fv.sv`` leaves the monitor inputs of
+                                            zr_csr unconnected, so the proofs do not cover
+                                            ``reacq`` from loss of signal.
 =========================================== ==================================================
 
 Implementation
@@ -115,4 +139,12 @@ Timing not closed                           At 4 lanes before placement the zr_m
                                             zr_upd tile by 235.3 ps on paths from its ports
                                             (``make sta-mimo``, ``make sta-upd``). zr_cpr was not
                                             synthesized. No layout was run. See doc/timing.rst.
+zr_mon not synthesized                      zr_mon was not synthesized. Its longest paths are
+                                            expected in the normalization stages (a leading-zero
+                                            count and a shift of up to 48 bits in one cycle)
+                                            and in the 32 x 8 multiply with compare of the
+                                            equalizer lock.
+Size of zr_csr.v                            zr_csr.v passes 600 lines with the monitor ports,
+                                            most of them port declarations. The monitor
+                                            registers themselves are in zr_csr_mon.v.
 =========================================== ==================================================

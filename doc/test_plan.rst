@@ -41,6 +41,13 @@ upd-*              Every ``m`` and ``k``, freeze, leakage, symmetric rounding
 foe-*              CORDIC over the full range, NCO continuity, acquisition
 cpr-l4, cpr-l8     Every test phase, unwrap, slip count and index
 dmap-*             LLR grid, per-lane format switch, FEC index and valid
+mon-recip          Serial reciprocal: 20,000 divisors, saturation, cycle
+                   count, restart while busy
+mon-l4, mon-l8     Every zr_mon output in every cycle: SNR and LLR scale,
+                   error and decision power, lock hysteresis of all three
+                   states, loss of signal through both thresholds, the
+                   singularity with its hold-off, restarts, setting and
+                   format commits, valid gaps, a reset in mid-traffic
 ================== ==========================================================
 
 The ``*-model-l4`` and ``*-model-l8`` tests drive one RTL unit and the C

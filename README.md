@@ -31,10 +31,10 @@ everyday tests).
 | zr_foe | Fourth-power frequency estimator (plus or minus 2 GHz), CORDIC, NCO and derotation |
 | zr_cpr | Blind phase search with 32 test phases, unwrap and cycle-slip count |
 | zr_dmap | Gray-mapped hard decisions and max-log LLRs for 16QAM and QPSK, FEC port |
+| zr_mon | Per-polarization error power and SNR against the decisions with a serial reciprocal, LLR scale for zr_dmap from the SNR (LLR_SCALE as override), equalizer, carrier and timing lock with hysteresis, loss of signal with two thresholds that holds the loops in reacquisition, polarization-singularity request with hold-off, 64-bit event counters |
 | zr_csr | APB4 slave with PSLVERR, shadow bank, commit at any symbol index, cancel, interrupt, counters, 84-word tap window |
 
-Not in this release: the monitor (zr_mon: SNR estimate, lock, loss of
-signal, polarization-singularity reinit), Gram-Schmidt orthogonalization,
+Not in this release: Gram-Schmidt orthogonalization,
 per-lane gain and IQ skew correction in zr_fe, and the hybrid tap-width table
 from the genetic search. The reference tap table (Q0.15 everywhere) and a
 non-uniform test table are included.
