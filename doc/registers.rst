@@ -181,6 +181,10 @@ INT_STATUS  9     SING       0           ``mon_sing_req`` is high
 INT_STATUS  10    SNR        0           ``mon_snr_stb`` is high (new estimate)
 =========== ===== ========== =========== ======================================
 
+Bits 5 to 8 are set at the edge that ends the first cycle in which the new
+state shows on the zr_mon output, and bits 9 and 10 at the edge that ends the
+cycle of the pulse.
+
 ``INT_STATUS`` is at 0x030 with access W1C. ``INT_ENABLE`` at 0x034 is RW,
 not shadowed, with the same bit positions and a reset value of 0. A bit
 that is set and cleared at the same edge stays set, so no event is lost.

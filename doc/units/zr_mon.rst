@@ -113,8 +113,9 @@ Each of the three block estimators (SNR on ``cpr_*``, timing activity on
 ``tr_*``, singularity on ``mimo_*``) counts the valid beats of its own stream.
 A beat with ``vld`` 0 is skipped and changes nothing. A restart beat (``vld``
 and ``reacq`` both 1, and for the singularity estimator also ``vld``, ``cmt``
-and ``pre``) discards the block in progress and is the first beat of a new
-block. Otherwise the first valid beat after a completed block starts a new
+and ``pre``) discards the block in progress. In the SNR and timing estimators
+it is the first beat of a new block, and in the singularity estimator it
+starts the hold-off (see below). Otherwise the first valid beat after a completed block starts a new
 block. A block is complete after ``N = 2^max(blk, 6)`` valid beats, with
 ``blk`` copied at its first beat.
 
