@@ -89,6 +89,54 @@ top-lock-los        Loss of the input for 300 beats, its return and a host
                     reacquisition, output SNR back above 14 dB
 =================== =========================================================
 
+Monitor tests
+-------------
+
+These top-level tests run in lockstep like the ``top-lock-*`` tests above
+and also score the outcome. They rebuild every symbol of the FEC port from
+its hard bits and LLRs, match each output on its own to a transmitted
+polarization and delay, choose the quadrant per 64 symbols and report the
+SNR of each output. The transmitted symbols come from
+``dv/py/tx_symbols.py``, which the make target runs on the channel set.
+
+====================== ======================================================
+Test                   What it covers
+====================== ======================================================
+top-lock-sing          Both outputs on one polarization from the
+                       centre-spike start (``sing``), the singularity
+                       request, the Y filters written 70 cycles later, then
+                       each output on its own transmitted polarization above
+                       14 dB
+top-lock-sing-cd       The same with 20 km of dispersion (``sing-cd``), Y
+                       above 13 dB over the last 2,048 symbols of the CMA
+                       period that follows the reinit
+top-lock-los-long      Loss for 6,144 beats (three CMA periods), the tap
+                       register at the start set in every cycle of the hold,
+                       ladder in CMA, FOE cleared, the LOS and LOS_END
+                       interrupts, one count in CNT_LOS and CNT_REACQ, and
+                       the output SNR back within 0.5 dB of its value before
+                       the loss
+top-lock-los-short     Loss for 200 beats (below ``MON_LOS_BEATS.ON``): no
+                       LOS, no reacquisition, no tap event, no count, and the
+                       taps adapting after it as before it
+top-lock-reinit-pre    A preload commit that reaches the tap register while
+                       a Y reinit runs: the reinit is cancelled, the taps
+                       equal the preload, and a later host reacquisition
+                       loads it intact
+top-lock-reinit-reacq  The same with a host reacquisition, which loads the
+                       centre-spike start set
+top-lock-llr           Estimated LLR scale on ``awgn-18`` and ``awgn-12``
+                       within 1.5 dB of the zr_mon formula at the channel's
+                       Es/N0, larger at 18 dB and equal to the formula on
+                       the SNR readouts, the FEC LLRs checked against it and
+                       against an override of 100
+top-apb-mon            Reset value and access type of every new register,
+                       refusals in the new address ranges and while the bank
+                       is locked, CNT_SYM and its latch, each new interrupt
+                       source, a host REACQ merged into a loss, and a
+                       committed block length and LLR gain
+====================== ======================================================
+
 Planned cases
 -------------
 
@@ -96,14 +144,10 @@ These cases belong to parts that are not built yet, or to known
 limitations. They are listed here so that the tests are written with the
 parts.
 
-* Loss of signal held for longer than the CMA phase, then light returns: the
-  taps stay at the start set and the ladder in CMA until the input power has
-  returned, and acquisition then starts from the start set (monitor).
-* A Y reinit in progress when a preload commit or a reacquisition arrives:
-  the reinit is cancelled and the preload survives (monitor).
-* A singularity reinit followed by loss of signal, with the epoch check.
-* Both outputs converging onto one polarization with 20 km of dispersion,
-  and both reaching steady-state SNR after the reinit (monitor).
+* A singularity reinit followed within the loop latency by a loss of
+  signal, with the epoch check. ``top-apb-mon`` runs a reinit followed by a
+  loss several hundred cycles later, which no longer meets updates in
+  flight.
 * A sample-domain commit: symbols ``S - 10`` to ``S - 1`` computed under the
   old setting only (after the dual-path fix in zr_fe, zr_tr and zr_win).
 * A commit landing on the symbol of a cycle slip.
