@@ -2,7 +2,7 @@
 
 MON_DIR := $(BUILD)/mon
 MON_RTL := $(shell cat rtl/mon/zr_mon.f)
-MON_VFLAGS := --cc --exe --build -j $(NPROC) $(VFLAGS_COMMON) --assert -Irtl/include \
+MON_VFLAGS := --cc --exe --build -j $(NPROC) $(VFLAGS_COMMON) --assert -Wno-SYNCASYNCNET -Irtl/include \
   -CFLAGS "-std=c++14 -I$(CURDIR)/dv/unit/foe -I$(CURDIR)/$(BUILD)/model" \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
@@ -20,6 +20,9 @@ test-$(1): $(BUILD)/model/zr_params_gen.h
 	@$(MON_DIR)/$(1)/tb +verilator+seed+7
 endef
 
-$(eval $(call MON_TEST,mon-recip,zr_recip,8,rtl/common/zr_recip.v $(CURDIR)/dv/unit/mon/tb_recip.cpp))
-$(eval $(call MON_TEST,mon-l4,zr_mon,4,$(MON_RTL) $(CURDIR)/dv/unit/mon/tb_mon.cpp))
-$(eval $(call MON_TEST,mon-l8,zr_mon,8,$(MON_RTL) $(CURDIR)/dv/unit/mon/tb_mon.cpp))
+MON_CHK := dv/unit/mon/zr_mon_chk.sv dv/unit/mon/zr_recip_chk.sv
+
+$(eval $(call MON_TEST,mon-recip,zr_recip,8,rtl/common/zr_recip.v dv/unit/mon/zr_recip_chk.sv \
+  $(CURDIR)/dv/unit/mon/tb_recip.cpp))
+$(eval $(call MON_TEST,mon-l4,zr_mon,4,$(MON_RTL) $(MON_CHK) $(CURDIR)/dv/unit/mon/tb_mon.cpp))
+$(eval $(call MON_TEST,mon-l8,zr_mon,8,$(MON_RTL) $(MON_CHK) $(CURDIR)/dv/unit/mon/tb_mon.cpp))

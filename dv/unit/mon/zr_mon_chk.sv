@@ -1,0 +1,71 @@
+// zr_mon invariants
+
+module zr_mon_chk (
+    clk,
+    rst_n,
+    fe_sb,
+    los_en,
+    mon_los,
+    mon_sing_req,
+    mon_snr_stb,
+    mon_snr_x,
+    mon_snr_y,
+    mon_snr_seq,
+    mon_llr_scale
+);
+
+  `include "zr_params.vh"
+  `include "zr_cfg.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [ZR_SB_W-1:0] fe_sb;
+  input logic los_en;
+  input logic mon_los;
+  input logic mon_sing_req;
+  input logic mon_snr_stb;
+  input logic [ZR_MON_SNR_W-1:0] mon_snr_x;
+  input logic [ZR_MON_SNR_W-1:0] mon_snr_y;
+  input logic [ZR_MON_SNR_W-1:0] mon_snr_seq;
+  input logic [ZR_LLR_SCALE_W-1:0] mon_llr_scale;
+
+  // the reinit request and the estimate strobe are single-cycle pulses
+  sing_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_sing_req |=> !mon_sing_req);
+
+  snr_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_snr_stb |=> !mon_snr_stb);
+
+  // the estimates change only with their strobe, and the scale one cycle later
+  snr_with_stb :
+  assert property (@(posedge clk) disable iff (!rst_n) !mon_snr_stb |=> $stable(
+      {mon_snr_x, mon_snr_y, mon_snr_seq}
+  ) || mon_snr_stb);
+
+  scale_after_stb :
+  assert property (@(posedge clk) disable iff (!rst_n) !mon_snr_stb |=> $stable(mon_llr_scale));
+
+  // loss of signal moves only on a valid beat or when it is switched off
+  los_on_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) !fe_sb[ZR_SB_VLD] && los_en |=> $stable(
+      mon_los
+  ));
+
+  los_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !los_en |=> !mon_los);
+
+endmodule
+
+bind zr_mon zr_mon_chk u_mon_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fe_sb        (fe_sb),
+    .los_en       (act_los_en_q),
+    .mon_los      (mon_los),
+    .mon_sing_req (mon_sing_req),
+    .mon_snr_stb  (mon_snr_stb),
+    .mon_snr_x    (mon_snr_x),
+    .mon_snr_y    (mon_snr_y),
+    .mon_snr_seq  (mon_snr_seq),
+    .mon_llr_scale(mon_llr_scale)
+);
