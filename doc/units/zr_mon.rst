@@ -115,8 +115,8 @@ A beat with ``vld`` 0 is skipped and changes nothing. A restart beat (``vld``
 and ``reacq`` both 1, and for the singularity estimator also ``vld``, ``cmt``
 and ``pre``) discards the block in progress. In the SNR and timing estimators
 it is the first beat of a new block, and in the singularity estimator it
-starts the hold-off (see below). Otherwise the first valid beat after a completed block starts a new
-block. A block is complete after ``N = 2^max(blk, 6)`` valid beats, with
+starts the hold-off (see below). Otherwise the first valid beat after a
+completed block starts a new block. A block is complete after ``N = 2^max(blk, 6)`` valid beats, with
 ``blk`` copied at its first beat.
 
 While loss of signal is asserted every input beat carries ``reacq``, so no
