@@ -41,7 +41,7 @@ def main():
 
     # One line per symbol, integer levels of X and Y
     levels = np.concatenate(parts)
-    tmp = args.out + ".tmp"
+    tmp = "%s.%d.tmp" % (args.out, os.getpid())
     with open(tmp, "w") as out:
         out.write("%d\n" % len(levels))
         np.savetxt(out, levels, fmt="%d")

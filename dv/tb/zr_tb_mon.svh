@@ -561,13 +561,14 @@ task automatic test_lock_los_short();
   end
   run(int'(lost + MON_LOS_SHORT - now()));
   tb_chan_set_los(0);
+  $display("lock-los-short: input back at cycle %0d", now());
 
   // the taps go on adapting from where they were, with no tap event
   run(ZR_LAT_TOTAL);
   moves = mon_tap_moves;
   run(MON_LOS_SHORT);
-  $display("lock-los-short: input back at cycle %0d, taps moved in %0d of %0d cycles, %0d before the loss",
-           now(), mon_tap_moves - moves, MON_LOS_SHORT, moves_ref);
+  $display("lock-los-short: taps moved in %0d of %0d cycles after the loss, %0d before it",
+           mon_tap_moves - moves, MON_LOS_SHORT, moves_ref);
   if (2 * (mon_tap_moves - moves) < moves_ref)
     fail($sformatf("lock-los-short: taps moved in %0d cycles after the loss, %0d before it",
                    mon_tap_moves - moves, moves_ref));
@@ -946,7 +947,11 @@ task automatic test_apb_mon();
   host.write(12'(ZR_INT_STATUS), ZR_INT_UNLOCK);
   tb_chan_set_los(1);
   mon_check_irq_source(ZR_INT_LOS, ZR_RST_MON_LOS_ON + 100, "LOS");
-  expect_status(ZR_STATUS_LOS, ZR_STATUS_LOS | ZR_STATUS_EQ_LOCK, "during the loss");
+
+  // the reacquisition beats reach zr_mon through the pipeline and clear every lock
+  run(ZR_LAT_TOTAL + 20);
+  expect_status(ZR_STATUS_LOS, ZR_STATUS_LOS | ZR_STATUS_EQ_LOCK | ZR_STATUS_CAR_LOCK |
+                ZR_STATUS_TIM_LOCK, "during the loss");
   host.check(12'(ZR_INT_STATUS), ZR_INT_UNLOCK, ZR_INT_UNLOCK, "UNLOCK after the loss restarted the blocks");
   host.write(12'(ZR_CMD), ZR_CMD_REACQ);
   run(100);
