@@ -90,8 +90,8 @@ module zr_mon_sing (
   reg         [         NORM_W-1:0] px_q;
   reg         [         NORM_W-1:0] py_q;
   reg                               square_q;
-  wire signed [           SQ_W-1:0] cr_wide;
-  wire signed [           SQ_W-1:0] ci_wide;
+  wire signed [           SQ_W-1:0] cr_sq;
+  wire signed [           SQ_W-1:0] ci_sq;
   reg         [           SQ_W-1:0] cr_sq_q;
   reg         [           SQ_W-1:0] ci_sq_q;
   reg         [       2*NORM_W-1:0] pp_q;
@@ -252,8 +252,8 @@ module zr_mon_sing (
   // Normalize the totals to 16 bits
   assign norm_shift = bit_length(total_q[TERM_PX] | total_q[TERM_PY]);
 
-  assign cr_wide = {{(SQ_W - CORR_W) {cr_q[CORR_W-1]}}, cr_q};
-  assign ci_wide = {{(SQ_W - CORR_W) {ci_q[CORR_W-1]}}, ci_q};
+  assign cr_sq = cr_q * cr_q;
+  assign ci_sq = ci_q * ci_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,8 +280,8 @@ module zr_mon_sing (
         py_q <= norm_bits(total_q[TERM_PY] >> norm_shift);
       end
       if (norm_q) begin
-        cr_sq_q <= $unsigned(cr_wide * cr_wide);
-        ci_sq_q <= $unsigned(ci_wide * ci_wide);
+        cr_sq_q <= $unsigned(cr_sq);
+        ci_sq_q <= $unsigned(ci_sq);
         pp_q    <= px_q * py_q;
       end
       if (square_q) begin

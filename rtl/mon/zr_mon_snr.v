@@ -185,8 +185,10 @@ module zr_mon_snr (
         reg [DEC2_W-1:0] dec_sq_q;
         reg signed [ERR_W-1:0] err_i1_q;
         reg signed [ERR_W-1:0] err_q1_q;
-        wire signed [ERR2_W-1:0] err_i_wide;
-        wire signed [ERR2_W-1:0] err_q_wide;
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire signed [2*ERR_W-1:0] err_i_sq;
+        wire signed [2*ERR_W-1:0] err_q_sq;
+        /* verilator lint_on UNUSEDSIGNAL */
         reg [DEC2_W-1:0] dec1_q;
         reg [ERR2_W-1:0] err2_q;
         reg [DEC2_W-1:0] dec2_q;
@@ -232,11 +234,11 @@ module zr_mon_snr (
         end
 
         // square the errors
-        assign err_i_wide = {{(ERR2_W - ERR_W) {err_i1_q[ERR_W-1]}}, err_i1_q};
-        assign err_q_wide = {{(ERR2_W - ERR_W) {err_q1_q[ERR_W-1]}}, err_q1_q};
+        assign err_i_sq = err_i1_q * err_i1_q;
+        assign err_q_sq = err_q1_q * err_q1_q;
 
         always @(posedge clk) begin
-          err2_q <= $unsigned(err_i_wide * err_i_wide) + $unsigned(err_q_wide * err_q_wide);
+          err2_q <= err_i_sq[ERR2_W-1:0] + err_q_sq[ERR2_W-1:0];
           dec2_q <= dec1_q;
         end
 
