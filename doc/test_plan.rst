@@ -107,9 +107,11 @@ top-lock-sing          Both outputs on one polarization from the
                        request, the Y filters written 70 cycles later, then
                        each output on its own transmitted polarization above
                        14 dB
-top-lock-sing-cd       The same with 20 km of dispersion (``sing-cd``), Y
-                       above 13 dB over the last 2,048 symbols of the CMA
-                       period that follows the reinit
+top-lock-sing-cd       The same with 20 km of dispersion (``sing-cd``). Over
+                       the last 2,048 symbols of the CMA period that follows
+                       the reinit, Y is above 10 dB and within 1.5 dB of X,
+                       which restarts in CMA with it. Both outputs end above
+                       14 dB on distinct polarizations
 top-lock-los-long      Loss for 6,144 beats (three CMA periods), the tap
                        register at the start set in every cycle of the hold,
                        ladder in CMA, FOE cleared, the LOS and LOS_END

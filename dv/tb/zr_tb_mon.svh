@@ -399,9 +399,11 @@ task automatic test_lock_sing();
 endtask
 
 // After a reinit on 20 km, Y starts from the dispersion compensation of X.
-// With the compensation inverted Y would see about 680 ps/nm and stay far
-// below this floor for a CMA period.
-localparam real MON_SING_CD_FLOOR = 13.0;
+// The reinit restarts the ladder for both outputs, so at the end of the CMA
+// period Y is compared with X in the same window. With the compensation
+// inverted Y would see about 680 ps/nm and stay near 0 dB.
+localparam real MON_SING_CD_FLOOR = 10.0;
+localparam real MON_SING_CD_MARGIN = 1.5;
 
 task automatic test_lock_sing_cd();
   mon_score_t s;
@@ -416,14 +418,19 @@ task automatic test_lock_sing_cd();
   if (!s.ok) return;
   if (s.pol[0] == s.pol[1])
     fail($sformatf("lock-sing-cd: both outputs carry polarization %0d", s.pol[0]));
-  if (s.snr[1] < MON_SING_CD_FLOOR)
-    fail($sformatf("lock-sing-cd: Y at %.2f dB one CMA period after the reinit, below %.1f dB",
-                   s.snr[1], MON_SING_CD_FLOOR));
+  if (s.snr[1] < MON_SING_CD_FLOOR || s.snr[1] < s.snr[0] - MON_SING_CD_MARGIN)
+    fail($sformatf("lock-sing-cd: Y at %.2f dB and X at %.2f dB one CMA period after the reinit",
+                   s.snr[1], s.snr[0]));
   else
-    $display("lock-sing-cd: Y at %.2f dB after one CMA period, above %.1f dB", s.snr[1],
-             MON_SING_CD_FLOOR);
+    $display("lock-sing-cd: Y at %.2f dB after one CMA period, X at %.2f dB", s.snr[1], s.snr[0]);
+
+  // both outputs then reach their steady state
   mon_run(run_cycles, "lock-sing-cd");
   mon_score("lock-sing-cd at the end", 4096, s);
+  if (!s.ok) return;
+  if (s.pol[0] == s.pol[1] || s.snr[0] < MON_SING_FLOOR || s.snr[1] < MON_SING_FLOOR)
+    fail($sformatf("lock-sing-cd: X %.2f dB on %0d and Y %.2f dB on %0d at the end, floor %.1f dB",
+                   s.snr[0], s.pol[0], s.snr[1], s.pol[1], MON_SING_FLOOR));
 endtask
 
 // Loss of signal much longer than the CMA period, then the light returns
