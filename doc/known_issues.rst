@@ -66,6 +66,13 @@ Estimated LLR scale is on after reset       ``DMAP_CTRL.LLR_AUTO`` resets to 1, 
                                             every run change at the first SNR estimate
                                             (``2^8`` beats after the first valid beat with the
                                             reset block length).
+Estimated LLR scale at 12 dB                On ``awgn-12`` at 8 lanes the output is about 1 dB
+                                            against the transmitted symbols, zr_mon measures
+                                            6.3 dB and the estimated scale is 2, where the
+                                            zr_mon formula gives 8 at 12 dB. ``top-lock-llr``
+                                            fails on this point. The scale follows the
+                                            measured SNR as specified, so the cause is the
+                                            equalizer gain collapse at low SNR.
 =========================================== ==================================================
 
 Verification
@@ -116,6 +123,36 @@ Formal harness of zr_csr                    ``csr_commit.sby`` reads ``zr_csr_mo
                                             ``zr_csr_fv.sv`` leaves the monitor inputs of
                                             zr_csr unconnected, so the proofs do not cover
                                             ``reacq`` from loss of signal.
+Y reinit at the top level                   ``top-lock-sing``, ``top-lock-sing-cd``,
+                                            ``top-lock-reinit-pre``,
+                                            ``top-lock-reinit-reacq`` and ``top-apb-mon`` need
+                                            the Y reinit engine of zr_upd. Without it the
+                                            lockstep stops at the first reinit write of the
+                                            model, and the tests are listed in
+                                            ``dv/known_issues.txt``.
+Outcome checker of the monitor tests        The checker rebuilds each symbol from its LLRs
+                                            with the LLR scale read when it scores, and an
+                                            amplitude whose LLR saturates at 31 is clipped.
+                                            It resolves the quadrant per 64 symbols, so a
+                                            cycle slip costs its block only. Its SNR agreed
+                                            within 0.1 dB with the scoring on ``cpr_*`` on
+                                            ``conv``.
+Singular start of ``sing`` and ``sing-cd``  Both outputs reach one polarization because CMA
+                                            starts from the centre spikes on a 60-degree
+                                            rotation. The reference model does so with the
+                                            seeds of the channel set, and a change of seed,
+                                            step or ladder can lose the case. The tests check
+                                            it before the reinit and fail if it is lost.
+Restart of the lock states                  The zr_mon chapter does not give the cycle in
+                                            which a restart beat clears a lock state. The
+                                            model clears it when the beat reaches the block
+                                            stage, and the RTL matched in lockstep in
+                                            ``top-lock-los-long`` and ``top-apb-mon``.
+High words of the 64-bit counters           No simulation reaches 2^32 counts, so the latched
+                                            high words are checked only at 0.
+Loss of signal after a reinit               No test lets a loss of signal follow a reinit
+                                            within the loop latency. ``top-apb-mon`` runs
+                                            them several hundred cycles apart.
 =========================================== ==================================================
 
 Implementation
