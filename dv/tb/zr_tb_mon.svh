@@ -104,7 +104,7 @@ function automatic void mon_rebuild(longint first, int count);
     for (int p = 0; p < 2; p++) begin
       raw = mon_rx[(first+n)%MON_RING][p];
       for (int i = 0; i < 4; i++) llr[i] = int'($signed(raw[4+6*i+:6]));
-      mon_win[n][2*p] = mon_axis(raw[0], llr[0], llr[1], mon_scale);
+      mon_win[n][2*p]   = mon_axis(raw[0], llr[0], llr[1], mon_scale);
       mon_win[n][2*p+1] = mon_axis(raw[2], llr[2], llr[3], mon_scale);
     end
   end
@@ -159,7 +159,7 @@ function automatic real mon_snr_of(int count, int p, int q, int delay, output in
       if (t < 0 || t >= mon_tx_count) continue;
       signal += 16384.0 * real'(int'(mon_tx[t][2*q]) ** 2 + int'(mon_tx[t][2*q+1]) ** 2);
       for (int r = 0; r < 4; r++)
-        block[r] += mon_dist(mon_win[n][2*p], mon_win[n][2*p+1], mon_tx[t][2*q], mon_tx[t][2*q+1], r);
+      block[r] += mon_dist(mon_win[n][2*p], mon_win[n][2*p+1], mon_tx[t][2*q], mon_tx[t][2*q+1], r);
     end
     best = 0;
     for (int r = 1; r < 4; r++) if (block[r] < block[best]) best = r;
@@ -173,12 +173,12 @@ endfunction
 
 // Result of one scoring window
 typedef struct {
-  bit ok;
-  int pol[2];
-  int delay[2];
+  bit  ok;
+  int  pol[2];
+  int  delay[2];
   real snr[2];
   real other[2];
-  int turns[2];
+  int  turns[2];
 } mon_score_t;
 
 // Score the last count symbols of both outputs, or the count symbols that
@@ -195,9 +195,9 @@ task automatic mon_score(input string tag, input int count, output mon_score_t s
   int turns;
   s.ok = 1'b0;
   for (int p = 0; p < 2; p++) begin
-    s.pol[p] = -1;
+    s.pol[p]   = -1;
     s.delay[p] = 0;
-    s.snr[p] = -99.0;
+    s.snr[p]   = -99.0;
     s.other[p] = -99.0;
     s.turns[p] = 0;
   end
@@ -211,8 +211,12 @@ task automatic mon_score(input string tag, input int count, output mon_score_t s
   lo = -64;
   hi = 448;
   if (last + longint'(hi) >= longint'(mon_tx_count)) begin
-    fail($sformatf("%s: symbol %0d is past the %0d transmitted symbols of the file", tag, last + hi,
-                   mon_tx_count));
+    fail($sformatf(
+         "%s: symbol %0d is past the %0d transmitted symbols of the file",
+         tag,
+         last + hi,
+         mon_tx_count
+         ));
     return;
   end
   mon_read_scale();
@@ -222,27 +226,27 @@ task automatic mon_score(input string tag, input int count, output mon_score_t s
   for (int p = 0; p < 2; p++) begin
     best = -1.0;
     for (int q = 0; q < 2; q++)
-      for (int d = lo; d <= hi; d++) begin
-        metric = mon_match(256, p, q, d);
-        if (metric > best) begin
-          best = metric;
-          s.pol[p] = q;
-          s.delay[p] = d;
-        end
+    for (int d = lo; d <= hi; d++) begin
+      metric = mon_match(256, p, q, d);
+      if (metric > best) begin
+        best = metric;
+        s.pol[p] = q;
+        s.delay[p] = d;
       end
+    end
   end
 
   // score each output against its match and against the other polarization
   for (int p = 0; p < 2; p++) begin
-    s.snr[p] = mon_snr_of(count, p, s.pol[p], s.delay[p], turns);
+    s.snr[p]   = mon_snr_of(count, p, s.pol[p], s.delay[p], turns);
     s.turns[p] = turns;
     s.other[p] = mon_snr_of(count, p, 1 - s.pol[p], s.delay[p], turns);
   end
   s.ok = 1'b1;
   $display(
       "mon: %s, X %.2f dB on tx %0d, Y %.2f dB on tx %0d, symbols %0d to %0d (delay %0d %0d, quadrant changes %0d %0d, scale %0d)",
-      tag, s.snr[0], s.pol[0], s.snr[1], s.pol[1], first, last, s.delay[0], s.delay[1],
-      s.turns[0], s.turns[1], mon_scale);
+      tag, s.snr[0], s.pol[0], s.snr[1], s.pol[1], first, last, s.delay[0], s.delay[1], s.turns[0],
+      s.turns[1], mon_scale);
 endtask
 
 // Tap events seen on the tap register and markers seen on csr_sb
@@ -277,8 +281,10 @@ always @(negedge clk) begin : mon_tap_monitor
       if (dut.upd_taps != mon_start_taps) begin
         mon_hold_bad++;
         if (mon_hold_bad <= 3)
-          fail($sformatf("mon: cycle %0d, taps differ from the start set 12 cycles after a reacquisition beat",
-                         now()));
+          fail($sformatf(
+               "mon: cycle %0d, taps differ from the start set 12 cycles after a reacquisition beat",
+               now()
+               ));
       end
     end
   end
@@ -327,8 +333,13 @@ task automatic mon_wait_irq(input bit [31:0] sources, input int limit, input str
       break;
     end
     if (waited % 1000 == 0)
-      $display("mon: waiting for %s, cycle %0d, %0d FEC beats, %0d lockstep cycles", what, now(),
-               sink_beats, lock_cycles);
+      $display(
+          "mon: waiting for %s, cycle %0d, %0d FEC beats, %0d lockstep cycles",
+          what,
+          now(),
+          sink_beats,
+          lock_cycles
+      );
   end
   if (rise < 0) fail($sformatf("mon: no interrupt for %s within %0d cycles", what, limit));
 endtask
@@ -337,7 +348,8 @@ endtask
 task automatic mon_run(int cycles, string tag);
   for (int done = 0; done < cycles; done += 1000) begin
     run((cycles - done < 1000) ? cycles - done : 1000);
-    $display("%s: cycle %0d, %0d FEC beats, %0d lockstep cycles", tag, now(), sink_beats, lock_cycles);
+    $display("%s: cycle %0d, %0d FEC beats, %0d lockstep cycles", tag, now(), sink_beats,
+             lock_cycles);
   end
 endtask
 
@@ -360,7 +372,9 @@ task automatic mon_sing_common(string tag, output longint request);
   if (s.ok && s.pol[0] != s.pol[1])
     fail($sformatf("%s: the channel did not drive both outputs onto one polarization", tag));
   else if (s.ok)
-    $display("%s: both outputs carry transmitted polarization %0d before the reinit", tag, s.pol[0]);
+    $display(
+        "%s: both outputs carry transmitted polarization %0d before the reinit", tag, s.pol[0]
+    );
 
   // the singularity request raises SING two cycles ahead of irq
   mon_wait_irq(ZR_INT_SING, 4000, "the singularity", rise);
@@ -369,16 +383,28 @@ task automatic mon_sing_common(string tag, output longint request);
   $display("%s: singularity request at cycle %0d", tag, request);
   mon_read_cnt64(12'(ZR_CNT_SING_LO), count);
   if (count != 1) fail($sformatf("%s: CNT_SING %0d after the first request", tag, count));
-  host.check(12'(ZR_STATUS), ZR_STATUS_SING_HOLD, ZR_STATUS_SING_HOLD, "STATUS.SING_HOLD after the request");
+  host.check(12'(ZR_STATUS), ZR_STATUS_SING_HOLD, ZR_STATUS_SING_HOLD,
+             "STATUS.SING_HOLD after the request");
 
   // the Y filters are written 70 cycles after the request, with an epoch step
   run(int'(request + 80 - now()));
-  if (mon_ep_steps_in(request, request + 79) != 1 || mon_ep_steps_in(request + 70, request + 70) != 1)
-    fail($sformatf("%s: %0d epoch steps after the request, none at cycle %0d", tag,
-                   mon_ep_steps_in(request, request + 79), request + 70));
+  if (mon_ep_steps_in(
+          request, request + 79
+      ) != 1 || mon_ep_steps_in(
+          request + 70, request + 70
+      ) != 1)
+    fail($sformatf(
+         "%s: %0d epoch steps after the request, none at cycle %0d",
+         tag,
+         mon_ep_steps_in(
+             request, request + 79
+         ),
+         request + 70
+         ));
   else $display("%s: Y filters written at cycle %0d", tag, request + 70);
   host.read(12'(ZR_STATUS), data);
-  if ((data & ZR_STATUS_RDE) != 0) fail($sformatf("%s: the ladder is in RDE after the reinit", tag));
+  if ((data & ZR_STATUS_RDE) != 0)
+    fail($sformatf("%s: the ladder is in RDE after the reinit", tag));
 endtask
 
 task automatic test_lock_sing();
@@ -391,11 +417,15 @@ task automatic test_lock_sing();
   if (s.pol[0] == s.pol[1])
     fail($sformatf("lock-sing: both outputs still carry polarization %0d", s.pol[0]));
   if (s.snr[0] < MON_SING_FLOOR || s.snr[1] < MON_SING_FLOOR)
-    fail($sformatf("lock-sing: SNR %.2f / %.2f dB, below %.1f dB", s.snr[0], s.snr[1],
-                   MON_SING_FLOOR));
+    fail($sformatf(
+         "lock-sing: SNR %.2f / %.2f dB, below %.1f dB", s.snr[0], s.snr[1], MON_SING_FLOOR));
   else
-    $display("lock-sing: X on polarization %0d and Y on %0d, both above %.1f dB", s.pol[0],
-             s.pol[1], MON_SING_FLOOR);
+    $display(
+        "lock-sing: X on polarization %0d and Y on %0d, both above %.1f dB",
+        s.pol[0],
+        s.pol[1],
+        MON_SING_FLOOR
+    );
 endtask
 
 // After a reinit on 20 km, Y starts from the dispersion compensation of X.
@@ -419,8 +449,11 @@ task automatic test_lock_sing_cd();
   if (s.pol[0] == s.pol[1])
     fail($sformatf("lock-sing-cd: both outputs carry polarization %0d", s.pol[0]));
   if (s.snr[1] < MON_SING_CD_FLOOR || s.snr[1] < s.snr[0] - MON_SING_CD_MARGIN)
-    fail($sformatf("lock-sing-cd: Y at %.2f dB and X at %.2f dB one CMA period after the reinit",
-                   s.snr[1], s.snr[0]));
+    fail($sformatf(
+         "lock-sing-cd: Y at %.2f dB and X at %.2f dB one CMA period after the reinit",
+         s.snr[1],
+         s.snr[0]
+         ));
   else
     $display("lock-sing-cd: Y at %.2f dB after one CMA period, X at %.2f dB", s.snr[1], s.snr[0]);
 
@@ -429,8 +462,14 @@ task automatic test_lock_sing_cd();
   mon_score("lock-sing-cd at the end", 4096, s);
   if (!s.ok) return;
   if (s.pol[0] == s.pol[1] || s.snr[0] < MON_SING_FLOOR || s.snr[1] < MON_SING_FLOOR)
-    fail($sformatf("lock-sing-cd: X %.2f dB on %0d and Y %.2f dB on %0d at the end, floor %.1f dB",
-                   s.snr[0], s.pol[0], s.snr[1], s.pol[1], MON_SING_FLOOR));
+    fail($sformatf(
+         "lock-sing-cd: X %.2f dB on %0d and Y %.2f dB on %0d at the end, floor %.1f dB",
+         s.snr[0],
+         s.pol[0],
+         s.snr[1],
+         s.pol[1],
+         MON_SING_FLOOR
+         ));
 endtask
 
 // Loss of signal much longer than the CMA period, then the light returns
@@ -472,7 +511,8 @@ task automatic test_lock_los_long();
   if (rise >= 0) begin
     $display("lock-los-long: LOS interrupt %0d cycles after the loss", rise - lost);
     if (rise - lost < ZR_RST_MON_LOS_ON || rise - lost > ZR_RST_MON_LOS_ON + ZR_LAT_FE + 4)
-      fail($sformatf("lock-los-long: loss of signal declared %0d cycles after the loss", rise - lost));
+      fail($sformatf("lock-los-long: loss of signal declared %0d cycles after the loss", rise - lost
+           ));
   end
 
   // hold: ladder in CMA, FOE cleared, status showing the loss
@@ -483,29 +523,39 @@ task automatic test_lock_los_long();
     host.read(12'(ZR_FOE_FREQ), freq);
     if ((status & ZR_STATUS_LOS) == 0 || (status & ZR_STATUS_RDE) != 0 || freq != 0) reads_bad++;
     if (((now() - lost) / 500) % 4 == 0)
-      $display("lock-los-long: cycle %0d without input, STATUS 0x%08h, FOE_FREQ %0d, %0d held cycles checked",
-               now(), status, freq, mon_hold_checked);
+      $display(
+          "lock-los-long: cycle %0d without input, STATUS 0x%08h, FOE_FREQ %0d, %0d held cycles checked",
+          now(),
+          status,
+          freq,
+          mon_hold_checked
+      );
   end
   if (reads_bad != 0)
-    fail($sformatf("lock-los-long: %0d reads during the loss without LOS, with RDE or with FOE_FREQ set",
-                   reads_bad));
+    fail($sformatf(
+         "lock-los-long: %0d reads during the loss without LOS, with RDE or with FOE_FREQ set",
+         reads_bad
+         ));
 
   // bring the light back and wait for the release
   tb_chan_set_los(0);
   back = now();
   $display("lock-los-long: input back at cycle %0d", back);
   mon_wait_irq(ZR_INT_LOS_END, ZR_RST_MON_LOS_OFF + 100, "the end of the loss", rise);
-  if (rise >= 0) $display("lock-los-long: LOS_END interrupt %0d cycles after the return", rise - back);
+  if (rise >= 0)
+    $display("lock-los-long: LOS_END interrupt %0d cycles after the return", rise - back);
   moves = mon_tap_moves;
   run(40);
   mon_hold_watch = 1'b0;
-  $display("lock-los-long: taps checked against the start set in %0d cycles (%0d to %0d), %0d differed",
-           mon_hold_checked, mon_hold_first, mon_hold_last, mon_hold_bad);
+  $display(
+      "lock-los-long: taps checked against the start set in %0d cycles (%0d to %0d), %0d differed",
+      mon_hold_checked, mon_hold_first, mon_hold_last, mon_hold_bad);
   if (mon_hold_checked < MON_LOS_LONG - ZR_RST_MON_LOS_ON)
     fail($sformatf("lock-los-long: the hold covered only %0d cycles", mon_hold_checked));
   if (mon_tap_moves == moves) fail("lock-los-long: the taps do not move after the release");
   mon_read_cnt64(12'(ZR_CNT_LOS_LO), value);
-  if (value != los_before + 1) fail($sformatf("lock-los-long: CNT_LOS went from %0d to %0d", los_before, value));
+  if (value != los_before + 1)
+    fail($sformatf("lock-los-long: CNT_LOS went from %0d to %0d", los_before, value));
   mon_read_cnt64(12'(ZR_CNT_REACQ_LO), value);
   if (value != reacq_before + 1)
     fail($sformatf("lock-los-long: CNT_REACQ went from %0d to %0d", reacq_before, value));
@@ -514,11 +564,16 @@ task automatic test_lock_los_long();
   mon_run(run_cycles, "lock-los-long");
   mon_score("lock-los-long after the return", 4096, post_loss);
   if (!pre_loss.ok || !post_loss.ok) return;
-  if (post_loss.pol[0] == post_loss.pol[1]) fail("lock-los-long: both outputs on one polarization after the return");
+  if (post_loss.pol[0] == post_loss.pol[1])
+    fail("lock-los-long: both outputs on one polarization after the return");
   for (int p = 0; p < 2; p++)
     if (post_loss.snr[p] < pre_loss.snr[p] - MON_LOS_RETURN_DB)
-      fail($sformatf("lock-los-long: output %0d at %.2f dB after the return, %.2f dB before", p,
-                     post_loss.snr[p], pre_loss.snr[p]));
+      fail($sformatf(
+           "lock-los-long: output %0d at %.2f dB after the return, %.2f dB before",
+           p,
+           post_loss.snr[p],
+           pre_loss.snr[p]
+           ));
   $display("lock-los-long: SNR %.2f / %.2f dB before, %.2f / %.2f dB after", pre_loss.snr[0],
            pre_loss.snr[1], post_loss.snr[0], post_loss.snr[1]);
 endtask
@@ -577,8 +632,11 @@ task automatic test_lock_los_short();
   $display("lock-los-short: taps moved in %0d of %0d cycles after the loss, %0d before it",
            mon_tap_moves - moves, MON_LOS_SHORT, moves_ref);
   if (2 * (mon_tap_moves - moves) < moves_ref)
-    fail($sformatf("lock-los-short: taps moved in %0d cycles after the loss, %0d before it",
-                   mon_tap_moves - moves, moves_ref));
+    fail($sformatf(
+         "lock-los-short: taps moved in %0d cycles after the loss, %0d before it",
+         mon_tap_moves - moves,
+         moves_ref
+         ));
   mon_run(1000, "lock-los-short");
 
   // nothing was declared, counted or restarted
@@ -589,7 +647,8 @@ task automatic test_lock_los_short();
   if (mon_ep_steps.size() != steps)
     fail($sformatf("lock-los-short: %0d tap events", mon_ep_steps.size() - steps));
   mon_read_cnt64(12'(ZR_CNT_LOS_LO), value);
-  if (value != los_before) fail($sformatf("lock-los-short: CNT_LOS went from %0d to %0d", los_before, value));
+  if (value != los_before)
+    fail($sformatf("lock-los-short: CNT_LOS went from %0d to %0d", los_before, value));
   mon_read_cnt64(12'(ZR_CNT_REACQ_LO), value);
   if (value != reacq_before)
     fail($sformatf("lock-los-short: CNT_REACQ went from %0d to %0d", reacq_before, value));
@@ -632,7 +691,8 @@ task automatic mon_reinit_event(bit pre);
   if (pre) begin
     mon_pre_watch = 1'b1;
     mon_pre_cycle = -1;
-    host.write(12'(ZR_CMT_CTRL), ZR_CMT_CTRL_ARM | ZR_CMT_CTRL_PRE | ZR_CMT_CTRL_NEXT, 1'b0, 4'hf, 0);
+    host.write(12'(ZR_CMT_CTRL), ZR_CMT_CTRL_ARM | ZR_CMT_CTRL_PRE | ZR_CMT_CTRL_NEXT, 1'b0, 4'hf,
+               0);
   end else begin
     reacqs = reacq_count;
     host.write(12'(ZR_CMD), ZR_CMD_REACQ, 1'b0, 4'hf, 0);
@@ -646,13 +706,15 @@ task automatic mon_reinit_event(bit pre);
     event_cycle = (reacq_count == reacqs + 1) ? reacq_cycle + 12 : -1;
     if (event_cycle < 0) fail($sformatf("%s: no reacquisition marker", tag));
   end
-  $display("%s: request at cycle %0d, event on the tap register at cycle %0d (%0d cycles into the run)",
-           tag, request, event_cycle, event_cycle - request);
+  $display(
+      "%s: request at cycle %0d, event on the tap register at cycle %0d (%0d cycles into the run)",
+      tag, request, event_cycle, event_cycle - request);
   if (event_cycle >= 0 && (event_cycle <= request || event_cycle > request + MON_REINIT_RUN))
     fail($sformatf("%s: the event did not land while the reinit ran", tag));
   steps = mon_ep_steps_in(request, request + MON_REINIT_RUN + 40);
-  if (steps != 1) fail($sformatf("%s: %0d epoch steps while the reinit ran, only the event expected",
-                                 tag, steps));
+  if (steps != 1)
+    fail($sformatf("%s: %0d epoch steps while the reinit ran, only the event expected", tag, steps
+         ));
 
   // the start set is the preload or the spike set, intact
   mon_start_taps = pre ? preload_taps : mon_spike_set(ZR_RST_SPIKE);
@@ -707,28 +769,31 @@ always @(negedge clk) begin : mon_llr_monitor
           fec_y_llr != e.llr[1]) begin
         mon_llr_bad++;
         if (mon_llr_bad <= 3)
-          fail($sformatf("mon: FEC beat at cycle %0d does not carry the LLRs of scale %0d", now(),
-                         mon_llr_scale_check));
+          fail($sformatf(
+               "mon: FEC beat at cycle %0d does not carry the LLRs of scale %0d",
+               now(),
+               mon_llr_scale_check
+               ));
       end
     end
     if (mon_llr_scale_check >= 0 && dut.cpr_sb[ZR_SB_VLD]) begin
       e.due = now() + ZR_LAT_DMAP;
       for (int p = 0; p < 2; p++)
-        for (int j = 0; j < L; j++)
-          for (int a = 0; a < 2; a++) begin
-            case (2 * p + a)
-              0: x = int'($signed(dut.cpr_xi[12*j+:12]));
-              1: x = int'($signed(dut.cpr_xq[12*j+:12]));
-              2: x = int'($signed(dut.cpr_yi[12*j+:12]));
-              default: x = int'($signed(dut.cpr_yq[12*j+:12]));
-            endcase
-            lam_sign = (x > 256) ? 8 * x - 1024 : (x < -256) ? 8 * x + 1024 : 4 * x;
-            lam_amp = 4 * ((x < 0) ? -x : x) - 1024;
-            e.hard[p][4*j+2*a] = x < 0;
-            e.hard[p][4*j+2*a+1] = x > -256 && x < 256;
-            e.llr[p][24*j+12*a+:6] = 6'(mon_llr_of(lam_sign, mon_llr_scale_check));
-            e.llr[p][24*j+12*a+6+:6] = 6'(mon_llr_of(lam_amp, mon_llr_scale_check));
-          end
+      for (int j = 0; j < L; j++)
+      for (int a = 0; a < 2; a++) begin
+        case (2 * p + a)
+          0: x = int'($signed(dut.cpr_xi[12*j+:12]));
+          1: x = int'($signed(dut.cpr_xq[12*j+:12]));
+          2: x = int'($signed(dut.cpr_yi[12*j+:12]));
+          default: x = int'($signed(dut.cpr_yq[12*j+:12]));
+        endcase
+        lam_sign = (x > 256) ? 8 * x - 1024 : (x < -256) ? 8 * x + 1024 : 4 * x;
+        lam_amp = 4 * ((x < 0) ? -x : x) - 1024;
+        e.hard[p][4*j+2*a] = x < 0;
+        e.hard[p][4*j+2*a+1] = x > -256 && x < 256;
+        e.llr[p][24*j+12*a+:6] = 6'(mon_llr_of(lam_sign, mon_llr_scale_check));
+        e.llr[p][24*j+12*a+6+:6] = 6'(mon_llr_of(lam_amp, mon_llr_scale_check));
+      end
       mon_llr_exp.push_back(e);
     end
   end
@@ -744,7 +809,8 @@ task automatic mon_llr_window(int scale, int beats, string what);
   run(ZR_LAT_DMAP + 1);
   $display("mon: %s, %0d FEC beats checked at scale %0d, %0d differed", what,
            mon_llr_checked - checked, scale, mon_llr_bad - bad);
-  if (mon_llr_checked - checked < beats - 1) fail($sformatf("mon: %s, too few beats checked", what));
+  if (mon_llr_checked - checked < beats - 1)
+    fail($sformatf("mon: %s, too few beats checked", what));
 endtask
 
 // The LLR scale that the chapter's formula gives for both outputs at an SNR
@@ -791,13 +857,15 @@ task automatic mon_llr_point(string name, real snr_db, output int scale);
   mon_wait_irq(ZR_INT_SNR, 1000, "an SNR estimate", rise);
   mon_read_estimate(snr_x, snr_y, scale);
   want = mon_scale_formula(snr_db, ZR_RST_MON_LLR_GAIN);
-  lo = mon_scale_formula(snr_db - MON_LLR_BAND_DB, ZR_RST_MON_LLR_GAIN);
-  hi = mon_scale_formula(snr_db + MON_LLR_BAND_DB, ZR_RST_MON_LLR_GAIN);
-  $display("lock-llr: %s, MON_SNR %.2f / %.2f dB, MON_LLR_SCALE %0d, formula at %.0f dB %0d (band %0d to %0d)",
-           name, 10.0 * $log10(real'(snr_x) / 64.0), 10.0 * $log10(real'(snr_y) / 64.0), scale,
-           snr_db, want, lo, hi);
+  lo   = mon_scale_formula(snr_db - MON_LLR_BAND_DB, ZR_RST_MON_LLR_GAIN);
+  hi   = mon_scale_formula(snr_db + MON_LLR_BAND_DB, ZR_RST_MON_LLR_GAIN);
+  $display(
+      "lock-llr: %s, MON_SNR %.2f / %.2f dB, MON_LLR_SCALE %0d, formula at %.0f dB %0d (band %0d to %0d)",
+      name, 10.0 * $log10(real'(snr_x) / 64.0), 10.0 * $log10(real'(snr_y) / 64.0), scale, snr_db,
+      want, lo, hi);
   if (scale != ((ZR_RST_MON_LLR_GAIN * (snr_x + snr_y) + (1 << 14)) >>> 15))
-    fail($sformatf("lock-llr: %s, MON_LLR_SCALE %0d does not follow MON_SNR_X and _Y", name, scale));
+    fail($sformatf("lock-llr: %s, MON_LLR_SCALE %0d does not follow MON_SNR_X and _Y", name, scale
+         ));
   if (scale < lo || scale > hi)
     fail($sformatf("lock-llr: %s, MON_LLR_SCALE %0d outside %0d to %0d", name, scale, lo, hi));
 
@@ -877,7 +945,16 @@ task automatic test_apb_mon();
   int snr_x;
   int snr_y;
   int scale;
-  bit [11:0] unmapped[$] = '{12'h1B8, 12'h1BC, 12'h22C, 12'h254, 12'h258, 12'h25C, 12'h280, 12'h2FC};
+  bit [11:0] unmapped[$] = '{
+      12'h1B8,
+      12'h1BC,
+      12'h22C,
+      12'h254,
+      12'h258,
+      12'h25C,
+      12'h280,
+      12'h2FC
+  };
 
   lock_start();
 
@@ -892,8 +969,8 @@ task automatic test_apb_mon();
     if ((tb_reg_flags(i) & ZR_FLAG_LIVE) != 0)
       $display("apb-mon: %s reads 0x%08h (live)", tb_reg_name(i), data);
     else if (data != tb_reg_reset(i))
-      fail($sformatf("apb-mon: %s resets to 0x%08h, expected 0x%08h", tb_reg_name(i), data,
-                     tb_reg_reset(i)));
+      fail($sformatf(
+           "apb-mon: %s resets to 0x%08h, expected 0x%08h", tb_reg_name(i), data, tb_reg_reset(i)));
   end
   $display("apb-mon: reset values checked");
 
@@ -925,8 +1002,7 @@ task automatic test_apb_mon();
   arm_commit(40, 0, 1'b0, 1'b0, symbol);
   for (int i = 0; i < count; i++) begin
     addr = tb_reg_addr(i);
-    if (mon_new_register(addr) && tb_reg_access(i) == ZR_ACC_RW)
-      host.write(12'(addr), 32'h0, 1'b1);
+    if (mon_new_register(addr) && tb_reg_access(i) == ZR_ACC_RW) host.write(12'(addr), 32'h0, 1'b1);
   end
   host.write(12'(ZR_CMT_CTRL), ZR_CMT_CTRL_CANCEL);
   expect_status(0, ZR_STATUS_LOCKED, "after the cancel");
@@ -939,8 +1015,9 @@ task automatic test_apb_mon();
   host.write(12'(ZR_CMD), ZR_CMD_CNT_CLR);
   mon_read_cnt64(12'(ZR_CNT_SYM_LO), second);
   if (second - first != longint'(L) * (now() - cycle_first))
-    fail($sformatf("apb-mon: CNT_SYM went from %0d to %0d in %0d cycles", first, second,
-                   now() - cycle_first));
+    fail($sformatf(
+         "apb-mon: CNT_SYM went from %0d to %0d in %0d cycles", first, second, now() - cycle_first
+         ));
   host.read(12'(ZR_CNT_SYM_LO), data);
   host.read(12'(ZR_CNT_LOS_LO), data);
   host.read(12'(ZR_CNT_SYM_HI), data);
@@ -957,9 +1034,11 @@ task automatic test_apb_mon();
 
   // the reacquisition beats reach zr_mon through the pipeline and clear every lock
   run(ZR_LAT_TOTAL + 20);
-  expect_status(ZR_STATUS_LOS, ZR_STATUS_LOS | ZR_STATUS_EQ_LOCK | ZR_STATUS_CAR_LOCK |
-                ZR_STATUS_TIM_LOCK, "during the loss");
-  host.check(12'(ZR_INT_STATUS), ZR_INT_UNLOCK, ZR_INT_UNLOCK, "UNLOCK after the loss restarted the blocks");
+  expect_status(ZR_STATUS_LOS,
+                ZR_STATUS_LOS | ZR_STATUS_EQ_LOCK | ZR_STATUS_CAR_LOCK | ZR_STATUS_TIM_LOCK,
+                "during the loss");
+  host.check(12'(ZR_INT_STATUS), ZR_INT_UNLOCK, ZR_INT_UNLOCK,
+             "UNLOCK after the loss restarted the blocks");
   host.write(12'(ZR_CMD), ZR_CMD_REACQ);
   run(100);
   tb_chan_set_los(0);
@@ -980,12 +1059,14 @@ task automatic test_apb_mon();
   host.read(12'(ZR_MON_SNR_SEQ), seq);
   run(640);
   host.read(12'(ZR_MON_SNR_SEQ), seq_after);
-  $display("apb-mon: %0d estimates in 640 cycles with 64-beat blocks", (seq_after - seq) & 16'hffff);
+  $display("apb-mon: %0d estimates in 640 cycles with 64-beat blocks",
+           (seq_after - seq) & 16'hffff);
   if (((seq_after - seq) & 16'hffff) < 9 || ((seq_after - seq) & 16'hffff) > 11)
     fail("apb-mon: MON_CTRL.BLK = 6 does not give an estimate every 64 beats");
   mon_read_estimate(snr_x, snr_y, scale);
   if (scale != ((64 * (snr_x + snr_y) + (1 << 14)) >>> 15))
-    fail($sformatf("apb-mon: MON_LLR_SCALE %0d with GAIN 64 and SNR %0d / %0d", scale, snr_x, snr_y));
+    fail($sformatf("apb-mon: MON_LLR_SCALE %0d with GAIN 64 and SNR %0d / %0d", scale, snr_x, snr_y
+         ));
 endtask
 
 // Dispatch the monitor tests
