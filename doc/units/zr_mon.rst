@@ -200,7 +200,11 @@ state that is 1 becomes 0 after ``unlock_n`` bad blocks in a row. A block of
 the other kind resets the run count to 0. A restart beat of the stream sets
 the lock state and its run count to 0, and the evaluation of any block of that
 stream that ended before the restart beat and has not been evaluated yet is
-dropped. Reset clears all three lock states.
+dropped. This happens at the edge at which the restart beat reaches the block
+stage, so for a restart beat on ``cpr_*`` in cycle ``m`` the equalizer and
+carrier lock read 0 from cycle ``m + 9``, and for one on ``tr_*`` in cycle
+``m`` the timing lock reads 0 from cycle ``m + 2``. Reset clears all three
+lock states.
 
 Loss of signal
 --------------
