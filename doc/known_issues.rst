@@ -176,11 +176,13 @@ Timing not closed                           At 4 lanes before placement the zr_m
                                             zr_upd tile by 235.3 ps on paths from its ports
                                             (``make sta-mimo``, ``make sta-upd``). zr_cpr was not
                                             synthesized. No layout was run. See doc/timing.rst.
-zr_mon not synthesized                      zr_mon was not synthesized. Its longest paths are
-                                            expected in the normalization stages (a leading-zero
-                                            count and a shift of up to 48 bits in one cycle)
-                                            and in the 32 x 8 multiply with compare of the
-                                            equalizer lock.
+zr_mon outside the synthesis list           ``mon`` is not in the unit list of ``make syn-all``.
+                                            Run by hand as ``make sta-mon SYN_UNITS=mon`` at 4
+                                            lanes, zr_mon synthesized to about 85,000 cells and
+                                            met 2,080 ps at the slow corner before placement,
+                                            with a worst slack of 240.7 ps from ``mimo_yq`` into
+                                            the singularity products and 412.0 ps between
+                                            registers.
 Size of zr_csr.v                            zr_csr.v passes 600 lines with the monitor ports,
                                             most of them port declarations. The monitor
                                             registers themselves are in zr_csr_mon.v.
