@@ -17,7 +17,8 @@ module zr_csr_chk (
     csr_snap,
     csr_tap_we,
     locked,
-    settings
+    settings,
+    mon_los
 );
 
   `include "zr_params.vh"
@@ -42,6 +43,7 @@ module zr_csr_chk (
   input logic csr_tap_we;
   input logic locked;
   input logic [SETTINGS_W-1:0] settings;
+  input logic mon_los;
 
   logic sb_vld;
   logic sb_cmt;
@@ -174,6 +176,27 @@ module zr_csr_chk (
   a_settings_stable :
   assert property (@(posedge clk) disable iff (!rst_n) locked |=> $stable(settings))
   else $error("zr_csr_chk: setting changed while locked");
+
+  // Loss of signal holds every beat in reacquisition
+  logic los_d1;
+  logic los_d2;
+  logic los_cmt_d1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      los_d1     <= 1'b0;
+      los_d2     <= 1'b0;
+      los_cmt_d1 <= 1'b0;
+    end else begin
+      los_d1     <= mon_los;
+      los_d2     <= los_d1;
+      los_cmt_d1 <= sb_cmt && (los_d2 || los_cmt_d1);
+    end
+  end
+
+  a_los_reacq :
+  assert property (@(posedge clk) disable iff (!rst_n) (los_d2 || los_cmt_d1) && !sb_cmt |-> sb_reacq)
+  else $error("zr_csr_chk: beat without reacq during loss of signal");
 
   // One-cycle command pulses
   a_snap_pulse :

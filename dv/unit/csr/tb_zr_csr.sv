@@ -281,7 +281,8 @@ module tb_zr_csr;
         csr_mon_sing_thr,
         csr_mon_sing_hold,
         csr_mon_llr_gain
-      }))
+      })),
+      .mon_los(mon_los)
   );
 
   // Snapshot buffer model: a pattern of the word index
