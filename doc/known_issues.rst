@@ -87,9 +87,7 @@ Y reinit from the DC gains                  The Y reinit in zr_upd builds the Y 
                                             DC gains of the X filters. This is exact only for a
                                             polarization rotation that is flat over the band.
                                             With DGD the new Y filters are approximate, and CMA
-                                            continues from them. zr_mon is not connected, so
-                                            the reinit never runs at the top level and its
-                                            effect on the output SNR is not measured.
+                                            continues from them.
 Gram-Schmidt stage off at reset             ``GS_EN`` resets to 0, so the host must enable the
                                             orthogonalization. Its clamped outputs are not
                                             counted, only the lane gain saturations.
@@ -122,6 +120,29 @@ Redundant bits from seven channels          ``d`` of each coefficient comes from
                                             never moved there keeps one stored bit and can
                                             saturate on another channel (counted, never
                                             wrapped). ``--guard`` keeps extra bits.
+Monitor thresholds not tuned                The reset values of the loss-of-signal, lock and
+                                            singularity thresholds (``MON_LOS_THR``,
+                                            ``MON_LOCK``, ``MON_SING``) and of ``MON_LLR.GAIN``
+                                            were set from the nominal signal levels, not from a
+                                            measurement on the channel set. No BER or FEC gain
+                                            of the estimated LLR scale was measured.
+Decision-directed SNR                       The SNR and error power are measured against the
+                                            hard decisions, so at low SNR decision errors make
+                                            the error power read low and the SNR high.
+One LLR scale for both polarizations        ``mon_llr_scale`` follows the mean SNR of X and Y.
+                                            With polarization-dependent loss one polarization
+                                            gets LLRs scaled for the other's noise.
+Estimated LLR scale is on after reset       ``DMAP_CTRL.LLR_AUTO`` resets to 1, so the LLRs of
+                                            every run change at the first SNR estimate
+                                            (``2^8`` beats after the first valid beat with the
+                                            reset block length).
+Estimated LLR scale at 12 dB                On ``awgn-12`` at 8 lanes the output is about 1 dB
+                                            against the transmitted symbols, zr_mon measures
+                                            6.3 dB and the estimated scale is 2, where the
+                                            zr_mon formula gives 8 at 12 dB. ``top-lock-llr``
+                                            fails on this point. The scale follows the
+                                            measured SNR as specified, so the cause is the
+                                            equalizer gain collapse at low SNR.
 =========================================== ==================================================
 
 Verification
@@ -173,11 +194,6 @@ Locked-bank check                           The top-level check that no ``csr_*`
                                             compare their effect on the errors and taps.
 52-lane lockstep                            ``make lockstep-52`` runs 3,000 cycles of the cold
                                             start. It is outside ``make test``.
-Y reinit coverage                           Only the unit tests ``upd-reinit-*`` run the Y
-                                            reinit. The C model has no reinit yet, and the
-                                            top-level tests ``top-lock-sing``,
-                                            ``top-lock-sing-cd``, ``top-lock-reinit-pre`` and
-                                            ``top-lock-reinit-reacq`` do not exist yet.
 Long runs                                   The top-level lockstep runs are 2,000 to 12,500
                                             cycles. The convergence target is measured only on
                                             the model.
@@ -203,6 +219,44 @@ Mixed-setting test, loop settings           For the Gram-Schmidt loop and the ti
 Accuracy targets                            Target 1 is not measured, because the tap table of
                                             the genetic search does not exist. Targets 3 and 4
                                             are measured on the model only.
+Monitor unit reference                      ``mon-l4`` and ``mon-l8`` compare zr_mon with a
+                                            reference written from its chapter by its designer.
+                                            The C model of zr_mon is compared with the RTL only
+                                            in the top-level lockstep tests.
+Formal harness of zr_csr                    ``csr_commit.sby`` reads ``zr_csr_mon.v``, but
+                                            ``zr_csr_fv.sv`` leaves the monitor inputs of
+                                            zr_csr unconnected, so the proofs do not cover
+                                            ``reacq`` from loss of signal.
+Y reinit at the top level                   ``top-lock-sing``, ``top-lock-sing-cd``,
+                                            ``top-lock-reinit-pre``,
+                                            ``top-lock-reinit-reacq`` and ``top-apb-mon`` need
+                                            the Y reinit engine of zr_upd. Without it the
+                                            lockstep stops at the first reinit write of the
+                                            model, and the tests are listed in
+                                            ``dv/known_issues.txt``.
+Outcome checker of the monitor tests        The checker rebuilds each symbol from its LLRs
+                                            with the LLR scale read when it scores, and an
+                                            amplitude whose LLR saturates at 31 is clipped.
+                                            It resolves the quadrant per 64 symbols, so a
+                                            cycle slip costs its block only. Its SNR agreed
+                                            within 0.1 dB with the scoring on ``cpr_*`` on
+                                            ``conv``.
+Singular start of ``sing`` and ``sing-cd``  Both outputs reach one polarization because CMA
+                                            starts from the centre spikes on a 60-degree
+                                            rotation. The reference model does so with the
+                                            seeds of the channel set, and a change of seed,
+                                            step or ladder can lose the case. The tests check
+                                            it before the reinit and fail if it is lost.
+Restart of the lock states                  The zr_mon chapter does not give the cycle in
+                                            which a restart beat clears a lock state. The
+                                            model clears it when the beat reaches the block
+                                            stage, and the RTL matched in lockstep in
+                                            ``top-lock-los-long`` and ``top-apb-mon``.
+High words of the 64-bit counters           No simulation reaches 2^32 counts, so the latched
+                                            high words are checked only at 0.
+Loss of signal after a reinit               No test lets a loss of signal follow a reinit
+                                            within the loop latency. ``top-apb-mon`` runs
+                                            them several hundred cycles apart.
 =========================================== ==================================================
 
 Implementation
@@ -231,4 +285,14 @@ Timing not closed                           At 4 lanes before placement the zr_m
                                             zr_upd tile by 235.3 ps on paths from its ports
                                             (``make sta-mimo``, ``make sta-upd``). zr_cpr was not
                                             synthesized. No layout was run. See doc/timing.rst.
+zr_mon outside the synthesis list           ``mon`` is not in the unit list of ``make syn-all``.
+                                            Run by hand as ``make sta-mon SYN_UNITS=mon`` at 4
+                                            lanes, zr_mon synthesized to about 85,000 cells and
+                                            met 2,080 ps at the slow corner before placement,
+                                            with a worst slack of 240.7 ps from ``mimo_yq`` into
+                                            the singularity products and 412.0 ps between
+                                            registers.
+Size of zr_csr.v                            zr_csr.v passes 600 lines with the monitor ports,
+                                            most of them port declarations. The monitor
+                                            registers themselves are in zr_csr_mon.v.
 =========================================== ==================================================

@@ -224,6 +224,9 @@ task automatic run_test(string name);
     "lock-slip": test_lock_slip();
     "fe-iq", "fe-skew-p", "fe-skew-m", "fe-gain", "fe-mixed": run_fe_test(name);
     "taps-sat": test_taps_sat();
+    "lock-sing", "lock-sing-cd", "lock-los-long", "lock-los-short", "lock-reinit-pre",
+        "lock-reinit-reacq", "lock-llr", "apb-mon":
+    run_mon_test(name);
     default: begin
       $display("TEST FAIL: no test named %s", name);
       $finish;
