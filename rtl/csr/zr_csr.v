@@ -719,7 +719,8 @@ module zr_csr (
   assign int_set[INT_TR_SAT] = tr_sat;
   assign int_set[INT_SLIP] = (cpr_slip_cnt != {CNT_IN_W{1'b0}});
   assign int_set[INT_MON_LSB+:INT_MON_W] = mon_int_set;
-  assign int_set[INT_FE_SAT-1:INT_MON_LSB+INT_MON_W] = {(INT_FE_SAT - INT_MON_LSB - INT_MON_W) {1'b0}};
+  assign int_set[INT_FE_SAT-1:INT_MON_LSB+INT_MON_W] =
+      {(INT_FE_SAT - INT_MON_LSB - INT_MON_W) {1'b0}};
   assign int_set[INT_FE_SAT] = (fe_sat != {ZR_FE_SAT_W{1'b0}});
   assign int_write = write_ok && (addr_q == REG_INT_STATUS);
   assign int_clear = int_write ? (pwdata[INT_W-1:0] & byte_mask[INT_W-1:0]) : {INT_W{1'b0}};
