@@ -178,6 +178,9 @@ module zr_csr (
   localparam integer INT_FE_SAT = 13;
   localparam integer INT_MON_LSB = 5;
   localparam integer INT_MON_W = 6;
+
+  // Interrupt bits that exist, bits 11 and 12 are reserved
+  localparam [INT_W-1:0] INT_USED = 14'h27FF;
   localparam integer STAT_LSB = 9;
   localparam integer STAT_W = 5;
   localparam integer ACT_W = 16;
@@ -733,7 +736,7 @@ module zr_csr (
     end else begin
       int_status_q <= (int_status_q & ~int_clear) | int_set;
       if (write_ok && (addr_q == REG_INT_ENABLE)) begin
-        int_enable_q <= write_word[INT_W-1:0];
+        int_enable_q <= write_word[INT_W-1:0] & INT_USED;
       end
       irq_q <= |(int_status_q & int_enable_q);
     end
