@@ -1,4 +1,3 @@
-rtl/mimo/zr_mimo_csa.v
 rtl/mimo/zr_mimo_dot.v
 rtl/mimo/zr_mimo_lane.v
 rtl/mimo/zr_mimo.v

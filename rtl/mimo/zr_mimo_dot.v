@@ -18,10 +18,14 @@ module zr_mimo_dot #(
 
   localparam integer PAIR_COEFS = 2 * ZR_NTAPS;
   localparam integer FIRST_COEF = 2 * FILT_PAIR * ZR_NTAPS;
+  localparam integer PRODS = 2 * PAIR_COEFS;
+  localparam integer HALF_W = ZR_SMP_W / 2;
+  localparam integer TERMS = 2 * PRODS;
   localparam integer SLICE_W = ZR_NTAPS * ZR_SMP_W;
   localparam integer RND_SHIFT = ZR_TAP_FRAC;
-  localparam integer GROUPS = 6;
-  localparam integer GROUP_COEFS = PAIR_COEFS / GROUPS;
+  localparam integer TREE_IN = TERMS + 1;
+  localparam integer STAGE1_LEVELS = 1;
+  localparam integer STAGE3_LEVELS = 2;
 
   // Read the tap table
   function automatic integer tap_bw;
@@ -73,12 +77,75 @@ module zr_mimo_dot #(
     end
   endfunction
 
+  // Tell whether a term is subtracted
+  function automatic integer term_negated;
+    input integer prod;
+    begin
+      term_negated = 0;
+      if (IMAG == 0 && prod % 2 == 1) term_negated = 1;
+    end
+  endfunction
+
+  // Sum the constants of every term and the rounding half
+  function automatic [63:0] term_constant;
+    input integer count;
+    integer prod;
+    integer half;
+    integer width;
+    integer pos;
+    begin
+      term_constant = 64'd1 << (RND_SHIFT - 1);
+      for (prod = 0; prod < count; prod = prod + 1) begin
+        width = tap_width(FIRST_COEF + prod / 2) + HALF_W;
+        for (half = 0; half < 2; half = half + 1) begin
+          pos = half * HALF_W + ZR_TAP_FRAC - tap_bw(FIRST_COEF + prod / 2);
+          if (term_negated(prod) != 0) term_constant = term_constant + (64'd1 << pos);
+          term_constant = term_constant - (64'd1 << (pos + width - 1));
+        end
+      end
+    end
+  endfunction
+
+  // Count vectors left after some levels of 3:2 compressors
+  function automatic integer tree_size;
+    input integer count;
+    input integer levels;
+    integer step;
+    begin
+      tree_size = count;
+      for (step = 0; step < levels; step = step + 1) begin
+        if (tree_size > 2) tree_size = (tree_size / 3) * 2 + (tree_size % 3);
+      end
+    end
+  endfunction
+
+  // Count levels until two vectors are left
+  function automatic integer tree_levels;
+    input integer count;
+    integer step;
+    integer size;
+    begin
+      tree_levels = 0;
+      size = count;
+      for (step = 0; step < 32; step = step + 1) begin
+        if (size > 2) begin
+          size = (size / 3) * 2 + (size % 3);
+          tree_levels = step + 1;
+        end
+      end
+    end
+  endfunction
+
   localparam integer TAPS_W = coef_pos(PAIR_COEFS);
   localparam integer SUM_BITS = bits_for(max_sum(FIRST_COEF)) + 1;
   localparam integer MIN_ACC_W = RND_SHIFT + ZR_SMP_W + 1;
   localparam integer ACC_W = (SUM_BITS > MIN_ACC_W) ? SUM_BITS : MIN_ACC_W;
   localparam integer QUOT_W = ACC_W - RND_SHIFT;
-  localparam [ACC_W-1:0] ROUND_HALF = {{(ACC_W - 1) {1'b0}}, 1'b1} << (RND_SHIFT - 1);
+  localparam [63:0] CONST_FULL = term_constant(PRODS);
+  localparam [ACC_W-1:0] CONST_TERM = CONST_FULL[ACC_W-1:0];
+  localparam integer LEVELS = tree_levels(TREE_IN);
+  localparam integer REG1_LEVEL = STAGE1_LEVELS;
+  localparam integer REG2_LEVEL = LEVELS - STAGE3_LEVELS;
 
   input wire clk;
   input wire [TAPS_W-1:0] dot_taps;
@@ -88,12 +155,6 @@ module zr_mimo_dot #(
   input wire [SLICE_W-1:0] dot_yq;
   output reg [ZR_SMP_W-1:0] dot_z;
 
-  wire [GROUPS*ACC_W-1:0] dot_group;
-  reg [GROUPS*ACC_W-1:0] dot_group_s1;
-  wire [2*ACC_W-1:0] dot_pair;
-  reg [ACC_W-1:0] dot_sum_s2;
-  reg [ACC_W-1:0] dot_carry_s2;
-
   // verilator lint_off UNUSEDSIGNAL
   wire [ACC_W-1:0] dot_total;
   // verilator lint_on UNUSEDSIGNAL
@@ -101,86 +162,117 @@ module zr_mimo_dot #(
   wire dot_ovf;
 
   genvar k;
+  genvar level;
+  genvar node;
 
-  // Sum products in groups of seven coefficients
-  // Each group is one chain of products and adds with no other fanout, so
-  // that synthesis extracts it as a single carry-save tree over the partial
-  // products with one adder at the end, not as a ripple of adders.
+  // Multiply each tap by the two halves of its sample
+  // A product is kept as the low half (unsigned sample bits 5:0) and the
+  // high half (signed sample bits 11:6), so that each multiplier is only six
+  // bits deep. Each half is inverted where the product is subtracted and has
+  // its sign bit flipped, so it needs no sign extension. The ones of the
+  // inversions and the weights of the flipped sign bits are summed once into
+  // CONST_TERM.
   generate
-    for (k = 0; k < PAIR_COEFS; k = k + 1) begin : g_coef
-      localparam integer COEF = FIRST_COEF + k;
+    for (k = 0; k < PRODS; k = k + 1) begin : g_prod
+      localparam integer COEF = FIRST_COEF + k / 2;
       localparam integer WIDTH = tap_width(COEF);
+      localparam integer TERM_W = WIDTH + HALF_W;
       localparam integer SHIFT = ZR_TAP_FRAC - tap_bw(COEF);
-      localparam integer POS = coef_pos(k);
-      localparam integer ELEM = ZR_NTAPS - 1 - (k % ZR_NTAPS);
-      localparam integer POL_Y = k / ZR_NTAPS;
+      localparam integer POS = coef_pos(k / 2) + (k % 2) * WIDTH;
+      localparam integer ELEM = ZR_NTAPS - 1 - ((k / 2) % ZR_NTAPS);
+      localparam integer POL_Y = (k / 2) / ZR_NTAPS;
+      localparam integer USE_Q = (k % 2) ^ IMAG;
+      localparam [TERM_W-1:0] SIGN_BIT = {1'b1, {(TERM_W - 1) {1'b0}}};
+      localparam [TERM_W-1:0] FLIP = (term_negated(k) != 0) ? ~SIGN_BIT : SIGN_BIT;
 
-      wire signed [WIDTH-1:0] tap_re;
-      wire signed [WIDTH-1:0] tap_im;
-      wire signed [ZR_SMP_W-1:0] smp_i;
-      wire signed [ZR_SMP_W-1:0] smp_q;
-      wire signed [ACC_W-1:0] prod_re;
-      wire signed [ACC_W-1:0] prod_im;
-      wire signed [ACC_W-1:0] acc_in;
-      wire signed [ACC_W-1:0] acc;
+      wire signed [WIDTH-1:0] tap;
+      wire [ZR_SMP_W-1:0] smp;
+      wire signed [HALF_W:0] smp_low;
+      wire signed [HALF_W-1:0] smp_high;
+      // verilator lint_off UNUSEDSIGNAL
+      wire signed [TERM_W:0] prod_low;
+      // verilator lint_on UNUSEDSIGNAL
+      wire signed [TERM_W-1:0] prod_high;
+      wire [ACC_W-1:0] term_low;
+      wire [ACC_W-1:0] term_high;
 
-      assign tap_re = dot_taps[POS+:WIDTH];
-      assign tap_im = dot_taps[POS+WIDTH+:WIDTH];
-      assign smp_i = (POL_Y != 0) ? dot_yi[ELEM*ZR_SMP_W+:ZR_SMP_W]
-          : dot_xi[ELEM*ZR_SMP_W+:ZR_SMP_W];
-      assign smp_q = (POL_Y != 0) ? dot_yq[ELEM*ZR_SMP_W+:ZR_SMP_W]
-          : dot_xq[ELEM*ZR_SMP_W+:ZR_SMP_W];
+      assign tap = dot_taps[POS+:WIDTH];
 
-      // Align each product to the common grid
-      if (IMAG == 0) begin : g_real
-        assign prod_re = (tap_re * smp_i) <<< SHIFT;
-        assign prod_im = (tap_im * smp_q) <<< SHIFT;
-      end else begin : g_imag
-        assign prod_re = (tap_re * smp_q) <<< SHIFT;
-        assign prod_im = (tap_im * smp_i) <<< SHIFT;
+      if (POL_Y == 0 && USE_Q == 0) begin : g_xi
+        assign smp = dot_xi[ELEM*ZR_SMP_W+:ZR_SMP_W];
+      end else if (POL_Y == 0) begin : g_xq
+        assign smp = dot_xq[ELEM*ZR_SMP_W+:ZR_SMP_W];
+      end else if (USE_Q == 0) begin : g_yi
+        assign smp = dot_yi[ELEM*ZR_SMP_W+:ZR_SMP_W];
+      end else begin : g_yq
+        assign smp = dot_yq[ELEM*ZR_SMP_W+:ZR_SMP_W];
       end
 
-      if (k == 0) begin : g_round
-        assign acc_in = ROUND_HALF;
-      end else if (k % GROUP_COEFS == 0) begin : g_start
-        assign acc_in = {ACC_W{1'b0}};
-      end else begin : g_chain
-        assign acc_in = g_coef[k-1].acc;
-      end
+      assign smp_low   = {1'b0, smp[HALF_W-1:0]};
+      assign smp_high  = smp[ZR_SMP_W-1:HALF_W];
+      assign prod_low  = tap * smp_low;
+      assign prod_high = tap * smp_high;
 
-      if (IMAG == 0) begin : g_sub
-        assign acc = acc_in + prod_re - prod_im;
-      end else begin : g_add
-        assign acc = acc_in + prod_re + prod_im;
-      end
+      assign term_low  = {{(ACC_W - TERM_W) {1'b0}}, prod_low[TERM_W-1:0] ^ FLIP} << SHIFT;
+      assign term_high = {{(ACC_W - TERM_W) {1'b0}}, prod_high ^ FLIP} << (SHIFT + HALF_W);
+    end
+  endgenerate
 
-      if (k % GROUP_COEFS == GROUP_COEFS - 1) begin : g_group
-        assign dot_group[(k/GROUP_COEFS)*ACC_W+:ACC_W] = acc;
+  // Compress all terms in one tree of 3:2 compressors
+  // Level 0 holds the terms and the constant. Each level combines nodes
+  // 3i, 3i + 1 and 3i + 2 of the level below into a sum and a carry, and
+  // moves the nodes left over to its end. The carry drops its top bit, as
+  // the adder width allows. The outputs of levels REG1_LEVEL and REG2_LEVEL
+  // are registered.
+  generate
+    for (level = 0; level <= LEVELS; level = level + 1) begin : g_level
+      localparam integer SIZE = tree_size(TREE_IN, level);
+      localparam integer PREV_GROUPS = (level == 0) ? 0 : tree_size(TREE_IN, level - 1) / 3;
+
+      for (node = 0; node < SIZE; node = node + 1) begin : g_node
+        wire [ACC_W-1:0] value;
+        wire [ACC_W-1:0] out;
+
+        if (level == 0 && node == TERMS) begin : g_const
+          assign value = CONST_TERM;
+        end else if (level == 0 && node % 2 == 0) begin : g_low
+          assign value = g_prod[node/2].term_low;
+        end else if (level == 0) begin : g_high
+          assign value = g_prod[node/2].term_high;
+        end else if (node >= 2 * PREV_GROUPS) begin : g_pass
+          assign value = g_level[level-1].g_node[node+PREV_GROUPS].out;
+        end else if (node % 2 == 0) begin : g_sum
+          assign value = g_level[level-1].g_node[3*(node/2)].out
+              ^ g_level[level-1].g_node[3*(node/2)+1].out
+              ^ g_level[level-1].g_node[3*(node/2)+2].out;
+        end else begin : g_carry
+          wire [ACC_W-2:0] a;
+          wire [ACC_W-2:0] b;
+          wire [ACC_W-2:0] c;
+
+          assign a = g_level[level-1].g_node[3*(node/2)].out[ACC_W-2:0];
+          assign b = g_level[level-1].g_node[3*(node/2)+1].out[ACC_W-2:0];
+          assign c = g_level[level-1].g_node[3*(node/2)+2].out[ACC_W-2:0];
+          assign value = {(a & b) | (a & c) | (b & c), 1'b0};
+        end
+
+        if (level == REG1_LEVEL || level == REG2_LEVEL) begin : g_reg
+          reg [ACC_W-1:0] value_q;
+
+          always @(posedge clk) begin
+            value_q <= value;
+          end
+
+          assign out = value_q;
+        end else begin : g_wire
+          assign out = value;
+        end
       end
     end
   endgenerate
 
-  always @(posedge clk) begin
-    dot_group_s1 <= dot_group;
-  end
-
-  // Compress to sum and carry
-  zr_mimo_csa #(
-      .N_IN (GROUPS),
-      .N_OUT(2),
-      .WIDTH(ACC_W)
-  ) u_csa (
-      .in_vec (dot_group_s1),
-      .out_vec(dot_pair)
-  );
-
-  always @(posedge clk) begin
-    dot_sum_s2   <= dot_pair[0+:ACC_W];
-    dot_carry_s2 <= dot_pair[ACC_W+:ACC_W];
-  end
-
   // Add, round and saturate
-  assign dot_total = dot_sum_s2 + dot_carry_s2;
+  assign dot_total = g_level[LEVELS].g_node[0].out + g_level[LEVELS].g_node[1].out;
   assign dot_quot  = dot_total[ACC_W-1:RND_SHIFT];
   assign dot_ovf   = ~(&dot_quot[QUOT_W-1:ZR_SMP_W-1]) & (|dot_quot[QUOT_W-1:ZR_SMP_W-1]);
 
