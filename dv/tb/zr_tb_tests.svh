@@ -139,7 +139,9 @@ task automatic test_latency();
   int smp;
   longint seen_cycle;
   longint change_cycle;
+  longint taps_cycle;
   bit [ZR_TAPBUS_W-1:0] taps_before;
+  logic [$bits(dut.u_mimo.g_lane[0].u_lane.lane_taps_q)-1:0] lane_before;
   int latency;
 
   src_kind = SRC_ZERO;
@@ -153,6 +155,8 @@ task automatic test_latency();
   lane = L - 2;
   smp = 2 * lane;
   taps_before = dut.upd_taps;
+  lane_before = dut.u_mimo.g_lane[0].u_lane.lane_taps_q;
+  taps_cycle = -1;
   for (int i = 0; i < 20; i++) begin
     @(negedge clk);
     if (dut.upd_taps != taps_before) fail("latency: taps move on a zero input");
@@ -182,19 +186,30 @@ task automatic test_latency();
          ZR_LAT_FE + ZR_LAT_TR + ZR_LAT_WIN
          ));
 
-  // find the first tap register change
+  // find the first beat filtered with the updated taps
+  // The lane distribution register holds the taps the multipliers use, so
+  // the first valid beat on win_* that meets a changed lane register is the
+  // first beat whose FIR uses the update.
   change_cycle = -1;
   for (int i = 0; i < 64 && change_cycle < 0; i++) begin
     @(negedge clk);
-    if (dut.upd_taps != taps_before) change_cycle = now();
+    if (dut.upd_taps != taps_before && taps_cycle < 0) taps_cycle = now();
+    if (dut.win_sb[ZR_SB_VLD] && dut.u_mimo.g_lane[0].u_lane.lane_taps_q != lane_before)
+      change_cycle = now();
   end
   if (change_cycle < 0) begin
-    fail("latency: the taps never took the impulse's update");
+    fail("latency: no beat was filtered with the impulse's update");
     return;
   end
-  latency = int'(change_cycle - seen_cycle) + ZR_LAT_DIST;
-  $display("latency: upd_taps changed at cycle %0d, first filtered beat %0d cycles later",
-           change_cycle, ZR_LAT_DIST);
+  latency = int'(change_cycle - seen_cycle);
+  $display("latency: upd_taps changed at cycle %0d, first beat filtered with it at cycle %0d",
+           taps_cycle, change_cycle);
+  if (change_cycle - taps_cycle != ZR_LAT_DIST)
+    fail($sformatf(
+         "latency: tap distribution took %0d cycles, expected %0d",
+         change_cycle - taps_cycle,
+         ZR_LAT_DIST
+         ));
   $display("feedback latency: %0d cycles (make test-top-latency)", latency);
   if (latency > 16) fail($sformatf("latency: %0d cycles exceeds 16", latency));
   run(20);
