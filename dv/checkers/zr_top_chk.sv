@@ -67,6 +67,20 @@ module zr_top_chk (
   localparam int BACK_LAT = ZR_LAT_FOE + ZR_LAT_CPR + ZR_LAT_DMAP;
   localparam int EP_LAT = ZR_LAT_DIST + ZR_LAT_MIMO;
 
+  // Wait for the first reset
+  // Registers here and in the design hold random values until a clock edge
+  // has met rst_n low, because rst_n may be low from time zero without a
+  // falling edge. The checks start one edge after that. The flag is set by a
+  // testbench process, so random initial values cannot set it early.
+  bit rst_seen = 1'b0;
+
+  initial begin
+    wait (rst_n === 1'b0);
+    @(posedge clk);
+    @(posedge clk);
+    rst_seen = 1'b1;
+  end
+
   // Reject -32, which the LLR saturation never produces
   function automatic logic llr_in_range(input logic [L*24-1:0] llr);
     for (int i = 0; i < 4 * L; i++) if (llr[6*i+:6] == 6'b100000) return 1'b0;
@@ -233,7 +247,7 @@ module zr_top_chk (
 
   // Reset release: two synchronizer edges, then PREADY and the first beat together
   a_sync_release :
-  assert property (@(posedge clk) $rose(
+  assert property (@(posedge clk) disable iff (!rst_seen) $rose(
       rst_sync_n
   ) |-> $past(
       rst_n
@@ -245,20 +259,20 @@ module zr_top_chk (
   else $error("zr_top_chk: synchronized reset not released two edges after rst_n");
 
   a_reset_quiet :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!rst_seen)
       !rst_sync_n |-> !pready && !fec_vld && !syn_stb && !irq && syn_phase == '0)
   else $error("zr_top_chk: output active while the synchronized reset is low");
 
   a_pready_wait :
-  assert property (@(posedge clk) rst_sync_n && !$past(rst_sync_n) |-> !pready)
+  assert property (@(posedge clk) disable iff (!rst_seen) rst_sync_n && !$past(rst_sync_n) |-> !pready)
   else $error("zr_top_chk: PREADY high in the cycle the synchronized reset is released");
 
   a_pready_up :
-  assert property (@(posedge clk) rst_sync_n && $past(rst_sync_n) |-> pready)
+  assert property (@(posedge clk) disable iff (!rst_seen) rst_sync_n && $past(rst_sync_n) |-> pready)
   else $error("zr_top_chk: PREADY low outside reset");
 
   a_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n) $rose(
       pready
   ) == $rose(
       csr_sb[ZR_SB_VLD]
@@ -267,25 +281,25 @@ module zr_top_chk (
 
   // FEC port
   a_fec_vld_stays :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) fec_vld |=> fec_vld)
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n) fec_vld |=> fec_vld)
   else $error("zr_top_chk: fec_vld fell");
 
   a_fec_idx_step :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) fec_vld |=> fec_idx == $past(
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n) fec_vld |=> fec_idx == $past(
       fec_idx
   ) + 64'(L))
   else $error("zr_top_chk: fec_idx did not step by %0d", L);
 
   a_fec_first_idx :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) $rose(fec_vld) |-> fec_idx == '0)
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n) $rose(fec_vld) |-> fec_idx == '0)
   else $error("zr_top_chk: first fec_idx is %0d", fec_idx);
 
   a_fec_vld_latency :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) fec_vld == out_vld_pipe[ZR_LAT_TOTAL-1])
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n) fec_vld == out_vld_pipe[ZR_LAT_TOTAL-1])
   else $error("zr_top_chk: fec_vld is not the input valid delayed by %0d", ZR_LAT_TOTAL);
 
   a_fec_idx_latency :
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n)
       fec_vld |-> fec_idx == out_idx_pipe[ZR_LAT_TOTAL-1])
   else
     $error(
@@ -296,7 +310,7 @@ module zr_top_chk (
     );
 
   a_fec_llr_range :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) fec_vld |-> llr_in_range(
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n) fec_vld |-> llr_in_range(
       fec_x_llr
   ) && llr_in_range(
       fec_y_llr
@@ -305,65 +319,65 @@ module zr_top_chk (
 
   // Sideband through the units
   a_sb_fe :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) fe_sb == fe_exp[ZR_LAT_FE-1])
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n) fe_sb == fe_exp[ZR_LAT_FE-1])
   else $error("zr_top_chk: fe_sb is not csr_sb delayed by %0d", ZR_LAT_FE);
 
   a_sb_tr :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) tr_sb == tr_exp[ZR_LAT_TR-1])
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n) tr_sb == tr_exp[ZR_LAT_TR-1])
   else $error("zr_top_chk: tr_sb is not fe_sb delayed by %0d", ZR_LAT_TR);
 
   a_sb_win :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) win_sb == win_exp[ZR_LAT_WIN-1])
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n) win_sb == win_exp[ZR_LAT_WIN-1])
   else $error("zr_top_chk: win_sb is not tr_sb delayed by %0d", ZR_LAT_WIN);
 
   a_sb_mimo :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) mimo_sb == mimo_exp[ZR_LAT_MIMO-1])
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n) mimo_sb == mimo_exp[ZR_LAT_MIMO-1])
   else $error("zr_top_chk: mimo_sb is not win_sb delayed by %0d", ZR_LAT_MIMO);
 
   a_sb_dmap :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) dmap_sb == dmap_exp[BACK_LAT-1])
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n) dmap_sb == dmap_exp[BACK_LAT-1])
   else $error("zr_top_chk: dmap_sb is not mimo_sb delayed by %0d", BACK_LAT);
 
   // Input sideband fields
   a_sb_idle :
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n)
       !csr_sb[ZR_SB_VLD] |-> !csr_sb[ZR_SB_CMT] && !csr_sb[ZR_SB_SCMT] && !csr_sb[ZR_SB_REACQ]
       && !csr_sb[ZR_SB_PRE])
   else $error("zr_top_chk: marker on an empty input beat");
 
   a_sb_vld_stays :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) csr_sb[ZR_SB_VLD] |=> csr_sb[ZR_SB_VLD])
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n) csr_sb[ZR_SB_VLD] |=> csr_sb[ZR_SB_VLD])
   else $error("zr_top_chk: input valid fell");
 
   a_sb_off_range :
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n)
       csr_sb[ZR_SB_CMT] |-> int'(csr_sb[ZR_SB_OFF_LSB+:ZR_OFF_W]) < L)
   else $error("zr_top_chk: commit offset out of range");
 
   a_sb_soff_range :
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n)
       csr_sb[ZR_SB_SCMT] |-> int'(csr_sb[ZR_SB_SOFF_LSB+:ZR_SOFF_W]) < 2 * L)
   else $error("zr_top_chk: sample offset out of range");
 
   a_sb_pre_cmt :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) csr_sb[ZR_SB_PRE] |-> csr_sb[ZR_SB_CMT])
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n) csr_sb[ZR_SB_PRE] |-> csr_sb[ZR_SB_CMT])
   else $error("zr_top_chk: preload flag without a commit marker");
 
   a_sb_reacq_cmt :
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n)
       csr_sb[ZR_SB_REACQ] |-> !csr_sb[ZR_SB_CMT])
   else $error("zr_top_chk: reacquisition on a commit beat");
 
   // The sample switch point must sit 10 plus the look-back samples ahead of 2S
   a_sb_switch_point :
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n)
       csr_sb[ZR_SB_CMT] |-> (csr_sb[ZR_SB_SCMT] ? (2 * in_idx + soff_now) : scmt_point) == cmt_point
       && (csr_sb[ZR_SB_SCMT] || scmt_seen))
   else $error("zr_top_chk: sample switch point does not match commit symbol %0d", cmt_symbol);
 
   // Tap epochs reported by the equalizer lanes
   a_preload_marker :
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n)
       upd_taps_pre |-> ##2 win_sb[ZR_SB_CMT] && win_sb[ZR_SB_PRE]
       && win_sb[ZR_SB_OFF_LSB+:ZR_OFF_W] == $past(
       upd_taps_off, 2
@@ -371,30 +385,30 @@ module zr_top_chk (
   else $error("zr_top_chk: preload on upd_taps does not meet its marker on win_sb");
 
   a_lane_epochs :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) mimo_sb[ZR_SB_VLD] && $past(
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n) mimo_sb[ZR_SB_VLD] && $past(
       mimo_sb[ZR_SB_VLD]
   ) |-> lane_epochs_ok())
   else $error("zr_top_chk: mimo_ep lanes do not follow upd_taps_ep delayed by %0d", EP_LAT);
 
   // Synthesizer strobe
   a_syn_stb_change :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) syn_stb == (syn_phase != $past(
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n) syn_stb == (syn_phase != $past(
       syn_phase
   )))
   else $error("zr_top_chk: syn_stb does not mark a syn_phase change");
 
   a_syn_stb_spacing :
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n)
       syn_stb && stb_seen && reacq_hold == '0 |-> since_stb >= 16'(ivl_floor))
   else $error("zr_top_chk: syn_stb %0d cycles after the last, interval %0d", since_stb, ivl_floor);
 
   // Host side of the APB protocol
   a_apb_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable)
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_n) psel && !penable |=> psel && penable)
   else $error("zr_top_chk: APB setup phase not followed by access");
 
   a_apb_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_n)
       psel && penable && !pready |=> psel && penable && $stable(
       paddr
   ) && $stable(
@@ -407,7 +421,7 @@ module zr_top_chk (
   else $error("zr_top_chk: APB request changed during wait states");
 
   a_apb_read_strb :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !pwrite |-> pstrb == '0)
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_n) psel && !pwrite |-> pstrb == '0)
   else $error("zr_top_chk: PSTRB set on a read");
 
 endmodule
