@@ -82,6 +82,41 @@ top-lock-los        Loss of the input for 300 beats, its return and a host
                     reacquisition, output SNR back above 14 dB
 =================== =========================================================
 
+Random initial state
+--------------------
+
+The tests below start from random initial values. Verilator sets every
+register and memory from its random generator (``+verilator+rand+reset+2``)
+on a fixed seed (``+verilator+seed+N``), so a run that depends on a value
+before reset fails, and it fails the same way every time. The top-level
+checker starts at the first clock edge that meets ``rst_n`` low.
+
+=========================== ======================================== ==========
+Test                        What it runs                             Seeds
+=========================== ======================================== ==========
+rand-top-smoke-s1, -s2      top-smoke                                1, 2
+rand-top-reset-s1, -s2      top-reset                                1, 2
+rand-top-lock-noise-s1, -s2 top-lock-noise, in lockstep              1, 2
+rand-top-lock-preload-s3    top-lock-preload, in lockstep            3
+rand-mimo-l4                mimo-l4-test on its own build            31, 32
+rand-win-l4                 win-l4 on its own build                  33, 34
+rand-csr-reset              csr-reset                                35, 36
+fe-l4, fe-l8, tr-l4, tr-l8  The tests themselves                     7
+win, mimo, err and upd      The ``*-model-l4`` and ``*-model-l8``    The test
+``*-model-*``               tests themselves                         seed
+=========================== ======================================== ==========
+
+The other unit tests and the other top-level tests start from zero
+(``--x-initial unique`` without the run-time option). The targets are in
+``mk/rand.mk``.
+
+Mutants
+-------
+
+Thirty deliberate faults, drawn once from the unit RTL, check that the unit
+tests catch what they should. doc/mutants.rst describes them and gives the
+results.
+
 Planned cases
 -------------
 

@@ -7,9 +7,9 @@ complex 21-tap filters (``hxx``, ``hxy``, ``hyx`` and ``hyy``). Every tap has
 its own fractional width ``bw`` and its own number ``d`` of redundant sign
 bits, taken from the tap table ``zr_taps.vh``. The multipliers are only as
 wide as the stored tap. The 84 products of one output component are summed
-at full precision in six groups, and a carry-save stage and a single adder
-combine the groups. No sum is truncated, so the order of additions does not
-matter and a model can sum in any order.
+at full precision in one carry-save compressor tree with a single adder at
+its end. No sum is truncated, so the order of additions does not matter and
+a model can sum in any order.
 
 The taps come from the tap register in zr_upd through two distribution
 register stages. The second stage is per lane, which lets a preload commit
@@ -119,11 +119,11 @@ Pipeline
 ===== ==================================================================
 Cycle Work
 ===== ==================================================================
-c     Products of the beat on ``win_*`` with the taps of the lane
-      distribution registers, summed in six groups of seven complex taps
-c + 1 3:2 compressors reduce the six group sums to a sum and a carry
-      vector
-c + 2 Carry-propagate add of the two vectors, round and saturate
+c     Half products of the beat on ``win_*`` with the taps of the lane
+      distribution registers, and the first level of 3:2 compressors
+c + 1 Further levels of 3:2 compressors, down to four vectors
+c + 2 Last two compressor levels, carry-propagate add of the sum and
+      carry vectors, round and saturate
 c + 3 Result on ``mimo_*``, sideband on ``mimo_sb``, epochs on ``mimo_ep``
 ===== ==================================================================
 
@@ -189,17 +189,26 @@ starts at zero.
 Implementation
 --------------
 
-Each group sum covers seven complex taps (14 real products) and is written
-as one chain of products and additions with no other fanout. Synthesis
-extracts such a chain into a carry-save tree over the partial products of
-its multipliers with one carry-propagate adder at the end. In Yosys
-(``alumacc``, then ``maccmap``) one output component becomes six
-multiply-accumulate cells, which map to full adders over the AND-gate partial
-products and one adder each. The first-stage timing has not yet been checked
-by static timing analysis. The rounding term ``2^14`` enters the first group. The six group
-sums are registered, which keeps the pipeline register at six vectors per
-output component. In the second stage a tree of 3:2 compressors reduces them
-to two vectors. The third stage holds the final adder and the saturation.
+Each product ``H * R`` is formed as two half products, ``H`` times the
+unsigned sample bits 5 to 0 and ``H`` times the signed sample bits 11 to 6,
+so each multiplier is only six rows deep. The 168 half products of an output
+component and one constant enter a single tree of 3:2 compressors, which
+ends in one carry-propagate adder. The tree is registered after its first
+level and again two levels before its end, so the middle stage holds nine
+compressor levels and the last stage two levels and the final adder. At 4 lanes and with the
+reference table, the first register holds 113 vectors per output component
+and the second holds four.
+
+No term is sign-extended. A half product of ``n`` bits enters the tree with
+its sign bit inverted, which adds ``2^(n-1)`` at its position, and a half
+product that is subtracted enters with all of its bits inverted, which is
+its negative less one. The constant at the tree input takes back all of these
+offsets and adds the rounding term ``2^14``. Every sum is taken modulo
+``2^ACC_W`` and the true sum fits in ``ACC_W`` bits, so the result is exact.
+
+The tree is written node by node inside zr_mimo_dot rather than as a
+separate module with wide ports, because Verilator then keeps every node in
+a machine word and the model of a lane stays small.
 
 The accumulator width is computed from the tap table as the smallest width
 that holds the largest possible sum. It is 34 bits for the reference table.
@@ -214,9 +223,8 @@ Module          Contents
 zr_mimo         Shared distribution register, sideband and lanes
 zr_mimo_lane    Lane distribution register and epoch, four output
                 components
-zr_mimo_dot     Group sums, compression, final add, round and saturate of
-                one output component
-zr_mimo_csa     Tree of 3:2 compressors
+zr_mimo_dot     Half products, compressor tree, final add, round and
+                saturate of one output component
 =============== ==========================================================
 
 Checks

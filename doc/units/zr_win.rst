@@ -83,6 +83,11 @@ gate to ``win_*`` without a register, to keep the latency at two cycles. The
 path adds one AND gate after the zr_tr output register. At 8 lanes and more,
 all of ``win_*`` comes from registers.
 
+For this reason 4 lanes is a test configuration only. Unit tests and
+synthesis of the single units may use it, but ``make pnr`` and any layout of
+zr_win or of a chain that contains it must use 8 lanes or more, where the
+unit is registered on every output.
+
 ``win_*`` is the input register of zr_mimo. ``doc/units/loop_timing.rst``
 counts the equalizer loop from the cycle in which a beat is on ``win_*``.
 

@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# Run one mutant of the table on a copy of the tree
+set -u
+cd "$(dirname "$0")/../.."
+id=${1:?usage: run.sh ID}
+table=dv/mutants/mutants.txt
+limit=${MUTANT_TIMEOUT:-1200}
+jobs=${NPROC:-2}
+
+# Find the row
+row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+if [ -z "$row" ]; then
+  echo "mutant-$id: no such row in $table"
+  echo "TEST FAIL: mutant-$id"
+  exit 1
+fi
+IFS=$'\t' read -r _ kind unit file operator test old new <<<"$row"
+echo "mutant-$id: $kind fault in $file ($operator), caught by $test"
+
+# Copy the tree
+work=$(mktemp -d "${TMPDIR:-/tmp}/zr-mutant-$id.XXXXXX")
+trap 'rm -rf "$work"' EXIT
+rsync -a rtl dv mk sw Makefile .verible-lint "$work"/
+
+# Apply the fault by its exact old text
+if ! OLD="$old" NEW="$new" python3 - "$work/$file" <<'EOF'; then
+import os
+import sys
+path = sys.argv[1]
+text = open(path).read()
+old, new = os.environ["OLD"], os.environ["NEW"]
+count = text.count(old)
+if count != 1:
+    print(f"mutant: old text found {count} times in {path}, expected once")
+    sys.exit(1)
+open(path, "w").write(text.replace(old, new))
+EOF
+  echo "TEST FAIL: mutant-$id could not be applied"
+  exit 1
+fi
+echo "mutant-$id: applied, running make test-$test in a copy"
+
+# Run the test, which must fail in simulation
+log="$work/test.log"
+start=$(date +%s)
+timeout "$limit" make -C "$work" --no-print-directory "test-$test" NPROC="$jobs" >"$log" 2>&1
+status=$?
+took=$(($(date +%s) - start))
+mkdir -p build/mutants
+cp "$log" "build/mutants/mutant-$id.log"
+echo "mutant-$id: test exited with $status after $took s (log in build/mutants/mutant-$id.log)"
+
+if [ "$status" -eq 124 ]; then
+  echo "TEST FAIL: mutant-$id timed out, which is no kill"
+  exit 1
+fi
+if [ "$status" -eq 0 ] && grep -q "^TEST PASS" "$log"; then
+  echo "TEST FAIL: mutant-$id survived $test"
+  exit 1
+fi
+if grep -qE "build failed|testbench build|Exiting due to|: error:|No rule to make target" "$log"; then
+  tail -20 "$log"
+  echo "TEST FAIL: mutant-$id did not build, which is no kill"
+  exit 1
+fi
+grep -m 3 -E "FAIL|Error|mismatch|watchdog" "$log" | sed "s/^/mutant-$id: /"
+echo "TEST PASS: mutant-$id killed by $test"

@@ -1,0 +1,24 @@
+# Mutant runs: deliberate test bugs applied to a copy of the tree
+
+MUTANT_TABLE := dv/mutants/mutants.txt
+MUTANT_IDS := $(shell sed -n 's/^\([0-9][0-9]\)\t.*/\1/p' $(MUTANT_TABLE))
+
+# Rows in the regression, those of units whose own tests pass
+MUTANT_CI :=
+
+TESTS += $(addprefix mutant-,$(MUTANT_CI))
+
+.PHONY: mutants-all $(addprefix test-mutant-,$(MUTANT_IDS))
+
+# One row: passes when its test fails in simulation
+$(addprefix test-mutant-,$(MUTANT_IDS)): test-mutant-%:
+	@bash dv/mutants/run.sh $*
+
+# Every row, reported one by one
+mutants-all:
+	@mkdir -p $(BUILD); killed=0; for id in $(MUTANT_IDS); do \
+	  if $(MAKE) --no-print-directory test-mutant-$$id > $(BUILD)/mutant-$$id.out 2>&1; then \
+	    killed=$$((killed + 1)); echo "mutants: $$id killed"; \
+	  else \
+	    echo "mutants: $$id not killed: $$(grep -m1 'TEST FAIL' $(BUILD)/mutant-$$id.out)"; fi; \
+	done; echo "mutants: $$killed of $(words $(MUTANT_IDS)) killed"

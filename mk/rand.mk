@@ -1,0 +1,48 @@
+# Runs from random initial state: every register and memory starts from
+# Verilator's random values on a fixed seed, and nothing may depend on them
+
+RAND_DIR := $(BUILD)/rand
+RAND_INIT = +verilator+rand+reset+2 +verilator+seed+$(1)
+
+# Top level on two or three seeds, on the 8-lane testbench
+TESTS += rand-top-smoke-s1 rand-top-smoke-s2 rand-top-reset-s1 rand-top-reset-s2
+TESTS += rand-top-lock-noise-s1 rand-top-lock-noise-s2 rand-top-lock-preload-s3
+
+test-rand-top-smoke-s%: $(TB8)
+	@$(TB_RUN) $(call RAND_INIT,$*) +test=smoke +seed=1 +cycles=3000 +watchdog=20000
+
+test-rand-top-reset-s%: $(TB8)
+	@$(TB_RUN) $(call RAND_INIT,$*) +test=reset +seed=2 +cycles=400 +watchdog=20000
+
+test-rand-top-lock-noise-s%: $(TB8) tb-lib-model
+	@$(TB_LOCK) $(call RAND_INIT,$*) +test=lock-noise +seed=11 +cycles=3000 +watchdog=20000
+
+test-rand-top-lock-preload-s%: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) $(call RAND_INIT,$*) +test=lock-preload +source=chan +chan=conv +cycles=2000 \
+	  +watchdog=40000
+
+# Unit tests whose own targets start from zero, built apart and run on two seeds
+TESTS += rand-mimo-l4 rand-win-l4 rand-csr-reset
+
+test-rand-mimo-l4:
+	@echo "rand-mimo-l4: building"
+	@rm -rf $(RAND_DIR)/mimo-l4 && mkdir -p $(RAND_DIR)/mimo-l4
+	@$(VERILATOR) $(MIMO_VFLAGS) tb_mimo -DZR_CFG_LANES=4 -DZR_CFG_TAPS_TEST $(MIMO_OPT) \
+	  --Mdir $(RAND_DIR)/mimo-l4 -o tb -f rtl/mimo/zr_mimo.f \
+	  dv/unit/mimo/zr_mimo_chk.sv dv/unit/mimo/tb_mimo.sv \
+	  > $(RAND_DIR)/mimo-l4/build.log 2>&1 || { tail -30 $(RAND_DIR)/mimo-l4/build.log; exit 1; }
+	@for seed in 31 32; do echo "rand-mimo-l4: running seed $$seed"; \
+	  $(RAND_DIR)/mimo-l4/tb +seed=$$seed $(call RAND_INIT,$$seed) || exit 1; done
+
+test-rand-win-l4:
+	@echo "rand-win-l4: building"
+	@rm -rf $(RAND_DIR)/win-l4 && mkdir -p $(RAND_DIR)/win-l4
+	@$(VERILATOR) $(MIMO_VFLAGS) tb_win -DZR_CFG_LANES=4 --Mdir $(RAND_DIR)/win-l4 \
+	  -o tb -f rtl/win/zr_win.f dv/unit/win/zr_win_chk.sv dv/unit/win/tb_win.sv \
+	  > $(RAND_DIR)/win-l4/build.log 2>&1 || { tail -30 $(RAND_DIR)/win-l4/build.log; exit 1; }
+	@for seed in 33 34; do echo "rand-win-l4: running seed $$seed"; \
+	  $(RAND_DIR)/win-l4/tb +seed=$$seed $(call RAND_INIT,$$seed) || exit 1; done
+
+test-rand-csr-reset: csr-build-8
+	@for seed in 35 36; do echo "rand-csr-reset: running seed $$seed"; \
+	  $(CSR_L8) +test=reset +seed=17 $(call RAND_INIT,$$seed) || exit 1; done
