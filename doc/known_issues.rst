@@ -66,11 +66,13 @@ Verilator C++ optimization                  The top-level testbench compiles the
                                             lock-preload and lock-snap, and UBSan reports
                                             nothing after a signed shift in zr_cpr_metric was
                                             rewritten. The original cause was not found.
-Random initial state                        With ``+verilator+rand+reset+2`` the top-level
-                                            checker fires at the first clock edge, before the
-                                            asynchronous reset has been seen, so no top-level
-                                            test runs with random initial state yet. The
-                                            lockstep itself held in such runs.
+Random initial state                        The runs listed in doc/test_plan.rst start from
+                                            random initial values on fixed seeds. Most unit
+                                            tests and the other top-level tests still start
+                                            from zero. ``rand-csr-reset`` fails and is listed
+                                            in ``dv/known_issues.txt``, because the zr_csr unit
+                                            checker fires at the first clock edge, before
+                                            reset has reached ``irq``.
 Unit references                             The ``*-l4`` and ``*-l8`` unit tests compare with a
                                             reference written from the unit's chapter by the
                                             unit's designer. The ``*-model-l4`` and
@@ -100,13 +102,16 @@ Implementation
 =========================================== ==================================================
 Issue                                       Detail
 =========================================== ==================================================
-Grouped sums in zr_mimo                     Each output component sums its products in six
-                                            groups, each ending in its own adder, then a 3:2
-                                            compressor and one final add. A single compressor
-                                            tree made the Verilator build too slow.
+Model size of zr_mimo                       The single compressor tree of each output component
+                                            is written node by node. Its Verilator model at 8
+                                            lanes is about 30 MB of C++, against 8.7 MB for the
+                                            earlier grouped sums, which lengthens the build of
+                                            the top-level testbench.
 Combinational path in zr_win at 4 lanes     One window element passes from ``tr_*`` to
                                             ``win_*`` without a register at 4 lanes, because a
-                                            latency of 2 is otherwise impossible there.
+                                            latency of 2 is otherwise impossible there. 4 lanes
+                                            is therefore a test configuration, and ``make pnr``
+                                            must use 8 lanes or more (doc/units/zr_win.rst).
 Window delay in zr_upd                      The 8-cycle delay of the update-lane windows is
                                             about 47,000 flops at 52 lanes. A RAM macro behind a
                                             wrapper would be smaller.
