@@ -73,6 +73,11 @@ Random initial state                        The runs listed in doc/test_plan.rst
                                             in ``dv/known_issues.txt``, because the zr_csr unit
                                             checker fires at the first clock edge, before
                                             reset has reached ``irq``.
+Mutant row 01                               A reset value of all ones in ``s2_ep`` of zr_err is
+                                            not caught, because err-l4 compares ``err_ep`` only
+                                            on valid beats (doc/mutants.rst). The mutant runs
+                                            of ``make test`` add about 30 minutes of build time
+                                            on two cores.
 Unit references                             The ``*-l4`` and ``*-l8`` unit tests compare with a
                                             reference written from the unit's chapter by the
                                             unit's designer. The ``*-model-l4`` and

@@ -160,8 +160,12 @@ Worst slack between registers  1823.5 ps
 
 Below five lanes the window takes its last samples straight from ``tr_*``
 through the valid gate, so at 4 lanes there is a path from input to output
-through one AND gate. That path does not exist at 52 lanes. At 4 lanes it
-adds about 130 ps in front of the zr_mimo multipliers.
+through one AND gate. That path does not exist at 8 lanes and more. At 4
+lanes it adds about 130 ps in front of the zr_mimo multipliers. For this
+reason 4 lanes is a test configuration of zr_win (doc/units/zr_win.rst), and
+``make pnr`` must take zr_win, and any chain that contains it, at 8 lanes or
+more. The figures above are from a 4-lane run and were not repeated at 8
+lanes.
 
 zr_mimo
 ~~~~~~~

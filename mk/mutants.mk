@@ -4,7 +4,7 @@ MUTANT_TABLE := dv/mutants/mutants.txt
 MUTANT_IDS := $(shell sed -n 's/^\([0-9][0-9]\)\t.*/\1/p' $(MUTANT_TABLE))
 
 # Rows in the regression, those of units whose own tests pass
-MUTANT_CI :=
+MUTANT_CI := 02 03 04 05 06 07 08 09 10 11 12 13 14 15 16 18 19 20 21 22 23 24 25 26 27 28 29 30
 
 TESTS += $(addprefix mutant-,$(MUTANT_CI))
 
