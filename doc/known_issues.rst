@@ -75,9 +75,11 @@ Random initial state                        The runs listed in doc/test_plan.rst
                                             reset has reached ``irq``.
 Mutant row 01                               A reset value of all ones in ``s2_ep`` of zr_err is
                                             not caught, because err-l4 compares ``err_ep`` only
-                                            on valid beats (doc/mutants.rst). The mutant runs
-                                            of ``make test`` add about 30 minutes of build time
-                                            on two cores.
+                                            on valid beats (doc/mutants.rst). The 30 mutant
+                                            runs took 42 minutes one after another on the
+                                            shared machine, and the 28 of them in ``make test``
+                                            may push the regression past 60 minutes on two
+                                            cores. The regression time was not measured.
 Unit references                             The ``*-l4`` and ``*-l8`` unit tests compare with a
                                             reference written from the unit's chapter by the
                                             unit's designer. The ``*-model-l4`` and
