@@ -2,22 +2,24 @@
 # Verilator's random values on a fixed seed, and nothing may depend on them
 
 RAND_DIR := $(BUILD)/rand
+RAND_TB := $(BUILD)/tb/l8/Vzr_tb_top
 RAND_INIT = +verilator+rand+reset+2 +verilator+seed+$(1)
 
-# Top level on two or three seeds, on the 8-lane testbench
+# Top level on two or three seeds, on the 8-lane testbench of mk/tb.mk, which
+# is included after this file, so its names are spelled out here
 TESTS += rand-top-smoke-s1 rand-top-smoke-s2 rand-top-reset-s1 rand-top-reset-s2
 TESTS += rand-top-lock-noise-s1 rand-top-lock-noise-s2 rand-top-lock-preload-s3
 
-test-rand-top-smoke-s%: $(TB8)
+test-rand-top-smoke-s%: $(RAND_TB)
 	@$(TB_RUN) $(call RAND_INIT,$*) +test=smoke +seed=1 +cycles=3000 +watchdog=20000
 
-test-rand-top-reset-s%: $(TB8)
+test-rand-top-reset-s%: $(RAND_TB)
 	@$(TB_RUN) $(call RAND_INIT,$*) +test=reset +seed=2 +cycles=400 +watchdog=20000
 
-test-rand-top-lock-noise-s%: $(TB8) tb-lib-model
+test-rand-top-lock-noise-s%: $(RAND_TB) tb-lib-model
 	@$(TB_LOCK) $(call RAND_INIT,$*) +test=lock-noise +seed=11 +cycles=3000 +watchdog=20000
 
-test-rand-top-lock-preload-s%: $(TB8) $(LOCK_LIBS)
+test-rand-top-lock-preload-s%: $(RAND_TB) tb-lib-model tb-lib-chan
 	@$(TB_LOCK) $(call RAND_INIT,$*) +test=lock-preload +source=chan +chan=conv +cycles=2000 \
 	  +watchdog=40000
 
