@@ -120,8 +120,8 @@ Pipeline
 Cycle Work
 ===== ==================================================================
 c     Half products of the beat on ``win_*`` with the taps of the lane
-      distribution registers, and the first level of 3:2 compressors
-c + 1 Further levels of 3:2 compressors, down to four vectors
+      distribution registers
+c + 1 Ten levels of 3:2 compressors, down to four vectors
 c + 2 Last two compressor levels, carry-propagate add of the sum and
       carry vectors, round and saturate
 c + 3 Result on ``mimo_*``, sideband on ``mimo_sb``, epochs on ``mimo_ep``
@@ -193,11 +193,11 @@ Each product ``H * R`` is formed as two half products, ``H`` times the
 unsigned sample bits 5 to 0 and ``H`` times the signed sample bits 11 to 6,
 so each multiplier is only six rows deep. The 168 half products of an output
 component and one constant enter a single tree of 3:2 compressors, which
-ends in one carry-propagate adder. The tree is registered after its first
-level and again two levels before its end, so the middle stage holds nine
-compressor levels and the last stage two levels and the final adder. At 4 lanes and with the
-reference table, the first register holds 113 vectors per output component
-and the second holds four.
+ends in one carry-propagate adder. The half products are registered as they
+enter the tree, and the tree is registered again two levels before its end,
+so the middle stage holds ten compressor levels and the last stage two
+levels and the final adder. The first register holds the 168 half products
+of each output component and the second holds four vectors.
 
 No term is sign-extended. A half product of ``n`` bits enters the tree with
 its sign bit inverted, which adds ``2^(n-1)`` at its position, and a half

@@ -24,7 +24,7 @@ module zr_mimo_dot #(
   localparam integer SLICE_W = ZR_NTAPS * ZR_SMP_W;
   localparam integer RND_SHIFT = ZR_TAP_FRAC;
   localparam integer TREE_IN = TERMS + 1;
-  localparam integer STAGE1_LEVELS = 1;
+  localparam integer STAGE1_LEVELS = 0;
   localparam integer STAGE3_LEVELS = 2;
 
   // Read the tap table
@@ -223,7 +223,7 @@ module zr_mimo_dot #(
   // 3i, 3i + 1 and 3i + 2 of the level below into a sum and a carry, and
   // moves the nodes left over to its end. The carry drops its top bit, as
   // the adder width allows. The outputs of levels REG1_LEVEL and REG2_LEVEL
-  // are registered.
+  // are registered, except the constant.
   generate
     for (level = 0; level <= LEVELS; level = level + 1) begin : g_level
       localparam integer SIZE = tree_size(TREE_IN, level);
@@ -256,7 +256,8 @@ module zr_mimo_dot #(
           assign value = {(a & b) | (a & c) | (b & c), 1'b0};
         end
 
-        if (level == REG1_LEVEL || level == REG2_LEVEL) begin : g_reg
+        if ((level == REG1_LEVEL && !(level == 0 && node == TERMS)) || level == REG2_LEVEL)
+        begin : g_reg
           reg [ACC_W-1:0] value_q;
 
           always @(posedge clk) begin
