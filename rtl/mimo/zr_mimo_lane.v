@@ -20,9 +20,6 @@ module zr_mimo_lane #(
     lane_ep
 );
 
-  // Keep one copy of the lane in the Verilator model, to keep its build short
-  /* verilator no_inline_module */
-
   `include "zr_params.vh"
 
   localparam integer SLICE_W = ZR_NTAPS * ZR_SMP_W;
