@@ -264,11 +264,15 @@ module zr_top_chk (
   else $error("zr_top_chk: output active while the synchronized reset is low");
 
   a_pready_wait :
-  assert property (@(posedge clk) disable iff (!rst_seen) rst_sync_n && !$past(rst_sync_n) |-> !pready)
+  assert property (@(posedge clk) disable iff (!rst_seen) rst_sync_n && !$past(
+      rst_sync_n
+  ) |-> !pready)
   else $error("zr_top_chk: PREADY high in the cycle the synchronized reset is released");
 
   a_pready_up :
-  assert property (@(posedge clk) disable iff (!rst_seen) rst_sync_n && $past(rst_sync_n) |-> pready)
+  assert property (@(posedge clk) disable iff (!rst_seen) rst_sync_n && $past(
+      rst_sync_n
+  ) |-> pready)
   else $error("zr_top_chk: PREADY low outside reset");
 
   a_first_beat :
@@ -291,7 +295,9 @@ module zr_top_chk (
   else $error("zr_top_chk: fec_idx did not step by %0d", L);
 
   a_fec_first_idx :
-  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n) $rose(fec_vld) |-> fec_idx == '0)
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_sync_n) $rose(
+      fec_vld
+  ) |-> fec_idx == '0)
   else $error("zr_top_chk: first fec_idx is %0d", fec_idx);
 
   a_fec_vld_latency :
