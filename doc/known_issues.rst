@@ -122,9 +122,12 @@ Combinational path in zr_win at 4 lanes     One window element passes from ``tr_
 Window delay in zr_upd                      The 8-cycle delay of the update-lane windows is
                                             about 47,000 flops at 52 lanes. A RAM macro behind a
                                             wrapper would be smaller.
-Timing not closed                           At 4 lanes before placement the zr_mimo tile misses
-                                            2,080 ps by 753.7 ps in its first stage and the
-                                            zr_upd tile by 235.3 ps on paths from its ports
-                                            (``make sta-mimo``, ``make sta-upd``). zr_cpr was not
+Timing not closed                           At 4 lanes before placement the zr_upd tile misses
+                                            2,080 ps by 235.3 ps on paths from its ports
+                                            (``make sta-upd``). Registering and replicating the
+                                            error and sample nets in its input stage was not
+                                            tried. The zr_mimo tile meets 2,080 ps, but its
+                                            first stage leaves 306.9 ps, 5.1 ps short of a 15 %
+                                            margin (``make sta-mimo``). zr_cpr was not
                                             synthesized. No layout was run. See doc/timing.rst.
 =========================================== ==================================================

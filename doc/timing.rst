@@ -90,7 +90,9 @@ Results
 -------
 
 Every figure below was produced at 4 lanes by the ``sta-<unit>`` target
-named in its table.
+named in its table. After the compressor tree of zr_mimo was built, only
+``sta-mimo`` was run again. The other figures come from the earlier run of
+their targets on RTL that has not changed since.
 
 zr_csr
 ~~~~~~
@@ -172,33 +174,39 @@ zr_mimo
 
 The unit at 4 lanes is far too large for one run. Its lane, zr_mimo_lane with
 ``TAPS_W`` 2688 and ``PAIR_X_W`` 1344 as zr_mimo passes them for the
-reference table, was tried first (``sta-mimo-lane``). That run did not
-finish, because ABC was still mapping about 550,000 generic gates when the
-60-minute limit ended it. The tile timed here is therefore one output
-component of a lane, zr_mimo_dot with ``FILT_PAIR`` 0 and ``IMAG`` 0 (the
-in-phase part of output X). A lane contains four of them, so a lane is near
-480,000 cells.
+reference table, was tried with the earlier grouped sums (``sta-mimo-lane``)
+and did not finish, because ABC was still mapping about 550,000 generic gates
+when the 60-minute limit ended it. It was not tried again. The tile timed
+here is therefore one output component of a lane, zr_mimo_dot with
+``FILT_PAIR`` 0 and ``IMAG`` 0 (the in-phase part of output X). A lane
+contains four of them.
 
-============================== =====================================
+============================== ================================================
 Configuration                  zr_mimo_dot tile, 4 lanes
 Target                         ``sta-mimo``
-Cells                          119,188
-Area                           14033.4 um2
-Worst setup slack              -753.7 ps (missed)
-Failing endpoints              113
-Start point                    ``dot_taps[900]``
-End point                      ``dot_group_s1[169]``
-Worst slack between registers  381.7 ps
-============================== =====================================
+Cells                          117,820
+Area                           14299.4 um2
+Flip-flops                     3,837
+Worst setup slack              306.9 ps (met)
+Failing endpoints              0
+Start point                    ``dot_xq[40]``
+End point                      ``g_level[0].g_node[70].g_reg.value_q[21]``
+Worst slack between registers  838.3 ps
+============================== ================================================
 
-The tile misses timing, with a TNS of -43,030 ps. Every failing endpoint is
-in the group register ``dot_group_s1`` at the end of the first stage. That
-stage multiplies seven complex taps by their samples (14 products of 16 by
-12 bits) and adds them in one cycle. Synthesis builds one carry-save tree
-over the partial products and ends it in a carry-propagate adder of the full
-accumulator width. On the worst path the tree takes about 1.85 ns and the
-adder about 0.45 ns. With no input delay at all the path would still miss by
-about 340 ps. The second and third stages meet timing.
+The worst path runs from a sample input through a half-product multiplier
+and its carry-propagate adder into the first register of the tree. It
+arrives 1,338 ps after the 416 ps input budget, which leaves 306.9 ps. That
+is 14.8 % of the period, 5.1 ps short of a 15 % margin. The worst path
+between registers is in the last stage, with 838.3 ps. In a lane the inputs
+of the tile come from the lane distribution register and, at 8 lanes and
+more, from the output register of zr_win, so the first stage does not need
+the whole input budget.
+
+The tile has three stages (doc/units/zr_mimo.rst). The first forms the half
+products, the second holds ten levels of 3:2 compressors, and the third two
+levels, the carry-propagate adder, rounding and saturation. The synthesis
+took 23 minutes.
 
 zr_err
 ~~~~~~

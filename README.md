@@ -25,7 +25,7 @@ everyday tests).
 | zr_fe | Conversion to Q2.9, adaptive DC removal per lane, per-beat input power |
 | zr_tr | Cubic Farrow interpolator, Gardner detector, PI loop, 8-bit coarse phase word with strobe and a rate lead, fine phase with saturation count |
 | zr_win | Overlapped window of 2L + 19 samples per component |
-| zr_mimo | 2x2 T/2-spaced 21-tap complex FIR per lane, multipliers only as wide as each tap's stored width, two tap distribution stages with the per-lane preload hold |
+| zr_mimo | 2x2 T/2-spaced 21-tap complex FIR per lane, multipliers only as wide as each tap's stored width, one pipelined carry-save tree per output component, two tap distribution stages with the per-lane preload hold |
 | zr_err | CMA and three-radius RDE error on up to eight update lanes, QPSK and 16QAM radius sets, mode ladder |
 | zr_upd | Tap register with per-tap widths, m of 1, 2, 4 or 8, step 2^-k, symmetric rounding, saturation count, leakage, freeze, preload, snapshot, 5-bit tap epoch |
 | zr_foe | Fourth-power frequency estimator (plus or minus 2 GHz), CORDIC, NCO and derotation |
@@ -81,8 +81,9 @@ the measurements (`make measure-*`) and the 52-lane lockstep
 | Lockstep of the RTL against the C model, 8 lanes, all top-level scenarios | bit-exact in every compared cycle | `make test-top-lock-*` |
 | Lockstep at 52 lanes, cold start on the convergence channel, 3,000 cycles (outside `make test`, the build takes about 7 minutes) | bit-exact, output SNR 14.8 dB after 154,000 symbols | `make lockstep-52` |
 | Output SNR after a cold start, 8 lanes, convergence channel (18 dB) | 16.8 dB (X), 17.0 dB (Y) | `make test-top-lock-cold` |
+| Mutants of the unit RTL caught by the unit tests | 28 of 30 killed, one equivalent, one waived (doc/mutants.rst) | `make mutants-all` |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
-| Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_fe, zr_tr, zr_win, zr_err, zr_foe and zr_dmap; missed by the zr_mimo tile (-753.7 ps) and the zr_upd tile (-235.3 ps); zr_cpr not run | `make sta-<unit>` (doc/timing.rst) |
+| Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_fe, zr_tr, zr_win, zr_err, zr_foe, zr_dmap and the zr_mimo tile (306.9 ps); missed by the zr_upd tile (-235.3 ps); zr_cpr not run | `make sta-<unit>` (doc/timing.rst) |
 
 The accuracy targets are measured on the C model in doc/results.rst. In this
 release the BER target is missed at every AWGN point, the convergence target
