@@ -94,7 +94,11 @@ Long strobe interval at the top level       ``top-lock-ppm-ivl`` fails and is li
                                             sampling phase. The unit tests of zr_tr cover long
                                             intervals.
 52-lane lockstep                            ``make lockstep-52`` runs 3,000 cycles of the cold
-                                            start. It is outside ``make test``.
+                                            start. It is outside ``make test``. It was not run
+                                            again after the compressor tree of zr_mimo was
+                                            built, whose model makes the 52-lane build larger
+                                            (``make lint`` at 52 lanes took 6.5 minutes and
+                                            2.4 GB).
 Long runs                                   The top-level lockstep runs are 2,000 to 10,000
                                             cycles. The convergence target is measured only on
                                             the model.
