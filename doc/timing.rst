@@ -201,7 +201,11 @@ is 14.8 % of the period, 5.1 ps short of a 15 % margin. The worst path
 between registers is in the last stage, with 838.3 ps. In a lane the inputs
 of the tile come from the lane distribution register and, at 8 lanes and
 more, from the output register of zr_win, so the first stage does not need
-the whole input budget.
+the whole input budget. A second synthesis with the ABC delay target set to
+1,352 ps (``ABC_CLOCK_PERIOD_IN_PS``, the period less the input budget and a
+15 % margin) gave the same netlist, so the margin needs a shorter first
+stage, for example half products with a carry-save output instead of their
+own adders.
 
 The tile has three stages (doc/units/zr_mimo.rst). The first forms the half
 products, the second holds ten levels of 3:2 compressors, and the third two
