@@ -159,11 +159,20 @@ Verilator C++ optimization                  The top-level testbench compiles the
                                             lock-preload and lock-snap, and UBSan reports
                                             nothing after a signed shift in zr_cpr_metric was
                                             rewritten. The original cause was not found.
-Random initial state                        With ``+verilator+rand+reset+2`` the top-level
-                                            checker fires at the first clock edge, before the
-                                            asynchronous reset has been seen, so no top-level
-                                            test runs with random initial state yet. The
-                                            lockstep itself held in such runs.
+Random initial state                        The runs listed in doc/test_plan.rst start from
+                                            random initial values on fixed seeds. Most unit
+                                            tests and the other top-level tests still start
+                                            from zero. ``rand-csr-reset`` fails and is listed
+                                            in ``dv/known_issues.txt``, because the zr_csr unit
+                                            checker fires at the first clock edge, before
+                                            reset has reached ``irq``.
+Mutant row 01                               A reset value of all ones in ``s2_ep`` of zr_err is
+                                            not caught, because err-l4 compares ``err_ep`` only
+                                            on valid beats (doc/mutants.rst). The 30 mutant
+                                            runs took 42 minutes one after another on the
+                                            shared machine, and the 28 of them in ``make test``
+                                            may push the regression past 60 minutes on two
+                                            cores. The regression time was not measured.
 Unit references                             The ``*-l4`` and ``*-l8`` unit tests compare with a
                                             reference written from the unit's chapter by the
                                             unit's designer. The ``*-model-l4`` and
@@ -193,7 +202,11 @@ Locked-bank check                           The top-level check that no ``csr_*`
                                             ``csr_upd_start``. The unit and lockstep tests
                                             compare their effect on the errors and taps.
 52-lane lockstep                            ``make lockstep-52`` runs 3,000 cycles of the cold
-                                            start. It is outside ``make test``.
+                                            start. It is outside ``make test``. It was not run
+                                            again after the compressor tree of zr_mimo was
+                                            built, whose model makes the 52-lane build larger
+                                            (``make lint`` at 52 lanes took 6.5 minutes and
+                                            2.4 GB).
 Long runs                                   The top-level lockstep runs are 2,000 to 12,500
                                             cycles. The convergence target is measured only on
                                             the model.
@@ -265,13 +278,16 @@ Implementation
 =========================================== ==================================================
 Issue                                       Detail
 =========================================== ==================================================
-Grouped sums in zr_mimo                     Each output component sums its products in six
-                                            groups, each ending in its own adder, then a 3:2
-                                            compressor and one final add. A single compressor
-                                            tree made the Verilator build too slow.
+Model size of zr_mimo                       The single compressor tree of each output component
+                                            is written node by node. Its Verilator model at 8
+                                            lanes is about 30 MB of C++, against 8.7 MB for the
+                                            earlier grouped sums, which lengthens the build of
+                                            the top-level testbench.
 Combinational path in zr_win at 4 lanes     One window element passes from ``tr_*`` to
                                             ``win_*`` without a register at 4 lanes, because a
-                                            latency of 2 is otherwise impossible there.
+                                            latency of 2 is otherwise impossible there. 4 lanes
+                                            is therefore a test configuration, and ``make pnr``
+                                            must use 8 lanes or more (doc/units/zr_win.rst).
 Window delay in zr_upd                      The 8-cycle delay of the update-lane windows is
                                             about 47,000 flops at 52 lanes. A RAM macro behind a
                                             wrapper would be smaller.
@@ -280,10 +296,13 @@ Front-end timing not rerun                  The lane gain, skew and Gram-Schmidt
                                             zr_fe is from the release before them. The
                                             Gram-Schmidt cross term forms a 17 by 16 product,
                                             rounds and saturates in one cycle.
-Timing not closed                           At 4 lanes before placement the zr_mimo tile misses
-                                            2,080 ps by 753.7 ps in its first stage and the
-                                            zr_upd tile by 235.3 ps on paths from its ports
-                                            (``make sta-mimo``, ``make sta-upd``). zr_cpr was not
+Timing not closed                           At 4 lanes before placement the zr_upd tile misses
+                                            2,080 ps by 235.3 ps on paths from its ports
+                                            (``make sta-upd``). Registering and replicating the
+                                            error and sample nets in its input stage was not
+                                            tried. The zr_mimo tile meets 2,080 ps, but its
+                                            first stage leaves 306.9 ps, 5.1 ps short of a 15 %
+                                            margin (``make sta-mimo``). zr_cpr was not
                                             synthesized. No layout was run. See doc/timing.rst.
 zr_mon outside the synthesis list           ``mon`` is not in the unit list of ``make syn-all``.
                                             Run by hand as ``make sta-mon SYN_UNITS=mon`` at 4
