@@ -12,11 +12,12 @@ echo "regress: ${#@} tests, $jobs at a time"
 printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c '
   t={}
   log=build/results/$t.log
+  start=$(date +%s)
   if timeout "${REGRESS_TIMEOUT:-1800}" make --no-print-directory "test-$t" >"$log" 2>&1 \
      && grep -q "^TEST PASS" "$log"; then
-    touch build/results/$t.pass; echo "regress: $t passed"
+    touch build/results/$t.pass; echo "regress: $t passed in $(( $(date +%s) - start )) s"
   else
-    touch build/results/$t.fail; echo "regress: $t FAILED (see $log)"
+    touch build/results/$t.fail; echo "regress: $t FAILED in $(( $(date +%s) - start )) s (see $log)"
   fi'
 
 passed=0; failed=0; xfail=0

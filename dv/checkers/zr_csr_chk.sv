@@ -80,17 +80,29 @@ module zr_csr_chk (
     end
   end
 
+  // Wait for the first reset
+  // Flops hold random values until a clock edge has met rst_n low, because
+  // rst_n may be low from time zero without a falling edge.
+  bit rst_seen = 1'b0;
+
+  initial begin
+    wait (rst_n === 1'b0);
+    @(posedge clk);
+    @(posedge clk);
+    rst_seen = 1'b1;
+  end
+
   // Outputs held in reset
   a_pready_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready)
+  assert property (@(posedge clk) (rst_seen && !rst_n) |-> !pready)
   else $error("zr_csr_chk: pready high in reset");
 
   a_irq_reset :
-  assert property (@(posedge clk) !rst_n |-> !irq)
+  assert property (@(posedge clk) (rst_seen && !rst_n) |-> !irq)
   else $error("zr_csr_chk: irq high in reset");
 
   a_sb_reset :
-  assert property (@(posedge clk) !rst_n |-> (csr_sb == '0))
+  assert property (@(posedge clk) (rst_seen && !rst_n) |-> (csr_sb == '0))
   else $error("zr_csr_chk: sideband not cleared in reset");
 
   // APB handshake
