@@ -42,13 +42,18 @@ def reset_settings(lanes):
         "r2": [p["ZR_RST_QAM_R2A"] / 16384.0, p["ZR_RST_QAM_R2B"] / 16384.0,
                p["ZR_RST_QAM_R2C"] / 16384.0],
         "thr": [p["ZR_RST_QAM_THR_LO"] / 16384.0, p["ZR_RST_QAM_THR_HI"] / 16384.0],
+        "amp_shift": p["ZR_RST_AMP_SHIFT"],
+        "amp_target": p["ZR_RST_AMP_QAM"] / 16384.0,
+        "rung_beats": p["ZR_RST_RUNG_BEATS"],
         "msel": msel,
         "step": p["ZR_RST_STEP"],
+        "start": p["ZR_RST_START_STEP"],
         "spike": p["ZR_RST_SPIKE"] / 32768.0,
         "latency": p["ZR_LAT_MIMO"] + p["ZR_LAT_ERR"] + p["ZR_LAT_UPD"] + p["ZR_LAT_DIST"],
         "foe_avg": p["ZR_RST_FOE_AVG"],
         "foe_alpha": p["ZR_RST_FOE_ALPHA"],
         "foe_delay": 29,
+        "cpr_half": p.get("ZR_CPR_WIN_HALF", 8),
         "slip_thr": p["ZR_RST_SLIP_THR"],
     }
 
@@ -59,6 +64,23 @@ def slot_lanes(lanes):
     if updates == 1:
         return [0]
     return [(2 * i * (lanes - 1) + (updates - 1)) // (2 * (updates - 1)) for i in range(updates)]
+
+
+def slots_in_sum(updates, msel):
+    """Slots that enter the gradient sum for m = 2^msel."""
+    stride = max(1, updates >> msel)
+    return np.arange(0, updates, stride)
+
+
+def wrap(value, period):
+    return (value + period / 2.0) % period - period / 2.0
+
+
+# Positions of each group of four that the phase metric scores
+CPR_SCORED = (0, 2)
+AMP_AVERAGE = 1.0 / 16.0
+AMP_LIMIT = 0.5
+AMP_DELAY = 4
 
 
 class FloatRx:
@@ -72,22 +94,29 @@ class FloatRx:
     def __init__(self, lanes, settings=None):
         self.lanes = lanes
         self.set = dict(reset_settings(lanes), **(settings or {}))
-        self.slots = slot_lanes(lanes)
+        self.slots = np.array(slot_lanes(lanes))
 
-    # 2x2 T/2 FIR with CMA, then RDE, and the SGD update
+    # 2x2 T/2 FIR with CMA, then RDE, amplitude loop, step ladder and SGD update
     def equalize(self, rx, beats):
         lanes = self.lanes
         s = self.set
+        updates = len(self.slots)
+        log_u = updates.bit_length() - 1
         taps = np.zeros((4, NTAPS), dtype=np.complex128)
         taps[0, CENTRE] = taps[3, CENTRE] = s["spike"]
         pad = np.concatenate([np.zeros((2, CENTRE), dtype=np.complex128), rx], axis=1)
         rows = 2 * np.arange(lanes)[:, None] + 2 * CENTRE - np.arange(NTAPS)[None, :]
-        stride = max(1, len(self.slots) >> s["msel"])
-        use = range(0, len(self.slots), stride)
-        lanes_used = np.array([self.slots[i] for i in use])
-        mu = 2.0 ** -(s["msel"] + s["step"])
+        used = slots_in_sum(updates, s["msel"])
         pending = collections.deque()
         events = sorted(s.get("events", []), key=lambda event: event[0])
+
+        # amplitude loop state per output, with the history its pipeline reads
+        power_mean = np.zeros(2)
+        power_history = collections.deque([np.zeros(2)] * 2, maxlen=2)
+        offset = np.zeros(2)
+        offset_history = collections.deque([np.zeros(2)] * AMP_DELAY, maxlen=AMP_DELAY)
+        self.amp_offset = np.zeros((beats, 2))
+
         z = np.zeros((2, beats * lanes), dtype=np.complex128)
         for b in range(beats):
             while pending and pending[0][0] <= b:
@@ -100,36 +129,51 @@ class FloatRx:
                     taps = np.array(value, dtype=np.complex128)
                     pending.clear()
                 elif name == "msel":
-                    stride = max(1, len(self.slots) >> value)
-                    lanes_used = np.array(self.slots[::stride])
-                    mu = 2.0 ** -(value + s["step"])
+                    used = slots_in_sum(updates, value)
+
             window = pad[:, rows + 2 * lanes * b]
             zx = window[0] @ taps[0] + window[1] @ taps[1]
             zy = window[0] @ taps[2] + window[1] @ taps[3]
             z[0, b * lanes:(b + 1) * lanes] = zx
             z[1, b * lanes:(b + 1) * lanes] = zy
 
-            # compute the blind error on the update lanes
-            error = []
-            for out in (zx, zy):
-                v = out[lanes_used]
-                power = np.abs(v) ** 2
-                if b < s["cma_beats"]:
-                    r2 = s["cma_r2"]
-                else:
-                    r2 = np.where(power < s["thr"][0], s["r2"][0],
-                                  np.where(power < s["thr"][1], s["r2"][1], s["r2"][2]))
-                error.append(v * (r2 - power))
+            # take the slot powers and the radius offset of four beats ago
+            v = np.stack([zx[self.slots], zy[self.slots]])
+            power = np.abs(v) ** 2
+            radius_offset = offset_history[0]
+            self.amp_offset[b] = radius_offset
+
+            # integrate the moment error of the amplitude loop
+            if s["amp_shift"]:
+                moment = s["amp_target"] - 2.0 * power_history[0] ** 2 + np.mean(power ** 2, axis=1)
+                offset = np.clip(offset + moment * 2.0 ** -s["amp_shift"], -AMP_LIMIT, AMP_LIMIT)
+            else:
+                offset = np.zeros(2)
+            power_mean = power_mean + (np.mean(power, axis=1) - power_mean) * AMP_AVERAGE
+            power_history.append(power_mean)
+            offset_history.append(offset)
+
+            # pick the radius and form the blind error
+            if b < s["cma_beats"]:
+                r2 = np.full(power.shape, s["cma_r2"])
+            else:
+                r2 = np.where(power < s["thr"][0], s["r2"][0],
+                              np.where(power < s["thr"][1], s["r2"][1], s["r2"][2]))
+            error = v * (r2 + radius_offset[:, None] - power)
+
+            # step from the ladder rung, scaled by 1/U whatever m is
+            rung = min(b // s["rung_beats"], 15) if s["rung_beats"] else 15
+            mu = 2.0 ** -(log_u + min(s["start"] + rung, s["step"]))
 
             # queue the update for the beat that first uses it
-            conj = np.conj(window[:, lanes_used, :])
+            conj = np.conj(window[:, self.slots[used], :])
             delta = np.empty((4, NTAPS), dtype=np.complex128)
             for f in range(4):
-                delta[f] = mu * (error[f >> 1] @ conj[f & 1])
+                delta[f] = mu * (error[f >> 1, used] @ conj[f & 1])
             pending.append((b + s["latency"], delta))
         return z
 
-    # Fourth-power frequency estimate and NCO
+    # Fourth-power frequency estimate with the gear and the NCO
     def frequency(self, z):
         lanes = self.lanes
         s = self.set
@@ -137,14 +181,15 @@ class FloatRx:
         block = 1 << s["foe_avg"]
         zb = z[:, :beats * lanes].reshape(2, beats, lanes)
         fourth = zb ** 4
-        pairs = np.arange(0, lanes - 1, 4)
-        w = fourth[:, :, pairs + 1] * np.conj(fourth[:, :, pairs])
+        w = fourth[:, :, 1:] * np.conj(fourth[:, :, :-1])
         per_beat = w.sum(axis=(0, 2))
         step = np.zeros(beats)
         freq = 0.0
-        for first in range(0, beats - block + 1, block):
-            angle = np.angle(per_beat[first:first + block].sum()) / (2.0 * math.pi) / 4.0
-            freq += (angle - freq) * 2.0 ** -s["foe_alpha"]
+        for n, first in enumerate(range(0, beats - block + 1, block)):
+            estimate = np.angle(per_beat[first:first + block].sum()) / (2.0 * math.pi) / 4.0
+            gear = min(int(math.log2(n + 1)), 15)
+            weight = 2.0 ** -min(s["foe_alpha"], gear)
+            freq = wrap(freq + wrap(estimate - freq, 0.25) * weight, 0.25)
             start = first + block - 1 + s["foe_delay"]
             if start < beats:
                 step[start:] = freq
@@ -154,44 +199,71 @@ class FloatRx:
         self.foe_step = step
         return z[:, :beats * lanes] * rot[None, :]
 
-    # Blind phase search with 32 test phases and block unwrap
+    # Blind phase search over groups of four, window in symbols across beats
     def phase(self, y, fmt=zc.QAM16):
         lanes = self.lanes
-        sub = lanes // 4
-        count = y.shape[1] // sub
+        per_beat = lanes // 4
+        count = (y.shape[1] // lanes) * per_beat
+        half = self.set["cpr_half"]
         test = np.exp(-2j * math.pi * np.arange(32) / 128.0)
-        stride = 1 if lanes <= 8 else 2
-        out = np.empty_like(y[:, :count * sub])
+        out = np.empty_like(y[:, :count * 4])
         slips = 0
         for p in range(2):
-            blocks = y[p, :count * sub].reshape(count, sub)
-            scored = blocks[:, ::stride]
+            groups = y[p, :count * 4].reshape(count, 4)
+            scored = groups[:, list(CPR_SCORED)]
             metric = np.empty((32, count))
             for t in range(32):
                 v = scored * test[t]
                 metric[t] = (self.axis_error(v.real, fmt) ** 2
                              + self.axis_error(v.imag, fmt) ** 2).sum(axis=1)
-            padded = np.pad(metric, ((0, 0), (2, 2)))
-            window = sum(padded[:, i:i + count] for i in range(5))
+
+            # sum a centred window of groups, empty past either end
+            total = np.cumsum(np.pad(metric, ((0, 0), (half + 1, half))), axis=1)
+            window = total[:, 2 * half + 1:] - total[:, :-(2 * half + 1)]
             best = np.argmin(window, axis=0)
+
+            # unwrap by the shortest step
             delta = np.diff(best)
             carry = np.where(delta >= 16, -1, np.where(delta <= -17, 1, 0))
-            step = delta + 32 * carry
-            slips += int(np.count_nonzero(2 * np.abs(step) >= self.set["slip_thr"]))
             quadrant = np.concatenate(([0], np.cumsum(carry))) % 4
             theta = 32 * quadrant + best
-            out[p] = (blocks * np.exp(-2j * math.pi * theta / 128.0)[:, None]).reshape(-1)
+            slips += self.count_slips(theta.reshape(-1, per_beat))
+            out[p] = (groups * np.exp(-2j * math.pi * theta / 128.0)[:, None]).reshape(-1)
         self.slips = slips
         return out
+
+    def count_slips(self, theta):
+        """Departures of the unwrapped phase from a slow reference, per beat."""
+        per_beat = theta.shape[1]
+        limit = self.set["slip_thr"] / 2.0
+        reference = float(theta[0, 0])
+        rate = 0.0
+        shift = 0
+        pending = None
+        slips = 0
+        for b in range(theta.shape[0]):
+            total = 0.0
+            for g in range(1 if b == 0 else 0, per_beat):
+                dev = wrap(theta[b, g] - reference - 32 * shift, 128.0)
+                if abs(dev) >= limit:
+                    slips += 1
+                    shift += 1 if dev >= 0 else -1
+                    dev += -32 if dev >= 0 else 32
+                total += dev
+            if pending is not None:
+                reference += per_beat * rate / 4096.0 + pending / 32.0
+                rate += pending
+            pending = total
+        return slips
 
     @staticmethod
     def axis_error(v, fmt):
         if fmt == zc.QPSK:
             e = v - np.where(v >= 0, 0.5625, -0.5625)
         else:
-            e = np.where(v >= 0.5, v - 0.75,
-                         np.where(v < -0.5, v + 0.75, np.mod(v, 0.5) - QAM_LEVEL))
-        return np.clip(e, -31 / 64.0, 31 / 64.0)
+            e = np.where(v >= 1.0, v - 0.75,
+                         np.where(v < -1.0, v + 0.75, np.mod(v, 0.5) - QAM_LEVEL))
+        return np.clip(e, -15 / 64.0, 15 / 64.0)
 
     @staticmethod
     def decide(y):
