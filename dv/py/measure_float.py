@@ -17,6 +17,10 @@ TARGET_DB = 0.3
 MIN_ERRORS = 100
 NOMINAL_RMS = math.sqrt(0.625)
 
+# The output SNR of the bit-accurate model is rebuilt from the LLRs, which
+# needs the fixed scale of 32 rather than the scale from the SNR estimate.
+FIXED_SETTINGS = {"DMAP_CTRL": 0x20}
+
 
 # Commit sequences replayed on the double-precision model, as in the top-level tests
 CASES = {
@@ -124,9 +128,11 @@ def main():
 
     beats = zl.lanes_beats(args.lanes, args.symbols) if args.symbols else 40000
     models = ["float"] if args.float_only else ["float", "fixed"]
-    jobs = [{"lanes": args.lanes, "channel": name, "beats": beats, "model": model}
+    jobs = [{"lanes": args.lanes, "channel": name, "beats": beats, "model": model,
+             "settings": FIXED_SETTINGS if model == "fixed" else None}
             for name in args.channels for model in models]
-    zl.log("float: %d runs of %d beats at %d lanes, reset settings" % (len(jobs), beats, args.lanes))
+    zl.log("float: %d runs of %d beats at %d lanes, reset settings, bit-accurate model with %s"
+           % (len(jobs), beats, args.lanes, zl.describe(FIXED_SETTINGS)))
     results = zl.run_all_with(run_job, jobs)
 
     # Report both models channel by channel
