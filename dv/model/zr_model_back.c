@@ -14,6 +14,7 @@
 #define BK_CORDIC_ITER 16
 #define BK_FOE_TO_FREQ 29
 #define BK_MAX_PEND 64
+#define BK_FOE_GEAR_MAX 15
 
 /* Shape of the BPS metric, as the localparams of zr_cpr */
 #ifndef BK_CPR_WIN_HALF
@@ -88,6 +89,8 @@ struct zr_back {
   int blk_alpha;
   bk_pend pend[BK_MAX_PEND];
   int npend;
+  int gear;
+  int gear_count;
 
   /* zr_cpr */
   int cpr_fmt;
@@ -246,9 +249,14 @@ static void foe_apply_due(zr_back *b, uint64_t cyc) {
   int i = 0;
   while (i < b->npend) {
     if (b->pend[i].due <= cyc) {
-      int alpha = b->pend[i].alpha;
-      int64_t add = wrap((int64_t)b->pend[i].theta * ((int64_t)1 << (16 - alpha)), 32);
-      b->foe_f = wrap(b->foe_f - asr(b->foe_f, alpha) + add, 32);
+      /* Gear shift: the first updates after a restart weigh 1, 1/2, 1/2, 1/4 ... */
+      int alpha = b->pend[i].alpha < b->gear ? b->pend[i].alpha : b->gear;
+      int64_t diff = wrap((int64_t)b->pend[i].theta * 65536 - b->foe_f, 32);
+      b->foe_f = wrap(b->foe_f + asr(diff, alpha), 32);
+      if (b->gear < BK_FOE_GEAR_MAX && ++b->gear_count == (1 << b->gear)) {
+        b->gear++;
+        b->gear_count = 0;
+      }
       b->pend[i] = b->pend[--b->npend];
     } else {
       i++;
@@ -333,6 +341,8 @@ static void foe_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *s
   if (sb->reacq) {
     b->foe_f = 0;
     b->foe_p = 0;
+    b->gear = 0;
+    b->gear_count = 0;
   } else if (sb->vld) {
     b->foe_p = (b->foe_p + lanes * step) & 0xffffff;
   }

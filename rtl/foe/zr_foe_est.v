@@ -35,6 +35,8 @@ module zr_foe_est (
   localparam integer TAG_W = ZR_FOE_ALPHA_W + 1;
   localparam integer CTL_STAGES = 9;
   localparam integer SET_W = ZR_FOE_AVG_W + ZR_FOE_ALPHA_W + 1;
+  localparam integer GEAR_MAX = (1 << ZR_FOE_ALPHA_W) - 1;
+  localparam integer GEAR_CNT_W = GEAR_MAX;
   localparam signed [POW_PROD_W:0] SQ_HALF = 32;
   localparam signed [POW_PROD_W:0] POW_HALF = 2048;
   localparam signed [POW_PROD_W:0] TERM_HALF = 128;
@@ -141,9 +143,13 @@ module zr_foe_est (
   reg [ZR_FOE_ALPHA_W-1:0] step_alpha_q;
   reg signed [FREQ_W-1:0] step_q;
   reg signed [FREQ_W-1:0] freq_q;
-  wire signed [FREQ_W-1:0] angle_wide;
   wire [ZR_FOE_ALPHA_W-1:0] cordic_alpha;
   wire cordic_en;
+  reg [ZR_FOE_ALPHA_W-1:0] gear_q;
+  reg [GEAR_CNT_W-1:0] gear_count_q;
+  wire [ZR_FOE_ALPHA_W-1:0] smooth_alpha;
+  wire signed [FREQ_W-1:0] freq_diff;
+  wire gear_last;
 
   integer s;
   genvar gs;
@@ -367,10 +373,9 @@ module zr_foe_est (
       .cordic_out_angle(cordic_angle)
   );
 
-  // align the new step with the smoothed one
+  // place the new step on the scale of the smoothed one
   assign cordic_alpha = cordic_tag[TAG_W-1:1];
   assign cordic_en = cordic_tag[0];
-  assign angle_wide = {{(FREQ_W - ANGLE_W) {cordic_angle[ANGLE_W-1]}}, cordic_angle};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,17 +388,40 @@ module zr_foe_est (
   end
 
   always @(posedge clk) begin
-    step_q <= angle_wide <<< (5'd16 - {1'b0, cordic_alpha});
+    step_q <= {cordic_angle, {(FREQ_W - ANGLE_W) {1'b0}}};
   end
 
-  // smooth the step
+  // shorten the smoothing over the first updates after a restart
+  assign smooth_alpha = (step_alpha_q < gear_q) ? step_alpha_q : gear_q;
+  assign gear_last = gear_count_q == ({{(GEAR_CNT_W - 1) {1'b0}}, 1'b1} << gear_q) - 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gear_q <= {ZR_FOE_ALPHA_W{1'b0}};
+      gear_count_q <= {GEAR_CNT_W{1'b0}};
+    end else if (est_flush) begin
+      gear_q <= {ZR_FOE_ALPHA_W{1'b0}};
+      gear_count_q <= {GEAR_CNT_W{1'b0}};
+    end else if (step_vld_q && gear_q != GEAR_MAX[ZR_FOE_ALPHA_W-1:0]) begin
+      if (gear_last) begin
+        gear_q <= gear_q + 1'b1;
+        gear_count_q <= {GEAR_CNT_W{1'b0}};
+      end else begin
+        gear_count_q <= gear_count_q + 1'b1;
+      end
+    end
+  end
+
+  // smooth the step around the circle, so that the estimate wraps like the angle
+  assign freq_diff = step_q - freq_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freq_q <= {FREQ_W{1'b0}};
     end else if (est_flush) begin
       freq_q <= {FREQ_W{1'b0}};
     end else if (step_vld_q) begin
-      freq_q <= freq_q - (freq_q >>> step_alpha_q) + step_q;
+      freq_q <= freq_q + (freq_diff >>> smooth_alpha);
     end
   end
 

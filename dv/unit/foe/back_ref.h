@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <algorithm>
 #include <deque>
 #include <vector>
 
@@ -115,6 +116,8 @@ class FoeRef {
     load_next_ = false;
     base_ = 0;
     freq_ = 0;
+    gear_ = 0;
+    gear_count_ = 0;
     count_ = 0;
     acc_re_ = acc_im_ = 0;
     pending_.clear();
@@ -171,6 +174,8 @@ class FoeRef {
     if (sb.reacq) {
       base_ = 0;
       freq_ = 0;
+      gear_ = 0;
+      gear_count_ = 0;
       // keep only the update of the reacquisition beat itself
       std::deque<Update> keep;
       for (auto &u : pending_)
@@ -182,8 +187,13 @@ class FoeRef {
         const Update u = pending_.front();
         pending_.pop_front();
         if (u.en) {
-          int64_t add = int64_t(u.theta) * (int64_t(1) << (16 - u.alpha));
-          freq_ = int32_t(int64_t(freq_) - (int64_t(freq_) >> u.alpha) + add);
+          const int alpha = std::min(u.alpha, gear_);
+          const int32_t diff = int32_t(uint32_t(u.theta) * 65536u - uint32_t(freq_));
+          freq_ = int32_t(uint32_t(freq_) + uint32_t(diff >> alpha));
+          if (gear_ < 15 && ++gear_count_ == (1 << gear_)) {
+            gear_++;
+            gear_count_ = 0;
+          }
         }
       }
     }
@@ -222,6 +232,7 @@ class FoeRef {
   bool load_next_;
   uint32_t base_;
   int32_t freq_;
+  int gear_, gear_count_;
   int count_;
   int64_t acc_re_, acc_im_;
   std::deque<Update> pending_;
