@@ -45,13 +45,13 @@ TESTS += back-model-selftest
 test-back-model-selftest: $(BMODEL_DIR)/back_selftest
 	@$(BMODEL_DIR)/back_selftest
 
-# Output SNR of zr_cpr for a few metric shapes (window half-width, step), no pass or fail
-BMODEL_SHAPES := 2_2 2_1 3_1 3_2
+# Output SNR of zr_cpr for a few metric shapes (window half-width in groups, scored positions), no pass or fail
+BMODEL_SHAPES ?= 8_5 8_f 6_5 10_5 12_5
 
 $(BMODEL_DIR)/back_measure_%: dv/model/zr_model_back.c dv/model/zr_model_back.h \
     dv/model/zr_model_types.h $(BMODEL_DIR)/zr_params_gen.h
-	@gcc $(BMODEL_CFLAGS) -DZR_BACK_SELFTEST -DBK_CPR_WIN_HALF=$(word 1,$(subst _, ,$*)) \
-	  -DBK_CPR_METRIC_STEP\(lanes\)=$(word 2,$(subst _, ,$*)) -o $@ dv/model/zr_model_back.c -lm
+	@gcc $(BMODEL_CFLAGS) -DZR_BACK_SELFTEST -DZR_CPR_WIN_HALF=$(word 1,$(subst _, ,$*)) \
+	  -DBK_CPR_METRIC_MASK=0x$(word 2,$(subst _, ,$*)) -o $@ dv/model/zr_model_back.c -lm
 
 .PHONY: back-measure
 back-measure: $(addprefix $(BMODEL_DIR)/back_measure_,$(BMODEL_SHAPES))
@@ -59,7 +59,4 @@ back-measure: $(addprefix $(BMODEL_DIR)/back_measure_,$(BMODEL_SHAPES))
 	  for lanes in 8 52; do for lw in 0 500e3; do \
 	    $(BMODEL_DIR)/back_measure_$$shape --measure $$lanes 18 $$lw 0 0 4 4 $$((2000000 / lanes / 8)); \
 	  done; done; \
-	done
-	@for args in "4 4" "5 6"; do \
-	  $(BMODEL_DIR)/back_measure_2_2 --measure 52 18 500e3 1e9 1 $$args 24000; \
 	done

@@ -16,13 +16,17 @@
 #define BK_MAX_PEND 64
 #define BK_FOE_GEAR_MAX 15
 
-/* Shape of the BPS metric, as the localparams of zr_cpr */
-#ifndef BK_CPR_WIN_HALF
-#define BK_CPR_WIN_HALF 2
+/* Shape of the BPS metric and slip reference, as the localparams of zr_cpr */
+#define BK_GROUP 4
+#define BK_GROUPS (ZR_MAX_LANES / BK_GROUP)
+#define BK_CPR_RING 64
+#ifndef BK_CPR_METRIC_MASK
+#define BK_CPR_METRIC_MASK 0x5
 #endif
-#ifndef BK_CPR_METRIC_STEP
-#define BK_CPR_METRIC_STEP(lanes) ((lanes) <= 8 ? 1 : 2)
+#ifndef BK_CPR_REF_SHIFT
+#define BK_CPR_REF_SHIFT 4
 #endif
+#define BK_CPR_AHEAD(lanes) (ZR_LAT_CPR_L(lanes) - 9)
 
 typedef struct {
   int v[2][2][ZR_MAX_LANES];
@@ -50,20 +54,21 @@ typedef struct {
   int alpha;
 } bk_pend;
 
-/* A beat held by zr_cpr until the next one completes its window */
+/* A beat held by zr_cpr until the beats after it complete its windows */
 typedef struct {
   bk_beat beat;
   int fmt[ZR_MAX_LANES];
   int en[ZR_MAX_LANES];
   int thr;
   uint64_t count;
-  int64_t metric[2][BK_SUBS][BK_PHASES];
+  int metric[2][BK_GROUPS][BK_PHASES];
 } bk_cpr_beat;
 
 typedef struct {
   int q;
   int tp;
   int first;
+  int ref;
 } bk_unwrap;
 
 struct zr_back {
@@ -97,8 +102,7 @@ struct zr_back {
   int cpr_en;
   int cpr_thr;
   int cpr_load_next;
-  bk_cpr_beat cpr_prev;
-  bk_cpr_beat cpr_held;
+  bk_cpr_beat cpr_ring[BK_CPR_RING];
   bk_unwrap unwrap[2];
   uint64_t cpr_count;
   uint64_t slip_idx;
@@ -348,41 +352,45 @@ static void foe_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *s
   }
 }
 
-/* zr_cpr: distance of one axis to its nearest level, 6 fraction bits */
-static int64_t axis_error(int64_t v, int fmt) {
+/* zr_cpr: distance of one axis to its nearest level, 5 fraction bits */
+static int axis_error(int64_t v, int fmt) {
   int64_t e;
   if (fmt == ZR_FMT_16QAM) {
-    if (v >= 64)
-      e = v - 48;
-    else if (v < -64)
-      e = v + 48;
+    if (v >= 32)
+      e = v - 24;
+    else if (v < -32)
+      e = v + 24;
     else
-      e = (v & 31) - 16;
+      e = (v & 15) - 8;
   } else {
-    e = v >= 0 ? v - 36 : v + 36;
+    e = v >= 0 ? v - 18 : v + 18;
   }
-  return e > 31 ? 31 : e < -31 ? -31 : e;
+  return (int)(e > 15 ? 15 : e < -15 ? -15 : e);
 }
 
-/* zr_cpr: per-sub-block metric D_t of a beat */
+/* zr_cpr: squared distance of one symbol at test phase t */
+static int cpr_distance(int a, int b, int fmt, int t) {
+  int64_t ar = sat(asr((int64_t)a + 8, 4), 8), br = sat(asr((int64_t)b + 8, 4), 8);
+  int64_t u = asr(ar * tab_ct[t] + br * tab_st[t] + 64, 7);
+  int64_t v = asr(br * tab_ct[t] - ar * tab_st[t] + 64, 7);
+  int eu = axis_error(u, fmt), ev = axis_error(v, fmt);
+  return eu * eu + ev * ev;
+}
+
+/* zr_cpr: metric D_t of every group of a beat */
 static void cpr_metric(zr_back *b, bk_cpr_beat *cb) {
-  int quarter = b->lanes / 4, pol, n, t, pos;
+  int groups = b->lanes / BK_GROUP, pol, g, t, pos;
   memset(cb->metric, 0, sizeof(cb->metric));
   if (!cb->beat.sb.vld) return;
-  for (pol = 0; pol < 2; pol++) {
-    for (n = 0; n < BK_SUBS; n++) {
-      for (pos = 0; pos < quarter; pos += BK_CPR_METRIC_STEP(b->lanes)) {
-        int j = n * quarter + pos;
-        int64_t a = cb->beat.v[pol][0][j], bb = cb->beat.v[pol][1][j];
-        for (t = 0; t < BK_PHASES; t++) {
-          int64_t u = asr(a * tab_ct[t] + bb * tab_st[t] + 512, 10);
-          int64_t v = asr(bb * tab_ct[t] - a * tab_st[t] + 512, 10);
-          int64_t eu = axis_error(u, cb->fmt[j]), ev = axis_error(v, cb->fmt[j]);
-          cb->metric[pol][n][t] += eu * eu + ev * ev;
-        }
+  for (pol = 0; pol < 2; pol++)
+    for (g = 0; g < groups; g++)
+      for (pos = 0; pos < BK_GROUP; pos++) {
+        int j = g * BK_GROUP + pos;
+        if (!((BK_CPR_METRIC_MASK >> pos) & 1)) continue;
+        for (t = 0; t < BK_PHASES; t++)
+          cb->metric[pol][g][t] +=
+              cpr_distance(cb->beat.v[pol][0][j], cb->beat.v[pol][1][j], cb->fmt[j], t);
       }
-    }
-  }
 }
 
 /* zr_cpr: take a beat from foe_* with its settings and metric */
@@ -411,75 +419,97 @@ static void cpr_accept(zr_back *b, const bk_beat *in, const zr_back_cfg *cfg, bk
   cpr_metric(b, cb);
 }
 
-/* zr_cpr: estimate, unwrap and correct the held beat, now that its window is complete */
-static void cpr_finish(zr_back *b, bk_cpr_beat *next, bk_cpr_port *out) {
-  const bk_cpr_beat *cb = &b->cpr_held;
-  int quarter = b->lanes / 4, pol, n, t, j, slips = 0, last_slip = -1;
-  int theta[2][BK_SUBS];
+/* Wrap to 7 bits, the unwrapped phase in 1/128 turn */
+static int wrap7(int v) { return (int)wrap(v, 7); }
+
+/*
+ * zr_cpr: estimate, unwrap and correct beat c - ahead, whose window ends in
+ * the beat that arrived in cycle c
+ */
+static void cpr_finish(zr_back *b, uint64_t c, bk_cpr_port *out) {
+  int groups = b->lanes / BK_GROUP, ahead = BK_CPR_AHEAD(b->lanes), half = ZR_CPR_WIN_HALF;
+  int pol, g, t, j, w, slips = 0, last_slip = -1;
+  int64_t mid = (int64_t)c - ahead;
+  const bk_cpr_beat *cb = &b->cpr_ring[(uint64_t)mid & (BK_CPR_RING - 1)];
+  int theta[2][BK_GROUPS];
 
   out->beat.sb = cb->beat.sb;
   memset(theta, 0, sizeof(theta));
 
   /* Restart the unwrap on a reacquisition */
-  if (cb->beat.sb.reacq) {
+  if (cb->beat.sb.reacq)
+    for (pol = 0; pol < 2; pol++) b->unwrap[pol].first = 1;
+
+  if (mid >= 0 && cb->beat.sb.vld) {
     for (pol = 0; pol < 2; pol++) {
-      b->unwrap[pol].q = 0;
-      b->unwrap[pol].tp = 0;
-      b->unwrap[pol].first = 1;
-    }
-  }
+      bk_unwrap *uw = &b->unwrap[pol];
+      int best[BK_GROUPS], shift = 0, resid = 0, ref = uw->ref;
 
-  if (cb->beat.sb.vld) {
-    for (n = 0; n < BK_SUBS; n++) {
-      for (pol = 0; pol < 2; pol++) {
-        int64_t(*seq[3])[BK_PHASES] = {b->cpr_prev.metric[pol], b->cpr_held.metric[pol],
-                                       next->metric[pol]};
-        bk_unwrap *uw = &b->unwrap[pol];
-        int64_t best = -1;
-        int best_t = 0, g;
-
-        /* Sum the window and take the smallest phase with the smallest metric */
+      /* Sum the window and take the smallest phase with the smallest metric */
+      for (g = 0; g < groups; g++) {
+        int64_t bestm = -1;
+        best[g] = 0;
         for (t = 0; t < BK_PHASES; t++) {
           int64_t m = 0;
-          for (g = n + BK_SUBS - BK_CPR_WIN_HALF; g <= n + BK_SUBS + BK_CPR_WIN_HALF; g++)
-            m += seq[g / BK_SUBS][g % BK_SUBS][t];
-          if (best < 0 || m < best) {
-            best = m;
-            best_t = t;
+          for (w = -half; w <= half; w++) {
+            int64_t gg = mid * groups + g + w, beat = gg >= 0 ? gg / groups : -1;
+            if (beat < 0) continue;
+            m += b->cpr_ring[(uint64_t)beat & (BK_CPR_RING - 1)].metric[pol][gg % groups][t];
+          }
+          if (bestm < 0 || m < bestm) {
+            bestm = m;
+            best[g] = t;
           }
         }
+      }
 
-        /* Unwrap against the previous sub-block */
+      /* Unwrap against the previous group, and start the reference on the first one */
+      for (g = 0; g < groups; g++) {
+        int d, rint;
         if (uw->first) {
           uw->q = 0;
+          uw->tp = best[g];
           uw->first = 0;
-        } else {
-          int delta = best_t - uw->tp;
-          int carry = delta >= 16 ? -1 : delta <= -17 ? 1 : 0;
-          int stepv = delta + 32 * carry;
-          uw->q = (uw->q + carry) & 3;
-          if (2 * abs(stepv) >= cb->thr) {
-            slips++;
-            last_slip = n;
-          }
+          theta[pol][g] = best[g];
+          ref = best[g] << BK_CPR_REF_SHIFT;
+          continue;
         }
-        uw->tp = best_t;
-        theta[pol][n] = 32 * uw->q + best_t;
+        {
+          int delta = best[g] - uw->tp;
+          int carry = delta >= 16 ? -1 : delta <= -17 ? 1 : 0;
+          uw->q = (uw->q + carry) & 3;
+        }
+        uw->tp = best[g];
+        theta[pol][g] = 32 * uw->q + best[g];
+
+        /* Compare with the slow reference, moved a quarter turn per slip */
+        rint = ((ref + (1 << (BK_CPR_REF_SHIFT - 1))) >> BK_CPR_REF_SHIFT) & 127;
+        d = wrap7(theta[pol][g] - rint - 32 * shift);
+        if (2 * abs(d) >= cb->thr) {
+          int dir = d < 0 ? -1 : 1;
+          shift = (shift + dir) & 3;
+          d = wrap7(d - 32 * dir);
+          slips++;
+          last_slip = g > last_slip ? g : last_slip;
+        }
+        resid += d;
       }
+      uw->ref = (int)(((int64_t)ref + ((int64_t)shift << (BK_CPR_REF_SHIFT + 5)) + resid) &
+                      ((128 << BK_CPR_REF_SHIFT) - 1));
     }
   }
 
-  /* Rotate every lane by the unwrapped phase of its sub-block */
+  /* Rotate every lane by the unwrapped phase of its group */
   for (pol = 0; pol < 2; pol++) {
     for (j = 0; j < b->lanes; j++) {
-      int k = cb->en[j] ? 8 * theta[pol][j / quarter] : 0;
+      int k = cb->en[j] ? 8 * theta[pol][j / BK_GROUP] : 0;
       derotate(cb->beat.v[pol][0][j], cb->beat.v[pol][1][j], k, &out->beat.v[pol][0][j],
                &out->beat.v[pol][1][j]);
     }
   }
 
   if (last_slip >= 0)
-    b->slip_idx = (uint64_t)b->lanes * cb->count + (uint64_t)(last_slip * quarter);
+    b->slip_idx = (uint64_t)b->lanes * cb->count + (uint64_t)(last_slip * BK_GROUP);
   out->slip_cnt = slips;
   out->slip_idx = b->slip_idx;
 }
@@ -539,7 +569,6 @@ static void dmap_step(zr_back *b, const bk_beat *in, const zr_back_cfg *cfg, bk_
 void zr_back_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *sb,
                   const zr_back_cfg *cfg, zr_back_out *out) {
   uint64_t c = b->cyc;
-  bk_cpr_beat next;
   const bk_fec_port *fec;
   const bk_cpr_port *cpr;
 
@@ -547,10 +576,8 @@ void zr_back_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *sb,
   foe_step(b, z, sb, cfg, &b->foe_port[(c + ZR_LAT_FOE) & BK_RING_MASK]);
 
   /* zr_cpr takes the beat on foe_* and finishes the one before it */
-  cpr_accept(b, &b->foe_port[c & BK_RING_MASK], cfg, &next);
-  cpr_finish(b, &next, &b->cpr_port[(c - 1 + ZR_LAT_CPR) & BK_RING_MASK]);
-  b->cpr_prev = b->cpr_held;
-  b->cpr_held = next;
+  cpr_accept(b, &b->foe_port[c & BK_RING_MASK], cfg, &b->cpr_ring[c & (BK_CPR_RING - 1)]);
+  cpr_finish(b, c, &b->cpr_port[(c + 9) & BK_RING_MASK]);
 
   /* zr_dmap takes the beat on cpr_* */
   dmap_step(b, &b->cpr_port[c & BK_RING_MASK].beat, cfg, &b->fec_port[(c + ZR_LAT_DMAP) & BK_RING_MASK]);
@@ -892,7 +919,7 @@ static void test_llr(void) {
 /* A commit marker leaves zr_dmap after the three unit latencies */
 static void test_latency(int lanes) {
   bench *t = bench_new(lanes, ZR_FMT_16QAM, 0.0);
-  int c, seen = -1, rise = -1, lat = ZR_LAT_FOE + ZR_LAT_CPR + ZR_LAT_DMAP;
+  int c, seen = -1, rise = -1, lat = ZR_LAT_FOE + ZR_LAT_CPR_L(lanes) + ZR_LAT_DMAP;
   char what[96];
   for (c = 0; c < 40; c++) {
     if (c == 5)
@@ -934,7 +961,7 @@ static void test_clean(int lanes, int fmt, double foffset_hz, int gaps, int sett
     } else {
       bench_beat(t, vld, NULL);
     }
-    valid += vld && c + ZR_LAT_FOE + ZR_LAT_CPR + ZR_LAT_DMAP <= beats;
+    valid += vld && c + ZR_LAT_FOE + ZR_LAT_CPR_L(lanes) + ZR_LAT_DMAP <= beats;
     if (c == warm) t->check_from = t->nsym;
     if (c > warm) {
       freq_sum += st_signed16(t->out.foe_freq);
@@ -1022,17 +1049,17 @@ static void test_slips(int lanes) {
       bench_beat(t, 1, NULL);
     }
     if (c > 20 && c < 100) quiet += t->out.slip_cnt;
-    if (c + 1 >= 100 + ZR_LAT_FOE + ZR_LAT_CPR) {
-      if (t->out.slip_cnt != 8) bad++;
+    if (c + 1 >= 100 + ZR_LAT_FOE + ZR_LAT_CPR_L(lanes)) {
+      if (t->out.slip_cnt != lanes / 2) bad++;
       if (last && t->out.slip_idx != last + (uint64_t)lanes) bad++;
-      if (t->out.slip_idx % (uint64_t)lanes != (uint64_t)(3 * lanes / 4)) bad++;
+      if (t->out.slip_idx % (uint64_t)lanes != (uint64_t)(lanes - BK_GROUP)) bad++;
       last = t->out.slip_idx;
       counted++;
     }
   }
   printf("back-selftest: slip threshold 0 at %d lanes: %d beats, %d bad, %d slips before\n", lanes,
          counted, bad, quiet);
-  st_check(bad == 0 && quiet == 0, "threshold 0 counts 8 slips per beat at the last sub-block");
+  st_check(bad == 0 && quiet == 0, "threshold 0 counts a slip in every group, the index at the last");
   bench_free(t);
 }
 
@@ -1079,7 +1106,7 @@ static void measure(int lanes, double snr_db, double linewidth_hz, double foffse
   bench *t = bench_new(lanes, ZR_FMT_16QAM, foffset_hz);
   double pn[2], step = sqrt(2.0 * BK_PI * linewidth_hz / 25e9), sig = 0.0, err = 0.0;
   double freq_sum = 0.0, freq_sq = 0.0;
-  long turns = 0, count = 0;
+  long turns = 0, count = 0, slips = 0;
   int quadrant[2] = {-1, -1}, c, pol, j, r;
 
   t->noise = sqrt(0.625 * 512.0 * 512.0 / pow(10.0, snr_db / 10.0) / 2.0);
@@ -1089,7 +1116,7 @@ static void measure(int lanes, double snr_db, double linewidth_hz, double foffse
   pn[0] = t->phase[0];
   pn[1] = t->phase[1];
   for (c = 0; c < beats; c++) {
-    int64_t src = (int64_t)c - ZR_LAT_FOE - 1;
+    int64_t src = (int64_t)c - ZR_LAT_FOE - BK_CPR_AHEAD(lanes);
     const bk_cpr_port *o;
 
     /* Walk the laser phase once per beat */
@@ -1104,7 +1131,7 @@ static void measure(int lanes, double snr_db, double linewidth_hz, double foffse
     if (src < beats / 3) continue;
 
     /* Score the beat that zr_cpr finished in this cycle */
-    o = &t->b->cpr_port[(t->b->cyc - 2 + ZR_LAT_CPR) & BK_RING_MASK];
+    o = &t->b->cpr_port[(t->b->cyc + 8) & BK_RING_MASK];
     for (pol = 0; pol < 2; pol++) {
       double e4[4] = {0.0, 0.0, 0.0, 0.0}, s4 = 0.0;
       int best = 0;
@@ -1126,14 +1153,16 @@ static void measure(int lanes, double snr_db, double linewidth_hz, double foffse
       sig += s4;
       err += e4[best];
     }
+    slips += o->slip_cnt;
     freq_sum += st_signed16(t->out.foe_freq);
     freq_sq += (double)st_signed16(t->out.foe_freq) * st_signed16(t->out.foe_freq);
     count++;
   }
-  printf("back-measure: %d lanes, window %d, step %d, %.1f dB, %.0f kHz, %.2f GHz, foe_en %d "
-         "avg %d alpha %d: output SNR %.2f dB, %ld turns in %ld symbols, foe_freq %.1f rms %.1f\n",
-         lanes, BK_CPR_WIN_HALF, BK_CPR_METRIC_STEP(lanes), snr_db, linewidth_hz / 1e3, foffset_hz / 1e9,
-         foe_en, avg, alpha, 10.0 * log10(sig / err), turns, count * lanes,
+  printf("back-measure: %d lanes, window %d groups, mask 0x%x, %.1f dB, %.0f kHz, %.2f GHz, "
+         "foe_en %d avg %d alpha %d: output SNR %.2f dB, %ld turns, %ld slips in %ld symbols, "
+         "foe_freq %.1f rms %.1f\n",
+         lanes, 2 * ZR_CPR_WIN_HALF + 1, BK_CPR_METRIC_MASK, snr_db, linewidth_hz / 1e3,
+         foffset_hz / 1e9, foe_en, avg, alpha, 10.0 * log10(sig / err), turns, slips, count * lanes,
          freq_sum / count, sqrt(freq_sq / count - (freq_sum / count) * (freq_sum / count)));
   bench_free(t);
 }
@@ -1148,8 +1177,8 @@ int main(int argc, char **argv) {
     return 0;
   }
 
-  printf("back-selftest: latencies foe %d, cpr %d, dmap %d\n", ZR_LAT_FOE, ZR_LAT_CPR,
-         ZR_LAT_DMAP);
+  printf("back-selftest: latencies foe %d, cpr %d at 4 lanes, %d at 8 and %d at 52, dmap %d\n",
+         ZR_LAT_FOE, ZR_LAT_CPR_L(4), ZR_LAT_CPR_L(8), ZR_LAT_CPR_L(52), ZR_LAT_DMAP);
   test_tables();
   test_cordic();
   test_llr();

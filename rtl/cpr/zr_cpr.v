@@ -23,30 +23,34 @@ module zr_cpr (
   `include "zr_params.vh"
   `include "zr_cfg.vh"
 
-  // Window and metric subset, provisional until their SNR penalty has been measured
-  localparam integer CPR_WIN_HALF = 2;
-  localparam integer CPR_METRIC_STEP = (ZR_LANES <= 8) ? 1 : 2;
+  // Window of 2 CPR_WIN_HALF + 1 groups of 4 symbols, and the positions scored in each group
+  localparam integer CPR_GROUP = 4;
+  localparam integer CPR_WIN_HALF = ZR_CPR_WIN_HALF;
+  localparam [CPR_GROUP-1:0] CPR_METRIC_MASK = 4'b0101;
+  localparam integer CPR_REF_SHIFT = 4;
 
   localparam integer SYM_BUS_W = ZR_LANES * ZR_SMP_W;
   localparam integer POLS = 2;
-  localparam integer SUBS = 4;
-  localparam integer SUB_LANES = ZR_LANES / SUBS;
-  localparam integer SUB_MSYMS = (SUB_LANES + CPR_METRIC_STEP - 1) / CPR_METRIC_STEP;
-  localparam integer MSYMS = SUBS * SUB_MSYMS;
+  localparam integer GROUPS = ZR_LANES / CPR_GROUP;
+  localparam integer AHEAD = ZR_LAT_CPR - 9;
+  localparam integer SCORED = {31'd0, CPR_METRIC_MASK[0]} + {31'd0, CPR_METRIC_MASK[1]}
+      + {31'd0, CPR_METRIC_MASK[2]} + {31'd0, CPR_METRIC_MASK[3]};
+  localparam integer MSYMS = GROUPS * SCORED;
   localparam integer TESTS = 32;
   localparam integer TEST_W = 5;
   localparam integer THETA_W = 7;
-  localparam integer DIST_W = 11;
+  localparam integer DIST_W = 9;
   localparam integer ADDR_W = 10;
   localparam integer COEF_W = 16;
-  localparam integer COUNT_W = 4;
-  localparam integer SUB_W = 2;
-  localparam integer UNWRAP_STAGE = 6;
-  localparam integer ROTATE_STAGE = 7;
+  localparam integer COUNT_W = 8;
+  localparam integer GROUP_W = 4;
+  localparam integer SEARCH_STAGE = 2;
+  localparam integer UNWRAP_STAGE = AHEAD + 5;
+  localparam integer ROTATE_STAGE = AHEAD + 7;
   localparam integer OFFSET_W = 8;
   localparam signed [COEF_W-1:0] COEF_ONE = 16384;
   localparam [ZR_IDX_W-1:0] BEAT_SYMS = {{(ZR_IDX_W - 32) {1'b0}}, ZR_LANES};
-  localparam [OFFSET_W-1:0] SUB_SYMS = SUB_LANES[OFFSET_W-1:0];
+  localparam [OFFSET_W-1:0] GROUP_SYMS = CPR_GROUP[OFFSET_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -83,25 +87,48 @@ module zr_cpr (
   wire [SYM_BUS_W-1:0] in_data[0:2*POLS-1];
   wire [SYM_BUS_W-1:0] out_data[0:2*POLS-1];
 
-  wire [POLS*SUBS*TEST_W-1:0] phase;
-  wire [POLS*SUBS*THETA_W-1:0] theta;
+  wire [POLS*GROUPS*TEST_W-1:0] phase;
+  wire [POLS*GROUPS*THETA_W-1:0] theta;
+  reg [THETA_W-1:0] theta_q[0:POLS*GROUPS-1];
   wire [COUNT_W-1:0] slip_cnt;
-  wire [SUB_W-1:0] slip_sub;
-  reg signed [COEF_W-1:0] sub_cos_q[0:POLS*SUBS-1];
-  reg signed [COEF_W-1:0] sub_sin_q[0:POLS*SUBS-1];
+  wire [GROUP_W-1:0] slip_group;
+  reg signed [COEF_W-1:0] group_cos_q[0:POLS*GROUPS-1];
+  reg signed [COEF_W-1:0] group_sin_q[0:POLS*GROUPS-1];
 
   reg [ZR_IDX_W-1:0] base_q;
   reg [ZR_IDX_W-1:0] slip_base_q;
   reg [COUNT_W-1:0] slip_cnt_q;
-  reg [SUB_W-1:0] slip_sub_q;
-  reg [ZR_IDX_W-1:0] slip_idx8_q;
-  reg [COUNT_W-1:0] slip_cnt8_q;
+  reg [GROUP_W-1:0] slip_group_q;
+  reg [ZR_IDX_W-1:0] slip_idx2_q;
+  reg [COUNT_W-1:0] slip_cnt2_q;
+  reg [ZR_IDX_W-1:0] slip_idx3_q;
+  reg [COUNT_W-1:0] slip_cnt3_q;
   reg [COUNT_W-1:0] slip_cnt_out_q;
   reg [ZR_IDX_W-1:0] slip_idx_out_q;
-  wire [OFFSET_W-1:0] sub_offset;
+  wire [OFFSET_W-1:0] group_offset;
 
   integer j;
   integer stage;
+
+  // lane within its group of the n-th scored symbol
+  function automatic integer scored_position;
+    input integer index;
+    integer position;
+    integer seen;
+    begin
+      scored_position = 0;
+      seen = 0;
+      for (position = 0; position < CPR_GROUP; position = position + 1) begin
+        if (CPR_METRIC_MASK[position]) begin
+          if (seen == index) begin
+            scored_position = position;
+          end
+          seen = seen + 1;
+        end
+      end
+    end
+  endfunction
+
   integer part;
   genvar gp;
   genvar gm;
@@ -158,7 +185,7 @@ module zr_cpr (
       wire [MSYMS*TESTS*DIST_W-1:0] distance;
 
       for (gm = 0; gm < MSYMS; gm = gm + 1) begin : g_msym
-        localparam integer LANE = (gm / SUB_MSYMS) * SUB_LANES + (gm % SUB_MSYMS) * CPR_METRIC_STEP;
+        localparam integer LANE = (gm / SCORED) * CPR_GROUP + scored_position(gm % SCORED);
         assign metric_re[gm*ZR_SMP_W+:ZR_SMP_W] = in_data[2*gp][LANE*ZR_SMP_W+:ZR_SMP_W];
         assign metric_im[gm*ZR_SMP_W+:ZR_SMP_W] = in_data[2*gp+1][LANE*ZR_SMP_W+:ZR_SMP_W];
         assign metric_fmt[gm] = lane_fmt[LANE];
@@ -175,46 +202,55 @@ module zr_cpr (
       );
 
       zr_cpr_search #(
-          .SUB_MSYMS(SUB_MSYMS),
-          .WIN_HALF (CPR_WIN_HALF)
+          .GROUPS  (GROUPS),
+          .SCORED  (SCORED),
+          .AHEAD   (AHEAD),
+          .WIN_HALF(CPR_WIN_HALF)
       ) u_search (
           .clk         (clk),
           .rst_n       (rst_n),
           .search_dist (distance),
-          .search_vld  (sb_q[1][ZR_SB_VLD]),
-          .search_phase(phase[gp*SUBS*TEST_W+:SUBS*TEST_W])
+          .search_vld  (sb_q[SEARCH_STAGE-1][ZR_SB_VLD]),
+          .search_phase(phase[gp*GROUPS*TEST_W+:GROUPS*TEST_W])
       );
     end
   endgenerate
 
-  // unwrap across sub-blocks and count slips
-  zr_cpr_unwrap u_unwrap (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .unwrap_phase   (phase),
-      .unwrap_vld     (sb_q[UNWRAP_STAGE-1][ZR_SB_VLD]),
-      .unwrap_reacq   (sb_q[UNWRAP_STAGE-1][ZR_SB_REACQ]),
-      .unwrap_thr     (thr_q[UNWRAP_STAGE-1]),
-      .unwrap_theta   (theta),
-      .unwrap_slip_cnt(slip_cnt),
-      .unwrap_slip_sub(slip_sub)
+  // unwrap across groups and count slips
+  zr_cpr_unwrap #(
+      .GROUPS   (GROUPS),
+      .REF_SHIFT(CPR_REF_SHIFT)
+  ) u_unwrap (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .unwrap_phase     (phase),
+      .unwrap_vld       (sb_q[UNWRAP_STAGE-1][ZR_SB_VLD]),
+      .unwrap_reacq     (sb_q[UNWRAP_STAGE-1][ZR_SB_REACQ]),
+      .unwrap_thr       (thr_q[UNWRAP_STAGE-1]),
+      .unwrap_theta     (theta),
+      .unwrap_slip_cnt  (slip_cnt),
+      .unwrap_slip_group(slip_group)
   );
 
-  // look up the correction of each sub-block
+  // look up the correction of each group
   generate
-    for (gk = 0; gk < POLS * SUBS; gk = gk + 1) begin : g_sub
+    for (gk = 0; gk < POLS * GROUPS; gk = gk + 1) begin : g_group
       wire signed [COEF_W-1:0] table_cos;
       wire signed [COEF_W-1:0] table_sin;
 
+      always @(posedge clk) begin
+        theta_q[gk] <= theta[gk*THETA_W+:THETA_W];
+      end
+
       zr_sincos u_sincos (
-          .sincos_phase({theta[gk*THETA_W+:THETA_W], {(ADDR_W - THETA_W) {1'b0}}}),
+          .sincos_phase({theta_q[gk], {(ADDR_W - THETA_W) {1'b0}}}),
           .sincos_cos  (table_cos),
           .sincos_sin  (table_sin)
       );
 
       always @(posedge clk) begin
-        sub_cos_q[gk] <= table_cos;
-        sub_sin_q[gk] <= table_sin;
+        group_cos_q[gk] <= table_cos;
+        group_sin_q[gk] <= table_sin;
       end
     end
   endgenerate
@@ -225,8 +261,8 @@ module zr_cpr (
       for (gj = 0; gj < ZR_LANES; gj = gj + 1) begin : g_lane
         wire signed [COEF_W-1:0] lane_cos;
         wire signed [COEF_W-1:0] lane_sin;
-        assign lane_cos = en_q[ROTATE_STAGE-1][gj] ? sub_cos_q[gp*SUBS+gj/SUB_LANES] : COEF_ONE;
-        assign lane_sin = en_q[ROTATE_STAGE-1][gj] ? sub_sin_q[gp*SUBS+gj/SUB_LANES]
+        assign lane_cos = en_q[ROTATE_STAGE-1][gj] ? group_cos_q[gp*GROUPS+gj/CPR_GROUP] : COEF_ONE;
+        assign lane_sin = en_q[ROTATE_STAGE-1][gj] ? group_sin_q[gp*GROUPS+gj/CPR_GROUP]
             : {COEF_W{1'b0}};
 
         zr_derot u_derot (
@@ -288,16 +324,18 @@ module zr_cpr (
   assign cpr_sb = sb_q[ZR_LAT_CPR-1];
 
   // index the last slip of the beat
-  assign sub_offset = SUB_SYMS * {{(OFFSET_W - SUB_W) {1'b0}}, slip_sub_q};
+  assign group_offset = GROUP_SYMS * {{(OFFSET_W - GROUP_W) {1'b0}}, slip_group_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_q <= {ZR_IDX_W{1'b0}};
       slip_base_q <= {ZR_IDX_W{1'b0}};
       slip_cnt_q <= {COUNT_W{1'b0}};
-      slip_sub_q <= {SUB_W{1'b0}};
-      slip_idx8_q <= {ZR_IDX_W{1'b0}};
-      slip_cnt8_q <= {COUNT_W{1'b0}};
+      slip_group_q <= {GROUP_W{1'b0}};
+      slip_idx2_q <= {ZR_IDX_W{1'b0}};
+      slip_cnt2_q <= {COUNT_W{1'b0}};
+      slip_idx3_q <= {ZR_IDX_W{1'b0}};
+      slip_cnt3_q <= {COUNT_W{1'b0}};
       slip_cnt_out_q <= {COUNT_W{1'b0}};
       slip_idx_out_q <= {ZR_IDX_W{1'b0}};
     end else begin
@@ -306,17 +344,19 @@ module zr_cpr (
       end
       slip_base_q <= base_q;
       slip_cnt_q <= slip_cnt;
-      slip_sub_q <= slip_sub;
-      slip_cnt8_q <= slip_cnt_q;
-      slip_idx8_q <= slip_base_q + {{(ZR_IDX_W - OFFSET_W) {1'b0}}, sub_offset};
-      slip_cnt_out_q <= slip_cnt8_q;
-      if (slip_cnt8_q != {COUNT_W{1'b0}}) begin
-        slip_idx_out_q <= slip_idx8_q;
+      slip_group_q <= slip_group;
+      slip_cnt2_q <= slip_cnt_q;
+      slip_idx2_q <= slip_base_q + {{(ZR_IDX_W - OFFSET_W) {1'b0}}, group_offset};
+      slip_cnt3_q <= slip_cnt2_q;
+      slip_idx3_q <= slip_idx2_q;
+      slip_cnt_out_q <= slip_cnt3_q;
+      if (slip_cnt3_q != {COUNT_W{1'b0}}) begin
+        slip_idx_out_q <= slip_idx3_q;
       end
     end
   end
 
-  assign cpr_slip_cnt = {{(8 - COUNT_W) {1'b0}}, slip_cnt_out_q};
+  assign cpr_slip_cnt = slip_cnt_out_q;
   assign cpr_slip_idx = slip_idx_out_q;
 
 endmodule

@@ -1,7 +1,7 @@
 // Blind phase search distances
 
 module zr_cpr_metric #(
-    parameter integer MSYMS = 28
+    parameter integer MSYMS = 2
 ) (
     clk,
     metric_re,
@@ -14,23 +14,29 @@ module zr_cpr_metric #(
   `include "zr_cfg.vh"
 
   localparam integer TESTS = 32;
-  localparam integer DIST_W = 11;
+  localparam integer COEFS = TESTS + 1;
+  localparam integer DIST_W = 9;
   localparam integer ADDR_W = 10;
   localparam integer TEST_SHIFT = 3;
   localparam integer COEF_W = 16;
   localparam integer TEST_COEF_W = 9;
-  localparam integer PROD_W = ZR_SMP_W + TEST_COEF_W;
+  localparam integer IN_W = 8;
+  localparam integer IN_SHIFT = 4;
+  localparam integer WIDE_W = ZR_SMP_W + 1;
+  localparam integer PROD_W = IN_W + TEST_COEF_W;
   localparam integer SUM_W = PROD_W + 1;
-  localparam integer ROT_W = 11;
-  localparam integer ROT_SHIFT = 10;
-  localparam integer ERR_W = 6;
-  localparam integer SQ_W = 11;
+  localparam integer ROT_W = 10;
+  localparam integer ROT_SHIFT = 7;
+  localparam integer ERR_W = 5;
+  localparam integer SQ_W = 8;
+  localparam signed [WIDE_W-1:0] IN_HALF = 1 <<< (IN_SHIFT - 1);
+  localparam signed [WIDE_W-IN_SHIFT-1:0] IN_MAX = (1 <<< (IN_W - 1)) - 1;
   localparam signed [SUM_W-1:0] ROT_HALF = 1 <<< (ROT_SHIFT - 1);
-  localparam signed [ROT_W-1:0] QAM_EDGE = 64;
-  localparam signed [ROT_W-1:0] QAM_OUTER = 48;
-  localparam signed [ROT_W-1:0] QAM_INNER = 16;
-  localparam signed [ROT_W-1:0] QPSK_LEVEL = 36;
-  localparam signed [ROT_W-1:0] ERR_MAX = 31;
+  localparam signed [ROT_W-1:0] QAM_EDGE = 32;
+  localparam signed [ROT_W-1:0] QAM_OUTER = 24;
+  localparam signed [ROT_W-1:0] QAM_INNER = 8;
+  localparam signed [ROT_W-1:0] QPSK_LEVEL = 18;
+  localparam signed [ROT_W-1:0] ERR_MAX = 15;
 
   input wire clk;
   input wire [MSYMS*ZR_SMP_W-1:0] metric_re;
@@ -42,12 +48,31 @@ module zr_cpr_metric #(
   reg signed [ROT_W-1:0] rot_im_q[0:MSYMS*TESTS-1];
   reg [MSYMS-1:0] fmt_q;
   reg [DIST_W-1:0] dist_q[0:MSYMS*TESTS-1];
-  wire [TEST_COEF_W-1:0] test_cos[0:TESTS-1];
-  wire [TEST_COEF_W-1:0] test_sin[0:TESTS-1];
+  wire [TEST_COEF_W-1:0] coef[0:COEFS-1];
+  genvar gc;
   genvar gt;
   genvar gm;
 
-  // slicer error of one axis, clamped to plus or minus 31
+  // round a sample to 5 fraction bits and saturate to 8 bits
+  function automatic signed [IN_W-1:0] round_input;
+    input signed [ZR_SMP_W-1:0] value;
+    // the fraction bits below the rounding point are dropped on purpose
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg signed [WIDE_W-1:0] sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg signed [WIDE_W-IN_SHIFT-1:0] shifted;
+    begin
+      sum = {value[ZR_SMP_W-1], value} + IN_HALF;
+      shifted = sum[WIDE_W-1:IN_SHIFT];
+      if (shifted > IN_MAX) begin
+        round_input = IN_MAX[IN_W-1:0];
+      end else begin
+        round_input = shifted[IN_W-1:0];
+      end
+    end
+  endfunction
+
+  // slicer error of one axis, clamped to plus or minus 15
   function automatic signed [ERR_W-1:0] slice_error;
     input signed [ROT_W-1:0] value;
     input fmt;
@@ -59,9 +84,9 @@ module zr_cpr_metric #(
         end else if (value < -QAM_EDGE) begin
           error = value + QAM_OUTER;
         end else begin
-          // Subtract instead of inverting bit 4, because Verilator turns the
+          // Subtract instead of inverting bit 3, because Verilator turns the
           // inversion into a left shift of a negative int in the C++.
-          error = $signed({{(ROT_W - 5) {1'b0}}, value[4:0]}) - QAM_INNER;
+          error = $signed({{(ROT_W - 4) {1'b0}}, value[3:0]}) - QAM_INNER;
         end
       end else begin
         if (value[ROT_W-1]) begin
@@ -80,42 +105,45 @@ module zr_cpr_metric #(
     end
   endfunction
 
-  // test phase coefficients rounded from the shared table
+  // Round the shared table to 8 bits. Coefficient k is the cosine of k/128
+  // turn, so the sine of test phase t is coefficient 32 - t.
   generate
-    for (gt = 0; gt < TESTS; gt = gt + 1) begin : g_coef
+    for (gc = 0; gc < COEFS; gc = gc + 1) begin : g_coef
       wire signed [COEF_W-1:0] table_cos;
-      wire signed [COEF_W-1:0] table_sin;
       /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [COEF_W-1:0] table_sin;
       wire [COEF_W-1:0] round_cos;
-      wire [COEF_W-1:0] round_sin;
       /* verilator lint_on UNUSEDSIGNAL */
 
       zr_sincos u_sincos (
-          .sincos_phase(gt[ADDR_W-1:0] << TEST_SHIFT),
+          .sincos_phase(gc[ADDR_W-1:0] << TEST_SHIFT),
           .sincos_cos  (table_cos),
           .sincos_sin  (table_sin)
       );
 
       assign round_cos = table_cos + 16'd64;
-      assign round_sin = table_sin + 16'd64;
-      assign test_cos[gt] = round_cos[COEF_W-1:7];
-      assign test_sin[gt] = round_sin[COEF_W-1:7];
+      assign coef[gc]  = round_cos[COEF_W-1:7];
     end
   endgenerate
 
   // rotate every scored symbol by every test phase
   generate
     for (gm = 0; gm < MSYMS; gm = gm + 1) begin : g_sym
-      wire signed [ZR_SMP_W-1:0] sym_re;
-      wire signed [ZR_SMP_W-1:0] sym_im;
-      assign sym_re = metric_re[gm*ZR_SMP_W+:ZR_SMP_W];
-      assign sym_im = metric_im[gm*ZR_SMP_W+:ZR_SMP_W];
+      wire signed [  IN_W-1:0] sym_re;
+      wire signed [  IN_W-1:0] sym_im;
+      wire signed [PROD_W-1:0] re_coef[0:COEFS-1];
+      wire signed [PROD_W-1:0] im_coef[0:COEFS-1];
+
+      assign sym_re = round_input(metric_re[gm*ZR_SMP_W+:ZR_SMP_W]);
+      assign sym_im = round_input(metric_im[gm*ZR_SMP_W+:ZR_SMP_W]);
+
+      // share the products of one coefficient between the cosine and the sine
+      for (gc = 0; gc < COEFS; gc = gc + 1) begin : g_prod
+        assign re_coef[gc] = sym_re * $signed(coef[gc]);
+        assign im_coef[gc] = sym_im * $signed(coef[gc]);
+      end
 
       for (gt = 0; gt < TESTS; gt = gt + 1) begin : g_test
-        wire signed [PROD_W-1:0] re_cos;
-        wire signed [PROD_W-1:0] im_sin;
-        wire signed [PROD_W-1:0] im_cos;
-        wire signed [PROD_W-1:0] re_sin;
         /* verilator lint_off UNUSEDSIGNAL */
         wire signed [SUM_W-1:0] sum_re;
         wire signed [SUM_W-1:0] sum_im;
@@ -127,12 +155,10 @@ module zr_cpr_metric #(
         wire [SQ_W-1:0] sq_re;
         wire [SQ_W-1:0] sq_im;
 
-        assign re_cos = sym_re * $signed(test_cos[gt]);
-        assign im_sin = sym_im * $signed(test_sin[gt]);
-        assign im_cos = sym_im * $signed(test_cos[gt]);
-        assign re_sin = sym_re * $signed(test_sin[gt]);
-        assign sum_re = {re_cos[PROD_W-1], re_cos} + {im_sin[PROD_W-1], im_sin} + ROT_HALF;
-        assign sum_im = {im_cos[PROD_W-1], im_cos} - {re_sin[PROD_W-1], re_sin} + ROT_HALF;
+        assign sum_re = {re_coef[gt][PROD_W-1], re_coef[gt]}
+            + {im_coef[TESTS-gt][PROD_W-1], im_coef[TESTS-gt]} + ROT_HALF;
+        assign sum_im = {im_coef[gt][PROD_W-1], im_coef[gt]}
+            - {re_coef[TESTS-gt][PROD_W-1], re_coef[TESTS-gt]} + ROT_HALF;
 
         always @(posedge clk) begin
           rot_re_q[gm*TESTS+gt] <= sum_re[ROT_SHIFT+ROT_W-1:ROT_SHIFT];
@@ -148,7 +174,7 @@ module zr_cpr_metric #(
         assign sq_im   = wide_im * wide_im;
 
         always @(posedge clk) begin
-          dist_q[gm*TESTS+gt] <= sq_re + sq_im;
+          dist_q[gm*TESTS+gt] <= {1'b0, sq_re} + {1'b0, sq_im};
         end
 
         assign metric_dist[(gm*TESTS+gt)*DIST_W+:DIST_W] = dist_q[gm*TESTS+gt];

@@ -1,8 +1,10 @@
 // Blind phase search window and decision
 
 module zr_cpr_search #(
-    parameter integer SUB_MSYMS = 7,
-    parameter integer WIN_HALF  = 2
+    parameter integer GROUPS = 1,
+    parameter integer SCORED = 2,
+    parameter integer AHEAD = 8,
+    parameter integer WIN_HALF = 8
 ) (
     clk,
     rst_n,
@@ -11,97 +13,103 @@ module zr_cpr_search #(
     search_phase
 );
 
-  localparam integer SUBS = 4;
   localparam integer TESTS = 32;
   localparam integer TEST_W = 5;
-  localparam integer DIST_W = 11;
-  localparam integer SUBSUM_W = 15;
-  localparam integer METRIC_W = 18;
-  localparam integer GROUP = 8;
-  localparam integer GROUPS = TESTS / GROUP;
-  localparam integer GROUP_W = 3;
-  localparam integer MSYMS = SUBS * SUB_MSYMS;
+  localparam integer DIST_W = 9;
+  localparam integer GROUP_SUM_W = 11;
+  localparam integer METRIC_W = 15;
+  localparam integer BEATS = 2 * AHEAD + 1;
+  localparam integer MSYMS = GROUPS * SCORED;
 
   input wire clk;
   input wire rst_n;
   input wire [MSYMS*TESTS*DIST_W-1:0] search_dist;
   input wire search_vld;
-  output wire [SUBS*TEST_W-1:0] search_phase;
+  output wire [GROUPS*TEST_W-1:0] search_phase;
 
-  reg [SUBSUM_W-1:0] cur_q[0:SUBS*TESTS-1];
-  reg [SUBSUM_W-1:0] prev_q[0:SUBS*TESTS-1];
-  reg cur_vld_q;
-  reg prev_vld_q;
-  reg [SUBSUM_W-1:0] next_sum[0:SUBS*TESTS-1];
-  reg [METRIC_W-1:0] metric[0:SUBS*TESTS-1];
-  reg [METRIC_W-1:0] metric_q[0:SUBS*TESTS-1];
-  reg [METRIC_W-1:0] best_a[0:SUBS*GROUPS-1];
-  reg [GROUP_W-1:0] index_a[0:SUBS*GROUPS-1];
-  reg [METRIC_W-1:0] best_a_q[0:SUBS*GROUPS-1];
-  reg [GROUP_W-1:0] index_a_q[0:SUBS*GROUPS-1];
-  reg [TEST_W-1:0] phase_b[0:SUBS-1];
-  reg [TEST_W-1:0] phase_q[0:SUBS-1];
-  reg group_wins;
-  reg beat_wins;
+  reg [GROUP_SUM_W-1:0] group_sum[0:GROUPS*TESTS-1];
+  reg [GROUP_SUM_W-1:0] line_q[0:BEATS-1][0:GROUPS*TESTS-1];
+  reg [BEATS-1:0] line_vld_q;
+  reg [METRIC_W-1:0] metric[0:GROUPS*TESTS-1];
+  reg [METRIC_W-1:0] metric_q[0:GROUPS*TESTS-1];
+  reg [TEST_W-1:0] phase_q[0:GROUPS-1];
   integer n;
   integer t;
   integer m;
   integer w;
-  integer g;
-  integer i;
+  integer b;
   integer k;
-  integer index;
+  /* verilator lint_off UNUSEDSIGNAL */
+  integer offset;
+  integer beat;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // sum each sub-block of the newest beat
+  // lowest metric of the 32 test phases, lowest phase on a tie
+  function automatic [TEST_W-1:0] best_phase;
+    input [TESTS*METRIC_W-1:0] metrics;
+    reg [METRIC_W-1:0] value[0:2*TESTS-2];
+    reg [TEST_W-1:0] index[0:2*TESTS-2];
+    integer node;
+    begin
+      for (node = 0; node < TESTS; node = node + 1) begin
+        value[TESTS-1+node] = metrics[node*METRIC_W+:METRIC_W];
+        index[TESTS-1+node] = node[TEST_W-1:0];
+      end
+      for (node = TESTS - 2; node >= 0; node = node - 1) begin
+        if (value[2*node+2] < value[2*node+1]) begin
+          value[node] = value[2*node+2];
+          index[node] = index[2*node+2];
+        end else begin
+          value[node] = value[2*node+1];
+          index[node] = index[2*node+1];
+        end
+      end
+      best_phase = index[0];
+    end
+  endfunction
+
+  // sum the scored symbols of each group of the newest beat
   always @(*) begin
-    for (n = 0; n < SUBS; n = n + 1) begin
+    for (n = 0; n < GROUPS; n = n + 1) begin
       for (t = 0; t < TESTS; t = t + 1) begin
-        next_sum[n*TESTS+t] = {SUBSUM_W{1'b0}};
-        for (m = n * SUB_MSYMS; m < (n + 1) * SUB_MSYMS; m = m + 1) begin
-          next_sum[n*TESTS+t] = next_sum[n*TESTS+t]
-              + {{(SUBSUM_W - DIST_W) {1'b0}}, search_dist[(m*TESTS+t)*DIST_W+:DIST_W]};
+        group_sum[n*TESTS+t] = {GROUP_SUM_W{1'b0}};
+        for (m = n * SCORED; m < (n + 1) * SCORED; m = m + 1) begin
+          group_sum[n*TESTS+t] = group_sum[n*TESTS+t]
+              + {{(GROUP_SUM_W - DIST_W) {1'b0}}, search_dist[(m*TESTS+t)*DIST_W+:DIST_W]};
         end
       end
     end
   end
 
+  // keep the groups of the last 2 AHEAD + 1 beats
   always @(posedge clk) begin
-    for (k = 0; k < SUBS * TESTS; k = k + 1) begin
-      cur_q[k]  <= next_sum[k];
-      prev_q[k] <= cur_q[k];
+    for (k = 0; k < GROUPS * TESTS; k = k + 1) begin
+      line_q[0][k] <= group_sum[k];
+      for (b = 1; b < BEATS; b = b + 1) begin
+        line_q[b][k] <= line_q[b-1][k];
+      end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_vld_q  <= 1'b0;
-      prev_vld_q <= 1'b0;
+      line_vld_q <= {BEATS{1'b0}};
     end else begin
-      cur_vld_q  <= search_vld;
-      prev_vld_q <= cur_vld_q;
+      line_vld_q <= {line_vld_q[BEATS-2:0], search_vld};
     end
   end
 
-  // add the window around each sub-block of the middle beat
+  // add the window around each group of the middle beat, skipping beats without data
   always @(*) begin
-    for (n = 0; n < SUBS; n = n + 1) begin
+    for (n = 0; n < GROUPS; n = n + 1) begin
       for (t = 0; t < TESTS; t = t + 1) begin
         metric[n*TESTS+t] = {METRIC_W{1'b0}};
         for (w = -WIN_HALF; w <= WIN_HALF; w = w + 1) begin
-          index = n + w;
-          if (index < 0) begin
-            if (prev_vld_q) begin
-              metric[n*TESTS+t] = metric[n*TESTS+t]
-                  + {{(METRIC_W - SUBSUM_W) {1'b0}}, prev_q[(index+SUBS)*TESTS+t]};
-            end
-          end else if (index < SUBS) begin
-            if (cur_vld_q) begin
-              metric[n*TESTS+t] = metric[n*TESTS+t]
-                  + {{(METRIC_W - SUBSUM_W) {1'b0}}, cur_q[index*TESTS+t]};
-            end
-          end else if (search_vld) begin
-            metric[n*TESTS+t] = metric[n*TESTS+t]
-                + {{(METRIC_W - SUBSUM_W) {1'b0}}, next_sum[(index-SUBS)*TESTS+t]};
+          offset = n + w + AHEAD * GROUPS;
+          beat   = 2 * AHEAD - offset / GROUPS;
+          if (line_vld_q[beat]) begin
+            metric[n*TESTS+t] = metric[n*TESTS+t] + {{(METRIC_W - GROUP_SUM_W) {1'b0}},
+                line_q[beat][(offset%GROUPS)*TESTS+t]};
           end
         end
       end
@@ -109,73 +117,25 @@ module zr_cpr_search #(
   end
 
   always @(posedge clk) begin
-    for (k = 0; k < SUBS * TESTS; k = k + 1) begin
+    for (k = 0; k < GROUPS * TESTS; k = k + 1) begin
       metric_q[k] <= metric[k];
     end
   end
 
-  // pick the lowest metric in each group of eight, lowest index on a tie
-  always @(*) begin
-    for (n = 0; n < SUBS; n = n + 1) begin
-      for (g = 0; g < GROUPS; g = g + 1) begin
-        best_a[n*GROUPS+g]  = metric_q[n*TESTS+g*GROUP];
-        index_a[n*GROUPS+g] = {GROUP_W{1'b0}};
-        for (i = 0; i < GROUP; i = i + 1) begin
-          group_wins = 1'b1;
-          for (k = 0; k < GROUP; k = k + 1) begin
-            if (k < i && metric_q[n*TESTS+g*GROUP+k] <= metric_q[n*TESTS+g*GROUP+i]) begin
-              group_wins = 1'b0;
-            end
-            if (k > i && metric_q[n*TESTS+g*GROUP+k] < metric_q[n*TESTS+g*GROUP+i]) begin
-              group_wins = 1'b0;
-            end
-          end
-          if (group_wins) begin
-            best_a[n*GROUPS+g]  = metric_q[n*TESTS+g*GROUP+i];
-            index_a[n*GROUPS+g] = i[GROUP_W-1:0];
-          end
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (k = 0; k < SUBS * GROUPS; k = k + 1) begin
-      best_a_q[k]  <= best_a[k];
-      index_a_q[k] <= index_a[k];
-    end
-  end
-
-  // pick the best group the same way
-  always @(*) begin
-    for (n = 0; n < SUBS; n = n + 1) begin
-      phase_b[n] = {TEST_W{1'b0}};
-      for (g = 0; g < GROUPS; g = g + 1) begin
-        beat_wins = 1'b1;
-        for (k = 0; k < GROUPS; k = k + 1) begin
-          if (k < g && best_a_q[n*GROUPS+k] <= best_a_q[n*GROUPS+g]) begin
-            beat_wins = 1'b0;
-          end
-          if (k > g && best_a_q[n*GROUPS+k] < best_a_q[n*GROUPS+g]) begin
-            beat_wins = 1'b0;
-          end
-        end
-        if (beat_wins) begin
-          phase_b[n] = {g[TEST_W-GROUP_W-1:0], index_a_q[n*GROUPS+g]};
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (n = 0; n < SUBS; n = n + 1) begin
-      phase_q[n] <= phase_b[n];
-    end
-  end
-
+  // pick the phase of each group
   generate
     genvar gn;
-    for (gn = 0; gn < SUBS; gn = gn + 1) begin : g_out
+    genvar gt;
+    for (gn = 0; gn < GROUPS; gn = gn + 1) begin : g_out
+      wire [TESTS*METRIC_W-1:0] group_metrics;
+      for (gt = 0; gt < TESTS; gt = gt + 1) begin : g_test
+        assign group_metrics[gt*METRIC_W+:METRIC_W] = metric_q[gn*TESTS+gt];
+      end
+
+      always @(posedge clk) begin
+        phase_q[gn] <= best_phase(group_metrics);
+      end
+
       assign search_phase[gn*TEST_W+:TEST_W] = phase_q[gn];
     end
   endgenerate

@@ -1,6 +1,9 @@
 // Phase unwrap and slip detection
 
-module zr_cpr_unwrap (
+module zr_cpr_unwrap #(
+    parameter integer GROUPS = 1,
+    parameter integer REF_SHIFT = 4
+) (
     clk,
     rst_n,
     unwrap_phase,
@@ -9,97 +12,132 @@ module zr_cpr_unwrap (
     unwrap_thr,
     unwrap_theta,
     unwrap_slip_cnt,
-    unwrap_slip_sub
+    unwrap_slip_group
 );
 
   `include "zr_params.vh"
   `include "zr_cfg.vh"
 
   localparam integer POLS = 2;
-  localparam integer SUBS = 4;
   localparam integer TEST_W = 5;
   localparam integer QUAD_W = 2;
   localparam integer THETA_W = TEST_W + QUAD_W;
   localparam integer DELTA_W = TEST_W + 1;
-  localparam integer SIZE_W = 6;
-  localparam integer COUNT_W = 4;
-  localparam integer SUB_W = 2;
+  localparam integer SIZE_W = THETA_W + 1;
+  localparam integer REF_W = THETA_W + REF_SHIFT;
+  localparam integer RESID_W = REF_W;
+  localparam integer COUNT_W = 8;
+  localparam integer GROUP_W = 4;
   localparam signed [DELTA_W-1:0] DELTA_UP = 16;
   localparam signed [DELTA_W-1:0] DELTA_DOWN = -17;
-  localparam [DELTA_W-1:0] QUARTER = 1 << TEST_W;
+  localparam [THETA_W-1:0] QUARTER = 1 << TEST_W;
+  localparam [REF_SHIFT-1:0] REF_ZERO = {REF_SHIFT{1'b0}};
 
   input wire clk;
   input wire rst_n;
-  input wire [POLS*SUBS*TEST_W-1:0] unwrap_phase;
+  input wire [POLS*GROUPS*TEST_W-1:0] unwrap_phase;
   input wire unwrap_vld;
   input wire unwrap_reacq;
   input wire [ZR_SLIP_THR_W-1:0] unwrap_thr;
-  output wire [POLS*SUBS*THETA_W-1:0] unwrap_theta;
+  output wire [POLS*GROUPS*THETA_W-1:0] unwrap_theta;
   output reg [COUNT_W-1:0] unwrap_slip_cnt;
-  output reg [SUB_W-1:0] unwrap_slip_sub;
+  output reg [GROUP_W-1:0] unwrap_slip_group;
 
   reg [TEST_W-1:0] last_q[0:POLS-1];
   reg [QUAD_W-1:0] quad_q[0:POLS-1];
+  reg [REF_W-1:0] ref_q[0:POLS-1];
   reg first_q[0:POLS-1];
   reg [TEST_W-1:0] last_next[0:POLS-1];
   reg [QUAD_W-1:0] quad_next[0:POLS-1];
+  reg [REF_W-1:0] ref_next[0:POLS-1];
   reg first_next[0:POLS-1];
-  reg [THETA_W-1:0] theta[0:POLS*SUBS-1];
-  reg slip[0:POLS*SUBS-1];
+  reg [THETA_W-1:0] theta[0:POLS*GROUPS-1];
+  reg slip[0:POLS*GROUPS-1];
+  reg [REF_W-1:0] ref_start;
+  reg [THETA_W-1:0] ref_phase;
+  reg [QUAD_W-1:0] shift;
+  reg [RESID_W-1:0] resid;
   reg signed [DELTA_W-1:0] delta;
-  reg signed [DELTA_W-1:0] step;
+  reg signed [THETA_W-1:0] dev;
   reg [SIZE_W-1:0] size;
   reg [TEST_W-1:0] estimate;
+  reg head;
   integer p;
   integer n;
   genvar gk;
 
-  // walk the four sub-blocks of each polarization in order
+  // walk the groups of each polarization in order
   always @(*) begin
     delta = {DELTA_W{1'b0}};
-    step = {DELTA_W{1'b0}};
+    dev = {THETA_W{1'b0}};
     size = {SIZE_W{1'b0}};
     estimate = {TEST_W{1'b0}};
+    ref_start = {REF_W{1'b0}};
+    ref_phase = {THETA_W{1'b0}};
+    shift = {QUAD_W{1'b0}};
+    resid = {RESID_W{1'b0}};
+    head = 1'b0;
     for (p = 0; p < POLS; p = p + 1) begin
-      last_next[p]  = last_q[p];
-      quad_next[p]  = quad_q[p];
+      last_next[p] = last_q[p];
+      quad_next[p] = quad_q[p];
       first_next[p] = first_q[p] || unwrap_reacq;
-      for (n = 0; n < SUBS; n = n + 1) begin
-        estimate = unwrap_phase[(p*SUBS+n)*TEST_W+:TEST_W];
+
+      // start the reference on the first group after reset or reacquisition
+      head = first_next[p];
+      ref_start = head ? {{QUAD_W{1'b0}}, unwrap_phase[p*GROUPS*TEST_W+:TEST_W], REF_ZERO}
+          : ref_q[p];
+      ref_phase = ref_start[REF_W-1:REF_SHIFT] + {{(THETA_W - 1) {1'b0}}, ref_start[REF_SHIFT-1]};
+      shift = {QUAD_W{1'b0}};
+      resid = {RESID_W{1'b0}};
+
+      for (n = 0; n < GROUPS; n = n + 1) begin
+        estimate = unwrap_phase[(p*GROUPS+n)*TEST_W+:TEST_W];
+        slip[p*GROUPS+n] = 1'b0;
         if (first_next[p]) begin
-          quad_next[p]   = {QUAD_W{1'b0}};
-          slip[p*SUBS+n] = 1'b0;
+          quad_next[p] = {QUAD_W{1'b0}};
         end else begin
           delta = $signed({1'b0, estimate}) - $signed({1'b0, last_next[p]});
-          // A quarter turn is 32 steps, so adding or taking it away gives the same 6-bit step.
           if (delta >= DELTA_UP) begin
-            step = delta + QUARTER;
             quad_next[p] = quad_next[p] - 2'd1;
           end else if (delta <= DELTA_DOWN) begin
-            step = delta + QUARTER;
             quad_next[p] = quad_next[p] + 2'd1;
-          end else begin
-            step = delta;
           end
-          size = step[DELTA_W-1] ? {-step[DELTA_W-2:0], 1'b0} : {step[DELTA_W-2:0], 1'b0};
-          slip[p*SUBS+n] = unwrap_vld && ({2'b00, size} >= unwrap_thr);
         end
-        theta[p*SUBS+n] = {quad_next[p], estimate};
-        last_next[p] = estimate;
+        theta[p*GROUPS+n] = {quad_next[p], estimate};
+
+        // compare with the reference, which moves a quarter turn per slip
+        if (!first_next[p]) begin
+          dev  = theta[p*GROUPS+n] - ref_phase - {shift, {TEST_W{1'b0}}};
+          size = dev[THETA_W-1] ? {-dev, 1'b0} : {dev, 1'b0};
+          if ({1'b0, size} >= {{(SIZE_W + 1 - ZR_SLIP_THR_W) {1'b0}}, unwrap_thr}) begin
+            slip[p*GROUPS+n] = unwrap_vld;
+            if (dev[THETA_W-1]) begin
+              shift = shift - 2'd1;
+              dev   = dev + QUARTER;
+            end else begin
+              shift = shift + 2'd1;
+              dev   = dev - QUARTER;
+            end
+          end
+          resid = resid + {{(RESID_W - THETA_W) {dev[THETA_W-1]}}, dev};
+        end
+        last_next[p]  = estimate;
         first_next[p] = 1'b0;
       end
+
+      ref_next[p] = ref_start + {shift, {(REF_W - QUAD_W) {1'b0}}} + resid;
     end
   end
 
-  // count the slips and find the last one
+  // count the slips and find the last group that slipped
   always @(*) begin
-    unwrap_slip_cnt = {COUNT_W{1'b0}};
-    unwrap_slip_sub = {SUB_W{1'b0}};
-    for (n = 0; n < SUBS; n = n + 1) begin
+    unwrap_slip_cnt   = {COUNT_W{1'b0}};
+    unwrap_slip_group = {GROUP_W{1'b0}};
+    for (n = 0; n < GROUPS; n = n + 1) begin
       for (p = 0; p < POLS; p = p + 1) begin
-        if (slip[p*SUBS+n]) begin
-          unwrap_slip_cnt = unwrap_slip_cnt + 4'd1;
-          unwrap_slip_sub = n[SUB_W-1:0];
+        if (slip[p*GROUPS+n]) begin
+          unwrap_slip_cnt   = unwrap_slip_cnt + 1'b1;
+          unwrap_slip_group = n[GROUP_W-1:0];
         end
       end
     end
@@ -111,6 +149,7 @@ module zr_cpr_unwrap (
       for (p = 0; p < POLS; p = p + 1) begin
         last_q[p]  <= {TEST_W{1'b0}};
         quad_q[p]  <= {QUAD_W{1'b0}};
+        ref_q[p]   <= {REF_W{1'b0}};
         first_q[p] <= 1'b1;
       end
     end else begin
@@ -118,6 +157,7 @@ module zr_cpr_unwrap (
         if (unwrap_vld) begin
           last_q[p]  <= last_next[p];
           quad_q[p]  <= quad_next[p];
+          ref_q[p]   <= ref_next[p];
           first_q[p] <= 1'b0;
         end else if (unwrap_reacq) begin
           first_q[p] <= 1'b1;
@@ -127,7 +167,7 @@ module zr_cpr_unwrap (
   end
 
   generate
-    for (gk = 0; gk < POLS * SUBS; gk = gk + 1) begin : g_theta
+    for (gk = 0; gk < POLS * GROUPS; gk = gk + 1) begin : g_theta
       assign unwrap_theta[gk*THETA_W+:THETA_W] = theta[gk];
     end
   endgenerate

@@ -57,7 +57,7 @@ localparam integer ZR_RST_FOE_ALPHA = 6;
 // zr_cpr: phases in units of 1/256 turn
 localparam integer ZR_SLIP_THR_W = 8;
 localparam integer ZR_RST_CPR_EN = 1;
-localparam integer ZR_RST_SLIP_THR = 24;
+localparam integer ZR_RST_SLIP_THR = 40;
 
 // zr_dmap: LLR scale is unsigned Q4.4
 localparam integer ZR_LLR_SCALE_W = 8;

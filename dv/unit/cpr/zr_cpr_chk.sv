@@ -32,10 +32,10 @@ module zr_cpr_chk (
       foe_sb, ZR_LAT_CPR
   ));
 
-  // at most four sub-blocks of two polarizations slip, and only in valid beats
+  // at most every group of both polarizations slips, and only in valid beats
   slip_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpr_slip_cnt <= 8 && (cpr_sb[ZR_SB_VLD] || cpr_slip_cnt == 0));
+      cpr_slip_cnt <= ZR_LANES / 2 && (cpr_sb[ZR_SB_VLD] || cpr_slip_cnt == 0));
 
   // the slip index moves only with a slip
   slip_hold :

@@ -62,7 +62,7 @@ int main(int argc, char **argv) {
       cfg.foe_avg = rng() % 5;
       cfg.foe_alpha = rng() % 6;
       cfg.cpr_en = rng() % 5 != 0;
-      cfg.slip_thr = 8 + rng() % 30;
+      cfg.slip_thr = 8 + rng() % 60;
       cfg.llr_scale = rng() % 256;
       busy = 3 + kHold;
       commits++;
