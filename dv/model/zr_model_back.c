@@ -24,7 +24,7 @@
 #define BK_CPR_METRIC_MASK 0x5
 #endif
 #ifndef BK_CPR_REF_SHIFT
-#define BK_CPR_REF_SHIFT 4
+#define BK_CPR_REF_SHIFT 5
 #endif
 #define BK_CPR_AHEAD(lanes) (ZR_LAT_CPR_L(lanes) - 9)
 
@@ -352,25 +352,25 @@ static void foe_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *s
   }
 }
 
-/* zr_cpr: distance of one axis to its nearest level, 5 fraction bits */
+/* zr_cpr: distance of one axis to its nearest level, 6 fraction bits */
 static int axis_error(int64_t v, int fmt) {
   int64_t e;
   if (fmt == ZR_FMT_16QAM) {
-    if (v >= 32)
-      e = v - 24;
-    else if (v < -32)
-      e = v + 24;
+    if (v >= 64)
+      e = v - 48;
+    else if (v < -64)
+      e = v + 48;
     else
-      e = (v & 15) - 8;
+      e = (v & 31) - 16;
   } else {
-    e = v >= 0 ? v - 18 : v + 18;
+    e = v >= 0 ? v - 36 : v + 36;
   }
   return (int)(e > 15 ? 15 : e < -15 ? -15 : e);
 }
 
 /* zr_cpr: squared distance of one symbol at test phase t */
 static int cpr_distance(int a, int b, int fmt, int t) {
-  int64_t ar = sat(asr((int64_t)a + 8, 4), 8), br = sat(asr((int64_t)b + 8, 4), 8);
+  int64_t ar = sat(asr((int64_t)a + 4, 3), 9), br = sat(asr((int64_t)b + 4, 3), 9);
   int64_t u = asr(ar * tab_ct[t] + br * tab_st[t] + 64, 7);
   int64_t v = asr(br * tab_ct[t] - ar * tab_st[t] + 64, 7);
   int eu = axis_error(u, fmt), ev = axis_error(v, fmt);

@@ -27,7 +27,7 @@ module zr_cpr (
   localparam integer CPR_GROUP = 4;
   localparam integer CPR_WIN_HALF = ZR_CPR_WIN_HALF;
   localparam [CPR_GROUP-1:0] CPR_METRIC_MASK = 4'b0101;
-  localparam integer CPR_REF_SHIFT = 4;
+  localparam integer CPR_REF_SHIFT = 5;
 
   localparam integer SYM_BUS_W = ZR_LANES * ZR_SMP_W;
   localparam integer POLS = 2;

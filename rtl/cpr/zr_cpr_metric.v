@@ -20,22 +20,22 @@ module zr_cpr_metric #(
   localparam integer TEST_SHIFT = 3;
   localparam integer COEF_W = 16;
   localparam integer TEST_COEF_W = 9;
-  localparam integer IN_W = 8;
-  localparam integer IN_SHIFT = 4;
+  localparam integer IN_W = 9;
+  localparam integer IN_SHIFT = 3;
   localparam integer WIDE_W = ZR_SMP_W + 1;
   localparam integer PROD_W = IN_W + TEST_COEF_W;
   localparam integer SUM_W = PROD_W + 1;
-  localparam integer ROT_W = 10;
+  localparam integer ROT_W = 11;
   localparam integer ROT_SHIFT = 7;
   localparam integer ERR_W = 5;
   localparam integer SQ_W = 8;
   localparam signed [WIDE_W-1:0] IN_HALF = 1 <<< (IN_SHIFT - 1);
   localparam signed [WIDE_W-IN_SHIFT-1:0] IN_MAX = (1 <<< (IN_W - 1)) - 1;
   localparam signed [SUM_W-1:0] ROT_HALF = 1 <<< (ROT_SHIFT - 1);
-  localparam signed [ROT_W-1:0] QAM_EDGE = 32;
-  localparam signed [ROT_W-1:0] QAM_OUTER = 24;
-  localparam signed [ROT_W-1:0] QAM_INNER = 8;
-  localparam signed [ROT_W-1:0] QPSK_LEVEL = 18;
+  localparam signed [ROT_W-1:0] QAM_EDGE = 64;
+  localparam signed [ROT_W-1:0] QAM_OUTER = 48;
+  localparam signed [ROT_W-1:0] QAM_INNER = 16;
+  localparam signed [ROT_W-1:0] QPSK_LEVEL = 36;
   localparam signed [ROT_W-1:0] ERR_MAX = 15;
 
   input wire clk;
@@ -53,7 +53,7 @@ module zr_cpr_metric #(
   genvar gt;
   genvar gm;
 
-  // round a sample to 5 fraction bits and saturate to 8 bits
+  // round a sample to 6 fraction bits and saturate to 9 bits
   function automatic signed [IN_W-1:0] round_input;
     input signed [ZR_SMP_W-1:0] value;
     // the fraction bits below the rounding point are dropped on purpose
@@ -84,9 +84,9 @@ module zr_cpr_metric #(
         end else if (value < -QAM_EDGE) begin
           error = value + QAM_OUTER;
         end else begin
-          // Subtract instead of inverting bit 3, because Verilator turns the
+          // Subtract instead of inverting bit 4, because Verilator turns the
           // inversion into a left shift of a negative int in the C++.
-          error = $signed({{(ROT_W - 4) {1'b0}}, value[3:0]}) - QAM_INNER;
+          error = $signed({{(ROT_W - 5) {1'b0}}, value[4:0]}) - QAM_INNER;
         end
       end else begin
         if (value[ROT_W-1]) begin

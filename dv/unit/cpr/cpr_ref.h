@@ -16,18 +16,23 @@ struct CprOut {
 
 class CprRef {
  public:
-  static const int kWinHalf = 2;
+  static const int kGroup = 4;
+  static const int kWinHalf = ZR_CPR_WIN_HALF;
+  static const int kMask = 0x5;
+  static const int kRefShift = 5;
   static const int kTests = 32;
 
-  explicit CprRef(int lanes) : lanes_(lanes), sub_(lanes / 4), step_(lanes <= 8 ? 1 : 2) {
-    for (int t = 0; t < kTests; t++) {
+  explicit CprRef(int lanes)
+      : lanes_(lanes), groups_(lanes / kGroup), ahead_((4 * kWinHalf + lanes - 1) / lanes) {
+    for (int t = 0; t <= kTests; t++) {
       int c, s;
       sincos().lookup(8 * t, c, s);
-      ct_[t] = (c + 64) >> 7;
-      st_[t] = (s + 64) >> 7;
+      coef_[t] = (c + 64) >> 7;
     }
     reset();
   }
+
+  int latency() const { return ahead_ + 9; }
 
   void reset() {
     fmt_ = ZR_RST_FMT;
@@ -37,17 +42,18 @@ class CprRef {
     for (int p = 0; p < 2; p++) {
       last_[p] = 0;
       quad_[p] = 0;
+      ref_[p] = 0;
       first_[p] = true;
     }
     base_ = 0;
     slip_idx_ = 0;
-    prev_ = Held(lanes_);
-    mid_ = Held(lanes_);
-    out_.assign(7, CprOut{Beat(lanes_), 0});
+    held_.assign(2 * ahead_ + 1, Held(lanes_, groups_));
+    out_.assign(latency() - ahead_ - 1, CprOut{Beat(lanes_), 0});
+    shown_idx_.assign(latency() - ahead_ - 1, 0);
   }
 
   CprOut step(const Beat &in, int csr_fmt, int csr_en, int csr_thr) {
-    Held next(lanes_);
+    Held next(lanes_, groups_);
     next.beat = in;
     for (int j = 0; j < lanes_; j++) {
       const bool fresh = in.sb.cmt && j >= in.sb.off;
@@ -62,16 +68,15 @@ class CprRef {
     load_next_ = in.sb.scmt && in.sb.soff != 0;
     if (load) thr_ = csr_thr;
     next.thr = thr_;
-    subsums(next);
+    sums(next);
+    held_.pop_front();
+    held_.push_back(next);
 
-    out_.push_back(finish(next));
+    out_.push_back(finish());
     CprOut shown = out_.front();
     out_.pop_front();
     if (shown.slip_cnt) slip_idx_ = shown_idx_.front();
     shown_idx_.pop_front();
-
-    prev_ = mid_;
-    mid_ = next;
     return shown;
   }
 
@@ -79,8 +84,9 @@ class CprRef {
 
   // distance of one symbol at one test phase
   int distance(int a, int b, int fmt, int t) const {
-    const int u = int((int64_t(a) * ct_[t] + int64_t(b) * st_[t] + 512) >> 10);
-    const int v = int((int64_t(b) * ct_[t] - int64_t(a) * st_[t] + 512) >> 10);
+    const int ar = int(sat((int64_t(a) + 4) >> 3, 9)), br = int(sat((int64_t(b) + 4) >> 3, 9));
+    const int u = (ar * coef_[t] + br * coef_[kTests - t] + 64) >> 7;
+    const int v = (br * coef_[t] - ar * coef_[kTests - t] + 64) >> 7;
     const int eu = slice(u, fmt), ev = slice(v, fmt);
     return eu * eu + ev * ev;
   }
@@ -97,107 +103,111 @@ class CprRef {
     } else {
       e = v >= 0 ? v - 36 : v + 36;
     }
-    return e > 31 ? 31 : (e < -31 ? -31 : e);
+    return e > 15 ? 15 : (e < -15 ? -15 : e);
   }
 
  private:
   struct Held {
     Beat beat;
     std::vector<int> fmt, en;
-    int thr = 32;
-    int sums[2][4][kTests];
-    explicit Held(int lanes = 0) : beat(lanes), fmt(lanes, 1), en(lanes, 1) {
-      for (auto &pol : sums)
-        for (auto &sub : pol)
-          for (int &v : sub) v = 0;
+    int thr = 40;
+    std::vector<int> sums[2];
+    Held(int lanes = 0, int groups = 0) : beat(lanes), fmt(lanes, 1), en(lanes, 1) {
+      for (auto &pol : sums) pol.assign(groups * kTests, 0);
     }
   };
 
-  void subsums(Held &h) const {
+  void sums(Held &h) const {
     for (int p = 0; p < 2; p++)
-      for (int n = 0; n < 4; n++)
+      for (int g = 0; g < groups_; g++)
         for (int t = 0; t < kTests; t++) {
           int sum = 0;
           if (h.beat.sb.vld)
-            for (int pos = 0; pos < sub_; pos += step_) {
-              const int j = n * sub_ + pos;
+            for (int pos = 0; pos < kGroup; pos++) {
+              if (!((kMask >> pos) & 1)) continue;
+              const int j = g * kGroup + pos;
               sum += distance(h.beat.z[p][0][j], h.beat.z[p][1][j], h.fmt[j], t);
             }
-          h.sums[p][n][t] = sum;
+          h.sums[p][g * kTests + t] = sum;
         }
   }
 
-  // estimate, unwrap and correct the middle beat now that its successor is here
-  CprOut finish(const Held &next) {
+  static int wrap7(int v) { return ((v % 128) + 128 + 64) % 128 - 64; }
+
+  // estimate, unwrap and correct the middle beat now that its window is complete
+  CprOut finish() {
     CprOut out{Beat(lanes_), 0};
-    const Held &mid = mid_;
+    const Held &mid = held_[ahead_];
     out.beat.sb = mid.beat.sb;
     const bool vld = mid.beat.sb.vld;
-    int last_sub = 0;
-    int theta[2][4];
+    int last_group = 0;
+    std::vector<int> theta[2];
     for (int p = 0; p < 2; p++) {
+      theta[p].assign(groups_, 0);
       if (mid.beat.sb.reacq) first_[p] = true;
-      for (int n = 0; n < 4; n++) {
+      if (!vld) continue;
+      int shift = 0, resid = 0, ref = ref_[p];
+      for (int g = 0; g < groups_; g++) {
         int best = 0;
         long best_metric = -1;
         for (int t = 0; t < kTests; t++) {
           long metric = 0;
           for (int w = -kWinHalf; w <= kWinHalf; w++) {
-            const int g = n + w;
-            if (g < 0)
-              metric += prev_.sums[p][g + 4][t];
-            else if (g < 4)
-              metric += mid.sums[p][g][t];
-            else
-              metric += next.sums[p][g - 4][t];
+            const int pos = g + w + ahead_ * groups_;
+            const Held &h = held_[pos / groups_];
+            if (h.beat.sb.vld) metric += h.sums[p][(pos % groups_) * kTests + t];
           }
           if (best_metric < 0 || metric < best_metric) {
             best_metric = metric;
             best = t;
           }
         }
-        if (!vld) {
-          theta[p][n] = 0;
-          continue;
-        }
         if (first_[p]) {
           quad_[p] = 0;
+          theta[p][g] = best;
+          ref = best << kRefShift;
+          last_[p] = best;
           first_[p] = false;
-        } else {
-          const int delta = best - last_[p];
-          int carry = delta >= 16 ? -1 : (delta <= -17 ? 1 : 0);
-          const int step = delta + 32 * carry;
-          quad_[p] = (quad_[p] + carry) & 3;
-          if (2 * std::abs(step) >= mid.thr) {
-            out.slip_cnt++;
-            last_sub = std::max(last_sub, n);
-          }
+          continue;
         }
+        const int delta = best - last_[p];
+        quad_[p] = (quad_[p] + (delta >= 16 ? -1 : (delta <= -17 ? 1 : 0))) & 3;
         last_[p] = best;
-        theta[p][n] = 32 * quad_[p] + best;
+        theta[p][g] = 32 * quad_[p] + best;
+        const int rint = ((ref + (1 << (kRefShift - 1))) >> kRefShift) & 127;
+        int dev = wrap7(theta[p][g] - rint - 32 * shift);
+        if (2 * std::abs(dev) >= mid.thr) {
+          const int dir = dev < 0 ? -1 : 1;
+          shift = (shift + dir) & 3;
+          dev = wrap7(dev - 32 * dir);
+          out.slip_cnt++;
+          last_group = std::max(last_group, g);
+        }
+        resid += dev;
       }
+      ref_[p] = (ref + (shift << (kRefShift + 5)) + resid) & ((128 << kRefShift) - 1);
     }
-    const uint64_t index = base_ + uint64_t(last_sub) * sub_;
+    const uint64_t index = base_ + uint64_t(last_group) * kGroup;
     if (vld) base_ += lanes_;
     shown_idx_.push_back(index);
     for (int p = 0; p < 2; p++)
       for (int j = 0; j < lanes_; j++) {
-        const int k = mid.en[j] ? 8 * theta[p][j / sub_] : 0;
+        const int k = mid.en[j] ? 8 * theta[p][j / kGroup] : 0;
         derotate(mid.beat.z[p][0][j], mid.beat.z[p][1][j], k, out.beat.z[p][0][j], out.beat.z[p][1][j]);
       }
     return out;
   }
 
-  int lanes_, sub_, step_;
-  int ct_[kTests], st_[kTests];
+  int lanes_, groups_, ahead_;
+  int coef_[kTests + 1];
   int fmt_, en_, thr_;
   bool load_next_;
-  int last_[2], quad_[2];
+  int last_[2], quad_[2], ref_[2];
   bool first_[2];
   uint64_t base_, slip_idx_;
-  Held prev_, mid_;
+  std::deque<Held> held_;
   std::deque<CprOut> out_;
-  std::deque<uint64_t> shown_idx_ = std::deque<uint64_t>(7, 0);
+  std::deque<uint64_t> shown_idx_;
 };
 
 }  // namespace backref

@@ -194,7 +194,7 @@ static void test_phases(int lanes, int fmt) {
       beat.sb.reacq = b == 2;
       bench.beat(beat, csr, tx);
     }
-    for (int b = 0; b < 10; b++) bench.beat(stream.next(lanes, false, tx), csr, tx);
+    for (int b = 0; b < 24; b++) bench.beat(stream.next(lanes, false, tx), csr, tx);
     int phase_worst = 0;
     // the last beat of a segment has no successor in its window, so it is not scored
     for (size_t i = mark; i + 1 < bench.seen.size(); i++)
@@ -241,46 +241,99 @@ static void test_unwrap(int lanes) {
   verdict("reference match", bench.errors() == 0, std::to_string(bench.errors()) + " mismatches");
 }
 
-// an estimate that jumps by 1/8 turn across a gap counts as a slip
-static void test_slip(int lanes) {
+// clean QPSK, then 16QAM from symbol fmt_at, with a quarter turn ramp over 96 symbols from ramp_at
+struct SlipRun {
+  int slips = 0;
+  int first_slip_beat = -1;
+  uint64_t first_slip_idx = 0;
+  int worst = 0;
+  int errors = 0;
+};
+
+static SlipRun run_slip(int lanes, int ramp_at, int fmt_at) {
   Bench bench(lanes);
-  Stream stream(500);
-  stream.src.fmt = 0;
+  tbutil::Source src(800);
   bench.reset();
   Settings csr;
   csr.fmt = 0;
-  csr.thr = 32;
   std::vector<std::complex<double>> tx;
-  Beat first = stream.next(lanes, false, tx);
+  Beat first(lanes);
   first.sb.cmt = 1;
   first.sb.scmt = 1;
   bench.beat(first, csr, tx);
-  const int gap_at = 10;
-  for (int b = 0; b < gap_at + 2 + 10; b++) {
-    const bool vld = b < gap_at || b >= gap_at + 2;
-    stream.src.phase = b < gap_at ? 0.0 : 0.125;
-    Beat beat = stream.next(lanes, vld, tx);
+  const int beats = 80, ramp_len = 96;
+  double phase = 5.0 / 128.0;
+  for (int b = 0; b < beats + 24; b++) {
+    Beat beat(lanes);
+    beat.sb.vld = b < beats;
+    tx.assign(lanes, 0.0);
+    for (int j = 0; j < lanes; j++) {
+      const int k = b * lanes + j;
+      if (k >= ramp_at && k < ramp_at + ramp_len) phase += 0.25 / ramp_len;
+      src.fmt = k >= fmt_at ? 1 : 0;
+      for (int p = 0; p < 2; p++) {
+        std::complex<double> sym;
+        src.phase = phase;
+        src.next(sym, beat.z[p][0][j], beat.z[p][1][j]);
+        if (p == 0) tx[j] = sym;
+      }
+    }
+    if (beat.sb.vld && fmt_at >= b * lanes && fmt_at < (b + 1) * lanes) {
+      beat.sb.cmt = 1;
+      beat.sb.off = fmt_at - b * lanes;
+      csr.fmt = 1;
+    }
     bench.beat(beat, csr, tx);
   }
-  for (int b = 0; b < 12; b++) bench.beat(stream.next(lanes, false, tx), csr, tx);
-  int slips = 0, stray = 0;
+  SlipRun run;
   for (size_t i = 0; i < bench.seen.size(); i++) {
-    slips += bench.seen[i].slip_cnt;
-    if (i != size_t(gap_at)) stray += bench.seen[i].slip_cnt;
+    const Seen &seen = bench.seen[i];
+    if (seen.slip_cnt && run.first_slip_beat < 0) {
+      run.first_slip_beat = int(i);
+      run.first_slip_idx = seen.slip_idx;
+    }
+    run.slips += seen.slip_cnt;
+    // the search lags a ramp, so only beats whose windows miss it are scored
+    const int start = int(i) * lanes;
+    if (start + lanes + 80 <= ramp_at || start >= ramp_at + ramp_len + 80)
+      run.worst = std::max(run.worst, worst_error(seen, lanes, 0));
   }
-  const uint64_t index = bench.seen.back().slip_idx;
-  const int before = worst_error(bench.seen[gap_at - 1], lanes, 0);
-  const int after = worst_error(bench.seen.back(), lanes, 1);
-  char detail[200];
-  std::snprintf(detail, sizeof detail, "%d slips (%d elsewhere), index %llu, expected %d, error %d before and %d after",
-                slips, stray, (unsigned long long)index, gap_at * lanes, before, after);
-  verdict("slip on a 1/8 turn jump", slips == 2 && stray == 0 && index == uint64_t(gap_at) * lanes &&
-                                         before <= 2 && after <= 2,
-          detail);
-  verdict("reference match", bench.errors() == 0, std::to_string(bench.errors()) + " mismatches");
+  run.errors = bench.errors();
+  return run;
 }
 
-// a 3/16 turn step without a gap: the window spreads it, so no step reaches the threshold
+// a quarter turn in 96 symbols leaves the slow reference and counts once per polarization
+static void test_slip(int lanes) {
+  const int ramp_at = 30 * lanes;
+  const SlipRun run = run_slip(lanes, ramp_at, 1 << 30);
+  char detail[200];
+  std::snprintf(detail, sizeof detail, "%d slips, first at symbol %llu, ramp from %d, worst error %d LSB", run.slips,
+                (unsigned long long)run.first_slip_idx, ramp_at, run.worst);
+  verdict("slip on a quarter turn ramp", run.slips == 2 && run.first_slip_idx >= uint64_t(ramp_at) &&
+                                             run.first_slip_idx < uint64_t(ramp_at + 96 + 68) && run.worst <= 2,
+          detail);
+  verdict("reference match", run.errors == 0, std::to_string(run.errors) + " mismatches");
+}
+
+// a QPSK to 16QAM commit on the first symbol of the group that slips
+static void test_commit_on_slip(int lanes) {
+  const int ramp_at = 30 * lanes;
+  int commit_at = ramp_at + 32;
+  SlipRun run;
+  for (int round = 0; round < 4; round++) {
+    run = run_slip(lanes, ramp_at, commit_at);
+    if (run.first_slip_beat < 0 || run.first_slip_idx == uint64_t(commit_at)) break;
+    commit_at = int(run.first_slip_idx);
+  }
+  char detail[200];
+  std::snprintf(detail, sizeof detail, "commit at symbol %d, %d slips, first at symbol %llu, worst error %d LSB",
+                commit_at, run.slips, (unsigned long long)run.first_slip_idx, run.worst);
+  verdict("commit on the slip symbol", run.first_slip_idx == uint64_t(commit_at) && run.slips == 2 && run.worst <= 2,
+          detail);
+  verdict("reference match", run.errors == 0, std::to_string(run.errors) + " mismatches");
+}
+
+// a 3/16 turn step: the search takes the short way round, so the output turns and no slip is seen
 static void note_spread_step(int lanes) {
   Bench bench(lanes);
   Stream stream(510);
@@ -288,7 +341,6 @@ static void note_spread_step(int lanes) {
   bench.reset();
   Settings csr;
   csr.fmt = 0;
-  csr.thr = 8;
   std::vector<std::complex<double>> tx;
   Beat first = stream.next(lanes, false, tx);
   first.sb.cmt = 1;
@@ -298,14 +350,14 @@ static void note_spread_step(int lanes) {
     stream.src.phase = b < 20 ? 0.0 : 0.1875;
     bench.beat(stream.next(lanes, true, tx), csr, tx);
   }
-  for (int b = 0; b < 12; b++) bench.beat(stream.next(lanes, false, tx), csr, tx);
+  for (int b = 0; b < 24; b++) bench.beat(stream.next(lanes, false, tx), csr, tx);
   int slips = 0;
   for (auto &s : bench.seen) slips += s.slip_cnt;
   std::complex<double> turn = 0.0;
   for (int j = 0; j < lanes; j++)
     turn += std::complex<double>(bench.seen.back().out[0][0][j], bench.seen.back().out[0][1][j]) *
             std::conj(bench.seen.back().tx[j]);
-  std::printf("cpr: note: after a 3/16 turn step the output is turned by %+.3f turn, %d slips counted at threshold 8\n",
+  std::printf("cpr: note: after a 3/16 turn step the output is turned by %+.3f turn, %d slips counted\n",
               std::arg(turn) / (2.0 * M_PI), slips);
   verdict("reference match", bench.errors() == 0, std::to_string(bench.errors()) + " mismatches");
 }
@@ -349,7 +401,7 @@ static void test_commit(int lanes) {
     }
     bench.beat(beat, csr, tx);
   }
-  for (int b = 0; b < 12; b++) bench.beat(stream.next(lanes, false, tx), csr, tx);
+  for (int b = 0; b < 24; b++) bench.beat(stream.next(lanes, false, tx), csr, tx);
   int worst = 0, passed_wrong = 0;
   for (size_t b = 0; b < bench.seen.size(); b++) {
     const Seen &s = bench.seen[b];
@@ -390,7 +442,7 @@ static void test_random(int lanes) {
     if (vld && rng() % 53 == 0) {
       csr.fmt = rng() & 1;
       csr.en = rng() % 5 != 0;
-      csr.thr = rng() % 40;
+      csr.thr = rng() % 80;
       stream.src.fmt = csr.fmt;
       beat.sb.cmt = 1;
       beat.sb.off = rng() % lanes;
@@ -415,6 +467,7 @@ int main(int argc, char **argv) {
   test_phases(lanes, 0);
   test_unwrap(lanes);
   test_slip(lanes);
+  test_commit_on_slip(lanes);
   note_spread_step(lanes);
   test_commit(lanes);
   test_random(lanes);

@@ -25,17 +25,23 @@ module zr_cpr_chk (
     else if (since_reset < 1000) since_reset <= since_reset + 1;
   end
 
+  // delay the input sideband by the unit latency
+  logic [ZR_SB_W-1:0] sb_pipe[ZR_LAT_CPR];
+
+  always_ff @(posedge clk) begin
+    sb_pipe[0] <= foe_sb;
+    for (int i = 1; i < ZR_LAT_CPR; i++) sb_pipe[i] <= sb_pipe[i-1];
+  end
+
   // the sideband leaves exactly ZR_LAT_CPR cycles after it arrived
   sb_delay :
   assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset >= ZR_LAT_CPR |-> cpr_sb == $past(
-      foe_sb, ZR_LAT_CPR
-  ));
+      since_reset >= ZR_LAT_CPR |-> cpr_sb == sb_pipe[ZR_LAT_CPR-1]);
 
   // at most every group of both polarizations slips, and only in valid beats
   slip_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpr_slip_cnt <= ZR_LANES / 2 && (cpr_sb[ZR_SB_VLD] || cpr_slip_cnt == 0));
+      int'(cpr_slip_cnt) <= ZR_LANES / 2 && (cpr_sb[ZR_SB_VLD] || cpr_slip_cnt == 0));
 
   // the slip index moves only with a slip
   slip_hold :
