@@ -27,7 +27,7 @@ SYN_PARAMS_mimo := echo FILT_PAIR 0 IMAG 0
 SYN_PARAMS_upd := echo BW 15 D 0 SPIKE 0
 SYN_PARAMS_mimo-lane := python3 syn/lane_params.py rtl/include/zr_taps_ref.vh
 SYN_PARAMS_upd-slice := echo FILT 0
-SYN_PARAMS_cpr-metric := echo MSYMS $(SYN_LANES)
+SYN_PARAMS_cpr-metric := echo MSYMS 1
 
 .PHONY: syn-all syn-check
 .PHONY: $(addprefix syn-,$(SYN_UNITS) $(SYN_EXTRA))

@@ -137,16 +137,30 @@ Smoothing
 The angle ``theta`` in units of 2^-16 turn is four times the step per symbol,
 so the same integer is the step in units of 2^-18 turn. The smoothed step
 ``F`` is a 32-bit two's complement register in units of 2^-34 turn per
-symbol. At the end of each block whose ``foe_en`` is 1:
+symbol, so its full range is the same half turn either way as ``theta``. At
+the end of each block whose ``foe_en`` is 1:
 
 .. code-block:: text
 
-   F' = F - (F >>> alpha) + (theta << (16 - alpha))
+   a  = min(alpha, g)
+   D  = ((theta << 16) - F) mod 2^32, read as two's complement
+   F' = (F + (D >>> a)) mod 2^32, read as two's complement
 
-``theta << (16 - alpha)`` is sign-extended to 32 bits first. With alpha = 0,
-``F'`` is ``theta << 16``. The update cannot overflow. ``alpha`` and
-``foe_en`` are those of the block, that is, the active copy when its first
-beat arrived. ``foe_freq`` shows ``F >>> 16``.
+The difference ``D`` is taken around the circle, so a block angle on the far
+side of half a turn pulls ``F`` the short way, and ``F`` wraps like the angle
+itself instead of saturating. With ``a`` = 0, ``F'`` is ``theta << 16``.
+``alpha`` and ``foe_en`` are those of the block, that is, the active copy
+when its first beat arrived. ``foe_freq`` shows ``F >>> 16``.
+
+The gear ``g`` shortens the smoothing after a restart. It is 0 after reset
+and after a reacquisition, and it counts the updates that follow. Update
+``n`` (0, 1, 2, and so on) uses ``g = floor(log2(n + 1))``, up to 15, so the
+weights of the first updates are 1, 1/2, 1/2, 1/4 (four times), 1/8 (eight
+times), and so on until ``g`` reaches ``alpha``. Over those first updates
+``F`` is close to the plain mean of the block angles, and it settles in about
+``2^alpha`` blocks instead of several time constants. A block with
+``foe_en`` at 0 neither updates ``F`` nor advances the gear. A commit does
+not restart the gear.
 
 NCO and derotation
 ------------------
@@ -218,14 +232,16 @@ arrives in every cycle.
 Reset and reacquisition
 -----------------------
 
-Reset clears ``F`` and ``P``, empties the estimator and CORDIC pipeline,
-starts a new block and loads the active settings with their reset values.
+Reset clears ``F``, ``P`` and the gear, empties the estimator and CORDIC
+pipeline, starts a new block and loads the active settings with their reset
+values.
 
 A beat on ``mimo_*`` that carries ``reacq`` does the same, except for the
 settings. That beat is derotated with phase 0 on every lane. ``F`` and ``P``
 read 0 from the next cycle, every block or CORDIC result still in flight is
-dropped, and the reacquisition beat, when valid, is the first beat of a new
-block. Until that block completes, the NCO runs with step 0.
+dropped, the gear restarts at 0, and the reacquisition beat, when valid, is
+the first beat of a new block. Until that block completes, the NCO runs with
+step 0.
 
 With ``foe_en`` at 0, completed blocks leave ``F`` unchanged and the NCO keeps
 derotating with the held step. If you want no derotation at all, clear

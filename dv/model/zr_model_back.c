@@ -26,6 +26,8 @@
 #ifndef BK_CPR_REF_SHIFT
 #define BK_CPR_REF_SHIFT 5
 #endif
+#define BK_CPR_RATE_SHIFT 7
+#define BK_CPR_RATE_W 20
 #define BK_CPR_AHEAD(lanes) (ZR_LAT_CPR_L(lanes) - 9)
 
 typedef struct {
@@ -69,6 +71,7 @@ typedef struct {
   int tp;
   int first;
   int ref;
+  int rate;
 } bk_unwrap;
 
 struct zr_back {
@@ -313,12 +316,12 @@ static void foe_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *s
   /* Accumulate the block and send a finished one to the CORDIC */
   if (sb->vld) {
     for (pol = 0; pol < 2; pol++) {
-      for (i = 0; i < lanes / 4; i++) {
+      for (i = 0; i + 1 < lanes; i++) {
         int64_t ar, ai, cr, ci;
-        fourth_power(z[pol][0][4 * i + 1], z[pol][1][4 * i + 1], &ar, &ai);
-        fourth_power(z[pol][0][4 * i], z[pol][1][4 * i], &cr, &ci);
-        sum_re += sat(asr(ar * cr + ai * ci + 128, 8), 22);
-        sum_im += sat(asr(ai * cr - ar * ci + 128, 8), 22);
+        fourth_power(z[pol][0][i + 1], z[pol][1][i + 1], &ar, &ai);
+        fourth_power(z[pol][0][i], z[pol][1][i], &cr, &ci);
+        sum_re += sat(asr(ar * cr + ai * ci + 512, 10), 20);
+        sum_im += sat(asr(ai * cr - ar * ci + 512, 10), 20);
       }
     }
     if (b->blk_count == 0) {
@@ -472,6 +475,7 @@ static void cpr_finish(zr_back *b, uint64_t c, bk_cpr_port *out) {
           uw->first = 0;
           theta[pol][g] = best[g];
           ref = best[g] << BK_CPR_REF_SHIFT;
+          uw->rate = 0;
           continue;
         }
         {
@@ -494,6 +498,9 @@ static void cpr_finish(zr_back *b, uint64_t c, bk_cpr_port *out) {
         }
         resid += d;
       }
+      /* Advance the reference by its rate, then pull both towards the groups */
+      ref += (int)asr((int64_t)groups * uw->rate, BK_CPR_RATE_SHIFT);
+      uw->rate = (int)wrap((int64_t)uw->rate + resid, BK_CPR_RATE_W);
       uw->ref = (int)(((int64_t)ref + ((int64_t)shift << (BK_CPR_REF_SHIFT + 5)) + resid) &
                       ((128 << BK_CPR_REF_SHIFT) - 1));
     }
@@ -1107,7 +1114,8 @@ static void measure(int lanes, double snr_db, double linewidth_hz, double foffse
   double pn[2], step = sqrt(2.0 * BK_PI * linewidth_hz / 25e9), sig = 0.0, err = 0.0;
   double freq_sum = 0.0, freq_sq = 0.0;
   long turns = 0, count = 0, slips = 0;
-  int quadrant[2] = {-1, -1}, c, pol, j, r;
+  int quadrant[2] = {-1, -1}, c, pol, j, r, settle = 0;
+  double want = foe_en ? foffset_hz / 25e9 * 262144.0 : 0.0;
 
   t->noise = sqrt(0.625 * 512.0 * 512.0 / pow(10.0, snr_db / 10.0) / 2.0);
   t->cfg.foe_en = foe_en;
@@ -1128,6 +1136,7 @@ static void measure(int lanes, double snr_db, double linewidth_hz, double foffse
       bench_commit_all(t);
     else
       bench_beat(t, 1, NULL);
+    if (fabs(st_signed16(t->out.foe_freq) - want) > 210.0) settle = c + 1;
     if (src < beats / 3) continue;
 
     /* Score the beat that zr_cpr finished in this cycle */
@@ -1160,10 +1169,10 @@ static void measure(int lanes, double snr_db, double linewidth_hz, double foffse
   }
   printf("back-measure: %d lanes, window %d groups, mask 0x%x, %.1f dB, %.0f kHz, %.2f GHz, "
          "foe_en %d avg %d alpha %d: output SNR %.2f dB, %ld turns, %ld slips in %ld symbols, "
-         "foe_freq %.1f rms %.1f\n",
+         "foe_freq %.1f rms %.1f, within 20 MHz from beat %d\n",
          lanes, 2 * ZR_CPR_WIN_HALF + 1, BK_CPR_METRIC_MASK, snr_db, linewidth_hz / 1e3,
          foffset_hz / 1e9, foe_en, avg, alpha, 10.0 * log10(sig / err), turns, slips, count * lanes,
-         freq_sum / count, sqrt(freq_sq / count - (freq_sum / count) * (freq_sum / count)));
+         freq_sum / count, sqrt(freq_sq / count - (freq_sum / count) * (freq_sum / count)), settle);
   bench_free(t);
 }
 

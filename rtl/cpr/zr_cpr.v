@@ -28,6 +28,7 @@ module zr_cpr (
   localparam integer CPR_WIN_HALF = ZR_CPR_WIN_HALF;
   localparam [CPR_GROUP-1:0] CPR_METRIC_MASK = 4'b0101;
   localparam integer CPR_REF_SHIFT = 5;
+  localparam integer CPR_RATE_SHIFT = 7;
 
   localparam integer SYM_BUS_W = ZR_LANES * ZR_SMP_W;
   localparam integer POLS = 2;
@@ -218,8 +219,9 @@ module zr_cpr (
 
   // unwrap across groups and count slips
   zr_cpr_unwrap #(
-      .GROUPS   (GROUPS),
-      .REF_SHIFT(CPR_REF_SHIFT)
+      .GROUPS    (GROUPS),
+      .REF_SHIFT (CPR_REF_SHIFT),
+      .RATE_SHIFT(CPR_RATE_SHIFT)
   ) u_unwrap (
       .clk              (clk),
       .rst_n            (rst_n),

@@ -2,7 +2,8 @@
 
 module zr_cpr_unwrap #(
     parameter integer GROUPS = 1,
-    parameter integer REF_SHIFT = 4
+    parameter integer REF_SHIFT = 5,
+    parameter integer RATE_SHIFT = 7
 ) (
     clk,
     rst_n,
@@ -26,6 +27,9 @@ module zr_cpr_unwrap #(
   localparam integer SIZE_W = THETA_W + 1;
   localparam integer REF_W = THETA_W + REF_SHIFT;
   localparam integer RESID_W = REF_W;
+  localparam integer RATE_W = 20;
+  localparam integer ADVANCE_W = RATE_W + 4;
+  localparam signed [ADVANCE_W-1:0] RATE_GAIN = GROUPS[ADVANCE_W-1:0];
   localparam integer COUNT_W = 8;
   localparam integer GROUP_W = 4;
   localparam signed [DELTA_W-1:0] DELTA_UP = 16;
@@ -46,6 +50,12 @@ module zr_cpr_unwrap #(
   reg [TEST_W-1:0] last_q[0:POLS-1];
   reg [QUAD_W-1:0] quad_q[0:POLS-1];
   reg [REF_W-1:0] ref_q[0:POLS-1];
+  reg [RATE_W-1:0] rate_q[0:POLS-1];
+  reg [RATE_W-1:0] rate_next[0:POLS-1];
+  reg [RATE_W-1:0] rate_start;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [ADVANCE_W-1:0] advance;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg first_q[0:POLS-1];
   reg [TEST_W-1:0] last_next[0:POLS-1];
   reg [QUAD_W-1:0] quad_next[0:POLS-1];
@@ -76,6 +86,8 @@ module zr_cpr_unwrap #(
     ref_phase = {THETA_W{1'b0}};
     shift = {QUAD_W{1'b0}};
     resid = {RESID_W{1'b0}};
+    rate_start = {RATE_W{1'b0}};
+    advance = {ADVANCE_W{1'b0}};
     head = 1'b0;
     for (p = 0; p < POLS; p = p + 1) begin
       last_next[p] = last_q[p];
@@ -125,7 +137,12 @@ module zr_cpr_unwrap #(
         first_next[p] = 1'b0;
       end
 
-      ref_next[p] = ref_start + {shift, {(REF_W - QUAD_W) {1'b0}}} + resid;
+      // advance the reference by its rate, then pull both towards the groups
+      rate_start = head ? {RATE_W{1'b0}} : rate_q[p];
+      advance = $signed({{(ADVANCE_W - RATE_W) {rate_start[RATE_W-1]}}, rate_start}) * RATE_GAIN;
+      advance = advance >>> RATE_SHIFT;
+      ref_next[p] = ref_start + advance[REF_W-1:0] + {shift, {(REF_W - QUAD_W) {1'b0}}} + resid;
+      rate_next[p] = rate_start + {{(RATE_W - RESID_W) {resid[RESID_W-1]}}, resid};
     end
   end
 
@@ -150,6 +167,7 @@ module zr_cpr_unwrap #(
         last_q[p]  <= {TEST_W{1'b0}};
         quad_q[p]  <= {QUAD_W{1'b0}};
         ref_q[p]   <= {REF_W{1'b0}};
+        rate_q[p]  <= {RATE_W{1'b0}};
         first_q[p] <= 1'b1;
       end
     end else begin
@@ -158,6 +176,7 @@ module zr_cpr_unwrap #(
           last_q[p]  <= last_next[p];
           quad_q[p]  <= quad_next[p];
           ref_q[p]   <= ref_next[p];
+          rate_q[p]  <= rate_next[p];
           first_q[p] <= 1'b0;
         end else if (unwrap_reacq) begin
           first_q[p] <= 1'b1;

@@ -23,7 +23,7 @@ module zr_foe (
   `include "zr_cfg.vh"
 
   localparam integer SYM_BUS_W = ZR_LANES * ZR_SMP_W;
-  localparam integer PAIR_SMPS = ZR_LANES;
+  localparam integer PAIR_SMPS = 2 * ZR_LANES;
   localparam integer COEF_W = 16;
   localparam integer FREQ_W = 32;
   localparam integer DATA_STAGES = 3;
@@ -101,15 +101,9 @@ module zr_foe (
     end
   end
 
-  // pick the pair lanes 4i and 4i+1 of both polarizations
-  generate
-    for (gj = 0; gj < ZR_LANES / 4; gj = gj + 1) begin : g_pair
-      assign pair_re[(2*gj)*ZR_SMP_W+:2*ZR_SMP_W] = mimo_xi[(4*gj)*ZR_SMP_W+:2*ZR_SMP_W];
-      assign pair_im[(2*gj)*ZR_SMP_W+:2*ZR_SMP_W] = mimo_xq[(4*gj)*ZR_SMP_W+:2*ZR_SMP_W];
-      assign pair_re[(ZR_LANES/2+2*gj)*ZR_SMP_W+:2*ZR_SMP_W] = mimo_yi[(4*gj)*ZR_SMP_W+:2*ZR_SMP_W];
-      assign pair_im[(ZR_LANES/2+2*gj)*ZR_SMP_W+:2*ZR_SMP_W] = mimo_yq[(4*gj)*ZR_SMP_W+:2*ZR_SMP_W];
-    end
-  endgenerate
+  // pair every lane with its neighbour, X lanes first
+  assign pair_re = {mimo_yi, mimo_xi};
+  assign pair_im = {mimo_yq, mimo_xq};
 
   // estimate the step per symbol
   zr_foe_est u_est (

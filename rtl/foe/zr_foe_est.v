@@ -17,12 +17,13 @@ module zr_foe_est (
   `include "zr_params.vh"
   `include "zr_cfg.vh"
 
-  localparam integer PAIRS = ZR_LANES / 2;
-  localparam integer SMPS = 2 * PAIRS;
+  localparam integer SMPS = 2 * ZR_LANES;
+  localparam integer POL_PAIRS = ZR_LANES - 1;
+  localparam integer PAIRS = 2 * POL_PAIRS;
   localparam integer PROD_W = 2 * ZR_SMP_W;
   localparam integer POW_W = 16;
   localparam integer POW_PROD_W = 2 * POW_W;
-  localparam integer TERM_W = 22;
+  localparam integer TERM_W = 20;
   localparam integer SUM_W = 27;
   localparam integer GROUP = 4;
   localparam integer GROUPS_1 = (PAIRS + GROUP - 1) / GROUP;
@@ -39,7 +40,7 @@ module zr_foe_est (
   localparam integer GEAR_CNT_W = GEAR_MAX;
   localparam signed [POW_PROD_W:0] SQ_HALF = 32;
   localparam signed [POW_PROD_W:0] POW_HALF = 2048;
-  localparam signed [POW_PROD_W:0] TERM_HALF = 128;
+  localparam signed [POW_PROD_W:0] TERM_HALF = 512;
 
   input wire clk;
   input wire rst_n;
@@ -67,14 +68,22 @@ module zr_foe_est (
     end
   endfunction
 
-  // saturate a rounded pair term to 22 bits
+  // first sample of pair r, which takes neighbouring lanes of one polarization
+  function automatic integer pair_first;
+    input integer pair;
+    begin
+      pair_first = (pair / POL_PAIRS) * ZR_LANES + pair % POL_PAIRS;
+    end
+  endfunction
+
+  // saturate a rounded pair term to 20 bits
   function automatic signed [TERM_W-1:0] sat_term;
     input signed [POW_PROD_W:0] value;
     begin
-      if (value > 33'sd2097151) begin
-        sat_term = 22'sh1fffff;
-      end else if (value < -33'sd2097152) begin
-        sat_term = 22'sh200000;
+      if (value > 33'sd524287) begin
+        sat_term = 20'sh7ffff;
+      end else if (value < -33'sd524288) begin
+        sat_term = 20'sh80000;
       end else begin
         sat_term = value[TERM_W-1:0];
       end
@@ -214,10 +223,10 @@ module zr_foe_est (
   // multiply each pair by the conjugate of its first symbol
   always @(posedge clk) begin
     for (r = 0; r < PAIRS; r = r + 1) begin
-      ac_q[r] <= quad_re_q[2*r+1] * quad_re_q[2*r];
-      bd_q[r] <= quad_im_q[2*r+1] * quad_im_q[2*r];
-      bc_q[r] <= quad_im_q[2*r+1] * quad_re_q[2*r];
-      ad_q[r] <= quad_re_q[2*r+1] * quad_im_q[2*r];
+      ac_q[r] <= quad_re_q[pair_first(r)+1] * quad_re_q[pair_first(r)];
+      bd_q[r] <= quad_im_q[pair_first(r)+1] * quad_im_q[pair_first(r)];
+      bc_q[r] <= quad_im_q[pair_first(r)+1] * quad_re_q[pair_first(r)];
+      ad_q[r] <= quad_re_q[pair_first(r)+1] * quad_im_q[pair_first(r)];
     end
   end
 
@@ -236,8 +245,8 @@ module zr_foe_est (
           {ad_q[gs][POW_PROD_W-1], ad_q[gs]}
       ) + TERM_HALF;
       always @(posedge clk) begin
-        term_re_q[gs] <= sat_term(sum_re >>> 8);
-        term_im_q[gs] <= sat_term(sum_im >>> 8);
+        term_re_q[gs] <= sat_term(sum_re >>> 10);
+        term_im_q[gs] <= sat_term(sum_im >>> 10);
       end
     end
   endgenerate

@@ -20,6 +20,7 @@ class CprRef {
   static const int kWinHalf = ZR_CPR_WIN_HALF;
   static const int kMask = 0x5;
   static const int kRefShift = 5;
+  static const int kRateShift = 7;
   static const int kTests = 32;
 
   explicit CprRef(int lanes)
@@ -43,6 +44,7 @@ class CprRef {
       last_[p] = 0;
       quad_[p] = 0;
       ref_[p] = 0;
+      rate_[p] = 0;
       first_[p] = true;
     }
     base_ = 0;
@@ -166,6 +168,7 @@ class CprRef {
           quad_[p] = 0;
           theta[p][g] = best;
           ref = best << kRefShift;
+          rate_[p] = 0;
           last_[p] = best;
           first_[p] = false;
           continue;
@@ -185,6 +188,8 @@ class CprRef {
         }
         resid += dev;
       }
+      ref += (groups_ * rate_[p]) >> kRateShift;
+      rate_[p] = ((rate_[p] + resid) % (1 << 20) + 3 * (1 << 19)) % (1 << 20) - (1 << 19);
       ref_[p] = (ref + (shift << (kRefShift + 5)) + resid) & ((128 << kRefShift) - 1);
     }
     const uint64_t index = base_ + uint64_t(last_group) * kGroup;
@@ -202,7 +207,7 @@ class CprRef {
   int coef_[kTests + 1];
   int fmt_, en_, thr_;
   bool load_next_;
-  int last_[2], quad_[2], ref_[2];
+  int last_[2], quad_[2], ref_[2], rate_[2];
   bool first_[2];
   uint64_t base_, slip_idx_;
   std::deque<Held> held_;

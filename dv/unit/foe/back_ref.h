@@ -207,17 +207,17 @@ class FoeRef {
   void beat_sum(const Beat &in, int64_t &sre, int64_t &sim) const {
     sre = sim = 0;
     for (int p = 0; p < 2; p++) {
-      for (int i = 0; i < lanes_ / 4; i++) {
+      for (int i = 0; i + 1 < lanes_; i++) {
         int64_t qa[2], qb[2];
         for (int m = 0; m < 2; m++) {
-          const int64_t a = in.z[p][0][4 * i + m], b = in.z[p][1][4 * i + m];
+          const int64_t a = in.z[p][0][i + m], b = in.z[p][1][i + m];
           const int64_t sq_re = sat((a * a - b * b + 32) >> 6, 16);
           const int64_t sq_im = sat((2 * a * b + 32) >> 6, 16);
           qa[m] = sat((sq_re * sq_re - sq_im * sq_im + 2048) >> 12, 16);
           qb[m] = sat((2 * sq_re * sq_im + 2048) >> 12, 16);
         }
-        sre += sat((qa[1] * qa[0] + qb[1] * qb[0] + 128) >> 8, 22);
-        sim += sat((qb[1] * qa[0] - qa[1] * qb[0] + 128) >> 8, 22);
+        sre += sat((qa[1] * qa[0] + qb[1] * qb[0] + 512) >> 10, 20);
+        sim += sat((qb[1] * qa[0] - qa[1] * qb[0] + 512) >> 10, 20);
       }
     }
   }

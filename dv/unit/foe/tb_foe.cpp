@@ -146,9 +146,9 @@ static void verdict(const char *name, bool ok, const std::string &detail) {
 static std::complex<double> ideal_sum(int lanes, const Beat &beat) {
   std::complex<double> sum = 0.0;
   for (int p = 0; p < 2; p++)
-    for (int i = 0; i < lanes / 4; i++) {
-      const std::complex<double> z0(beat.z[p][0][4 * i] / 512.0, beat.z[p][1][4 * i] / 512.0);
-      const std::complex<double> z1(beat.z[p][0][4 * i + 1] / 512.0, beat.z[p][1][4 * i + 1] / 512.0);
+    for (int i = 0; i + 1 < lanes; i++) {
+      const std::complex<double> z0(beat.z[p][0][i] / 512.0, beat.z[p][1][i] / 512.0);
+      const std::complex<double> z1(beat.z[p][0][i + 1] / 512.0, beat.z[p][1][i + 1] / 512.0);
       sum += std::pow(z1, 4) * std::conj(std::pow(z0, 4));
     }
   return sum;
@@ -234,7 +234,7 @@ static void test_block(int lanes, int fmt, double ghz, int avg) {
   const double ideal = std::arg(sum) / (2.0 * M_PI) * 65536.0;
   const double truth = ghz / 25.0 * 262144.0;
   // self-noise of the fourth power: 0.12 turn at 64 pairs for 16QAM, none for clean QPSK
-  const double pairs = double(block) * lanes / 2;
+  const double pairs = double(block) * 2 * (lanes - 1);
   const double sigma = fmt ? 0.12 / 4.0 * std::sqrt(64.0 / pairs) * 262144.0 : 1.0;
   const int got = bench.freq();
   char name[64], detail[200];
