@@ -211,7 +211,7 @@ Address Register       Bits   Field         Reset     Port
 0x170   FOE_CTRL       11:8   AVG           5         ``csr_foe_avg``
 0x170   FOE_CTRL       19:16  ALPHA         6         ``csr_foe_alpha``
 0x180   CPR_CTRL       0      CPR_EN        1         ``csr_cpr_en``
-0x180   CPR_CTRL       15:8   SLIP_THR      24        ``csr_slip_thr``
+0x180   CPR_CTRL       15:8   SLIP_THR      40        ``csr_slip_thr``
 0x190   DMAP_CTRL      7:0    LLR_SCALE     32        ``csr_llr_scale``
 ======= ============== ====== ============= ========= ========================
 
@@ -235,7 +235,7 @@ ERR_QAM_THR_HI 0x00003800
 UPD_CTRL       0x00000603 (0x00000602 at 4 lanes)
 UPD_SPIKE      0x00006000
 FOE_CTRL       0x00060501
-CPR_CTRL       0x00001801
+CPR_CTRL       0x00002801
 DMAP_CTRL      0x00000020
 ============== ===========================================
 

@@ -39,7 +39,8 @@ upd-*              Every ``m`` and ``k``, freeze, leakage, symmetric rounding
                    ties, the 1-bit edge tap saturating, host writes, snapshot,
                    epochs, preload and reacquisition, ``m`` commits in flight
 foe-*              CORDIC over the full range, NCO continuity, acquisition
-cpr-l4, cpr-l8     Every test phase, unwrap, slip count and index
+cpr-l4, cpr-l8     Every test phase, unwrap, slip count and index, a format
+                   commit on the first symbol of a slip
 dmap-*             LLR grid, per-lane format switch, FEC index and valid
 ================== ==========================================================
 
@@ -99,6 +100,7 @@ parts.
   and both reaching steady-state SNR after the reinit (monitor).
 * A sample-domain commit: symbols ``S - 10`` to ``S - 1`` computed under the
   old setting only (after the dual-path fix in zr_fe, zr_tr and zr_win).
-* A commit landing on the symbol of a cycle slip.
+* A commit landing on the symbol of a cycle slip, at the top level (the
+  unit tests ``cpr-l4`` and ``cpr-l8`` cover it inside zr_cpr).
 * An ``m`` change during fast polarization rotation at 52 lanes.
 * Lockstep at 52 lanes over the convergence target's 262,144 symbols.

@@ -6,7 +6,7 @@ SYN_TIMEOUT ?= 3600
 SYN_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_WC_LIBS = $(sort $(wildcard $(SYN_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*))
 SYN_UNITS := csr fe tr win mimo err upd foe cpr dmap
-SYN_EXTRA := mimo-lane upd-slice cpr-metric
+SYN_EXTRA := mimo-lane upd-slice cpr-metric cpr-search cpr-unwrap
 
 # Top module and file list of each run
 $(foreach unit,$(SYN_UNITS),$(eval SYN_TOP_$(unit) := zr_$(unit)))
@@ -20,6 +20,10 @@ SYN_TOP_upd-slice := zr_upd_slice
 SYN_LIST_upd-slice := rtl/upd/zr_upd.f
 SYN_TOP_cpr-metric := zr_cpr_metric
 SYN_LIST_cpr-metric := rtl/foe/zr_foe.f rtl/cpr/zr_cpr.f
+SYN_TOP_cpr-search := zr_cpr_search
+SYN_LIST_cpr-search := rtl/cpr/zr_cpr.f
+SYN_TOP_cpr-unwrap := zr_cpr_unwrap
+SYN_LIST_cpr-unwrap := rtl/cpr/zr_cpr.f
 
 # Print the parameters of each run, set for the tiles as their parents set them
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_PARAMS_$(unit) := true))
@@ -28,6 +32,10 @@ SYN_PARAMS_upd := echo BW 15 D 0 SPIKE 0
 SYN_PARAMS_mimo-lane := python3 syn/lane_params.py rtl/include/zr_taps_ref.vh
 SYN_PARAMS_upd-slice := echo FILT 0
 SYN_PARAMS_cpr-metric := echo MSYMS 1
+# The search as zr_cpr sets it at SYN_LANES, and the unwrap of the 52-lane product
+SYN_PARAMS_cpr-search := echo GROUPS $(shell echo $$(( $(SYN_LANES) / 4 ))) SCORED 2 \
+  AHEAD $(shell echo $$(( (32 + $(SYN_LANES) - 1) / $(SYN_LANES) ))) WIN_HALF 8
+SYN_PARAMS_cpr-unwrap := echo GROUPS 13
 
 .PHONY: syn-all syn-check
 .PHONY: $(addprefix syn-,$(SYN_UNITS) $(SYN_EXTRA))

@@ -90,12 +90,13 @@ Event                                       Call of zr_model_step
 =========================================== ======================
 First APB transfer that can complete        4 and later
 ADC beat 0 (symbol index 0)                 4
-``fec_vld`` rises with ``fec_idx`` = 0      38
+``fec_vld`` rises with ``fec_idx`` = 0      ``ZR_LAT_TOTAL`` + 3
 =========================================== ======================
 
 The ADC beat given to call ``n`` is on the port in cycle ``n - 1`` and
-leaves the FEC port ``ZR_LAT_TOTAL`` = 35 cycles later, in the output of call
-``n + 34``.
+leaves the FEC port ``ZR_LAT_TOTAL`` cycles later, in the output of call
+``n + ZR_LAT_TOTAL - 1``. ``ZR_LAT_TOTAL`` depends on the lane count through
+``ZR_LAT_CPR``. It is 43 at 4 lanes, 39 at 8 lanes and 36 at 52 lanes.
 
 A call of ``zr_model_apb`` models the access phase that ends at the coming
 edge. A read returns the value that the register holds in that access phase,

@@ -2,16 +2,25 @@ zr_cpr: carrier phase
 =====================
 
 zr_cpr removes the remaining carrier phase with a feedforward blind phase
-search (BPS) on each polarization. Every beat is cut into four sub-blocks of
-``L/4`` symbols. For each sub-block, 32 test phases spread over a quarter turn
+search (BPS) on each polarization. The symbols are taken in groups of 4
+consecutive lanes. For each group, 32 test phases spread over a quarter turn
 are scored by the summed squared distance of the rotated symbols to their
-nearest constellation point, over a window of sub-blocks centred on it. The
-best test phase is unwrapped across sub-blocks, and the symbols of the
-sub-block are rotated by the unwrapped phase. An unwrap step that is too large
-is counted as a cycle slip.
+nearest constellation point, over a centred window of neighbouring groups
+that runs across beat boundaries. The best test phase is unwrapped from group
+to group, and the symbols of the group are rotated by the unwrapped phase. A
+slow reference follows the unwrapped phase, and a departure from it by more
+than a threshold is counted as a cycle slip.
 
-The window reaches into the next beat, so the unit waits one beat for it. The
-latency is ``ZR_LAT_CPR`` = 9 cycles, one beat of look-ahead plus 8 stages.
+The window is set in symbols, so a build with 8 lanes scores exactly the
+same windows as the 52-lane product. It reaches into later beats, and the
+unit waits for them. The latency therefore depends on the lane count ``L``:
+
+.. code-block:: text
+
+   ZR_LAT_CPR = ceil(4 ZR_CPR_WIN_HALF / L) + 9
+
+which is 10 cycles at 52 lanes, 13 at 8 lanes and 17 at 4 lanes with
+``ZR_CPR_WIN_HALF`` = 8. Both are in ``zr_params.vh``.
 
 The estimate is ambiguous by a multiple of a quarter turn, and zr_cpr does not
 resolve that. After a reset or a reacquisition the output can sit in any of the
@@ -38,7 +47,7 @@ cpr_xq         out    L x 12       Phase-corrected X imaginary
 cpr_yi         out    L x 12       Phase-corrected Y real
 cpr_yq         out    L x 12       Phase-corrected Y imaginary
 cpr_sb         out    ZR_SB_W      ``foe_sb`` of the same beat
-cpr_slip_cnt   out    8            Slips found in the beat on ``cpr_*``, 0 to 8
+cpr_slip_cnt   out    8            Slips found in the beat on ``cpr_*``, 0 to ``L/2``
 cpr_slip_idx   out    64           Symbol index of the last slip since reset
 ============== ====== ============ ==============================================
 
@@ -50,7 +59,7 @@ Setting       Reset value      Switches Effect
 ============= ================ ======== ==========================================
 csr_fmt       ZR_RST_FMT       lane     Slicer of the metric, per symbol
 csr_cpr_en    ZR_RST_CPR_EN    lane     0 rotates the symbol by phase 0
-csr_slip_thr  ZR_RST_SLIP_THR  beat     Smallest unwrap step counted as a slip
+csr_slip_thr  ZR_RST_SLIP_THR  beat     Smallest departure counted as a slip (40)
 ============= ================ ======== ==========================================
 
 zr_cpr keeps its own active copy of each setting. ``csr_fmt`` and
@@ -61,59 +70,76 @@ through the pipeline, so a symbol is scored with its own format, even where
 the window spans the commit. ``csr_slip_thr`` is loaded at the first beat on
 ``foe_*`` that begins at or after the sample-domain switch point. That is the
 beat that carries ``scmt`` when its ``soff`` is 0, and otherwise the beat in
-the following cycle. Every sub-block of a beat uses the threshold of that beat.
+the following cycle. Every group of a beat uses the threshold of that beat.
 
-Sub-blocks and window
----------------------
+Groups and window
+-----------------
 
-Sub-block ``n`` (0 to 3) of a beat holds lanes ``n L/4`` to ``(n + 1) L/4 - 1``.
-Sub-blocks are numbered across beats in the order of the cycles in which their
-beats arrive, so sub-block 3 of the beat in cycle ``c - 1`` comes just before
-sub-block 0 of the beat in cycle ``c``.
+Group ``n`` (0 to ``L/4 - 1``) of a beat holds lanes ``4n`` to ``4n + 3``.
+Groups are numbered across beats in the order of the cycles in which their
+beats arrive, so the last group of the beat in cycle ``c - 1`` comes just
+before group 0 of the beat in cycle ``c``. A beat whose ``vld`` bit is 0
+takes its place in that order and contributes nothing to any window.
 
-Two localparams in ``zr_cpr.v`` fix the shape of the metric:
+The shape of the metric is fixed by ``ZR_CPR_WIN_HALF`` in ``zr_params.vh``
+and by localparams in ``zr_cpr.v``:
 
-=============== ======= ========================================================
-Localparam      Value   Meaning
-=============== ======= ========================================================
-CPR_WIN_HALF    2       The window is ``2 * 2 + 1`` = 5 sub-blocks, centred
-CPR_METRIC_STEP 1 or 2  Every symbol up to 8 lanes, else the even positions
-=============== ======= ========================================================
+=================== ======= ====================================================
+Parameter           Value   Meaning
+=================== ======= ====================================================
+``ZR_CPR_WIN_HALF`` 8       The window is 2 x 8 + 1 = 17 groups (68 symbols)
+``CPR_METRIC_MASK`` 0101    Positions 0 and 2 of each group are scored
+``CPR_REF_SHIFT``   5       Fraction bits of the slip reference
+``CPR_RATE_SHIFT``  7       Scale of the rate of the slip reference
+=================== ======= ====================================================
 
-The position of lane ``j`` in sub-block ``n`` is ``j - n L/4``. At 52 lanes a
-sub-block has 13 symbols, of which positions 0, 2, 4, 6, 8, 10 and 12 are
-scored, and the window holds 65 symbols. Up to 8 lanes every symbol is scored,
-because the window holds only 5 or 10 symbols there.
+A window therefore scores 34 of its 68 symbols. The shape was chosen with the
+back-end model (``make back-measure``, 16QAM with 500 kHz of linewidth,
+frequency estimator off, 133,000 symbols per point at 8 lanes). The 52-lane
+model gives the same output SNR within 0.03 dB, as it scores the same
+windows.
 
-The shape was chosen with the C model at 18 dB (``make back-measure``, 16QAM,
-frequency estimator off, static phase). At 52 lanes every shape from a window
-of 5 to 7 sub-blocks and a step of 1 or 2 came within 0.07 dB of the others.
-At 8 lanes a step of 2 lost about 1.1 dB against a step of 1 and turned the
-quadrant 108 times in 167,000 symbols, against 4 times.
+=============== ======= ========= ========= ========= ================================
+Window          Scored  14 dB     16 dB     18 dB     Quadrant changes at 14 dB
+=============== ======= ========= ========= ========= ================================
+9 groups        36      13.93     15.94     17.90     1
+13 groups       26      13.78     15.84     17.78     3
+13 groups       52      13.92     15.90     17.83     0
+17 groups       34      13.82     15.82     17.75     0
+=============== ======= ========= ========= ========= ================================
+
+The figures are output SNR in dB. The chosen shape loses 0.18 to 0.25 dB
+against the input SNR, scores as many symbols per beat as the previous
+design of the 52-lane product, and is the cheapest that turned no quadrant at
+14 dB. Scoring every symbol would gain about 0.1 dB for twice the metric
+logic.
 
 Metric
 ------
 
-Test phase ``t`` (0 to 31) is ``t/128`` turn. Its coefficients are taken from
-the sine and cosine table of zr_foe (``Tc`` and ``Ts`` in that chapter) and
-rounded to 8 bits:
+Coefficient ``k`` (0 to 32) is the cosine of ``k/128`` turn, taken from the
+sine and cosine table of zr_foe (``Tc`` in that chapter) and rounded to
+8 bits:
 
 .. code-block:: text
 
-   Ct[t] = (Tc[8t] + 64) >> 7
-   St[t] = (Ts[8t] + 64) >> 7
+   C[k] = (cos16(8k) + 64) >> 7          cos16 the 16-bit table cosine
 
-``Ct`` is 128, 128, 127, 127, 126, 124, 122, 121, 118, 116, 113, 110, 106, 103,
+``C`` is 128, 128, 127, 127, 126, 124, 122, 121, 118, 116, 113, 110, 106, 103,
 99, 95, 91, 86, 81, 76, 71, 66, 60, 55, 49, 43, 37, 31, 25, 19, 13, 6 for
-``t = 0`` to 31, and ``St[t] = Ct[32 - t]`` for ``t >= 1`` with ``St[0] = 0``.
+``k = 0`` to 31, and ``C[32] = 0``. Test phase ``t`` (0 to 31) is ``t/128``
+turn, with cosine ``C[t]`` and sine ``C[32 - t]``, so each product of a
+coefficient with a symbol serves two test phases.
 
-A scored symbol ``a + jb`` (Q2.9 integers) is rotated by ``-t/128`` turn and
-rounded to 6 fraction bits:
+A scored symbol ``a + jb`` (Q2.9 integers) is first rounded to 6 fraction
+bits and saturated to 9 bits, then rotated by ``-t/128`` turn and rounded to
+6 fraction bits:
 
 .. code-block:: text
 
-   U = (a * Ct[t] + b * St[t] + 512) >>> 10
-   V = (b * Ct[t] - a * St[t] + 512) >>> 10
+   a' = sat_9((a + 4) >>> 3)             b' likewise
+   U  = (a' * C[t] + b' * C[32 - t] + 64) >>> 7
+   V  = (b' * C[t] - a' * C[32 - t] + 64) >>> 7
 
 Each axis value ``v`` (``U`` or ``V``) gets its distance to the nearest level
 of the symbol's format. The 16QAM levels are plus or minus 16 and 48, and the
@@ -129,63 +155,93 @@ QPSK        ``v >= 0``           ``v - 36``
 QPSK        ``v < 0``            ``v + 36``
 =========== ==================== ===========================
 
-``e`` is clamped to the range -31 to 31, and the symbol scores
-``d = e(U)^2 + e(V)^2`` for test phase ``t``. ``D_t`` of a sub-block is the
-sum of ``d`` over its scored symbols, and it is 0 for every sub-block of a beat
-whose ``vld`` bit is 0. The window metric of sub-block ``g`` is
+``e`` is clamped to the range -15 to 15, and the symbol scores
+``d = e(U)^2 + e(V)^2`` (9 bits) for test phase ``t``. The clamp at about a
+quarter of a level spacing keeps outliers from steering the search and costs
+nothing measurable at 14 dB and above. ``D_t`` of a group is the sum of ``d``
+over its scored symbols, and it is 0 for every group of a beat whose ``vld``
+bit is 0. The window metric of group ``g`` is
 
 .. code-block:: text
 
-   M_t[g] = D_t[g-2] + D_t[g-1] + D_t[g] + D_t[g+1] + D_t[g+2]
+   M_t[g] = D_t[g - 8] + ... + D_t[g] + ... + D_t[g + 8]
 
 and its estimate ``t*[g]`` is the smallest ``t`` with the smallest
-``M_t[g]``. All sums are exact.
+``M_t[g]``. All sums are exact (15 bits).
 
-Unwrap and slips
-----------------
+Unwrap
+------
 
 The unwrapped phase ``theta`` is a 7-bit number in units of 1/128 turn. It is
-``32 q + t*`` with a quadrant ``q`` of 2 bits. The unwrap state is the
-quadrant, the previous estimate ``tp`` and a flag that marks the first
-sub-block. The four sub-blocks of each valid beat are taken in order. For the
-first sub-block after reset or after a reacquisition, ``q = 0``, the step is 0
-and no slip is counted. For every later one:
+``32 q + t*`` with a quadrant ``q`` of 2 bits. The groups of each valid beat
+are taken in order. For the first group after reset or after a
+reacquisition, ``q = 0``. For every later one:
 
 .. code-block:: text
 
    delta = t* - tp                                      (-31 to 31)
    carry = -1 if delta >= 16, +1 if delta <= -17, else 0
-   step  = delta + 32 * carry                           (-16 to 15)
    q     = (q + carry) mod 4
    tp    = t*
 
 The unwrap takes the quadrant that makes the step smallest, and a step of
-exactly 1/8 turn goes backwards. A slip is counted when ``2 |step|``, which is
-the step size in units of 1/256 turn, is at least ``csr_slip_thr``. With a
-threshold of 32, only a step of exactly 1/8 turn counts. A threshold of 0
-counts every sub-block, and a threshold above 32 counts none. Beats with
-``vld`` low leave the unwrap state alone.
+exactly 1/8 turn goes backwards. Beats with ``vld`` low leave the unwrap
+state alone.
 
-The window spreads a sudden phase change over several sub-blocks, so the
-estimate moves there in small steps. A slip counted by this rule therefore
-needs an estimate that jumps between two neighbouring sub-blocks. A true step
-of 3/16 turn at 8 lanes moved the output by a quarter turn while no unwrap step
-reached 1/32 turn, and no slip was counted. You can lower ``csr_slip_thr`` to
-catch more of these, at the cost of counting noisy estimates.
+Slips
+-----
 
-``cpr_slip_cnt`` is the number of slips in the four sub-blocks of both
-polarizations of the beat on ``cpr_*``, from 0 to 8. It is 0 for a beat with
-``vld`` low. ``cpr_slip_idx`` is updated in the same cycle when that count is
-not zero. It gives the index of the first symbol of the last sub-block in the
-beat that slipped on either polarization, ``L B + n L/4``, where ``B`` is the
-number of valid beats that reached ``foe_*`` before this one since reset. A
-reacquisition does not restart ``B``. ``cpr_slip_idx`` reads 0 until the first
-slip after reset.
+Because the window spreads a sudden phase change over up to 17 groups, a slip
+can show as many small unwrap steps. zr_cpr therefore compares ``theta``
+with a slow reference ``R`` of each polarization instead of looking at single
+steps. ``R`` is a 12-bit number in units of 2^-5 of 1/128 turn, and it has a
+rate ``W``, a 20-bit two's complement number. For each valid beat, with
+``G = L/4`` groups:
+
+.. code-block:: text
+
+   at the first group after reset or reacquisition:  R = theta << 5, W = 0,
+                                                    no comparison for that group
+   Ri = ((R + 16) >> 5) mod 128                      (the reference of the beat)
+   s  = 0                                           (quarter turns found so far)
+   for each later group of the beat, in order:
+     dev = wrap_7(theta - Ri - 32 s)                 (-64 to 63)
+     if 2 |dev| >= csr_slip_thr:
+       slip, s = s + 1 and dev = dev - 32 when dev >= 0,
+             s = s - 1 and dev = dev + 32 when dev < 0
+     sum = sum + dev
+   R' = (R + ((G * W) >>> 7) + (s << 10) + sum) mod 2^12
+   W' = wrap_20(W + sum)
+
+``wrap_n`` keeps the low ``n`` bits as a two's complement number. The
+reference moves by a quarter turn with every slip, so a phase change that
+ends a quarter turn away counts once, however many groups it takes, and the
+next groups compare against the new quadrant. The rate term follows a
+residual frequency offset, so that a steady phase ramp does not build up a
+departure. The reference of a beat is fixed for all its groups.
+
+The reset threshold of 40 (5/32 turn) lies above 1/8 turn, so that after a
+counted slip the departure of ``1/4 - 5/32`` turn stays below the
+threshold and the slip is not counted back. A threshold at or below 32 can
+count a slip back and forth, and a threshold of 0 counts every group but the
+first. A threshold above 128 counts none. Because the search itself takes
+the shortest step, a sudden true phase step of more than 1/8 turn turns the
+output by a quarter turn without any departure from the reference, and no
+blind search can tell it from data, so it is not counted.
+
+``cpr_slip_cnt`` is the number of slips in the groups of both polarizations
+of the beat on ``cpr_*``, from 0 to ``L/2``. It is 0 for a beat with ``vld``
+low. ``cpr_slip_idx`` is updated in the same cycle when that count is not
+zero. It gives the index of the first symbol of the last group in the beat
+that slipped on either polarization, ``L B + 4n``, where ``B`` is the number
+of valid beats that reached ``foe_*`` before this one since reset. A
+reacquisition does not restart ``B``. ``cpr_slip_idx`` reads 0 until the
+first slip after reset.
 
 Phase correction
 ----------------
 
-Every lane of sub-block ``n`` is rotated by ``-theta/128`` turn when its
+Every lane of group ``n`` is rotated by ``-theta/128`` turn when its
 ``csr_cpr_en`` is 1, and by phase 0 when it is 0. The rotation uses the table
 address ``k = 8 theta`` (or ``k = 0``) and the quadrant map and derotation of
 zr_foe, so the same rounding and saturation apply. At phase 0 the output equals
@@ -195,29 +251,35 @@ value of ``csr_cpr_en``.
 Timing
 ------
 
-Cycle 0 is the cycle in which a beat is on ``foe_*``.
+Cycle 0 is the cycle in which a beat is on ``foe_*``, and ``A`` is
+``ZR_LAT_CPR - 9``, the number of later beats the window reaches into.
 
-===== ===============================================================
-Cycle Event
-===== ===============================================================
--1    Previous beat, whose sub-blocks 2 and 3 enter the window
-0     Beat on ``foe_*``, settings selected per lane
-1     Next beat, whose sub-blocks 0 and 1 enter the window
-6     Unwrap of the four sub-blocks, the state advances at the end of
-      the cycle
-9     Beat on ``cpr_*`` with its ``cpr_slip_cnt`` and
-      ``cpr_slip_idx``
-===== ===============================================================
+============ ===============================================================
+Cycle        Event
+============ ===============================================================
+0            Beat on ``foe_*``, settings selected per lane, symbols rotated
+             by the 32 test phases
+1            Distances of the scored symbols
+2            Group sums ``D_t`` enter the window line
+A + 3        Window sums ``M_t`` of every group of the beat
+A + 4        Estimates ``t*``
+A + 5        Unwrap, slips and reference, the state advances at the end of
+             the cycle
+A + 6        Sine and cosine of each group
+A + 9        Beat on ``cpr_*`` with its ``cpr_slip_cnt`` and
+             ``cpr_slip_idx``
+============ ===============================================================
 
 Reset and reacquisition
 -----------------------
 
-Reset clears the unwrap state, the valid-beat count ``B``, ``cpr_slip_cnt``
-and ``cpr_slip_idx``, and loads the settings with their reset values. A beat
+Reset clears the unwrap state, the reference and its rate, the valid-beat
+count ``B``, ``cpr_slip_cnt`` and ``cpr_slip_idx``, marks every beat of the
+window line as empty, and loads the settings with their reset values. A beat
 on ``foe_*`` that carries ``reacq`` clears the unwrap state only, so its
-sub-block 0 is the first sub-block of the new acquisition. The metric window
-is not cleared, and sub-blocks from before the reacquisition still score the
-first estimates after it.
+group 0 is the first group of the new acquisition and restarts the
+reference. The window line is not cleared, and groups from before the
+reacquisition still score the first estimates after it.
 
 Data of beats with ``vld`` low on ``cpr_*`` is undefined.
 
@@ -230,9 +292,14 @@ Target              Checks                                         Result
 test-cpr-l4/l8      All 32 test phases on clean 16QAM and QPSK,    Worst error 1 LSB
                     each from a fresh reacquisition
 test-cpr-l4/l8      A phase ramp from 0.22 to 0.28 turn across     No slip, worst error
-                    the quarter-turn boundary (QPSK)               9 LSB
-test-cpr-l4/l8      An estimate that jumps by 1/8 turn across a    2 slips at the
-                    gap in the valid beats                         expected index
+                    the quarter-turn boundary (QPSK)               10 LSB
+test-cpr-l4/l8      A quarter-turn phase ramp over 96 symbols      One slip per
+                    (QPSK)                                         polarization, inside
+                                                                   the ramp, output exact
+                                                                   after it
+test-cpr-l4/l8      The same ramp with a QPSK to 16QAM commit on   Commit exact, slip at
+                    the first symbol of the group that slips       the commit symbol,
+                                                                   one per polarization
 test-cpr-l4/l8      QPSK to 16QAM commit and ``cpr_en`` = 0 at a   Exact, bypassed
                     lane offset                                    lanes unchanged
 test-cpr-l4/l8      4,000 beats with noise, phase noise, commits,  Bit-exact
@@ -242,6 +309,7 @@ test-dmap-chain-l8  zr_foe, zr_cpr and zr_dmap against the C       Bit-exact
                     model over 12,000 beats with 58 commits
 =================== ============================================== =====================
 
-The 16QAM phase check skips the first and last beat of a run, because with
-4 or 8 lanes their window holds only a few symbols, which can fit a wrong
-phase.
+The phase checks skip the first two beats and the last beat of each run.
+The unit tests compare the RTL with a reference written from this chapter
+(``dv/unit/cpr/cpr_ref.h``), and the chain test compares it with the C
+model.

@@ -69,14 +69,14 @@ happens on every commit, whether or not the three values change.
 Estimator
 ---------
 
-The estimator uses the symbol pairs ``(4i, 4i + 1)`` of every beat, for
-``i = 0`` to ``L/4 - 1``, on both polarizations. That is ``L/2`` pairs per
-beat (26 at 52 lanes). Pairs that straddle two beats are not used, so the
-estimator keeps no history from one beat to the next.
+The estimator pairs every lane with its neighbour, ``(i, i + 1)`` for
+``i = 0`` to ``L - 2``, on both polarizations. That is ``2 (L - 1)`` pairs per
+beat (102 at 52 lanes, 14 at 8 lanes). The pair that straddles two beats is
+not used, so the estimator keeps no history from one beat to the next.
 
 Every step rounds half up by adding half an LSB before the shift, and then
 saturates. With ``(p, q)`` the square of a sample and ``(A, B)``, ``(C, D)``
-the fourth powers of lanes ``4i + 1`` and ``4i``:
+the fourth powers of lanes ``i + 1`` and ``i``:
 
 ====== ================================================ ===================
 Value  Integer operation                                Format
@@ -85,13 +85,13 @@ z^2    ``p = sat_16((a*a - b*b + 32) >>> 6)``           16 bits, Q3.12
        ``q = sat_16((2*a*b + 32) >>> 6)``
 z^4    ``A = sat_16((p*p - q*q + 2048) >>> 12)``        16 bits, Q3.12
        ``B = sat_16((2*p*q + 2048) >>> 12)``
-w      ``wr = sat_22((A*C + B*D + 128) >>> 8)``         22 bits, Q5.16
-       ``wi = sat_22((B*C - A*D + 128) >>> 8)``
-S      sum of ``w`` over the ``L/2`` pairs of the beat  27 bits, exact
+w      ``wr = sat_20((A*C + B*D + 512) >>> 10)``        20 bits, Q5.14
+       ``wi = sat_20((B*C - A*D + 512) >>> 10)``
+S      sum of ``w`` over the ``2 (L - 1)`` pairs        27 bits, exact
 G      sum of ``S`` over the block                      42 bits, exact
 ====== ================================================ ===================
 
-``w`` is ``z^4[4i + 1] * conj(z^4[4i])``, whose angle is four times the phase
+``w`` is ``z^4[i + 1] * conj(z^4[i])``, whose angle is four times the phase
 step per symbol.
 
 A block is ``2^avg`` valid beats. The block counter starts at reset, at a
@@ -255,13 +255,32 @@ Accuracy
 
 On clean QPSK the fourth power removes the modulation, and a block estimate
 agrees with a double-precision evaluation of the same sum to within 1 LSB of
-``foe_freq``. 16QAM leaves self-noise in the fourth power. A double-precision
-simulation of the block sum on clean 16QAM gives a standard deviation of
-0.029 turn for the block angle at 416 pairs (52 lanes at ``avg`` = 4), which
-is about 180 MHz in the step of one block. The spread falls with the square
-root of the number of pairs in a block, and smoothing divides it by about
-``sqrt(2^(alpha + 1))``, so ``alpha`` = 4 leaves about 30 MHz rms. If you need
-a steadier estimate on 16QAM, raise ``csr_foe_avg`` or ``csr_foe_alpha``.
+``foe_freq``. 16QAM leaves self-noise in the fourth power, and noise adds to
+it. At 18 dB and 52 lanes a block of 32 beats (the reset ``avg``) gives a
+block angle with a standard deviation of about 2,000 LSB when only the pairs
+``(4i, 4i + 1)`` are used, in the C model and in a double-precision
+simulation alike. Pairing every lane with its neighbour quarters the number
+of beats needed for the same spread. The back-end model
+(``build/backmodel/back_selftest --measure``, 16QAM at 18 dB with 500 kHz of
+linewidth, reset settings) gives:
+
+======= ========= ============== ============== ============ =================
+Lanes   Offset    Within 20 MHz  ``foe_freq``   Output SNR   Quadrant changes
+                  from beat      rms (LSB)      (dB)
+======= ========= ============== ============== ============ =================
+52      +2 GHz    443            56             17.76        0
+52      -2 GHz    1,691          30             17.76        0
+8       +2 GHz    about 29,500   143            17.50        1
+8       -2 GHz    about 29,000   156            17.58        0
+======= ========= ============== ============== ============ =================
+
+The rms is taken over the last two thirds of a run of 8,000 beats at 52
+lanes and 30,000 beats at 8 lanes. At 8 lanes the estimate stays within
+about 20 MHz for most of the run, but a block of 32 beats holds only 448
+pairs there, and single excursions past 20 MHz still occur late in the run.
+If you need a steadier estimate on 16QAM, raise ``csr_foe_avg`` or
+``csr_foe_alpha``. Thanks to the gear, a larger ``alpha`` does not slow the
+acquisition.
 
 Unit tests
 ----------
