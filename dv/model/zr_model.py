@@ -42,6 +42,20 @@ def default_lib():
     return str(root / "build" / "model" / "libzr_model.so")
 
 
+def total_latency(lanes):
+    """ZR_LAT_TOTAL of zr_params.vh at a lane count, which varies with ZR_LAT_CPR."""
+    path = Path(__file__).resolve().parents[2] / "rtl" / "include" / "zr_params.vh"
+    text = re.sub(r"//[^\n]*", "", path.read_text())
+    values = {}
+    for name, expr in re.findall(r"localparam\s+integer\s+(\w+)\s*=\s*([^;]+);", text):
+        expr = " ".join(expr.split()).replace("`ZR_CFG_LANES", str(lanes)).replace("/", "//")
+        try:
+            values[name] = int(eval(expr, {}, dict(values)))
+        except (NameError, SyntaxError):
+            pass
+    return values["ZR_LAT_TOTAL"]
+
+
 def read_tap_table(path):
     """Read ZR_TAP_BW and ZR_TAP_D from a tap-width include file."""
     text = Path(path).read_text()
@@ -265,7 +279,9 @@ class SelfTest:
             if out.fec_vld:
                 if self.first_vld is None:
                     self.first_vld = self.cycle
-                    self.check(self.cycle == 38, "fec_vld rose at cycle %d, not 38" % self.cycle)
+                    first = total_latency(self.lanes) + 3
+                    self.check(self.cycle == first,
+                               "fec_vld rose at cycle %d, not %d" % (self.cycle, first))
                 self.check(out.fec_idx == self.next_idx,
                            "fec_idx %d, expected %d" % (out.fec_idx, self.next_idx))
                 self.next_idx = out.fec_idx + self.lanes
@@ -444,7 +460,7 @@ class SelfTest:
                    "cmt marker %s for S=%d" % (seen.get("cmt"), s))
         self.check(seen.get("scmt") == (p // (2 * L), p % (2 * L)),
                    "scmt marker %s for P=%d" % (seen.get("scmt"), p))
-        self.check(seen.get("dmap", 0) - seen.get("cmt", (0, 0, 0))[2] == 35,
+        self.check(seen.get("dmap", 0) - seen.get("cmt", (0, 0, 0))[2] == total_latency(L),
                    "marker took %s cycles to zr_dmap" % (seen.get("dmap", 0) - seen.get("cmt", (0, 0, 0))[2]))
         status, _ = self.read("STATUS")
         self.check(status & 0xF == 0x6, "STATUS 0x%x in the completion cycle" % status)
