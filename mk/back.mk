@@ -49,13 +49,10 @@ BACK_CHAIN_TB := dv/unit/dmap/zr_back_chain.v $(CURDIR)/dv/unit/dmap/tb_chain.cp
 $(eval $(call BACK_TEST,dmap-chain-l8,zr_back_chain,8,$(BACK_FOE_RTL) $(BACK_CPR_RTL) \
   rtl/dmap/zr_dmap.v $(BACK_CHAIN_TB)))
 
-# Carrier recovery on the model: output SNR, quadrant changes and slip count,
-# three channels at a time
-MEASURE_CPR_GROUPS := "awgn-16 awgn-18 conv" "foe-p2g foe-m2g rot-fast"
-
+# Carrier recovery on the model: output SNR, quadrant changes and slip count
 .PHONY: measure-cpr
 measure-cpr: $(BUILD)/model/libzr_model.so $(BUILD)/chan/libzr_chan.so
-	@for lanes in $(MEASURE_LANES); do for group in $(MEASURE_CPR_GROUPS); do \
-	  $(MEASURE_PY)/measure_snr.py --lanes $$lanes --channels $$group --no-test-table --target $@ \
-	    $(if $(MEASURE_SET),--set $(MEASURE_SET)) || exit 1; \
-	done; done
+	@for lanes in $(MEASURE_LANES); do \
+	  $(MEASURE_PY)/measure_cpr.py --lanes $$lanes --target $@ $(if $(MEASURE_SET),--set $(MEASURE_SET)) \
+	    || exit 1; \
+	done

@@ -72,6 +72,9 @@ typedef struct {
   int first;
   int ref;
   int rate;
+  int shift;
+  int pend;
+  int pend_vld;
 } bk_unwrap;
 
 struct zr_back {
@@ -443,10 +446,12 @@ static void cpr_finish(zr_back *b, uint64_t c, bk_cpr_port *out) {
   if (cb->beat.sb.reacq)
     for (pol = 0; pol < 2; pol++) b->unwrap[pol].first = 1;
 
-  if (mid >= 0 && cb->beat.sb.vld) {
-    for (pol = 0; pol < 2; pol++) {
-      bk_unwrap *uw = &b->unwrap[pol];
-      int best[BK_GROUPS], shift = 0, resid = 0, ref = uw->ref;
+  for (pol = 0; pol < 2; pol++) {
+    bk_unwrap *uw = &b->unwrap[pol];
+    int best[BK_GROUPS], resid = 0, vld = mid >= 0 && cb->beat.sb.vld;
+
+    if (vld) {
+      int shift, rint;
 
       /* Sum the window and take the smallest phase with the smallest metric */
       for (g = 0; g < groups; g++) {
@@ -466,16 +471,25 @@ static void cpr_finish(zr_back *b, uint64_t c, bk_cpr_port *out) {
         }
       }
 
-      /* Unwrap against the previous group, and start the reference on the first one */
+      /* Restart the reference on the first group after reset or reacquisition */
+      if (uw->first) {
+        uw->ref = best[0] << BK_CPR_REF_SHIFT;
+        uw->rate = 0;
+        uw->shift = 0;
+        uw->pend_vld = 0;
+      }
+      rint = ((uw->ref + (1 << (BK_CPR_REF_SHIFT - 1))) >> BK_CPR_REF_SHIFT) & 127;
+      shift = uw->shift;
+
       for (g = 0; g < groups; g++) {
-        int d, rint;
+        int d;
+
+        /* Unwrap against the previous group */
         if (uw->first) {
           uw->q = 0;
           uw->tp = best[g];
           uw->first = 0;
           theta[pol][g] = best[g];
-          ref = best[g] << BK_CPR_REF_SHIFT;
-          uw->rate = 0;
           continue;
         }
         {
@@ -487,7 +501,6 @@ static void cpr_finish(zr_back *b, uint64_t c, bk_cpr_port *out) {
         theta[pol][g] = 32 * uw->q + best[g];
 
         /* Compare with the slow reference, moved a quarter turn per slip */
-        rint = ((ref + (1 << (BK_CPR_REF_SHIFT - 1))) >> BK_CPR_REF_SHIFT) & 127;
         d = wrap7(theta[pol][g] - rint - 32 * shift);
         if (2 * abs(d) >= cb->thr) {
           int dir = d < 0 ? -1 : 1;
@@ -498,12 +511,18 @@ static void cpr_finish(zr_back *b, uint64_t c, bk_cpr_port *out) {
         }
         resid += d;
       }
-      /* Advance the reference by its rate, then pull both towards the groups */
-      ref += (int)asr((int64_t)groups * uw->rate, BK_CPR_RATE_SHIFT);
-      uw->rate = (int)wrap((int64_t)uw->rate + resid, BK_CPR_RATE_W);
-      uw->ref = (int)(((int64_t)ref + ((int64_t)shift << (BK_CPR_REF_SHIFT + 5)) + resid) &
-                      ((128 << BK_CPR_REF_SHIFT) - 1));
+      uw->shift = shift;
     }
+
+    /* Pull the reference and its rate by the groups of the beat before, one cycle late */
+    if (uw->pend_vld) {
+      int64_t ref = (int64_t)uw->ref + asr((int64_t)groups * uw->rate, BK_CPR_RATE_SHIFT) +
+                    uw->pend;
+      uw->ref = (int)(ref & ((128 << BK_CPR_REF_SHIFT) - 1));
+      uw->rate = (int)wrap((int64_t)uw->rate + uw->pend, BK_CPR_RATE_W);
+    }
+    uw->pend_vld = vld;
+    uw->pend = resid;
   }
 
   /* Rotate every lane by the unwrapped phase of its group */

@@ -20,6 +20,8 @@ module zr_cpr_search #(
   localparam integer METRIC_W = 15;
   localparam integer BEATS = 2 * AHEAD + 1;
   localparam integer MSYMS = GROUPS * SCORED;
+  localparam integer BEAT_W = GROUPS * TESTS * GROUP_SUM_W;
+  localparam integer LINE_W = BEATS * BEAT_W;
 
   input wire clk;
   input wire rst_n;
@@ -28,7 +30,8 @@ module zr_cpr_search #(
   output wire [GROUPS*TEST_W-1:0] search_phase;
 
   reg [GROUP_SUM_W-1:0] group_sum[0:GROUPS*TESTS-1];
-  reg [GROUP_SUM_W-1:0] line_q[0:BEATS-1][0:GROUPS*TESTS-1];
+  reg [LINE_W-1:0] line_q;
+  wire [BEAT_W-1:0] beat_sums;
   reg [BEATS-1:0] line_vld_q;
   reg [METRIC_W-1:0] metric[0:GROUPS*TESTS-1];
   reg [METRIC_W-1:0] metric_q[0:GROUPS*TESTS-1];
@@ -37,7 +40,6 @@ module zr_cpr_search #(
   integer t;
   integer m;
   integer w;
-  integer b;
   integer k;
   /* verilator lint_off UNUSEDSIGNAL */
   integer offset;
@@ -81,14 +83,16 @@ module zr_cpr_search #(
     end
   end
 
-  // keep the groups of the last 2 AHEAD + 1 beats
-  always @(posedge clk) begin
-    for (k = 0; k < GROUPS * TESTS; k = k + 1) begin
-      line_q[0][k] <= group_sum[k];
-      for (b = 1; b < BEATS; b = b + 1) begin
-        line_q[b][k] <= line_q[b-1][k];
-      end
+  // keep the groups of the last 2 AHEAD + 1 beats, the newest in the low bits
+  generate
+    genvar gs;
+    for (gs = 0; gs < GROUPS * TESTS; gs = gs + 1) begin : g_sum
+      assign beat_sums[gs*GROUP_SUM_W+:GROUP_SUM_W] = group_sum[gs];
     end
+  endgenerate
+
+  always @(posedge clk) begin
+    line_q <= {line_q[LINE_W-BEAT_W-1:0], beat_sums};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -109,7 +113,7 @@ module zr_cpr_search #(
           beat   = 2 * AHEAD - offset / GROUPS;
           if (line_vld_q[beat]) begin
             metric[n*TESTS+t] = metric[n*TESTS+t] + {{(METRIC_W - GROUP_SUM_W) {1'b0}},
-                line_q[beat][(offset%GROUPS)*TESTS+t]};
+                line_q[beat*BEAT_W+((offset%GROUPS)*TESTS+t)*GROUP_SUM_W+:GROUP_SUM_W]};
           end
         end
       end

@@ -22,20 +22,20 @@ module zr_cpr_unwrap #(
   localparam integer POLS = 2;
   localparam integer TEST_W = 5;
   localparam integer QUAD_W = 2;
+  localparam integer SHIFTS = 4;
   localparam integer THETA_W = TEST_W + QUAD_W;
   localparam integer DELTA_W = TEST_W + 1;
   localparam integer SIZE_W = THETA_W + 1;
   localparam integer REF_W = THETA_W + REF_SHIFT;
-  localparam integer RESID_W = REF_W;
   localparam integer RATE_W = 20;
   localparam integer ADVANCE_W = RATE_W + 4;
-  localparam signed [ADVANCE_W-1:0] RATE_GAIN = GROUPS[ADVANCE_W-1:0];
   localparam integer COUNT_W = 8;
   localparam integer GROUP_W = 4;
   localparam signed [DELTA_W-1:0] DELTA_UP = 16;
   localparam signed [DELTA_W-1:0] DELTA_DOWN = -17;
   localparam [THETA_W-1:0] QUARTER = 1 << TEST_W;
   localparam [REF_SHIFT-1:0] REF_ZERO = {REF_SHIFT{1'b0}};
+  localparam signed [ADVANCE_W-1:0] RATE_GAIN = GROUPS[ADVANCE_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -49,66 +49,52 @@ module zr_cpr_unwrap #(
 
   reg [TEST_W-1:0] last_q[0:POLS-1];
   reg [QUAD_W-1:0] quad_q[0:POLS-1];
+  reg [QUAD_W-1:0] shift_q[0:POLS-1];
   reg [REF_W-1:0] ref_q[0:POLS-1];
   reg [RATE_W-1:0] rate_q[0:POLS-1];
-  reg [RATE_W-1:0] rate_next[0:POLS-1];
-  reg [RATE_W-1:0] rate_start;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [ADVANCE_W-1:0] advance;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg first_q[0:POLS-1];
-  reg [TEST_W-1:0] last_next[0:POLS-1];
+  reg pend_q;
+  reg [THETA_W-1:0] resid_q[0:POLS*GROUPS-1];
+
+  reg head[0:POLS-1];
   reg [QUAD_W-1:0] quad_next[0:POLS-1];
-  reg [REF_W-1:0] ref_next[0:POLS-1];
-  reg first_next[0:POLS-1];
+  reg [QUAD_W-1:0] shift_next[0:POLS-1];
+  reg [THETA_W-1:0] ref_phase[0:POLS-1];
   reg [THETA_W-1:0] theta[0:POLS*GROUPS-1];
+  reg [THETA_W-1:0] base[0:POLS*GROUPS-1];
+  reg [THETA_W-1:0] dev[0:POLS*GROUPS-1][0:SHIFTS-1];
+  reg [QUAD_W-1:0] step_to[0:POLS*GROUPS-1][0:SHIFTS-1];
+  reg far[0:POLS*GROUPS-1][0:SHIFTS-1];
+  reg [THETA_W-1:0] resid[0:POLS*GROUPS-1];
   reg slip[0:POLS*GROUPS-1];
   reg [REF_W-1:0] ref_start;
-  reg [THETA_W-1:0] ref_phase;
-  reg [QUAD_W-1:0] shift;
-  reg [RESID_W-1:0] resid;
-  reg signed [DELTA_W-1:0] delta;
-  reg signed [THETA_W-1:0] dev;
-  reg [SIZE_W-1:0] size;
+  reg [TEST_W-1:0] previous;
   reg [TEST_W-1:0] estimate;
-  reg head;
+  reg signed [DELTA_W-1:0] delta;
+  reg [QUAD_W-1:0] state;
+  reg [SIZE_W-1:0] size;
+  reg [REF_W-1:0] sum[0:POLS-1];
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [ADVANCE_W-1:0] advance[0:POLS-1];
+  /* verilator lint_on UNUSEDSIGNAL */
   integer p;
   integer n;
+  integer k;
   genvar gk;
 
-  // walk the groups of each polarization in order
+  // unwrap the quadrant from group to group
   always @(*) begin
     delta = {DELTA_W{1'b0}};
-    dev = {THETA_W{1'b0}};
-    size = {SIZE_W{1'b0}};
+    previous = {TEST_W{1'b0}};
     estimate = {TEST_W{1'b0}};
-    ref_start = {REF_W{1'b0}};
-    ref_phase = {THETA_W{1'b0}};
-    shift = {QUAD_W{1'b0}};
-    resid = {RESID_W{1'b0}};
-    rate_start = {RATE_W{1'b0}};
-    advance = {ADVANCE_W{1'b0}};
-    head = 1'b0;
     for (p = 0; p < POLS; p = p + 1) begin
-      last_next[p] = last_q[p];
-      quad_next[p] = quad_q[p];
-      first_next[p] = first_q[p] || unwrap_reacq;
-
-      // start the reference on the first group after reset or reacquisition
-      head = first_next[p];
-      ref_start = head ? {{QUAD_W{1'b0}}, unwrap_phase[p*GROUPS*TEST_W+:TEST_W], REF_ZERO}
-          : ref_q[p];
-      ref_phase = ref_start[REF_W-1:REF_SHIFT] + {{(THETA_W - 1) {1'b0}}, ref_start[REF_SHIFT-1]};
-      shift = {QUAD_W{1'b0}};
-      resid = {RESID_W{1'b0}};
-
+      head[p] = first_q[p] || unwrap_reacq;
+      quad_next[p] = head[p] ? {QUAD_W{1'b0}} : quad_q[p];
       for (n = 0; n < GROUPS; n = n + 1) begin
         estimate = unwrap_phase[(p*GROUPS+n)*TEST_W+:TEST_W];
-        slip[p*GROUPS+n] = 1'b0;
-        if (first_next[p]) begin
-          quad_next[p] = {QUAD_W{1'b0}};
-        end else begin
-          delta = $signed({1'b0, estimate}) - $signed({1'b0, last_next[p]});
+        previous = (n == 0) ? last_q[p] : unwrap_phase[(p*GROUPS+n-1)*TEST_W+:TEST_W];
+        if (!(head[p] && n == 0)) begin
+          delta = $signed({1'b0, estimate}) - $signed({1'b0, previous});
           if (delta >= DELTA_UP) begin
             quad_next[p] = quad_next[p] - 2'd1;
           end else if (delta <= DELTA_DOWN) begin
@@ -116,33 +102,54 @@ module zr_cpr_unwrap #(
           end
         end
         theta[p*GROUPS+n] = {quad_next[p], estimate};
-
-        // compare with the reference, which moves a quarter turn per slip
-        if (!first_next[p]) begin
-          dev  = theta[p*GROUPS+n] - ref_phase - {shift, {TEST_W{1'b0}}};
-          size = dev[THETA_W-1] ? {-dev, 1'b0} : {dev, 1'b0};
-          if ({1'b0, size} >= {{(SIZE_W + 1 - ZR_SLIP_THR_W) {1'b0}}, unwrap_thr}) begin
-            slip[p*GROUPS+n] = unwrap_vld;
-            if (dev[THETA_W-1]) begin
-              shift = shift - 2'd1;
-              dev   = dev + QUARTER;
-            end else begin
-              shift = shift + 2'd1;
-              dev   = dev - QUARTER;
-            end
-          end
-          resid = resid + {{(RESID_W - THETA_W) {dev[THETA_W-1]}}, dev};
-        end
-        last_next[p]  = estimate;
-        first_next[p] = 1'b0;
       end
+    end
+  end
 
-      // advance the reference by its rate, then pull both towards the groups
-      rate_start = head ? {RATE_W{1'b0}} : rate_q[p];
-      advance = $signed({{(ADVANCE_W - RATE_W) {rate_start[RATE_W-1]}}, rate_start}) * RATE_GAIN;
-      advance = advance >>> RATE_SHIFT;
-      ref_next[p] = ref_start + advance[REF_W-1:0] + {shift, {(REF_W - QUAD_W) {1'b0}}} + resid;
-      rate_next[p] = rate_start + {{(RATE_W - RESID_W) {resid[RESID_W-1]}}, resid};
+  // find, for each shift of the reference, whether a group leaves it
+  always @(*) begin
+    ref_start = {REF_W{1'b0}};
+    size = {SIZE_W{1'b0}};
+    for (p = 0; p < POLS; p = p + 1) begin
+      ref_start = head[p] ? {{QUAD_W{1'b0}}, unwrap_phase[p*GROUPS*TEST_W+:TEST_W], REF_ZERO}
+          : ref_q[p];
+      ref_phase[p] = ref_start[REF_W-1:REF_SHIFT]
+          + {{(THETA_W - 1) {1'b0}}, ref_start[REF_SHIFT-1]};
+      for (n = 0; n < GROUPS; n = n + 1) begin
+        base[p*GROUPS+n] = theta[p*GROUPS+n] - ref_phase[p];
+        for (k = 0; k < SHIFTS; k = k + 1) begin
+          dev[p*GROUPS+n][k] = base[p*GROUPS+n] - {k[QUAD_W-1:0], {TEST_W{1'b0}}};
+          size = dev[p*GROUPS+n][k][THETA_W-1] ? {-dev[p*GROUPS+n][k], 1'b0}
+              : {dev[p*GROUPS+n][k], 1'b0};
+          far[p*GROUPS+n][k] = {1'b0, size} >= {{(SIZE_W + 1 - ZR_SLIP_THR_W) {1'b0}}, unwrap_thr};
+          if (!far[p*GROUPS+n][k]) begin
+            step_to[p*GROUPS+n][k] = k[QUAD_W-1:0];
+          end else if (dev[p*GROUPS+n][k][THETA_W-1]) begin
+            step_to[p*GROUPS+n][k] = k[QUAD_W-1:0] - 2'd1;
+          end else begin
+            step_to[p*GROUPS+n][k] = k[QUAD_W-1:0] + 2'd1;
+          end
+        end
+      end
+    end
+  end
+
+  // walk the shift through the groups and keep what is left after each slip
+  always @(*) begin
+    state = {QUAD_W{1'b0}};
+    for (p = 0; p < POLS; p = p + 1) begin
+      state = head[p] ? {QUAD_W{1'b0}} : shift_q[p];
+      for (n = 0; n < GROUPS; n = n + 1) begin
+        if (head[p] && n == 0) begin
+          slip[p*GROUPS+n]  = 1'b0;
+          resid[p*GROUPS+n] = {THETA_W{1'b0}};
+        end else begin
+          slip[p*GROUPS+n] = unwrap_vld && far[p*GROUPS+n][state];
+          state = step_to[p*GROUPS+n][state];
+          resid[p*GROUPS+n] = dev[p*GROUPS+n][state];
+        end
+      end
+      shift_next[p] = state;
     end
   end
 
@@ -163,23 +170,63 @@ module zr_cpr_unwrap #(
   // keep the state of valid beats
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pend_q <= 1'b0;
       for (p = 0; p < POLS; p = p + 1) begin
         last_q[p]  <= {TEST_W{1'b0}};
         quad_q[p]  <= {QUAD_W{1'b0}};
-        ref_q[p]   <= {REF_W{1'b0}};
-        rate_q[p]  <= {RATE_W{1'b0}};
+        shift_q[p] <= {QUAD_W{1'b0}};
         first_q[p] <= 1'b1;
       end
     end else begin
+      pend_q <= unwrap_vld;
       for (p = 0; p < POLS; p = p + 1) begin
         if (unwrap_vld) begin
-          last_q[p]  <= last_next[p];
+          last_q[p]  <= unwrap_phase[(p*GROUPS+GROUPS-1)*TEST_W+:TEST_W];
           quad_q[p]  <= quad_next[p];
-          ref_q[p]   <= ref_next[p];
-          rate_q[p]  <= rate_next[p];
+          shift_q[p] <= shift_next[p];
           first_q[p] <= 1'b0;
         end else if (unwrap_reacq) begin
           first_q[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < POLS * GROUPS; k = k + 1) begin
+      resid_q[k] <= resid[k];
+    end
+  end
+
+  // Pull the reference and its rate by the groups of the previous beat. This
+  // runs a cycle behind the unwrap, so each beat sees the reference without
+  // the beat just before it, which keeps the sum out of the unwrap cycle.
+  always @(*) begin
+    for (p = 0; p < POLS; p = p + 1) begin
+      sum[p] = {REF_W{1'b0}};
+      for (n = 0; n < GROUPS; n = n + 1) begin
+        sum[p] = sum[p] + {{(REF_W - THETA_W) {resid_q[p*GROUPS+n][THETA_W-1]}},
+            resid_q[p*GROUPS+n]};
+      end
+      advance[p] = $signed({{(ADVANCE_W - RATE_W) {rate_q[p][RATE_W-1]}}, rate_q[p]}) * RATE_GAIN;
+      advance[p] = advance[p] >>> RATE_SHIFT;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (p = 0; p < POLS; p = p + 1) begin
+        ref_q[p]  <= {REF_W{1'b0}};
+        rate_q[p] <= {RATE_W{1'b0}};
+      end
+    end else begin
+      for (p = 0; p < POLS; p = p + 1) begin
+        if (unwrap_vld && head[p]) begin
+          ref_q[p]  <= {{QUAD_W{1'b0}}, unwrap_phase[p*GROUPS*TEST_W+:TEST_W], REF_ZERO};
+          rate_q[p] <= {RATE_W{1'b0}};
+        end else if (pend_q) begin
+          ref_q[p]  <= ref_q[p] + advance[p][REF_W-1:0] + sum[p];
+          rate_q[p] <= rate_q[p] + {{(RATE_W - REF_W) {sum[p][REF_W-1]}}, sum[p]};
         end
       end
     end

@@ -45,6 +45,9 @@ class CprRef {
       quad_[p] = 0;
       ref_[p] = 0;
       rate_[p] = 0;
+      shift_[p] = 0;
+      pend_[p] = 0;
+      pend_vld_[p] = false;
       first_[p] = true;
     }
     base_ = 0;
@@ -147,50 +150,61 @@ class CprRef {
     for (int p = 0; p < 2; p++) {
       theta[p].assign(groups_, 0);
       if (mid.beat.sb.reacq) first_[p] = true;
-      if (!vld) continue;
-      int shift = 0, resid = 0, ref = ref_[p];
-      for (int g = 0; g < groups_; g++) {
-        int best = 0;
-        long best_metric = -1;
-        for (int t = 0; t < kTests; t++) {
-          long metric = 0;
-          for (int w = -kWinHalf; w <= kWinHalf; w++) {
-            const int pos = g + w + ahead_ * groups_;
-            const Held &h = held_[pos / groups_];
-            if (h.beat.sb.vld) metric += h.sums[p][(pos % groups_) * kTests + t];
-          }
-          if (best_metric < 0 || metric < best_metric) {
-            best_metric = metric;
-            best = t;
+      int resid = 0;
+      if (vld) {
+        std::vector<int> best(groups_, 0);
+        for (int g = 0; g < groups_; g++) {
+          long best_metric = -1;
+          for (int t = 0; t < kTests; t++) {
+            long metric = 0;
+            for (int w = -kWinHalf; w <= kWinHalf; w++) {
+              const int pos = g + w + ahead_ * groups_;
+              const Held &h = held_[pos / groups_];
+              if (h.beat.sb.vld) metric += h.sums[p][(pos % groups_) * kTests + t];
+            }
+            if (best_metric < 0 || metric < best_metric) {
+              best_metric = metric;
+              best[g] = t;
+            }
           }
         }
         if (first_[p]) {
-          quad_[p] = 0;
-          theta[p][g] = best;
-          ref = best << kRefShift;
+          ref_[p] = best[0] << kRefShift;
           rate_[p] = 0;
-          last_[p] = best;
-          first_[p] = false;
-          continue;
+          shift_[p] = 0;
+          pend_vld_[p] = false;
         }
-        const int delta = best - last_[p];
-        quad_[p] = (quad_[p] + (delta >= 16 ? -1 : (delta <= -17 ? 1 : 0))) & 3;
-        last_[p] = best;
-        theta[p][g] = 32 * quad_[p] + best;
-        const int rint = ((ref + (1 << (kRefShift - 1))) >> kRefShift) & 127;
-        int dev = wrap7(theta[p][g] - rint - 32 * shift);
-        if (2 * std::abs(dev) >= mid.thr) {
-          const int dir = dev < 0 ? -1 : 1;
-          shift = (shift + dir) & 3;
-          dev = wrap7(dev - 32 * dir);
-          out.slip_cnt++;
-          last_group = std::max(last_group, g);
+        const int rint = ((ref_[p] + (1 << (kRefShift - 1))) >> kRefShift) & 127;
+        for (int g = 0; g < groups_; g++) {
+          if (first_[p]) {
+            quad_[p] = 0;
+            theta[p][g] = best[g];
+            last_[p] = best[g];
+            first_[p] = false;
+            continue;
+          }
+          const int delta = best[g] - last_[p];
+          quad_[p] = (quad_[p] + (delta >= 16 ? -1 : (delta <= -17 ? 1 : 0))) & 3;
+          last_[p] = best[g];
+          theta[p][g] = 32 * quad_[p] + best[g];
+          int dev = wrap7(theta[p][g] - rint - 32 * shift_[p]);
+          if (2 * std::abs(dev) >= mid.thr) {
+            const int dir = dev < 0 ? -1 : 1;
+            shift_[p] = (shift_[p] + dir) & 3;
+            dev = wrap7(dev - 32 * dir);
+            out.slip_cnt++;
+            last_group = std::max(last_group, g);
+          }
+          resid += dev;
         }
-        resid += dev;
       }
-      ref += (groups_ * rate_[p]) >> kRateShift;
-      rate_[p] = ((rate_[p] + resid) % (1 << 20) + 3 * (1 << 19)) % (1 << 20) - (1 << 19);
-      ref_[p] = (ref + (shift << (kRefShift + 5)) + resid) & ((128 << kRefShift) - 1);
+      // the reference takes the groups of the previous beat one cycle later
+      if (pend_vld_[p]) {
+        ref_[p] = (ref_[p] + ((groups_ * rate_[p]) >> kRateShift) + pend_[p]) & ((128 << kRefShift) - 1);
+        rate_[p] = ((rate_[p] + pend_[p]) % (1 << 20) + 3 * (1 << 19)) % (1 << 20) - (1 << 19);
+      }
+      pend_vld_[p] = vld;
+      pend_[p] = resid;
     }
     const uint64_t index = base_ + uint64_t(last_group) * kGroup;
     if (vld) base_ += lanes_;
@@ -207,7 +221,8 @@ class CprRef {
   int coef_[kTests + 1];
   int fmt_, en_, thr_;
   bool load_next_;
-  int last_[2], quad_[2], ref_[2], rate_[2];
+  int last_[2], quad_[2], ref_[2], rate_[2], shift_[2], pend_[2];
+  bool pend_vld_[2];
   bool first_[2];
   uint64_t base_, slip_idx_;
   std::deque<Held> held_;
