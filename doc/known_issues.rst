@@ -16,20 +16,14 @@ Mixed-setting symbols on a sample-domain    Symbols ``S - 10`` to ``S - 1`` of a
 commit                                      changes ``DC_EN`` are filtered from samples of both
                                             settings. The fix (both settings on the straddling
                                             samples, selected per symbol in zr_win) is not built.
-Frequency offsets of plus or minus 2 GHz    Acquired at 52 lanes (17.1 dB output SNR in the
-are not acquired at 8 lanes                 model, 40,000 beats). At 8 lanes
-                                            ``top-lock-foe-p2g`` and ``top-lock-foe-m2g`` match
-                                            the model in lockstep but end near 0 dB. Two causes
-                                            were found with the model. The smoothing averages
-                                            block angles in a straight line, so blocks that wrap
-                                            past half a turn bias the estimate by about 200 MHz
-                                            at 8 lanes, where a block has only 256 pairs. And the
-                                            time constant of 2,048 beats leaves about 340 MHz at
-                                            the end of the 6,000-cycle test. The proposed fix
-                                            wraps the new angle relative to the current estimate,
-                                            lets the estimate wrap instead of saturating, and
-                                            shortens the smoothing right after reset and
-                                            reacquisition. It is not built.
+Frequency estimate at 8 lanes               zr_foe settles within about 20 MHz at 52 lanes in
+                                            under 2,000 beats. At 8 lanes a block of 32 beats
+                                            holds only 448 pairs, and with the reset settings
+                                            the estimate still wanders by about 14 MHz rms
+                                            (``foe_freq`` rms 143 to 156 LSB in the zr_foe
+                                            chapter). ``top-lock-foe-p2g`` and
+                                            ``top-lock-foe-m2g`` therefore end a few dB below
+                                            ``top-lock-cold``.
 Scoring of offsets in ``measure-snr``       ``dv/py/zr_link.py`` aligns and scores ``mimo_*``
                                             with the carrier offset still on it, so a run on the
                                             ``foe-*`` channels reads far too low. The figures in
@@ -44,11 +38,17 @@ Convergence target needs a smaller step     From cold start the 52-lane model co
 Fast rotation with m, k and freeze commits  ``top-lock-mkf`` ends at 1.5 dB output SNR with 20 to
                                             24 quadrant changes at 8 lanes (it passes, because
                                             it checks lockstep only).
-Cycle slips can go uncounted                The phase-search window spreads a sudden phase change
-                                            over several sub-blocks, so no single unwrap step
-                                            reaches the threshold.
-Phase search at 8 lanes                     The window holds 10 symbols, and the carrier
-                                            recovery slips far more often than at 52 lanes.
+Sudden phase steps are not counted          A true phase step of more than 1/8 turn within a
+                                            few symbols makes the phase search take the short
+                                            way round. The output then turns by a quarter turn
+                                            with no departure from the slip reference, so no
+                                            slip is counted. No blind search can tell such a
+                                            step from the data.
+Slip count during acquisition               The slip reference starts on the first group after
+                                            reset or reacquisition, while the equalizer and
+                                            zr_foe are still settling, so ``CNT_SLIP`` counts
+                                            the quadrant changes of the first beats as well
+                                            (doc/results.rst).
 Timing loop delay                           The longest supported synthesizer delay is 64 cycles.
 =========================================== ==================================================
 

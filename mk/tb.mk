@@ -98,14 +98,16 @@ test-top-lock-snap: $(TB8) $(LOCK_LIBS)
 	@$(TB_LOCK) +test=lock-snap +source=chan +chan=conv +cycles=4000 +watchdog=40000
 
 test-top-lock-foe-p2g: $(TB8) $(LOCK_LIBS)
-	@$(TB_LOCK) +test=lock-cold +source=chan +chan=foe-p2g +cycles=6000 +watchdog=40000
+	@$(TB_LOCK) +test=lock-cold +source=chan +chan=foe-p2g +cycles=6000 +watchdog=40000 \
+	  +snr_min=12
 
 test-top-lock-foe-m2g: $(TB8) $(LOCK_LIBS)
-	@$(TB_LOCK) +test=lock-cold +source=chan +chan=foe-m2g +cycles=6000 +watchdog=40000
+	@$(TB_LOCK) +test=lock-cold +source=chan +chan=foe-m2g +cycles=6000 +watchdog=40000 \
+	  +snr_min=12
 
 test-top-lock-foe-zero: $(TB8) $(LOCK_LIBS)
 	@$(TB_LOCK) +test=lock-cold +source=chan +chan=foe-p2g +chan_over=foffset_hz=0 +cycles=6000 \
-	  +watchdog=40000
+	  +watchdog=40000 +snr_min=12
 
 test-top-lock-ppm: $(TB8) $(LOCK_LIBS)
 	@$(TB_LOCK) +test=lock-ppm +source=chan +chan=ppm-p100 +cycles=7000 +watchdog=40000

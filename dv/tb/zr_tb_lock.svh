@@ -90,9 +90,21 @@ endtask
 
 // Cold start through the channel, with the SNR along the way
 task automatic test_lock_cold();
+  real snr_min = -99.0;
+  bit ok;
+  real snr_x;
+  real snr_y;
+  void'($value$plusargs("snr_min=%f", snr_min));
   lock_start();
   run_report(run_cycles, "lock-cold");
-  report_snr("lock-cold final", 1024);
+  measure_snr("lock-cold final", 1024, ok, snr_x, snr_y);
+
+  // check the outcome where the run names a floor
+  if (snr_min > -99.0) begin
+    if (!ok || snr_x < snr_min || snr_y < snr_min)
+      fail($sformatf("lock-cold: output SNR below the floor of %.1f dB", snr_min));
+    else $display("lock-cold: output SNR above the floor of %.1f dB", snr_min);
+  end
 endtask
 
 // QPSK first, then a 16QAM commit on the transmitter's switch symbol

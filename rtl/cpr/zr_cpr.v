@@ -102,8 +102,7 @@ module zr_cpr (
   reg [GROUP_W-1:0] slip_group_q;
   reg [ZR_IDX_W-1:0] slip_idx2_q;
   reg [COUNT_W-1:0] slip_cnt2_q;
-  reg [ZR_IDX_W-1:0] slip_idx3_q;
-  reg [COUNT_W-1:0] slip_cnt3_q;
+  reg [ZR_IDX_W-1:0] slip_base2_q;
   reg [COUNT_W-1:0] slip_cnt_out_q;
   reg [ZR_IDX_W-1:0] slip_idx_out_q;
   wire [OFFSET_W-1:0] group_offset;
@@ -336,8 +335,7 @@ module zr_cpr (
       slip_group_q <= {GROUP_W{1'b0}};
       slip_idx2_q <= {ZR_IDX_W{1'b0}};
       slip_cnt2_q <= {COUNT_W{1'b0}};
-      slip_idx3_q <= {ZR_IDX_W{1'b0}};
-      slip_cnt3_q <= {COUNT_W{1'b0}};
+      slip_base2_q <= {ZR_IDX_W{1'b0}};
       slip_cnt_out_q <= {COUNT_W{1'b0}};
       slip_idx_out_q <= {ZR_IDX_W{1'b0}};
     end else begin
@@ -347,13 +345,12 @@ module zr_cpr (
       slip_base_q <= base_q;
       slip_cnt_q <= slip_cnt;
       slip_group_q <= slip_group;
+      slip_base2_q <= slip_base_q;
       slip_cnt2_q <= slip_cnt_q;
-      slip_idx2_q <= slip_base_q + {{(ZR_IDX_W - OFFSET_W) {1'b0}}, group_offset};
-      slip_cnt3_q <= slip_cnt2_q;
-      slip_idx3_q <= slip_idx2_q;
-      slip_cnt_out_q <= slip_cnt3_q;
-      if (slip_cnt3_q != {COUNT_W{1'b0}}) begin
-        slip_idx_out_q <= slip_idx3_q;
+      slip_idx2_q <= slip_base2_q + {{(ZR_IDX_W - OFFSET_W) {1'b0}}, group_offset};
+      slip_cnt_out_q <= slip_cnt2_q;
+      if (slip_cnt2_q != {COUNT_W{1'b0}}) begin
+        slip_idx_out_q <= slip_idx2_q;
       end
     end
   end

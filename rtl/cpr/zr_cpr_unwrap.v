@@ -36,6 +36,7 @@ module zr_cpr_unwrap #(
   localparam [THETA_W-1:0] QUARTER = 1 << TEST_W;
   localparam [REF_SHIFT-1:0] REF_ZERO = {REF_SHIFT{1'b0}};
   localparam signed [ADVANCE_W-1:0] RATE_GAIN = GROUPS[ADVANCE_W-1:0];
+  localparam integer LEVELS = (GROUPS > 8) ? 4 : (GROUPS > 4) ? 3 : (GROUPS > 2) ? 2 : (GROUPS > 1) ? 1 : 0;
 
   input wire clk;
   input wire rst_n;
@@ -52,14 +53,24 @@ module zr_cpr_unwrap #(
   reg [QUAD_W-1:0] shift_q[0:POLS-1];
   reg [REF_W-1:0] ref_q[0:POLS-1];
   reg [RATE_W-1:0] rate_q[0:POLS-1];
+  reg [THETA_W-1:0] ref_round_q[0:POLS-1];
   reg first_q[0:POLS-1];
   reg pend_q;
   reg [THETA_W-1:0] resid_q[0:POLS*GROUPS-1];
+  reg [THETA_W-1:0] theta_q[0:POLS*GROUPS-1];
+  reg head_q[0:POLS-1];
+  reg vld_q;
+  reg [ZR_SLIP_THR_W-1:0] thr_q;
 
   reg head[0:POLS-1];
   reg [QUAD_W-1:0] quad_next[0:POLS-1];
   reg [QUAD_W-1:0] shift_next[0:POLS-1];
   reg [THETA_W-1:0] ref_phase[0:POLS-1];
+  reg [QUAD_W-1:0] chain[0:(LEVELS+1)*POLS*GROUPS*SHIFTS-1];
+  reg [QUAD_W-1:0] start[0:POLS-1];
+  reg [QUAD_W-1:0] entry_shift;
+  reg [QUAD_W-1:0] exit_shift;
+  reg [REF_W-1:0] ref_next[0:POLS-1];
   reg [THETA_W-1:0] theta[0:POLS*GROUPS-1];
   reg [THETA_W-1:0] base[0:POLS*GROUPS-1];
   reg [THETA_W-1:0] dev[0:POLS*GROUPS-1][0:SHIFTS-1];
@@ -67,11 +78,9 @@ module zr_cpr_unwrap #(
   reg far[0:POLS*GROUPS-1][0:SHIFTS-1];
   reg [THETA_W-1:0] resid[0:POLS*GROUPS-1];
   reg slip[0:POLS*GROUPS-1];
-  reg [REF_W-1:0] ref_start;
   reg [TEST_W-1:0] previous;
   reg [TEST_W-1:0] estimate;
   reg signed [DELTA_W-1:0] delta;
-  reg [QUAD_W-1:0] state;
   reg [SIZE_W-1:0] size;
   reg [REF_W-1:0] sum[0:POLS-1];
   /* verilator lint_off UNUSEDSIGNAL */
@@ -80,6 +89,8 @@ module zr_cpr_unwrap #(
   integer p;
   integer n;
   integer k;
+  integer l;
+  integer g;
   genvar gk;
 
   // unwrap the quadrant from group to group
@@ -108,21 +119,17 @@ module zr_cpr_unwrap #(
 
   // find, for each shift of the reference, whether a group leaves it
   always @(*) begin
-    ref_start = {REF_W{1'b0}};
     size = {SIZE_W{1'b0}};
     for (p = 0; p < POLS; p = p + 1) begin
-      ref_start = head[p] ? {{QUAD_W{1'b0}}, unwrap_phase[p*GROUPS*TEST_W+:TEST_W], REF_ZERO}
-          : ref_q[p];
-      ref_phase[p] = ref_start[REF_W-1:REF_SHIFT]
-          + {{(THETA_W - 1) {1'b0}}, ref_start[REF_SHIFT-1]};
+      ref_phase[p] = head_q[p] ? theta_q[p*GROUPS] : ref_round_q[p];
       for (n = 0; n < GROUPS; n = n + 1) begin
-        base[p*GROUPS+n] = theta[p*GROUPS+n] - ref_phase[p];
+        base[p*GROUPS+n] = theta_q[p*GROUPS+n] - ref_phase[p];
         for (k = 0; k < SHIFTS; k = k + 1) begin
           dev[p*GROUPS+n][k] = base[p*GROUPS+n] - {k[QUAD_W-1:0], {TEST_W{1'b0}}};
           size = dev[p*GROUPS+n][k][THETA_W-1] ? {-dev[p*GROUPS+n][k], 1'b0}
               : {dev[p*GROUPS+n][k], 1'b0};
-          far[p*GROUPS+n][k] = {1'b0, size} >= {{(SIZE_W + 1 - ZR_SLIP_THR_W) {1'b0}}, unwrap_thr};
-          if (!far[p*GROUPS+n][k]) begin
+          far[p*GROUPS+n][k] = {1'b0, size} >= {{(SIZE_W + 1 - ZR_SLIP_THR_W) {1'b0}}, thr_q};
+          if (!far[p*GROUPS+n][k] || (head_q[p] && n == 0)) begin
             step_to[p*GROUPS+n][k] = k[QUAD_W-1:0];
           end else if (dev[p*GROUPS+n][k][THETA_W-1]) begin
             step_to[p*GROUPS+n][k] = k[QUAD_W-1:0] - 2'd1;
@@ -134,22 +141,45 @@ module zr_cpr_unwrap #(
     end
   end
 
-  // walk the shift through the groups and keep what is left after each slip
+  // Compose the steps of the groups as a parallel prefix, so the shift
+  // reaches the last of 13 groups through four levels of muxes.
   always @(*) begin
-    state = {QUAD_W{1'b0}};
-    for (p = 0; p < POLS; p = p + 1) begin
-      state = head[p] ? {QUAD_W{1'b0}} : shift_q[p];
-      for (n = 0; n < GROUPS; n = n + 1) begin
-        if (head[p] && n == 0) begin
-          slip[p*GROUPS+n]  = 1'b0;
-          resid[p*GROUPS+n] = {THETA_W{1'b0}};
-        end else begin
-          slip[p*GROUPS+n] = unwrap_vld && far[p*GROUPS+n][state];
-          state = step_to[p*GROUPS+n][state];
-          resid[p*GROUPS+n] = dev[p*GROUPS+n][state];
+    for (g = 0; g < POLS * GROUPS; g = g + 1) begin
+      for (k = 0; k < SHIFTS; k = k + 1) begin
+        chain[g*SHIFTS+k] = step_to[g][k];
+      end
+    end
+    for (l = 1; l <= LEVELS; l = l + 1) begin
+      for (p = 0; p < POLS; p = p + 1) begin
+        for (n = 0; n < GROUPS; n = n + 1) begin
+          g = p * GROUPS + n;
+          for (k = 0; k < SHIFTS; k = k + 1) begin
+            if (n >= (1 << (l - 1))) begin
+              chain[(l*POLS*GROUPS+g)*SHIFTS+k] = chain[((l-1)*POLS*GROUPS+g)*SHIFTS
+                  +{30'd0, chain[((l-1)*POLS*GROUPS+g-(1<<(l-1)))*SHIFTS+k]}];
+            end else begin
+              chain[(l*POLS*GROUPS+g)*SHIFTS+k] = chain[((l-1)*POLS*GROUPS+g)*SHIFTS+k];
+            end
+          end
         end
       end
-      shift_next[p] = state;
+    end
+  end
+
+  // take the shift before and after each group, and keep what is left after each slip
+  always @(*) begin
+    entry_shift = {QUAD_W{1'b0}};
+    exit_shift  = {QUAD_W{1'b0}};
+    for (p = 0; p < POLS; p = p + 1) begin
+      start[p] = head_q[p] ? {QUAD_W{1'b0}} : shift_q[p];
+      for (n = 0; n < GROUPS; n = n + 1) begin
+        g = p * GROUPS + n;
+        entry_shift = (n == 0) ? start[p] : chain[(LEVELS*POLS*GROUPS+g-1)*SHIFTS+{30'd0, start[p]}];
+        exit_shift = chain[(LEVELS*POLS*GROUPS+g)*SHIFTS+{30'd0, start[p]}];
+        slip[g] = vld_q && !(head_q[p] && n == 0) && far[g][entry_shift];
+        resid[g] = dev[g][exit_shift];
+      end
+      shift_next[p] = exit_shift;
     end
   end
 
@@ -167,40 +197,50 @@ module zr_cpr_unwrap #(
     end
   end
 
-  // keep the state of valid beats
+  // keep the unwrap state of valid beats
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      vld_q  <= 1'b0;
       pend_q <= 1'b0;
+      thr_q  <= ZR_RST_SLIP_THR[ZR_SLIP_THR_W-1:0];
       for (p = 0; p < POLS; p = p + 1) begin
         last_q[p]  <= {TEST_W{1'b0}};
         quad_q[p]  <= {QUAD_W{1'b0}};
         shift_q[p] <= {QUAD_W{1'b0}};
+        head_q[p]  <= 1'b0;
         first_q[p] <= 1'b1;
       end
     end else begin
-      pend_q <= unwrap_vld;
+      vld_q  <= unwrap_vld;
+      pend_q <= vld_q;
+      thr_q  <= unwrap_thr;
       for (p = 0; p < POLS; p = p + 1) begin
+        head_q[p] <= head[p];
         if (unwrap_vld) begin
           last_q[p]  <= unwrap_phase[(p*GROUPS+GROUPS-1)*TEST_W+:TEST_W];
           quad_q[p]  <= quad_next[p];
-          shift_q[p] <= shift_next[p];
           first_q[p] <= 1'b0;
         end else if (unwrap_reacq) begin
           first_q[p] <= 1'b1;
+        end
+        if (vld_q) begin
+          shift_q[p] <= shift_next[p];
         end
       end
     end
   end
 
+  // hand the unwrapped phase to the slip stage
   always @(posedge clk) begin
     for (k = 0; k < POLS * GROUPS; k = k + 1) begin
+      theta_q[k] <= theta[k];
       resid_q[k] <= resid[k];
     end
   end
 
   // Pull the reference and its rate by the groups of the previous beat. This
-  // runs a cycle behind the unwrap, so each beat sees the reference without
-  // the beat just before it, which keeps the sum out of the unwrap cycle.
+  // runs a cycle behind the slip stage, so each beat sees the reference
+  // without the beat just entry_shift it, which keeps the sum out of that stage.
   always @(*) begin
     for (p = 0; p < POLS; p = p + 1) begin
       sum[p] = {REF_W{1'b0}};
@@ -208,24 +248,29 @@ module zr_cpr_unwrap #(
         sum[p] = sum[p] + {{(REF_W - THETA_W) {resid_q[p*GROUPS+n][THETA_W-1]}},
             resid_q[p*GROUPS+n]};
       end
-      advance[p] = $signed({{(ADVANCE_W - RATE_W) {rate_q[p][RATE_W-1]}}, rate_q[p]}) * RATE_GAIN;
-      advance[p] = advance[p] >>> RATE_SHIFT;
+      advance[p]  = $signed({{(ADVANCE_W - RATE_W) {rate_q[p][RATE_W-1]}}, rate_q[p]}) * RATE_GAIN;
+      advance[p]  = advance[p] >>> RATE_SHIFT;
+      ref_next[p] = ref_q[p] + advance[p][REF_W-1:0] + sum[p];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (p = 0; p < POLS; p = p + 1) begin
-        ref_q[p]  <= {REF_W{1'b0}};
+        ref_q[p] <= {REF_W{1'b0}};
+        ref_round_q[p] <= {THETA_W{1'b0}};
         rate_q[p] <= {RATE_W{1'b0}};
       end
     end else begin
       for (p = 0; p < POLS; p = p + 1) begin
-        if (unwrap_vld && head[p]) begin
-          ref_q[p]  <= {{QUAD_W{1'b0}}, unwrap_phase[p*GROUPS*TEST_W+:TEST_W], REF_ZERO};
+        if (vld_q && head_q[p]) begin
+          ref_q[p] <= {theta_q[p*GROUPS], REF_ZERO};
+          ref_round_q[p] <= theta_q[p*GROUPS];
           rate_q[p] <= {RATE_W{1'b0}};
         end else if (pend_q) begin
-          ref_q[p]  <= ref_q[p] + advance[p][REF_W-1:0] + sum[p];
+          ref_q[p] <= ref_next[p];
+          ref_round_q[p] <= ref_next[p][REF_W-1:REF_SHIFT]
+              + {{(THETA_W - 1) {1'b0}}, ref_next[p][REF_SHIFT-1]};
           rate_q[p] <= rate_q[p] + {{(RATE_W - REF_W) {sum[p][REF_W-1]}}, sum[p]};
         end
       end

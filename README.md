@@ -88,5 +88,4 @@ The accuracy targets are measured on the C model in doc/results.rst. In this
 release the BER target is missed at every AWGN point, the convergence target
 is met only with a smaller step than the reset value, and the SNR target of
 the hybrid tap table is not measured, because that table does not exist yet.
-doc/known_issues.rst lists these and every other open point, among them the
-plus or minus 2 GHz frequency offset, which the block does not acquire.
+doc/known_issues.rst lists these and every other open point.
