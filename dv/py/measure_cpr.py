@@ -21,6 +21,9 @@ def run(job):
     link = zl.Link(job["lanes"], job["channel"])
     if job["settings"]:
         link.commit(job["settings"])
+    half = job["beats"] // 2
+    link.run(half - link.cycle, report=max(1, job["beats"] // 4))
+    slips_half = link.read("CNT_SLIP")
     link.run(job["beats"] - link.cycle, report=max(1, job["beats"] // 4))
     slips = link.read("CNT_SLIP")
     z, hard, tx, fmt = link.arrays()
@@ -36,7 +39,7 @@ def run(job):
     first = len(signal) // 2
     return {"job": job, "snr": zl.snr_db(signal[first:], error[first:]),
             "turns": int(np.nansum(turns[first:])), "all_turns": int(np.nansum(turns)),
-            "slips": slips, "symbols": (len(signal) - first) * 1024, "mapping": mapping}
+            "slips": slips, "late_slips": slips - slips_half, "symbols": (len(signal) - first) * 1024, "mapping": mapping}
 
 
 def main():
@@ -58,12 +61,13 @@ def main():
         results = pool.map(run, jobs)
 
     zl.log("cpr: results of make %s, %d lanes, %s" % (args.target, args.lanes, zl.describe(settings)))
-    zl.log("cpr: %-9s %10s %12s %12s %10s %s" % ("channel", "output", "turns (2nd", "turns (all)",
-                                                  "CNT_SLIP", "mapping"))
+    zl.log("cpr: second half of the run, then the whole run")
+    zl.log("cpr: %-9s %10s %8s %8s %8s %8s %s" % ("channel", "output", "turns", "slips", "turns",
+                                                 "slips", "mapping"))
     for result in results:
-        zl.log("cpr: %-9s %7.2f dB %12d %12d %10d %s"
-               % (result["job"]["channel"], result["snr"], result["turns"], result["all_turns"],
-                  result["slips"], result["mapping"]))
+        zl.log("cpr: %-9s %7.2f dB %8d %8d %8d %8d %s"
+               % (result["job"]["channel"], result["snr"], result["turns"], result["late_slips"],
+                  result["all_turns"], result["slips"], result["mapping"]))
     return 0
 
 
