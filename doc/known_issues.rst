@@ -27,7 +27,9 @@ Frequency estimate at 8 lanes               zr_foe settles within about 20 MHz a
 Scoring of offsets in ``measure-snr``       ``dv/py/zr_link.py`` aligns and scores ``mimo_*``
                                             with the carrier offset still on it, so a run on the
                                             ``foe-*`` channels reads far too low. The figures in
-                                            doc/results.rst use channels without an offset.
+                                            doc/results.rst use channels without an offset,
+                                            except those of ``measure-cpr``, which aligns on the
+                                            FEC port.
 Equalizer gain collapses at low SNR         At 14 dB and below the equalizer settles at about a
                                             third of the nominal amplitude, and the BER target is
                                             missed at every AWGN point (doc/results.rst,
@@ -35,6 +37,14 @@ Equalizer gain collapses at low SNR         At 14 dB and below the equalizer set
 Convergence target needs a smaller step     From cold start the 52-lane model converges in
                                             291,840 symbols with the reset step (target 262,144)
                                             and in 204,800 with ``STEP`` = 5 (``measure-conv``).
+Carrier slips at 8 lanes                    The 8-lane equalizer adapts on every symbol of a
+                                            beat, so its output phase moves faster than at 52
+                                            lanes. ``top-lock-cold`` on ``conv`` ended at 14.2
+                                            and 13.4 dB with 3 and 4 quadrant changes in its
+                                            last 8,192 symbols, where the 10-symbol window of
+                                            the previous phase search gave 16.8 and 17.0 dB.
+                                            In the model (``measure-cpr``) ``awgn-16``, ``conv``
+                                            and ``rot-fast`` slip at 8 lanes and not at 52.
 Fast rotation with m, k and freeze commits  ``top-lock-mkf`` ends at 1.5 dB output SNR with 20 to
                                             24 quadrant changes at 8 lanes (it passes, because
                                             it checks lockstep only).

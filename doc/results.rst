@@ -26,6 +26,8 @@ Make target              Runs
 ``measure-conv``         ``conv`` and ``conv-qpsk`` at 52 lanes, once for
                          each entry of ``MEASURE_CONV_SETS``
 ``measure-all``          The three above
+``measure-cpr``          Carrier recovery on six channels, 40,000 beats each,
+                         aligned on the FEC port (``dv/py/measure_cpr.py``)
 ``test-measure-smoke``   8 lanes, ``awgn-18``, 16,000 symbols, reference
                          table. Passes when an SNR comes out, whatever it is
 ======================== ===================================================
@@ -254,6 +256,59 @@ whole run)
 A timing loop with larger gains (``TR_CTRL`` with KP = 6 and KI = 12) lost
 lock on ``conv`` at 52 lanes, so the timing loop keeps its reset gains.
 
+Carrier recovery
+----------------
+
+``make measure-cpr`` runs ``awgn-16``, ``awgn-18``, ``conv``, ``foe-p2g``,
+``foe-m2g`` and ``rot-fast`` for 40,000 beats each with the reset settings.
+It lines the FEC port up with the transmitted symbols on the output itself,
+because ``measure-snr`` aligns and scores ``mimo_*``, which still carries the
+frequency offset on the ``foe-*`` channels. The output SNR and the quadrant
+changes (per 64 symbols) are taken over the second half of the run. The slips
+are the increase of ``CNT_SLIP`` over the same half. The last two columns
+cover the whole run, acquisition included.
+
+============ ===== ========= ========= ========= ========= =========
+Channel      Lanes Output    Quadrant  Slips     Quadrant  Slips
+                   SNR       changes   counted   changes,  counted,
+                                                 whole run whole run
+============ ===== ========= ========= ========= ========= =========
+``awgn-16``  52    15.27 dB  0         0         308       358
+             8     14.24 dB  40        46        378       455
+``awgn-18``  52    17.35 dB  0         0         27        83
+             8     17.38 dB  0         0         137       157
+``conv``     52    17.11 dB  0         0         707       696
+             8     15.97 dB  21        36        279       239
+``foe-p2g``  52    17.15 dB  0         0         269       339
+             8     17.10 dB  1         1         173       135
+``foe-m2g``  52    17.17 dB  0         0         736       1025
+             8     17.17 dB  0         0         141       180
+``rot-fast`` 52    17.08 dB  0         0         139       292
+             8     15.59 dB  32        50        114       132
+============ ===== ========= ========= ========= ========= =========
+
+At 52 lanes no channel turns the quadrant or counts a slip once the
+receiver has settled, and both frequency offsets end within 0.1 dB of
+``conv``, which has none. Over the whole run the slip count is of the same
+order as the quadrant changes, from about equal on ``conv`` to three times
+on ``awgn-18``. Nearly all of them fall into the acquisition, while the
+equalizer and its ladder converge and the SNR is low.
+
+At 8 lanes zr_cpr scores the same windows as at 52 lanes, and ``awgn-18``,
+``foe-p2g`` and ``foe-m2g`` end where the 52-lane runs do. The equalizer,
+however, adapts on every symbol of an 8-lane beat against 8 of 52 at 52
+lanes, so its output turns faster, and ``awgn-16``, ``conv`` and
+``rot-fast`` still slip at 8 lanes. On each of them ``CNT_SLIP`` reads a
+little more than the quadrant changes of the 64-symbol blocks, because a
+slip that returns within one block changes no block.
+
+The equalizer gain collapse at 14 dB and below (see the limits below) leaves
+``awgn-12`` and lower out of these runs. With CMA for the whole run
+(``make measure-cpr MEASURE_SET="ERR_CMA_BEATS=65535"``), which keeps the
+amplitude, the same channels give:
+
+CMA_TABLE
+
 Known limits
 ------------
 
@@ -268,8 +323,9 @@ amplitude settled about 6 % and 3 % low, which moves the slicer thresholds
 of zr_dmap off the middle between levels and adds to the BER gap. A run in CMA alone keeps the amplitude
 but leaves the BER at 0.13 on ``awgn-12``.
 
-At 8 lanes the metric window of zr_cpr holds 10 symbols and slips every few
-thousand symbols even at 18 dB, which the 8-lane tables show. The 8-lane
+The AWGN tables above were measured before zr_cpr scored the same window of
+68 symbols at every lane count. At that time the 8-lane window held 10
+symbols and slipped every few thousand symbols even at 18 dB. The 8-lane
 figures are kept to compare with the everyday test builds. The 52-lane
 figures are the ones that stand for the product.
 

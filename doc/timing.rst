@@ -33,9 +33,9 @@ Target              Action
 =================== =========================================================
 
 ``<unit>`` is one of ``csr``, ``fe``, ``tr``, ``win``, ``mimo``, ``err``,
-``upd``, ``foe``, ``cpr`` and ``dmap``. Three further targets,
-``sta-mimo-lane``, ``sta-upd-slice`` and ``sta-cpr-metric``, take the other
-tiles described below. ``SYN_LANES`` sets the lane count and ``SYN_TIMEOUT`` the limit on one
+``upd``, ``foe``, ``cpr`` and ``dmap``. Five further targets,
+``sta-mimo-lane``, ``sta-upd-slice``, ``sta-cpr-metric``, ``sta-cpr-search``
+and ``sta-cpr-unwrap``, take the other tiles described below. ``SYN_LANES`` sets the lane count and ``SYN_TIMEOUT`` the limit on one
 synthesis in seconds (3600 by default).
 
 Synthesis runs in one thread, and ABC takes most of the time. A unit of
@@ -270,17 +270,46 @@ derotator products of ``g_pol[0].g_lane[3].u_derot``.
 zr_cpr
 ~~~~~~
 
-zr_cpr was not measured. The whole unit at 4 lanes reached ABC as about
-853,000 generic gates after 17 minutes of synthesis. Its metric tile,
-zr_cpr_metric with ``MSYMS`` 4 as zr_cpr sets it at 4 lanes (the 32 test
-phases of one polarization), reached ABC as about 281,000 generic gates.
-Both runs were stopped before ABC finished, to keep within the time
-available, so neither produced a cell count or a slack. You can repeat them
-with ``sta-cpr`` and ``sta-cpr-metric``. A tile of one symbol
-(``MSYMS`` 1) has not been tried.
+zr_cpr is timed as three tiles, which together cover one symbol of the
+metric, the window and the selection, and the unwrap with the slip
+reference. The whole unit at 4 lanes is run as well (``sta-cpr``), see
+below.
 
-zr_cpr uses zr_sincos and zr_derot from ``rtl/foe``, and ``zr_cpr.f`` does
-not list them, so both runs read ``zr_foe.f`` as well.
+The metric tile is zr_cpr_metric with ``MSYMS`` 1, that is one scored symbol
+against the 32 test phases (``sta-cpr-metric``). Rounding the symbol to
+9 bits, sharing each coefficient product between a cosine and a sine, and
+clamping the slicer error to 5 bits bring it to 25,079 cells per scored
+symbol, of which 991 are flip-flops. A 4-lane build scores 2 symbols per
+polarization, and the 52-lane product 26.
+
+============================== =====================================
+Configuration                  zr_cpr_metric tile, ``MSYMS`` 1
+Target                         ``sta-cpr-metric``
+Cells                          25,079
+Area                           2903.2 um2
+Worst setup slack              501.3 ps (met)
+Failing endpoints              0
+Start point                    ``metric_im[2]``
+End point                      ``rot_im_q[1][128]``
+Worst slack between registers  942.6 ps
+============================== =====================================
+
+The unwrap tile is zr_cpr_unwrap with ``GROUPS`` 13, the 13 groups of a
+52-lane beat, because its serial part grows with the lane count
+(``sta-cpr-unwrap``). A first version walked the 13 groups with a subtract,
+a compare and a running sum per group in one cycle and missed by 4,844 ps.
+A second one, with the steps precomputed for every shift of the reference
+and the reference update a cycle later, still missed by 1,132 ps from
+the phase inputs to the slip count and by 318 ps between registers. The
+unit now registers the unwrapped phase before the slip stage, keeps the
+rounded reference in its own register, and composes the slip steps of the
+groups as a parallel prefix.
+
+UNWRAP_TABLE
+
+SEARCH_TEXT
+
+WHOLE_TEXT
 
 zr_dmap
 ~~~~~~~

@@ -36,7 +36,8 @@ module zr_cpr_unwrap #(
   localparam [THETA_W-1:0] QUARTER = 1 << TEST_W;
   localparam [REF_SHIFT-1:0] REF_ZERO = {REF_SHIFT{1'b0}};
   localparam signed [ADVANCE_W-1:0] RATE_GAIN = GROUPS[ADVANCE_W-1:0];
-  localparam integer LEVELS = (GROUPS > 8) ? 4 : (GROUPS > 4) ? 3 : (GROUPS > 2) ? 2 : (GROUPS > 1) ? 1 : 0;
+  localparam integer LEVELS = (GROUPS > 8) ? 4 : (GROUPS > 4) ? 3
+      : (GROUPS > 2) ? 2 : (GROUPS > 1) ? 1 : 0;
 
   input wire clk;
   input wire rst_n;
@@ -174,7 +175,11 @@ module zr_cpr_unwrap #(
       start[p] = head_q[p] ? {QUAD_W{1'b0}} : shift_q[p];
       for (n = 0; n < GROUPS; n = n + 1) begin
         g = p * GROUPS + n;
-        entry_shift = (n == 0) ? start[p] : chain[(LEVELS*POLS*GROUPS+g-1)*SHIFTS+{30'd0, start[p]}];
+        if (n == 0) begin
+          entry_shift = start[p];
+        end else begin
+          entry_shift = chain[(LEVELS*POLS*GROUPS+g-1)*SHIFTS+{30'd0, start[p]}];
+        end
         exit_shift = chain[(LEVELS*POLS*GROUPS+g)*SHIFTS+{30'd0, start[p]}];
         slip[g] = vld_q && !(head_q[p] && n == 0) && far[g][entry_shift];
         resid[g] = dev[g][exit_shift];
