@@ -307,7 +307,30 @@ The equalizer gain collapse at 14 dB and below (see the limits below) leaves
 (``make measure-cpr MEASURE_SET="ERR_CMA_BEATS=65535"``), which keeps the
 amplitude, the same channels give:
 
-CMA_TABLE
+============ ===== ========= ========= ========= ========= =========
+Channel      Lanes Output    Quadrant  Slips     Quadrant  Slips
+                   SNR       changes   counted   changes,  counted,
+                                                 whole run whole run
+============ ===== ========= ========= ========= ========= =========
+``awgn-16``  52    14.29 dB  3         3         227       324
+             8     12.68 dB  95        115       403       487
+``awgn-18``  52    15.79 dB  0         0         147       176
+             8     15.64 dB  2         2         110       119
+``conv``     52    15.61 dB  0         0         747       764
+             8     14.38 dB  29        46        286       281
+``foe-p2g``  52    15.66 dB  0         0         234       295
+             8     15.39 dB  3         3         315       337
+``foe-m2g``  52    15.62 dB  3         3         985       1155
+             8     15.36 dB  2         2         408       492
+``rot-fast`` 52    15.59 dB  1         1         189       266
+             8     13.77 dB  77        92        192       257
+============ ===== ========= ========= ========= ========= =========
+
+In CMA alone the output SNR is 1.0 to 1.6 dB lower at 52 lanes, because the
+constant-modulus error leaves more gradient noise on 16QAM, and ``awgn-16``,
+``foe-m2g`` and ``rot-fast`` turn a few times in the second half. Each of
+those turns was counted as a slip. At 8 lanes the CMA runs slip more than
+the reset runs, most on ``awgn-16`` and ``rot-fast``.
 
 Known limits
 ------------

@@ -33,7 +33,7 @@ module zr_cpr (
   localparam integer SYM_BUS_W = ZR_LANES * ZR_SMP_W;
   localparam integer POLS = 2;
   localparam integer GROUPS = ZR_LANES / CPR_GROUP;
-  localparam integer AHEAD = ZR_LAT_CPR - 9;
+  localparam integer AHEAD = ZR_LAT_CPR - 10;
   localparam integer SCORED = {31'd0, CPR_METRIC_MASK[0]} + {31'd0, CPR_METRIC_MASK[1]}
       + {31'd0, CPR_METRIC_MASK[2]} + {31'd0, CPR_METRIC_MASK[3]};
   localparam integer MSYMS = GROUPS * SCORED;
@@ -46,8 +46,8 @@ module zr_cpr (
   localparam integer COUNT_W = 8;
   localparam integer GROUP_W = 4;
   localparam integer SEARCH_STAGE = 2;
-  localparam integer UNWRAP_STAGE = AHEAD + 5;
-  localparam integer ROTATE_STAGE = AHEAD + 7;
+  localparam integer UNWRAP_STAGE = AHEAD + 6;
+  localparam integer ROTATE_STAGE = AHEAD + 8;
   localparam integer OFFSET_W = 8;
   localparam signed [COEF_W-1:0] COEF_ONE = 16384;
   localparam [ZR_IDX_W-1:0] BEAT_SYMS = {{(ZR_IDX_W - 32) {1'b0}}, ZR_LANES};

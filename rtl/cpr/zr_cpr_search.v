@@ -33,7 +33,10 @@ module zr_cpr_search #(
   reg [LINE_W-1:0] line_q;
   wire [BEAT_W-1:0] beat_sums;
   reg [BEATS-1:0] line_vld_q;
-  reg [METRIC_W-1:0] metric[0:GROUPS*TESTS-1];
+  reg [METRIC_W-1:0] early[0:GROUPS*TESTS-1];
+  reg [METRIC_W-1:0] late[0:GROUPS*TESTS-1];
+  reg [METRIC_W-1:0] early_q[0:GROUPS*TESTS-1];
+  reg [METRIC_W-1:0] late_q[0:GROUPS*TESTS-1];
   reg [METRIC_W-1:0] metric_q[0:GROUPS*TESTS-1];
   reg [TEST_W-1:0] phase_q[0:GROUPS-1];
   integer n;
@@ -103,17 +106,25 @@ module zr_cpr_search #(
     end
   end
 
-  // add the window around each group of the middle beat, skipping beats without data
+  // Add the window around each group of the middle beat in two halves, skipping
+  // beats without data. The halves meet a cycle later, because 17 terms do not
+  // fit one cycle.
   always @(*) begin
     for (n = 0; n < GROUPS; n = n + 1) begin
       for (t = 0; t < TESTS; t = t + 1) begin
-        metric[n*TESTS+t] = {METRIC_W{1'b0}};
+        early[n*TESTS+t] = {METRIC_W{1'b0}};
+        late[n*TESTS+t]  = {METRIC_W{1'b0}};
         for (w = -WIN_HALF; w <= WIN_HALF; w = w + 1) begin
           offset = n + w + AHEAD * GROUPS;
           beat   = 2 * AHEAD - offset / GROUPS;
           if (line_vld_q[beat]) begin
-            metric[n*TESTS+t] = metric[n*TESTS+t] + {{(METRIC_W - GROUP_SUM_W) {1'b0}},
-                line_q[beat*BEAT_W+((offset%GROUPS)*TESTS+t)*GROUP_SUM_W+:GROUP_SUM_W]};
+            if (w <= 0) begin
+              early[n*TESTS+t] = early[n*TESTS+t] + {{(METRIC_W - GROUP_SUM_W) {1'b0}},
+                  line_q[beat*BEAT_W+((offset%GROUPS)*TESTS+t)*GROUP_SUM_W+:GROUP_SUM_W]};
+            end else begin
+              late[n*TESTS+t] = late[n*TESTS+t] + {{(METRIC_W - GROUP_SUM_W) {1'b0}},
+                  line_q[beat*BEAT_W+((offset%GROUPS)*TESTS+t)*GROUP_SUM_W+:GROUP_SUM_W]};
+            end
           end
         end
       end
@@ -122,7 +133,9 @@ module zr_cpr_search #(
 
   always @(posedge clk) begin
     for (k = 0; k < GROUPS * TESTS; k = k + 1) begin
-      metric_q[k] <= metric[k];
+      early_q[k]  <= early[k];
+      late_q[k]   <= late[k];
+      metric_q[k] <= early_q[k] + late_q[k];
     end
   end
 

@@ -33,7 +33,7 @@ class CprRef {
     reset();
   }
 
-  int latency() const { return ahead_ + 9; }
+  int latency() const { return ahead_ + 10; }
 
   void reset() {
     fmt_ = ZR_RST_FMT;
