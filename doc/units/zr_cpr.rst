@@ -17,9 +17,9 @@ unit waits for them. The latency therefore depends on the lane count ``L``:
 
 .. code-block:: text
 
-   ZR_LAT_CPR = ceil(4 ZR_CPR_WIN_HALF / L) + 9
+   ZR_LAT_CPR = ceil(4 ZR_CPR_WIN_HALF / L) + 10
 
-which is 10 cycles at 52 lanes, 13 at 8 lanes and 17 at 4 lanes with
+which is 11 cycles at 52 lanes, 14 at 8 lanes and 18 at 4 lanes with
 ``ZR_CPR_WIN_HALF`` = 8. Both are in ``zr_params.vh``.
 
 The estimate is ambiguous by a multiple of a quarter turn, and zr_cpr does not
@@ -193,32 +193,40 @@ Slips
 
 Because the window spreads a sudden phase change over up to 17 groups, a slip
 can show as many small unwrap steps. zr_cpr therefore compares ``theta``
-with a slow reference ``R`` of each polarization instead of looking at single
-steps. ``R`` is a 12-bit number in units of 2^-5 of 1/128 turn, and it has a
-rate ``W``, a 20-bit two's complement number. For each valid beat, with
-``G = L/4`` groups:
+with a slow reference of each polarization instead of looking at single
+steps. The reference is a phase ``R``, a 12-bit number in units of 2^-5 of
+1/128 turn, with a rate ``W`` (20-bit two's complement) and a quarter-turn
+shift ``s`` (2 bits). With ``G = L/4`` groups per beat, each cycle does the
+following, in this order, for the beat whose unwrap it runs:
 
 .. code-block:: text
 
-   at the first group after reset or reacquisition:  R = theta << 5, W = 0,
-                                                    no comparison for that group
-   Ri = ((R + 16) >> 5) mod 128                      (the reference of the beat)
-   s  = 0                                           (quarter turns found so far)
-   for each later group of the beat, in order:
-     dev = wrap_7(theta - Ri - 32 s)                 (-64 to 63)
-     if 2 |dev| >= csr_slip_thr:
-       slip, s = s + 1 and dev = dev - 32 when dev >= 0,
-             s = s - 1 and dev = dev + 32 when dev < 0
-     sum = sum + dev
-   R' = (R + ((G * W) >>> 7) + (s << 10) + sum) mod 2^12
-   W' = wrap_20(W + sum)
+   if the beat is valid:
+     if its group 0 is the first after reset or reacquisition:
+       R = theta[0] << 5, W = 0, s = 0, drop the pending sum,
+       and group 0 is not compared
+     Ri  = ((R + 16) >> 5) mod 128
+     sum = 0
+     for each other group, in order:
+       dev = wrap_7(theta - Ri - 32 s)                     (-64 to 63)
+       if 2 |dev| >= csr_slip_thr:
+         count a slip
+         s = s + 1 and dev = dev - 32 when dev >= 0
+         s = s - 1 and dev = dev + 32 when dev < 0        (s modulo 4)
+       sum = sum + dev
+   if a sum is pending from the cycle before:
+     R = (R + ((G * W) >>> 7) + pending) mod 2^12
+     W = wrap_20(W + pending)
+   the sum of this beat is pending when the beat is valid, else none is
 
-``wrap_n`` keeps the low ``n`` bits as a two's complement number. The
-reference moves by a quarter turn with every slip, so a phase change that
-ends a quarter turn away counts once, however many groups it takes, and the
-next groups compare against the new quadrant. The rate term follows a
-residual frequency offset, so that a steady phase ramp does not build up a
-departure. The reference of a beat is fixed for all its groups.
+``wrap_n`` keeps the low ``n`` bits as a two's complement number. A beat
+therefore sees the reference without the sum of the beat just before it,
+which keeps the sum out of the cycle that compares. The shift ``s`` moves by
+a quarter turn with every slip, so a phase change that ends a quarter turn
+away counts once, however many groups it takes, and the next groups compare
+against the new quadrant. The rate term follows a residual frequency offset,
+so that a steady phase ramp does not build up a departure. The reference of
+a beat is the same for all its groups.
 
 The reset threshold of 40 (5/32 turn) lies above 1/8 turn, so that after a
 counted slip the departure of ``1/4 - 5/32`` turn stays below the
@@ -252,7 +260,7 @@ Timing
 ------
 
 Cycle 0 is the cycle in which a beat is on ``foe_*``, and ``A`` is
-``ZR_LAT_CPR - 9``, the number of later beats the window reaches into.
+``ZR_LAT_CPR - 10``, the number of later beats the window reaches into.
 
 ============ ===============================================================
 Cycle        Event
@@ -261,12 +269,14 @@ Cycle        Event
              by the 32 test phases
 1            Distances of the scored symbols
 2            Group sums ``D_t`` enter the window line
-A + 3        Window sums ``M_t`` of every group of the beat
-A + 4        Estimates ``t*``
-A + 5        Unwrap, slips and reference, the state advances at the end of
-             the cycle
-A + 6        Sine and cosine of each group
-A + 9        Beat on ``cpr_*`` with its ``cpr_slip_cnt`` and
+A + 3        The two halves of each window sum, groups ``g - 8`` to ``g``
+             and ``g + 1`` to ``g + 8``
+A + 4        Window sums ``M_t`` of every group of the beat
+A + 5        Estimates ``t*``
+A + 6        Unwrap, the quadrant state advances at the end of the cycle
+A + 7        Slips against the reference, sine and cosine of each group
+A + 8        Reference and rate take the sum of the beat
+A + 10       Beat on ``cpr_*`` with its ``cpr_slip_cnt`` and
              ``cpr_slip_idx``
 ============ ===============================================================
 

@@ -36,6 +36,7 @@ module zr_cpr_unwrap #(
   localparam [THETA_W-1:0] QUARTER = 1 << TEST_W;
   localparam [REF_SHIFT-1:0] REF_ZERO = {REF_SHIFT{1'b0}};
   localparam signed [ADVANCE_W-1:0] RATE_GAIN = GROUPS[ADVANCE_W-1:0];
+  localparam integer LINKS_W = POLS * GROUPS * SHIFTS * QUAD_W;
   localparam integer LEVELS = (GROUPS > 8) ? 4 : (GROUPS > 4) ? 3
       : (GROUPS > 2) ? 2 : (GROUPS > 1) ? 1 : 0;
 
@@ -67,7 +68,8 @@ module zr_cpr_unwrap #(
   reg [QUAD_W-1:0] quad_next[0:POLS-1];
   reg [QUAD_W-1:0] shift_next[0:POLS-1];
   reg [THETA_W-1:0] ref_phase[0:POLS-1];
-  reg [QUAD_W-1:0] chain[0:(LEVELS+1)*POLS*GROUPS*SHIFTS-1];
+  wire [LINKS_W-1:0] chain;
+  reg [THETA_W-1:0] value;
   reg [QUAD_W-1:0] start[0:POLS-1];
   reg [QUAD_W-1:0] entry_shift;
   reg [QUAD_W-1:0] exit_shift;
@@ -75,7 +77,7 @@ module zr_cpr_unwrap #(
   reg [THETA_W-1:0] theta[0:POLS*GROUPS-1];
   reg [THETA_W-1:0] base[0:POLS*GROUPS-1];
   reg [THETA_W-1:0] dev[0:POLS*GROUPS-1][0:SHIFTS-1];
-  reg [QUAD_W-1:0] step_to[0:POLS*GROUPS-1][0:SHIFTS-1];
+  reg [QUAD_W-1:0] step_to[0:POLS*GROUPS*SHIFTS-1];
   reg far[0:POLS*GROUPS-1][0:SHIFTS-1];
   reg [THETA_W-1:0] resid[0:POLS*GROUPS-1];
   reg slip[0:POLS*GROUPS-1];
@@ -90,9 +92,11 @@ module zr_cpr_unwrap #(
   integer p;
   integer n;
   integer k;
-  integer l;
   integer g;
   genvar gk;
+  genvar gl;
+  genvar gg;
+  genvar gs;
 
   // unwrap the quadrant from group to group
   always @(*) begin
@@ -120,22 +124,24 @@ module zr_cpr_unwrap #(
 
   // find, for each shift of the reference, whether a group leaves it
   always @(*) begin
-    size = {SIZE_W{1'b0}};
+    size  = {SIZE_W{1'b0}};
+    value = {THETA_W{1'b0}};
     for (p = 0; p < POLS; p = p + 1) begin
       ref_phase[p] = head_q[p] ? theta_q[p*GROUPS] : ref_round_q[p];
       for (n = 0; n < GROUPS; n = n + 1) begin
         base[p*GROUPS+n] = theta_q[p*GROUPS+n] - ref_phase[p];
         for (k = 0; k < SHIFTS; k = k + 1) begin
-          dev[p*GROUPS+n][k] = base[p*GROUPS+n] - {k[QUAD_W-1:0], {TEST_W{1'b0}}};
-          size = dev[p*GROUPS+n][k][THETA_W-1] ? {-dev[p*GROUPS+n][k], 1'b0}
-              : {dev[p*GROUPS+n][k], 1'b0};
+          value = base[p*GROUPS+n] - {k[QUAD_W-1:0], {TEST_W{1'b0}}};
+          size = value[THETA_W-1] ? {-value, 1'b0} : {value, 1'b0};
+          dev[p*GROUPS+n][k] = value;
           far[p*GROUPS+n][k] = {1'b0, size} >= {{(SIZE_W + 1 - ZR_SLIP_THR_W) {1'b0}}, thr_q};
-          if (!far[p*GROUPS+n][k] || (head_q[p] && n == 0)) begin
-            step_to[p*GROUPS+n][k] = k[QUAD_W-1:0];
-          end else if (dev[p*GROUPS+n][k][THETA_W-1]) begin
-            step_to[p*GROUPS+n][k] = k[QUAD_W-1:0] - 2'd1;
+          if ({1'b0, size} < {{(SIZE_W + 1 - ZR_SLIP_THR_W) {1'b0}}, thr_q}
+              || (head_q[p] && n == 0)) begin
+            step_to[(p*GROUPS+n)*SHIFTS+k] = k[QUAD_W-1:0];
+          end else if (value[THETA_W-1]) begin
+            step_to[(p*GROUPS+n)*SHIFTS+k] = k[QUAD_W-1:0] - 2'd1;
           end else begin
-            step_to[p*GROUPS+n][k] = k[QUAD_W-1:0] + 2'd1;
+            step_to[(p*GROUPS+n)*SHIFTS+k] = k[QUAD_W-1:0] + 2'd1;
           end
         end
       end
@@ -144,28 +150,29 @@ module zr_cpr_unwrap #(
 
   // Compose the steps of the groups as a parallel prefix, so the shift
   // reaches the last of 13 groups through four levels of muxes.
-  always @(*) begin
-    for (g = 0; g < POLS * GROUPS; g = g + 1) begin
-      for (k = 0; k < SHIFTS; k = k + 1) begin
-        chain[g*SHIFTS+k] = step_to[g][k];
-      end
-    end
-    for (l = 1; l <= LEVELS; l = l + 1) begin
-      for (p = 0; p < POLS; p = p + 1) begin
-        for (n = 0; n < GROUPS; n = n + 1) begin
-          g = p * GROUPS + n;
-          for (k = 0; k < SHIFTS; k = k + 1) begin
-            if (n >= (1 << (l - 1))) begin
-              chain[(l*POLS*GROUPS+g)*SHIFTS+k] = chain[((l-1)*POLS*GROUPS+g)*SHIFTS
-                  +{30'd0, chain[((l-1)*POLS*GROUPS+g-(1<<(l-1)))*SHIFTS+k]}];
-            end else begin
-              chain[(l*POLS*GROUPS+g)*SHIFTS+k] = chain[((l-1)*POLS*GROUPS+g)*SHIFTS+k];
-            end
+  generate
+    for (gl = 0; gl <= LEVELS; gl = gl + 1) begin : g_level
+      wire [LINKS_W-1:0] links;
+      for (gg = 0; gg < POLS * GROUPS; gg = gg + 1) begin : g_group
+        for (gs = 0; gs < SHIFTS; gs = gs + 1) begin : g_shift
+          localparam integer SPAN = (gl == 0) ? 0 : (1 << (gl - 1));
+          if (gl == 0) begin : g_step
+            assign links[(gg*SHIFTS+gs)*QUAD_W+:QUAD_W] = step_to[gg*SHIFTS+gs];
+          end else if (gg % GROUPS >= SPAN) begin : g_join
+            wire [QUAD_W-1:0] inner;
+            assign inner = g_level[gl-1].links[((gg-SPAN)*SHIFTS+gs)*QUAD_W+:QUAD_W];
+            assign links[(gg*SHIFTS+gs)*QUAD_W+:QUAD_W] =
+                g_level[gl-1].links[(gg*SHIFTS+{30'd0, inner})*QUAD_W+:QUAD_W];
+          end else begin : g_pass
+            assign links[(gg*SHIFTS+gs)*QUAD_W+:QUAD_W] =
+                g_level[gl-1].links[(gg*SHIFTS+gs)*QUAD_W+:QUAD_W];
           end
         end
       end
     end
-  end
+  endgenerate
+
+  assign chain = g_level[LEVELS].links;
 
   // take the shift before and after each group, and keep what is left after each slip
   always @(*) begin
@@ -178,9 +185,9 @@ module zr_cpr_unwrap #(
         if (n == 0) begin
           entry_shift = start[p];
         end else begin
-          entry_shift = chain[(LEVELS*POLS*GROUPS+g-1)*SHIFTS+{30'd0, start[p]}];
+          entry_shift = chain[((g-1)*SHIFTS+{30'd0, start[p]})*QUAD_W+:QUAD_W];
         end
-        exit_shift = chain[(LEVELS*POLS*GROUPS+g)*SHIFTS+{30'd0, start[p]}];
+        exit_shift = chain[(g*SHIFTS+{30'd0, start[p]})*QUAD_W+:QUAD_W];
         slip[g] = vld_q && !(head_q[p] && n == 0) && far[g][entry_shift];
         resid[g] = dev[g][exit_shift];
       end
