@@ -39,8 +39,8 @@ Convergence target needs a smaller step     From cold start the 52-lane model co
                                             and in 204,800 with ``STEP`` = 5 (``measure-conv``).
 Carrier slips at 8 lanes                    The 8-lane equalizer adapts on every symbol of a
                                             beat, so its output phase moves faster than at 52
-                                            lanes. ``top-lock-cold`` on ``conv`` ended at 14.2
-                                            and 13.4 dB with 3 and 4 quadrant changes in its
+                                            lanes. ``top-lock-cold`` on ``conv`` ended at 13.7
+                                            and 13.1 dB with 3 and 4 quadrant changes in its
                                             last 8,192 symbols, where the 10-symbol window of
                                             the previous phase search gave 16.8 and 17.0 dB.
                                             In the model (``measure-cpr``) ``awgn-16``, ``conv``

@@ -80,7 +80,9 @@ the measurements (`make measure-*`) and the 52-lane lockstep
 | Feedback latency, sample at the zr_mimo input to the first FIR use of its update, 8 lanes (target at most 16 cycles) | 13 cycles | `make test-top-latency` |
 | Lockstep of the RTL against the C model, 8 lanes, all top-level scenarios | bit-exact in every compared cycle | `make test-top-lock-*` |
 | Lockstep at 52 lanes, cold start on the convergence channel, 3,000 cycles (outside `make test`, the build takes about 7 minutes) | bit-exact, output SNR 14.8 dB after 154,000 symbols | `make lockstep-52` |
-| Output SNR after a cold start, 8 lanes, convergence channel (18 dB) | 16.8 dB (X), 17.0 dB (Y) | `make test-top-lock-cold` |
+| Output SNR after a cold start, 8 lanes, convergence channel (18 dB) | 13.7 dB (X), 13.1 dB (Y), with 3 and 4 quadrant changes in the last 8,192 symbols | `make test-top-lock-cold` |
+| Output SNR with a frequency offset of +2 GHz and -2 GHz, 8 lanes, 6,000 cycles | 14.4 and 14.0 dB, 14.3 and 15.4 dB (X and Y) | `make test-top-lock-foe-p2g`, `make test-top-lock-foe-m2g` |
+| Output SNR and carrier slips after settling on six channels, 52-lane model | 15.3 dB on `awgn-16`, 17.1 to 17.4 dB on the others, no slip | `make measure-cpr` (doc/results.rst) |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
 | Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_fe, zr_tr, zr_win, zr_err, zr_foe and zr_dmap; missed by the zr_mimo tile (-753.7 ps) and the zr_upd tile (-235.3 ps); zr_cpr not run | `make sta-<unit>` (doc/timing.rst) |
 
