@@ -120,9 +120,19 @@ Combinational path in zr_win at 4 lanes     One window element passes from ``tr_
 Window delay in zr_upd                      The 8-cycle delay of the update-lane windows is
                                             about 47,000 flops at 52 lanes. A RAM macro behind a
                                             wrapper would be smaller.
+Size of the phase search                    The metric of one scored symbol is 25,079 cells
+                                            (``make sta-cpr-metric``), and the 52-lane product
+                                            scores 52 symbols a beat, about 1.3 million cells.
+                                            The window line of a 4-lane build holds 17 beats
+                                            (6,902 flops per polarization in the window tile).
 Timing not closed                           At 4 lanes before placement the zr_mimo tile misses
                                             2,080 ps by 753.7 ps in its first stage and the
                                             zr_upd tile by 235.3 ps on paths from its ports
-                                            (``make sta-mimo``, ``make sta-upd``). zr_cpr was not
-                                            synthesized. No layout was run. See doc/timing.rst.
+                                            (``make sta-mimo``, ``make sta-upd``). The zr_cpr
+                                            metric and window tiles meet timing. The 52-lane
+                                            unwrap tile misses by 301.0 ps only at its
+                                            slip-count port, which the tile constraints charge
+                                            with 416 ps (``make sta-cpr-unwrap``). zr_foe was
+                                            not timed again after its pairs and smoothing
+                                            changed. No layout was run. See doc/timing.rst.
 =========================================== ==================================================

@@ -294,20 +294,54 @@ End point                      ``rot_im_q[1][128]``
 Worst slack between registers  942.6 ps
 ============================== =====================================
 
+The window tile is zr_cpr_search with ``GROUPS`` 1, ``SCORED`` 2,
+``AHEAD`` 8 and ``WIN_HALF`` 8, one polarization as zr_cpr sets it at
+4 lanes (``sta-cpr-search``). It holds the line of 17 beats of group sums,
+the window sums of the 32 test phases and the selection. Its first version
+added the 17 terms of a window in one cycle and missed by 444.3 ps, so the
+window is now added in two halves and the halves a cycle later, which adds
+one cycle to ``ZR_LAT_CPR``.
+
+============================== =====================================
+Configuration                  zr_cpr_search tile, 4 lanes
+Target                         ``sta-cpr-search``
+Cells                          63,521
+Area                           8905.1 um2
+Worst setup slack              297.3 ps (met)
+Failing endpoints              0
+Start point                    ``line_vld_q[7]``
+End point                      ``late_q[1][71]``
+Worst slack between registers  297.3 ps
+============================== =====================================
+
 The unwrap tile is zr_cpr_unwrap with ``GROUPS`` 13, the 13 groups of a
 52-lane beat, because its serial part grows with the lane count
 (``sta-cpr-unwrap``). A first version walked the 13 groups with a subtract,
-a compare and a running sum per group in one cycle and missed by 4,844 ps.
+a compare and a running sum per group in one cycle and missed by 4,844.0 ps.
 A second one, with the steps precomputed for every shift of the reference
-and the reference update a cycle later, still missed by 1,132 ps from
-the phase inputs to the slip count and by 318 ps between registers. The
-unit now registers the unwrapped phase before the slip stage, keeps the
-rounded reference in its own register, and composes the slip steps of the
-groups as a parallel prefix.
+and the reference update a cycle later, still missed by 1,132.0 ps from the
+phase inputs to the slip count and by 318.2 ps between registers. The unit
+now registers the unwrapped phase before the slip stage, keeps the rounded
+reference in its own register, and composes the slip steps of the groups as
+a parallel prefix.
 
-UNWRAP_TABLE
+============================== =====================================
+Configuration                  zr_cpr_unwrap tile, ``GROUPS`` 13
+Target                         ``sta-cpr-unwrap``
+Cells                          14,202
+Area                           1657.5 um2
+Worst setup slack              -301.0 ps (missed at the port)
+Failing endpoints              9
+Start point                    ``head_q[0]``
+End point                      ``unwrap_slip_cnt[2]``
+Worst slack between registers  411.3 ps
+============================== =====================================
 
-SEARCH_TEXT
+All 9 failing endpoints are bits of the output ``unwrap_slip_cnt``, which
+the tile constraints charge with 416 ps of output delay. In zr_cpr that port
+drives the register ``slip_cnt_q`` directly, so the same path has about
+115 ps of slack there. The target still reports the miss, because the tile
+is timed with the common constraints.
 
 WHOLE_TEXT
 
