@@ -98,8 +98,6 @@ module zr_cpr (
 
   reg [ZR_IDX_W-1:0] base_q;
   reg [ZR_IDX_W-1:0] slip_base_q;
-  reg [COUNT_W-1:0] slip_cnt_q;
-  reg [GROUP_W-1:0] slip_group_q;
   reg [ZR_IDX_W-1:0] slip_idx2_q;
   reg [COUNT_W-1:0] slip_cnt2_q;
   reg [ZR_IDX_W-1:0] slip_base2_q;
@@ -325,14 +323,12 @@ module zr_cpr (
   assign cpr_sb = sb_q[ZR_LAT_CPR-1];
 
   // index the last slip of the beat
-  assign group_offset = GROUP_SYMS * {{(OFFSET_W - GROUP_W) {1'b0}}, slip_group_q};
+  assign group_offset = GROUP_SYMS * {{(OFFSET_W - GROUP_W) {1'b0}}, slip_group};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_q <= {ZR_IDX_W{1'b0}};
       slip_base_q <= {ZR_IDX_W{1'b0}};
-      slip_cnt_q <= {COUNT_W{1'b0}};
-      slip_group_q <= {GROUP_W{1'b0}};
       slip_idx2_q <= {ZR_IDX_W{1'b0}};
       slip_cnt2_q <= {COUNT_W{1'b0}};
       slip_base2_q <= {ZR_IDX_W{1'b0}};
@@ -343,10 +339,8 @@ module zr_cpr (
         base_q <= base_q + BEAT_SYMS;
       end
       slip_base_q <= base_q;
-      slip_cnt_q <= slip_cnt;
-      slip_group_q <= slip_group;
       slip_base2_q <= slip_base_q;
-      slip_cnt2_q <= slip_cnt_q;
+      slip_cnt2_q <= slip_cnt;
       slip_idx2_q <= slip_base2_q + {{(ZR_IDX_W - OFFSET_W) {1'b0}}, group_offset};
       slip_cnt_out_q <= slip_cnt2_q;
       if (slip_cnt2_q != {COUNT_W{1'b0}}) begin

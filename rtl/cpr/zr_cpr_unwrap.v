@@ -70,6 +70,8 @@ module zr_cpr_unwrap #(
   reg [THETA_W-1:0] ref_phase[0:POLS-1];
   wire [LINKS_W-1:0] chain;
   reg [THETA_W-1:0] value;
+  reg [COUNT_W-1:0] slip_count;
+  reg [GROUP_W-1:0] slip_last;
   reg [QUAD_W-1:0] start[0:POLS-1];
   reg [QUAD_W-1:0] entry_shift;
   reg [QUAD_W-1:0] exit_shift;
@@ -197,15 +199,25 @@ module zr_cpr_unwrap #(
 
   // count the slips and find the last group that slipped
   always @(*) begin
-    unwrap_slip_cnt   = {COUNT_W{1'b0}};
-    unwrap_slip_group = {GROUP_W{1'b0}};
+    slip_count = {COUNT_W{1'b0}};
+    slip_last  = {GROUP_W{1'b0}};
     for (n = 0; n < GROUPS; n = n + 1) begin
       for (p = 0; p < POLS; p = p + 1) begin
         if (slip[p*GROUPS+n]) begin
-          unwrap_slip_cnt   = unwrap_slip_cnt + 1'b1;
-          unwrap_slip_group = n[GROUP_W-1:0];
+          slip_count = slip_count + 1'b1;
+          slip_last  = n[GROUP_W-1:0];
         end
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unwrap_slip_cnt   <= {COUNT_W{1'b0}};
+      unwrap_slip_group <= {GROUP_W{1'b0}};
+    end else begin
+      unwrap_slip_cnt   <= slip_count;
+      unwrap_slip_group <= slip_last;
     end
   end
 
