@@ -129,10 +129,9 @@ Timing not closed                           At 4 lanes before placement the zr_m
                                             2,080 ps by 753.7 ps in its first stage and the
                                             zr_upd tile by 235.3 ps on paths from its ports
                                             (``make sta-mimo``, ``make sta-upd``). The zr_cpr
-                                            metric and window tiles meet timing. The 52-lane
-                                            unwrap tile misses by 301.0 ps only at its
-                                            slip-count port, which the tile constraints charge
-                                            with 416 ps (``make sta-cpr-unwrap``). zr_foe was
+                                            metric, window and 52-lane unwrap tiles meet
+                                            timing, the unwrap tile by only 4.2 ps
+                                            (``make sta-cpr-unwrap``). zr_foe was
                                             not timed again after its pairs and smoothing
                                             changed. No layout was run. See doc/timing.rst.
 =========================================== ==================================================

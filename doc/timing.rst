@@ -322,26 +322,26 @@ A second one, with the steps precomputed for every shift of the reference
 and the reference update a cycle later, still missed by 1,132.0 ps from the
 phase inputs to the slip count and by 318.2 ps between registers. The unit
 now registers the unwrapped phase before the slip stage, keeps the rounded
-reference in its own register, and composes the slip steps of the groups as
-a parallel prefix.
+reference in its own register, composes the slip steps of the groups as a
+parallel prefix, and registers the slip count inside the tile.
 
 ============================== =====================================
 Configuration                  zr_cpr_unwrap tile, ``GROUPS`` 13
 Target                         ``sta-cpr-unwrap``
-Cells                          14,202
-Area                           1657.5 um2
-Worst setup slack              -301.0 ps (missed at the port)
-Failing endpoints              9
+Cells                          14,018
+Area                           1638.0 um2
+Worst setup slack              4.2 ps (met)
+Failing endpoints              0
 Start point                    ``head_q[0]``
-End point                      ``unwrap_slip_cnt[2]``
-Worst slack between registers  411.3 ps
+End point                      ``unwrap_slip_cnt[4]``
+Worst slack between registers  4.2 ps
 ============================== =====================================
 
-All 9 failing endpoints are bits of the output ``unwrap_slip_cnt``, which
-the tile constraints charge with 416 ps of output delay. In zr_cpr that port
-drives the register ``slip_cnt_q`` directly, so the same path has about
-115 ps of slack there. The target still reports the miss, because the tile
-is timed with the common constraints.
+The margin of the slip stage is only 4.2 ps before placement, so wires will
+break it at 52 lanes. The remaining path runs from the restart flag through
+the comparison with the reference, the four prefix levels and the count of
+26 slip flags. Counting the slips in the next cycle would take the count off
+that path without changing the arithmetic.
 
 WHOLE_TEXT
 

@@ -84,7 +84,7 @@ the measurements (`make measure-*`) and the 52-lane lockstep
 | Output SNR with a frequency offset of +2 GHz and -2 GHz, 8 lanes, 6,000 cycles | 14.4 and 14.0 dB, 14.3 and 15.4 dB (X and Y) | `make test-top-lock-foe-p2g`, `make test-top-lock-foe-m2g` |
 | Output SNR and carrier slips after settling on six channels, 52-lane model | 15.3 dB on `awgn-16`, 17.1 to 17.4 dB on the others, no slip | `make measure-cpr` (doc/results.rst) |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
-| Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_fe, zr_tr, zr_win, zr_err, zr_foe and zr_dmap; missed by the zr_mimo tile (-753.7 ps) and the zr_upd tile (-235.3 ps); the zr_cpr metric and window tiles met, the 52-lane zr_cpr unwrap tile missed by 301.0 ps at its output port only | `make sta-<unit>` (doc/timing.rst) |
+| Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_fe, zr_tr, zr_win, zr_err, zr_foe and zr_dmap; missed by the zr_mimo tile (-753.7 ps) and the zr_upd tile (-235.3 ps); the zr_cpr metric, window and 52-lane unwrap tiles met (the unwrap tile by 4.2 ps) | `make sta-<unit>` (doc/timing.rst) |
 
 The accuracy targets are measured on the C model in doc/results.rst. In this
 release the BER target is missed at every AWGN point, the convergence target
