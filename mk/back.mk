@@ -36,6 +36,10 @@ BACK_CPR_TB := dv/unit/cpr/zr_cpr_chk.sv $(CURDIR)/dv/unit/cpr/tb_cpr.cpp \
 $(eval $(call BACK_TEST,cpr-l4,zr_cpr,4,$(BACK_FOE_RTL) $(BACK_CPR_RTL) $(BACK_CPR_TB)))
 $(eval $(call BACK_TEST,cpr-l8,zr_cpr,8,$(BACK_FOE_RTL) $(BACK_CPR_RTL) $(BACK_CPR_TB)))
 
+# The 52-lane build is the only one whose slip prefix has four levels, kept out of make test
+$(eval $(call BACK_TEST,cpr-l52,zr_cpr,52,$(BACK_FOE_RTL) $(BACK_CPR_RTL) $(BACK_CPR_TB)))
+TESTS := $(filter-out cpr-l52,$(TESTS))
+
 BACK_DMAP_TB := dv/unit/dmap/zr_dmap_chk.sv $(CURDIR)/dv/unit/dmap/tb_dmap.cpp
 
 $(eval $(call BACK_TEST,dmap-l4,zr_dmap,4,rtl/dmap/zr_dmap.v $(BACK_DMAP_TB)))

@@ -315,6 +315,8 @@ test-cpr-l4/l8      QPSK to 16QAM commit and ``cpr_en`` = 0 at a   Exact, bypass
 test-cpr-l4/l8      4,000 beats with noise, phase noise, commits,  Bit-exact
                     reacquisitions and gaps against a reference
                     of this chapter
+test-cpr-l52        The same checks at 52 lanes, outside           All pass, bit-exact
+                    ``make test``
 test-dmap-chain-l8  zr_foe, zr_cpr and zr_dmap against the C       Bit-exact
                     model over 12,000 beats with 58 commits
 =================== ============================================== =====================
