@@ -343,7 +343,18 @@ the comparison with the reference, the four prefix levels and the count of
 26 slip flags. Counting the slips in the next cycle would take the count off
 that path without changing the arithmetic.
 
-WHOLE_TEXT
+The whole unit at 4 lanes (``sta-cpr``) now reaches ABC. The old unit
+reached it as about 853,000 generic gates after 17 minutes of synthesis. The
+run of this release was started before the window sum was split and the slip
+stage was registered, entered ABC after about 23 minutes, and had not left
+it 25 minutes later, when it was stopped to keep within the time available.
+It gave neither a cell count nor a slack. The three tiles above add up to
+about 4 x 25,079 + 2 x 63,521 cells for the metric and the window of a
+4-lane build, plus the small unwrap, the derotation and the delay of the
+data.
+
+zr_cpr uses zr_sincos and zr_derot from ``rtl/foe``, and ``zr_cpr.f`` does
+not list them, so the runs read ``zr_foe.f`` as well.
 
 zr_dmap
 ~~~~~~~
