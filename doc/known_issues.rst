@@ -22,8 +22,10 @@ Frequency estimate at 8 lanes               zr_foe settles within about 20 MHz a
                                             the estimate still wanders by about 14 MHz rms
                                             (``foe_freq`` rms 143 to 156 LSB in the zr_foe
                                             chapter). ``top-lock-foe-p2g`` and
-                                            ``top-lock-foe-m2g`` therefore end a few dB below
-                                            ``top-lock-cold``.
+                                            ``top-lock-foe-m2g`` end at 14.0 to 15.4 dB with up
+                                            to 3 quadrant changes in their last 8,192 symbols,
+                                            where ``top-lock-foe-zero`` ends at 16.6 dB with
+                                            none. Their floor is 12 dB.
 Scoring of offsets in ``measure-snr``       ``dv/py/zr_link.py`` aligns and scores ``mimo_*``
                                             with the carrier offset still on it, so a run on the
                                             ``foe-*`` channels reads far too low. The figures in
