@@ -60,3 +60,11 @@ measure-cpr: $(BUILD)/model/libzr_model.so $(BUILD)/chan/libzr_chan.so
 	  $(MEASURE_PY)/measure_cpr.py --lanes $$lanes --target $@ $(if $(MEASURE_SET),--set $(MEASURE_SET)) \
 	    || exit 1; \
 	done
+
+# Acquisition of plus and minus 2 GHz on the back-end model, no pass or fail
+.PHONY: back-measure-foe
+back-measure-foe: $(BUILD)/backmodel/back_selftest
+	@for offset in 2e9 -2e9; do \
+	  $(BUILD)/backmodel/back_selftest --measure 52 18 500e3 $$offset 1 5 6 8000; \
+	  $(BUILD)/backmodel/back_selftest --measure 8 18 500e3 $$offset 1 5 6 30000; \
+	done

@@ -261,8 +261,8 @@ block angle with a standard deviation of about 2,000 LSB when only the pairs
 ``(4i, 4i + 1)`` are used, in the C model and in a double-precision
 simulation alike. Pairing every lane with its neighbour quarters the number
 of beats needed for the same spread. The back-end model
-(``build/backmodel/back_selftest --measure``, 16QAM at 18 dB with 500 kHz of
-linewidth, reset settings) gives:
+(``make back-measure-foe``, 16QAM at 18 dB with 500 kHz of linewidth, reset
+settings) gives:
 
 ======= ========= ============== ============== ============ =================
 Lanes   Offset    Within 20 MHz  ``foe_freq``   Output SNR   Quadrant changes
