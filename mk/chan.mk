@@ -46,7 +46,7 @@ test-back-model-selftest: $(BMODEL_DIR)/back_selftest
 	@$(BMODEL_DIR)/back_selftest
 
 # Output SNR of zr_cpr for a few metric shapes (window half-width in groups, scored positions), no pass or fail
-BMODEL_SHAPES ?= 8_5 8_f 6_5 10_5 12_5
+BMODEL_SHAPES ?= 4_f 6_5 6_f 8_5
 
 $(BMODEL_DIR)/back_measure_%: dv/model/zr_model_back.c dv/model/zr_model_back.h \
     dv/model/zr_model_types.h $(BMODEL_DIR)/zr_params_gen.h
@@ -55,8 +55,8 @@ $(BMODEL_DIR)/back_measure_%: dv/model/zr_model_back.c dv/model/zr_model_back.h 
 
 .PHONY: back-measure
 back-measure: $(addprefix $(BMODEL_DIR)/back_measure_,$(BMODEL_SHAPES))
-	@for shape in $(BMODEL_SHAPES); do \
-	  for lanes in 8 52; do for lw in 0 500e3; do \
-	    $(BMODEL_DIR)/back_measure_$$shape --measure $$lanes 18 $$lw 0 0 4 4 $$((2000000 / lanes / 8)); \
-	  done; done; \
-	done
+	@for shape in $(BMODEL_SHAPES); do for snr in 14 16 18; do \
+	  $(BMODEL_DIR)/back_measure_$$shape --measure 8 $$snr 500e3 0 0 4 4 25000; \
+	done; done
+	@$(BMODEL_DIR)/back_measure_8_5 --measure 52 18 500e3 0 0 4 4 5000
+	@$(BMODEL_DIR)/back_measure_8_5 --measure 52 14 500e3 0 0 4 4 5000
