@@ -21,7 +21,6 @@ commit                                      changes ``DC_EN``, a lane gain, a sk
                                             the zr_fe and zr_tr path, selected per symbol in
                                             zr_win) is not built. Nothing of it is in the RTL or
                                             the model yet.
-Frequency offsets of plus or minus 2 GHz    Acquired at 52 lanes (17.1 dB output SNR in the
 are not acquired at 8 lanes                 model, 40,000 beats). At 8 lanes
                                             ``top-lock-foe-p2g`` and ``top-lock-foe-m2g`` match
                                             the model in lockstep but end near 0 dB. Two causes
@@ -70,18 +69,35 @@ Preload while RDE runs                      ``top-lock-preload`` fails its outco
                                             double-precision model does the same
                                             (``measure-float-cases``). After a reacquisition,
                                             which restarts CMA, ``top-lock-reacq`` passes.
-Cycle slips can go uncounted                The phase-search window spreads a sudden phase change
-                                            over several sub-blocks, so no single unwrap step
-                                            reaches the threshold.
-Phase search at 8 lanes                     The window holds 10 symbols, and the carrier
-                                            recovery slips far more often than at 52 lanes. The
-                                            double-precision model slips as often
-                                            (``measure-float`` with ``FLOAT_LANES=8``), so this is
-                                            the algorithm at 8 lanes. ``top-lock-format``,
-                                            ``-snap``, ``-phase``, ``-foe-zero``, ``-ppm`` and
-                                            ``-ppm-ivl`` fail their outcome check on one to seven
-                                            quadrant changes per output in the last 8192 symbols,
-                                            and ``top-lock-format`` ends at 13.4 dB.
+Frequency estimate at 8 lanes               zr_foe settles within about 20 MHz at 52 lanes in
+                                            under 2,000 beats. At 8 lanes a block of 32 beats
+                                            holds only 448 pairs, and with the reset settings
+                                            the estimate still wanders by about 14 MHz rms
+                                            (``foe_freq`` rms 143 to 156 LSB in the zr_foe
+                                            chapter). ``top-lock-foe-p2g`` and
+                                            ``top-lock-foe-m2g`` end at 14.0 to 15.4 dB with up
+                                            to 3 quadrant changes in their last 8,192 symbols,
+                                            where ``top-lock-foe-zero`` ends at 16.6 dB with
+                                            none. Their floor is 12 dB.
+Carrier slips at 8 lanes                    The 8-lane equalizer adapts on every symbol of a
+                                            beat, so its output phase moves faster than at 52
+                                            lanes. ``top-lock-cold`` on ``conv`` ended at 13.7
+                                            and 13.1 dB with 3 and 4 quadrant changes in its
+                                            last 8,192 symbols, where the 10-symbol window of
+                                            the previous phase search gave 16.8 and 17.0 dB.
+                                            In the model (``measure-cpr``) ``awgn-16``, ``conv``
+                                            and ``rot-fast`` slip at 8 lanes and not at 52.
+Sudden phase steps are not counted          A true phase step of more than 1/8 turn within a
+                                            few symbols makes the phase search take the short
+                                            way round. The output then turns by a quarter turn
+                                            with no departure from the slip reference, so no
+                                            slip is counted. No blind search can tell such a
+                                            step from the data.
+Slip count during acquisition               The slip reference starts on the first group after
+                                            reset or reacquisition, while the equalizer and
+                                            zr_foe are still settling, so ``CNT_SLIP`` counts
+                                            the quadrant changes of the first beats as well
+                                            (doc/results.rst).
 Timing loop delay                           The longest supported synthesizer delay is 64 cycles.
 Y reinit from the DC gains                  The Y reinit in zr_upd builds the Y filters from the
                                             DC gains of the X filters. This is exact only for a
@@ -302,8 +318,13 @@ Timing not closed                           At 4 lanes before placement the zr_u
                                             error and sample nets in its input stage was not
                                             tried. The zr_mimo tile meets 2,080 ps, but its
                                             first stage leaves 306.9 ps, 5.1 ps short of a 15 %
-                                            margin (``make sta-mimo``). zr_cpr was not
-                                            synthesized. No layout was run. See doc/timing.rst.
+                                            margin (``make sta-mimo``). The zr_cpr metric,
+                                            window and 52-lane unwrap tiles meet timing, the
+                                            unwrap tile by only 4.2 ps
+                                            (``make sta-cpr-unwrap``). The whole zr_cpr did not
+                                            finish synthesis at 4 lanes. zr_foe was not timed
+                                            again after its pairs and smoothing changed. No
+                                            layout was run. See doc/timing.rst.
 zr_mon outside the synthesis list           ``mon`` is not in the unit list of ``make syn-all``.
                                             Run by hand as ``make sta-mon SYN_UNITS=mon`` at 4
                                             lanes, zr_mon synthesized to about 85,000 cells and
@@ -314,4 +335,9 @@ zr_mon outside the synthesis list           ``mon`` is not in the unit list of `
 Size of zr_csr.v                            zr_csr.v passes 600 lines with the monitor ports,
                                             most of them port declarations. The monitor
                                             registers themselves are in zr_csr_mon.v.
+Size of the phase search                    The metric of one scored symbol is 25,079 cells
+                                            (``make sta-cpr-metric``), and the 52-lane product
+                                            scores 52 symbols a beat, about 1.3 million cells.
+                                            The window line of a 4-lane build holds 17 beats
+                                            (6,902 flops per polarization in the window tile).
 =========================================== ==================================================

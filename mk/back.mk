@@ -36,6 +36,10 @@ BACK_CPR_TB := dv/unit/cpr/zr_cpr_chk.sv $(CURDIR)/dv/unit/cpr/tb_cpr.cpp \
 $(eval $(call BACK_TEST,cpr-l4,zr_cpr,4,$(BACK_FOE_RTL) $(BACK_CPR_RTL) $(BACK_CPR_TB)))
 $(eval $(call BACK_TEST,cpr-l8,zr_cpr,8,$(BACK_FOE_RTL) $(BACK_CPR_RTL) $(BACK_CPR_TB)))
 
+# The 52-lane build is the only one whose slip prefix has four levels, kept out of make test
+$(eval $(call BACK_TEST,cpr-l52,zr_cpr,52,$(BACK_FOE_RTL) $(BACK_CPR_RTL) $(BACK_CPR_TB)))
+TESTS := $(filter-out cpr-l52,$(TESTS))
+
 BACK_DMAP_TB := dv/unit/dmap/zr_dmap_chk.sv $(CURDIR)/dv/unit/dmap/tb_dmap.cpp
 
 $(eval $(call BACK_TEST,dmap-l4,zr_dmap,4,rtl/dmap/zr_dmap.v $(BACK_DMAP_TB)))
@@ -48,3 +52,19 @@ BACK_CHAIN_TB := dv/unit/dmap/zr_back_chain.v $(CURDIR)/dv/unit/dmap/tb_chain.cp
 
 $(eval $(call BACK_TEST,dmap-chain-l8,zr_back_chain,8,$(BACK_FOE_RTL) $(BACK_CPR_RTL) \
   rtl/dmap/zr_dmap.v $(BACK_CHAIN_TB)))
+
+# Carrier recovery on the model: output SNR, quadrant changes and slip count
+.PHONY: measure-cpr
+measure-cpr: $(BUILD)/model/libzr_model.so $(BUILD)/chan/libzr_chan.so
+	@for lanes in $(MEASURE_LANES); do \
+	  $(MEASURE_PY)/measure_cpr.py --lanes $$lanes --target $@ $(if $(MEASURE_SET),--set $(MEASURE_SET)) \
+	    || exit 1; \
+	done
+
+# Acquisition of plus and minus 2 GHz on the back-end model, no pass or fail
+.PHONY: back-measure-foe
+back-measure-foe: $(BUILD)/backmodel/back_selftest
+	@for offset in 2e9 -2e9; do \
+	  $(BUILD)/backmodel/back_selftest --measure 52 18 500e3 $$offset 1 5 6 8000; \
+	  $(BUILD)/backmodel/back_selftest --measure 8 18 500e3 $$offset 1 5 6 30000; \
+	done

@@ -17,12 +17,13 @@ module zr_foe_est (
   `include "zr_params.vh"
   `include "zr_cfg.vh"
 
-  localparam integer PAIRS = ZR_LANES / 2;
-  localparam integer SMPS = 2 * PAIRS;
+  localparam integer SMPS = 2 * ZR_LANES;
+  localparam integer POL_PAIRS = ZR_LANES - 1;
+  localparam integer PAIRS = 2 * POL_PAIRS;
   localparam integer PROD_W = 2 * ZR_SMP_W;
   localparam integer POW_W = 16;
   localparam integer POW_PROD_W = 2 * POW_W;
-  localparam integer TERM_W = 22;
+  localparam integer TERM_W = 20;
   localparam integer SUM_W = 27;
   localparam integer GROUP = 4;
   localparam integer GROUPS_1 = (PAIRS + GROUP - 1) / GROUP;
@@ -35,9 +36,11 @@ module zr_foe_est (
   localparam integer TAG_W = ZR_FOE_ALPHA_W + 1;
   localparam integer CTL_STAGES = 9;
   localparam integer SET_W = ZR_FOE_AVG_W + ZR_FOE_ALPHA_W + 1;
+  localparam integer GEAR_MAX = (1 << ZR_FOE_ALPHA_W) - 1;
+  localparam integer GEAR_CNT_W = GEAR_MAX;
   localparam signed [POW_PROD_W:0] SQ_HALF = 32;
   localparam signed [POW_PROD_W:0] POW_HALF = 2048;
-  localparam signed [POW_PROD_W:0] TERM_HALF = 128;
+  localparam signed [POW_PROD_W:0] TERM_HALF = 512;
 
   input wire clk;
   input wire rst_n;
@@ -65,14 +68,22 @@ module zr_foe_est (
     end
   endfunction
 
-  // saturate a rounded pair term to 22 bits
+  // first sample of pair r, which takes neighbouring lanes of one polarization
+  function automatic integer pair_first;
+    input integer pair;
+    begin
+      pair_first = (pair / POL_PAIRS) * ZR_LANES + pair % POL_PAIRS;
+    end
+  endfunction
+
+  // saturate a rounded pair term to 20 bits
   function automatic signed [TERM_W-1:0] sat_term;
     input signed [POW_PROD_W:0] value;
     begin
-      if (value > 33'sd2097151) begin
-        sat_term = 22'sh1fffff;
-      end else if (value < -33'sd2097152) begin
-        sat_term = 22'sh200000;
+      if (value > 33'sd524287) begin
+        sat_term = 20'sh7ffff;
+      end else if (value < -33'sd524288) begin
+        sat_term = 20'sh80000;
       end else begin
         sat_term = value[TERM_W-1:0];
       end
@@ -141,9 +152,13 @@ module zr_foe_est (
   reg [ZR_FOE_ALPHA_W-1:0] step_alpha_q;
   reg signed [FREQ_W-1:0] step_q;
   reg signed [FREQ_W-1:0] freq_q;
-  wire signed [FREQ_W-1:0] angle_wide;
   wire [ZR_FOE_ALPHA_W-1:0] cordic_alpha;
   wire cordic_en;
+  reg [ZR_FOE_ALPHA_W-1:0] gear_q;
+  reg [GEAR_CNT_W-1:0] gear_count_q;
+  wire [ZR_FOE_ALPHA_W-1:0] smooth_alpha;
+  wire signed [FREQ_W-1:0] freq_diff;
+  wire gear_last;
 
   integer s;
   genvar gs;
@@ -208,10 +223,10 @@ module zr_foe_est (
   // multiply each pair by the conjugate of its first symbol
   always @(posedge clk) begin
     for (r = 0; r < PAIRS; r = r + 1) begin
-      ac_q[r] <= quad_re_q[2*r+1] * quad_re_q[2*r];
-      bd_q[r] <= quad_im_q[2*r+1] * quad_im_q[2*r];
-      bc_q[r] <= quad_im_q[2*r+1] * quad_re_q[2*r];
-      ad_q[r] <= quad_re_q[2*r+1] * quad_im_q[2*r];
+      ac_q[r] <= quad_re_q[pair_first(r)+1] * quad_re_q[pair_first(r)];
+      bd_q[r] <= quad_im_q[pair_first(r)+1] * quad_im_q[pair_first(r)];
+      bc_q[r] <= quad_im_q[pair_first(r)+1] * quad_re_q[pair_first(r)];
+      ad_q[r] <= quad_re_q[pair_first(r)+1] * quad_im_q[pair_first(r)];
     end
   end
 
@@ -230,8 +245,8 @@ module zr_foe_est (
           {ad_q[gs][POW_PROD_W-1], ad_q[gs]}
       ) + TERM_HALF;
       always @(posedge clk) begin
-        term_re_q[gs] <= sat_term(sum_re >>> 8);
-        term_im_q[gs] <= sat_term(sum_im >>> 8);
+        term_re_q[gs] <= sat_term(sum_re >>> 10);
+        term_im_q[gs] <= sat_term(sum_im >>> 10);
       end
     end
   endgenerate
@@ -367,10 +382,9 @@ module zr_foe_est (
       .cordic_out_angle(cordic_angle)
   );
 
-  // align the new step with the smoothed one
+  // place the new step on the scale of the smoothed one
   assign cordic_alpha = cordic_tag[TAG_W-1:1];
   assign cordic_en = cordic_tag[0];
-  assign angle_wide = {{(FREQ_W - ANGLE_W) {cordic_angle[ANGLE_W-1]}}, cordic_angle};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,17 +397,40 @@ module zr_foe_est (
   end
 
   always @(posedge clk) begin
-    step_q <= angle_wide <<< (5'd16 - {1'b0, cordic_alpha});
+    step_q <= {cordic_angle, {(FREQ_W - ANGLE_W) {1'b0}}};
   end
 
-  // smooth the step
+  // shorten the smoothing over the first updates after a restart
+  assign smooth_alpha = (step_alpha_q < gear_q) ? step_alpha_q : gear_q;
+  assign gear_last = gear_count_q == ({{(GEAR_CNT_W - 1) {1'b0}}, 1'b1} << gear_q) - 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gear_q <= {ZR_FOE_ALPHA_W{1'b0}};
+      gear_count_q <= {GEAR_CNT_W{1'b0}};
+    end else if (est_flush) begin
+      gear_q <= {ZR_FOE_ALPHA_W{1'b0}};
+      gear_count_q <= {GEAR_CNT_W{1'b0}};
+    end else if (step_vld_q && gear_q != GEAR_MAX[ZR_FOE_ALPHA_W-1:0]) begin
+      if (gear_last) begin
+        gear_q <= gear_q + 1'b1;
+        gear_count_q <= {GEAR_CNT_W{1'b0}};
+      end else begin
+        gear_count_q <= gear_count_q + 1'b1;
+      end
+    end
+  end
+
+  // smooth the step around the circle, so that the estimate wraps like the angle
+  assign freq_diff = step_q - freq_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freq_q <= {FREQ_W{1'b0}};
     end else if (est_flush) begin
       freq_q <= {FREQ_W{1'b0}};
     end else if (step_vld_q) begin
-      freq_q <= freq_q - (freq_q >>> step_alpha_q) + step_q;
+      freq_q <= freq_q + (freq_diff >>> smooth_alpha);
     end
   end
 

@@ -6,6 +6,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <algorithm>
 #include <deque>
 #include <vector>
 
@@ -115,6 +116,8 @@ class FoeRef {
     load_next_ = false;
     base_ = 0;
     freq_ = 0;
+    gear_ = 0;
+    gear_count_ = 0;
     count_ = 0;
     acc_re_ = acc_im_ = 0;
     pending_.clear();
@@ -171,6 +174,8 @@ class FoeRef {
     if (sb.reacq) {
       base_ = 0;
       freq_ = 0;
+      gear_ = 0;
+      gear_count_ = 0;
       // keep only the update of the reacquisition beat itself
       std::deque<Update> keep;
       for (auto &u : pending_)
@@ -182,8 +187,13 @@ class FoeRef {
         const Update u = pending_.front();
         pending_.pop_front();
         if (u.en) {
-          int64_t add = int64_t(u.theta) * (int64_t(1) << (16 - u.alpha));
-          freq_ = int32_t(int64_t(freq_) - (int64_t(freq_) >> u.alpha) + add);
+          const int alpha = std::min(u.alpha, gear_);
+          const int32_t diff = int32_t(uint32_t(u.theta) * 65536u - uint32_t(freq_));
+          freq_ = int32_t(uint32_t(freq_) + uint32_t(diff >> alpha));
+          if (gear_ < 15 && ++gear_count_ == (1 << gear_)) {
+            gear_++;
+            gear_count_ = 0;
+          }
         }
       }
     }
@@ -197,17 +207,17 @@ class FoeRef {
   void beat_sum(const Beat &in, int64_t &sre, int64_t &sim) const {
     sre = sim = 0;
     for (int p = 0; p < 2; p++) {
-      for (int i = 0; i < lanes_ / 4; i++) {
+      for (int i = 0; i + 1 < lanes_; i++) {
         int64_t qa[2], qb[2];
         for (int m = 0; m < 2; m++) {
-          const int64_t a = in.z[p][0][4 * i + m], b = in.z[p][1][4 * i + m];
+          const int64_t a = in.z[p][0][i + m], b = in.z[p][1][i + m];
           const int64_t sq_re = sat((a * a - b * b + 32) >> 6, 16);
           const int64_t sq_im = sat((2 * a * b + 32) >> 6, 16);
           qa[m] = sat((sq_re * sq_re - sq_im * sq_im + 2048) >> 12, 16);
           qb[m] = sat((2 * sq_re * sq_im + 2048) >> 12, 16);
         }
-        sre += sat((qa[1] * qa[0] + qb[1] * qb[0] + 128) >> 8, 22);
-        sim += sat((qb[1] * qa[0] - qa[1] * qb[0] + 128) >> 8, 22);
+        sre += sat((qa[1] * qa[0] + qb[1] * qb[0] + 512) >> 10, 20);
+        sim += sat((qb[1] * qa[0] - qa[1] * qb[0] + 512) >> 10, 20);
       }
     }
   }
@@ -222,6 +232,7 @@ class FoeRef {
   bool load_next_;
   uint32_t base_;
   int32_t freq_;
+  int gear_, gear_count_;
   int count_;
   int64_t acc_re_, acc_im_;
   std::deque<Update> pending_;
