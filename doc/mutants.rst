@@ -88,8 +88,16 @@ ID Class     Unit   File                   Fault              Test         Time 
 30 datapath  fe     fe/zr_fe_dc.v          swap + and -       fe-l4              18 killed
 == ========= ====== ====================== ================== ============ ======== ==========
 
-The 28 killed rows are in ``make test``. The draw placed no row in zr_win,
-so that unit has none.
+The draw placed no row in zr_win, so that unit has none.
+
+These results were taken on the RTL of the draw. Afterwards the equalizer
+error, the Y reinit and the carrier recovery changed zr_err, zr_cpr and
+zr_foe. The drawn text of rows 01, 09, 14, 16, 17 and 18 no longer exists,
+and that of rows 07 (``cma_cnt`` is now also cleared by a Y reinit) and 10
+occurs more than once, so ``run.sh`` refuses them. These eight rows are
+out of ``make test``, which runs the other 22 killed rows. The rewritten
+parts of zr_err, zr_cpr and zr_foe, and zr_mon and the Y reinit engine,
+which came after the draw, get their rows from the next draw.
 
 Rows that are not killed
 ------------------------

@@ -3,8 +3,9 @@
 MUTANT_TABLE := dv/mutants/mutants.txt
 MUTANT_IDS := $(shell sed -n 's/^\([0-9][0-9]\)\t.*/\1/p' $(MUTANT_TABLE))
 
-# Rows in the regression, those of units whose own tests pass
-MUTANT_CI := 02 03 04 05 06 07 08 09 10 11 12 13 14 15 16 18 19 20 21 22 23 24 25 26 27 28 29 30
+# Rows in the regression, those of units whose own tests pass and whose
+# drawn text still occurs exactly once in its file
+MUTANT_CI := 02 03 04 05 06 08 11 12 13 15 19 20 21 22 23 24 25 26 27 28 29 30
 
 TESTS += $(addprefix mutant-,$(MUTANT_CI))
 
