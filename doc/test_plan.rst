@@ -48,7 +48,8 @@ upd-reinit-*       Y reinit against the zr_upd chapter: random X taps, the
                    reacquisition during the reinit and in its write cycle,
                    a write meeting a normal update, reset
 foe-*              CORDIC over the full range, NCO continuity, acquisition
-cpr-l4, cpr-l8     Every test phase, unwrap, slip count and index
+cpr-l4, cpr-l8     Every test phase, unwrap, slip count and index, a format
+                   commit on the first symbol of a slip
 dmap-*             LLR grid, per-lane format switch, FEC index and valid
 mon-recip          Serial reciprocal: 20,000 divisors, saturation, cycle
                    count, restart while busy

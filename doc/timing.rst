@@ -33,9 +33,9 @@ Target              Action
 =================== =========================================================
 
 ``<unit>`` is one of ``csr``, ``fe``, ``tr``, ``win``, ``mimo``, ``err``,
-``upd``, ``foe``, ``cpr`` and ``dmap``. Three further targets,
-``sta-mimo-lane``, ``sta-upd-slice`` and ``sta-cpr-metric``, take the other
-tiles described below. ``SYN_LANES`` sets the lane count and ``SYN_TIMEOUT`` the limit on one
+``upd``, ``foe``, ``cpr`` and ``dmap``. Five further targets,
+``sta-mimo-lane``, ``sta-upd-slice``, ``sta-cpr-metric``, ``sta-cpr-search``
+and ``sta-cpr-unwrap``, take the other tiles described below. ``SYN_LANES`` sets the lane count and ``SYN_TIMEOUT`` the limit on one
 synthesis in seconds (3600 by default).
 
 Synthesis runs in one thread, and ABC takes most of the time. A unit of
@@ -310,17 +310,91 @@ derotator products of ``g_pol[0].g_lane[3].u_derot``.
 zr_cpr
 ~~~~~~
 
-zr_cpr was not measured. The whole unit at 4 lanes reached ABC as about
-853,000 generic gates after 17 minutes of synthesis. Its metric tile,
-zr_cpr_metric with ``MSYMS`` 4 as zr_cpr sets it at 4 lanes (the 32 test
-phases of one polarization), reached ABC as about 281,000 generic gates.
-Both runs were stopped before ABC finished, to keep within the time
-available, so neither produced a cell count or a slack. You can repeat them
-with ``sta-cpr`` and ``sta-cpr-metric``. A tile of one symbol
-(``MSYMS`` 1) has not been tried.
+zr_cpr is timed as three tiles, which together cover one symbol of the
+metric, the window and the selection, and the unwrap with the slip
+reference. The whole unit at 4 lanes is run as well (``sta-cpr``), see
+below.
+
+The metric tile is zr_cpr_metric with ``MSYMS`` 1, that is one scored symbol
+against the 32 test phases (``sta-cpr-metric``). Rounding the symbol to
+9 bits, sharing each coefficient product between a cosine and a sine, and
+clamping the slicer error to 5 bits bring it to 25,079 cells per scored
+symbol, of which 991 are flip-flops. A 4-lane build scores 2 symbols per
+polarization, and the 52-lane product 26.
+
+============================== =====================================
+Configuration                  zr_cpr_metric tile, ``MSYMS`` 1
+Target                         ``sta-cpr-metric``
+Cells                          25,079
+Area                           2903.2 um2
+Worst setup slack              501.3 ps (met)
+Failing endpoints              0
+Start point                    ``metric_im[2]``
+End point                      ``rot_im_q[1][128]``
+Worst slack between registers  942.6 ps
+============================== =====================================
+
+The window tile is zr_cpr_search with ``GROUPS`` 1, ``SCORED`` 2,
+``AHEAD`` 8 and ``WIN_HALF`` 8, one polarization as zr_cpr sets it at
+4 lanes (``sta-cpr-search``). It holds the line of 17 beats of group sums,
+the window sums of the 32 test phases and the selection. Its first version
+added the 17 terms of a window in one cycle and missed by 444.3 ps, so the
+window is now added in two halves and the halves a cycle later, which adds
+one cycle to ``ZR_LAT_CPR``.
+
+============================== =====================================
+Configuration                  zr_cpr_search tile, 4 lanes
+Target                         ``sta-cpr-search``
+Cells                          63,521
+Area                           8905.1 um2
+Worst setup slack              297.3 ps (met)
+Failing endpoints              0
+Start point                    ``line_vld_q[7]``
+End point                      ``late_q[1][71]``
+Worst slack between registers  297.3 ps
+============================== =====================================
+
+The unwrap tile is zr_cpr_unwrap with ``GROUPS`` 13, the 13 groups of a
+52-lane beat, because its serial part grows with the lane count
+(``sta-cpr-unwrap``). A first version walked the 13 groups with a subtract,
+a compare and a running sum per group in one cycle and missed by 4,844.0 ps.
+A second one, with the steps precomputed for every shift of the reference
+and the reference update a cycle later, still missed by 1,132.0 ps from the
+phase inputs to the slip count and by 318.2 ps between registers. The unit
+now registers the unwrapped phase before the slip stage, keeps the rounded
+reference in its own register, composes the slip steps of the groups as a
+parallel prefix, and registers the slip count inside the tile.
+
+============================== =====================================
+Configuration                  zr_cpr_unwrap tile, ``GROUPS`` 13
+Target                         ``sta-cpr-unwrap``
+Cells                          14,018
+Area                           1638.0 um2
+Worst setup slack              4.2 ps (met)
+Failing endpoints              0
+Start point                    ``head_q[0]``
+End point                      ``unwrap_slip_cnt[4]``
+Worst slack between registers  4.2 ps
+============================== =====================================
+
+The margin of the slip stage is only 4.2 ps before placement, so wires will
+break it at 52 lanes. The remaining path runs from the restart flag through
+the comparison with the reference, the four prefix levels and the count of
+26 slip flags. Counting the slips in the next cycle would take the count off
+that path without changing the arithmetic.
+
+The whole unit at 4 lanes (``sta-cpr``) now reaches ABC. The old unit
+reached it as about 853,000 generic gates after 17 minutes of synthesis. The
+run of this release was started before the window sum was split and the slip
+stage was registered, entered ABC after about 23 minutes, and had not left
+it 25 minutes later, when it was stopped to keep within the time available.
+It gave neither a cell count nor a slack. The three tiles above add up to
+about 4 x 25,079 + 2 x 63,521 cells for the metric and the window of a
+4-lane build, plus the small unwrap, the derotation and the delay of the
+data.
 
 zr_cpr uses zr_sincos and zr_derot from ``rtl/foe``, and ``zr_cpr.f`` does
-not list them, so both runs read ``zr_foe.f`` as well.
+not list them, so the runs read ``zr_foe.f`` as well.
 
 zr_dmap
 ~~~~~~~

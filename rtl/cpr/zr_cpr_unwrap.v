@@ -1,6 +1,10 @@
 // Phase unwrap and slip detection
 
-module zr_cpr_unwrap (
+module zr_cpr_unwrap #(
+    parameter integer GROUPS = 1,
+    parameter integer REF_SHIFT = 5,
+    parameter integer RATE_SHIFT = 7
+) (
     clk,
     rst_n,
     unwrap_phase,
@@ -9,125 +13,296 @@ module zr_cpr_unwrap (
     unwrap_thr,
     unwrap_theta,
     unwrap_slip_cnt,
-    unwrap_slip_sub
+    unwrap_slip_group
 );
 
   `include "zr_params.vh"
   `include "zr_cfg.vh"
 
   localparam integer POLS = 2;
-  localparam integer SUBS = 4;
   localparam integer TEST_W = 5;
   localparam integer QUAD_W = 2;
+  localparam integer SHIFTS = 4;
   localparam integer THETA_W = TEST_W + QUAD_W;
   localparam integer DELTA_W = TEST_W + 1;
-  localparam integer SIZE_W = 6;
-  localparam integer COUNT_W = 4;
-  localparam integer SUB_W = 2;
+  localparam integer SIZE_W = THETA_W + 1;
+  localparam integer REF_W = THETA_W + REF_SHIFT;
+  localparam integer RATE_W = 20;
+  localparam integer ADVANCE_W = RATE_W + 4;
+  localparam integer COUNT_W = 8;
+  localparam integer GROUP_W = 4;
   localparam signed [DELTA_W-1:0] DELTA_UP = 16;
   localparam signed [DELTA_W-1:0] DELTA_DOWN = -17;
-  localparam [DELTA_W-1:0] QUARTER = 1 << TEST_W;
+  localparam [THETA_W-1:0] QUARTER = 1 << TEST_W;
+  localparam [REF_SHIFT-1:0] REF_ZERO = {REF_SHIFT{1'b0}};
+  localparam signed [ADVANCE_W-1:0] RATE_GAIN = GROUPS[ADVANCE_W-1:0];
+  localparam integer LINKS_W = POLS * GROUPS * SHIFTS * QUAD_W;
+  localparam integer LEVELS = (GROUPS > 8) ? 4 : (GROUPS > 4) ? 3
+      : (GROUPS > 2) ? 2 : (GROUPS > 1) ? 1 : 0;
 
   input wire clk;
   input wire rst_n;
-  input wire [POLS*SUBS*TEST_W-1:0] unwrap_phase;
+  input wire [POLS*GROUPS*TEST_W-1:0] unwrap_phase;
   input wire unwrap_vld;
   input wire unwrap_reacq;
   input wire [ZR_SLIP_THR_W-1:0] unwrap_thr;
-  output wire [POLS*SUBS*THETA_W-1:0] unwrap_theta;
+  output wire [POLS*GROUPS*THETA_W-1:0] unwrap_theta;
   output reg [COUNT_W-1:0] unwrap_slip_cnt;
-  output reg [SUB_W-1:0] unwrap_slip_sub;
+  output reg [GROUP_W-1:0] unwrap_slip_group;
 
   reg [TEST_W-1:0] last_q[0:POLS-1];
   reg [QUAD_W-1:0] quad_q[0:POLS-1];
+  reg [QUAD_W-1:0] shift_q[0:POLS-1];
+  reg [REF_W-1:0] ref_q[0:POLS-1];
+  reg [RATE_W-1:0] rate_q[0:POLS-1];
+  reg [THETA_W-1:0] ref_round_q[0:POLS-1];
   reg first_q[0:POLS-1];
-  reg [TEST_W-1:0] last_next[0:POLS-1];
+  reg pend_q;
+  reg [THETA_W-1:0] resid_q[0:POLS*GROUPS-1];
+  reg [THETA_W-1:0] theta_q[0:POLS*GROUPS-1];
+  reg head_q[0:POLS-1];
+  reg vld_q;
+  reg [ZR_SLIP_THR_W-1:0] thr_q;
+
+  reg head[0:POLS-1];
   reg [QUAD_W-1:0] quad_next[0:POLS-1];
-  reg first_next[0:POLS-1];
-  reg [THETA_W-1:0] theta[0:POLS*SUBS-1];
-  reg slip[0:POLS*SUBS-1];
-  reg signed [DELTA_W-1:0] delta;
-  reg signed [DELTA_W-1:0] step;
-  reg [SIZE_W-1:0] size;
+  reg [QUAD_W-1:0] shift_next[0:POLS-1];
+  reg [THETA_W-1:0] ref_phase[0:POLS-1];
+  wire [LINKS_W-1:0] chain;
+  reg [THETA_W-1:0] value;
+  reg [COUNT_W-1:0] slip_count;
+  reg [GROUP_W-1:0] slip_last;
+  reg [QUAD_W-1:0] start[0:POLS-1];
+  reg [QUAD_W-1:0] entry_shift;
+  reg [QUAD_W-1:0] exit_shift;
+  reg [REF_W-1:0] ref_next[0:POLS-1];
+  reg [THETA_W-1:0] theta[0:POLS*GROUPS-1];
+  reg [THETA_W-1:0] base[0:POLS*GROUPS-1];
+  reg [THETA_W-1:0] dev[0:POLS*GROUPS-1][0:SHIFTS-1];
+  reg [QUAD_W-1:0] step_to[0:POLS*GROUPS*SHIFTS-1];
+  reg far[0:POLS*GROUPS-1][0:SHIFTS-1];
+  reg [THETA_W-1:0] resid[0:POLS*GROUPS-1];
+  reg slip[0:POLS*GROUPS-1];
+  reg [TEST_W-1:0] previous;
   reg [TEST_W-1:0] estimate;
+  reg signed [DELTA_W-1:0] delta;
+  reg [SIZE_W-1:0] size;
+  reg [REF_W-1:0] sum[0:POLS-1];
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [ADVANCE_W-1:0] advance[0:POLS-1];
+  /* verilator lint_on UNUSEDSIGNAL */
   integer p;
   integer n;
+  integer k;
+  integer g;
   genvar gk;
+  genvar gl;
+  genvar gg;
+  genvar gs;
 
-  // walk the four sub-blocks of each polarization in order
+  // unwrap the quadrant from group to group
   always @(*) begin
     delta = {DELTA_W{1'b0}};
-    step = {DELTA_W{1'b0}};
-    size = {SIZE_W{1'b0}};
+    previous = {TEST_W{1'b0}};
     estimate = {TEST_W{1'b0}};
     for (p = 0; p < POLS; p = p + 1) begin
-      last_next[p]  = last_q[p];
-      quad_next[p]  = quad_q[p];
-      first_next[p] = first_q[p] || unwrap_reacq;
-      for (n = 0; n < SUBS; n = n + 1) begin
-        estimate = unwrap_phase[(p*SUBS+n)*TEST_W+:TEST_W];
-        if (first_next[p]) begin
-          quad_next[p]   = {QUAD_W{1'b0}};
-          slip[p*SUBS+n] = 1'b0;
-        end else begin
-          delta = $signed({1'b0, estimate}) - $signed({1'b0, last_next[p]});
-          // A quarter turn is 32 steps, so adding or taking it away gives the same 6-bit step.
+      head[p] = first_q[p] || unwrap_reacq;
+      quad_next[p] = head[p] ? {QUAD_W{1'b0}} : quad_q[p];
+      for (n = 0; n < GROUPS; n = n + 1) begin
+        estimate = unwrap_phase[(p*GROUPS+n)*TEST_W+:TEST_W];
+        previous = (n == 0) ? last_q[p] : unwrap_phase[(p*GROUPS+n-1)*TEST_W+:TEST_W];
+        if (!(head[p] && n == 0)) begin
+          delta = $signed({1'b0, estimate}) - $signed({1'b0, previous});
           if (delta >= DELTA_UP) begin
-            step = delta + QUARTER;
             quad_next[p] = quad_next[p] - 2'd1;
           end else if (delta <= DELTA_DOWN) begin
-            step = delta + QUARTER;
             quad_next[p] = quad_next[p] + 2'd1;
-          end else begin
-            step = delta;
           end
-          size = step[DELTA_W-1] ? {-step[DELTA_W-2:0], 1'b0} : {step[DELTA_W-2:0], 1'b0};
-          slip[p*SUBS+n] = unwrap_vld && ({2'b00, size} >= unwrap_thr);
         end
-        theta[p*SUBS+n] = {quad_next[p], estimate};
-        last_next[p] = estimate;
-        first_next[p] = 1'b0;
+        theta[p*GROUPS+n] = {quad_next[p], estimate};
       end
     end
   end
 
-  // count the slips and find the last one
+  // find, for each shift of the reference, whether a group leaves it
   always @(*) begin
-    unwrap_slip_cnt = {COUNT_W{1'b0}};
-    unwrap_slip_sub = {SUB_W{1'b0}};
-    for (n = 0; n < SUBS; n = n + 1) begin
-      for (p = 0; p < POLS; p = p + 1) begin
-        if (slip[p*SUBS+n]) begin
-          unwrap_slip_cnt = unwrap_slip_cnt + 4'd1;
-          unwrap_slip_sub = n[SUB_W-1:0];
+    size  = {SIZE_W{1'b0}};
+    value = {THETA_W{1'b0}};
+    for (p = 0; p < POLS; p = p + 1) begin
+      ref_phase[p] = head_q[p] ? theta_q[p*GROUPS] : ref_round_q[p];
+      for (n = 0; n < GROUPS; n = n + 1) begin
+        base[p*GROUPS+n] = theta_q[p*GROUPS+n] - ref_phase[p];
+        for (k = 0; k < SHIFTS; k = k + 1) begin
+          value = base[p*GROUPS+n] - {k[QUAD_W-1:0], {TEST_W{1'b0}}};
+          size = value[THETA_W-1] ? {-value, 1'b0} : {value, 1'b0};
+          dev[p*GROUPS+n][k] = value;
+          far[p*GROUPS+n][k] = {1'b0, size} >= {{(SIZE_W + 1 - ZR_SLIP_THR_W) {1'b0}}, thr_q};
+          if ({1'b0, size} < {{(SIZE_W + 1 - ZR_SLIP_THR_W) {1'b0}}, thr_q}
+              || (head_q[p] && n == 0)) begin
+            step_to[(p*GROUPS+n)*SHIFTS+k] = k[QUAD_W-1:0];
+          end else if (value[THETA_W-1]) begin
+            step_to[(p*GROUPS+n)*SHIFTS+k] = k[QUAD_W-1:0] - 2'd1;
+          end else begin
+            step_to[(p*GROUPS+n)*SHIFTS+k] = k[QUAD_W-1:0] + 2'd1;
+          end
         end
       end
     end
   end
 
-  // keep the state of valid beats
+  // Compose the steps of the groups as a parallel prefix, so the shift
+  // reaches the last of 13 groups through four levels of muxes.
+  generate
+    for (gl = 0; gl <= LEVELS; gl = gl + 1) begin : g_level
+      wire [LINKS_W-1:0] links;
+      for (gg = 0; gg < POLS * GROUPS; gg = gg + 1) begin : g_group
+        for (gs = 0; gs < SHIFTS; gs = gs + 1) begin : g_shift
+          localparam integer SPAN = (gl == 0) ? 0 : (1 << (gl - 1));
+          if (gl == 0) begin : g_step
+            assign links[(gg*SHIFTS+gs)*QUAD_W+:QUAD_W] = step_to[gg*SHIFTS+gs];
+          end else if (gg % GROUPS >= SPAN) begin : g_join
+            wire [QUAD_W-1:0] inner;
+            assign inner = g_level[gl-1].links[((gg-SPAN)*SHIFTS+gs)*QUAD_W+:QUAD_W];
+            assign links[(gg*SHIFTS+gs)*QUAD_W+:QUAD_W] =
+                g_level[gl-1].links[(gg*SHIFTS+{30'd0, inner})*QUAD_W+:QUAD_W];
+          end else begin : g_pass
+            assign links[(gg*SHIFTS+gs)*QUAD_W+:QUAD_W] =
+                g_level[gl-1].links[(gg*SHIFTS+gs)*QUAD_W+:QUAD_W];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  assign chain = g_level[LEVELS].links;
+
+  // take the shift before and after each group, and keep what is left after each slip
+  always @(*) begin
+    entry_shift = {QUAD_W{1'b0}};
+    exit_shift  = {QUAD_W{1'b0}};
+    for (p = 0; p < POLS; p = p + 1) begin
+      start[p] = head_q[p] ? {QUAD_W{1'b0}} : shift_q[p];
+      for (n = 0; n < GROUPS; n = n + 1) begin
+        g = p * GROUPS + n;
+        if (n == 0) begin
+          entry_shift = start[p];
+        end else begin
+          entry_shift = chain[((g-1)*SHIFTS+{30'd0, start[p]})*QUAD_W+:QUAD_W];
+        end
+        exit_shift = chain[(g*SHIFTS+{30'd0, start[p]})*QUAD_W+:QUAD_W];
+        slip[g] = vld_q && !(head_q[p] && n == 0) && far[g][entry_shift];
+        resid[g] = dev[g][exit_shift];
+      end
+      shift_next[p] = exit_shift;
+    end
+  end
+
+  // count the slips and find the last group that slipped
+  always @(*) begin
+    slip_count = {COUNT_W{1'b0}};
+    slip_last  = {GROUP_W{1'b0}};
+    for (n = 0; n < GROUPS; n = n + 1) begin
+      for (p = 0; p < POLS; p = p + 1) begin
+        if (slip[p*GROUPS+n]) begin
+          slip_count = slip_count + 1'b1;
+          slip_last  = n[GROUP_W-1:0];
+        end
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      unwrap_slip_cnt   <= {COUNT_W{1'b0}};
+      unwrap_slip_group <= {GROUP_W{1'b0}};
+    end else begin
+      unwrap_slip_cnt   <= slip_count;
+      unwrap_slip_group <= slip_last;
+    end
+  end
+
+  // keep the unwrap state of valid beats
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vld_q  <= 1'b0;
+      pend_q <= 1'b0;
+      thr_q  <= ZR_RST_SLIP_THR[ZR_SLIP_THR_W-1:0];
       for (p = 0; p < POLS; p = p + 1) begin
         last_q[p]  <= {TEST_W{1'b0}};
         quad_q[p]  <= {QUAD_W{1'b0}};
+        shift_q[p] <= {QUAD_W{1'b0}};
+        head_q[p]  <= 1'b0;
         first_q[p] <= 1'b1;
       end
     end else begin
+      vld_q  <= unwrap_vld;
+      pend_q <= vld_q;
+      thr_q  <= unwrap_thr;
       for (p = 0; p < POLS; p = p + 1) begin
+        head_q[p] <= head[p];
         if (unwrap_vld) begin
-          last_q[p]  <= last_next[p];
+          last_q[p]  <= unwrap_phase[(p*GROUPS+GROUPS-1)*TEST_W+:TEST_W];
           quad_q[p]  <= quad_next[p];
           first_q[p] <= 1'b0;
         end else if (unwrap_reacq) begin
           first_q[p] <= 1'b1;
+        end
+        if (vld_q) begin
+          shift_q[p] <= shift_next[p];
+        end
+      end
+    end
+  end
+
+  // hand the unwrapped phase to the slip stage
+  always @(posedge clk) begin
+    for (k = 0; k < POLS * GROUPS; k = k + 1) begin
+      theta_q[k] <= theta[k];
+      resid_q[k] <= resid[k];
+    end
+  end
+
+  // Pull the reference and its rate by the groups of the previous beat. This
+  // runs a cycle behind the slip stage, so each beat sees the reference
+  // without the beat just entry_shift it, which keeps the sum out of that stage.
+  always @(*) begin
+    for (p = 0; p < POLS; p = p + 1) begin
+      sum[p] = {REF_W{1'b0}};
+      for (n = 0; n < GROUPS; n = n + 1) begin
+        sum[p] = sum[p] + {{(REF_W - THETA_W) {resid_q[p*GROUPS+n][THETA_W-1]}},
+            resid_q[p*GROUPS+n]};
+      end
+      advance[p]  = $signed({{(ADVANCE_W - RATE_W) {rate_q[p][RATE_W-1]}}, rate_q[p]}) * RATE_GAIN;
+      advance[p]  = advance[p] >>> RATE_SHIFT;
+      ref_next[p] = ref_q[p] + advance[p][REF_W-1:0] + sum[p];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (p = 0; p < POLS; p = p + 1) begin
+        ref_q[p] <= {REF_W{1'b0}};
+        ref_round_q[p] <= {THETA_W{1'b0}};
+        rate_q[p] <= {RATE_W{1'b0}};
+      end
+    end else begin
+      for (p = 0; p < POLS; p = p + 1) begin
+        if (vld_q && head_q[p]) begin
+          ref_q[p] <= {theta_q[p*GROUPS], REF_ZERO};
+          ref_round_q[p] <= theta_q[p*GROUPS];
+          rate_q[p] <= {RATE_W{1'b0}};
+        end else if (pend_q) begin
+          ref_q[p] <= ref_next[p];
+          ref_round_q[p] <= ref_next[p][REF_W-1:REF_SHIFT]
+              + {{(THETA_W - 1) {1'b0}}, ref_next[p][REF_SHIFT-1]};
+          rate_q[p] <= rate_q[p] + {{(RATE_W - REF_W) {sum[p][REF_W-1]}}, sum[p]};
         end
       end
     end
   end
 
   generate
-    for (gk = 0; gk < POLS * SUBS; gk = gk + 1) begin : g_theta
+    for (gk = 0; gk < POLS * GROUPS; gk = gk + 1) begin : g_theta
       assign unwrap_theta[gk*THETA_W+:THETA_W] = theta[gk];
     end
   endgenerate

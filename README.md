@@ -85,6 +85,8 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Output SNR with 1.5 dB and 10 degrees of IQ imbalance, 8 lanes, Gram-Schmidt stage on (off) | 15.9 dB (6.4 dB) | `make test-top-fe-iq` |
 | Output SNR with 0.4 sample of IQ skew, 8 lanes, skew filter on (off) | 16.7 dB (1.5 dB) and 15.6 dB (1.1 dB) | `make test-top-fe-skew-p`, `make test-top-fe-skew-m` |
 | Mutants of the unit RTL caught by the unit tests | 28 of 30 killed, one equivalent, one waived (doc/mutants.rst) | `make mutants-all` |
+| Output SNR with a frequency offset of +2 GHz and -2 GHz, 8 lanes, 6,000 cycles | 14.4 and 14.0 dB, 14.3 and 15.4 dB (X and Y) | `make test-top-lock-foe-p2g`, `make test-top-lock-foe-m2g` |
+| Output SNR and carrier slips after settling on six channels, 52-lane model | 15.3 dB on `awgn-16`, 17.1 to 17.4 dB on the others, no slip | `make measure-cpr` (doc/results.rst) |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
 | Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_fe, zr_tr, zr_win, zr_err, zr_foe, zr_dmap and the zr_mimo tile (306.9 ps); missed by the zr_upd tile (-235.3 ps); zr_cpr not run | `make sta-<unit>` (doc/timing.rst) |
 
@@ -92,5 +94,4 @@ The accuracy targets are measured on the C model in doc/results.rst. In this
 release the BER target is missed at every AWGN point, the convergence target
 is met with the reset settings, and the SNR target of
 the hybrid tap table is not measured, because that table does not exist yet.
-doc/known_issues.rst lists these and every other open point, among them the
-plus or minus 2 GHz frequency offset, which the block does not acquire.
+doc/known_issues.rst lists these and every other open point.
