@@ -53,7 +53,7 @@ def reset_settings(lanes):
         "foe_avg": p["ZR_RST_FOE_AVG"],
         "foe_alpha": p["ZR_RST_FOE_ALPHA"],
         "foe_delay": 29,
-        "cpr_half": p.get("ZR_CPR_WIN_HALF", 8),
+        "cpr_half": p["ZR_CPR_WIN_HALF"],
         "slip_thr": p["ZR_RST_SLIP_THR"],
     }
 
