@@ -1,6 +1,7 @@
 # Double-precision model of the chain beside the bit-accurate model
 
 FLOAT_LANES ?= 52
+FLOAT_SET ?=
 FLOAT_LIBS := $(BUILD)/model/libzr_model.so $(BUILD)/chan/libzr_chan.so
 FLOAT_PY := ZR_MODEL_LIB=$(BUILD)/model/libzr_model.so ZR_CHAN_LIB=$(BUILD)/chan/libzr_chan.so \
 	MEASURE_JOBS=$(NPROC) python3 -u dv/py/measure_float.py
@@ -9,7 +10,7 @@ FLOAT_PY := ZR_MODEL_LIB=$(BUILD)/model/libzr_model.so ZR_CHAN_LIB=$(BUILD)/chan
 
 # Five AWGN points, both models, equalizer and output SNR, amplitude and BER
 measure-float: $(FLOAT_LIBS)
-	@$(FLOAT_PY) --lanes $(FLOAT_LANES) --target $@
+	@$(FLOAT_PY) --lanes $(FLOAT_LANES) --target $@ $(if $(FLOAT_SET),--set $(FLOAT_SET))
 
 # The double-precision model alone at 18 dB, 12,000 beats at 52 lanes
 TESTS += float-smoke

@@ -118,6 +118,8 @@ def main():
     parser.add_argument("--smoke", action="store_true",
                         help="end with TEST PASS when the 18 dB BER is within the target of the curve")
     parser.add_argument("--target", default="measure-float", help="make target named in the output")
+    parser.add_argument("--set", nargs="*", default=[],
+                        help="REGISTER=value words committed on the bit-accurate model as well")
     parser.add_argument("--case", choices=sorted(CASES),
                         help="replay a commit sequence of a top-level test instead")
     args = parser.parse_args()
@@ -127,12 +129,13 @@ def main():
         return 0
 
     beats = zl.lanes_beats(args.lanes, args.symbols) if args.symbols else 40000
+    fixed_settings = dict(FIXED_SETTINGS, **zl.parse_settings(args.set))
     models = ["float"] if args.float_only else ["float", "fixed"]
     jobs = [{"lanes": args.lanes, "channel": name, "beats": beats, "model": model,
-             "settings": FIXED_SETTINGS if model == "fixed" else None}
+             "settings": fixed_settings if model == "fixed" else None}
             for name in args.channels for model in models]
     zl.log("float: %d runs of %d beats at %d lanes, reset settings, bit-accurate model with %s"
-           % (len(jobs), beats, args.lanes, zl.describe(FIXED_SETTINGS)))
+           % (len(jobs), beats, args.lanes, zl.describe(fixed_settings)))
     results = zl.run_all_with(run_job, jobs)
 
     # Report both models channel by channel
