@@ -57,11 +57,17 @@ Tap-format SNR tables not rerun             The target 1 tables in doc/results.r
                                             (``measure-snr``) were measured before the amplitude
                                             loop, the step ladder and the ``STEP`` reset value of
                                             7, and were not run again.
-BER target missed in double precision       At 16 and 18 dB the double-precision model misses
-                                            target 4 by 0.97 and 0.88 dB at 52 lanes
-                                            (``measure-float``), and the fixed point adds 0.37
-                                            and 0.15 dB. ``test-float-smoke`` fails for this
-                                            reason.
+BER target missed in double precision       At 52 lanes the double-precision model misses
+                                            target 4 by 0.05 dB at 18 dB and 0.06 dB at 16 dB
+                                            (gaps of 0.35 and 0.36 dB, ``measure-float``). Its
+                                            equalizer SNR is 0.21 to 0.34 dB below the channel
+                                            at every point, and neither a smaller final step
+                                            nor a longer filter recovered it. The bit-accurate
+                                            model adds 0.12 and 0.15 dB, the jitter of its
+                                            timing loop, and matches double precision with the
+                                            loop off. ``test-float-smoke`` scores a shorter run,
+                                            in which the equalizer has not settled, and fails
+                                            at 0.58 dB.
 Preload while RDE runs                      ``top-lock-preload`` fails its outcome check: after the
                                             preloads the amplitude falls to 0.29 and the output
                                             SNR to 2.4 dB. A preload does not restart the mode

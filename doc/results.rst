@@ -27,9 +27,10 @@ Make target              Runs
                          each entry of ``MEASURE_CONV_SETS``
 ``measure-all``          The three above
 ``measure-float``        Five AWGN points, the double-precision model beside
-                         the bit-accurate model, at ``FLOAT_LANES`` (52)
-``measure-float-cases``  Commit sequences of two failing top-level tests,
-                         replayed on the double-precision model at 8 lanes
+                         the bit-accurate model, at ``FLOAT_LANES`` (52).
+                         ``FLOAT_SET`` adds settings to the bit-accurate run
+``measure-float-cases``  Three sequences of top-level tests, replayed on
+                         the double-precision model at 8 lanes
 ``measure-amp``          Five AWGN points at 52 lanes (``MEASURE_AMP_LANES``),
                          signal amplitude against the nominal levels
 ``measure-cpr``          Carrier recovery on six channels, 40,000 beats each,
@@ -286,17 +287,27 @@ It keeps the structure of the block and drops only the number formats:
 * The 2x2 T/2-spaced 21-tap FIR runs on ``L`` symbols per beat, with the
   taps of the beat in use for every lane.
 * The CMA error for the first 2,048 beats, then the three-radius RDE error,
-  both with the reset radii and thresholds, on the update lanes of zr_err.
-* One SGD update per beat from ``m`` of the update lanes, scaled by
-  ``2^-k / m``, that reaches the filter 13 beats after the beat it was
-  computed from, as in the block.
-* The fourth-power estimator on lane pairs ``(4i, 4i + 1)`` of both
-  polarizations, blocks of ``2^avg`` beats, smoothing by ``2^-alpha``, a new
-  step 29 beats after its block, and the NCO per lane.
-* Blind phase search with 32 test phases over a quarter turn, sub-blocks of
-  ``L/4`` symbols, a window of five sub-blocks, every symbol up to 8 lanes and
-  every other one above, the error clamped to 31/64 per axis, and the unwrap
-  and slip rule of zr_cpr.
+  both with the reset radii and thresholds, on the ``U`` update slots of
+  zr_err.
+* The amplitude loop of each output offsets every radius. It averages the
+  slot powers with a weight of 1/16, forms the moment error against the
+  target of 17/64 from the average of two beats before, integrates it with a
+  gain of ``2^-12`` up to plus or minus 0.5, and hands the offset to the
+  error four beats later, as zr_err does.
+* One SGD update per beat from ``m`` of the update slots, scaled by
+  ``2^-k / U`` whatever ``m`` is, with ``k = min(5 + r, 7)`` on rung ``r`` of
+  the step ladder and 2,048 beats per rung. It reaches the filter 13 beats
+  after the beat it was computed from, as in the block.
+* The fourth-power estimator on every pair of neighbouring lanes of a beat
+  on both polarizations, blocks of ``2^avg`` beats, and the smoothing with
+  the gear (weight ``2^-min(alpha, g)``). Each block angle is taken against
+  the current estimate around the circle, and the estimate wraps within plus
+  or minus 1/8 turn per symbol. A new step applies 29 beats after its block,
+  and the NCO runs per lane.
+* Blind phase search with 32 test phases over a quarter turn on groups of 4
+  lanes, positions 0 and 2 of each group scored, a window of 17 groups
+  (68 symbols) across beat boundaries, the error clamped to 15/64 per axis,
+  the unwrap of zr_cpr, and slips counted against its slow reference.
 * Hard decisions at 0 and plus or minus 0.5 per axis.
 
 It takes the same channel model at a fixed sampling phase of 0, because it
@@ -305,7 +316,9 @@ Q2.9 grid, so ``a / 64``). It runs without a DC loop, which the AWGN
 channels do not need. Every figure is computed by the same scoring functions
 as the bit-accurate figures, except that the output SNR of the
 double-precision model is taken on its phase-corrected symbols rather than on
-symbols rebuilt from LLRs.
+symbols rebuilt from LLRs. So that the rebuild holds, ``measure-float`` runs
+the bit-accurate model with ``DMAP_CTRL`` = 0x20 (``LLR_SCALE`` = 32,
+``LLR_AUTO`` = 0), which changes only the LLRs.
 
 52 lanes (``make measure-float``), reset settings, 40,000 beats, second half:
 
@@ -313,16 +326,16 @@ symbols rebuilt from LLRs.
 Channel   Model  Equalizer Output    Amplitude BER       BER 64    Gap      Quadrant
                  SNR       SNR                                              changes
 ========= ====== ========= ========= ========= ========= ========= ======== ========
-awgn-10   double 9.85 dB   6.57 dB   0.373     3.71e-1   2.88e-1   13.97 dB 5067
-awgn-10   fixed  9.76 dB   6.29 dB   0.372     3.76e-1   2.90e-1   14.26 dB 5572
-awgn-12   double 11.73 dB  9.04 dB   0.378     3.13e-1   2.73e-1   13.09 dB 1913
-awgn-12   fixed  11.64 dB  8.74 dB   0.377     3.22e-1   2.74e-1   13.49 dB 2217
-awgn-14   double 13.36 dB  9.84 dB   0.381     3.15e-1   2.67e-1   15.16 dB 2381
-awgn-14   fixed  13.27 dB  9.36 dB   0.381     3.24e-1   2.68e-1   15.58 dB 2845
-awgn-16   double 15.50 dB  15.34 dB  0.965     4.37e-3   4.35e-3   0.97 dB  1
-awgn-16   fixed  15.37 dB  15.08 dB  0.963     5.88e-3   5.39e-3   1.35 dB  9
-awgn-18   double 17.61 dB  17.48 dB  0.983     4.98e-4   3.93e-4   0.88 dB  1
-awgn-18   fixed  17.46 dB  17.28 dB  0.982     6.01e-4   4.95e-4   1.03 dB  1
+awgn-10   double 9.66 dB   5.72 dB   1.051     2.51e-1   1.24e-1   8.52 dB  5125
+awgn-10   fixed  9.56 dB   5.60 dB   1.054     2.51e-1   1.27e-1   8.55 dB  5059
+awgn-12   double 11.67 dB  10.01 dB  1.032     9.39e-2   4.90e-2   3.79 dB  1030
+awgn-12   fixed  11.55 dB  9.70 dB   1.035     1.02e-1   5.27e-2   4.18 dB  1194
+awgn-14   double 13.72 dB  13.55 dB  1.020     1.40e-2   1.29e-2   0.64 dB  20
+awgn-14   fixed  13.61 dB  13.40 dB  1.023     1.56e-2   1.39e-2   0.83 dB  27
+awgn-16   double 15.76 dB  15.71 dB  1.012     2.55e-3   2.56e-3   0.36 dB  0
+awgn-16   fixed  15.65 dB  15.56 dB  1.014     2.86e-3   2.86e-3   0.49 dB  0
+awgn-18   double 17.79 dB  17.73 dB  1.008     2.41e-4   2.42e-4   0.35 dB  0
+awgn-18   fixed  17.65 dB  17.53 dB  1.010     3.01e-4   3.01e-4   0.50 dB  0
 ========= ====== ========= ========= ========= ========= ========= ======== ========
 
 8 lanes (``make measure-float FLOAT_LANES=8``), the same settings and run
@@ -332,65 +345,109 @@ length:
 Channel   Model  Equalizer Output    Amplitude BER       BER 64    Gap      Quadrant
                  SNR       SNR                                              changes
 ========= ====== ========= ========= ========= ========= ========= ======== ========
-awgn-10   double 9.86 dB   1.32 dB   0.373     4.43e-1   3.23e-1   no fit   2669
-awgn-10   fixed  9.78 dB   -4.40 dB  0.372     4.63e-1   3.58e-1   no fit   3511
-awgn-12   double 11.74 dB  1.48 dB   0.378     4.42e-1   3.17e-1   no fit   2701
-awgn-12   fixed  11.66 dB  -2.50 dB  0.378     4.59e-1   3.44e-1   no fit   3384
-awgn-14   double 13.36 dB  3.23 dB   0.382     4.31e-1   3.01e-1   22.78 dB 2199
-awgn-14   fixed  13.21 dB  0.77 dB   0.381     4.41e-1   3.17e-1   no fit   2825
-awgn-16   double 15.51 dB  13.32 dB  0.965     6.01e-2   1.10e-2   6.06 dB  163
-awgn-16   fixed  15.43 dB  12.97 dB  0.964     6.37e-2   1.21e-2   6.26 dB  181
-awgn-18   double 17.60 dB  17.44 dB  0.983     4.93e-3   8.12e-4   3.12 dB  10
-awgn-18   fixed  17.54 dB  17.22 dB  0.983     8.84e-3   9.83e-4   3.91 dB  20
+awgn-10   double 9.67 dB   2.91 dB   1.051     3.36e-1   1.69e-1   12.12 dB 2200
+awgn-10   fixed  9.58 dB   3.20 dB   1.054     3.25e-1   1.66e-1   11.63 dB 2072
+awgn-12   double 11.67 dB  6.69 dB   1.031     2.08e-1   8.82e-2   8.84 dB  987
+awgn-12   fixed  11.59 dB  7.59 dB   1.034     1.82e-1   7.72e-2   7.77 dB  717
+awgn-14   double 13.73 dB  11.25 dB  1.019     5.11e-2   2.57e-2   3.55 dB  191
+awgn-14   fixed  13.64 dB  12.73 dB  1.022     3.46e-2   1.86e-2   2.49 dB  43
+awgn-16   double 15.77 dB  14.82 dB  1.011     1.18e-2   6.17e-3   2.36 dB  21
+awgn-16   fixed  15.69 dB  14.93 dB  1.014     1.04e-2   5.64e-3   2.16 dB  15
+awgn-18   double 17.78 dB  17.68 dB  1.008     2.80e-4   2.80e-4   0.45 dB  0
+awgn-18   fixed  17.71 dB  17.56 dB  1.010     3.06e-4   3.06e-4   0.52 dB  0
 ========= ====== ========= ========= ========= ========= ========= ======== ========
 
 "Fixed" is the bit-accurate model with the reference tap table. Quadrant
-changes are counted between blocks of 1,024 symbols. Both models take the
-same channel seed, but the bit-accurate run samples at the phase of its
-timing loop, so their samples are not identical and the differences carry a
-few hundredths of a dB of spread.
+changes are counted between blocks of 1,024 symbols. The amplitude here is
+the RMS of the whole output, noise included, so a signal part at its nominal
+size reads ``sqrt(1 + 10^(-SNR/10))``, which is 1.049 at 10 dB and 1.008 at
+18 dB. Both models hold it there at every point. Both take the same channel
+seed, but the bit-accurate run samples at the phase of its timing loop, so
+their samples are not identical.
+
+The timing loop is a difference of the two runs that is not a number
+format. With it off in the bit-accurate model (``make measure-float
+FLOAT_SET="TR_CTRL=0x000E0700"``, the AWGN channels have no clock offset),
+52 lanes, 40,000 beats:
+
+========= ========= ========= ========= ======== ========
+Channel   Equalizer Output    BER       Gap      Quadrant
+          SNR       SNR                          changes
+========= ========= ========= ========= ======== ========
+awgn-10   9.66 dB   5.69 dB   2.49e-1   8.46 dB  5091
+awgn-12   11.66 dB  9.97 dB   9.60e-2   3.90 dB  1056
+awgn-14   13.72 dB  13.53 dB  1.41e-2   0.65 dB  19
+awgn-16   15.76 dB  15.67 dB  2.56e-3   0.37 dB  0
+awgn-18   17.78 dB  17.66 dB  2.41e-4   0.35 dB  0
+========= ========= ========= ========= ======== ========
+
+The double-precision rows of that run are those of the first table.
 
 The figures separate the algorithm from the number formats as follows.
 
-* The fixed-point formats cost 0.09 to 0.15 dB of equalizer SNR and 0.20 to
-  0.48 dB of output SNR at every point. Target 1 compares two fixed-point
-  tables, so these losses are for information.
-* The amplitude collapse at 14 dB and below (Known limits) happens in double
-  precision as well, at the same amplitude of about 0.38. It is a fault of
-  the algorithm with the reset radii, thresholds and step, not of the formats.
-* At 8 lanes the double-precision model turns the quadrant about as often
-  as the bit-accurate one (10 against 20 changes at 18 dB, 163 against 181 at
-  16 dB), so the slips of the 8-lane builds come from the phase search
-  window of 10 symbols, not from the formats.
-* Target 4 is missed in double precision too: the gap is 0.88 dB at 18 dB
-  and 0.97 dB at 16 dB. The fixed point adds 0.15 and 0.37 dB. At 18 dB
-  the output SNR alone accounts for 0.52 dB of the gap, and the BER of
-  4.98e-4 lies above the 3.08e-4 that the curve gives at that SNR. The
-  amplitude sits 1.7 % low, which moves the slicer thresholds, so the rest
-  is the thresholds and noise that is not Gaussian.
+* The number formats cost almost nothing. With the timing loop off, the
+  bit-accurate model is within 0.01 dB of double precision in equalizer SNR
+  and within 0.11 dB in gap at every point, and its output SNR is 0.02 to
+  0.07 dB lower, which is the LLR quantization of its output SNR figure.
+* The timing loop of the bit-accurate model costs 0.10 to 0.14 dB of
+  equalizer SNR and 0.12 and 0.15 dB of gap at 16 and 18 dB. This is jitter,
+  not a number format, and the double-precision model has no timing loop.
+* Everything else is the algorithm and is present in double precision. The
+  equalizer SNR lies 0.21 to 0.34 dB below the channel at every point. On
+  ``awgn-18`` a final step of ``2^-9`` gave 17.80 dB, and 41 taps 17.65 dB,
+  so a smaller step or a longer filter does not recover it. These two
+  figures come from one-off runs of ``zr_float.py`` with those settings, and
+  no make target reproduces them.
+* The phase search loses a further 0.05 to 0.06 dB at 16 and 18 dB and
+  0.17 dB at 14 dB. At 12 dB and below its cycle slips dominate in both
+  models (1,030 and 5,125 quadrant changes in double precision).
+* Target 4 is missed in double precision at every point. The gap is 0.35 dB
+  at 18 dB and 0.36 dB at 16 dB, so it misses by 0.05 and 0.06 dB. At 18 dB
+  the output SNR of 17.73 dB accounts for 0.27 dB, and the BER of 2.41e-4
+  lies above the 2.15e-4 that the curve gives at that SNR.
+* At 8 lanes both models slip at 16 dB and below, the double-precision
+  model as often or more (2,200 against 2,072 quadrant changes at 10 dB, 191
+  against 43 at 14 dB). The slips are therefore the algorithm at 8 lanes,
+  where the equalizer adapts on every symbol of a beat. At 18 dB neither
+  turns the quadrant, and the gaps are 0.45 and 0.52 dB.
+* The amplitude loop holds the signal part at its nominal size in both
+  models at every point. The collapse to about a third of the amplitude at
+  14 dB and below, which the earlier equalizer showed in both models, is
+  gone.
 
-The two commit sequences below come from top-level tests that fail their
-outcome check at 8 lanes (doc/known_issues.rst). Replayed in double
-precision with ``make measure-float-cases`` (8 lanes, 12,000 beats), both
-collapse as the block does, so the algorithm is at fault in both:
+``test-float-smoke`` runs the double-precision model alone for 12,000 beats,
+of which the second half is scored. On ``awgn-18`` it gave an equalizer SNR
+of 17.58 dB and a BER of 3.36e-4, 0.58 dB from the curve, so it fails. The
+equalizer has not settled on the final step by then. A run of 24,000 beats
+(``measure_float.py --lanes 52 --symbols 1248000 --channels awgn-18
+--float-only``, the script of the smoke test) gave 0.41 dB.
+
+The three sequences below were replayed in double precision with
+``make measure-float-cases`` (8 lanes, 12,000 beats). ``preload`` and
+``mrot`` come from top-level tests that failed their outcome check at 8
+lanes with the equalizer before the amplitude loop and the 1/U scaling.
+Neither collapses in double precision any more:
 
 =========== ========== ============================================ ===========================
 Case        Channel    Sequence                                     Double precision
 =========== ========== ============================================ ===========================
-preload     conv       Spike set of 22000 with a tail of 410 on tap Amplitude 0.96 before, 0.38
-                       9, loaded at beat 4000 while RDE runs        from 2,000 beats after, and
-                                                                    2.8 dB output SNR at the end
-mrot        rot-fast   ``m`` from 8 to 1 at beat 4000, then to 4, 2 Amplitude 0.98 before, 0.38
-                       and 8, 1,000 beats apart                     from 3,000 beats after, and
-                                                                    4.7 dB output SNR at the end
-rot         rot-fast   None                                         Amplitude 0.97 to 0.98
-                                                                    throughout, 16.5 to 17.4 dB
-                                                                    from beat 6,144 on
+preload     conv       Spike set of 22000 with a tail of 410 on tap Amplitude 0.835 in the
+                       9, loaded at beat 4000 while RDE runs        1,024 beats after, 0.995
+                                                                    to 1.058 from then on, and
+                                                                    10.8 to 15.6 dB output SNR
+                                                                    from beat 6,144
+mrot        rot-fast   ``m`` from 8 to 1 at beat 4000, then to 4, 2 Amplitude 1.005 to 1.009
+                       and 8, 1,000 beats apart                     and 16.6 to 17.3 dB from
+                                                                    beat 3,072 on
+rot         rot-fast   None                                         Amplitude 1.005 to 1.008
+                                                                    and 16.6 to 17.3 dB from
+                                                                    beat 3,072 on
 =========== ========== ============================================ ===========================
 
-Before the commits both cases sat at 13.7 to 14.5 dB and turned the
-quadrant several times per 1,024 beats, which is the phase search at 8 lanes
-(Known limits).
+After the preload the ``conv`` case turns the quadrant 8, 17 and 2 times in
+the last three blocks of 1,024 beats. That is the phase search on the
+500 kHz linewidth of ``conv`` at 8 lanes, where the equalizer adapts on every
+symbol, as in the carrier recovery figures below.
 
 Convergence
 -----------
