@@ -110,7 +110,7 @@ class FloatRx:
         pending = collections.deque()
         events = sorted(s.get("events", []), key=lambda event: event[0])
 
-        # amplitude loop state per output, with the history its pipeline reads
+        # keep the amplitude loop state per output and the history its pipeline reads
         power_mean = np.zeros(2)
         power_history = collections.deque([np.zeros(2)] * 2, maxlen=2)
         offset = np.zeros(2)
@@ -161,7 +161,7 @@ class FloatRx:
                               np.where(power < s["thr"][1], s["r2"][1], s["r2"][2]))
             error = v * (r2 + radius_offset[:, None] - power)
 
-            # step from the ladder rung, scaled by 1/U whatever m is
+            # set the step from the ladder rung, scaled by 1/U whatever m is
             rung = min(b // s["rung_beats"], 15) if s["rung_beats"] else 15
             mu = 2.0 ** -(log_u + min(s["start"] + rung, s["step"]))
 
@@ -217,7 +217,7 @@ class FloatRx:
                 metric[t] = (self.axis_error(v.real, fmt) ** 2
                              + self.axis_error(v.imag, fmt) ** 2).sum(axis=1)
 
-            # sum a centred window of groups, empty past either end
+            # sum a centred window of groups, empty past either end of the run
             total = np.cumsum(np.pad(metric, ((0, 0), (half + 1, half))), axis=1)
             window = total[:, 2 * half + 1:] - total[:, :-(2 * half + 1)]
             best = np.argmin(window, axis=0)
