@@ -41,7 +41,11 @@ localparam int OUTCOME_SETTLE = 4096;
 localparam int OUTCOME_CHANGES = 0;
 
 // LLR scale that the block applies, needed to rebuild the amplitude
+// zr_dmap takes the scale of a beat when the beat is on cpr_*, either the
+// monitor's estimate or the committed override, so the scale of a FEC beat is
+// the selected one ZR_LAT_DMAP cycles earlier.
 int outcome_llr_scale = ZR_RST_LLR_SCALE;
+int outcome_scale_pipe[ZR_LAT_DMAP];
 
 // Keep every FEC beat of a channel run
 always @(negedge clk) begin : fec_capture
@@ -49,6 +53,12 @@ always @(negedge clk) begin : fec_capture
   bit [MAX_LANES*24-1:0] x_llr;
   bit [MAX_LANES*4-1:0] y_hard;
   bit [MAX_LANES*24-1:0] y_llr;
+
+  // track the scale of the beat now on the FEC port
+  outcome_llr_scale = outcome_scale_pipe[ZR_LAT_DMAP-1];
+  for (int i = ZR_LAT_DMAP - 1; i > 0; i--) outcome_scale_pipe[i] = outcome_scale_pipe[i-1];
+  outcome_scale_pipe[0] = dut.csr_llr_auto ? int'(dut.mon_llr_scale) : int'(dut.csr_llr_scale);
+
   if (rst_n && fec_vld && src_kind == SRC_CHAN) begin
     x_hard = '0;
     x_llr = '0;
@@ -150,7 +160,7 @@ endtask
 // Slip scouting and the commit on a slip symbol
 localparam int SLIP_SETTLE = 2000;
 localparam int SLIP_LEAD = 200;
-localparam int SLIP_THR_NONE = 33;
+localparam int SLIP_THR_NONE = 255;
 
 // Read the 64-bit slip index, low word first
 task automatic read_slip_idx(output longint index);
