@@ -439,7 +439,7 @@ task automatic test_commit();
   apply_reset(3);
   host.write(12'(ZR_MODE), 0);
   host.check(12'(ZR_MODE), 0, 32'hffffffff, "MODE written after a reset in flight");
-  expect_status(0, 32'hffffffff & ~ZR_STATUS_RDE, "after a reset in flight");
+  expect_status(ZR_STATUS_SING_HOLD, 32'hffffffff & ~ZR_STATUS_RDE, "after a reset in flight");
   host.write(12'(ZR_MODE), ZR_MODE_RESET);
   host.write(12'(ZR_INT_ENABLE), ZR_INT_CMT_DONE);
   commit_once(0, 2, "after reset");

@@ -357,7 +357,7 @@ always @(negedge clk) begin : phase_monitor
     phase_have_last = 1'b0;
   end else if (dut.tr_sb[ZR_SB_VLD]) begin
     phase = beat_phase[tr_beats%PHASE_RING] + real'($signed(dut.tr_fine)) / 32768.0;
-    step = phase - phase_last;
+    step  = phase - phase_last;
     if (step < 0.0) step = -step;
     if (fine_watch && phase_have_last) begin
       if (step > phase_step_peak) phase_step_peak = step;
@@ -631,8 +631,7 @@ task automatic test_lock_los();
   $display("lock-los: FE_POW %0d with the signal present", power);
 
   // take the light away
-  $display("lock-los: the block has no loss-of-signal monitor yet, so it does not detect the loss");
-  $display("lock-los: the host reacquires once the input is back");
+  $display("lock-los: the host reacquires once the input is back and zr_mon has released");
   tb_chan_set_los(1);
   start = now();
   $display("lock-los: input lost at cycle %0d for %0d beats", start, los_beats);
@@ -651,6 +650,16 @@ task automatic test_lock_los();
   if (!ok) fail("lock-los: no SNR while the input was lost");
   else if (snr_x >= LOS_SNR_BOUND && snr_y >= LOS_SNR_BOUND)
     fail("lock-los: the output SNR did not drop while the input was lost");
+
+  // wait for zr_mon to release its loss of signal, if it declared one
+  start = now();
+  do begin
+    run(16);
+    host.read(12'(ZR_STATUS), power);
+  end while ((power & ZR_STATUS_LOS) != 0 && now() - start < 4096);
+  if ((power & ZR_STATUS_LOS) != 0)
+    fail("lock-los: loss of signal not released 4096 cycles after the input came back");
+  else $display("lock-los: no loss of signal asserted at cycle %0d", now());
 
   // reacquire from the host
   reacqs = reacq_count;

@@ -262,6 +262,11 @@ longint mon_tap_moves = 0;
 bit [ZR_TAPBUS_W-1:0] mon_taps_last;
 int mon_ep_last = 0;
 
+// Cycles from a reacquisition on csr_sb to the tap register, and from a
+// singularity request to the write of the Y filters
+localparam int MON_REACQ_LAT = ZR_LAT_FE + ZR_LAT_TR;
+localparam int MON_REINIT_RUN = 63;
+
 always @(negedge clk) begin : mon_tap_monitor
   if (!rst_n) begin
     mon_reacq_hist = '0;
@@ -273,8 +278,8 @@ always @(negedge clk) begin : mon_tap_monitor
     if (dut.upd_taps != mon_taps_last) mon_tap_moves++;
     mon_taps_last = dut.upd_taps;
 
-    // a reacquisition on csr_sb shows on the tap register 12 cycles later
-    if (mon_hold_watch && mon_reacq_hist[12]) begin
+    // a reacquisition on csr_sb shows on the tap register MON_REACQ_LAT cycles later
+    if (mon_hold_watch && mon_reacq_hist[MON_REACQ_LAT]) begin
       mon_hold_checked++;
       if (mon_hold_first < 0) mon_hold_first = now();
       mon_hold_last = now();
@@ -282,8 +287,9 @@ always @(negedge clk) begin : mon_tap_monitor
         mon_hold_bad++;
         if (mon_hold_bad <= 3)
           fail($sformatf(
-               "mon: cycle %0d, taps differ from the start set 12 cycles after a reacquisition beat",
-               now()
+               "mon: cycle %0d, taps differ from the start set %0d cycles after a reacquisition beat",
+               now(),
+               MON_REACQ_LAT
                ));
       end
     end
@@ -310,9 +316,17 @@ endfunction
 
 // Read a 64-bit event counter, low word first
 task automatic mon_read_cnt64(input bit [11:0] lo_addr, output longint value);
+  longint lo_cycle;
+  mon_read_cnt64_at(lo_addr, value, lo_cycle);
+endtask
+
+// The same, with the cycle in which the low-word read returned
+task automatic mon_read_cnt64_at(input bit [11:0] lo_addr, output longint value,
+                                 output longint lo_cycle);
   bit [31:0] lo;
   bit [31:0] hi;
   host.read(lo_addr, lo);
+  lo_cycle = now();
   host.read(lo_addr + 12'h4, hi);
   value = longint'({hi, lo});
 endtask
@@ -386,22 +400,22 @@ task automatic mon_sing_common(string tag, output longint request);
   host.check(12'(ZR_STATUS), ZR_STATUS_SING_HOLD, ZR_STATUS_SING_HOLD,
              "STATUS.SING_HOLD after the request");
 
-  // the Y filters are written 70 cycles after the request, with an epoch step
-  run(int'(request + 80 - now()));
+  // the Y filters are written MON_REINIT_RUN + 1 cycles after the request, with an epoch step
+  run(int'(request + MON_REINIT_RUN + 11 - now()));
   if (mon_ep_steps_in(
-          request, request + 79
+          request, request + MON_REINIT_RUN + 10
       ) != 1 || mon_ep_steps_in(
-          request + 70, request + 70
+          request + MON_REINIT_RUN + 1, request + MON_REINIT_RUN + 1
       ) != 1)
     fail($sformatf(
          "%s: %0d epoch steps after the request, none at cycle %0d",
          tag,
          mon_ep_steps_in(
-             request, request + 79
+             request, request + MON_REINIT_RUN + 10
          ),
-         request + 70
+         request + MON_REINIT_RUN + 1
          ));
-  else $display("%s: Y filters written at cycle %0d", tag, request + 70);
+  else $display("%s: Y filters written at cycle %0d", tag, request + MON_REINIT_RUN + 1);
   host.read(12'(ZR_STATUS), data);
   if ((data & ZR_STATUS_RDE) != 0)
     fail($sformatf("%s: the ladder is in RDE after the reinit", tag));
@@ -443,7 +457,8 @@ task automatic test_lock_sing_cd();
 
   // score the last 2048 symbols of the first CMA period after the write,
   // which leave the FEC port 18 cycles after zr_mimo
-  run(int'(request + 70 + ZR_RST_CMA_BEATS + ZR_LAT_FOE + ZR_LAT_CPR + ZR_LAT_DMAP - 2 - now()));
+  run(
+      int'(request + MON_REINIT_RUN + 1 + ZR_RST_CMA_BEATS + ZR_LAT_FOE + ZR_LAT_CPR + ZR_LAT_DMAP - 2 - now()));
   mon_score("lock-sing-cd one CMA period after the reinit", 2048, s);
   if (!s.ok) return;
   if (s.pol[0] == s.pol[1])
@@ -657,7 +672,6 @@ task automatic test_lock_los_short();
 endtask
 
 // A preload commit or a reacquisition while the Y reinit runs
-localparam int MON_REINIT_RUN = 69;
 
 bit mon_pre_watch = 1'b0;
 longint mon_pre_cycle = -1;
@@ -703,7 +717,7 @@ task automatic mon_reinit_event(bit pre);
     if (mon_pre_cycle < 0) fail($sformatf("%s: the preload never reached the tap register", tag));
     else if (!mon_pre_exact) fail($sformatf("%s: the tap register differs from the preload", tag));
   end else begin
-    event_cycle = (reacq_count == reacqs + 1) ? reacq_cycle + 12 : -1;
+    event_cycle = (reacq_count == reacqs + 1) ? reacq_cycle + MON_REACQ_LAT : -1;
     if (event_cycle < 0) fail($sformatf("%s: no reacquisition marker", tag));
   end
   $display(
@@ -938,6 +952,7 @@ task automatic test_apb_mon();
   longint first;
   longint second;
   longint cycle_first;
+  longint cycle_second;
   longint value64;
   longint symbol;
   bit [31:0] seq;
@@ -945,16 +960,7 @@ task automatic test_apb_mon();
   int snr_x;
   int snr_y;
   int scale;
-  bit [11:0] unmapped[$] = '{
-      12'h1B8,
-      12'h1BC,
-      12'h22C,
-      12'h254,
-      12'h258,
-      12'h25C,
-      12'h280,
-      12'h2FC
-  };
+  bit [11:0] unmapped[$] = '{12'h1B8, 12'h1BC, 12'h254, 12'h258, 12'h25C, 12'h280, 12'h2FC};
 
   lock_start();
 
@@ -1009,14 +1015,13 @@ task automatic test_apb_mon();
   host.write(12'(ZR_INT_STATUS), ZR_INT_ALL);
 
   // the symbol counter grows by L per cycle, its high word latched by the low read
-  mon_read_cnt64(12'(ZR_CNT_SYM_LO), first);
-  cycle_first = now();
+  mon_read_cnt64_at(12'(ZR_CNT_SYM_LO), first, cycle_first);
   run(100);
   host.write(12'(ZR_CMD), ZR_CMD_CNT_CLR);
-  mon_read_cnt64(12'(ZR_CNT_SYM_LO), second);
-  if (second - first != longint'(L) * (now() - cycle_first))
+  mon_read_cnt64_at(12'(ZR_CNT_SYM_LO), second, cycle_second);
+  if (second - first != longint'(L) * (cycle_second - cycle_first))
     fail($sformatf(
-         "apb-mon: CNT_SYM went from %0d to %0d in %0d cycles", first, second, now() - cycle_first
+         "apb-mon: CNT_SYM went from %0d to %0d in %0d cycles", first, second, cycle_second - cycle_first
          ));
   host.read(12'(ZR_CNT_SYM_LO), data);
   host.read(12'(ZR_CNT_LOS_LO), data);

@@ -125,97 +125,98 @@ module tb_zr_csr;
   logic mon_snr_stb = 1'b0;
 
   zr_csr dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .psel          (psel),
-      .penable       (penable),
-      .pwrite        (pwrite),
-      .paddr         (paddr),
-      .pwdata        (pwdata),
-      .pstrb         (pstrb),
-      .pprot         (pprot),
-      .pready        (pready),
-      .prdata        (prdata),
-      .pslverr       (pslverr),
-      .irq           (irq),
-      .csr_sb        (csr_sb),
-      .csr_fmt       (csr_fmt),
-      .csr_dc_en     (csr_dc_en),
-      .csr_dc_shift  (csr_dc_shift),
-      .csr_tr_en     (csr_tr_en),
-      .csr_tr_kp     (csr_tr_kp),
-      .csr_tr_ki     (csr_tr_ki),
-      .csr_tr_dly    (csr_tr_dly),
-      .csr_tr_ivl    (csr_tr_ivl),
-      .csr_cma_beats (csr_cma_beats),
-      .csr_cma_r2    (csr_cma_r2),
-      .csr_qpsk_r2   (csr_qpsk_r2),
-      .csr_qam_r2a   (csr_qam_r2a),
-      .csr_qam_r2b   (csr_qam_r2b),
-      .csr_qam_r2c   (csr_qam_r2c),
-      .csr_qam_thr_lo(csr_qam_thr_lo),
-      .csr_qam_thr_hi(csr_qam_thr_hi),
-      .csr_upd_msel  (csr_upd_msel),
-      .csr_upd_step  (csr_upd_step),
-      .csr_upd_freeze(csr_upd_freeze),
-      .csr_upd_leak  (csr_upd_leak),
-      .csr_upd_spike (csr_upd_spike),
-      .csr_foe_en    (csr_foe_en),
-      .csr_foe_avg   (csr_foe_avg),
-      .csr_foe_alpha (csr_foe_alpha),
-      .csr_cpr_en    (csr_cpr_en),
-      .csr_slip_thr  (csr_slip_thr),
-      .csr_llr_scale (csr_llr_scale),
-      .csr_snap      (csr_snap),
-      .csr_tap_addr  (csr_tap_addr),
-      .csr_tap_we    (csr_tap_we),
-      .csr_tap_wdata (csr_tap_wdata),
-      .upd_tap_rdata (upd_tap_rdata),
-      .upd_snap_seq  (upd_snap_seq),
-      .upd_epoch     (upd_epoch),
-      .upd_sat_cnt   (upd_sat_cnt),
-      .fe_pow        (fe_pow),
-      .fe_sb         (fe_sb),
-      .tr_sat        (tr_sat),
-      .tr_fine       (tr_fine),
-      .err_rde       (err_rde),
-      .foe_freq      (foe_freq),
-      .cpr_slip_cnt  (cpr_slip_cnt),
-      .cpr_slip_idx  (cpr_slip_idx),
-      .dmap_sb       (dmap_sb),
-      .csr_llr_auto(csr_llr_auto),
-      .csr_mon_blk(csr_mon_blk),
-      .csr_mon_los_en(csr_mon_los_en),
-      .csr_mon_sing_en(csr_mon_sing_en),
-      .csr_mon_lock_n(csr_mon_lock_n),
-      .csr_mon_unlock_n(csr_mon_unlock_n),
-      .csr_mon_los_lo(csr_mon_los_lo),
-      .csr_mon_los_hi(csr_mon_los_hi),
-      .csr_mon_los_on(csr_mon_los_on),
-      .csr_mon_los_off(csr_mon_los_off),
-      .csr_mon_eq_thr(csr_mon_eq_thr),
-      .csr_mon_slip_max(csr_mon_slip_max),
-      .csr_mon_tr_thr(csr_mon_tr_thr),
-      .csr_mon_sing_thr(csr_mon_sing_thr),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .paddr            (paddr),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .pready           (pready),
+      .prdata           (prdata),
+      .pslverr          (pslverr),
+      .irq              (irq),
+      .csr_sb           (csr_sb),
+      .csr_fmt          (csr_fmt),
+      .csr_dc_en        (csr_dc_en),
+      .csr_dc_shift     (csr_dc_shift),
+      .csr_tr_en        (csr_tr_en),
+      .csr_tr_kp        (csr_tr_kp),
+      .csr_tr_ki        (csr_tr_ki),
+      .csr_tr_dly       (csr_tr_dly),
+      .csr_tr_ivl       (csr_tr_ivl),
+      .csr_cma_beats    (csr_cma_beats),
+      .csr_cma_r2       (csr_cma_r2),
+      .csr_qpsk_r2      (csr_qpsk_r2),
+      .csr_qam_r2a      (csr_qam_r2a),
+      .csr_qam_r2b      (csr_qam_r2b),
+      .csr_qam_r2c      (csr_qam_r2c),
+      .csr_qam_thr_lo   (csr_qam_thr_lo),
+      .csr_qam_thr_hi   (csr_qam_thr_hi),
+      .csr_upd_msel     (csr_upd_msel),
+      .csr_upd_step     (csr_upd_step),
+      .csr_upd_freeze   (csr_upd_freeze),
+      .csr_upd_leak     (csr_upd_leak),
+      .csr_upd_spike    (csr_upd_spike),
+      .csr_foe_en       (csr_foe_en),
+      .csr_foe_avg      (csr_foe_avg),
+      .csr_foe_alpha    (csr_foe_alpha),
+      .csr_cpr_en       (csr_cpr_en),
+      .csr_slip_thr     (csr_slip_thr),
+      .csr_llr_scale    (csr_llr_scale),
+      .csr_snap         (csr_snap),
+      .csr_tap_addr     (csr_tap_addr),
+      .csr_tap_we       (csr_tap_we),
+      .csr_tap_wdata    (csr_tap_wdata),
+      .upd_tap_rdata    (upd_tap_rdata),
+      .upd_snap_seq     (upd_snap_seq),
+      .upd_epoch        (upd_epoch),
+      .upd_sat_cnt      (upd_sat_cnt),
+      .fe_pow           (fe_pow),
+      .fe_sb            (fe_sb),
+      .fe_sat           ('0),
+      .tr_sat           (tr_sat),
+      .tr_fine          (tr_fine),
+      .err_rde          (err_rde),
+      .foe_freq         (foe_freq),
+      .cpr_slip_cnt     (cpr_slip_cnt),
+      .cpr_slip_idx     (cpr_slip_idx),
+      .dmap_sb          (dmap_sb),
+      .csr_llr_auto     (csr_llr_auto),
+      .csr_mon_blk      (csr_mon_blk),
+      .csr_mon_los_en   (csr_mon_los_en),
+      .csr_mon_sing_en  (csr_mon_sing_en),
+      .csr_mon_lock_n   (csr_mon_lock_n),
+      .csr_mon_unlock_n (csr_mon_unlock_n),
+      .csr_mon_los_lo   (csr_mon_los_lo),
+      .csr_mon_los_hi   (csr_mon_los_hi),
+      .csr_mon_los_on   (csr_mon_los_on),
+      .csr_mon_los_off  (csr_mon_los_off),
+      .csr_mon_eq_thr   (csr_mon_eq_thr),
+      .csr_mon_slip_max (csr_mon_slip_max),
+      .csr_mon_tr_thr   (csr_mon_tr_thr),
+      .csr_mon_sing_thr (csr_mon_sing_thr),
       .csr_mon_sing_hold(csr_mon_sing_hold),
-      .csr_mon_llr_gain(csr_mon_llr_gain),
-      .mon_llr_scale(mon_llr_scale),
-      .mon_los(mon_los),
-      .mon_sing_req(mon_sing_req),
-      .mon_snr_x(mon_snr_x),
-      .mon_snr_y(mon_snr_y),
-      .mon_err_pow_x(mon_err_pow_x),
-      .mon_err_pow_y(mon_err_pow_y),
-      .mon_sig_pow_x(mon_sig_pow_x),
-      .mon_sig_pow_y(mon_sig_pow_y),
-      .mon_tr_act(mon_tr_act),
-      .mon_blk_slips(mon_blk_slips),
-      .mon_snr_seq(mon_snr_seq),
-      .mon_eq_lock(mon_eq_lock),
-      .mon_car_lock(mon_car_lock),
-      .mon_tim_lock(mon_tim_lock),
-      .mon_sing_hold(mon_sing_hold),
-      .mon_snr_stb(mon_snr_stb)
+      .csr_mon_llr_gain (csr_mon_llr_gain),
+      .mon_llr_scale    (mon_llr_scale),
+      .mon_los          (mon_los),
+      .mon_sing_req     (mon_sing_req),
+      .mon_snr_x        (mon_snr_x),
+      .mon_snr_y        (mon_snr_y),
+      .mon_err_pow_x    (mon_err_pow_x),
+      .mon_err_pow_y    (mon_err_pow_y),
+      .mon_sig_pow_x    (mon_sig_pow_x),
+      .mon_sig_pow_y    (mon_sig_pow_y),
+      .mon_tr_act       (mon_tr_act),
+      .mon_blk_slips    (mon_blk_slips),
+      .mon_snr_seq      (mon_snr_seq),
+      .mon_eq_lock      (mon_eq_lock),
+      .mon_car_lock     (mon_car_lock),
+      .mon_tim_lock     (mon_tim_lock),
+      .mon_sing_hold    (mon_sing_hold),
+      .mon_snr_stb      (mon_snr_stb)
   );
 
   bind zr_csr zr_csr_chk u_chk (
@@ -700,8 +701,13 @@ module tb_zr_csr;
         ZR_ACC_RO: begin
           read(addr, previous);
           write(addr, ~previous, 1'b1);
-          if (!(zr_reg_flags(i) & ZR_FLAG_LIVE) && zr_reg_name(i) != "INDEX_LO"
-              && zr_reg_name(i) != "CNT_SYM_HI")
+          if (!(zr_reg_flags(
+                  i
+              ) & ZR_FLAG_LIVE) && zr_reg_name(
+                  i
+              ) != "INDEX_LO" && zr_reg_name(
+                  i
+              ) != "CNT_SYM_HI")
             expect_read(addr, previous);
         end
         ZR_ACC_RW: begin
@@ -1186,7 +1192,8 @@ module tb_zr_csr;
     read(low_addr, low);
     read(low_addr + 4, high);
     if ({high, low} != want)
-      fail($sformatf("counter at 0x%03h reads 0x%08h%08h, want 0x%016h", low_addr, high, low, want));
+      fail($sformatf("counter at 0x%03h reads 0x%08h%08h, want 0x%016h", low_addr, high, low, want
+           ));
   endtask
 
   task automatic pulse(ref logic signal);
@@ -1245,10 +1252,10 @@ module tb_zr_csr;
     // Status bits follow the lock and loss-of-signal states
     write(ZR_INT_STATUS, ZR_INT_ALL);
     mon_sing_hold = 1'b0;
-    mon_eq_lock = 1'b1;
+    mon_eq_lock   = 1'b1;
     expect_read(ZR_STATUS, ZR_STATUS_EQ_LOCK, 32'h3E00);
-    mon_car_lock = 1'b1;
-    mon_tim_lock = 1'b1;
+    mon_car_lock  = 1'b1;
+    mon_tim_lock  = 1'b1;
     mon_sing_hold = 1'b1;
     expect_read(ZR_STATUS,
                 ZR_STATUS_EQ_LOCK | ZR_STATUS_CAR_LOCK | ZR_STATUS_TIM_LOCK | ZR_STATUS_SING_HOLD,
