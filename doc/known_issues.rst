@@ -4,7 +4,8 @@ Known issues
 This chapter lists what does not work as required in this release, what was
 not run, and the weaknesses found while the block was built and checked.
 Tests that fail on the current design are listed by name in
-``dv/known_issues.txt``.
+``dv/known_issues.txt``. They run in ``make test`` and are reported, but do
+not fail it.
 
 Function and performance
 ------------------------
@@ -12,51 +13,29 @@ Function and performance
 =========================================== ==================================================
 Issue                                       Detail
 =========================================== ==================================================
-Mixed-setting symbols on a sample-domain    Symbols ``S - 13`` to ``S - 1`` of a commit that
-commit                                      changes ``DC_EN``, a lane gain, a skew or ``GS_EN``
-                                            are filtered from samples of both settings
-                                            (``top-fe-mixed``, which fails and is listed in
-                                            ``dv/known_issues.txt``). The fix (both settings on
-                                            the straddling samples in a narrow second copy of
-                                            the zr_fe and zr_tr path, selected per symbol in
-                                            zr_win) is not built. Nothing of it is in the RTL or
-                                            the model yet.
-are not acquired at 8 lanes                 model, 40,000 beats). At 8 lanes
-                                            ``top-lock-foe-p2g`` and ``top-lock-foe-m2g`` match
-                                            the model in lockstep but end near 0 dB. Two causes
-                                            were found with the model. The smoothing averages
-                                            block angles in a straight line, so blocks that wrap
-                                            past half a turn bias the estimate by about 200 MHz
-                                            at 8 lanes, where a block has only 256 pairs. And the
-                                            time constant of 2,048 beats leaves about 340 MHz at
-                                            the end of the 6,000-cycle test. The proposed fix
-                                            wraps the new angle relative to the current estimate,
-                                            lets the estimate wrap instead of saturating, and
-                                            shortens the smoothing right after reset and
-                                            reacquisition. It is not built.
+Mixed-setting symbols on a sample-domain    changes ``DC_EN``, a lane gain, a skew or
+commit                                      ``GS_EN`` are filtered from samples of both
+                                            settings (``top-fe-mixed``, which fails and is
+                                            listed in ``dv/known_issues.txt``). The fix (both
+                                            settings on the straddling samples in a narrow
+                                            second copy of the zr_fe and zr_tr path, selected
+                                            per symbol in zr_win) is not built. Nothing of it
+                                            is in the RTL or the model yet.
 BER target missed on AWGN                   The decided-symbol BER misses target 4 at every
-                                            point at 52 lanes (``measure-ber``). The gap is
-                                            0.64 dB at 16 dB and 0.69 dB at 18 dB, where the
-                                            equalizer loses about 0.4 dB to blind-error gradient
-                                            noise and timing jitter. At 14 dB and below the
-                                            gap is 2.2 to 6.4 dB, dominated by cycle slips of
-                                            zr_cpr (230 to 1,055 quadrant changes per run).
-Amplitude loop model                        The loop assumes circular Gaussian noise and the
-                                            kurtosis of the committed format. Residual
-                                            intersymbol interference counts as signal, so the
-                                            output sits slightly high before the taps converge.
-                                            The target in ``ERR_AMP_TGT`` must be changed with
-                                            the radii. The loop is cleared only by a restart of
-                                            the mode ladder, so it winds up to its limit of
-                                            plus or minus 0.5 on an input without signal.
-Equalizer changes not reviewed              The amplitude loop and step ladder of zr_err and the
-                                            1/U scaling of the update in zr_upd change the
-                                            equalizer architecture and have not been through
-                                            the design review.
-Tap-format SNR tables not rerun             The target 1 tables in doc/results.rst
-                                            (``measure-snr``) were measured before the amplitude
-                                            loop, the step ladder and the ``STEP`` reset value of
-                                            7, and were not run again.
+                                            point at 52 lanes (``make measure-ber``). The best
+                                            gaps are 0.49 dB at 16 dB and 0.50 dB at 18 dB,
+                                            against 0.3 dB. At 14 dB the gap is 0.79 dB, and
+                                            at 10 and 12 dB cycle slips of zr_cpr dominate
+                                            (4.1 and 8.6 dB). The double-precision model of
+                                            the same algorithm misses by 0.05 dB at 16 and 18
+                                            dB (``make measure-float``), so most of the gap is
+                                            the algorithm: the blind equalizer sits 0.2 to 0.3
+                                            dB below the channel, and the timing loop adds
+                                            about 0.15 dB of jitter. Two rounds of changes
+                                            (the amplitude loop with the step ladder, then the
+                                            phase search over 68 symbols with the new
+                                            frequency estimator) narrowed the gap at 18 dB
+                                            from 0.95 dB, and the target is listed as missed.
 BER target missed in double precision       At 52 lanes the double-precision model misses
                                             target 4 by 0.05 dB at 18 dB and 0.06 dB at 16 dB
                                             (gaps of 0.35 and 0.36 dB, ``measure-float``). Its
@@ -65,34 +44,49 @@ BER target missed in double precision       At 52 lanes the double-precision mod
                                             nor a longer filter recovered it. The bit-accurate
                                             model adds 0.12 and 0.15 dB, the jitter of its
                                             timing loop, and matches double precision with the
-                                            loop off. ``test-float-smoke`` scores a shorter run,
-                                            in which the equalizer has not settled, and fails
-                                            at 0.58 dB.
-Preload while RDE runs                      ``top-lock-preload`` fails its outcome check: after the
-                                            preloads the amplitude falls to 0.29 and the output
-                                            SNR to 2.4 dB. A preload does not restart the mode
-                                            ladder, so RDE starts from the preloaded set. The
-                                            double-precision model does the same
-                                            (``measure-float-cases``). After a reacquisition,
-                                            which restarts CMA, ``top-lock-reacq`` passes.
-Frequency estimate at 8 lanes               zr_foe settles within about 20 MHz at 52 lanes in
-                                            under 2,000 beats. At 8 lanes a block of 32 beats
-                                            holds only 448 pairs, and with the reset settings
-                                            the estimate still wanders by about 14 MHz rms
-                                            (``foe_freq`` rms 143 to 156 LSB in the zr_foe
-                                            chapter). ``top-lock-foe-p2g`` and
-                                            ``top-lock-foe-m2g`` end at 14.0 to 15.4 dB with up
-                                            to 3 quadrant changes in their last 8,192 symbols,
-                                            where ``top-lock-foe-zero`` ends at 16.6 dB with
-                                            none. Their floor is 12 dB.
-Carrier slips at 8 lanes                    The 8-lane equalizer adapts on every symbol of a
-                                            beat, so its output phase moves faster than at 52
-                                            lanes. ``top-lock-cold`` on ``conv`` ended at 13.7
-                                            and 13.1 dB with 3 and 4 quadrant changes in its
-                                            last 8,192 symbols, where the 10-symbol window of
-                                            the previous phase search gave 16.8 and 17.0 dB.
-                                            In the model (``measure-cpr``) ``awgn-16``, ``conv``
-                                            and ``rot-fast`` slip at 8 lanes and not at 52.
+                                            loop off. ``test-float-smoke`` scores a shorter
+                                            run, in which the equalizer has not settled, and
+                                            fails at 0.58 dB.
+Amplitude loop model                        The loop assumes circular Gaussian noise and the
+                                            kurtosis of the committed format. Residual
+                                            intersymbol interference counts as signal, so the
+                                            output sits slightly high before the taps
+                                            converge. The target in ``ERR_AMP_TGT`` must be
+                                            changed with the radii. The loop is cleared only
+                                            by a restart of the mode ladder, so it winds up to
+                                            its limit of plus or minus 0.5 on an input without
+                                            signal.
+Equalizer changes not reviewed              The amplitude loop and step ladder of zr_err, the
+                                            1/U scaling of the update in zr_upd, the phase
+                                            search over a window of symbols in zr_cpr, the
+                                            frequency estimator over every lane pair in
+                                            zr_foe, the dual-threshold loss of signal and the
+                                            Y reinit change the architecture and have not been
+                                            through a design review.
+Carrier recovery at 8 lanes                 At 8 lanes the equalizer adapts on every symbol,
+                                            so its output phase moves faster than at 52 lanes,
+                                            and the frequency estimate still wanders by about
+                                            14 MHz rms at plus 2 GHz (zr_foe chapter).
+                                            ``top-lock-cold`` ends 0.26 dB under its floor,
+                                            ``top-lock-mkf`` slips on ``rot-fast`` and
+                                            ``top-lock-foe-p2g`` ends at 15.0 and 14.4 dB with
+                                            2 quadrant changes (``dv/known_issues.txt``). At
+                                            52 lanes the model ends every channel of ``make
+                                            measure-cpr`` without a slip.
+Preload while RDE runs                      ``top-lock-preload`` fails its outcome check at 8
+                                            lanes: after three preloads that land while RDE
+                                            runs the output ends at 7.6 and 8.7 dB with 48
+                                            quadrant changes. A preload does not restart the
+                                            mode ladder or the step ladder. The
+                                            double-precision model replays the same commits
+                                            without collapsing (``make measure-float-cases``),
+                                            so the cause lies in the fixed-point chain and is
+                                            not found.
+Return after a long loss of signal          ``top-lock-los-long`` holds the taps at the start
+                                            set through a loss of 6,144 beats as specified,
+                                            but after the light returns the output reaches
+                                            15.8 dB within the run, against 16.9 dB before the
+                                            loss, outside the 0.5 dB it asks for.
 Sudden phase steps are not counted          A true phase step of more than 1/8 turn within a
                                             few symbols makes the phase search take the short
                                             way round. The output then turns by a quarter turn
@@ -104,39 +98,42 @@ Slip count during acquisition               The slip reference starts on the fir
                                             zr_foe are still settling, so ``CNT_SLIP`` counts
                                             the quadrant changes of the first beats as well
                                             (doc/results.rst).
-Timing loop delay                           The longest supported synthesizer delay is 64 cycles.
-Y reinit from the DC gains                  The Y reinit in zr_upd builds the Y filters from the
-                                            DC gains of the X filters. This is exact only for a
-                                            polarization rotation that is flat over the band.
-                                            With DGD the new Y filters are approximate, and CMA
-                                            continues from them.
+Timing loop delay                           The longest supported synthesizer delay is 64
+                                            cycles.
+Y reinit from the DC gains                  The Y reinit in zr_upd builds the Y filters from
+                                            the DC gains of the X filters. This is exact only
+                                            for a polarization rotation that is flat over the
+                                            band. With DGD the new Y filters are approximate,
+                                            and CMA continues from them.
 Gram-Schmidt stage off at reset             ``GS_EN`` resets to 0, so the host must enable the
                                             orthogonalization. Its clamped outputs are not
                                             counted, only the lane gain saturations.
-Lost lock does not return after a           In ``top-fe-skew-p`` and ``-m`` an uncorrected skew of
-front-end correction                        0.4 sample left the output near 1.5 dB with constant
-                                            quadrant changes, and a skew correction committed
-                                            later did not bring it back within 6,000 cycles (it
-                                            stayed near 2 dB) without a reacquisition. The tests
-                                            therefore start each case from reset.
-Product tap table not searched              ``zr_taps_prod.vh`` does not exist yet and the
+Lost lock does not return after a front-end 0.4 sample left the output near 1.5 dB with
+correction                                  constant quadrant changes, and a skew correction
+                                            committed later did not bring it back within 6,000
+                                            cycles (it stayed near 2 dB) without a
+                                            reacquisition. The tests therefore start each case
+                                            from reset.
+Product tap table not searched              ``zr_taps_prod.vh`` does not exist and the
                                             reference table is the default, so target 1 is not
-                                            measured. The search (``make ga``) waits for the
-                                            equalizer amplitude and carrier recovery fixes
-                                            (doc/units/tap_search.rst).
+                                            measured. The search machinery is built (``make
+                                            ga``, doc/units/tap_search.rst), but a full search
+                                            takes an estimated 30 to 40 hours on three workers
+                                            and was not run.
 Tap search scores at 8 lanes on short runs  The search scores each table on 8,000-beat runs at
                                             8 lanes, where the taps converge faster in symbols
                                             than at 52 lanes and are not fully settled at the
-                                            end of a run, and the polarization of ``conv`` turns
-                                            by only 0.016 rad in a run. Only
+                                            end of a run, and the polarization of ``conv``
+                                            turns by only 0.016 rad in a run. Only
                                             ``measure-target1`` at 52 lanes checks a result. A
                                             4-generation table that lost -0.11 dB at 8 lanes
                                             lost 2.7 dB of equalizer SNR at 52 lanes in this
                                             release.
-Target 1 points carry no dispersion         The five AWGN points leave the edge taps near zero,
-                                            so a search on them alone prunes taps that 20 km of
-                                            dispersion needs. The search adds ``conv`` and
-                                            ``conv-qpsk`` as constraints to keep them.
+Target 1 points carry no dispersion         The five AWGN points leave the edge taps near
+                                            zero, so a search on them alone prunes taps that
+                                            20 km of dispersion needs. The search adds
+                                            ``conv`` and ``conv-qpsk`` as constraints to keep
+                                            them.
 Redundant bits from seven channels          ``d`` of each coefficient comes from its range on
                                             the seven evaluation channels. A coefficient that
                                             never moved there keeps one stored bit and can
@@ -144,10 +141,11 @@ Redundant bits from seven channels          ``d`` of each coefficient comes from
                                             wrapped). ``--guard`` keeps extra bits.
 Monitor thresholds not tuned                The reset values of the loss-of-signal, lock and
                                             singularity thresholds (``MON_LOS_THR``,
-                                            ``MON_LOCK``, ``MON_SING``) and of ``MON_LLR.GAIN``
-                                            were set from the nominal signal levels, not from a
-                                            measurement on the channel set. No BER or FEC gain
-                                            of the estimated LLR scale was measured.
+                                            ``MON_LOCK``, ``MON_SING``) and of
+                                            ``MON_LLR.GAIN`` were set from the nominal signal
+                                            levels, not from a measurement on the channel set.
+                                            No BER or FEC gain of the estimated LLR scale was
+                                            measured.
 Decision-directed SNR                       The SNR and error power are measured against the
                                             hard decisions, so at low SNR decision errors make
                                             the error power read low and the SNR high.
@@ -157,14 +155,9 @@ One LLR scale for both polarizations        ``mon_llr_scale`` follows the mean S
 Estimated LLR scale is on after reset       ``DMAP_CTRL.LLR_AUTO`` resets to 1, so the LLRs of
                                             every run change at the first SNR estimate
                                             (``2^8`` beats after the first valid beat with the
-                                            reset block length).
-Estimated LLR scale at 12 dB                On ``awgn-12`` at 8 lanes the output is about 1 dB
-                                            against the transmitted symbols, zr_mon measures
-                                            6.3 dB and the estimated scale is 2, where the
-                                            zr_mon formula gives 8 at 12 dB. ``top-lock-llr``
-                                            fails on this point. The scale follows the
-                                            measured SNR as specified, so the cause is the
-                                            equalizer gain collapse at low SNR.
+                                            reset block length). A host that scores the output
+                                            from the LLRs must use the scale in
+                                            ``MON_LLR_SCALE``.
 =========================================== ==================================================
 
 Verification
@@ -183,99 +176,83 @@ Verilator C++ optimization                  The top-level testbench compiles the
                                             rewritten. The original cause was not found.
 Random initial state                        The runs listed in doc/test_plan.rst start from
                                             random initial values on fixed seeds. Most unit
-                                            tests and the other top-level tests still start
-                                            from zero. ``rand-csr-reset`` fails and is listed
-                                            in ``dv/known_issues.txt``, because the zr_csr unit
-                                            checker fires at the first clock edge, before
-                                            reset has reached ``irq``.
-Mutant row 01                               A reset value of all ones in ``s2_ep`` of zr_err is
-                                            not caught, because err-l4 compares ``err_ep`` only
-                                            on valid beats (doc/mutants.rst). The 30 mutant
-                                            runs took 42 minutes one after another on the
-                                            shared machine, and the 28 of them in ``make test``
-                                            may push the regression past 60 minutes on two
-                                            cores. The regression time was not measured.
-Unit references                             The ``*-l4`` and ``*-l8`` unit tests compare with a
-                                            reference written from the unit's chapter by the
+                                            tests and the other top-level tests start from
+                                            zero.
+Mutants                                     Row 01 (a reset value of all ones in ``s2_ep`` of
+                                            zr_err) survived, because err-l4 compares
+                                            ``err_ep`` only on valid beats. After the draw,
+                                            zr_err, zr_cpr and zr_foe changed, so rows 01, 07,
+                                            09, 10, 14, 16, 17 and 18 no longer apply and are
+                                            out of ``make test``. zr_mon, the Y reinit and the
+                                            new parts of zr_err, zr_cpr and zr_foe have no
+                                            rows yet (doc/mutants.rst).
+Unit references                             The ``*-l4`` and ``*-l8`` unit tests compare with
+                                            a reference written from the unit's chapter by the
                                             unit's designer. The ``*-model-l4`` and
                                             ``*-model-l8`` tests compare zr_fe, zr_tr, zr_win,
                                             zr_mimo, zr_err and zr_upd with the independent C
-                                            model. zr_foe, zr_cpr and zr_dmap are compared with
-                                            it only as a chain (``dmap-chain-l8``).
-Outcome check at the FEC port              The checker rebuilds the amplitude from the LLRs at
-                                            the committed ``LLR_SCALE``. A block that scales the
-                                            LLRs by its own SNR estimate needs the checker to
-                                            take that scale. QPSK symbols are not scored, so the
-                                            QPSK part of ``top-lock-format`` is checked by
-                                            lockstep only. The limits are those of the product
-                                            and the tests run at 8 lanes, where the phase search
-                                            is weaker.
-Slip commit test                            ``top-lock-slip`` finds its slip in a first lockstep
-                                            run and relies on the second run repeating the same
-                                            stimulus up to the slip. It checks that the counters
-                                            were cleared on the same cycle, and it has been run
-                                            on ``conv`` at 8 lanes only.
+                                            model. zr_foe, zr_cpr and zr_dmap are compared
+                                            with it only as a chain (``dmap-chain-l8``).
+Outcome check at the FEC port               The checker rebuilds the amplitude from the LLRs
+                                            with the scale that zr_dmap applied, taken from
+                                            the ports of zr_mon and zr_csr. An amplitude whose
+                                            LLR saturates is clipped. QPSK symbols are not
+                                            scored, so the QPSK part of ``top-lock-format`` is
+                                            checked by lockstep only. The limits are those of
+                                            the product and the tests run at 8 lanes, where
+                                            the carrier recovery is weaker.
+Two outcome checkers                        The monitor tests (``dv/tb/zr_tb_mon.svh``) and
+                                            the front-end tests (``dv/tb/zr_tb_fe.svh``) keep
+                                            scorers of their own beside the general one in
+                                            ``dv/tb/zr_tb_outcome.svh``.
+Slip commit test                            ``top-lock-slip`` finds its slip in a first
+                                            lockstep run and relies on the second run
+                                            repeating the same stimulus up to the slip. It
+                                            checks that the counters were cleared on the same
+                                            cycle, and it has been run on ``conv`` at 8 lanes
+                                            only.
 Double-precision model                      ``dv/py/zr_float.py`` has no timing loop and no DC
-                                            loop and samples the channel at a fixed phase, so it
-                                            is used on channels without clock offset or DC.
-Locked-bank check                           The top-level check that no ``csr_*`` setting changes
-                                            while the shadow bank is locked does not cover
-                                            ``csr_amp_*``, ``csr_rung_beats`` and
+                                            loop and samples the channel at a fixed phase, so
+                                            it is used on channels without clock offset or DC.
+Locked-bank check                           The top-level check that no ``csr_*`` setting
+                                            changes while the shadow bank is locked does not
+                                            cover ``csr_amp_*``, ``csr_rung_beats`` and
                                             ``csr_upd_start``. The unit and lockstep tests
                                             compare their effect on the errors and taps.
-52-lane lockstep                            ``make lockstep-52`` runs 3,000 cycles of the cold
-                                            start. It is outside ``make test``. It was not run
-                                            again after the compressor tree of zr_mimo was
-                                            built, whose model makes the 52-lane build larger
-                                            (``make lint`` at 52 lanes took 6.5 minutes and
-                                            2.4 GB).
-Long runs                                   The top-level lockstep runs are 2,000 to 12,500
+52-lane lockstep                            ``make lockstep-52`` ran bit-exact for 4,287
+                                            cycles (220,740 symbols per polarization) of the
+                                            cold start on ``conv``. It is outside ``make
+                                            test``. Its outcome check ran before the checker
+                                            took the applied LLR scale and scored 15.7 dB at
+                                            the FEC port, with 16.8 dB at the zr_dmap input.
+Long runs                                   The top-level lockstep runs are 2,000 to 20,000
                                             cycles. The convergence target is measured only on
                                             the model.
-Figures from before the front-end stages   The model measurements of doc/results.rst, the
-                                            52-lane lockstep figure and the timing figures were
-                                            taken with ``ZR_LAT_FE`` = 6 and were not run again
-                                            after zr_fe grew to 9 cycles. With the corrections
-                                            at their reset values the samples are the same, but
-                                            the timing loop sees a three cycles longer delay.
-Front-end scoring                           The front-end tests rebuild each symbol from the
-                                            hard bits and the LLR of the amplitude bit, which
-                                            assumes the committed LLR scale. With a scale that
-                                            follows the SNR estimate the rebuild needs that
-                                            scale. Alignment with the transmitted symbols and
-                                            the quadrant per block of 64 symbols use the
-                                            testbench's scoring routine over DPI-C.
+Figures from before the front-end stages    he model measurements of doc/results.rst, the
+                                            52-lane lockstep figure and the timing figures
+                                            were taken with ``ZR_LAT_FE`` = 6 and were not run
+                                            again after zr_fe grew to 9 cycles. With the
+                                            corrections at their reset values the samples are
+                                            the same, but the timing loop sees a three cycles
+                                            longer delay.
+Tap-format SNR tables not rerun             The target 1 tables in doc/results.rst
+                                            (``measure-snr``) were measured before the
+                                            amplitude loop, the step ladder and the ``STEP``
+                                            reset value of 7, and were not run again.
 Mixed-setting test, loop settings           For the Gram-Schmidt loop and the timing loop
                                             settings ``top-fe-mixed`` checks only the symbols
                                             before ``S``, because a run with the new loop
-                                            setting from the start has another loop state.
-                                            The look-ahead of the filters also reaches symbol
-                                            ``S - 13``, which the test does not capture.
-Accuracy targets                            Target 1 is not measured, because the tap table of
-                                            the genetic search does not exist. Targets 3 and 4
-                                            are measured on the model only.
+                                            setting from the start has another loop state. The
+                                            look-ahead of the filters also reaches symbol ``S
+                                            - 13``, which the test does not capture.
 Monitor unit reference                      ``mon-l4`` and ``mon-l8`` compare zr_mon with a
-                                            reference written from its chapter by its designer.
-                                            The C model of zr_mon is compared with the RTL only
-                                            in the top-level lockstep tests.
+                                            reference written from its chapter by its
+                                            designer. The C model of zr_mon is compared with
+                                            the RTL only in the top-level lockstep tests.
 Formal harness of zr_csr                    ``csr_commit.sby`` reads ``zr_csr_mon.v``, but
                                             ``zr_csr_fv.sv`` leaves the monitor inputs of
                                             zr_csr unconnected, so the proofs do not cover
                                             ``reacq`` from loss of signal.
-Y reinit at the top level                   ``top-lock-sing``, ``top-lock-sing-cd``,
-                                            ``top-lock-reinit-pre``,
-                                            ``top-lock-reinit-reacq`` and ``top-apb-mon`` need
-                                            the Y reinit engine of zr_upd. Without it the
-                                            lockstep stops at the first reinit write of the
-                                            model, and the tests are listed in
-                                            ``dv/known_issues.txt``.
-Outcome checker of the monitor tests        The checker rebuilds each symbol from its LLRs
-                                            with the LLR scale read when it scores, and an
-                                            amplitude whose LLR saturates at 31 is clipped.
-                                            It resolves the quadrant per 64 symbols, so a
-                                            cycle slip costs its block only. Its SNR agreed
-                                            within 0.1 dB with the scoring on ``cpr_*`` on
-                                            ``conv``.
 Singular start of ``sing`` and ``sing-cd``  Both outputs reach one polarization because CMA
                                             starts from the centre spikes on a 60-degree
                                             rotation. The reference model does so with the
@@ -287,11 +264,13 @@ Restart of the lock states                  The zr_mon chapter does not give the
                                             model clears it when the beat reaches the block
                                             stage, and the RTL matched in lockstep in
                                             ``top-lock-los-long`` and ``top-apb-mon``.
-High words of the 64-bit counters           No simulation reaches 2^32 counts, so the latched
-                                            high words are checked only at 0.
+High words of the 64-bit counters           No simulation reaches 2^32 counts. ``csr-regs``
+                                            forces ``CNT_LOS`` across the 32-bit carry and
+                                            checks the latch, and the top-level tests check
+                                            the high words only at 0.
 Loss of signal after a reinit               No test lets a loss of signal follow a reinit
-                                            within the loop latency. ``top-apb-mon`` runs
-                                            them several hundred cycles apart.
+                                            within the loop latency. ``top-apb-mon`` runs them
+                                            several hundred cycles apart.
 =========================================== ==================================================
 
 Implementation
@@ -300,44 +279,48 @@ Implementation
 =========================================== ==================================================
 Issue                                       Detail
 =========================================== ==================================================
-Model size of zr_mimo                       The single compressor tree of each output component
-                                            is written node by node. Its Verilator model at 8
-                                            lanes is about 30 MB of C++, against 8.7 MB for the
-                                            earlier grouped sums, which lengthens the build of
-                                            the top-level testbench.
+Model size of zr_mimo                       The single compressor tree of each output
+                                            component is written node by node. Its Verilator
+                                            model at 8 lanes is about 30 MB of C++, against
+                                            8.7 MB for the earlier grouped sums, which
+                                            lengthens the build of the top-level testbench.
+                                            ``make lint`` at 52 lanes takes about 6.5 minutes
+                                            and 2.4 GB.
 Combinational path in zr_win at 4 lanes     One window element passes from ``tr_*`` to
                                             ``win_*`` without a register at 4 lanes, because a
-                                            latency of 2 is otherwise impossible there. 4 lanes
-                                            is therefore a test configuration, and ``make pnr``
-                                            must use 8 lanes or more (doc/units/zr_win.rst).
+                                            latency of 2 is otherwise impossible there. 4
+                                            lanes is therefore a test configuration, and
+                                            ``make pnr`` must use 8 lanes or more
+                                            (doc/units/zr_win.rst).
 Window delay in zr_upd                      The 8-cycle delay of the update-lane windows is
-                                            about 47,000 flops at 52 lanes. A RAM macro behind a
-                                            wrapper would be smaller.
-Front-end timing not rerun                  The lane gain, skew and Gram-Schmidt stages of zr_fe
-                                            were not synthesized. The doc/timing.rst figure of
-                                            zr_fe is from the release before them. The
-                                            Gram-Schmidt cross term forms a 17 by 16 product,
-                                            rounds and saturates in one cycle.
+                                            about 47,000 flops at 52 lanes. A RAM macro behind
+                                            a wrapper would be smaller.
+Front-end timing not rerun                  The lane gain, skew and Gram-Schmidt stages of
+                                            zr_fe were not synthesized. The doc/timing.rst
+                                            figure of zr_fe is from the release before them.
+                                            The Gram-Schmidt cross term forms a 17 by 16
+                                            product, rounds and saturates in one cycle.
 Timing not closed                           At 4 lanes before placement the zr_upd tile misses
                                             2,080 ps by 235.3 ps on paths from its ports
-                                            (``make sta-upd``). Registering and replicating the
-                                            error and sample nets in its input stage was not
-                                            tried. The zr_mimo tile meets 2,080 ps, but its
-                                            first stage leaves 306.9 ps, 5.1 ps short of a 15 %
-                                            margin (``make sta-mimo``). The zr_cpr metric,
-                                            window and 52-lane unwrap tiles meet timing, the
-                                            unwrap tile by only 4.2 ps
-                                            (``make sta-cpr-unwrap``). The whole zr_cpr did not
-                                            finish synthesis at 4 lanes. zr_foe was not timed
-                                            again after its pairs and smoothing changed. No
-                                            layout was run. See doc/timing.rst.
-zr_mon outside the synthesis list           ``mon`` is not in the unit list of ``make syn-all``.
-                                            Run by hand as ``make sta-mon SYN_UNITS=mon`` at 4
-                                            lanes, zr_mon synthesized to about 85,000 cells and
-                                            met 2,080 ps at the slow corner before placement,
-                                            with a worst slack of 240.7 ps from ``mimo_yq`` into
-                                            the singularity products and 412.0 ps between
-                                            registers.
+                                            (``make sta-upd``). Registering and replicating
+                                            the error and sample nets in its input stage was
+                                            not tried. The zr_mimo tile meets 2,080 ps, but
+                                            its first stage leaves 306.9 ps, 5.1 ps short of a
+                                            15 % margin (``make sta-mimo``). The zr_cpr
+                                            metric, window and 52-lane unwrap tiles meet
+                                            timing, the unwrap tile by only 4.2 ps (``make
+                                            sta-cpr-unwrap``). The whole zr_cpr did not finish
+                                            synthesis at 4 lanes. zr_foe was not timed again
+                                            after its pairs and smoothing changed, and ``make
+                                            syn-all`` was not run again as a whole. No layout
+                                            was run. See doc/timing.rst.
+zr_mon outside the synthesis list           ``mon`` is not in the unit list of ``make
+                                            syn-all``. Run by hand as ``make sta-mon
+                                            SYN_UNITS=mon`` at 4 lanes, zr_mon synthesized to
+                                            about 85,000 cells and met 2,080 ps at the slow
+                                            corner before placement, with a worst slack of
+                                            240.7 ps from ``mimo_yq`` into the singularity
+                                            products and 412.0 ps between registers.
 Size of zr_csr.v                            zr_csr.v passes 600 lines with the monitor ports,
                                             most of them port declarations. The monitor
                                             registers themselves are in zr_csr_mon.v.

@@ -169,6 +169,26 @@ At 14 dB and below, the output SNR is limited by carrier recovery and the
 equalizer gain, not by the tap formats (see Known limits below), so the
 differences there say little about the tables.
 
+``make measure-target1`` measures target 1 for any table, by default the test
+table, and prints the loss against the 0.4 dB target. The product table and
+the search that writes it are described in doc/units/tap_search.rst.
+
+Signal amplitude
+----------------
+
+zr_dmap slices at the nominal 16QAM levels and zr_cpr scores its test phases
+against them, so both need the signal part of the equalizer output at its
+nominal size at every SNR. The amplitude loop of zr_err (see the zr_err
+chapter) holds it there. The figure is the real gain of the signal part
+against the nominal levels (plus or minus 0.25 and 0.75), fitted per block of
+1,024 symbols and averaged over the second half of the run. For the equalizer
+output the carrier phase is removed as for the equalizer SNR. For the FEC
+port each axis is rebuilt as for the output SNR, with the quadrant chosen
+per 64 symbols.
+
+52 lanes, reset settings, 40,000 beats (``make measure-amp``):
+
+========= ========== ========== ===========
 Channel   Equalizer  FEC port   FEC port
           output                spread
 ========= ========== ========== ===========
@@ -193,27 +213,7 @@ ring, whose error pulls them further in, and the RDE has a second, stable
 state at about a third of the amplitude. The loop estimates the signal power
 from the second and fourth moments of ``|z|^2``, which the Gaussian noise
 does not bias, and offsets the radii until it is nominal.
-=======
-``make measure-target1`` measures target 1 for any table, by default the test
-table, and prints the loss against the 0.4 dB target. The product table and
-the search that writes it are described in doc/units/tap_search.rst.
 
-Signal amplitude
-----------------
-
-zr_dmap slices at the nominal 16QAM levels and zr_cpr scores its test phases
-against them, so both need the signal part of the equalizer output at its
-nominal size at every SNR. The amplitude loop of zr_err (see the zr_err
-chapter) holds it there. The figure is the real gain of the signal part
-against the nominal levels (plus or minus 0.25 and 0.75), fitted per block of
-1,024 symbols and averaged over the second half of the run. For the equalizer
-output the carrier phase is removed as for the equalizer SNR. For the FEC
-port each axis is rebuilt as for the output SNR, with the quadrant chosen
-per 64 symbols.
-
-52 lanes, reset settings, 40,000 beats (``make measure-amp``):
-
-========= ========== ========== ====
 Decided-symbol BER on AWGN
 --------------------------
 
@@ -221,21 +221,31 @@ Target 4 asks for a decided-symbol BER within 0.3 dB of the closed-form Gray
 16QAM curve on an AWGN-only channel. The reference tap table and the reset
 settings are used. Every point counted well over 100 errors.
 
-52 lanes, 1,038,336 symbols per polarization (``make measure-ber
-MEASURE_LANES=52``, run as ``measure_ber.py --lanes 52`` over the channels
-awgn-10 to awgn-14 and awgn-16 to awgn-18 so that at most three worker
-processes ran):
+52 lanes, 1,038,336 symbols per polarization, measured on the complete
+block with the carrier recovery of this release (``make measure-ber
+MEASURE_LANES=52 MEASURE_SET="DMAP_CTRL=0x20"``). ``DMAP_CTRL`` = 0x20 fixes
+the LLR scale at 32, so that the output SNR can be rebuilt from the LLRs. It
+changes no hard decision.
 
 ========= ========= ========= ========= ========= ========= ======== ========
 Channel   BER       Curve     Gap       BER 64    Output    Quadrant Target
                                                   SNR       changes  0.3 dB
 ========= ========= ========= ========= ========= ========= ======== ========
-awgn-10   1.98e-1   5.90e-2   6.43 dB   1.11e-1   6.17 dB   1055     missed
-awgn-12   6.28e-2   2.81e-2   2.21 dB   4.56e-2   10.59 dB  259      missed
-awgn-14   4.36e-2   9.38e-3   3.09 dB   2.36e-2   12.17 dB  230      missed
-awgn-16   3.30e-3   1.79e-3   0.64 dB   3.30e-3   15.44 dB  1        missed
-awgn-18   3.87e-4   1.43e-4   0.69 dB   3.42e-4   17.47 dB  1        missed
+awgn-10   2.53e-1   5.90e-2   8.61 dB   1.27e-1   5.60 dB   1429     missed
+awgn-12   1.01e-1   2.81e-2   4.12 dB   5.26e-2   9.70 dB   698      missed
+awgn-14   1.53e-2   9.38e-3   0.79 dB   1.39e-2   13.40 dB  25       missed
+awgn-16   2.86e-3   1.79e-3   0.49 dB   2.87e-3   15.56 dB  0        missed
+awgn-18   3.01e-4   1.43e-4   0.50 dB   3.01e-4   17.53 dB  0        missed
 ========= ========= ========= ========= ========= ========= ======== ========
+
+The counted slips (``CNT_SLIP``) were 22,959, 4,239, 1,063, 1,244 and 286
+from 10 to 18 dB. They include the acquisition (doc/known_issues.rst).
+
+Before the phase search over 68 symbols and the new frequency estimator,
+with the equalizer changes alone, the gaps were 6.43, 2.21, 3.09, 0.64 and
+0.69 dB from 10 to 18 dB. The release before the amplitude loop gave 14.12,
+13.52, 15.58, 1.36 and 0.95 dB. The target was worked on in these two rounds
+and is missed. The best gaps are 0.49 dB at 16 dB and 0.50 dB at 18 dB.
 
 Target 4 is missed at every point. At 16 and 18 dB the gap is the SNR that
 the receiver loses. On ``awgn-18`` at the reset settings the equalizer SNR

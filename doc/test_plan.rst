@@ -110,7 +110,7 @@ top-lock-los        Loss of the input for 300 beats, its return and a host
                     reacquisition, output SNR back above 14 dB
 top-lock-mrot       ``m`` from 8 to 1, 4, 2 and back to 8 on ``rot-fast``,
                     without freeze
-top-lock-slip       ``SLIP_THR`` = 33 committed on the symbol of a cycle slip
+top-lock-slip       ``SLIP_THR`` = 255 committed on the symbol of a cycle slip
                     that a first lockstep run found: the marker on that
                     symbol, the slips before the threshold's load beat
                     counted and none after, lockstep through the commit
@@ -155,12 +155,12 @@ polarization and delay, choose the quadrant per 64 symbols and report the
 SNR of each output. The transmitted symbols come from
 ``dv/py/tx_symbols.py``, which the make target runs on the channel set.
 
-====================== ===============================================
+====================== ======================================================
 Test                   What it covers
 ====================== ======================================================
 top-lock-sing          Both outputs on one polarization from the
                        centre-spike start (``sing``), the singularity
-                       request, the Y filters written 70 cycles later, then
+                       request, the Y filters written 64 cycles later, then
                        each output on its own transmitted polarization above
                        14 dB
 top-lock-sing-cd       The same with 20 km of dispersion (``sing-cd``). Over
@@ -194,7 +194,7 @@ top-apb-mon            Reset value and access type of every new register,
                        source, a host REACQ merged into a loss, and a
                        committed block length and LLR gain
 ====================== ======================================================
-=======
+
 Random initial state
 --------------------
 

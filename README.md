@@ -11,10 +11,10 @@ everyday tests).
  ADC XI/XQ/YI/YQ
        |
     zr_fe --> zr_tr --> zr_win --> zr_mimo --> zr_foe --> zr_cpr --> zr_dmap --> FEC port
-    DC, Q2.9   |  ^                 |   ^
-               v  |                 v   | taps
-   synthesizer phase word        zr_err -> zr_upd
-               
+    DC, gain,  |  ^                 |   ^                     |          ^ LLR scale
+    skew, GS   v  |                 v   | taps                v          |
+   synthesizer phase word        zr_err -> zr_upd <-- Y reinit -- zr_mon: SNR, lock,
+                                                                  loss of signal
    zr_csr: APB4 host port, shadow bank, commit sequencer, counters, irq
 ```
 
@@ -27,16 +27,17 @@ everyday tests).
 | zr_win | Overlapped window of 2L + 19 samples per component |
 | zr_mimo | 2x2 T/2-spaced 21-tap complex FIR per lane, multipliers only as wide as each tap's stored width, one pipelined carry-save tree per output component, two tap distribution stages with the per-lane preload hold |
 | zr_err | CMA and three-radius RDE error on up to eight update lanes, QPSK and 16QAM radius sets, mode ladder, blind amplitude loop per output, step-ladder rungs |
-| zr_upd | Tap register with per-tap widths, gradient sum over m of 1, 2, 4 or 8 slots, step 2^-k from a step ladder, symmetric rounding, saturation count, leakage, freeze, preload, snapshot, 5-bit tap epoch |
-| zr_foe | Fourth-power frequency estimator (plus or minus 2 GHz), CORDIC, NCO and derotation |
-| zr_cpr | Blind phase search with 32 test phases, unwrap and cycle-slip count |
+| zr_upd | Tap register with per-tap widths, gradient sum over m of 1, 2, 4 or 8 slots, step 2^-k from a step ladder, symmetric rounding, saturation count, leakage, freeze, preload, snapshot, 5-bit tap epoch, Y reinit from the X filters through a serial reciprocal |
+| zr_foe | Fourth-power frequency estimator over every neighbouring lane pair (plus or minus 2 GHz), wrapped smoothing with a gear shift after restart, CORDIC, NCO and derotation |
+| zr_cpr | Blind phase search with 32 test phases over a window of 68 symbols that spans beats, unwrap, cycle slips counted against a slow reference |
 | zr_dmap | Gray-mapped hard decisions and max-log LLRs for 16QAM and QPSK, FEC port |
 | zr_mon | Per-polarization error power and SNR against the decisions with a serial reciprocal, LLR scale for zr_dmap from the SNR (LLR_SCALE as override), equalizer, carrier and timing lock with hysteresis, loss of signal with two thresholds that holds the loops in reacquisition, polarization-singularity request with hold-off, 64-bit event counters |
 | zr_csr | APB4 slave with PSLVERR, shadow bank, commit at any symbol index, cancel, interrupt, counters, 84-word tap window |
 
-Not in this release: the hybrid tap-width table
-from the genetic search. The reference tap table (Q0.15 everywhere) and a
-non-uniform test table are included.
+Not in this release: the hybrid tap-width table from the genetic search
+(the search itself is included), and the dual path that keeps the symbols
+next to a sample-domain commit free of mixed settings. The reference tap
+table (Q0.15 everywhere) and a non-uniform test table are included.
 
 ## Documents
 
@@ -78,20 +79,24 @@ runs outside `make test` too, and only its smoke test runs inside.
 
 | Figure | Value | Make target |
 |---|---|---|
-| Feedback latency, sample at the zr_mimo input to the first FIR use of its update, 8 lanes (target at most 16 cycles) | 13 cycles | `make test-top-latency` |
-| Lockstep of the RTL against the C model, 8 lanes, all top-level scenarios | bit-exact in every compared cycle | `make test-top-lock-*` |
-| Lockstep at 52 lanes, cold start on the convergence channel, 3,000 cycles (outside `make test`, the build takes about 7 minutes) | bit-exact, output SNR 14.9 dB (X), 15.0 dB (Y) after 154,000 symbols | `make lockstep-52` |
-| Output SNR after a cold start, 8 lanes, convergence channel (18 dB) | 17.25 dB (X), 17.24 dB (Y) | `make test-top-lock-cold` |
+| Feedback latency, sample at the zr_mimo input to the first beat filtered with its update, 8 lanes (target at most 16 cycles) | 13 cycles | `make test-top-latency` |
+| Lockstep of the RTL against the C model, 8 lanes, every top-level scenario | bit-exact in every compared cycle | `make test-top-*` |
+| Lockstep at 52 lanes, cold start on the convergence channel (outside `make test`) | bit-exact for 4,287 cycles, 16.8 dB at the zr_dmap input | `make lockstep-52` |
+| Convergence from cold start and after a QPSK-to-16QAM commit, 52-lane model (target 262,144 symbols) | 226,304 and 174,080 symbols, met | `make measure-conv` (doc/results.rst) |
+| Decided-symbol BER on AWGN, gap to the Gray 16QAM curve, 52-lane model (target 0.3 dB) | 0.49 dB at 16 dB and 0.50 dB at 18 dB, missed at every point | `make measure-ber` (doc/results.rst) |
+| Equalizer output amplitude against nominal, 10 to 18 dB, 52-lane model | within 0.12 % | `make measure-amp` |
+| Carrier recovery on six channels (AWGN, convergence, plus and minus 2 GHz, fast rotation), 52-lane model | 15.3 dB on `awgn-16`, 17.1 to 17.4 dB on the others, no slip | `make measure-cpr` |
+| Output SNR after a cold start, 8 lanes, convergence channel (18 dB, floor 16.5 dB) | 16.24 dB (X), 16.24 dB (Y), under the floor (doc/known_issues.rst) | `make test-top-lock-cold` |
 | Output SNR with 1.5 dB and 10 degrees of IQ imbalance, 8 lanes, Gram-Schmidt stage on (off) | 15.9 dB (6.4 dB) | `make test-top-fe-iq` |
 | Output SNR with 0.4 sample of IQ skew, 8 lanes, skew filter on (off) | 16.7 dB (1.5 dB) and 15.6 dB (1.1 dB) | `make test-top-fe-skew-p`, `make test-top-fe-skew-m` |
-| Mutants of the unit RTL caught by the unit tests | 28 of 30 killed, one equivalent, one waived (doc/mutants.rst) | `make mutants-all` |
-| Output SNR with a frequency offset of +2 GHz and -2 GHz, 8 lanes, 6,000 cycles | 14.4 and 14.0 dB, 14.3 and 15.4 dB (X and Y) | `make test-top-lock-foe-p2g`, `make test-top-lock-foe-m2g` |
-| Output SNR and carrier slips after settling on six channels, 52-lane model | 15.3 dB on `awgn-16`, 17.1 to 17.4 dB on the others, no slip | `make measure-cpr` (doc/results.rst) |
+| Loss of signal of 6,144 beats, tap register at the start set throughout, 8 lanes | held in every cycle, but the output came back 1.1 dB short within the run | `make test-top-lock-los-long` |
+| Polarization singularity from the centre-spike start, Y reinit, 8 lanes | detected, both outputs on distinct polarizations above 14 dB | `make test-top-lock-sing` |
+| Mutants of the unit RTL caught by the unit tests, at the draw | 28 of 30 killed, one equivalent, one waived, 22 rows still apply and run in `make test` (doc/mutants.rst) | `make mutants-all` |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
-| Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_fe, zr_tr, zr_win, zr_err, zr_foe, zr_dmap and the zr_mimo tile (306.9 ps); missed by the zr_upd tile (-235.3 ps); zr_cpr not run | `make sta-<unit>` (doc/timing.rst) |
+| Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_fe (before its corrections), zr_tr, zr_win, zr_err, zr_mon, the zr_mimo tile (306.9 ps), the Y reinit engine and the zr_cpr tiles; missed by the zr_upd tile (-235.3 ps) | `make sta-<unit>` (doc/timing.rst) |
 
-The accuracy targets are measured on the C model in doc/results.rst. In this
-release the BER target is missed at every AWGN point, the convergence target
-is met with the reset settings, and the SNR target of
-the hybrid tap table is not measured, because that table does not exist yet.
-doc/known_issues.rst lists these and every other open point.
+The accuracy targets are measured on the C model and beside it on the
+double-precision model (doc/results.rst). In this release the convergence
+target is met, the BER target is missed at every AWGN point, and the SNR
+target of the hybrid tap table is not measured, because the full search has
+not run. doc/known_issues.rst lists these and every other open point.
