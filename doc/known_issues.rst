@@ -36,6 +36,17 @@ BER target missed on AWGN                   The decided-symbol BER misses target
                                             phase search over 68 symbols with the new
                                             frequency estimator) narrowed the gap at 18 dB
                                             from 0.95 dB, and the target is listed as missed.
+Convergence target missed from cold start   On ``conv`` at 52 lanes the equalizer SNR reaches
+                                            its band at symbol 227,328, but the output SNR
+                                            only at 401,408, against 262,144 (``make
+                                            measure-conv``). zr_cpr changes the quadrant 794
+                                            times while the equalizer and zr_foe acquire.
+                                            After the QPSK-to-16QAM commit the target is met
+                                            at 190,464 symbols. Before the new carrier
+                                            recovery the cold start met it at 226,304 symbols,
+                                            so the slip behaviour of the new phase search
+                                            during acquisition is the cause. The target was
+                                            worked on in two rounds and is listed as missed.
 BER target missed in double precision       At 52 lanes the double-precision model misses
                                             target 4 by 0.05 dB at 18 dB and 0.06 dB at 16 dB
                                             (gaps of 0.35 and 0.36 dB, ``measure-float``). Its

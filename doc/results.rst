@@ -487,22 +487,31 @@ The reset settings run the step ladder from ``2^-5`` to ``2^-7``: 2,048 beats
 (106,496 symbols per polarization at 52 lanes) at each of ``2^-5`` and
 ``2^-6``, then ``2^-7``. The first rung coincides with the CMA phase.
 
-52 lanes, reset settings (``make measure-conv MEASURE_CONV_SETS=reset``):
+52 lanes, reset settings, on the complete block with the carrier recovery of
+this release (``make measure-conv MEASURE_CONV_SETS=reset
+MEASURE_SET="DMAP_CTRL=0x20"``, which fixes the LLR scale so that the output
+SNR can be rebuilt from the LLRs):
 
 =========== ========= ========== ========= =========== ========
 Channel     SNR       Steady     Reached   Last        Target
                       state                outside
 =========== ========= ========== ========= =========== ========
-conv        output    17.16 dB   226,304   1,826,816   met
-conv        equalizer 17.62 dB   228,352   347,136     met
-conv-qpsk   output    17.27 dB   174,080   215,040     met
-conv-qpsk   equalizer 17.65 dB   136,192   136,192     met
+conv        output    17.29 dB   401,408   647,168     missed
+conv        equalizer 17.62 dB   227,328   347,136     met
+conv-qpsk   output    17.35 dB   190,464   236,544     met
+conv-qpsk   equalizer 17.65 dB   135,168   135,168     met
 =========== ========= ========== ========= =========== ========
 
-The late "last outside" figure of the output SNR on ``conv`` comes from
-single windows that hold a cycle slip of zr_cpr, which sets the quadrant
-back for a short stretch. The runs saw 87 (``conv``) and 8 (``conv-qpsk``)
-quadrant changes.
+From cold start the equalizer converges in time, but the output SNR does
+not. zr_cpr changed the quadrant 794 times on ``conv`` (``CNT_SLIP`` 779),
+almost all of them while the equalizer and zr_foe were still acquiring, and
+the output crosses 16.3 dB only near symbol 280,000 and 16.8 dB near symbol
+400,000. After the format commit, where zr_foe and zr_cpr are already
+locked, the target is met. With the equalizer changes alone, before the
+phase search over 68 symbols and the new frequency estimator, the cold start
+met the target at 226,304 symbols with 87 quadrant changes. The target was
+worked on in two rounds (the step ladder in this release, the step size in
+the release before) and the cold start is listed as missed.
 
 Ladders that were tried on ``conv`` from cold start are listed below. The
 ``2^-5``, 1,024 beats row is from ``measure_conv.py --lanes 52 --set

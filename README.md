@@ -82,7 +82,7 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Feedback latency, sample at the zr_mimo input to the first beat filtered with its update, 8 lanes (target at most 16 cycles) | 13 cycles | `make test-top-latency` |
 | Lockstep of the RTL against the C model, 8 lanes, every top-level scenario | bit-exact in every compared cycle | `make test-top-*` |
 | Lockstep at 52 lanes, cold start on the convergence channel (outside `make test`) | bit-exact for 4,287 cycles, 16.8 dB at the zr_dmap input | `make lockstep-52` |
-| Convergence from cold start and after a QPSK-to-16QAM commit, 52-lane model (target 262,144 symbols) | 226,304 and 174,080 symbols, met | `make measure-conv` (doc/results.rst) |
+| Convergence of the output SNR from cold start and after a QPSK-to-16QAM commit, 52-lane model (target 262,144 symbols) | 401,408 symbols from cold start, missed (equalizer SNR 227,328); 190,464 after the commit, met | `make measure-conv` (doc/results.rst) |
 | Decided-symbol BER on AWGN, gap to the Gray 16QAM curve, 52-lane model (target 0.3 dB) | 0.49 dB at 16 dB and 0.50 dB at 18 dB, missed at every point | `make measure-ber` (doc/results.rst) |
 | Equalizer output amplitude against nominal, 10 to 18 dB, 52-lane model | within 0.12 % | `make measure-amp` |
 | Carrier recovery on six channels (AWGN, convergence, plus and minus 2 GHz, fast rotation), 52-lane model | 15.3 dB on `awgn-16`, 17.1 to 17.4 dB on the others, no slip | `make measure-cpr` |
@@ -97,6 +97,7 @@ runs outside `make test` too, and only its smoke test runs inside.
 
 The accuracy targets are measured on the C model and beside it on the
 double-precision model (doc/results.rst). In this release the convergence
-target is met, the BER target is missed at every AWGN point, and the SNR
-target of the hybrid tap table is not measured, because the full search has
-not run. doc/known_issues.rst lists these and every other open point.
+target is met after the format commit and missed from cold start, where the
+carrier recovery slips while it acquires, the BER target is missed at every
+AWGN point, and the SNR target of the hybrid tap table is not measured,
+because the full search has not run. doc/known_issues.rst lists these and every other open point.
