@@ -284,19 +284,17 @@ Timing
 The table gives the cycle in which each output changes, counted from the
 cycle ``c`` in which the last beat of a block is on the stream's ports.
 
-============================================ ==========
-Output                                       Cycle
-============================================ ==========
-``mon_los`` (beat on ``fe_*`` in cycle ``c``) ``c + 1``
-``mon_tr_act``, ``mon_tim_lock``             ``c + 3``
-``mon_err_pow_*``, ``mon_sig_pow_*``,        ``c + 10``
-``mon_blk_slips``
-``mon_eq_lock``, ``mon_car_lock``            ``c + 11``
-``mon_sing_req`` high, hold-off loaded       ``c + 13``
-``mon_snr_*``, ``mon_snr_seq``,              ``c + 24``
-``mon_snr_stb`` high
-``mon_llr_scale``                            ``c + 25``
-============================================ ==========
+======================================================= ==========
+Output                                                  Cycle
+======================================================= ==========
+``mon_los`` (beat on ``fe_*`` in cycle ``c``)           ``c + 1``
+``mon_tr_act``, ``mon_tim_lock``                        ``c + 3``
+``mon_err_pow_*``, ``mon_sig_pow_*``, ``mon_blk_slips`` ``c + 10``
+``mon_eq_lock``, ``mon_car_lock``                       ``c + 11``
+``mon_sing_req`` high, hold-off loaded                  ``c + 13``
+``mon_snr_*``, ``mon_snr_seq``, ``mon_snr_stb`` high    ``c + 24``
+``mon_llr_scale``                                       ``c + 25``
+======================================================= ==========
 
 For the singularity, a restart beat that is on ``mimo_*`` in cycle ``m``
 reaches the block stage in cycle ``m + 8``, which is also when the last beat
