@@ -1,7 +1,7 @@
 # Mutant runs: deliberate test bugs applied to a copy of the tree
 
 MUTANT_TABLE := dv/mutants/mutants.txt
-MUTANT_IDS := $(shell sed -n 's/^\([0-9][0-9]\)\t.*/\1/p' $(MUTANT_TABLE))
+MUTANT_IDS := $(shell sed -n 's/^\([0-9][0-9]*\)\t.*/\1/p' $(MUTANT_TABLE))
 
 # Rows in the regression, those of units whose own tests pass and whose
 # drawn text still occurs exactly once in its file
@@ -9,7 +9,7 @@ MUTANT_CI := 02 03 04 05 06 08 11 12 13 15 19 20 21 22 23 24 25 26 27 28 29 30
 
 TESTS += $(addprefix mutant-,$(MUTANT_CI))
 
-.PHONY: mutants-all $(addprefix test-mutant-,$(MUTANT_IDS))
+.PHONY: mutants-all mutants-draw $(addprefix test-mutant-,$(MUTANT_IDS))
 
 # One row: passes when its test fails in simulation
 $(addprefix test-mutant-,$(MUTANT_IDS)): test-mutant-%:
@@ -23,3 +23,12 @@ mutants-all:
 	  else \
 	    echo "mutants: $$id not killed: $$(grep -m1 'TEST FAIL' $(BUILD)/mutant-$$id.out)"; fi; \
 	done; echo "mutants: $$killed of $(words $(MUTANT_IDS)) killed"
+
+# A new labelled draw, appended to the table:
+# make mutants-draw MUTANT_DRAW=3 MUTANT_UNITS="cpr foe" MUTANT_PER_CLASS=5
+MUTANT_PER_CLASS ?= 10
+mutants-draw:
+	@test -n "$(MUTANT_DRAW)" -a -n "$(MUTANT_UNITS)" \
+	  || { echo "mutants-draw: give MUTANT_DRAW and MUTANT_UNITS"; exit 1; }
+	@python3 dv/mutants/draw.py --draw "$(MUTANT_DRAW)" --units "$(MUTANT_UNITS)" \
+	  --per-class $(MUTANT_PER_CLASS)

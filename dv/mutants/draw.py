@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Draw the mutant table from the RTL units."""
+"""Append a labelled draw of mutant rows from the RTL of some units."""
 
+import argparse
 import re
 import subprocess
 import sys
@@ -8,23 +9,26 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.txt"
-SEED = "zaratite-mutants"
-PER_CLASS = 15
+FIRST_SEED = "zaratite-mutants"
 
-# Units with RTL, and the cheapest unit test that exercises each file
-UNIT_TEST = {
-    "cpr": "cpr-l4",
-    "csr": "csr-regs",
-    "dmap": "dmap-l4",
-    "err": "err-l4",
-    "fe": "fe-l4",
-    "foe": "foe-l4",
-    "mimo": "mimo-l4-test",
-    "tr": "tr-l4",
-    "upd": "upd-l4-test",
-    "win": "win-l4",
+# Units, the files of each, and the cheapest unit test of the unit. A file
+# belongs to the first unit that lists it, so reinit comes before upd.
+UNITS = {
+    "cpr": (["rtl/cpr/*.v"], "cpr-l4"),
+    "csr": (["rtl/csr/*.v"], "csr-regs"),
+    "dmap": (["rtl/dmap/*.v"], "dmap-l4"),
+    "err": (["rtl/err/*.v"], "err-l4"),
+    "fe": (["rtl/fe/*.v"], "fe-l4"),
+    "foe": (["rtl/foe/*.v"], "foe-l4"),
+    "mimo": (["rtl/mimo/*.v"], "mimo-l4-test"),
+    "mon": (["rtl/mon/*.v", "rtl/common/zr_recip.v"], "mon-l4"),
+    "reinit": (["rtl/upd/zr_upd_reinit*.v"], "upd-reinit-l4-test"),
+    "tr": (["rtl/tr/*.v"], "tr-l4"),
+    "upd": (["rtl/upd/*.v"], "upd-l4-test"),
+    "win": (["rtl/win/*.v"], "win-l4"),
 }
 FILE_TEST = {
+    "rtl/common/zr_recip.v": "mon-recip",
     "rtl/csr/zr_csr_seq.v": "csr-commit-l4",
     "rtl/foe/zr_cordic.v": "foe-cordic",
 }
@@ -108,23 +112,39 @@ OPERATORS = [
 ]
 
 
-def seeded_bytes():
+def seed_of(label):
+    """Return the seed string of a draw."""
+    return FIRST_SEED if label == "1" else f"{FIRST_SEED}-draw-{label}"
+
+
+def seeded_bytes(seed):
     """Return a fixed byte stream for shuf --random-source."""
     path = ROOT / "build" / "mutants" / "random.bin"
     path.parent.mkdir(parents=True, exist_ok=True)
     stream = subprocess.run(
-        ["openssl", "enc", "-aes-256-ctr", "-pass", "pass:" + SEED, "-nosalt", "-pbkdf2"],
+        ["openssl", "enc", "-aes-256-ctr", "-pass", "pass:" + seed, "-nosalt", "-pbkdf2"],
         input=bytes(1 << 20), capture_output=True, check=True).stdout
     path.write_bytes(stream)
     return path
 
 
-def candidates():
+def unit_files():
+    """Map every unit to its sorted files, each file in one unit only."""
+    owner = {}
+    for unit in ("reinit",) + tuple(sorted(set(UNITS) - {"reinit"})):
+        for pattern in UNITS[unit][0]:
+            for path in ROOT.glob(pattern):
+                owner.setdefault(path.relative_to(ROOT).as_posix(), unit)
+    return {unit: sorted(f for f, u in owner.items() if u == unit) for unit in UNITS}
+
+
+def candidates(units):
     """List every usable line as (class, unit, file, line number, operator, old, new)."""
     found = []
-    for unit in sorted(UNIT_TEST):
-        for path in sorted((ROOT / "rtl" / unit).glob("*.v")):
-            rel = path.relative_to(ROOT).as_posix()
+    files = unit_files()
+    for unit in sorted(units):
+        for rel in files[unit]:
+            path = ROOT / rel
             if rel in SKIP_FILES:
                 continue
             text = path.read_text()
@@ -158,36 +178,73 @@ def candidates():
     return found
 
 
-def shuffle(lines, source):
-    """Shuffle with shuf and the fixed random source, keeping the first PER_CLASS."""
-    result = subprocess.run(["shuf", "-n", str(PER_CLASS), "--random-source", str(source)],
+def shuffle(lines, source, count):
+    """Shuffle with shuf and the fixed random source, keeping the first count."""
+    result = subprocess.run(["shuf", "-n", str(count), "--random-source", str(source)],
                             input="\n".join(lines) + "\n", capture_output=True, text=True,
                             check=True)
     return result.stdout.splitlines()
 
 
+def drawn_labels():
+    """Return the draw labels found in the table."""
+    labels = set()
+    for line in TABLE.read_text().splitlines():
+        m = re.match(r"# Draw (\S+):", line)
+        if m:
+            labels.add(m.group(1))
+    return labels
+
+
+def last_id():
+    """Return the highest row id in the table."""
+    ids = [int(line.split("\t", 1)[0]) for line in TABLE.read_text().splitlines()
+           if re.match(r"\d+\t", line)]
+    return max(ids, default=0)
+
+
 def main():
-    source = seeded_bytes()
-    pool = candidates()
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--draw", required=True, help="label of the new draw")
+    parser.add_argument("--units", required=True, help="units to draw from, separated by spaces")
+    parser.add_argument("--per-class", type=int, default=10,
+                        help="control lines and datapath lines drawn each")
+    args = parser.parse_args()
+
+    # Refuse a label that was drawn before
+    label = args.draw
+    units = args.units.split()
+    unknown = [u for u in units if u not in UNITS]
+    if unknown:
+        print(f"draw: unknown units {' '.join(unknown)}")
+        return 1
+    if label in drawn_labels() or label == "1":
+        print(f"draw: draw {label} is already in {TABLE.relative_to(ROOT)}, give a new label")
+        return 1
+
+    # Build the pool and shuffle each class
+    seed = seed_of(label)
+    source = seeded_bytes(seed)
+    pool = candidates(units)
+    print(f"draw: draw {label}, seed {seed}, units {' '.join(sorted(units))}")
     print(f"draw: {len(pool)} candidate lines")
     rows = []
     for kind in ("control", "datapath"):
         keys = [f"{c[2]}:{c[3]}" for c in pool if c[0] == kind]
-        print(f"draw: {len(keys)} {kind} lines, drawing {PER_CLASS}")
-        for key in shuffle(keys, source):
+        print(f"draw: {len(keys)} {kind} lines, drawing {args.per_class}")
+        for key in shuffle(keys, source, args.per_class):
             rows.append(next(c for c in pool if f"{c[2]}:{c[3]}" == key))
-    with TABLE.open("w") as table:
-        table.write(
-            "# Mutant table. These are deliberate test bugs. Each row is applied to a\n"
-            "# copy of the tree by make test-mutant-NN, never as a switch in the\n"
-            "# product, and passes when its test fails.\n"
-            "# Drawn by dv/mutants/draw.py. Columns, separated by tabs:\n"
-            "# id, class, unit, file, operator, test, old text, new text\n")
-        for index, (kind, unit, rel, _, name, old, new) in enumerate(rows, 1):
-            test = FILE_TEST.get(rel, UNIT_TEST[unit])
+
+    # Append the rows below a label line, after the last id
+    first = last_id() + 1
+    with TABLE.open("a") as table:
+        table.write(f"# Draw {label}: seed {seed}, units {' '.join(sorted(units))}, "
+                    f"{args.per_class} control and {args.per_class} datapath lines\n")
+        for index, (kind, unit, rel, _, name, old, new) in enumerate(rows, first):
+            test = FILE_TEST.get(rel, UNITS[unit][1])
             table.write("\t".join([f"{index:02d}", kind, unit, rel, name, test, old, new]) + "\n")
             print(f"draw: {index:02d} {kind:8} {rel} ({name})")
-    print(f"draw: wrote {TABLE.relative_to(ROOT)}")
+    print(f"draw: appended {len(rows)} rows to {TABLE.relative_to(ROOT)}")
     return 0
 
 
