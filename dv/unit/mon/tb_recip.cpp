@@ -31,12 +31,45 @@ int main(int argc, char **argv) {
     dut.eval();
   };
 
+  // Reset clears quo, busy and done, which then stay 0 until a start
+  auto check_idle = [&](const char *when, int cycle) {
+    if (dut.busy || dut.done || dut.quo != 0) {
+      if (errors++ < 10)
+        std::printf("recip: %s, cycle %d: busy %d done %d quo %llu, expected all 0\n", when,
+                    cycle, dut.busy, dut.done, (unsigned long long)dut.quo);
+    }
+  };
+
+  // Run one quotient from a start in the current cycle
+  auto run_one = [&](uint64_t den, const char *when) {
+    dut.den = (uint32_t)den;
+    dut.start = 1;
+    tick();
+    dut.start = 0;
+    int cycles = 0;
+    while (!dut.done && cycles < 40) {
+      tick();
+      ++cycles;
+    }
+    if (!dut.done || cycles != kQuoW / 2 || (uint64_t)dut.quo != reference(den)) {
+      if (errors++ < 10)
+        std::printf("recip: %s: den %llu done %d after %d cycles, quo %llu expected %llu\n",
+                    when, (unsigned long long)den, dut.done, cycles,
+                    (unsigned long long)dut.quo, (unsigned long long)reference(den));
+    }
+  };
+
+  std::printf("recip: checking the outputs in and after reset\n");
   dut.rst_n = 0;
   dut.start = 0;
   dut.den = 0;
   tick();
+  check_idle("in reset", 0);
   dut.rst_n = 1;
-  tick();
+  for (int c = 0; c < 2 * kQuoW; ++c) {
+    tick();
+    check_idle("idle after reset", c + 1);
+  }
 
   std::printf("recip: checking quotients and the cycle count\n");
   for (int n = 0; n < 20000; ++n) {
@@ -85,6 +118,35 @@ int main(int argc, char **argv) {
   if (!dut.done || (uint64_t)dut.quo != reference(0x90000000ull)) {
     ++errors;
     std::printf("recip: restart while busy gave %llu\n", (unsigned long long)dut.quo);
+  }
+
+  // Reset in mid-computation, then idle
+  std::printf("recip: checking a reset while busy and a start right after reset\n");
+  dut.den = 0x12345u;
+  dut.start = 1;
+  tick();
+  dut.start = 0;
+  for (int c = 0; c < 5; ++c) tick();
+  dut.rst_n = 0;
+  dut.eval();
+  check_idle("in reset while busy", 0);
+  tick();
+  check_idle("in reset while busy", 1);
+  dut.rst_n = 1;
+  for (int c = 0; c < 2 * kQuoW; ++c) {
+    tick();
+    check_idle("idle after a reset while busy", c + 1);
+  }
+
+  // Start in the first cycle after reset ends
+  dut.rst_n = 0;
+  tick();
+  dut.rst_n = 1;
+  run_one(0x0F0F0F0Full, "start in the first cycle after reset");
+  for (int c = 0; c < 2 * kQuoW; ++c) tick();
+  if (dut.busy || dut.done || (uint64_t)dut.quo != reference(0x0F0F0F0Full)) {
+    ++errors;
+    std::printf("recip: quo %llu not held after done\n", (unsigned long long)dut.quo);
   }
 
   std::printf("recip: %d cases, %d errors\n", cases, errors);
