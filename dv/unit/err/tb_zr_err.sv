@@ -423,6 +423,29 @@ module tb_zr_err;
     end
   end
 
+  // Check the reset values on the outputs
+  int release_edges = 0;
+  int reset_checked = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) release_edges <= 0;
+    else if (release_edges < LAT) release_edges <= release_edges + 1;
+  end
+
+  // Sideband, epochs and rungs are reset in every stage, so they read 0 in
+  // reset and until the first beat after reset reaches the outputs
+  always @(negedge clk) begin
+    if (!rst_n || release_edges < LAT) begin
+      reset_checked++;
+      if (err_sb !== '0 || err_ep !== '0 || err_rung !== '0) begin
+        errors++;
+        if (errors < 20)
+          $display("tb_zr_err: %0d edges after reset sb %h ep %h rung %0d, expected 0",
+                   release_edges, err_sb, err_ep, err_rung);
+      end
+    end
+  end
+
   // Stop a hung run
   always @(posedge clk) begin
     if (edge_no > MAX_CYCLES) begin
@@ -654,6 +677,11 @@ module tb_zr_err;
         || offset_sat == 0 || rung_seen == 0) begin
       errors++;
       $display("tb_zr_err: a directed case was not reached");
+    end
+    $display("tb_zr_err: %0d cycles of reset values checked", reset_checked);
+    if (reset_checked < LAT) begin
+      errors++;
+      $display("tb_zr_err: the reset values were not checked");
     end
     if (errors == 0) $display("TEST PASS tb_zr_err at %0d lanes", L);
     else $fatal(1, "TEST FAIL tb_zr_err at %0d lanes with %0d errors", L, errors);
