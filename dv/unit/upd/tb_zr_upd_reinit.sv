@@ -162,6 +162,7 @@ module tb_zr_upd_reinit;
   int snap_at_write = 0;
   real phys_tol;
   int host_at_write = 0;
+  int t_hits[4] = '{0, 0, 0, 0};
 
   // Draw from a fixed-seed xorshift
   function automatic int unsigned rnd();
@@ -278,6 +279,7 @@ module tb_zr_upd_reinit;
     else if (n >= (longint'(1) << 28)) t = 1;
     else if (n >= (longint'(1) << 27)) t = 2;
     else t = 3;
+    t_hits[t]++;
     dvs = rhu(n <<< t, 15);
     rcp = (longint'(1) << 29) / dvs;
     for (int i = 0; i < 6; i++) begin
@@ -674,6 +676,53 @@ module tb_zr_upd_reinit;
     run(EV_DLY + 2);
   endtask
 
+  // Load X taps whose DC gains put the divisor scaling t on one branch. The
+  // gain parts stay below 2^14, so they are not rescaled, and N follows from
+  // their squares: all four large for t = 0, four medium for t = 1, two for
+  // t = 2 and one for t = 3.
+  task automatic load_gain(int branch);
+    int gain[4];
+    int big [2];
+    big[0] = int'(rnd() % 4);
+    big[1] = (big[0] + 1 + int'(rnd() % 3)) % 4;
+    for (int part = 0; part < 4; part++) begin
+      int mag;
+      case (branch)
+        0: mag = rnd_range(12000, 16383);
+        1: mag = rnd_range(8200, 11500);
+        2: mag = (part == big[0] || part == big[1]) ? rnd_range(8200, 11000) : 0;
+        default: mag = (part == big[0]) ? rnd_range(8200, 11000) : rnd_range(0, 1500);
+      endcase
+      gain[part] = (rnd() & 1) ? -mag : mag;
+    end
+
+    // Spread the gain over random side taps and the centre tap. Side taps with
+    // fewer than 8 fraction bits stay 0, because their step is coarser than a
+    // side tap.
+    for (int f = 0; f < 2; f++) begin
+      int sum_re, sum_im;
+      int side_re[NT], side_im[NT];
+      sum_re = 0;
+      sum_im = 0;
+      for (int n = 0; n < NT; n++) begin
+        int c;
+        c = f * NT + n;
+        side_re[n] = (bw[c] < 8 || n == NT / 2) ? 0 :
+            rnd_range(-300, 300) & ~((1 << (15 - bw[c])) - 1);
+        side_im[n] = (bw[c] < 8 || n == NT / 2) ? 0 :
+            rnd_range(-300, 300) & ~((1 << (15 - bw[c])) - 1);
+        sum_re += side_re[n];
+        sum_im += side_im[n];
+      end
+      side_re[NT/2] = gain[2*f] - sum_re;
+      side_im[NT/2] = gain[2*f+1] - sum_im;
+      for (int n = 0; n < NT; n++) host_write(f * NT + n, side_re[n], side_im[n]);
+    end
+    for (int c = 2 * NT; c < NC; c++) host_write(c, rnd_range(-500, 500), rnd_range(-500, 500));
+    preload();
+    run(EV_DLY + 2);
+  endtask
+
   // Load X filters g conj(u) and g conj(v) with a chirped pulse g
   task automatic load_physical(real theta, real phi, real chirp);
     real ur, vr, vi, env, ph, gr, gi;
@@ -825,6 +874,21 @@ module tb_zr_upd_reinit;
       run(RUN + 4);
     end
 
+    $display("tb_zr_upd_reinit: DC gains on each branch of the divisor scaling");
+    for (int branch = 0; branch < 4; branch++) begin
+      for (int trial = 0; trial < 16; trial++) begin
+        int hits;
+        hits = t_hits[branch];
+        load_gain(branch);
+        request();
+        run(RUN + 4);
+        if (t_hits[branch] != hits + 1) begin
+          errors++;
+          $display("tb_zr_upd_reinit: gain case %0d did not take t = %0d", trial, branch);
+        end
+      end
+    end
+
     $display("tb_zr_upd_reinit: reinit while the taps adapt, back to back requests");
     load_x(1);
     err_amp = 300;
@@ -917,6 +981,8 @@ module tb_zr_upd_reinit;
         "tb_zr_upd_reinit: %0d saturated parts, %0d on the narrowest taps (as tap %0d), gains large %0d small %0d",
         sat_parts, narrow_sats, narrow_y, big_gain, small_gain);
     $display("tb_zr_upd_reinit: %0d negative rounding ties in the Y taps", neg_ties);
+    $display("tb_zr_upd_reinit: divisor scaling t = 0/1/2/3 taken %0d/%0d/%0d/%0d times",
+             t_hits[0], t_hits[1], t_hits[2], t_hits[3]);
     if (writes < 20 || cancel_reacq == 0 || cancel_pre == 0 || cancel_last_reacq == 0
         || cancel_last_pre == 0 || dropped == 0 || ignored == 0 || empties == 0
         || cut_updates == 0 || big_gain == 0 || small_gain == 0 || narrow_sats == 0
