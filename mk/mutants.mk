@@ -7,6 +7,10 @@ MUTANT_IDS := $(shell sed -n 's/^\([0-9][0-9]*\)\t.*/\1/p' $(MUTANT_TABLE))
 # drawn text still occurs exactly once in its file
 MUTANT_CI := 02 03 04 05 06 08 11 12 13 15 19 20 21 22 23 24 25 26 27 28 29 30
 
+# Rows of the second draw, the cheapest up to about 8 minutes of one core.
+# Rows 36, 37, 39 and 49 run only in make mutants-all.
+MUTANT_CI += 31 32 33 34 35 38 40 41 42 43 44 45 46 47 48 50
+
 TESTS += $(addprefix mutant-,$(MUTANT_CI))
 
 .PHONY: mutants-all mutants-draw $(addprefix test-mutant-,$(MUTANT_IDS))
