@@ -190,13 +190,18 @@ Random initial state                        The runs listed in doc/test_plan.rst
                                             tests and the other top-level tests start from
                                             zero.
 Mutants                                     Row 01 (a reset value of all ones in ``s2_ep`` of
-                                            zr_err) survived, because err-l4 compares
-                                            ``err_ep`` only on valid beats. After the draw,
-                                            zr_err, zr_cpr and zr_foe changed, so rows 01, 07,
-                                            09, 10, 14, 16, 17 and 18 no longer apply and are
-                                            out of ``make test``. zr_mon, the Y reinit and the
-                                            new parts of zr_err, zr_cpr and zr_foe have no
-                                            rows yet (doc/mutants.rst).
+                                            zr_err) survived the first draw and is waived.
+                                            After that draw zr_err, zr_cpr and zr_foe
+                                            changed, so rows 01, 07, 09, 10, 14, 16, 17 and
+                                            18 no longer apply and are out of ``make test``.
+                                            In the second draw rows 34, 36 (the fault of row
+                                            01) and 39 survived at first, because nothing
+                                            checked the reset values of zr_recip and of the
+                                            zr_err stages, and no reinit case reached the
+                                            divisor scaling ``t`` = 0. Each is now killed by a
+                                            new check. Rows 36, 37, 39 and 49 run only in
+                                            ``make mutants-all``, to keep ``make test`` within
+                                            its time (doc/mutants.rst).
 Unit references                             The ``*-l4`` and ``*-l8`` unit tests compare with
                                             a reference written from the unit's chapter by the
                                             unit's designer. The ``*-model-l4`` and

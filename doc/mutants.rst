@@ -3,24 +3,37 @@ Mutants
 
 A mutant is a deliberate test bug. It is applied to a copy of the tree,
 never as a switch in the product, and it shows whether the unit tests catch
-a fault of that kind. The table ``dv/mutants/mutants.txt`` holds 30 of them,
-drawn once from the RTL of the units (every folder under ``rtl`` except
-``include``, ``top`` and the shared ``common`` wrapper) and committed before
-any of them was run.
+a fault of that kind. The table ``dv/mutants/mutants.txt`` holds the rows of
+labelled draws, each drawn from the RTL of a list of units and committed
+before any of its rows was run.
+
+===== ====== ===================================================================
+Draw  Rows   Units
+===== ====== ===================================================================
+1     01-30  Every folder under ``rtl`` except ``include``, ``top`` and
+             ``common``: zr_cpr, zr_csr, zr_dmap, zr_err, zr_fe, zr_foe,
+             zr_mimo, zr_tr, zr_upd and zr_win, 15 control and 15 datapath
+             lines
+2     31-50  zr_mon with the serial reciprocal, the Y reinit engine, and
+             zr_err, zr_cpr and zr_foe as they are after the first draw,
+             10 control and 10 datapath lines
+===== ====== ===================================================================
 
 Drawing
 -------
 
-``dv/mutants/draw.py`` lists every line of unit RTL that a fault operator
-applies to and whose text occurs exactly once in its file. It leaves out
-declarations, port lists, loop headers, replication widths, elaboration-time
-functions and the generated sine table. A line that contains a condition,
-a comparison or a control name (valid, sideband, count, state, epoch,
-commit, reset and the like) counts as control logic, and any other line with
-arithmetic counts as datapath. Each list is shuffled by ``shuf`` with a fixed
-random source, and the first 15 of each are taken. The operator of a line is
-the first of this fixed list, starting at the line number modulo six, that
-changes the line:
+``dv/mutants/draw.py`` lists every line of the draw's units that a fault
+operator applies to and whose text occurs exactly once in its file. It
+leaves out declarations, port lists, loop headers, replication widths,
+elaboration-time functions and the generated sine table. A line that
+contains a condition, a comparison or a control name (valid, sideband,
+count, state, epoch, commit, reset and the like) counts as control logic,
+and any other line with arithmetic counts as datapath. Each list is
+shuffled by ``shuf`` with a fixed random source, the AES-256-CTR key stream
+of the draw's seed string, and the first rows of each are taken. The seed
+string is ``zaratite-mutants`` for draw 1 and ``zaratite-mutants-draw-N``
+for draw ``N``. The operator of a line is the first of this fixed list,
+starting at the line number modulo six, that changes the line:
 
 * invert the condition of an ``if``,
 * swap ``+`` and ``-``,
@@ -31,6 +44,47 @@ changes the line:
 * change a comparison (``==`` and ``!=``, ``>`` and ``>=``, ``<`` and ``<=``).
 
 Each row names the cheapest unit test of its file.
+
+======= ============================================= ====================
+Unit    Files                                         Test
+======= ============================================= ====================
+cpr     ``rtl/cpr/*.v``                               cpr-l4
+csr     ``rtl/csr/*.v`` (zr_csr_seq.v: csr-commit-l4) csr-regs
+dmap    ``rtl/dmap/*.v``                              dmap-l4
+err     ``rtl/err/*.v``                               err-l4
+fe      ``rtl/fe/*.v``                                fe-l4
+foe     ``rtl/foe/*.v`` (zr_cordic.v: foe-cordic)     foe-l4
+mimo    ``rtl/mimo/*.v``                              mimo-l4-test
+mon     ``rtl/mon/*.v``, ``rtl/common/zr_recip.v``    mon-l4 (zr_recip.v:
+                                                      mon-recip)
+reinit  ``rtl/upd/zr_upd_reinit*.v``                  upd-reinit-l4-test
+tr      ``rtl/tr/*.v``                                tr-l4
+upd     the other files of ``rtl/upd``                upd-l4-test
+win     ``rtl/win/*.v``                               win-l4
+======= ============================================= ====================
+
+The script still gives the rows of draw 1 when it is run with that draw's
+seed, units and count on the RTL of that draw.
+
+Drawing again
+-------------
+
+When the RTL of a unit changes so that its rows no longer apply, you give
+the unit new rows with a new labelled draw over that unit alone, for
+example:
+
+.. code-block:: text
+
+   make mutants-draw MUTANT_DRAW=3 MUTANT_UNITS="cpr foe" MUTANT_PER_CLASS=5
+
+The script appends the rows below a line ``# Draw 3`` that names the seed,
+the units and the count, numbers them after the last row of the table, and
+refuses a label that is already there. Choose the units and the count
+before you draw, and commit the table before you run any new row. A redraw
+is a new draw that is taken as it comes. You never pick rows out of it,
+drop a row, or draw again under another label to get other rows. The rows
+of earlier draws stay in the table with their results, and those that no
+longer apply leave ``MUTANT_CI``.
 
 Running
 -------
@@ -46,8 +100,8 @@ counts as a failing test. ``make mutants-all`` runs every row and reports
 each one. The rows listed in ``MUTANT_CI`` in ``mk/mutants.mk`` are part of
 ``make test``.
 
-Results
--------
+Results of draw 1
+-----------------
 
 Every row was run once with ``make test-mutant-NN`` on a machine shared
 with other builds, so the times are upper bounds. Together they took 42
@@ -97,7 +151,78 @@ and that of rows 07 (``cma_cnt`` is now also cleared by a Y reinit) and 10
 occurs more than once, so ``run.sh`` refuses them. These eight rows are
 out of ``make test``, which runs the other 22 killed rows. The rewritten
 parts of zr_err, zr_cpr and zr_foe, and zr_mon and the Y reinit engine,
-which came after the draw, get their rows from the next draw.
+which came after the draw, have their rows in draw 2.
+
+Results of draw 2
+-----------------
+
+Every row was run with ``make test-mutant-NN``, one at a time with
+``NPROC=2``, on a machine whose load average stood between 20 and 26 on 8
+cores. The table gives the wall time and the processor time (user and
+system, summed over the build jobs) of the final run, which was made after
+the three new checks below were committed. The 20 rows took 14.4 minutes
+of wall time and 12.3 minutes of processor time. In the first run rows 34,
+36 and 39 survived, and each is now killed by a check that was added to
+its unit test from the unit's chapter.
+
+== ========= ====== ======================= ================== ================== ==== ==== ======
+ID Class     Unit   File                    Fault              Test               Wall CPU  Result
+                                                                                  (s)  (s)
+== ========= ====== ======================= ================== ================== ==== ==== ======
+31 control   cpr    cpr/zr_cpr.v            invert condition   cpr-l4               43   32 killed
+32 control   mon    mon/zr_mon_snr.v        invert condition   mon-l4               36   27 killed
+33 control   err    err/zr_err.v            swap reset value   err-l4               52   41 killed
+34 control   mon    common/zr_recip.v       swap reset value   mon-recip            25   19 killed
+35 control   mon    mon/zr_mon_tree.v       off by one         mon-l4               48   39 killed
+36 control   err    err/zr_err.v            swap reset value   err-l4               63   54 killed
+37 control   mon    mon/zr_mon_sing.v       invert condition   mon-l4               47   42 killed
+38 control   foe    foe/zr_cordic.v         invert condition   foe-cordic           25   21 killed
+39 control   reinit upd/zr_upd_reinit.v     off by one         upd-reinit-l4-test   96   86 killed
+40 control   mon    mon/zr_mon_sing.v       change comparison  mon-l4               41   37 killed
+41 datapath  foe    foe/zr_foe_est.v        swap reset value   foe-l4               34   28 killed
+42 datapath  cpr    cpr/zr_cpr_search.v     swap + and -       cpr-l4               49   42 killed
+43 datapath  mon    mon/zr_mon_snr.v        off by one         mon-l4               41   38 killed
+44 datapath  cpr    cpr/zr_cpr_unwrap.v     swap + and -       cpr-l4               38   35 killed
+45 datapath  mon    mon/zr_mon_tim.v        swap + and -       mon-l4               29   25 killed
+46 datapath  foe    foe/zr_foe_est.v        off by one         foe-l4               23   20 killed
+47 datapath  mon    mon/zr_mon_snr.v        swap + and -       mon-l4               35   31 killed
+48 datapath  foe    foe/zr_foe_est.v        off by one         foe-l4               27   22 killed
+49 datapath  reinit upd/zr_upd_reinit.v     swap + and -       upd-reinit-l4-test   89   83 killed
+50 datapath  foe    foe/zr_cordic.v         swap + and -       foe-cordic           21   20 killed
+== ========= ====== ======================= ================== ================== ==== ==== ======
+
+The draw placed no row in zr_mon, zr_mon_block, zr_mon_lock, zr_mon_los,
+zr_err_amp, zr_cpr_metric, zr_foe, zr_derot, zr_foe_nco, zr_sincos,
+zr_upd_reinit_tap and zr_upd_reinit_sat. Row 36 is the fault of the first
+draw's row 01, drawn again on the line as it is now formatted.
+
+The checks added for the survivors are these:
+
+============ ================================== ==============================================
+Row          Test                               New check
+============ ================================== ==============================================
+34           mon-recip                          ``busy``, ``done`` and ``quo`` read 0 in reset,
+                                                for 64 idle cycles after reset and after a
+                                                reset while busy, and a start in the first
+                                                cycle after reset gives the right quotient
+36           err-l4 (and err-l8, err-l52)       ``err_sb``, ``err_ep`` and ``err_rung`` read 0
+                                                in reset and until the first beat after reset
+                                                reaches the outputs
+39           upd-reinit-l4-test (and the 8-lane 16 reinits on each branch ``t`` = 0 to 3 of the
+             tests)                             divisor scaling, from X taps whose DC gains
+                                                are chosen for that branch. No other case
+                                                reached ``t`` = 0
+============ ================================== ==============================================
+
+Rows in make test
+-----------------
+
+``make test`` must stay under 60 minutes on 2 cores. The 16 cheapest rows
+of draw 2 by processor time, 476 s together, are in ``MUTANT_CI``: rows 31
+to 35, 38, 40 to 48 and 50. Rows 36, 37, 39 and 49 (54, 42, 86 and 83 s)
+would add another 4.4 minutes of one core, so they run only in ``make
+mutants-all``. The checks that kill rows 36 and 39 are part of err-l4 and
+upd-reinit-l4-test, which ``make test`` runs in any case.
 
 Rows that are not killed
 ------------------------
@@ -111,6 +236,10 @@ Row 01 is waived. It resets ``s2_ep`` in zr_err to all ones instead of zero.
 The value reaches ``err_ep`` for one cycle after reset, on a beat whose
 valid bit in ``err_sb`` is low. zr_upd reads an epoch only with a valid
 beat, so nothing at the ports of zr_top changes, but the zr_err chapter
-says the slot epochs are reset, and err-l4 compares ``err_ep`` only on
-valid beats. A check of ``err_ep`` on the beats after reset would catch it.
-It is listed in doc/known_issues.rst.
+says the slot epochs are reset, and err-l4 did not compare ``err_ep`` in the
+cycles after reset. This is the one waiver used. The row no longer applies,
+and draw 2 drew the same fault again as row 36, which the reset check now
+added to err-l4 kills.
+
+Every row of draw 2 is killed, so draw 2 has no equivalent and no waived
+row.

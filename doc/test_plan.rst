@@ -226,9 +226,9 @@ The other unit tests and the other top-level tests start from zero
 Mutants
 -------
 
-Thirty deliberate faults, drawn once from the unit RTL, check that the unit
-tests catch what they should. doc/mutants.rst describes them and gives the
-results.
+Fifty deliberate faults, in two labelled draws from the unit RTL, check
+that the unit tests catch what they should. doc/mutants.rst describes them
+and gives the results.
 
 Planned cases
 -------------

@@ -300,6 +300,8 @@ Unit tests
 The testbench drives random and directed beats and compares every output in
 every cycle with a reference written from this chapter. It fails unless the
 directed cases below were reached.
+It also checks that ``err_sb``, ``err_ep`` and ``err_rung`` read 0 in reset
+and until the first beat after reset reaches the outputs.
 
 =================== =========================================================
 Make target         What it checks

@@ -385,7 +385,8 @@ Unit tests
 Target              Checks                                         Result
 =================== ============================================== =====================
 test-mon-recip      20,000 divisors, saturation, restart while     Exact, ``done`` after
-                    busy                                           ``QUO_W/2 + 1``
+                    busy, outputs in and after reset, reset while  ``QUO_W/2 + 1``
+                    busy, start in the first cycle after reset
 test-mon-l4/l8      Every output in every cycle against a          Exact
                     reference of this chapter written in the
                     testbench: noisy 16QAM and QPSK beats with

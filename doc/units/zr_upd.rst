@@ -421,6 +421,8 @@ unless each of them was reached:
 * X taps with hxy zero, with hxx zero, with both zero (nothing is written),
   with a strong centre tap, at full scale, and with equal real DC gains,
   which puts Y sums on negative rounding ties,
+* 16 sets of X taps for each branch ``t`` = 0 to 3 of the divisor scaling,
+  whose DC gains are chosen to give ``N`` in that branch,
 * reinits while the taps adapt, with requests 61 to 66 cycles apart, some of
   them while the engine is busy, so that a write meets a normal update,
 * a preload commit and a reacquisition written 1, 5, 11, 30, 62 and 63
