@@ -202,6 +202,11 @@ Mutants                                     Row 01 (a reset value of all ones in
                                             new check. Rows 36, 37, 39 and 49 run only in
                                             ``make mutants-all``, to keep ``make test`` within
                                             its time (doc/mutants.rst).
+Step ladder in err-l4                       err-l4 sees a middle rung of the step ladder on
+                                            only 8 beats at 4 lanes. The zr_err chapter says
+                                            that err-l4 keeps the amplitude and rung settings
+                                            at their reset values, but its commits draw
+                                            random ones.
 Unit references                             The ``*-l4`` and ``*-l8`` unit tests compare with
                                             a reference written from the unit's chapter by the
                                             unit's designer. The ``*-model-l4`` and
