@@ -221,8 +221,9 @@ void zr_err_step(zr_err *u, const zr_sym_beat *port, const zr_cfg *cfg,
   int commit = in->sb.vld && in->sb.cmt;
   err_cfg next = u->active;
   if (commit) shadow(cfg, &next);
-  int restart =
-      in->sb.vld && (in->sb.reacq || u->reinit_done || (commit && next.fmt != u->active.fmt));
+  int preload = commit && in->sb.pre;
+  int restart = in->sb.vld && (in->sb.reacq || u->reinit_done || preload ||
+                               (commit && next.fmt != u->active.fmt));
   if (!in->sb.vld && u->reinit_done) u->count = 0;
   if (restart) {
     u->count = 0;

@@ -202,7 +202,8 @@ module zr_err (
   wire s2_cmt = s2_vld & s2_sb[ZR_SB_CMT];
   wire [ZR_OFF_W-1:0] s2_off = s2_sb[ZR_SB_OFF_LSB+:ZR_OFF_W];
   wire fmt_change = s2_cmt & (csr_fmt != act_fmt);
-  wire restart = s2_vld & (s2_sb[ZR_SB_REACQ] | fmt_change | upd_reinit_done);
+  wire preload = s2_cmt & s2_sb[ZR_SB_PRE];
+  wire restart = s2_vld & (s2_sb[ZR_SB_REACQ] | fmt_change | preload | upd_reinit_done);
   wire [ZR_CMA_BEATS_W-1:0] cnt_beat = restart ? {ZR_CMA_BEATS_W{1'b0}} : cma_cnt;
   wire [ZR_CMA_BEATS_W-1:0] cma_len = s2_cmt ? csr_cma_beats : act_cma_beats;
   wire rde_beat = cnt_beat >= cma_len;

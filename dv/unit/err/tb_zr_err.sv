@@ -95,6 +95,7 @@ module tb_zr_err;
   int offset_seen = 0;
   int offset_sat = 0;
   int rung_seen = 0;
+  int preload_restarts = 0;
   int edge_no = 0;
   int last_reset_edge = 0;
   int checked = 0;
@@ -313,7 +314,8 @@ module tb_zr_err;
       vld = b.sb[ZR_SB_VLD];
       cmt = vld & b.sb[ZR_SB_CMT];
       off = int'(b.sb[ZR_SB_OFF_LSB+:ZR_OFF_W]);
-      restart = vld & (b.sb[ZR_SB_REACQ] | (cmt & (csr.fmt != act.fmt)));
+      restart = vld & (b.sb[ZR_SB_REACQ] | (cmt & b.sb[ZR_SB_PRE]) | (cmt & (csr.fmt != act.fmt)));
+      if (cmt && b.sb[ZR_SB_PRE]) preload_restarts++;
       cnt_beat = restart ? 0 : cma_cnt;
       len = cmt ? csr.cma_beats : act.cma_beats;
       x.rde = cnt_beat >= len;
@@ -370,8 +372,16 @@ module tb_zr_err;
       if (err_sb !== x.sb || err_rde !== x.rde || int'(err_rung) != x.rung) begin
         errors++;
         if (errors < 20)
-          $display("tb_zr_err: beat %0d sb %h/%h rde %0d/%0d rung %0d/%0d", k, err_sb, x.sb,
-                   err_rde, x.rde, err_rung, x.rung);
+          $display(
+              "tb_zr_err: beat %0d sb %h/%h rde %0d/%0d rung %0d/%0d",
+              k,
+              err_sb,
+              x.sb,
+              err_rde,
+              x.rde,
+              err_rung,
+              x.rung
+          );
       end
       for (int i = 0; i < U; i++) begin
         int got[4];
@@ -478,10 +488,11 @@ module tb_zr_err;
   endtask
 
   // Commit on one beat at offset off, then let it pass stage 3
-  task automatic commit(cfg_t c, int off, int mode);
+  task automatic commit(cfg_t c, int off, int mode, bit pre = 1'b0);
     random_beat(mode);
     csr = c;
     drive.sb[ZR_SB_CMT] = 1'b1;
+    drive.sb[ZR_SB_PRE] = pre;
     drive.sb[ZR_SB_OFF_LSB+:ZR_OFF_W] = off[ZR_OFF_W-1:0];
     apply_beat();
     for (int n = 0; n < 4; n++) begin
@@ -509,7 +520,11 @@ module tb_zr_err;
   endfunction
 
   // Run a directed ladder case of len CMA beats from a restart beat
-  task automatic ladder_case(int len, bit by_reacq);
+  localparam int BY_FORMAT = 0;
+  localparam int BY_REACQ = 1;
+  localparam int BY_PRELOAD = 2;
+
+  task automatic ladder_case(int len, int cause);
     cfg_t c;
     int   done;
     c = csr;
@@ -518,11 +533,12 @@ module tb_zr_err;
     run_random(2 * len + 10, 1);
     done = ladder_done;
     random_beat(1);
-    if (by_reacq) drive.sb[ZR_SB_REACQ] = 1'b1;
+    if (cause == BY_REACQ) drive.sb[ZR_SB_REACQ] = 1'b1;
     else begin
-      c.fmt = 1 - c.fmt;
+      if (cause == BY_FORMAT) c.fmt = 1 - c.fmt;
       csr = c;
       drive.sb[ZR_SB_CMT] = 1'b1;
+      drive.sb[ZR_SB_PRE] = cause == BY_PRELOAD;
     end
     ladder_expect = -2;
     apply_beat();
@@ -570,7 +586,7 @@ module tb_zr_err;
     run_random(300, 1);
     $display("tb_zr_err: random settings committed at every lane offset");
     for (int off = 0; off < L; off++) begin
-      commit(random_cfg(int'(rnd() & 1)), off, int'(rnd() & 1));
+      commit(random_cfg(int'(rnd() & 1)), off, int'(rnd() & 1), 1'(rnd() & 1));
       run_random(6, 1);
     end
 
@@ -629,9 +645,10 @@ module tb_zr_err;
 
     // Mode ladder
     $display("tb_zr_err: mode ladder");
-    ladder_case(5, 1'b1);
-    ladder_case(9, 1'b0);
-    ladder_case(1, 1'b1);
+    ladder_case(5, BY_REACQ);
+    ladder_case(9, BY_FORMAT);
+    ladder_case(1, BY_REACQ);
+    ladder_case(7, BY_PRELOAD);
     begin
       cfg_t c;
       c = csr;
@@ -649,9 +666,10 @@ module tb_zr_err;
     $display("tb_zr_err: %0d powers equal to a threshold", thr_equal);
     $display("tb_zr_err: %0d nonzero offsets, %0d offset saturations, %0d beats on a middle rung",
              offset_seen, offset_sat, rung_seen);
+    $display("tb_zr_err: %0d restarts by a preload commit", preload_restarts);
     if (ties == 0 || sat_hi == 0 || sat_lo == 0 || thr_equal == 0 || ring_hits[0] == 0
-        || ring_hits[1] == 0 || ring_hits[2] == 0 || ladder_done != 3 || offset_seen == 0
-        || offset_sat == 0 || rung_seen == 0) begin
+        || ring_hits[1] == 0 || ring_hits[2] == 0 || ladder_done != 4 || offset_seen == 0
+        || offset_sat == 0 || rung_seen == 0 || preload_restarts < 2) begin
       errors++;
       $display("tb_zr_err: a directed case was not reached");
     end

@@ -46,6 +46,7 @@ int main(int argc, char **argv) {
   SidebandSource source(lanes, 12);
   source.commit_rate = 0.03;
   source.reacq_rate = 0.006;
+  source.preload_rate = 0.25;
   zr_cfg cfg;
   reset_settings(cfg);
   zr_sym_beat beat = {};
@@ -237,9 +238,11 @@ int main(int argc, char **argv) {
     }
 
     if ((check.cycle + 1) % 2000 == 0)
-      std::printf("err-model: %llu cycles, %d commits, %d format changes, %d reacquisitions, "
-                  "%llu CMA and %llu RDE beats, %llu saturated, %llu values compared\n",
-                  (unsigned long long)check.cycle + 1, source.commits, fmt_changes, source.reacqs,
+      std::printf("err-model: %llu cycles, %d commits, %d format changes, %d preloads, "
+                  "%d reacquisitions, %llu CMA and %llu RDE beats, %llu saturated, "
+                  "%llu values compared\n",
+                  (unsigned long long)check.cycle + 1, source.commits, fmt_changes,
+                  source.preloads, source.reacqs,
                   (unsigned long long)cma_beats, (unsigned long long)rde_beats,
                   (unsigned long long)saturated, (unsigned long long)check.compared);
   }
@@ -250,7 +253,8 @@ int main(int argc, char **argv) {
               "limit %llu, inside %llu\n",
               (unsigned long long)rung_steps, (unsigned long long)offset_low,
               (unsigned long long)offset_high, (unsigned long long)offset_inside);
-  if (rde_beats == 0 || cma_beats == 0 || fmt_changes == 0 || source.reacqs == 0 || ties == 0 ||
+  if (rde_beats == 0 || cma_beats == 0 || fmt_changes == 0 || source.reacqs == 0 ||
+      source.preloads == 0 || ties == 0 ||
       rung_steps == 0 || offset_low == 0 || offset_high == 0 || offset_inside == 0) {
     std::printf("err-model: too little coverage\nTEST FAIL err-model\n");
     return 1;
