@@ -241,6 +241,9 @@ marker is moved to the following beat. A reacquisition and a preload each
 advance the 5-bit tap epoch, and a normal update does not. Updates computed
 from a beat filtered with an older epoch are discarded.
 
+A preload commit restarts the mode ladder in CMA on its commit beat, with
+the step ladder and the amplitude loop of zr_err, as a reacquisition does.
+
 The polarization-singularity reinit of the Y filters ranks between the
 preload commit and the normal update. It writes filters yx and yy in one
 cycle, advances the tap epoch and restarts the mode ladder in CMA. A

@@ -84,20 +84,49 @@ Carrier recovery at 8 lanes                 At 8 lanes the equalizer adapts on e
                                             2 quadrant changes (``dv/known_issues.txt``). At
                                             52 lanes the model ends every channel of ``make
                                             measure-cpr`` without a slip.
-Preload while RDE runs                      ``top-lock-preload`` fails its outcome check at 8
-                                            lanes: after three preloads that land while RDE
-                                            runs the output ends at 7.6 and 8.7 dB with 48
-                                            quadrant changes. A preload does not restart the
-                                            mode ladder or the step ladder. The
-                                            double-precision model replays the same commits
-                                            without collapsing (``make measure-float-cases``),
-                                            so the cause lies in the fixed-point chain and is
-                                            not found.
+Preload while RDE runs                      A preload commit restarts the mode ladder, the
+                                            step ladder and the amplitude loop (zr_err
+                                            chapter). After the three preloads of
+                                            ``top-lock-preload`` the equalizer is back at 17.4
+                                            dB in beats 9216 to 10240, against 16.6 dB with an
+                                            amplitude 5 % high before the change (``make
+                                            measure-float-cases``). The test still fails its
+                                            outcome check at 8 lanes, now with 15.58 and 15.31
+                                            dB and no quadrant change (7.56 and 8.71 dB with
+                                            48 before). Its window lies on beats 8,800 to
+                                            9,800 of ``conv``, where the output of both models
+                                            drops while the equalizer holds 17.4 dB (15.4 dB
+                                            bit-accurate, 15.2 dB with one quadrant change in
+                                            double precision), so the rest of the loss is in
+                                            carrier recovery. The restart on a preload changes
+                                            the mode-ladder rule of the architecture and has
+                                            not been through a design review.
 Return after a long loss of signal          ``top-lock-los-long`` holds the taps at the start
                                             set through a loss of 6,144 beats as specified,
                                             but after the light returns the output reaches
                                             15.8 dB within the run, against 16.9 dB before the
-                                            loss, outside the 0.5 dB it asks for.
+                                            loss, outside the 0.5 dB it asks for. The
+                                            equalizer is not the cause. It reacquires as from
+                                            a cold start and ends at 17.37 dB (``los-long``
+                                            case of ``make measure-float-cases``). The scored
+                                            window lies on beats 22,100 to 22,600 of ``conv``,
+                                            where a run without any loss also drops. In beats
+                                            21504 to 22528 the ``cold`` case gives 15.20 dB at
+                                            the output of the bit-accurate model and 13.25 dB
+                                            with 3 quadrant changes in double precision, with
+                                            the equalizer at 17.61 and 17.77 dB. After the
+                                            release the output of the bit-accurate model also
+                                            keeps changing quadrant for about 5,000 beats (165
+                                            and 120 changes in beats 16384 to 18432) while the
+                                            equalizer is already at 16 to 17 dB, where the
+                                            cold start settles within 2,048 beats. Both belong
+                                            to zr_foe and zr_cpr.
+Equalizer SNR of the 8-lane cold start      On the cold start of ``top-lock-cold`` the
+                                            equalizer reaches 17.16 dB in beats 7168 to 8192
+                                            (``cold`` case of ``make measure-float-cases``),
+                                            0.66 dB above the floor of 16.5 dB, while the
+                                            output ends at 16.24 dB. The loss of that test
+                                            lies after zr_mimo.
 Sudden phase steps are not counted          A true phase step of more than 1/8 turn within a
                                             few symbols makes the phase search take the short
                                             way round. The output then turns by a quarter turn

@@ -29,8 +29,8 @@ Make target              Runs
 ``measure-float``        Five AWGN points, the double-precision model beside
                          the bit-accurate model, at ``FLOAT_LANES`` (52).
                          ``FLOAT_SET`` adds settings to the bit-accurate run
-``measure-float-cases``  Three sequences of top-level tests, replayed on
-                         the double-precision model at 8 lanes
+``measure-float-cases``  Five sequences of top-level tests, replayed on
+                         both models side by side at 8 lanes
 ``measure-amp``          Five AWGN points at 52 lanes (``MEASURE_AMP_LANES``),
                          signal amplitude against the nominal levels
 ``measure-cpr``          Carrier recovery on six channels, 40,000 beats each,
@@ -432,32 +432,44 @@ equalizer has not settled on the final step by then. A run of 24,000 beats
 (``measure_float.py --lanes 52 --symbols 1248000 --channels awgn-18
 --float-only``, the script of the smoke test) gave 0.41 dB.
 
-The three sequences below were replayed in double precision with
-``make measure-float-cases`` (8 lanes, 12,000 beats). ``preload`` and
-``mrot`` come from top-level tests that failed their outcome check at 8
-lanes with the equalizer before the amplitude loop and the 1/U scaling.
-Neither collapses in double precision any more:
+The sequences below were replayed with ``make measure-float-cases`` on the
+bit-accurate model and the double-precision model side by side, at 8 lanes
+for 12,000 beats (23,040 for ``cold`` and ``los-long``). The script prints
+the equalizer SNR, the output SNR, the amplitude and the quadrant changes of
+every 1,024 beats. The double-precision model has no loss-of-signal path and
+runs on through the loss of ``los-long``, so there it shows the same channel
+without the loss.
 
-=========== ========== ============================================ ===========================
-Case        Channel    Sequence                                     Double precision
-=========== ========== ============================================ ===========================
-preload     conv       Spike set of 22000 with a tail of 410 on tap Amplitude 0.835 in the
-                       9, loaded at beat 4000 while RDE runs        1,024 beats after, 0.995
-                                                                    to 1.058 from then on, and
-                                                                    10.8 to 15.6 dB output SNR
-                                                                    from beat 6,144
-mrot        rot-fast   ``m`` from 8 to 1 at beat 4000, then to 4, 2 Amplitude 1.005 to 1.009
-                       and 8, 1,000 beats apart                     and 16.6 to 17.3 dB from
-                                                                    beat 3,072 on
-rot         rot-fast   None                                         Amplitude 1.005 to 1.008
-                                                                    and 16.6 to 17.3 dB from
-                                                                    beat 3,072 on
-=========== ========== ============================================ ===========================
+=========== ========== ============================= ================= =========================== ===========================
+Case        Channel    Sequence                      Beats             Bit-accurate: equalizer,    Double precision: equalizer,
+                                                                       output, changes             output, changes
+=========== ========== ============================= ================= =========================== ===========================
+cold        conv       None, as in                   7168 to 8192      17.16 dB, 16.73 dB, 0       17.50 dB, 17.20 dB, 0
+                       ``top-lock-cold``
+cold        conv       The same                      21504 to 22528    17.61 dB, 15.20 dB, 0       17.77 dB, 13.25 dB, 3
+preload     conv       Spike sets of 20000, 24576    9216 to 10240     17.42 dB, 15.39 dB, 0       17.54 dB, 15.18 dB, 1
+                       and 22000 with a tail of 410
+                       on tap 9, at beats 2184, 3410
+                       and 4637, as in
+                       ``top-lock-preload``
+los-long    conv       Input lost from beat 8000 to  21504 to 22528    17.37 dB, 14.95 dB, 0       Runs without the loss
+                       14144, as in
+                       ``top-lock-los-long``
+mrot        rot-fast   ``m`` from 8 to 1 at beat     10240 to 11264    17.49 dB, 17.16 dB, 0       17.54 dB, 17.28 dB, 0
+                       4000, then to 4, 2 and 8,
+                       1,000 beats apart
+rot         rot-fast   None                          10240 to 11264    17.55 dB, 17.20 dB, 0       17.61 dB, 17.34 dB, 0
+=========== ========== ============================= ================= =========================== ===========================
 
-After the preload the ``conv`` case turns the quadrant 8, 17 and 2 times in
-the last three blocks of 1,024 beats. That is the phase search on the
-500 kHz linewidth of ``conv`` at 8 lanes, where the equalizer adapts on every
-symbol, as in the carrier recovery figures below.
+The two models agree within 0.4 dB at the equalizer in every case. On
+``conv`` the outputs of both models fall 2.4 to 4.5 dB below their equalizer
+in beats 21504 to 22528, with or without the loss, and 2.0 to 2.4 dB in
+beats 9216 to 10240 after the preloads, while the equalizer stays above
+17.3 dB. These blocks hold the windows scored by ``top-lock-los-long`` and
+``top-lock-preload``, and the loss is that of carrier recovery on the 500 kHz
+linewidth of ``conv`` at 8 lanes. The
+preload case before and after the ladder restart on a preload commit is
+given in the zr_err chapter.
 
 Convergence
 -----------

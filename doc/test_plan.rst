@@ -38,7 +38,7 @@ mimo-*             FIR arithmetic with both tap tables, saturation, rounding
                    ties, distribution timing, the per-lane preload hold
 err-l4/l8/l52      Update-slot mapping, radius select, rounding, the ladder,
                    a format commit per lane, the amplitude loop at its limits,
-                   step-ladder rungs
+                   step-ladder rungs, the ladder restart on a preload commit
 upd-*              Every ``m`` and ``k``, freeze, leakage, symmetric rounding
                    ties, the 1-bit edge tap saturating, host writes, snapshot,
                    epochs, preload and reacquisition, ``m`` commits in flight,

@@ -18,6 +18,6 @@ test-float-smoke: $(FLOAT_LIBS)
 	@$(FLOAT_PY) --lanes 52 --symbols 624000 --channels awgn-18 --float-only --smoke \
 	  --target $@
 
-# Commit sequences of failing top-level tests, replayed in double precision at 8 lanes
+# Commit sequences of failing top-level tests, replayed on both models at 8 lanes
 measure-float-cases: $(FLOAT_LIBS)
-	@for c in preload mrot rot; do $(FLOAT_PY) --lanes 8 --case $$c --target $@ || exit 1; done
+	@for c in cold preload los-long mrot rot; do $(FLOAT_PY) --lanes 8 --case $$c --target $@ || exit 1; done

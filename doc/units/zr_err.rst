@@ -189,8 +189,8 @@ turns into its step size (see the zr_upd chapter). The rung counter and a
    incremented, and when it reaches ``R`` the rung count is incremented and
    the beat count cleared. At rung 15 both hold.
 
-After reset, a reacquisition and a format change you therefore get ``R``
-beats on each of rungs 0 to 14, and rung 15 from then on. ``err_rung`` is
+After reset, a reacquisition, a preload commit and a format change you
+therefore get ``R`` beats on each of rungs 0 to 14, and rung 15 from then on. ``err_rung`` is
 delayed with the data like ``err_rde``.
 
 Pipeline
@@ -219,9 +219,9 @@ Mode ladder
 A 16-bit counter ``n`` holds the number of valid beats since the last
 restart, saturating at 65535. Each beat is handled in stage 3 as follows.
 
-1. The beat is a restart beat when ``vld`` is high and either ``reacq`` is
-   high, or ``cmt`` is high and ``csr_fmt`` differs from the active format.
-   A restart beat sees ``n = 0``.
+1. The beat is a restart beat when ``vld`` is high and ``reacq`` is high,
+   or ``cmt`` and ``pre`` are high (a preload commit), or ``cmt`` is high and
+   ``csr_fmt`` differs from the active format. A restart beat sees ``n = 0``.
 2. The beat is computed in RDE mode when ``n >= N``, where ``N`` is the
    ``cma_beats`` value that applies to the beat (see Settings), and in CMA
    mode otherwise. Every slot of a beat uses the same mode.
@@ -229,12 +229,24 @@ restart, saturating at 65535. Each beat is handled in stage 3 as follows.
    ``vld`` low it is unchanged.
 
 After reset, ``n = 0``. With ``N = 2048`` you therefore get exactly 2048
-valid beats in CMA after reset, after a reacquisition and after a format
-change, starting with the restart beat, and RDE from the next one. With
-``N = 0`` the error is RDE throughout. Raising ``N`` above ``n`` with a later
-commit returns the error to CMA until ``n`` reaches the new value. A commit
-that keeps the format does not restart the ladder, even if it changes the
-radii.
+valid beats in CMA after reset, after a reacquisition, after a preload
+commit and after a format change, starting with the restart beat, and RDE
+from the next one. With ``N = 0`` the error is RDE throughout. Raising ``N``
+above ``n`` with a later commit returns the error to CMA until ``n`` reaches
+the new value. A commit that keeps the format and loads no preload does not
+restart the ladder, even if it changes the radii.
+
+A preload replaces the taps to which the step and the amplitude loop had
+settled, so the error starts again as after a reacquisition from the same
+start set. Without the restart, a preload that lands while RDE runs leaves
+RDE to acquire from the new taps at the small step of a late rung, and the
+amplitude loop integrates the moments of an output that is still mostly
+intersymbol interference, which it reads as a signal that is too small (see
+Measured behaviour). If you preload taps that are already converged and want
+RDE at the final step from the first beat, commit ``ERR_CMA_BEATS`` = 0 and
+``UPD_LADDER`` START equal to ``UPD_CTRL`` STEP together with the preload.
+Only the amplitude loop then starts again. Both settings stay active for
+later restarts until you commit them back.
 
 ``err_rde`` is high for the beats computed in RDE mode.
 
@@ -294,6 +306,43 @@ from one valid error beat to the next ``err_rung`` holds, climbs by one,
 returns to 0 or shows 15. After rung 15 any rung may follow, because a
 commit can turn the ladder back on.
 
+Measured behaviour
+------------------
+
+``make measure-float-cases`` replays the commit sequences of some top-level
+tests on the bit-accurate model (through ``dv/py/zr_link.py``) and on the
+double-precision model of ``dv/py/zr_float.py``, at 8 lanes, and prints the
+equalizer SNR, the output SNR, the output amplitude and the quadrant changes
+of every 1,024 beats. The ``preload`` case loads the three spike sets of
+``top-lock-preload`` at beats 2184, 3410 and 4637 on ``conv``. The table
+below gives the two blocks after the last preload that hold the scored
+window of that test. The rows without the restart were taken with the same
+replay on the release before this change.
+
+========== ======= ============ =========== ========== ========= ========
+Model      Restart Beats        Equalizer   Output     Amplitude Quadrant
+                                SNR (dB)    SNR (dB)             changes
+========== ======= ============ =========== ========== ========= ========
+Bit-exact  no      8192-9216    16.28       13.79      1.056     6
+Bit-exact  no      9216-10240   16.58       10.03      1.047     24
+Double     no      8192-9216    16.38       13.03      1.055     13
+Double     no      9216-10240   16.69       10.66      1.045     16
+Bit-exact  yes     8192-9216    17.10       16.62      1.005     0
+Bit-exact  yes     9216-10240   17.42       15.39      1.009     0
+Double     yes     8192-9216    17.24       16.54      1.004     0
+Double     yes     9216-10240   17.54       15.18      1.007     1
+========== ======= ============ =========== ========== ========= ========
+
+Both models follow each other closely, so the collapse without the restart
+was not a fixed-point effect. Without the restart the amplitude offset of
+the bit-accurate model rose from 0.02 to 0.13 after the preloads and decayed
+over several thousand beats. With it, the equalizer reaches the SNR of a cold
+start (17.16 dB in beats 7168 to 8192 of the ``cold`` case) and the output
+amplitude stays within 1 %. The output SNR in beats 9216 to 10240 stays
+below the 16.5 dB floor of ``top-lock-preload`` in both models while the
+equalizer is at 17.4 to 17.5 dB, which places the rest of the loss in
+carrier recovery on that part of the channel (doc/known_issues.rst).
+
 Unit tests
 ----------
 
@@ -308,17 +357,19 @@ test-err-l4         Slot map at 4 lanes, random beats over the full Q2.9
                     range (rounding ties and saturation both ways), commits
                     of random radii and format at every lane offset, powers
                     exactly on both thresholds and one LSB of the threshold
-                    away, and ladders of 5, 9 and 1 CMA beats after a
-                    reacquisition and after a format change, with invalid
-                    beats in between. Amplitude and rung settings stay at
-                    their reset values (the model tests below cover them)
+                    away, ladders of 5, 9, 1 and 7 CMA beats after a
+                    reacquisition, a format change and a preload commit,
+                    with invalid beats in between, and random preload
+                    markers on the random commits, which also draw the
+                    amplitude loop gain and targets and the rung length
 test-err-l8         The same at 8 lanes
 test-err-l52        The same at 52 lanes, and the slot map 0, 7, 15, 22, 29,
                     36, 44, 51
 test-err-model-l4   Every output against the C model in every cycle at 4
-                    lanes, with random commits of every setting, amplitude
-                    loop gains 0 to 15 and random targets. Fails unless
-                    the offset was seen at both limits and between them, and
-                    a beat was seen on a middle rung
+                    lanes, with random commits of every setting, preload
+                    markers on a quarter of them, amplitude loop gains 0
+                    to 15 and random targets. Fails unless a preload was
+                    drawn, the offset was seen at both limits and between
+                    them, and a beat was seen on a middle rung
 test-err-model-l8   The same at 8 lanes
 =================== =========================================================

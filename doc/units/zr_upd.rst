@@ -103,8 +103,9 @@ Each slot brings its own settings (see Settings): ``msel_i``, ``step_i``,
    k_i = min(start_i + r, step_i)
 
 where ``r`` is ``err_rung`` of the beat. After a restart of the ladder in
-zr_err, the step is therefore ``2^-start`` for the first rung and is halved
-after every rung until it reaches ``2^-step``. With ``start >= step``, or
+zr_err (reset, reacquisition, preload commit, format change or Y reinit),
+the step is therefore ``2^-start`` for the first rung and is halved after
+every rung until it reaches ``2^-step``. With ``start >= step``, or
 with the ladder off (``r = 15``), ``k_i = step_i`` throughout.
 
 The slot is in the sum of filter ``f`` when all of these hold:
@@ -193,6 +194,8 @@ Order Event               Effect
                           with the same values, the epoch is incremented,
                           and ``upd_taps_pre`` is high with ``upd_taps_off``
                           set to the commit offset ``o`` for that one cycle.
+                          zr_err restarts its ladders when the commit beat
+                          reaches it.
 3     Y reinit            Filters yx and yy are loaded from the reinit
                           engine, the epoch is incremented (see Y reinit).
 4     Normal update       From the update pipeline, per filter, as above.

@@ -20,39 +20,91 @@ NOMINAL_RMS = math.sqrt(0.625)
 # The output SNR of the bit-accurate model is rebuilt from the LLRs, which
 # needs the fixed scale of 32 rather than the scale from the SNR estimate.
 FIXED_SETTINGS = {"DMAP_CTRL": 0x20}
+ZR_TAP_BASE = 0x800
+CMT_ARM_PRE = 0x5
 
 
-# Commit sequences replayed on the double-precision model, as in the top-level tests
+# Commit sequences replayed on both models, as in the top-level tests. The
+# double-precision model has no loss-of-signal path and runs on through a loss.
 CASES = {
-    "preload": ("conv", "spike set of 22000 with a tail of 410 on tap 9, loaded at beat 4000",
-                lambda: [(4000, "taps", preload_taps())]),
+    "cold": ("conv", "no commit, as in top-lock-cold", lambda: []),
+    "preload": ("conv", "spike sets of 20000, 24576 and 22000 with a tail of 410 on tap 9, "
+                "loaded at beats 2184, 3410 and 4637 as in top-lock-preload",
+                lambda: [(2184, "taps", preload_taps(20000)), (3410, "taps", preload_taps(24576)),
+                         (4637, "taps", preload_taps(22000))]),
     "rot": ("rot-fast", "no commit", lambda: []),
     "mrot": ("rot-fast", "m from 8 to 1 at beat 4000, to 4 at 5000, to 2 at 6000, to 8 at 7000",
              lambda: [(4000, "msel", 0), (5000, "msel", 2), (6000, "msel", 1), (7000, "msel", 3)]),
+    "los-long": ("conv", "input lost from beat 8000 to beat 14144, as in top-lock-los-long",
+                 lambda: [(8000, "los", 1), (14144, "los", 0)]),
 }
+CASE_BEATS = {"cold": 23040, "los-long": 23040}
 
 
-def preload_taps():
+def preload_taps(spike):
     taps = np.zeros((4, zf.NTAPS), dtype=np.complex128)
-    taps[0, zf.CENTRE] = taps[3, zf.CENTRE] = 22000 / 32768.0
+    taps[0, zf.CENTRE] = taps[3, zf.CENTRE] = spike / 32768.0
     taps[:, zf.CENTRE - 1] += 410 / 32768.0
     return taps
 
 
+def replay_fixed(channel, lanes, beats, events):
+    """Replay a commit sequence on the bit-accurate model, each commit at the
+    first symbol of its beat, with the fixed LLR scale."""
+    link = zl.Link(lanes, channel)
+    link.commit(FIXED_SETTINGS)
+    for beat, name, value in sorted(events, key=lambda event: event[0]):
+        # leave room for the writes and the lead that zr_csr asks for
+        link.run(max(0, beat - 150 - link.cycle))
+        if name == "taps":
+            for c in range(4 * zf.NTAPS):
+                tap = value[c // zf.NTAPS, c % zf.NTAPS]
+                word = (int(round(tap.imag * 32768)) & 0xFFFF) << 16 | int(round(tap.real * 32768)) & 0xFFFF
+                link.model.write(ZR_TAP_BASE + 4 * c, word)
+                link.step()
+            link.write("CMT_IDX_LO", beat * lanes)
+            link.write("CMT_IDX_HI", 0)
+            link.write("INT_STATUS", 0x1F)
+            link.write("CMT_CTRL", CMT_ARM_PRE)
+            while not link.read("STATUS") & 0x8:
+                pass
+        elif name == "msel":
+            link.commit({"UPD_CTRL": link.read("UPD_CTRL") & ~0x3 | value}, at=beat * lanes)
+        elif name == "los":
+            link.run(beat - link.cycle)
+            link.chan.set_los(value)
+    link.run(beats - link.cycle)
+    z, hard, tx, fmt = link.arrays()
+    out = link.out_symbols
+    cfg = link.cfg
+    link.close()
+    n = min(len(z[0]), len(hard[0]), len(tx[0]) - 256)
+    count = min(16384, n // 4)
+    mapping = zl.align(z, tx, n - count - 256, count)
+    ref, ref_fmt = zl.matched_tx(tx, fmt, mapping, n)
+    return {"cfg": cfg, "z": [zp[:n] for zp in z], "out": out[:, :n], "ref": ref,
+            "ref_fmt": ref_fmt}
+
+
 def run_case(name, lanes, beats, chunk=1024):
-    """Replay a commit sequence on the double-precision model and print its course."""
+    """Replay a commit sequence on both models and print their course side by side."""
     channel, what, events = CASES[name]
-    result = zf.run_float({"lanes": lanes, "channel": channel, "beats": beats,
-                           "float_settings": {"events": events()}})
+    results = {"float": zf.run_float({"lanes": lanes, "channel": channel, "beats": beats,
+                                      "float_settings": {"events": events()}}),
+               "fixed": replay_fixed(channel, lanes, beats, events())}
     zl.log("float: case %s on %s at %d lanes, %s" % (name, channel, lanes, what))
     symbols = chunk * lanes
-    signal, error, turns = zl.output_blocks(result, symbols)
-    for n in range(len(signal)):
-        amp = np.sqrt(np.mean([np.mean(np.abs(z[n * symbols:(n + 1) * symbols]) ** 2)
-                               for z in result["z"]])) / NOMINAL_RMS
-        zl.log("float: case %s, beats %5d to %5d: output SNR %6.2f dB, amplitude %.3f, "
-               "%3d quadrant changes" % (name, n * chunk, (n + 1) * chunk,
-                                         zl.snr_db(signal[n:n + 1], error[n:n + 1]), amp, turns[n]))
+    for model, result in results.items():
+        signal, error, turns = zl.output_blocks(result, symbols)
+        eq_signal, eq_error = zl.snr_blocks(result, symbols)
+        for n in range(len(signal)):
+            amp = np.sqrt(np.mean([np.mean(np.abs(z[n * symbols:(n + 1) * symbols]) ** 2)
+                                   for z in result["z"]])) / NOMINAL_RMS
+            zl.log("%s: case %s, beats %5d to %5d: equalizer SNR %6.2f dB, output SNR %6.2f dB, "
+                   "amplitude %.3f, %3d quadrant changes"
+                   % (model, name, n * chunk, (n + 1) * chunk,
+                      zl.snr_db(eq_signal[n:n + 1], eq_error[n:n + 1]),
+                      zl.snr_db(signal[n:n + 1], error[n:n + 1]), amp, turns[n]))
 
 
 def run_job(job):
@@ -125,7 +177,8 @@ def main():
     args = parser.parse_args()
 
     if args.case:
-        run_case(args.case, args.lanes, zl.lanes_beats(args.lanes, args.symbols) if args.symbols else 12000)
+        beats = zl.lanes_beats(args.lanes, args.symbols) if args.symbols else CASE_BEATS.get(args.case, 12000)
+        run_case(args.case, args.lanes, beats)
         return 0
 
     beats = zl.lanes_beats(args.lanes, args.symbols) if args.symbols else 40000

@@ -118,16 +118,21 @@ class FloatRx:
         self.amp_offset = np.zeros((beats, 2))
 
         z = np.zeros((2, beats * lanes), dtype=np.complex128)
+        restart_beat = 0
         for b in range(beats):
             while pending and pending[0][0] <= b:
                 taps += pending.popleft()[1]
 
             # apply the commits of this beat: new taps drop the updates in flight
+            # and restart the ladders and the amplitude loop
             while events and events[0][0] <= b:
                 _, name, value = events.pop(0)
                 if name == "taps":
                     taps = np.array(value, dtype=np.complex128)
                     pending.clear()
+                    restart_beat = b
+                    offset = np.zeros(2)
+                    power_mean = None
                 elif name == "msel":
                     used = slots_in_sum(updates, value)
 
@@ -149,12 +154,14 @@ class FloatRx:
                 offset = np.clip(offset + moment * 2.0 ** -s["amp_shift"], -AMP_LIMIT, AMP_LIMIT)
             else:
                 offset = np.zeros(2)
+            if power_mean is None:
+                power_mean = np.mean(power, axis=1)
             power_mean = power_mean + (np.mean(power, axis=1) - power_mean) * AMP_AVERAGE
             power_history.append(power_mean)
             offset_history.append(offset)
 
             # pick the radius and form the blind error
-            if b < s["cma_beats"]:
+            if b - restart_beat < s["cma_beats"]:
                 r2 = np.full(power.shape, s["cma_r2"])
             else:
                 r2 = np.where(power < s["thr"][0], s["r2"][0],
@@ -162,7 +169,7 @@ class FloatRx:
             error = v * (r2 + radius_offset[:, None] - power)
 
             # set the step from the ladder rung, scaled by 1/U whatever m is
-            rung = min(b // s["rung_beats"], 15) if s["rung_beats"] else 15
+            rung = min((b - restart_beat) // s["rung_beats"], 15) if s["rung_beats"] else 15
             mu = 2.0 ** -(log_u + min(s["start"] + rung, s["step"]))
 
             # queue the update for the beat that first uses it
