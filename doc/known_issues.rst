@@ -98,9 +98,15 @@ Preload while RDE runs                      A preload commit restarts the mode l
                                             drops while the equalizer holds 17.4 dB (15.4 dB
                                             bit-accurate, 15.2 dB with one quadrant change in
                                             double precision), so the rest of the loss is in
-                                            carrier recovery. The restart on a preload changes
-                                            the mode-ladder rule of the architecture and has
-                                            not been through a design review.
+                                            carrier recovery. zr_foe keeps its slow gear
+                                            through a preload while the equalizer reacquires.
+                                            With the gear restarted at each preload, the
+                                            double-precision model reached 16.81 dB with no
+                                            quadrant change in beats 9216 to 10240 (a one-off
+                                            change of ``dv/py/zr_float.py`` that no make
+                                            target reproduces). The restart on a preload
+                                            changes the mode-ladder rule of the architecture
+                                            and has not been through a design review.
 Return after a long loss of signal          ``top-lock-los-long`` holds the taps at the start
                                             set through a loss of 6,144 beats as specified,
                                             but after the light returns the output reaches
@@ -120,7 +126,15 @@ Return after a long loss of signal          ``top-lock-los-long`` holds the taps
                                             and 120 changes in beats 16384 to 18432) while the
                                             equalizer is already at 16 to 17 dB, where the
                                             cold start settles within 2,048 beats. Both belong
-                                            to zr_foe and zr_cpr.
+                                            to carrier recovery. With the frequency estimator
+                                            bypassed (``conv`` has no offset) the
+                                            double-precision model holds 17.48 dB with no
+                                            quadrant change in beats 21504 to 22528, and with
+                                            the equalizer frozen from beat 19000 it still
+                                            drops to 13.11 dB there (one-off changes of
+                                            ``dv/py/zr_float.py`` that no make target
+                                            reproduces), so the wander of the 8-lane zr_foe
+                                            estimate is the cause.
 Equalizer SNR of the 8-lane cold start      On the cold start of ``top-lock-cold`` the
                                             equalizer reaches 17.16 dB in beats 7168 to 8192
                                             (``cold`` case of ``make measure-float-cases``),
