@@ -316,19 +316,20 @@ equalizer SNR, the output SNR, the output amplitude and the quadrant changes
 of every 1,024 beats. The ``preload`` case loads the three spike sets of
 ``top-lock-preload`` at beats 2184, 3410 and 4637 on ``conv``. The table
 below gives the two blocks after the last preload that hold the scored
-window of that test. The rows without the restart were taken with the same
+window of that test, for the bit-accurate (Bit-acc.) and the
+double-precision (Double) model. The rows without the restart were taken with the same
 replay on the release before this change.
 
 ========== ======= ============ =========== ========== ========= ========
 Model      Restart Beats        Equalizer   Output     Amplitude Quadrant
                                 SNR (dB)    SNR (dB)             changes
 ========== ======= ============ =========== ========== ========= ========
-Bit-exact  no      8192-9216    16.28       13.79      1.056     6
-Bit-exact  no      9216-10240   16.58       10.03      1.047     24
+Bit-acc.   no      8192-9216    16.28       13.79      1.056     6
+Bit-acc.   no      9216-10240   16.58       10.03      1.047     24
 Double     no      8192-9216    16.38       13.03      1.055     13
 Double     no      9216-10240   16.69       10.66      1.045     16
-Bit-exact  yes     8192-9216    17.10       16.62      1.005     0
-Bit-exact  yes     9216-10240   17.42       15.39      1.009     0
+Bit-acc.   yes     8192-9216    17.10       16.62      1.005     0
+Bit-acc.   yes     9216-10240   17.42       15.39      1.009     0
 Double     yes     8192-9216    17.24       16.54      1.004     0
 Double     yes     9216-10240   17.54       15.18      1.007     1
 ========== ======= ============ =========== ========== ========= ========
@@ -336,7 +337,8 @@ Double     yes     9216-10240   17.54       15.18      1.007     1
 Both models follow each other closely, so the collapse without the restart
 was not a fixed-point effect. Without the restart the amplitude offset of
 the bit-accurate model rose from 0.02 to 0.13 after the preloads and decayed
-over several thousand beats. With it, the equalizer reaches the SNR of a cold
+over several thousand beats (read from the model state by a one-off probe
+during the same replay). With it, the equalizer reaches the SNR of a cold
 start (17.16 dB in beats 7168 to 8192 of the ``cold`` case) and the output
 amplitude stays within 1 %. The output SNR in beats 9216 to 10240 stays
 below the 16.5 dB floor of ``top-lock-preload`` in both models while the
