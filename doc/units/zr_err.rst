@@ -345,6 +345,19 @@ below the 16.5 dB floor of ``top-lock-preload`` in both models while the
 equalizer is at 17.4 to 17.5 dB, which places the rest of the loss in
 carrier recovery on that part of the channel (doc/known_issues.rst).
 
+The convergence runs load no preload, so the restart leaves them as they
+were. ``make measure-conv MEASURE_CONV_SETS=reset MEASURE_SET="DMAP_CTRL=0x20"``
+at 52 lanes gave the same figures after the change as before:
+
+=========== ========== ============ ==============================
+Channel     SNR        Steady state Reached within 0.5 dB (symbol)
+=========== ========== ============ ==============================
+conv        equalizer  17.62 dB     227,328
+conv        output     17.29 dB     401,408
+conv-qpsk   equalizer  17.65 dB     135,168 after the commit
+conv-qpsk   output     17.35 dB     190,464 after the commit
+=========== ========== ============ ==============================
+
 Unit tests
 ----------
 
