@@ -91,7 +91,7 @@ Preload while RDE runs                      A preload commit restarts the mode l
                                             dB in beats 9216 to 10240, against 16.6 dB with an
                                             amplitude 5 % high before the change (``make
                                             measure-float-cases``). The test still fails its
-                                            outcome check at 8 lanes, now with 15.58 and 15.31
+                                            outcome check at 8 lanes, now with 15.81 and 15.69
                                             dB and no quadrant change (7.56 and 8.71 dB with
                                             48 before). Its window lies on beats 8,800 to
                                             9,800 of ``conv``, where the output of both models

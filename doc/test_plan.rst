@@ -93,7 +93,8 @@ top-commit          Commits at offsets 0, 1, 5, 6 and 7, lead, cancel, done
 top-latency         Feedback latency of the equalizer loop
 top-lock-cold       Cold start on the convergence channel
 top-lock-format     QPSK to 16QAM commit at a mid-beat symbol
-top-lock-preload    Preload at a mid-beat symbol, checked lane by lane
+top-lock-preload    Preload at a mid-beat symbol, checked lane by lane, and
+                    the ladder back in CMA after each of the three preloads
 top-lock-noise      Random samples, lockstep only
 top-lock-mkf        ``m``, ``k`` and freeze commits during fast rotation
 top-lock-reacq      Reacquisition followed within four beats by a preload

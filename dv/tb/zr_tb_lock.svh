@@ -192,14 +192,27 @@ task automatic preload_at(int beats_ahead, int off, int spike, string what);
   host.write(12'(ZR_INT_STATUS), ZR_INT_CMT_DONE);
 endtask
 
+// Check that the preload restarted the mode ladder in CMA. Every preload of
+// this test lands more than the CMA period after reset.
+task automatic preload_ladder_check(string what);
+  bit [31:0] status;
+  host.read(12'(ZR_STATUS), status);
+  if ((status & ZR_STATUS_RDE) != 0)
+    fail($sformatf("%s: the ladder is in RDE after the preload", what));
+  else $display("%s: the ladder is back in CMA after the preload", what);
+endtask
+
 task automatic test_lock_preload();
   lock_start();
   run_report(2000, "lock-preload");
   preload_at(2, 3, 20000, "lock-preload");
+  preload_ladder_check("lock-preload");
   run_report(1000, "lock-preload");
   preload_at(0, L - 1, 24576, "lock-preload");
+  preload_ladder_check("lock-preload");
   run_report(1000, "lock-preload");
   preload_at(1, 0, 22000, "lock-preload");
+  preload_ladder_check("lock-preload");
   run_report(run_cycles, "lock-preload");
   $display("lock-preload: %0d preloads checked lane by lane", preload_checked);
   if (preload_checked != 3) fail("lock-preload: not every preload was checked");
