@@ -245,7 +245,7 @@ Address Register       Bits   Field         Reset     Port
 0x168   UPD_LADDER     3:0    START         5         ``csr_upd_start``
 0x170   FOE_CTRL       0      FOE_EN        1         ``csr_foe_en``
 0x170   FOE_CTRL       11:8   AVG           5         ``csr_foe_avg``
-0x170   FOE_CTRL       19:16  ALPHA         6         ``csr_foe_alpha``
+0x170   FOE_CTRL       19:16  ALPHA         10        ``csr_foe_alpha``
 0x180   CPR_CTRL       0      CPR_EN        1         ``csr_cpr_en``
 0x180   CPR_CTRL       15:8   SLIP_THR      40        ``csr_slip_thr``
 0x190   DMAP_CTRL      7:0    LLR_SCALE     32        ``csr_llr_scale``
@@ -293,7 +293,7 @@ ERR_LADDER     0x00000800
 UPD_CTRL       0x00000703 (0x00000702 at 4 lanes)
 UPD_SPIKE      0x00006000
 UPD_LADDER     0x00000005
-FOE_CTRL       0x00060501
+FOE_CTRL       0x000A0501
 CPR_CTRL       0x00002801
 DMAP_CTRL      0x00000120
 MON_CTRL       0x00330308

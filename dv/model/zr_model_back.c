@@ -21,12 +21,13 @@
 #define BK_GROUPS (ZR_MAX_LANES / BK_GROUP)
 #define BK_CPR_RING 64
 #ifndef BK_CPR_METRIC_MASK
-#define BK_CPR_METRIC_MASK 0x5
+#define BK_CPR_METRIC_MASK 0xf
 #endif
 #ifndef BK_CPR_REF_SHIFT
 #define BK_CPR_REF_SHIFT 5
 #endif
 #define BK_CPR_RATE_SHIFT 7
+#define BK_CPR_ERR_MAX 31
 #define BK_CPR_RATE_W 20
 #define BK_CPR_AHEAD(lanes) (ZR_LAT_CPR_L(lanes) - 10)
 
@@ -373,7 +374,7 @@ static int axis_error(int64_t v, int fmt) {
   } else {
     e = v >= 0 ? v - 36 : v + 36;
   }
-  return (int)(e > 15 ? 15 : e < -15 ? -15 : e);
+  return (int)(e > BK_CPR_ERR_MAX ? BK_CPR_ERR_MAX : e < -BK_CPR_ERR_MAX ? -BK_CPR_ERR_MAX : e);
 }
 
 /* zr_cpr: squared distance of one symbol at test phase t */

@@ -54,6 +54,8 @@ def reset_settings(lanes):
         "foe_alpha": p["ZR_RST_FOE_ALPHA"],
         "foe_delay": 29,
         "cpr_half": p["ZR_CPR_WIN_HALF"],
+        "cpr_scored": CPR_SCORED,
+        "cpr_clamp": CPR_CLAMP,
         "slip_thr": p["ZR_RST_SLIP_THR"],
     }
 
@@ -77,7 +79,8 @@ def wrap(value, period):
 
 
 # Positions of each group of four that the phase metric scores
-CPR_SCORED = (0, 2)
+CPR_SCORED = (0, 1, 2, 3)
+CPR_CLAMP = 31 / 64.0
 AMP_AVERAGE = 1.0 / 16.0
 AMP_LIMIT = 0.5
 AMP_DELAY = 4
@@ -210,12 +213,12 @@ class FloatRx:
         slips = 0
         for p in range(2):
             groups = y[p, :count * 4].reshape(count, 4)
-            scored = groups[:, list(CPR_SCORED)]
+            scored = groups[:, list(self.set["cpr_scored"])]
             metric = np.empty((32, count))
             for t in range(32):
                 v = scored * test[t]
-                metric[t] = (self.axis_error(v.real, fmt) ** 2
-                             + self.axis_error(v.imag, fmt) ** 2).sum(axis=1)
+                metric[t] = (self.axis_error(v.real, fmt, self.set["cpr_clamp"]) ** 2
+                             + self.axis_error(v.imag, fmt, self.set["cpr_clamp"]) ** 2).sum(axis=1)
 
             # sum a centred window of groups, empty past either end of the run
             total = np.cumsum(np.pad(metric, ((0, 0), (half + 1, half))), axis=1)
@@ -257,13 +260,13 @@ class FloatRx:
         return slips
 
     @staticmethod
-    def axis_error(v, fmt):
+    def axis_error(v, fmt, clamp):
         if fmt == zc.QPSK:
             e = v - np.where(v >= 0, 0.5625, -0.5625)
         else:
             e = np.where(v >= 1.0, v - 0.75,
                          np.where(v < -1.0, v + 0.75, np.mod(v, 0.5) - QAM_LEVEL))
-        return np.clip(e, -15 / 64.0, 15 / 64.0)
+        return np.clip(e, -clamp, clamp)
 
     @staticmethod
     def decide(y):

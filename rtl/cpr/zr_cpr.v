@@ -26,7 +26,7 @@ module zr_cpr (
   // Window of 2 CPR_WIN_HALF + 1 groups of 4 symbols, and the positions scored in each group
   localparam integer CPR_GROUP = 4;
   localparam integer CPR_WIN_HALF = ZR_CPR_WIN_HALF;
-  localparam [CPR_GROUP-1:0] CPR_METRIC_MASK = 4'b0101;
+  localparam [CPR_GROUP-1:0] CPR_METRIC_MASK = 4'b1111;
   localparam integer CPR_REF_SHIFT = 5;
   localparam integer CPR_RATE_SHIFT = 7;
 
@@ -40,7 +40,7 @@ module zr_cpr (
   localparam integer TESTS = 32;
   localparam integer TEST_W = 5;
   localparam integer THETA_W = 7;
-  localparam integer DIST_W = 9;
+  localparam integer DIST_W = 11;
   localparam integer ADDR_W = 10;
   localparam integer COEF_W = 16;
   localparam integer COUNT_W = 8;

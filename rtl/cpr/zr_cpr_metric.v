@@ -15,7 +15,7 @@ module zr_cpr_metric #(
 
   localparam integer TESTS = 32;
   localparam integer COEFS = TESTS + 1;
-  localparam integer DIST_W = 9;
+  localparam integer DIST_W = 11;
   localparam integer ADDR_W = 10;
   localparam integer TEST_SHIFT = 3;
   localparam integer COEF_W = 16;
@@ -27,8 +27,8 @@ module zr_cpr_metric #(
   localparam integer SUM_W = PROD_W + 1;
   localparam integer ROT_W = 11;
   localparam integer ROT_SHIFT = 7;
-  localparam integer ERR_W = 5;
-  localparam integer SQ_W = 8;
+  localparam integer ERR_W = 6;
+  localparam integer SQ_W = 10;
   localparam signed [WIDE_W-1:0] IN_HALF = 1 <<< (IN_SHIFT - 1);
   localparam signed [WIDE_W-IN_SHIFT-1:0] IN_MAX = (1 <<< (IN_W - 1)) - 1;
   localparam signed [SUM_W-1:0] ROT_HALF = 1 <<< (ROT_SHIFT - 1);
@@ -36,7 +36,7 @@ module zr_cpr_metric #(
   localparam signed [ROT_W-1:0] QAM_OUTER = 48;
   localparam signed [ROT_W-1:0] QAM_INNER = 16;
   localparam signed [ROT_W-1:0] QPSK_LEVEL = 36;
-  localparam signed [ROT_W-1:0] ERR_MAX = 15;
+  localparam signed [ROT_W-1:0] ERR_MAX = 31;
 
   input wire clk;
   input wire [MSYMS*ZR_SMP_W-1:0] metric_re;
@@ -72,7 +72,7 @@ module zr_cpr_metric #(
     end
   endfunction
 
-  // slicer error of one axis, clamped to plus or minus 15
+  // slicer error of one axis, clamped to plus or minus 31
   function automatic signed [ERR_W-1:0] slice_error;
     input signed [ROT_W-1:0] value;
     input fmt;

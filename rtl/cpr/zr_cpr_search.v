@@ -15,9 +15,9 @@ module zr_cpr_search #(
 
   localparam integer TESTS = 32;
   localparam integer TEST_W = 5;
-  localparam integer DIST_W = 9;
-  localparam integer GROUP_SUM_W = 11;
-  localparam integer METRIC_W = 15;
+  localparam integer DIST_W = 11;
+  localparam integer GROUP_SUM_W = DIST_W + $clog2(SCORED);
+  localparam integer METRIC_W = GROUP_SUM_W + $clog2(2 * WIN_HALF + 1);
   localparam integer BEATS = 2 * AHEAD + 1;
   localparam integer MSYMS = GROUPS * SCORED;
   localparam integer BEAT_W = GROUPS * TESTS * GROUP_SUM_W;

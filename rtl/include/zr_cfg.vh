@@ -80,7 +80,7 @@ localparam integer ZR_FOE_ALPHA_W = 4;
 localparam integer ZR_FOE_FREQ_W = 16;
 localparam integer ZR_RST_FOE_EN = 1;
 localparam integer ZR_RST_FOE_AVG = 5;
-localparam integer ZR_RST_FOE_ALPHA = 6;
+localparam integer ZR_RST_FOE_ALPHA = 10;
 
 // zr_cpr: phases in units of 1/256 turn
 localparam integer ZR_SLIP_THR_W = 8;

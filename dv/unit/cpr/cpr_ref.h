@@ -18,7 +18,8 @@ class CprRef {
  public:
   static const int kGroup = 4;
   static const int kWinHalf = ZR_CPR_WIN_HALF;
-  static const int kMask = 0x5;
+  static const int kMask = 0xf;
+  static const int kErrMax = 31;
   static const int kRefShift = 5;
   static const int kRateShift = 7;
   static const int kTests = 32;
@@ -108,7 +109,7 @@ class CprRef {
     } else {
       e = v >= 0 ? v - 36 : v + 36;
     }
-    return e > 15 ? 15 : (e < -15 ? -15 : e);
+    return e > kErrMax ? kErrMax : (e < -kErrMax ? -kErrMax : e);
   }
 
  private:
