@@ -19,8 +19,8 @@ unit waits for them. The latency therefore depends on the lane count ``L``:
 
    ZR_LAT_CPR = ceil(4 ZR_CPR_WIN_HALF / L) + 10
 
-which is 11 cycles at 52 lanes, 14 at 8 lanes and 18 at 4 lanes with
-``ZR_CPR_WIN_HALF`` = 8. Both are in ``zr_params.vh``.
+which is 11 cycles at 52 lanes, 16 at 8 lanes and 22 at 4 lanes with
+``ZR_CPR_WIN_HALF`` = 12. Both are in ``zr_params.vh``.
 
 The estimate is ambiguous by a multiple of a quarter turn, and zr_cpr does not
 resolve that. After a reset or a reacquisition the output can sit in any of the
@@ -82,37 +82,52 @@ before group 0 of the beat in cycle ``c``. A beat whose ``vld`` bit is 0
 takes its place in that order and contributes nothing to any window.
 
 The shape of the metric is fixed by ``ZR_CPR_WIN_HALF`` in ``zr_params.vh``
-and by localparams in ``zr_cpr.v``:
+and by localparams in ``zr_cpr.v`` and ``zr_cpr_metric.v``:
 
 =================== ======= ====================================================
 Parameter           Value   Meaning
 =================== ======= ====================================================
-``ZR_CPR_WIN_HALF`` 8       The window is 2 x 8 + 1 = 17 groups (68 symbols)
-``CPR_METRIC_MASK`` 0101    Positions 0 and 2 of each group are scored
+``ZR_CPR_WIN_HALF`` 12      The window is 2 x 12 + 1 = 25 groups (100 symbols)
+``CPR_METRIC_MASK`` 1111    Every position of each group is scored
+``ERR_MAX``         31      Clamp of the axis error, in units of 1/64
 ``CPR_REF_SHIFT``   5       Fraction bits of the slip reference
 ``CPR_RATE_SHIFT``  7       Scale of the rate of the slip reference
 =================== ======= ====================================================
 
-A window therefore scores 34 of its 68 symbols. The shape was chosen with the
-back-end model (``make back-measure``, 16QAM with 500 kHz of linewidth,
-frequency estimator off, 133,000 symbols per point at 8 lanes). The 52-lane
-model gives the same output SNR within 0.03 dB, as it scores the same
-windows.
+The shape was chosen with the double-precision model (``dv/py/zr_float.py``)
+at 52 lanes, first on the phase search alone and then on the whole chain.
+On ideal 16QAM symbols with AWGN at 10 dB and no equalizer or zr_foe, the
+earlier shape (17 groups, positions 0 and 2, clamp 15/64) turned the quadrant
+about 1,400 times per million symbols, with a phase error of 12.5 degrees
+rms. The clamp caused most of it. An axis error above 15/64 arises only
+beyond the outer level, so the clamp removed the radial distance of the
+outer ring, the part of the metric that still depends on the phase at low
+SNR. The figures below are quadrant changes per million symbols between
+blocks of 64 symbols on the phase search alone (10 dB, 416,000 symbols), and
+the gap to the Gray 16QAM curve of the whole chain on ``awgn-10`` (20,000
+beats, second half, reset settings of zr_foe as in the zr_foe chapter).
 
-=============== ======= ========= ========= ========= ================================
-Window          Scored  14 dB     16 dB     18 dB     Quadrant changes at 14 dB
-=============== ======= ========= ========= ========= ================================
-9 groups        36      13.93     15.94     17.90     1
-13 groups       26      13.78     15.84     17.78     3
-13 groups       52      13.92     15.90     17.83     0
-17 groups       34      13.82     15.82     17.75     0
-=============== ======= ========= ========= ========= ================================
+=============== ======= ===== =============== ============== ==============
+Window          Scored  Clamp Changes, search Phase error    Gap of the
+                              alone           (rms)          chain at 10 dB
+=============== ======= ===== =============== ============== ==============
+17 groups       34      15    1,423           12.5 degrees   8.36 dB
+17 groups       34      31    238             6.2 degrees
+17 groups       68      31    40              3.5 degrees    1.08 dB
+25 groups       100     31    2               2.9 degrees    0.69 dB
+33 groups       132     31                                   0.60 dB
+=============== ======= ===== =============== ============== ==============
 
-The figures are output SNR in dB. The chosen shape loses 0.18 to 0.25 dB
-against the input SNR, scores as many symbols per beat as the previous
-design of the 52-lane product, and is the cheapest that turned no quadrant at
-14 dB. Scoring every symbol would gain about 0.1 dB for twice the metric
-logic.
+The chain rows of the earlier shape and of the 17-group window with every
+symbol scored used the earlier zr_foe smoothing (``alpha`` = 6) and the new
+one respectively. A longer window costs output SNR when the carrier has
+phase noise. On ``conv`` (18 dB, 500 kHz) the output SNR of the chain was
+17.48, 17.39 and 17.31 dB with 17, 25 and 33 groups, every symbol scored.
+The window of 25 groups is the compromise, and at 52 lanes it keeps
+``ZR_LAT_CPR`` at 11 cycles.
+
+Scoring every symbol doubles the metric logic against the earlier shape. At
+52 lanes zr_cpr scores 104 symbols a beat, each against 32 test phases.
 
 Metric
 ------
@@ -155,19 +170,21 @@ QPSK        ``v >= 0``           ``v - 36``
 QPSK        ``v < 0``            ``v + 36``
 =========== ==================== ===========================
 
-``e`` is clamped to the range -15 to 15, and the symbol scores
-``d = e(U)^2 + e(V)^2`` (9 bits) for test phase ``t``. The clamp at about a
-quarter of a level spacing keeps outliers from steering the search and costs
-nothing measurable at 14 dB and above. ``D_t`` of a group is the sum of ``d``
+``e`` is clamped to the range -31 to 31, and the symbol scores
+``d = e(U)^2 + e(V)^2`` (11 bits) for test phase ``t``. Inside the outer
+levels ``e`` never reaches the clamp, so the clamp only limits how far a
+symbol beyond the outer ring can steer the search, at about one level
+spacing. ``D_t`` of a group is the sum of ``d``
 over its scored symbols, and it is 0 for every group of a beat whose ``vld``
 bit is 0. The window metric of group ``g`` is
 
 .. code-block:: text
 
-   M_t[g] = D_t[g - 8] + ... + D_t[g] + ... + D_t[g + 8]
+   M_t[g] = D_t[g - 12] + ... + D_t[g] + ... + D_t[g + 12]
 
 and its estimate ``t*[g]`` is the smallest ``t`` with the smallest
-``M_t[g]``. All sums are exact (15 bits).
+``M_t[g]``. All sums are exact (13 bits for ``D_t`` and 18 bits for
+``M_t``).
 
 Unwrap
 ------
@@ -191,7 +208,7 @@ state alone.
 Slips
 -----
 
-Because the window spreads a sudden phase change over up to 17 groups, a slip
+Because the window spreads a sudden phase change over up to 25 groups, a slip
 can show as many small unwrap steps. zr_cpr therefore compares ``theta``
 with a slow reference of each polarization instead of looking at single
 steps. The reference is a phase ``R``, a 12-bit number in units of 2^-5 of
@@ -269,8 +286,8 @@ Cycle        Event
              by the 32 test phases
 1            Distances of the scored symbols
 2            Group sums ``D_t`` enter the window line
-A + 3        The two halves of each window sum, groups ``g - 8`` to ``g``
-             and ``g + 1`` to ``g + 8``
+A + 3        The two halves of each window sum, groups ``g - 12`` to ``g``
+             and ``g + 1`` to ``g + 12``
 A + 4        Window sums ``M_t`` of every group of the beat
 A + 5        Estimates ``t*``
 A + 6        Unwrap, the quadrant state advances at the end of the cycle
@@ -303,8 +320,8 @@ test-cpr-l4/l8      All 32 test phases on clean 16QAM and QPSK,    Worst error 1
                     each from a fresh reacquisition
 test-cpr-l4/l8      A phase ramp from 0.22 to 0.28 turn across     No slip, worst error
                     the quarter-turn boundary (QPSK)               10 LSB
-test-cpr-l4/l8      A quarter-turn phase ramp over 96 symbols      One slip per
-                    (QPSK)                                         polarization, inside
+test-cpr-l4/l8      A quarter-turn phase ramp over 112 symbols     One slip per
+                    (QPSK), slip threshold 34                      polarization, inside
                                                                    the ramp, output exact
                                                                    after it
 test-cpr-l4/l8      The same ramp with a QPSK to 16QAM commit on   Commit exact, slip at
@@ -322,6 +339,10 @@ test-dmap-chain-l8  zr_foe, zr_cpr and zr_dmap against the C       Bit-exact
 =================== ============================================== =====================
 
 The phase checks skip the first two beats and the last beat of each run.
+With the window of 100 symbols a quarter-turn ramp over 96 symbols is taken
+the short way round, and a ramp over 150 symbols stays within the reset
+threshold of the slip reference. The slip checks therefore use a ramp of
+112 symbols and a threshold of 34.
 The unit tests compare the RTL with a reference written from this chapter
 (``dv/unit/cpr/cpr_ref.h``), and the chain test compares it with the C
 model.

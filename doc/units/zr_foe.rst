@@ -274,13 +274,24 @@ Lanes   Offset    Within 20 MHz  ``foe_freq``   Output SNR   Quadrant changes
 8       -2 GHz    about 29,000   156            17.58        0
 ======= ========= ============== ============== ============ =================
 
-The rms is taken over the last two thirds of a run of 8,000 beats at 52
-lanes and 30,000 beats at 8 lanes. At 8 lanes the estimate stays within
+The table was measured with the earlier reset ``alpha`` of 6 and was not
+taken again. The rms is taken over the last two thirds of a run of 8,000
+beats at 52 lanes and 30,000 beats at 8 lanes. At 8 lanes the estimate stays within
 about 20 MHz for most of the run, but a block of 32 beats holds only 448
 pairs there, and single excursions past 20 MHz still occur late in the run.
-If you need a steadier estimate on 16QAM, raise ``csr_foe_avg`` or
-``csr_foe_alpha``. Thanks to the gear, a larger ``alpha`` does not slow the
-acquisition.
+The spread grows quickly as the SNR falls. At 10 dB and 52 lanes a block
+angle of 16QAM has a standard deviation of about 190 MHz in double
+precision, against 70 MHz at 18 dB. With ``alpha`` = 6 the smoothed step
+then wandered by 20 to 30 MHz, and that residual ramp turns the carrier
+phase inside the 100-symbol window of zr_cpr. In the double-precision
+model, a constant residual of 25 MHz alone raised the quadrant changes of
+the phase search at 10 dB from 43 to 154 per million symbols. The reset
+``alpha`` is therefore 10. Thanks to the gear, a larger ``alpha`` does not
+slow the acquisition, because the first ``2^alpha`` updates form a plain
+mean. It only lengthens the time constant of the settled loop to 1,024
+blocks (about 68 microseconds at the reset ``avg``), which a laser drift of
+a few MHz per millisecond does not approach. If you need a steadier
+estimate still, raise ``csr_foe_avg`` or ``csr_foe_alpha``.
 
 Unit tests
 ----------

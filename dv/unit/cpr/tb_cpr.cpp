@@ -241,7 +241,7 @@ static void test_unwrap(int lanes) {
   verdict("reference match", bench.errors() == 0, std::to_string(bench.errors()) + " mismatches");
 }
 
-// clean QPSK, then 16QAM from symbol fmt_at, with a quarter turn ramp over 96 symbols from ramp_at
+// clean QPSK, then 16QAM from symbol fmt_at, with a quarter turn ramp over kRampLen symbols from ramp_at
 struct SlipRun {
   int slips = 0;
   int first_slip_beat = -1;
@@ -250,18 +250,26 @@ struct SlipRun {
   int errors = 0;
 };
 
+// The ramp must be longer than the window, or the search takes the short way round.
+// A ramp that the search can follow leaves the slow reference by only about
+// 17/128 turn, so the slip runs lower the threshold from 40 to 34.
+static const int kWindow = 4 * (2 * backref::CprRef::kWinHalf + 1);
+static const int kRampLen = kWindow + 12;
+static const int kRampThr = 34;
+
 static SlipRun run_slip(int lanes, int ramp_at, int fmt_at) {
   Bench bench(lanes);
   tbutil::Source src(800);
   bench.reset();
   Settings csr;
   csr.fmt = 0;
+  csr.thr = kRampThr;
   std::vector<std::complex<double>> tx;
   Beat first(lanes);
   first.sb.cmt = 1;
   first.sb.scmt = 1;
   bench.beat(first, csr, tx);
-  const int beats = 80, ramp_len = 96;
+  const int beats = 80 + 2 * kRampLen / lanes, ramp_len = kRampLen;
   double phase = 5.0 / 128.0;
   for (int b = 0; b < beats + 24; b++) {
     Beat beat(lanes);
@@ -295,14 +303,14 @@ static SlipRun run_slip(int lanes, int ramp_at, int fmt_at) {
     run.slips += seen.slip_cnt;
     // the search lags a ramp, so only beats whose windows miss it are scored
     const int start = int(i) * lanes;
-    if (start + lanes + 80 <= ramp_at || start >= ramp_at + ramp_len + 80)
+    if (start + lanes + kWindow <= ramp_at || start >= ramp_at + ramp_len + kWindow)
       run.worst = std::max(run.worst, worst_error(seen, lanes, 0));
   }
   run.errors = bench.errors();
   return run;
 }
 
-// a quarter turn in 96 symbols leaves the slow reference and counts once per polarization
+// a quarter turn over two windows leaves the slow reference and counts once per polarization
 static void test_slip(int lanes) {
   const int ramp_at = 30 * lanes;
   const SlipRun run = run_slip(lanes, ramp_at, 1 << 30);
@@ -310,7 +318,7 @@ static void test_slip(int lanes) {
   std::snprintf(detail, sizeof detail, "%d slips, first at symbol %llu, ramp from %d, worst error %d LSB", run.slips,
                 (unsigned long long)run.first_slip_idx, ramp_at, run.worst);
   verdict("slip on a quarter turn ramp", run.slips == 2 && run.first_slip_idx >= uint64_t(ramp_at) &&
-                                             run.first_slip_idx < uint64_t(ramp_at + 96 + 68) && run.worst <= 2,
+                                             run.first_slip_idx < uint64_t(ramp_at + kRampLen + kWindow) && run.worst <= 2,
           detail);
   verdict("reference match", run.errors == 0, std::to_string(run.errors) + " mismatches");
 }
@@ -318,8 +326,8 @@ static void test_slip(int lanes) {
 // a QPSK to 16QAM commit on the first symbol of the group that slips
 static void test_commit_on_slip(int lanes) {
   const int ramp_at = 30 * lanes;
-  int commit_at = ramp_at + 32;
-  SlipRun run;
+  SlipRun run = run_slip(lanes, ramp_at, 1 << 30);
+  int commit_at = run.first_slip_beat < 0 ? ramp_at + 32 : int(run.first_slip_idx);
   for (int round = 0; round < 4; round++) {
     run = run_slip(lanes, ramp_at, commit_at);
     if (run.first_slip_beat < 0 || run.first_slip_idx == uint64_t(commit_at)) break;
