@@ -15,6 +15,8 @@
 #define BK_FOE_TO_FREQ 29
 #define BK_MAX_PEND 64
 #define BK_FOE_GEAR_MAX 15
+#define BK_FOE_RING_INNER 98304
+#define BK_FOE_RING_OUTER 229376
 
 /* Shape of the BPS metric and slip reference, as the localparams of zr_cpr */
 #define BK_GROUP 4
@@ -91,6 +93,7 @@ struct zr_back {
   int foe_en;
   int foe_avg;
   int foe_alpha;
+  int foe_fmt;
   int foe_load_next;
   int64_t foe_f;
   int64_t foe_p;
@@ -245,6 +248,7 @@ void zr_back_reset(zr_back *b) {
   b->foe_en = ZR_RST_FOE_EN;
   b->foe_avg = ZR_RST_FOE_AVG;
   b->foe_alpha = ZR_RST_FOE_ALPHA;
+  b->foe_fmt = ZR_RST_FMT;
 
   b->cpr_fmt = ZR_RST_FMT;
   b->cpr_en = ZR_RST_CPR_EN;
@@ -285,10 +289,21 @@ static void fourth_power(int a, int b, int64_t *re, int64_t *im) {
   *im = sat(asr(2 * p * q + 2048, 12), 16);
 }
 
+/* zr_foe: a 16QAM symbol of the middle ring stays out of the pairs */
+static int ring_kept(int a, int b, int fmt) {
+  int64_t power = (int64_t)a * a + (int64_t)b * b;
+  return fmt != ZR_FMT_16QAM || power < BK_FOE_RING_INNER || power >= BK_FOE_RING_OUTER;
+}
+
 static void foe_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *sb,
                      const zr_back_cfg *cfg, bk_beat *out) {
   int lanes = b->lanes, pol, j, i;
   int64_t step, sum_re = 0, sum_im = 0;
+  int fmt[ZR_MAX_LANES];
+
+  /* Select the format per lane on the commit beat */
+  for (j = 0; j < lanes; j++) fmt[j] = sb->cmt && j >= sb->off ? cfg->fmt : b->foe_fmt;
+  if (sb->cmt) b->foe_fmt = cfg->fmt;
 
   /* Load the estimator settings at the first beat after the switch point */
   if (b->foe_load_next || (sb->scmt && sb->soff == 0)) {
@@ -324,6 +339,9 @@ static void foe_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *s
     for (pol = 0; pol < 2; pol++) {
       for (i = 0; i + 1 < lanes; i++) {
         int64_t ar, ai, cr, ci;
+        if (!ring_kept(z[pol][0][i], z[pol][1][i], fmt[i]) ||
+            !ring_kept(z[pol][0][i + 1], z[pol][1][i + 1], fmt[i + 1]))
+          continue;
         fourth_power(z[pol][0][i + 1], z[pol][1][i + 1], &ar, &ai);
         fourth_power(z[pol][0][i], z[pol][1][i], &cr, &ci);
         sum_re += sat(asr(ar * cr + ai * ci + 512, 10), 20);
@@ -690,6 +708,8 @@ static bench *bench_new(int lanes, int fmt, double foffset_hz) {
   t->lanes = lanes;
   t->b = zr_back_new(lanes);
   t->cfg.fmt = fmt;
+  /* start the estimator in the format of the source, as a commit at reset would */
+  t->b->foe_fmt = fmt;
   t->cfg.foe_en = ZR_RST_FOE_EN;
   t->cfg.foe_avg = ZR_RST_FOE_AVG;
   t->cfg.foe_alpha = ZR_RST_FOE_ALPHA;

@@ -81,6 +81,8 @@ def wrap(value, period):
 # Positions of each group of four that the phase metric scores
 CPR_SCORED = (0, 1, 2, 3)
 CPR_CLAMP = 31 / 64.0
+# Power limits of the middle 16QAM ring that zr_foe leaves out
+FOE_RING = (0.375, 0.875)
 AMP_AVERAGE = 1.0 / 16.0
 AMP_LIMIT = 0.5
 AMP_DELAY = 4
@@ -184,6 +186,11 @@ class FloatRx:
         block = 1 << s["foe_avg"]
         zb = z[:, :beats * lanes].reshape(2, beats, lanes)
         fourth = zb ** 4
+
+        # leave the middle ring of 16QAM out of the pairs
+        power = np.abs(zb) ** 2
+        kept = (power < FOE_RING[0]) | (power >= FOE_RING[1])
+        fourth = np.where(kept, fourth, 0.0)
         w = fourth[:, :, 1:] * np.conj(fourth[:, :, :-1])
         per_beat = w.sum(axis=(0, 2))
         step = np.zeros(beats)

@@ -11,6 +11,7 @@ module zr_foe (
     csr_foe_en,
     csr_foe_avg,
     csr_foe_alpha,
+    csr_fmt,
     foe_xi,
     foe_xq,
     foe_yi,
@@ -39,6 +40,7 @@ module zr_foe (
   input wire csr_foe_en;
   input wire [ZR_FOE_AVG_W-1:0] csr_foe_avg;
   input wire [ZR_FOE_ALPHA_W-1:0] csr_foe_alpha;
+  input wire csr_fmt;
   output wire [SYM_BUS_W-1:0] foe_xi;
   output wire [SYM_BUS_W-1:0] foe_xq;
   output wire [SYM_BUS_W-1:0] foe_yi;
@@ -50,6 +52,9 @@ module zr_foe (
   reg [ZR_FOE_AVG_W-1:0] active_avg_q;
   reg [ZR_FOE_ALPHA_W-1:0] active_alpha_q;
   reg load_next_q;
+  reg active_fmt_q;
+  reg [ZR_LANES-1:0] lane_fmt;
+  wire [ZR_OFF_W-1:0] cmt_off;
   wire in_vld;
   wire in_reacq;
   wire switch_here;
@@ -71,6 +76,7 @@ module zr_foe (
   wire [SYM_BUS_W-1:0] derot_out[0:2*POLS-1];
   integer stage;
   integer part;
+  integer j;
   genvar gp;
   genvar gj;
 
@@ -101,6 +107,27 @@ module zr_foe (
     end
   end
 
+  // select the format per lane on the commit beat
+  assign cmt_off = mimo_sb[ZR_SB_OFF_LSB+:ZR_OFF_W];
+
+  always @(*) begin
+    for (j = 0; j < ZR_LANES; j = j + 1) begin
+      if (mimo_sb[ZR_SB_CMT] && j >= cmt_off) begin
+        lane_fmt[j] = csr_fmt;
+      end else begin
+        lane_fmt[j] = active_fmt_q;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_fmt_q <= ZR_RST_FMT[0];
+    end else if (mimo_sb[ZR_SB_CMT]) begin
+      active_fmt_q <= csr_fmt;
+    end
+  end
+
   // pair every lane with its neighbour, X lanes first
   assign pair_re = {mimo_yi, mimo_xi};
   assign pair_im = {mimo_yq, mimo_xq};
@@ -111,6 +138,7 @@ module zr_foe (
       .rst_n      (rst_n),
       .est_re     (pair_re),
       .est_im     (pair_im),
+      .est_fmt    ({lane_fmt, lane_fmt}),
       .est_vld    (in_vld),
       .est_restart(load_now || in_reacq),
       .est_flush  (in_reacq),

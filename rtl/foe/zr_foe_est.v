@@ -5,6 +5,7 @@ module zr_foe_est (
     rst_n,
     est_re,
     est_im,
+    est_fmt,
     est_vld,
     est_restart,
     est_flush,
@@ -41,11 +42,15 @@ module zr_foe_est (
   localparam signed [POW_PROD_W:0] SQ_HALF = 32;
   localparam signed [POW_PROD_W:0] POW_HALF = 2048;
   localparam signed [POW_PROD_W:0] TERM_HALF = 512;
+  localparam integer RING_W = PROD_W + 1;
+  localparam signed [RING_W-1:0] RING_INNER_MAX = 98304;
+  localparam signed [RING_W-1:0] RING_OUTER_MIN = 229376;
 
   input wire clk;
   input wire rst_n;
   input wire [SMPS*ZR_SMP_W-1:0] est_re;
   input wire [SMPS*ZR_SMP_W-1:0] est_im;
+  input wire [SMPS-1:0] est_fmt;
   input wire est_vld;
   input wire est_restart;
   input wire est_flush;
@@ -93,6 +98,12 @@ module zr_foe_est (
   reg signed [PROD_W-1:0] aa_q[0:SMPS-1];
   reg signed [PROD_W-1:0] bb_q[0:SMPS-1];
   reg signed [PROD_W-1:0] ab_q[0:SMPS-1];
+  reg [SMPS-1:0] fmt_q;
+  reg [SMPS-1:0] keep_sq_q;
+  reg [SMPS-1:0] keep_pow_q;
+  reg [SMPS-1:0] keep_quad_q;
+  reg [PAIRS-1:0] keep_pair_q;
+  wire [SMPS-1:0] keep;
   reg signed [POW_W-1:0] sq_re_q[0:SMPS-1];
   reg signed [POW_W-1:0] sq_im_q[0:SMPS-1];
   reg signed [POW_PROD_W-1:0] pp_q[0:SMPS-1];
@@ -194,6 +205,24 @@ module zr_foe_est (
     end
   endgenerate
 
+  // Leave the middle ring of 16QAM out of the pairs. Its points sit off the
+  // diagonals, so their fourth power carries most of the self-noise.
+  generate
+    for (gs = 0; gs < SMPS; gs = gs + 1) begin : g_ring
+      wire signed [RING_W-1:0] power;
+      assign power = {aa_q[gs][PROD_W-1], aa_q[gs]} + {bb_q[gs][PROD_W-1], bb_q[gs]};
+      assign keep[gs] = (fmt_q[gs] != ZR_FMT_16QAM[0]) || (power < RING_INNER_MAX)
+          || (power >= RING_OUTER_MIN);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    fmt_q <= est_fmt;
+    keep_sq_q <= keep;
+    keep_pow_q <= keep_sq_q;
+    keep_quad_q <= keep_pow_q;
+  end
+
   // square again for the fourth power
   always @(posedge clk) begin
     for (s = 0; s < SMPS; s = s + 1) begin
@@ -227,6 +256,7 @@ module zr_foe_est (
       bd_q[r] <= quad_im_q[pair_first(r)+1] * quad_im_q[pair_first(r)];
       bc_q[r] <= quad_im_q[pair_first(r)+1] * quad_re_q[pair_first(r)];
       ad_q[r] <= quad_re_q[pair_first(r)+1] * quad_im_q[pair_first(r)];
+      keep_pair_q[r] <= keep_quad_q[pair_first(r)+1] && keep_quad_q[pair_first(r)];
     end
   end
 
@@ -245,8 +275,13 @@ module zr_foe_est (
           {ad_q[gs][POW_PROD_W-1], ad_q[gs]}
       ) + TERM_HALF;
       always @(posedge clk) begin
-        term_re_q[gs] <= sat_term(sum_re >>> 10);
-        term_im_q[gs] <= sat_term(sum_im >>> 10);
+        if (keep_pair_q[gs]) begin
+          term_re_q[gs] <= sat_term(sum_re >>> 10);
+          term_im_q[gs] <= sat_term(sum_im >>> 10);
+        end else begin
+          term_re_q[gs] <= {TERM_W{1'b0}};
+          term_im_q[gs] <= {TERM_W{1'b0}};
+        end
       end
     end
   endgenerate

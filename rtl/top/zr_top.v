@@ -545,6 +545,7 @@ module zr_top (
       .csr_foe_en   (csr_foe_en),
       .csr_foe_avg  (csr_foe_avg),
       .csr_foe_alpha(csr_foe_alpha),
+      .csr_fmt      (csr_fmt),
       .foe_xi       (foe_xi),
       .foe_xq       (foe_xq),
       .foe_yi       (foe_yi),

@@ -113,6 +113,7 @@ class FoeRef {
     en_ = ZR_RST_FOE_EN;
     avg_ = ZR_RST_FOE_AVG;
     alpha_ = ZR_RST_FOE_ALPHA;
+    fmt_ = ZR_RST_FMT;
     load_next_ = false;
     base_ = 0;
     freq_ = 0;
@@ -126,8 +127,14 @@ class FoeRef {
   }
 
   // one cycle; returns the beat visible on foe_* in the next cycle
-  const Beat &step(const Beat &in, int csr_en, int csr_avg, int csr_alpha) {
+  const Beat &step(const Beat &in, int csr_en, int csr_avg, int csr_alpha, int csr_fmt = ZR_RST_FMT) {
     const Sideband &sb = in.sb;
+
+    // format per lane, switched at the commit offset
+    std::vector<int> fmt(lanes_);
+    for (int j = 0; j < lanes_; j++) fmt[j] = sb.cmt && j >= sb.off ? csr_fmt : fmt_;
+    if (sb.cmt) fmt_ = csr_fmt;
+
     const bool load = (sb.scmt && sb.soff == 0) || load_next_;
     load_next_ = sb.scmt && sb.soff != 0;
     if (load) {
@@ -154,7 +161,7 @@ class FoeRef {
     if (sb.reacq || load) count_ = 0;
     if (sb.vld) {
       int64_t sre, sim;
-      beat_sum(in, sre, sim);
+      beat_sum(in, fmt, sre, sim);
       if (count_ == 0) acc_re_ = acc_im_ = 0;
       acc_re_ += sre;
       acc_im_ += sim;
@@ -204,11 +211,20 @@ class FoeRef {
   int freq_port() const { return (freq_ >> 16) & 0xffff; }
   int32_t freq() const { return freq_; }
 
-  void beat_sum(const Beat &in, int64_t &sre, int64_t &sim) const {
+  // a 16QAM symbol of the middle ring leaves its pairs out
+  static bool ring_kept(int64_t a, int64_t b, int fmt) {
+    const int64_t power = a * a + b * b;
+    return fmt != ZR_FMT_16QAM || power < 98304 || power >= 229376;
+  }
+
+  void beat_sum(const Beat &in, const std::vector<int> &fmt, int64_t &sre, int64_t &sim) const {
     sre = sim = 0;
     for (int p = 0; p < 2; p++) {
       for (int i = 0; i + 1 < lanes_; i++) {
         int64_t qa[2], qb[2];
+        if (!ring_kept(in.z[p][0][i], in.z[p][1][i], fmt[i]) ||
+            !ring_kept(in.z[p][0][i + 1], in.z[p][1][i + 1], fmt[i + 1]))
+          continue;
         for (int m = 0; m < 2; m++) {
           const int64_t a = in.z[p][0][i + m], b = in.z[p][1][i + m];
           const int64_t sq_re = sat((a * a - b * b + 32) >> 6, 16);
@@ -228,7 +244,7 @@ class FoeRef {
     int theta, alpha, en;
   };
   int lanes_;
-  int en_, avg_, alpha_;
+  int en_, avg_, alpha_, fmt_;
   bool load_next_;
   uint32_t base_;
   int32_t freq_;

@@ -22,7 +22,7 @@ static const uint64_t kWatchdog = 400000;
 static const int kSbW = 19;
 
 struct Settings {
-  int en = ZR_RST_FOE_EN, avg = ZR_RST_FOE_AVG, alpha = ZR_RST_FOE_ALPHA;
+  int en = ZR_RST_FOE_EN, avg = ZR_RST_FOE_AVG, alpha = ZR_RST_FOE_ALPHA, fmt = ZR_RST_FMT;
 };
 
 class Bench {
@@ -50,8 +50,9 @@ class Bench {
     top_->csr_foe_en = csr.en;
     top_->csr_foe_avg = csr.avg;
     top_->csr_foe_alpha = csr.alpha;
+    top_->csr_fmt = csr.fmt;
     if (in.sb.vld) tx_.push_back(tx ? *tx : std::vector<std::complex<double>>());
-    const Beat &expect = ref_.step(in, csr.en, csr.avg, csr.alpha);
+    const Beat &expect = ref_.step(in, csr.en, csr.avg, csr.alpha, csr.fmt);
     clock();
     compare(expect);
   }
@@ -143,12 +144,16 @@ static void verdict(const char *name, bool ok, const std::string &detail) {
 }
 
 // double-precision fourth-power sum of one beat
-static std::complex<double> ideal_sum(int lanes, const Beat &beat) {
+static std::complex<double> ideal_sum(int lanes, const Beat &beat, int fmt) {
   std::complex<double> sum = 0.0;
   for (int p = 0; p < 2; p++)
     for (int i = 0; i + 1 < lanes; i++) {
       const std::complex<double> z0(beat.z[p][0][i] / 512.0, beat.z[p][1][i] / 512.0);
       const std::complex<double> z1(beat.z[p][0][i + 1] / 512.0, beat.z[p][1][i + 1] / 512.0);
+      // leave out the middle ring of 16QAM, between 0.375 and 0.875
+      const bool middle0 = std::norm(z0) >= 0.375 && std::norm(z0) < 0.875;
+      const bool middle1 = std::norm(z1) >= 0.375 && std::norm(z1) < 0.875;
+      if (fmt && (middle0 || middle1)) continue;
       sum += std::pow(z1, 4) * std::conj(std::pow(z0, 4));
     }
   return sum;
@@ -163,10 +168,16 @@ static void test_acquire(int lanes, double ghz) {
   src.phase = 0.1;
   bench.reset();
   Settings csr;
+  csr.fmt = 0;
   std::vector<std::complex<double>> tx;
-  for (int b = 0; b < 8; b++) bench.beat(make_beat(lanes, src, false, tx), csr, nullptr);
-  // twelve time constants of the smoothing at the reset settings
-  const int beats = 12 * (1 << (ZR_RST_FOE_AVG + ZR_RST_FOE_ALPHA)) + 1000;
+  for (int b = 0; b < 8; b++) {
+    Beat idle = make_beat(lanes, src, false, tx);
+    idle.sb.cmt = b == 0;
+    bench.beat(idle, csr, nullptr);
+  }
+  // The gear makes the first 2^alpha updates a plain mean, so 768 blocks
+  // settle clean QPSK whatever the reset alpha is.
+  const int beats = 12 * (1 << (ZR_RST_FOE_AVG + 6)) + 1000;
   double worst_inner = 0.0, worst_edge = 0.0, mean = 0.0;
   double previous = 0.0;
   bool have_previous = false;
@@ -219,15 +230,17 @@ static void test_block(int lanes, int fmt, double ghz, int avg) {
   Settings csr;
   csr.avg = avg;
   csr.alpha = 0;
+  csr.fmt = fmt;
   std::vector<std::complex<double>> tx;
   Beat first = make_beat(lanes, src, false, tx);
   first.sb.scmt = 1;
+  first.sb.cmt = 1;
   bench.beat(first, csr, nullptr);
   const int block = 1 << avg;
   std::complex<double> sum = 0.0;
   for (int b = 0; b < 2 * block; b++) {
     Beat beat = make_beat(lanes, src, true, tx);
-    if (b >= block) sum += ideal_sum(lanes, beat);
+    if (b >= block) sum += ideal_sum(lanes, beat, fmt);
     bench.beat(beat, csr, &tx);
   }
   for (int b = 0; b < 40; b++) bench.beat(make_beat(lanes, src, false, tx), csr, nullptr);
@@ -255,9 +268,11 @@ static void test_hold_and_reacquire(int lanes) {
   Settings csr;
   csr.avg = 4;
   csr.alpha = 2;
+  csr.fmt = 0;
   std::vector<std::complex<double>> tx;
   Beat start = make_beat(lanes, src, false, tx);
   start.sb.scmt = 1;
+  start.sb.cmt = 1;
   bench.beat(start, csr, nullptr);
   for (int b = 0; b < 1000; b++) bench.beat(make_beat(lanes, src, true, tx), csr, &tx);
 
@@ -325,6 +340,11 @@ static void test_random(int lanes) {
       csr.alpha = rng() % 6;
       beat.sb.scmt = 1;
       beat.sb.soff = (rng() & 1) ? 0 : int(rng() % (2 * lanes));
+    }
+    if (vld && rng() % 89 == 0) {
+      csr.fmt = rng() & 1;
+      beat.sb.cmt = 1;
+      beat.sb.off = int(rng() % lanes);
     }
     if (vld && rng() % 401 == 0) beat.sb.reacq = 1;
     bench.beat(beat, csr, &tx);
