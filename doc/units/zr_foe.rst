@@ -35,6 +35,7 @@ mimo_sb        in     ZR_SB_W      Beat sideband
 csr_foe_en     in     1            Estimator enable
 csr_foe_avg    in     4            Block length, ``2^avg`` valid beats
 csr_foe_alpha  in     4            Smoothing factor, ``2^-alpha``
+csr_fmt        in     1            Modulation format (0 QPSK, 1 16QAM)
 foe_xi         out    L x 12       Derotated X real, Q2.9
 foe_xq         out    L x 12       Derotated X imaginary
 foe_yi         out    L x 12       Derotated Y real
@@ -56,9 +57,15 @@ Setting       Reset value      Switches Effect
 csr_foe_en    ZR_RST_FOE_EN    beat     0 holds the smoothed step, the NCO runs on
 csr_foe_avg   ZR_RST_FOE_AVG   beat     Block length of ``2^avg`` valid beats
 csr_foe_alpha ZR_RST_FOE_ALPHA beat     Weight ``2^-alpha`` of a new estimate
+csr_fmt       ZR_RST_FMT       lane     Ring selection of the estimator, per symbol
 ============= ================ ======== ==========================================
 
-All three are estimator settings. zr_foe keeps its own active copy and loads
+``csr_fmt`` is a symbol setting. zr_foe keeps its own active copy and switches
+it per lane on the beat on ``mimo_*`` that carries ``cmt``, as zr_cpr does:
+lanes ``j >= off`` of that beat use the value on ``csr_fmt``, and the active
+copy is loaded from it for every later beat.
+
+The other three are estimator settings. zr_foe keeps its own active copy and loads
 all three from ``csr_*`` at the first beat that begins at or after the
 sample-domain switch point. That is the beat on ``mimo_*`` that carries
 ``scmt`` when its ``soff`` is 0, and otherwise the beat in the following
@@ -74,6 +81,13 @@ The estimator pairs every lane with its neighbour, ``(i, i + 1)`` for
 beat (102 at 52 lanes, 14 at 8 lanes). The pair that straddles two beats is
 not used, so the estimator keeps no history from one beat to the next.
 
+A 16QAM symbol whose power ``a*a + b*b`` lies from 98,304 up to but not
+including 229,376 (0.375 to 0.875, the middle ring) is left out, together
+with both pairs it belongs to, which then add 0 to ``S``. The inner and outer
+rings of 16QAM lie on the diagonals, so their fourth power is free of
+self-noise, while the middle ring carries most of it. The ring test uses
+the symbol's own format, so a QPSK symbol is never left out.
+
 Every step rounds half up by adding half an LSB before the shift, and then
 saturates. With ``(p, q)`` the square of a sample and ``(A, B)``, ``(C, D)``
 the fourth powers of lanes ``i + 1`` and ``i``:
@@ -87,7 +101,7 @@ z^4    ``A = sat_16((p*p - q*q + 2048) >>> 12)``        16 bits, Q3.12
        ``B = sat_16((2*p*q + 2048) >>> 12)``
 w      ``wr = sat_20((A*C + B*D + 512) >>> 10)``        20 bits, Q5.14
        ``wi = sat_20((B*C - A*D + 512) >>> 10)``
-S      sum of ``w`` over the ``2 (L - 1)`` pairs        27 bits, exact
+S      sum of ``w`` over the pairs that are kept        27 bits, exact
 G      sum of ``S`` over the block                      42 bits, exact
 ====== ================================================ ===================
 
@@ -274,14 +288,18 @@ Lanes   Offset    Within 20 MHz  ``foe_freq``   Output SNR   Quadrant changes
 8       -2 GHz    about 29,000   156            17.58        0
 ======= ========= ============== ============== ============ =================
 
-The table was measured with the earlier reset ``alpha`` of 6 and was not
-taken again. The rms is taken over the last two thirds of a run of 8,000
+The table was measured with the earlier reset ``alpha`` of 6 and before the
+middle ring was left out, and was not taken again. The rms is taken over the last two thirds of a run of 8,000
 beats at 52 lanes and 30,000 beats at 8 lanes. At 8 lanes the estimate stays within
 about 20 MHz for most of the run, but a block of 32 beats holds only 448
 pairs there, and single excursions past 20 MHz still occur late in the run.
 The spread grows quickly as the SNR falls. At 10 dB and 52 lanes a block
-angle of 16QAM has a standard deviation of about 190 MHz in double
-precision, against 70 MHz at 18 dB. With ``alpha`` = 6 the smoothed step
+angle of 16QAM over every pair has a standard deviation of about 190 MHz in
+double precision, against 70 MHz at 18 dB. Leaving the middle ring out
+brings these to 170, 61 and 27 MHz at 10, 14 and 18 dB (400 blocks of 32
+beats of ideal 16QAM with AWGN, ``dv/py/zr_float.py`` arithmetic in a one-off
+script, no make target), and on clean 16QAM the unit test now finds the
+offset within 1 LSB. With ``alpha`` = 6 the smoothed step
 then wandered by 20 to 30 MHz, and that residual ramp turns the carrier
 phase inside the 100-symbol window of zr_cpr. In the double-precision
 model, a constant residual of 25 MHz alone raised the quadrant changes of
@@ -306,7 +324,8 @@ test-foe-l4/l8    QPSK acquisition at +2, -2 and 0 GHz with the  Within 1 LSB
 test-foe-l4/l8    NCO phase steps inside and across beats        Same spread (0.0012
                                                                  turn) in both
 test-foe-l4/l8    Block estimates of QPSK and 16QAM against the  Within 1 LSB
-                  double-precision estimator
+                  double-precision estimator with the same ring
+                  selection
 test-foe-l4/l8    Hold at ``foe_en`` = 0, resume, reacquisition  First new step one
                                                                  block + 28 cycles
                                                                  after reacq
