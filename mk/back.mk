@@ -65,6 +65,6 @@ measure-cpr: $(BUILD)/model/libzr_model.so $(BUILD)/chan/libzr_chan.so
 .PHONY: back-measure-foe
 back-measure-foe: $(BUILD)/backmodel/back_selftest
 	@for offset in 2e9 -2e9; do \
-	  $(BUILD)/backmodel/back_selftest --measure 52 18 500e3 $$offset 1 5 6 8000; \
-	  $(BUILD)/backmodel/back_selftest --measure 8 18 500e3 $$offset 1 5 6 30000; \
+	  $(BUILD)/backmodel/back_selftest --measure 52 18 500e3 $$offset 1 5 10 8000; \
+	  $(BUILD)/backmodel/back_selftest --measure 8 18 500e3 $$offset 1 5 10 30000; \
 	done

@@ -282,25 +282,26 @@ settings) gives:
 Lanes   Offset    Within 20 MHz  ``foe_freq``   Output SNR   Quadrant changes
                   from beat      rms (LSB)      (dB)
 ======= ========= ============== ============== ============ =================
-52      +2 GHz    443            56             17.76        0
-52      -2 GHz    1,691          30             17.76        0
-8       +2 GHz    about 29,500   143            17.50        1
-8       -2 GHz    about 29,000   156            17.58        0
+52      +2 GHz    59             13.7           17.70        0
+52      -2 GHz    251            12.4           17.70        0
+8       +2 GHz    1,435          24.0           17.68        0
+8       -2 GHz    539            27.0           17.69        0
 ======= ========= ============== ============== ============ =================
 
-The table was measured with the earlier reset ``alpha`` of 6 and before the
-middle ring was left out, and was not taken again. The rms is taken over the last two thirds of a run of 8,000
-beats at 52 lanes and 30,000 beats at 8 lanes. At 8 lanes the estimate stays within
-about 20 MHz for most of the run, but a block of 32 beats holds only 448
-pairs there, and single excursions past 20 MHz still occur late in the run.
+The rms is taken over the last two thirds of a run of 8,000 beats at 52
+lanes and 30,000 beats at 8 lanes. Before the middle ring was left out and
+with ``alpha`` = 6, the same runs gave an rms of 56 and 30 LSB at 52 lanes
+and about 150 LSB at 8 lanes, where the estimate came within 20 MHz only
+after about 29,000 beats.
+
 The spread grows quickly as the SNR falls. At 10 dB and 52 lanes a block
 angle of 16QAM over every pair has a standard deviation of about 190 MHz in
 double precision, against 70 MHz at 18 dB. Leaving the middle ring out
 brings these to 170, 61 and 27 MHz at 10, 14 and 18 dB (400 blocks of 32
 beats of ideal 16QAM with AWGN, ``dv/py/zr_float.py`` arithmetic in a one-off
 script, no make target), and on clean 16QAM the unit test now finds the
-offset within 1 LSB. With ``alpha`` = 6 the smoothed step
-then wandered by 20 to 30 MHz, and that residual ramp turns the carrier
+offset within 1 LSB. With ``alpha`` = 6 and every pair, the smoothed step
+at 10 dB wandered by 20 to 30 MHz, and that residual ramp turns the carrier
 phase inside the 100-symbol window of zr_cpr. In the double-precision
 model, a constant residual of 25 MHz alone raised the quadrant changes of
 the phase search at 10 dB from 43 to 154 per million symbols. The reset
