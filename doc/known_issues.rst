@@ -22,20 +22,16 @@ commit                                      ``GS_EN`` are filtered from samples 
                                             per symbol in zr_win) is not built. Nothing of it
                                             is in the RTL or the model yet.
 BER target missed on AWGN                   The decided-symbol BER misses target 4 at every
-                                            point at 52 lanes (``make measure-ber``). The best
-                                            gaps are 0.49 dB at 16 dB and 0.50 dB at 18 dB,
-                                            against 0.3 dB. At 14 dB the gap is 0.79 dB, and
-                                            at 10 and 12 dB cycle slips of zr_cpr dominate
-                                            (4.1 and 8.6 dB). The double-precision model of
-                                            the same algorithm misses by 0.05 dB at 16 and 18
-                                            dB (``make measure-float``), so most of the gap is
-                                            the algorithm: the blind equalizer sits 0.2 to 0.3
-                                            dB below the channel, and the timing loop adds
-                                            about 0.15 dB of jitter. Two rounds of changes
-                                            (the amplitude loop with the step ladder, then the
-                                            phase search over 68 symbols with the new
-                                            frequency estimator) narrowed the gap at 18 dB
-                                            from 0.95 dB, and the target is listed as missed.
+                                            point at 52 lanes (``make measure-ber``), after
+                                            three rounds. The gaps are 0.77, 0.56, 0.46, 0.42
+                                            and 0.44 dB from 10 to 18 dB, against 0.3 dB.
+                                            Cycle slips no longer set them: 23 blocks of 1,024
+                                            symbols changed quadrant at 10 dB and none above.
+                                            The rest is the SNR that the receiver loses. The
+                                            blind equalizer sits 0.2 to 0.35 dB below the
+                                            channel, the timing loop adds about 0.13 dB of
+                                            jitter, and the phase search about 0.25 dB at 10
+                                            dB and 0.1 dB at 18 dB.
 Convergence target missed from cold start   On ``conv`` at 52 lanes the equalizer SNR reaches
                                             its band at symbol 227,328, but the output SNR
                                             only at 401,408, against 262,144 (``make
@@ -69,30 +65,32 @@ Amplitude loop model                        The loop assumes circular Gaussian n
                                             signal.
 Equalizer changes not reviewed              The amplitude loop and step ladder of zr_err, the
                                             1/U scaling of the update in zr_upd, the phase
-                                            search over a window of symbols in zr_cpr, the
-                                            frequency estimator over every lane pair in
-                                            zr_foe, the dual-threshold loss of signal and the
-                                            Y reinit change the architecture and have not been
-                                            through a design review.
-Carrier recovery at 8 lanes                 At 8 lanes the equalizer adapts on every symbol,
-                                            so its output phase moves faster than at 52 lanes,
-                                            and the frequency estimate still wanders by about
-                                            14 MHz rms at plus 2 GHz (zr_foe chapter).
-                                            ``top-lock-cold`` ends 0.26 dB under its floor,
-                                            ``top-lock-mkf`` slips on ``rot-fast`` and
-                                            ``top-lock-foe-p2g`` ends at 15.0 and 14.4 dB with
-                                            2 quadrant changes (``dv/known_issues.txt``). At
-                                            52 lanes the model ends every channel of ``make
-                                            measure-cpr`` without a slip.
+                                            search over a window of 100 symbols with every
+                                            symbol scored in zr_cpr, the frequency estimator
+                                            over every lane pair with the middle 16QAM ring
+                                            left out and the format input in zr_foe, the dual-
+                                            threshold loss of signal and the Y reinit change
+                                            the architecture and have not been through a
+                                            design review.
+Carrier recovery at 8 lanes                 At 8 lanes the equalizer adapts on every symbol
+                                            and a block of the frequency estimator holds 448
+                                            pairs, against 3,264 at 52 lanes. ``top-lock-
+                                            cold``, ``top-lock-mkf``, ``top-lock-foe-p2g`` and
+                                            ``top-lock-foe-m2g`` now pass their outcome
+                                            checks, but with 0.3 to 0.5 dB over the floor of
+                                            16.5 dB, and ``make measure-cpr`` was run at 52
+                                            lanes only in this round.
 Preload while RDE runs                      ``top-lock-preload`` fails its outcome check at 8
                                             lanes: after three preloads that land while RDE
-                                            runs the output ends at 7.6 and 8.7 dB with 48
-                                            quadrant changes. A preload does not restart the
-                                            mode ladder or the step ladder. The
-                                            double-precision model replays the same commits
-                                            without collapsing (``make measure-float-cases``),
-                                            so the cause lies in the fixed-point chain and is
-                                            not found.
+                                            runs the output ends at 14.42 and 14.47 dB,
+                                            against the floor of 16.5 dB, with no quadrant
+                                            change. Before the carrier recovery of this round
+                                            it ended at 7.6 and 8.7 dB with 48 quadrant
+                                            changes. A preload does not restart the mode
+                                            ladder or the step ladder. The double-precision
+                                            model replays the same commits without collapsing
+                                            (``make measure-float-cases``), so the cause lies
+                                            in the fixed-point chain and is not found.
 Return after a long loss of signal          ``top-lock-los-long`` holds the taps at the start
                                             set through a loss of 6,144 beats as specified,
                                             but after the light returns the output reaches
@@ -103,12 +101,35 @@ Sudden phase steps are not counted          A true phase step of more than 1/8 t
                                             way round. The output then turns by a quarter turn
                                             with no departure from the slip reference, so no
                                             slip is counted. No blind search can tell such a
-                                            step from the data.
+                                            step from the data. With the window of 100 symbols
+                                            the same holds for a quarter-turn ramp over 96
+                                            symbols, and a ramp over 112 symbols departs from
+                                            the reference by only about 17/128 turn, under the
+                                            reset threshold of 40 (20/128 turn). Such a slow
+                                            slip is therefore not counted at the reset
+                                            threshold, and the zr_cpr unit test counts it at a
+                                            threshold of 34.
+Frequency estimate after a laser step       The reset ``alpha`` of 10 gives the settled
+                                            frequency estimate a time constant of 1,024
+                                            blocks, about 68 microseconds at the reset
+                                            ``avg``. A step of the laser frequency after
+                                            acquisition is followed that slowly, and no test
+                                            applies one. A reacquisition restarts the gear.
+Ring selection of zr_foe                    The estimator leaves out 16QAM symbols whose power
+                                            lies between 0.375 and 0.875. The limits are fixed
+                                            and assume the nominal amplitude that the
+                                            amplitude loop of zr_err holds. With a gain error
+                                            the rings move against the limits, and middle-ring
+                                            points enter the estimate again. This was not
+                                            measured.
 Slip count during acquisition               The slip reference starts on the first group after
                                             reset or reacquisition, while the equalizer and
                                             zr_foe are still settling, so ``CNT_SLIP`` counts
                                             the quadrant changes of the first beats as well
-                                            (doc/results.rst).
+                                            (doc/results.rst). At low SNR it also counts
+                                            departures that return: on ``awgn-10`` at 52 lanes
+                                            it read 1,440 against 23 quadrant changes of
+                                            blocks of 1,024 symbols (``make measure-ber``).
 Timing loop delay                           The longest supported synthesizer delay is 64
                                             cycles.
 Y reinit from the DC gains                  The Y reinit in zr_upd builds the Y filters from
@@ -318,11 +339,15 @@ Timing not closed                           At 4 lanes before placement the zr_u
                                             not tried. The zr_mimo tile meets 2,080 ps, but
                                             its first stage leaves 306.9 ps, 5.1 ps short of a
                                             15 % margin (``make sta-mimo``). The zr_cpr
-                                            metric, window and 52-lane unwrap tiles meet
-                                            timing, the unwrap tile by only 4.2 ps (``make
-                                            sta-cpr-unwrap``). The whole zr_cpr did not finish
-                                            synthesis at 4 lanes. zr_foe was not timed again
-                                            after its pairs and smoothing changed, and ``make
+                                            metric, window and 52-lane unwrap tiles met timing
+                                            before the wider metric and the window of 25
+                                            groups, the unwrap tile by only 4.2 ps (``make
+                                            sta-cpr-unwrap``), and they were not timed again.
+                                            Each half of a window sum now adds 13 terms of 13
+                                            bits instead of 9 terms of 11 bits in one cycle.
+                                            The whole zr_cpr did not finish synthesis at 4
+                                            lanes. zr_foe was not timed again after its pairs,
+                                            smoothing and ring selection changed, and ``make
                                             syn-all`` was not run again as a whole. No layout
                                             was run. See doc/timing.rst.
 zr_mon outside the synthesis list           ``mon`` is not in the unit list of ``make
@@ -335,9 +360,13 @@ zr_mon outside the synthesis list           ``mon`` is not in the unit list of `
 Size of zr_csr.v                            zr_csr.v passes 600 lines with the monitor ports,
                                             most of them port declarations. The monitor
                                             registers themselves are in zr_csr_mon.v.
-Size of the phase search                    The metric of one scored symbol is 25,079 cells
-                                            (``make sta-cpr-metric``), and the 52-lane product
-                                            scores 52 symbols a beat, about 1.3 million cells.
-                                            The window line of a 4-lane build holds 17 beats
-                                            (6,902 flops per polarization in the window tile).
+Size of the phase search                    zr_cpr now scores every symbol, 104 symbols a beat
+                                            at 52 lanes, each against 32 test phases. Before
+                                            this change the metric of one scored symbol was
+                                            25,079 cells (``make sta-cpr-metric``), which puts
+                                            the 52-lane metric at about 2.6 million cells,
+                                            twice the earlier shape. The wider error of the
+                                            new clamp (6 instead of 5 bits) and the 11-bit
+                                            distance add to that. The window line of a 4-lane
+                                            build holds 25 beats, against 17 before.
 =========================================== ==================================================

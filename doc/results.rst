@@ -231,21 +231,40 @@ changes no hard decision.
 Channel   BER       Curve     Gap       BER 64    Output    Quadrant Target
                                                   SNR       changes  0.3 dB
 ========= ========= ========= ========= ========= ========= ======== ========
-awgn-10   2.53e-1   5.90e-2   8.61 dB   1.27e-1   5.60 dB   1429     missed
-awgn-12   1.01e-1   2.81e-2   4.12 dB   5.26e-2   9.70 dB   698      missed
-awgn-14   1.53e-2   9.38e-3   0.79 dB   1.39e-2   13.40 dB  25       missed
-awgn-16   2.86e-3   1.79e-3   0.49 dB   2.87e-3   15.56 dB  0        missed
-awgn-18   3.01e-4   1.43e-4   0.50 dB   3.01e-4   17.53 dB  0        missed
+awgn-10   7.33e-2   5.90e-2   0.77 dB   7.23e-2   9.30 dB   23       missed
+awgn-12   3.57e-2   2.81e-2   0.56 dB   3.57e-2   11.48 dB  0        missed
+awgn-14   1.26e-2   9.38e-3   0.46 dB   1.26e-2   13.57 dB  0        missed
+awgn-16   2.70e-3   1.79e-3   0.42 dB   2.70e-3   15.60 dB  0        missed
+awgn-18   2.75e-4   1.43e-4   0.44 dB   2.75e-4   17.56 dB  0        missed
 ========= ========= ========= ========= ========= ========= ======== ========
 
-The counted slips (``CNT_SLIP``) were 22,959, 4,239, 1,063, 1,244 and 286
-from 10 to 18 dB. They include the acquisition (doc/known_issues.rst).
+The counted slips (``CNT_SLIP``) were 1,440, 1,265, 556, 722 and 377 from 10
+to 18 dB. They include the acquisition (doc/known_issues.rst).
 
-Before the phase search over 68 symbols and the new frequency estimator,
-with the equalizer changes alone, the gaps were 6.43, 2.21, 3.09, 0.64 and
-0.69 dB from 10 to 18 dB. The release before the amplitude loop gave 14.12,
-13.52, 15.58, 1.36 and 0.95 dB. The target was worked on in these two rounds
-and is missed. The best gaps are 0.49 dB at 16 dB and 0.50 dB at 18 dB.
+This is the third round on target 4. The carrier recovery of this round
+scores every symbol of a window of 100 symbols with the metric error clamped
+at 31/64, smooths the frequency estimate with a weight of ``2^-10``, and
+leaves the middle 16QAM ring out of the frequency estimate (zr_cpr and
+zr_foe chapters). The receiver no longer slips in a sustained way at any
+point: at 12 dB and above no block of 1,024 symbols changed its quadrant,
+and at 10 dB 23 did in 1,038,336 symbols per polarization. With the window
+and the smoothing but every pair in the frequency estimate, the same target
+gave gaps of 0.78, 0.56, 0.46, 0.42 and 0.45 dB with 28 quadrant changes at
+10 dB, so the ring selection changes little on AWGN at 52 lanes. Its effect
+is at 8 lanes and on the frequency offsets (zr_foe chapter).
+
+Earlier rounds gave, from 10 to 18 dB:
+
+=============================================== ======= ======= ======= ======= =======
+Release                                         10 dB   12 dB   14 dB   16 dB   18 dB
+=============================================== ======= ======= ======= ======= =======
+Phase search over 68 symbols, 34 scored         8.61    4.12    0.79    0.49    0.50
+Equalizer changes alone                         6.43    2.21    3.09    0.64    0.69
+Before the amplitude loop                       14.12   13.52   15.58   1.36    0.95
+=============================================== ======= ======= ======= ======= =======
+
+The figures are gaps in dB. Target 4 stays missed at every point after
+three rounds. The best gaps are now 0.42 dB at 16 dB and 0.44 dB at 18 dB.
 
 Target 4 is missed at every point. At 16 and 18 dB the gap is the SNR that
 the receiver loses. On ``awgn-18`` at the reset settings the equalizer SNR
@@ -256,10 +275,12 @@ further 0.18 dB. With the timing loop off (``TR_CTRL`` = 0x000E0700, the
 channel has no clock offset) the equalizer SNR rose to 17.78 dB, so about
 0.13 dB is timing jitter. The rest is the gradient noise of the blind error.
 A smaller final step does not help, because updates below the Q0.15 tap LSB
-stall: ``STEP`` = 8 gave 17.62 dB and ``STEP`` = 10 gave 17.31 dB. At 14 dB and below, cycle slips of zr_cpr dominate: the BER with
-the quadrant chosen per 64 symbols is about half the BER with the quadrant
-per 1,024 symbols, and the counted slips (``CNT_SLIP``) were 18,483, 6,743
-and 2,987 at 10, 12 and 14 dB.
+stall: ``STEP`` = 8 gave 17.62 dB and ``STEP`` = 10 gave 17.31 dB. These
+equalizer figures were taken with the carrier recovery of the previous
+round and were not taken again. At 14 dB and below the BER with the
+quadrant chosen per 64 symbols now equals the BER with the quadrant per
+1,024 symbols within 2 %, so cycle slips no longer set the gap. Before this
+round the first was about half the second.
 
 The 18 dB figures of the attempts below come from 40,000 beats on
 ``awgn-18`` at 52 lanes. The reset row is from ``measure-ber`` and
