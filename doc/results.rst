@@ -508,31 +508,39 @@ The reset settings run the step ladder from ``2^-5`` to ``2^-7``: 2,048 beats
 (106,496 symbols per polarization at 52 lanes) at each of ``2^-5`` and
 ``2^-6``, then ``2^-7``. The first rung coincides with the CMA phase.
 
-52 lanes, reset settings, on the complete block with the carrier recovery of
-this release (``make measure-conv MEASURE_CONV_SETS=reset
-MEASURE_SET="DMAP_CTRL=0x20"``, which fixes the LLR scale so that the output
-SNR can be rebuilt from the LLRs):
+52 lanes, reset settings except for the fixed LLR scale, on the complete
+block with the carrier recovery of this release (``make measure-conv
+MEASURE_CONV_SETS="DMAP_CTRL=0x20"``):
 
 =========== ========= ========== ========= =========== ========
 Channel     SNR       Steady     Reached   Last        Target
                       state                outside
 =========== ========= ========== ========= =========== ========
-conv        output    17.29 dB   401,408   647,168     missed
+conv        output    17.24 dB   226,304   346,112     met
 conv        equalizer 17.62 dB   227,328   347,136     met
-conv-qpsk   output    17.35 dB   190,464   236,544     met
-conv-qpsk   equalizer 17.65 dB   135,168   135,168     met
+conv-qpsk   output    17.26 dB   135,168   135,168     met
+conv-qpsk   equalizer 17.65 dB   136,192   136,192     met
 =========== ========= ========== ========= =========== ========
 
-From cold start the equalizer converges in time, but the output SNR does
-not. zr_cpr changed the quadrant 794 times on ``conv`` (``CNT_SLIP`` 779),
-almost all of them while the equalizer and zr_foe were still acquiring, and
-the output crosses 16.3 dB only near symbol 280,000 and 16.8 dB near symbol
-400,000. After the format commit, where zr_foe and zr_cpr are already
-locked, the target is met. With the equalizer changes alone, before the
-phase search over 68 symbols and the new frequency estimator, the cold start
-met the target at 226,304 symbols with 87 quadrant changes. The target was
-worked on in two rounds (the step ladder in this release, the step size in
-the release before) and the cold start is listed as missed.
+Target 3 is met from cold start and after the format commit. The output
+SNR now follows the equalizer SNR within about 0.4 dB from symbol 131,072
+on, and reaches its band 1,024 symbols before the equalizer does. zr_cpr
+still changes the quadrant 629 times over the run on ``conv`` (``CNT_SLIP``
+466), while the equalizer and zr_foe acquire (the second half of the run has
+none, see Carrier recovery), and none on ``conv-qpsk`` after the commit.
+
+``DMAP_CTRL`` = 0x20 fixes the LLR scale at 32, which the rebuild of the
+output symbols from the LLRs assumes (see What is measured). It changes no
+hard decision and no symbol before zr_dmap. ``make measure-conv`` passes
+``MEASURE_SET`` only to the entries of ``MEASURE_CONV_SETS`` other than
+``reset``, so the table of the previous round, although it named
+``DMAP_CTRL`` = 0x20, was measured with the scale that zr_mon sets from its
+SNR estimate. Its rebuild was off by the ratio of the two scales, and it
+gave 401,408 symbols from cold start. The same run in this round (``make
+measure-conv MEASURE_CONV_SETS=reset``) gives 379,904 symbols from cold
+start and 187,392 after the commit, with the same equalizer figures, so
+most of the earlier miss came from the rebuild and not from the block. The
+convergence of the LLR scale itself is not measured.
 
 Ladders that were tried on ``conv`` from cold start are listed below. The
 ``2^-5``, 1,024 beats row is from ``measure_conv.py --lanes 52 --set
