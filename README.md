@@ -28,8 +28,8 @@ everyday tests).
 | zr_mimo | 2x2 T/2-spaced 21-tap complex FIR per lane, multipliers only as wide as each tap's stored width, one pipelined carry-save tree per output component, two tap distribution stages with the per-lane preload hold |
 | zr_err | CMA and three-radius RDE error on up to eight update lanes, QPSK and 16QAM radius sets, mode ladder, blind amplitude loop per output, step-ladder rungs |
 | zr_upd | Tap register with per-tap widths, gradient sum over m of 1, 2, 4 or 8 slots, step 2^-k from a step ladder, symmetric rounding, saturation count, leakage, freeze, preload, snapshot, 5-bit tap epoch, Y reinit from the X filters through a serial reciprocal |
-| zr_foe | Fourth-power frequency estimator over every neighbouring lane pair (plus or minus 2 GHz), wrapped smoothing with a gear shift after restart, CORDIC, NCO and derotation |
-| zr_cpr | Blind phase search with 32 test phases over a window of 68 symbols that spans beats, unwrap, cycle slips counted against a slow reference |
+| zr_foe | Fourth-power frequency estimator over every neighbouring lane pair without the middle 16QAM ring (plus or minus 2 GHz), wrapped smoothing with a gear shift after restart, CORDIC, NCO and derotation |
+| zr_cpr | Blind phase search with 32 test phases over a window of 100 symbols that spans beats, every symbol scored, unwrap, cycle slips counted against a slow reference |
 | zr_dmap | Gray-mapped hard decisions and max-log LLRs for 16QAM and QPSK, FEC port |
 | zr_mon | Per-polarization error power and SNR against the decisions with a serial reciprocal, LLR scale for zr_dmap from the SNR (LLR_SCALE as override), equalizer, carrier and timing lock with hysteresis, loss of signal with two thresholds that holds the loops in reacquisition, polarization-singularity request with hold-off, 64-bit event counters |
 | zr_csr | APB4 slave with PSLVERR, shadow bank, commit at any symbol index, cancel, interrupt, counters, 84-word tap window |
@@ -82,11 +82,11 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Feedback latency, sample at the zr_mimo input to the first beat filtered with its update, 8 lanes (target at most 16 cycles) | 13 cycles | `make test-top-latency` |
 | Lockstep of the RTL against the C model, 8 lanes, every top-level scenario | bit-exact in every compared cycle | `make test-top-*` |
 | Lockstep at 52 lanes, cold start on the convergence channel (outside `make test`) | bit-exact for 4,287 cycles, 16.8 dB at the zr_dmap input | `make lockstep-52` |
-| Convergence of the output SNR from cold start and after a QPSK-to-16QAM commit, 52-lane model (target 262,144 symbols) | 401,408 symbols from cold start, missed (equalizer SNR 227,328); 190,464 after the commit, met | `make measure-conv` (doc/results.rst) |
-| Decided-symbol BER on AWGN, gap to the Gray 16QAM curve, 52-lane model (target 0.3 dB) | 0.49 dB at 16 dB and 0.50 dB at 18 dB, missed at every point | `make measure-ber` (doc/results.rst) |
+| Convergence of the output SNR from cold start and after a QPSK-to-16QAM commit, 52-lane model (target 262,144 symbols) | 226,304 symbols from cold start, met (equalizer SNR 227,328); 135,168 after the commit, met | `make measure-conv MEASURE_CONV_SETS="DMAP_CTRL=0x20"` (doc/results.rst) |
+| Decided-symbol BER on AWGN, gap to the Gray 16QAM curve, 52-lane model (target 0.3 dB) | 0.77, 0.56, 0.46, 0.42 and 0.44 dB from 10 to 18 dB, missed at every point, no quadrant change at 12 dB and above | `make measure-ber` (doc/results.rst) |
 | Equalizer output amplitude against nominal, 10 to 18 dB, 52-lane model | within 0.12 % | `make measure-amp` |
 | Carrier recovery on six channels (AWGN, convergence, plus and minus 2 GHz, fast rotation), 52-lane model | 15.3 dB on `awgn-16`, 17.1 to 17.4 dB on the others, no slip | `make measure-cpr` |
-| Output SNR after a cold start, 8 lanes, convergence channel (18 dB, floor 16.5 dB) | 16.24 dB (X), 16.24 dB (Y), under the floor (doc/known_issues.rst) | `make test-top-lock-cold` |
+| Output SNR after a cold start, 8 lanes, convergence channel (18 dB, floor 16.5 dB) | 16.90 dB (X), 16.80 dB (Y), no quadrant change | `make test-top-lock-cold` |
 | Output SNR with 1.5 dB and 10 degrees of IQ imbalance, 8 lanes, Gram-Schmidt stage on (off) | 15.9 dB (6.4 dB) | `make test-top-fe-iq` |
 | Output SNR with 0.4 sample of IQ skew, 8 lanes, skew filter on (off) | 16.7 dB (1.5 dB) and 15.6 dB (1.1 dB) | `make test-top-fe-skew-p`, `make test-top-fe-skew-m` |
 | Loss of signal of 6,144 beats, tap register at the start set throughout, 8 lanes | held in every cycle, but the output came back 1.1 dB short within the run | `make test-top-lock-los-long` |
@@ -97,7 +97,6 @@ runs outside `make test` too, and only its smoke test runs inside.
 
 The accuracy targets are measured on the C model and beside it on the
 double-precision model (doc/results.rst). In this release the convergence
-target is met after the format commit and missed from cold start, where the
-carrier recovery slips while it acquires, the BER target is missed at every
-AWGN point, and the SNR target of the hybrid tap table is not measured,
+target is met from cold start and after the format commit, the BER target
+is missed at every AWGN point by 0.12 to 0.47 dB, and the SNR target of the hybrid tap table is not measured,
 because the full search has not run. doc/known_issues.rst lists these and every other open point.
