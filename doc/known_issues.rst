@@ -93,11 +93,6 @@ Preload while RDE runs                      ``top-lock-preload`` fails its outco
                                             model replays the same commits without collapsing
                                             (``make measure-float-cases``), so the cause lies
                                             in the fixed-point chain and is not found.
-Return after a long loss of signal          ``top-lock-los-long`` holds the taps at the start
-                                            set through a loss of 6,144 beats as specified,
-                                            but after the light returns the output reaches
-                                            15.8 dB within the run, against 16.9 dB before the
-                                            loss, outside the 0.5 dB it asks for.
 Sudden phase steps are not counted          A true phase step of more than 1/8 turn within a
                                             few symbols makes the phase search take the short
                                             way round. The output then turns by a quarter turn

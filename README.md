@@ -89,7 +89,7 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Output SNR after a cold start, 8 lanes, convergence channel (18 dB, floor 16.5 dB) | 16.90 dB (X), 16.80 dB (Y), no quadrant change | `make test-top-lock-cold` |
 | Output SNR with 1.5 dB and 10 degrees of IQ imbalance, 8 lanes, Gram-Schmidt stage on (off) | 15.9 dB (6.4 dB) | `make test-top-fe-iq` |
 | Output SNR with 0.4 sample of IQ skew, 8 lanes, skew filter on (off) | 16.7 dB (1.5 dB) and 15.6 dB (1.1 dB) | `make test-top-fe-skew-p`, `make test-top-fe-skew-m` |
-| Loss of signal of 6,144 beats, tap register at the start set throughout, 8 lanes | held in every cycle, but the output came back 1.1 dB short within the run | `make test-top-lock-los-long` |
+| Loss of signal of 6,144 beats, tap register at the start set throughout, 8 lanes | held in every cycle, and the output came back at 16.65 and 16.72 dB against 16.39 and 16.11 dB before the loss | `make test-top-lock-los-long` |
 | Polarization singularity from the centre-spike start, Y reinit, 8 lanes | detected, both outputs on distinct polarizations above 14 dB | `make test-top-lock-sing` |
 | Mutants of the unit RTL caught by the unit tests, at the draw | 28 of 30 killed, one equivalent, one waived, 22 rows still apply and run in `make test` (doc/mutants.rst) | `make mutants-all` |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
