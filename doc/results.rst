@@ -611,6 +611,49 @@ lock on ``conv`` at 52 lanes, so the timing loop keeps its reset gains.
 Carrier recovery
 ----------------
 
+The carrier recovery of this round was found by taking the slips at 10 dB
+apart in double precision (``dv/py/zr_float.py``, 52 lanes) in three steps:
+the phase search alone on ideal 16QAM symbols with AWGN, then with zr_foe in
+front on a channel without offset, then the whole chain on ``awgn-10``. The
+first two steps ran 8,000 beats (416,000 symbols per polarization) and count
+quadrant changes between blocks of 64 symbols over the second half. The
+chain ran 20,000 beats, scored as in ``make measure-float``. These runs came
+from one-off scripts over ``zr_float.py`` and no make target reproduces
+them.
+
+============================ ================ ================ ================
+Step at 10 dB                Changes per      Phase error      Changes per
+                             million symbols  (rms, modulo a   million symbols
+                             earlier design   quarter turn)    this round
+============================ ================ ================ ================
+Phase search alone           1,445            12.5 / 2.9 deg   2
+With zr_foe, no offset       3,151            15.5 / 4.5 deg   79
+Whole chain on ``awgn-10``   about 2,400                       about 12
+============================ ================ ================ ================
+
+The phase error column gives the earlier design, then this round. The
+chain row counts changes between blocks of 1,024 symbols over the second
+half, 2,472 and 13 of them in 1,039,360 symbols on both polarizations, and
+the second figure was taken before the ring selection of zr_foe. Three
+causes were found, in order of weight:
+
+* The clamp of the metric error at 15/64 removed the radial distance of the
+  outer ring. With the clamp at 31/64 the search alone turned 238 times per
+  million symbols instead of about 1,400 (zr_cpr chapter).
+* 34 scored symbols in a window were too few at 10 dB. Every symbol of a
+  window of 100 symbols brought the search alone to 2 per million.
+* The noise of the frequency estimate turned the phase inside the window.
+  With ``alpha`` = 6 the smoothed estimate wandered by 20 to 30 MHz at 10 dB,
+  and a constant residual of 25 MHz alone raised the changes of the search
+  from 43 to 154 per million. The reset ``alpha`` is now 10, and the middle
+  16QAM ring is left out of the estimate (zr_foe chapter).
+
+The equalizer, whose common phase the blind error does not see, added no
+slips that the first two steps leave unexplained: the chain turned less
+often than the zr_foe step, whose shorter run ended with the frequency
+estimate still in its gear. The wander of the equalizer phase itself was
+not measured.
+
 ``make measure-cpr`` runs ``awgn-16``, ``awgn-18``, ``conv``, ``foe-p2g``,
 ``foe-m2g`` and ``rot-fast`` for 40,000 beats each with the reset settings.
 It lines the FEC port up with the transmitted symbols on the output itself,
