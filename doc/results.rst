@@ -330,15 +330,16 @@ It keeps the structure of the block and drops only the number formats:
   the step ladder and 2,048 beats per rung. It reaches the filter 13 beats
   after the beat it was computed from, as in the block.
 * The fourth-power estimator on every pair of neighbouring lanes of a beat
-  on both polarizations, blocks of ``2^avg`` beats, and the smoothing with
+  on both polarizations, without the pairs that hold a symbol of the middle
+  16QAM ring (power from 0.375 to 0.875), blocks of ``2^avg`` beats, and the smoothing with
   the gear (weight ``2^-min(alpha, g)``). Each block angle is taken against
   the current estimate around the circle, and the estimate wraps within plus
   or minus 1/8 turn per symbol. A new step applies 29 beats after its block,
   and the NCO runs per lane.
 * Blind phase search with 32 test phases over a quarter turn on groups of 4
-  lanes, positions 0 and 2 of each group scored, a window of 17 groups
-  (68 symbols) across beat boundaries, the error clamped to 15/64 per axis,
-  the unwrap of zr_cpr, and slips counted against its slow reference.
+  lanes, every symbol scored, a window of 25 groups (100 symbols) across
+  beat boundaries, the error clamped to 31/64 per axis, the unwrap of
+  zr_cpr, and slips counted against its slow reference.
 * Hard decisions at 0 and plus or minus 0.5 per axis.
 
 It takes the same channel model at a fixed sampling phase of 0, because it
@@ -351,7 +352,32 @@ symbols rebuilt from LLRs. So that the rebuild holds, ``measure-float`` runs
 the bit-accurate model with ``DMAP_CTRL`` = 0x20 (``LLR_SCALE`` = 32,
 ``LLR_AUTO`` = 0), which changes only the LLRs.
 
-52 lanes (``make measure-float``), reset settings, 40,000 beats, second half:
+52 lanes (``make measure-float``), reset settings, 40,000 beats, second half,
+with the carrier recovery of this round:
+
+========= ====== ========= ========= ========= ========= ========= ======== ========
+Channel   Model  Equalizer Output    Amplitude BER       BER 64    Gap      Quadrant
+                 SNR       SNR                                              changes
+========= ====== ========= ========= ========= ========= ========= ======== ========
+awgn-10   double 9.66 dB   9.43 dB   1.051     7.12e-2   7.01e-2   0.66 dB  23
+awgn-10   fixed  9.56 dB   9.30 dB   1.054     7.35e-2   7.23e-2   0.78 dB  24
+awgn-12   double 11.67 dB  11.62 dB  1.032     3.38e-2   3.38e-2   0.42 dB  0
+awgn-12   fixed  11.55 dB  11.48 dB  1.035     3.57e-2   3.57e-2   0.56 dB  0
+awgn-14   double 13.72 dB  13.70 dB  1.020     1.17e-2   1.17e-2   0.34 dB  0
+awgn-14   fixed  13.61 dB  13.57 dB  1.023     1.26e-2   1.26e-2   0.46 dB  0
+awgn-16   double 15.76 dB  15.75 dB  1.012     2.40e-3   2.40e-3   0.30 dB  0
+awgn-16   fixed  15.65 dB  15.60 dB  1.014     2.70e-3   2.70e-3   0.42 dB  0
+awgn-18   double 17.79 dB  17.76 dB  1.008     2.23e-4   2.23e-4   0.29 dB  0
+awgn-18   fixed  17.65 dB  17.56 dB  1.010     2.75e-4   2.75e-4   0.44 dB  0
+========= ====== ========= ========= ========= ========= ========= ======== ========
+
+In double precision target 4 is now met at 16 and 18 dB (0.30 and 0.29 dB)
+and missed by 0.04 to 0.36 dB from 10 to 14 dB. The bit-accurate model lies
+0.12 to 0.15 dB above it in gap at every point, which is the jitter of its
+timing loop (below). The phase search now costs 0.01 to 0.05 dB of output
+SNR against the equalizer at 12 dB and above, and 0.23 dB at 10 dB, where
+23 blocks of 1,024 symbols still change quadrant. With the carrier recovery
+of the previous round, the same target gave:
 
 ========= ====== ========= ========= ========= ========= ========= ======== ========
 Channel   Model  Equalizer Output    Amplitude BER       BER 64    Gap      Quadrant
@@ -370,7 +396,8 @@ awgn-18   fixed  17.65 dB  17.53 dB  1.010     3.01e-4   3.01e-4   0.50 dB  0
 ========= ====== ========= ========= ========= ========= ========= ======== ========
 
 8 lanes (``make measure-float FLOAT_LANES=8``), the same settings and run
-length:
+length, measured with the carrier recovery of the previous round and not
+taken again:
 
 ========= ====== ========= ========= ========= ========= ========= ======== ========
 Channel   Model  Equalizer Output    Amplitude BER       BER 64    Gap      Quadrant
@@ -399,7 +426,7 @@ their samples are not identical.
 The timing loop is a difference of the two runs that is not a number
 format. With it off in the bit-accurate model (``make measure-float
 FLOAT_SET="TR_CTRL=0x000E0700"``, the AWGN channels have no clock offset),
-52 lanes, 40,000 beats:
+52 lanes, 40,000 beats, with the carrier recovery of the previous round:
 
 ========= ========= ========= ========= ======== ========
 Channel   Equalizer Output    BER       Gap      Quadrant
@@ -429,13 +456,14 @@ The figures separate the algorithm from the number formats as follows.
   so a smaller step or a longer filter does not recover it. These two
   figures come from one-off runs of ``zr_float.py`` with those settings, and
   no make target reproduces them.
-* The phase search loses a further 0.05 to 0.06 dB at 16 and 18 dB and
-  0.17 dB at 14 dB. At 12 dB and below its cycle slips dominate in both
-  models (1,030 and 5,125 quadrant changes in double precision).
-* Target 4 is missed in double precision at every point. The gap is 0.35 dB
-  at 18 dB and 0.36 dB at 16 dB, so it misses by 0.05 and 0.06 dB. At 18 dB
-  the output SNR of 17.73 dB accounts for 0.27 dB, and the BER of 2.41e-4
-  lies above the 2.15e-4 that the curve gives at that SNR.
+* With the carrier recovery of this round the phase search loses 0.01 to
+  0.05 dB at 12 dB and above and 0.23 dB at 10 dB in double precision. In
+  the previous round it lost 0.05 to 0.17 dB at 14 dB and above, and its
+  cycle slips dominated at 12 dB and below (1,030 and 5,125 quadrant
+  changes in double precision).
+* Target 4 is met in double precision at 16 and 18 dB (0.30 and 0.29 dB)
+  and missed from 10 to 14 dB, where the equalizer SNR lies 0.28 to 0.34 dB
+  below the channel.
 * At 8 lanes both models slip at 16 dB and below, the double-precision
   model as often or more (2,200 against 2,072 quadrant changes at 10 dB, 191
   against 43 at 14 dB). The slips are therefore the algorithm at 8 lanes,
