@@ -28,10 +28,11 @@ BER target missed on AWGN                   The decided-symbol BER misses target
                                             Cycle slips no longer set them: 23 blocks of 1,024
                                             symbols changed quadrant at 10 dB and none above.
                                             The rest is the SNR that the receiver loses. The
-                                            blind equalizer sits 0.2 to 0.35 dB below the
-                                            channel, the timing loop adds about 0.13 dB of
-                                            jitter, and the phase search about 0.25 dB at 10
-                                            dB and 0.1 dB at 18 dB.
+                                            blind equalizer sits 0.28 to 0.35 dB below the
+                                            channel, the timing loop adds 0.12 to 0.15 dB of
+                                            gap, and the phase search costs 0.23 dB of output
+                                            SNR at 10 dB and 0.01 to 0.05 dB above (``make
+                                            measure-float``).
 Convergence measured with a fixed           Target 3 is met from cold start (226,304 symbols)
 LLR scale                                   and after the format commit (135,168 symbols) with
                                             ``DMAP_CTRL`` = 0x20 (``make measure-conv
@@ -45,17 +46,17 @@ LLR scale                                   and after the format commit (135,168
                                             ``MEASURE_CONV_SETS``. zr_cpr still changes the
                                             quadrant 629 times on ``conv`` while the equalizer
                                             acquires.
-BER target missed in double precision       At 52 lanes the double-precision model misses
-                                            target 4 by 0.05 dB at 18 dB and 0.06 dB at 16 dB
-                                            (gaps of 0.35 and 0.36 dB, ``measure-float``). Its
+BER target missed in double precision       At 52 lanes the double-precision model now meets
+                                            target 4 at 16 and 18 dB (gaps of 0.30 and 0.29
+                                            dB) and misses it by 0.36, 0.12 and 0.04 dB at 10,
+                                            12 and 14 dB (``make measure-float``). Its
                                             equalizer SNR is 0.21 to 0.34 dB below the channel
                                             at every point, and neither a smaller final step
                                             nor a longer filter recovered it. The bit-accurate
-                                            model adds 0.12 and 0.15 dB, the jitter of its
-                                            timing loop, and matches double precision with the
-                                            loop off. ``test-float-smoke`` scores a shorter
-                                            run, in which the equalizer has not settled, and
-                                            fails at 0.58 dB.
+                                            model adds 0.12 to 0.15 dB, the jitter of its
+                                            timing loop. ``test-float-smoke`` scores a
+                                            shorter run of 12,000 beats, in which the
+                                            equalizer has not settled, and fails at 0.53 dB.
 Amplitude loop model                        The loop assumes circular Gaussian noise and the
                                             kurtosis of the committed format. Residual
                                             intersymbol interference counts as signal, so the

@@ -475,8 +475,9 @@ The figures separate the algorithm from the number formats as follows.
   gone.
 
 ``test-float-smoke`` runs the double-precision model alone for 12,000 beats,
-of which the second half is scored. On ``awgn-18`` it gave an equalizer SNR
-of 17.58 dB and a BER of 3.36e-4, 0.58 dB from the curve, so it fails. The
+of which the second half is scored. On ``awgn-18`` it gave a BER of
+3.10e-4, 0.53 dB from the curve, with the carrier recovery of this round,
+so it still fails (0.58 dB in the previous round). The
 equalizer has not settled on the final step by then. A run of 24,000 beats
 (``measure_float.py --lanes 52 --symbols 1248000 --channels awgn-18
 --float-only``, the script of the smoke test) gave 0.41 dB.
