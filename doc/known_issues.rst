@@ -336,15 +336,16 @@ Timing not closed                           At 4 lanes before placement the zr_u
                                             the error and sample nets in its input stage was
                                             not tried. The zr_mimo tile meets 2,080 ps, but
                                             its first stage leaves 306.9 ps, 5.1 ps short of a
-                                            15 % margin (``make sta-mimo``). The zr_cpr
-                                            metric, window and 52-lane unwrap tiles met timing
-                                            before the wider metric and the window of 25
-                                            groups, the unwrap tile by only 4.2 ps (``make
-                                            sta-cpr-unwrap``), and they were not timed again.
-                                            Each half of a window sum now adds 13 terms of 13
-                                            bits instead of 9 terms of 11 bits in one cycle.
-                                            The whole zr_cpr did not finish synthesis at 4
-                                            lanes. zr_foe was not timed again after its pairs,
+                                            15 % margin (``make sta-mimo``). The zr_cpr metric
+                                            tile meets 2,080 ps with the wider metric (``make
+                                            sta-cpr-metric``). The window and 52-lane unwrap
+                                            tiles met timing before the window of 25 groups,
+                                            the unwrap tile by only 4.2 ps (``make sta-cpr-
+                                            unwrap``), and they were not timed again. Each
+                                            half of a window sum now adds 13 terms of 13 bits
+                                            instead of 9 terms of 11 bits in one cycle. The
+                                            whole zr_cpr did not finish synthesis at 4 lanes.
+                                            zr_foe was not timed again after its pairs,
                                             smoothing and ring selection changed, and ``make
                                             syn-all`` was not run again as a whole. No layout
                                             was run. See doc/timing.rst.
@@ -359,12 +360,13 @@ Size of zr_csr.v                            zr_csr.v passes 600 lines with the m
                                             most of them port declarations. The monitor
                                             registers themselves are in zr_csr_mon.v.
 Size of the phase search                    zr_cpr now scores every symbol, 104 symbols a beat
-                                            at 52 lanes, each against 32 test phases. Before
-                                            this change the metric of one scored symbol was
-                                            25,079 cells (``make sta-cpr-metric``), which puts
-                                            the 52-lane metric at about 2.6 million cells,
-                                            twice the earlier shape. The wider error of the
-                                            new clamp (6 instead of 5 bits) and the 11-bit
-                                            distance add to that. The window line of a 4-lane
-                                            build holds 25 beats, against 17 before.
+                                            at 52 lanes, each against 32 test phases. The
+                                            metric of one scored symbol with the wider clamp
+                                            is 31,588 cells and meets 2,080 ps with 471.8 ps
+                                            of slack at the slow corner before placement
+                                            (``make sta-cpr-metric``), against 25,079 cells
+                                            before. The 52-lane metric is therefore about 3.3
+                                            million cells, against 1.3 million for the earlier
+                                            shape. The window line of a 4-lane build holds 25
+                                            beats, against 17 before.
 =========================================== ==================================================

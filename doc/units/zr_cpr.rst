@@ -126,8 +126,12 @@ phase noise. On ``conv`` (18 dB, 500 kHz) the output SNR of the chain was
 The window of 25 groups is the compromise, and at 52 lanes it keeps
 ``ZR_LAT_CPR`` at 11 cycles.
 
-Scoring every symbol doubles the metric logic against the earlier shape. At
-52 lanes zr_cpr scores 104 symbols a beat, each against 32 test phases.
+Scoring every symbol doubles the number of metric slices against the
+earlier shape. At 52 lanes zr_cpr scores 104 symbols a beat, each against 32
+test phases. One slice with the clamp at 31 is 31,588 cells at the slow
+ASAP7 corner and meets 2,080 ps with 471.8 ps of slack before placement
+(``make sta-cpr-metric``), against 25,079 cells with the clamp at 15. The
+52-lane metric is therefore about 3.3 million cells.
 
 Metric
 ------
