@@ -46,6 +46,16 @@ LLR scale                                   and after the format commit (135,168
                                             ``MEASURE_CONV_SETS``. zr_cpr still changes the
                                             quadrant 629 times on ``conv`` while the equalizer
                                             acquires.
+Output SNR rebuilt at the zr_mon scale      With the reset settings, where zr_mon sets the LLR
+                                            scale, ``make measure-cpr`` rebuilt an output SNR
+                                            of 13.36 dB on ``awgn-16`` at 52 lanes, against
+                                            15.60 dB with the scale fixed at 32. The hard
+                                            decisions do not depend on the scale, so the
+                                            difference lies in the LLRs, which the rebuild
+                                            assumes at a scale of 32. Whether the LLRs that
+                                            zr_mon scales lose information at 16 dB
+                                            (saturation at plus or minus 31) was not looked
+                                            into.
 BER target missed in double precision       At 52 lanes the double-precision model now meets
                                             target 4 at 16 and 18 dB (gaps of 0.30 and 0.29
                                             dB) and misses it by 0.36, 0.12 and 0.04 dB at 10,

@@ -692,6 +692,35 @@ changes (per 64 symbols) are taken over the second half of the run. The slips
 are the increase of ``CNT_SLIP`` over the same half. The last two columns
 cover the whole run, acquisition included.
 
+52 lanes, carrier recovery of this round, fixed LLR scale so that the
+output can be rebuilt (``make measure-cpr MEASURE_LANES=52
+MEASURE_SET="DMAP_CTRL=0x20"``):
+
+============ ========= ========= ========= ========= =========
+Channel      Output    Quadrant  Slips     Quadrant  Slips
+             SNR       changes   counted   changes,  counted,
+                                           whole run whole run
+============ ========= ========= ========= ========= =========
+``awgn-16``  15.60 dB  0         0         695       722
+``awgn-18``  17.56 dB  0         0         259       377
+``conv``     17.24 dB  0         0         629       466
+``foe-p2g``  17.28 dB  0         0         192       131
+``foe-m2g``  17.30 dB  0         0         480       437
+``rot-fast`` 17.17 dB  0         0         201       246
+============ ========= ========= ========= ========= =========
+
+No channel turns the quadrant or counts a slip in the second half. Both
+frequency offsets now end above ``conv``, which has none. With the reset
+settings, where zr_mon sets the LLR scale, the same runs gave the same
+quadrant changes in the second half (none) and output SNRs of 13.36, 17.79,
+17.20, 17.29, 17.35 and 17.06 dB. The figure of ``awgn-16`` there is an
+artefact of the rebuild from LLRs at a scale other than 32, since the hard
+decisions are the same, and it was not looked into further
+(doc/known_issues.rst).
+
+The table below was measured with the carrier recovery of the previous
+round and the reset settings, and was not taken again at 8 lanes:
+
 ============ ===== ========= ========= ========= ========= =========
 Channel      Lanes Output    Quadrant  Slips     Quadrant  Slips
                    SNR       changes   counted   changes,  counted,

@@ -85,7 +85,7 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Convergence of the output SNR from cold start and after a QPSK-to-16QAM commit, 52-lane model (target 262,144 symbols) | 226,304 symbols from cold start, met (equalizer SNR 227,328); 135,168 after the commit, met | `make measure-conv MEASURE_CONV_SETS="DMAP_CTRL=0x20"` (doc/results.rst) |
 | Decided-symbol BER on AWGN, gap to the Gray 16QAM curve, 52-lane model (target 0.3 dB) | 0.77, 0.56, 0.46, 0.42 and 0.44 dB from 10 to 18 dB, missed at every point, no quadrant change at 12 dB and above | `make measure-ber` (doc/results.rst) |
 | Equalizer output amplitude against nominal, 10 to 18 dB, 52-lane model | within 0.12 % | `make measure-amp` |
-| Carrier recovery on six channels (AWGN, convergence, plus and minus 2 GHz, fast rotation), 52-lane model | 15.3 dB on `awgn-16`, 17.1 to 17.4 dB on the others, no slip | `make measure-cpr` |
+| Carrier recovery on six channels (AWGN, convergence, plus and minus 2 GHz, fast rotation), 52-lane model | 15.6 dB on `awgn-16`, 17.2 to 17.6 dB on the others, no quadrant change or slip in the second half | `make measure-cpr MEASURE_LANES=52 MEASURE_SET="DMAP_CTRL=0x20"` |
 | Output SNR after a cold start, 8 lanes, convergence channel (18 dB, floor 16.5 dB) | 16.90 dB (X), 16.80 dB (Y), no quadrant change | `make test-top-lock-cold` |
 | Output SNR with 1.5 dB and 10 degrees of IQ imbalance, 8 lanes, Gram-Schmidt stage on (off) | 15.9 dB (6.4 dB) | `make test-top-fe-iq` |
 | Output SNR with 0.4 sample of IQ skew, 8 lanes, skew filter on (off) | 16.7 dB (1.5 dB) and 15.6 dB (1.1 dB) | `make test-top-fe-skew-p`, `make test-top-fe-skew-m` |
