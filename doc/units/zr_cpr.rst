@@ -105,7 +105,7 @@ outer ring, the part of the metric that still depends on the phase at low
 SNR. The figures below are quadrant changes per million symbols between
 blocks of 64 symbols on the phase search alone (10 dB, 416,000 symbols), and
 the gap to the Gray 16QAM curve of the whole chain on ``awgn-10`` (20,000
-beats, second half, reset settings of zr_foe as in the zr_foe chapter).
+beats, second half).
 
 =============== ======= ===== =============== ============== ==============
 Window          Scored  Clamp Changes, search Phase error    Gap of the
@@ -118,9 +118,10 @@ Window          Scored  Clamp Changes, search Phase error    Gap of the
 33 groups       132     31                                   0.60 dB
 =============== ======= ===== =============== ============== ==============
 
-The chain rows of the earlier shape and of the 17-group window with every
-symbol scored used the earlier zr_foe smoothing (``alpha`` = 6) and the new
-one respectively. A longer window costs output SNR when the carrier has
+The chain row of the earlier shape used the earlier zr_foe smoothing
+(``alpha`` = 6), the other chain rows ``alpha`` = 10, all of them before
+zr_foe left the middle ring out. These runs came from one-off scripts over
+``zr_float.py``, and no make target reproduces them. A longer window costs output SNR when the carrier has
 phase noise. On ``conv`` (18 dB, 500 kHz) the output SNR of the chain was
 17.48, 17.39 and 17.31 dB with 17, 25 and 33 groups, every symbol scored.
 The window of 25 groups is the compromise, and at 52 lanes it keeps
