@@ -90,9 +90,11 @@ Carrier recovery at 8 lanes                 At 8 lanes the equalizer adapts on e
                                             pairs, against 3,264 at 52 lanes. ``top-lock-
                                             cold``, ``top-lock-mkf``, ``top-lock-foe-p2g`` and
                                             ``top-lock-foe-m2g`` now pass their outcome
-                                            checks, but with 0.3 to 0.5 dB over the floor of
-                                            16.5 dB, and ``make measure-cpr`` was run at 52
-                                            lanes only in this round.
+                                            checks, but only 0.3 to 0.5 dB over the floor of
+                                            16.5 dB. ``make measure-cpr`` at 8 lanes counts no
+                                            quadrant change in the second half of any channel,
+                                            and 36 to 237 over a whole run while the receiver
+                                            acquires.
 Preload while RDE runs                      ``top-lock-preload`` fails its outcome check at 8
                                             lanes: after three preloads that land while RDE
                                             runs the output ends at 14.42 and 14.47 dB,
