@@ -728,7 +728,7 @@ Channel      Output    Quadrant  Slips     Quadrant  Slips
 At either lane count no channel turns the quadrant or counts a slip in the
 second half. Both frequency offsets now end above ``conv``, which has none,
 and the 8-lane runs, which slipped on ``awgn-16``, ``conv`` and
-``rot-fast`` in the previous round, end within 0.1 dB of the 52-lane runs. With the reset
+``rot-fast`` in the previous round, end within 0.11 dB of the 52-lane runs. With the reset
 settings, where zr_mon sets the LLR scale, the same runs gave the same
 quadrant changes in the second half (none) and output SNRs of 13.36, 17.79,
 17.20, 17.29, 17.35 and 17.06 dB. The figure of ``awgn-16`` there is an
