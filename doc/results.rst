@@ -728,12 +728,13 @@ Channel      Output    Quadrant  Slips     Quadrant  Slips
 At either lane count no channel turns the quadrant or counts a slip in the
 second half. Both frequency offsets now end above ``conv``, which has none,
 and the 8-lane runs, which slipped on ``awgn-16``, ``conv`` and
-``rot-fast`` in the previous round, end within 0.11 dB of the 52-lane runs. With the reset
-settings, where zr_mon sets the LLR scale, the same runs gave the same
-quadrant changes in the second half (none) and output SNRs of 13.36, 17.79,
-17.20, 17.29, 17.35 and 17.06 dB. The figure of ``awgn-16`` there is an
-artefact of the rebuild from LLRs at a scale other than 32, since the hard
-decisions are the same, and it was not looked into further
+``rot-fast`` in the previous round, end within 0.11 dB of the 52-lane runs.
+
+With the reset settings at 52 lanes, where zr_mon sets the LLR scale, the
+same runs gave no quadrant change in the second half either, and output
+SNRs of 13.36, 17.79, 17.20, 17.29, 17.35 and 17.06 dB. The hard decisions
+do not depend on the scale, so the low figure of ``awgn-16`` comes from the
+LLRs that the rebuild reads at a scale of 32. It was not looked into further
 (doc/known_issues.rst).
 
 The table below was measured with the carrier recovery of the previous
