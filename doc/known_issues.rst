@@ -22,42 +22,51 @@ commit                                      ``GS_EN`` are filtered from samples 
                                             per symbol in zr_win) is not built. Nothing of it
                                             is in the RTL or the model yet.
 BER target missed on AWGN                   The decided-symbol BER misses target 4 at every
-                                            point at 52 lanes (``make measure-ber``). The best
-                                            gaps are 0.49 dB at 16 dB and 0.50 dB at 18 dB,
-                                            against 0.3 dB. At 14 dB the gap is 0.79 dB, and
-                                            at 10 and 12 dB cycle slips of zr_cpr dominate
-                                            (4.1 and 8.6 dB). The double-precision model of
-                                            the same algorithm misses by 0.05 dB at 16 and 18
-                                            dB (``make measure-float``), so most of the gap is
-                                            the algorithm: the blind equalizer sits 0.2 to 0.3
-                                            dB below the channel, and the timing loop adds
-                                            about 0.15 dB of jitter. Two rounds of changes
-                                            (the amplitude loop with the step ladder, then the
-                                            phase search over 68 symbols with the new
-                                            frequency estimator) narrowed the gap at 18 dB
-                                            from 0.95 dB, and the target is listed as missed.
-Convergence target missed from cold start   On ``conv`` at 52 lanes the equalizer SNR reaches
-                                            its band at symbol 227,328, but the output SNR
-                                            only at 401,408, against 262,144 (``make
-                                            measure-conv``). zr_cpr changes the quadrant 794
-                                            times while the equalizer and zr_foe acquire.
-                                            After the QPSK-to-16QAM commit the target is met
-                                            at 190,464 symbols. Before the new carrier
-                                            recovery the cold start met it at 226,304 symbols,
-                                            so the slip behaviour of the new phase search
-                                            during acquisition is the cause. The target was
-                                            worked on in two rounds and is listed as missed.
-BER target missed in double precision       At 52 lanes the double-precision model misses
-                                            target 4 by 0.05 dB at 18 dB and 0.06 dB at 16 dB
-                                            (gaps of 0.35 and 0.36 dB, ``measure-float``). Its
+                                            point at 52 lanes (``make measure-ber``), after
+                                            three rounds. The gaps are 0.77, 0.56, 0.46, 0.42
+                                            and 0.44 dB from 10 to 18 dB, against 0.3 dB.
+                                            Cycle slips no longer set them: 23 blocks of 1,024
+                                            symbols changed quadrant at 10 dB and none above.
+                                            The rest is the SNR that the receiver loses. The
+                                            blind equalizer sits 0.28 to 0.35 dB below the
+                                            channel, the timing loop adds 0.12 to 0.15 dB of
+                                            gap, and the phase search costs 0.23 dB of output
+                                            SNR at 10 dB and 0.01 to 0.05 dB above (``make
+                                            measure-float``).
+Convergence measured with a fixed           Target 3 is met from cold start (226,304 symbols)
+LLR scale                                   and after the format commit (135,168 symbols) with
+                                            ``DMAP_CTRL`` = 0x20 (``make measure-conv
+                                            MEASURE_CONV_SETS="DMAP_CTRL=0x20"``), because the
+                                            output SNR is rebuilt from the LLRs at a scale of
+                                            32. With the scale that zr_mon sets, the same
+                                            rebuild gives 379,904 symbols from cold start, and
+                                            how fast that scale itself settles is not
+                                            measured. ``make measure-conv`` drops
+                                            ``MEASURE_SET`` for the ``reset`` entry of
+                                            ``MEASURE_CONV_SETS``. zr_cpr still changes the
+                                            quadrant 629 times on ``conv`` while the equalizer
+                                            acquires.
+Output SNR rebuilt at the zr_mon scale      With the reset settings, where zr_mon sets the LLR
+                                            scale, ``make measure-cpr`` rebuilt an output SNR
+                                            of 13.36 dB on ``awgn-16`` at 52 lanes, against
+                                            15.60 dB with the scale fixed at 32. The hard
+                                            decisions do not depend on the scale, so the
+                                            difference lies in the LLRs, which the rebuild
+                                            assumes at a scale of 32. Whether the LLRs that
+                                            zr_mon scales lose information at 16 dB
+                                            (saturation at plus or minus 31) was not looked
+                                            into.
+BER target missed in double precision       At 52 lanes the double-precision model now meets
+                                            target 4 at 16 and 18 dB (gaps of 0.30 and 0.29
+                                            dB) and misses it by 0.36, 0.12 and 0.04 dB at 10,
+                                            12 and 14 dB (``make measure-float``). Its
                                             equalizer SNR is 0.21 to 0.34 dB below the channel
                                             at every point, and neither a smaller final step
                                             nor a longer filter recovered it. The bit-accurate
-                                            model adds 0.12 and 0.15 dB, the jitter of its
-                                            timing loop, and matches double precision with the
-                                            loop off. ``test-float-smoke`` scores a shorter
-                                            run, in which the equalizer has not settled, and
-                                            fails at 0.58 dB.
+                                            model adds 0.12 to 0.15 dB, the jitter of its
+                                            timing loop. ``test-float-smoke`` scores a
+                                            shorter run of 12,000 beats, in which the
+                                            equalizer has not settled, and fails at 0.53 dB.
 Amplitude loop model                        The loop assumes circular Gaussian noise and the
                                             kurtosis of the committed format. Residual
                                             intersymbol interference counts as signal, so the
@@ -69,89 +78,68 @@ Amplitude loop model                        The loop assumes circular Gaussian n
                                             signal.
 Equalizer changes not reviewed              The amplitude loop and step ladder of zr_err, the
                                             1/U scaling of the update in zr_upd, the phase
-                                            search over a window of symbols in zr_cpr, the
-                                            frequency estimator over every lane pair in
-                                            zr_foe, the dual-threshold loss of signal and the
-                                            Y reinit change the architecture and have not been
-                                            through a design review.
-Carrier recovery at 8 lanes                 At 8 lanes the equalizer adapts on every symbol,
-                                            so its output phase moves faster than at 52 lanes,
-                                            and the frequency estimate still wanders by about
-                                            14 MHz rms at plus 2 GHz (zr_foe chapter).
-                                            ``top-lock-cold`` ends 0.26 dB under its floor,
-                                            ``top-lock-mkf`` slips on ``rot-fast`` and
-                                            ``top-lock-foe-p2g`` ends at 15.0 and 14.4 dB with
-                                            2 quadrant changes (``dv/known_issues.txt``). At
-                                            52 lanes the model ends every channel of ``make
-                                            measure-cpr`` without a slip.
-Preload while RDE runs                      A preload commit restarts the mode ladder, the
-                                            step ladder and the amplitude loop (zr_err
-                                            chapter). After the three preloads of
-                                            ``top-lock-preload`` the equalizer is back at 17.4
-                                            dB in beats 9216 to 10240, against 16.6 dB with an
-                                            amplitude 5 % high before the change (``make
-                                            measure-float-cases``). The test still fails its
-                                            outcome check at 8 lanes, now with 15.81 and 15.69
-                                            dB and no quadrant change (7.56 and 8.71 dB with
-                                            48 before). Its window lies on beats 8,800 to
-                                            9,800 of ``conv``, where the output of both models
-                                            drops while the equalizer holds 17.4 dB (15.4 dB
-                                            bit-accurate, 15.2 dB with one quadrant change in
-                                            double precision), so the rest of the loss is in
-                                            carrier recovery. zr_foe keeps its slow gear
-                                            through a preload while the equalizer reacquires.
-                                            With the gear restarted at each preload, the
-                                            double-precision model reached 16.81 dB with no
-                                            quadrant change in beats 9216 to 10240 (a one-off
-                                            change of ``dv/py/zr_float.py`` that no make
-                                            target reproduces). The restart on a preload
-                                            changes the mode-ladder rule of the architecture
-                                            and has not been through a design review.
-Return after a long loss of signal          ``top-lock-los-long`` holds the taps at the start
-                                            set through a loss of 6,144 beats as specified,
-                                            but after the light returns the output reaches
-                                            15.8 dB within the run, against 16.9 dB before the
-                                            loss, outside the 0.5 dB it asks for. The
-                                            equalizer is not the cause. It reacquires as from
-                                            a cold start and ends at 17.37 dB (``los-long``
-                                            case of ``make measure-float-cases``). The scored
-                                            window lies on beats 22,100 to 22,600 of ``conv``,
-                                            where a run without any loss also drops. In beats
-                                            21504 to 22528 the ``cold`` case gives 15.20 dB at
-                                            the output of the bit-accurate model and 13.25 dB
-                                            with 3 quadrant changes in double precision, with
-                                            the equalizer at 17.61 and 17.77 dB. After the
-                                            release the output of the bit-accurate model also
-                                            keeps changing quadrant for about 5,000 beats (165
-                                            and 120 changes in beats 16384 to 18432) while the
-                                            equalizer is already at 16 to 17 dB, where the
-                                            cold start settles within 2,048 beats. Both belong
-                                            to carrier recovery. With the frequency estimator
-                                            bypassed (``conv`` has no offset) the
-                                            double-precision model holds 17.48 dB with no
-                                            quadrant change in beats 21504 to 22528, and with
-                                            the equalizer frozen from beat 19000 it still
-                                            drops to 13.11 dB there (one-off changes of
-                                            ``dv/py/zr_float.py`` that no make target
-                                            reproduces), so the wander of the 8-lane zr_foe
-                                            estimate is the cause.
-Equalizer SNR of the 8-lane cold start      On the cold start of ``top-lock-cold`` the
-                                            equalizer reaches 17.16 dB in beats 7168 to 8192
-                                            (``cold`` case of ``make measure-float-cases``),
-                                            0.66 dB above the floor of 16.5 dB, while the
-                                            output ends at 16.24 dB. The loss of that test
-                                            lies after zr_mimo.
+                                            search over a window of 100 symbols with every
+                                            symbol scored in zr_cpr, the frequency estimator
+                                            over every lane pair with the middle 16QAM ring
+                                            left out and the format input in zr_foe, the dual-
+                                            threshold loss of signal and the Y reinit change
+                                            the architecture and have not been through a
+                                            design review.
+Carrier recovery at 8 lanes                 At 8 lanes the equalizer adapts on every symbol
+                                            and a block of the frequency estimator holds 448
+                                            pairs, against 3,264 at 52 lanes. ``top-lock-
+                                            cold``, ``top-lock-mkf``, ``top-lock-foe-p2g`` and
+                                            ``top-lock-foe-m2g`` now pass their outcome
+                                            checks, but only 0.3 to 0.5 dB over the floor of
+                                            16.5 dB. ``make measure-cpr`` at 8 lanes counts no
+                                            quadrant change in the second half of any channel,
+                                            and 36 to 237 over a whole run while the receiver
+                                            acquires.
+Preload while RDE runs                      ``top-lock-preload`` fails its outcome check at 8
+                                            lanes: after three preloads that land while RDE
+                                            runs the output ends at 14.42 and 14.47 dB,
+                                            against the floor of 16.5 dB, with no quadrant
+                                            change. Before the carrier recovery of this round
+                                            it ended at 7.6 and 8.7 dB with 48 quadrant
+                                            changes. A preload does not restart the mode
+                                            ladder or the step ladder. The double-precision
+                                            model replays the same commits without collapsing
+                                            (``make measure-float-cases``), so the cause lies
+                                            in the fixed-point chain and is not found.
 Sudden phase steps are not counted          A true phase step of more than 1/8 turn within a
                                             few symbols makes the phase search take the short
                                             way round. The output then turns by a quarter turn
                                             with no departure from the slip reference, so no
                                             slip is counted. No blind search can tell such a
-                                            step from the data.
+                                            step from the data. With the window of 100 symbols
+                                            the same holds for a quarter-turn ramp over 96
+                                            symbols, and a ramp over 112 symbols departs from
+                                            the reference by only about 17/128 turn, under the
+                                            reset threshold of 40 (20/128 turn). Such a slow
+                                            slip is therefore not counted at the reset
+                                            threshold, and the zr_cpr unit test counts it at a
+                                            threshold of 34.
+Frequency estimate after a laser step       The reset ``alpha`` of 10 gives the settled
+                                            frequency estimate a time constant of 1,024
+                                            blocks, about 68 microseconds at the reset
+                                            ``avg``. A step of the laser frequency after
+                                            acquisition is followed that slowly, and no test
+                                            applies one. A reacquisition restarts the gear.
+Ring selection of zr_foe                    The estimator leaves out 16QAM symbols whose power
+                                            lies between 0.375 and 0.875. The limits are fixed
+                                            and assume the nominal amplitude that the
+                                            amplitude loop of zr_err holds. With a gain error
+                                            the rings move against the limits, and middle-ring
+                                            points enter the estimate again. This was not
+                                            measured.
 Slip count during acquisition               The slip reference starts on the first group after
                                             reset or reacquisition, while the equalizer and
                                             zr_foe are still settling, so ``CNT_SLIP`` counts
                                             the quadrant changes of the first beats as well
-                                            (doc/results.rst).
+                                            (doc/results.rst). At low SNR it also counts
+                                            departures that return: on ``awgn-10`` at 52 lanes
+                                            it read 1,440 against 23 quadrant changes of
+                                            blocks of 1,024 symbols (``make measure-ber``).
 Timing loop delay                           The longest supported synthesizer delay is 64
                                             cycles.
 Y reinit from the DC gains                  The Y reinit in zr_upd builds the Y filters from
@@ -370,12 +358,17 @@ Timing not closed                           At 4 lanes before placement the zr_u
                                             the error and sample nets in its input stage was
                                             not tried. The zr_mimo tile meets 2,080 ps, but
                                             its first stage leaves 306.9 ps, 5.1 ps short of a
-                                            15 % margin (``make sta-mimo``). The zr_cpr
-                                            metric, window and 52-lane unwrap tiles meet
-                                            timing, the unwrap tile by only 4.2 ps (``make
-                                            sta-cpr-unwrap``). The whole zr_cpr did not finish
-                                            synthesis at 4 lanes. zr_foe was not timed again
-                                            after its pairs and smoothing changed, and ``make
+                                            15 % margin (``make sta-mimo``). The zr_cpr metric
+                                            tile meets 2,080 ps with the wider metric (``make
+                                            sta-cpr-metric``). The window and 52-lane unwrap
+                                            tiles met timing before the window of 25 groups,
+                                            the unwrap tile by only 4.2 ps (``make sta-cpr-
+                                            unwrap``), and they were not timed again. Each
+                                            half of a window sum now adds 13 terms of 13 bits
+                                            instead of 9 terms of 11 bits in one cycle. The
+                                            whole zr_cpr did not finish synthesis at 4 lanes.
+                                            zr_foe was not timed again after its pairs,
+                                            smoothing and ring selection changed, and ``make
                                             syn-all`` was not run again as a whole. No layout
                                             was run. See doc/timing.rst.
 zr_mon outside the synthesis list           ``mon`` is not in the unit list of ``make
@@ -388,9 +381,14 @@ zr_mon outside the synthesis list           ``mon`` is not in the unit list of `
 Size of zr_csr.v                            zr_csr.v passes 600 lines with the monitor ports,
                                             most of them port declarations. The monitor
                                             registers themselves are in zr_csr_mon.v.
-Size of the phase search                    The metric of one scored symbol is 25,079 cells
-                                            (``make sta-cpr-metric``), and the 52-lane product
-                                            scores 52 symbols a beat, about 1.3 million cells.
-                                            The window line of a 4-lane build holds 17 beats
-                                            (6,902 flops per polarization in the window tile).
+Size of the phase search                    zr_cpr now scores every symbol, 104 symbols a beat
+                                            at 52 lanes, each against 32 test phases. The
+                                            metric of one scored symbol with the wider clamp
+                                            is 31,588 cells and meets 2,080 ps with 471.8 ps
+                                            of slack at the slow corner before placement
+                                            (``make sta-cpr-metric``), against 25,079 cells
+                                            before. The 52-lane metric is therefore about 3.3
+                                            million cells, against 1.3 million for the earlier
+                                            shape. The window line of a 4-lane build holds 25
+                                            beats, against 17 before.
 =========================================== ==================================================

@@ -231,21 +231,40 @@ changes no hard decision.
 Channel   BER       Curve     Gap       BER 64    Output    Quadrant Target
                                                   SNR       changes  0.3 dB
 ========= ========= ========= ========= ========= ========= ======== ========
-awgn-10   2.53e-1   5.90e-2   8.61 dB   1.27e-1   5.60 dB   1429     missed
-awgn-12   1.01e-1   2.81e-2   4.12 dB   5.26e-2   9.70 dB   698      missed
-awgn-14   1.53e-2   9.38e-3   0.79 dB   1.39e-2   13.40 dB  25       missed
-awgn-16   2.86e-3   1.79e-3   0.49 dB   2.87e-3   15.56 dB  0        missed
-awgn-18   3.01e-4   1.43e-4   0.50 dB   3.01e-4   17.53 dB  0        missed
+awgn-10   7.33e-2   5.90e-2   0.77 dB   7.23e-2   9.30 dB   23       missed
+awgn-12   3.57e-2   2.81e-2   0.56 dB   3.57e-2   11.48 dB  0        missed
+awgn-14   1.26e-2   9.38e-3   0.46 dB   1.26e-2   13.57 dB  0        missed
+awgn-16   2.70e-3   1.79e-3   0.42 dB   2.70e-3   15.60 dB  0        missed
+awgn-18   2.75e-4   1.43e-4   0.44 dB   2.75e-4   17.56 dB  0        missed
 ========= ========= ========= ========= ========= ========= ======== ========
 
-The counted slips (``CNT_SLIP``) were 22,959, 4,239, 1,063, 1,244 and 286
-from 10 to 18 dB. They include the acquisition (doc/known_issues.rst).
+The counted slips (``CNT_SLIP``) were 1,440, 1,265, 556, 722 and 377 from 10
+to 18 dB. They include the acquisition (doc/known_issues.rst).
 
-Before the phase search over 68 symbols and the new frequency estimator,
-with the equalizer changes alone, the gaps were 6.43, 2.21, 3.09, 0.64 and
-0.69 dB from 10 to 18 dB. The release before the amplitude loop gave 14.12,
-13.52, 15.58, 1.36 and 0.95 dB. The target was worked on in these two rounds
-and is missed. The best gaps are 0.49 dB at 16 dB and 0.50 dB at 18 dB.
+This is the third round on target 4. The carrier recovery of this round
+scores every symbol of a window of 100 symbols with the metric error clamped
+at 31/64, smooths the frequency estimate with a weight of ``2^-10``, and
+leaves the middle 16QAM ring out of the frequency estimate (zr_cpr and
+zr_foe chapters). The receiver no longer slips in a sustained way at any
+point: at 12 dB and above no block of 1,024 symbols changed its quadrant,
+and at 10 dB 23 did in 1,038,336 symbols per polarization. With the window
+and the smoothing but every pair in the frequency estimate, the same target
+gave gaps of 0.78, 0.56, 0.46, 0.42 and 0.45 dB with 28 quadrant changes at
+10 dB, so the ring selection changes little on AWGN at 52 lanes. Its effect
+is at 8 lanes and on the frequency offsets (zr_foe chapter).
+
+Earlier rounds gave, from 10 to 18 dB:
+
+=============================================== ======= ======= ======= ======= =======
+Release                                         10 dB   12 dB   14 dB   16 dB   18 dB
+=============================================== ======= ======= ======= ======= =======
+Phase search over 68 symbols, 34 scored         8.61    4.12    0.79    0.49    0.50
+Equalizer changes alone                         6.43    2.21    3.09    0.64    0.69
+Before the amplitude loop                       14.12   13.52   15.58   1.36    0.95
+=============================================== ======= ======= ======= ======= =======
+
+The figures are gaps in dB. Target 4 stays missed at every point after
+three rounds. The best gaps are now 0.42 dB at 16 dB and 0.44 dB at 18 dB.
 
 Target 4 is missed at every point. At 16 and 18 dB the gap is the SNR that
 the receiver loses. On ``awgn-18`` at the reset settings the equalizer SNR
@@ -256,10 +275,12 @@ further 0.18 dB. With the timing loop off (``TR_CTRL`` = 0x000E0700, the
 channel has no clock offset) the equalizer SNR rose to 17.78 dB, so about
 0.13 dB is timing jitter. The rest is the gradient noise of the blind error.
 A smaller final step does not help, because updates below the Q0.15 tap LSB
-stall: ``STEP`` = 8 gave 17.62 dB and ``STEP`` = 10 gave 17.31 dB. At 14 dB and below, cycle slips of zr_cpr dominate: the BER with
-the quadrant chosen per 64 symbols is about half the BER with the quadrant
-per 1,024 symbols, and the counted slips (``CNT_SLIP``) were 18,483, 6,743
-and 2,987 at 10, 12 and 14 dB.
+stall: ``STEP`` = 8 gave 17.62 dB and ``STEP`` = 10 gave 17.31 dB. These
+equalizer figures were taken with the carrier recovery of the previous
+round and were not taken again. At 14 dB and below the BER with the
+quadrant chosen per 64 symbols now equals the BER with the quadrant per
+1,024 symbols within 2 %, so cycle slips no longer set the gap. Before this
+round the first was about half the second.
 
 The 18 dB figures of the attempts below come from 40,000 beats on
 ``awgn-18`` at 52 lanes. The reset row is from ``measure-ber`` and
@@ -309,15 +330,16 @@ It keeps the structure of the block and drops only the number formats:
   the step ladder and 2,048 beats per rung. It reaches the filter 13 beats
   after the beat it was computed from, as in the block.
 * The fourth-power estimator on every pair of neighbouring lanes of a beat
-  on both polarizations, blocks of ``2^avg`` beats, and the smoothing with
+  on both polarizations, without the pairs that hold a symbol of the middle
+  16QAM ring (power from 0.375 to 0.875), blocks of ``2^avg`` beats, and the smoothing with
   the gear (weight ``2^-min(alpha, g)``). Each block angle is taken against
   the current estimate around the circle, and the estimate wraps within plus
   or minus 1/8 turn per symbol. A new step applies 29 beats after its block,
   and the NCO runs per lane.
 * Blind phase search with 32 test phases over a quarter turn on groups of 4
-  lanes, positions 0 and 2 of each group scored, a window of 17 groups
-  (68 symbols) across beat boundaries, the error clamped to 15/64 per axis,
-  the unwrap of zr_cpr, and slips counted against its slow reference.
+  lanes, every symbol scored, a window of 25 groups (100 symbols) across
+  beat boundaries, the error clamped to 31/64 per axis, the unwrap of
+  zr_cpr, and slips counted against its slow reference.
 * Hard decisions at 0 and plus or minus 0.5 per axis.
 
 It takes the same channel model at a fixed sampling phase of 0, because it
@@ -330,7 +352,32 @@ symbols rebuilt from LLRs. So that the rebuild holds, ``measure-float`` runs
 the bit-accurate model with ``DMAP_CTRL`` = 0x20 (``LLR_SCALE`` = 32,
 ``LLR_AUTO`` = 0), which changes only the LLRs.
 
-52 lanes (``make measure-float``), reset settings, 40,000 beats, second half:
+52 lanes (``make measure-float``), reset settings, 40,000 beats, second half,
+with the carrier recovery of this round:
+
+========= ====== ========= ========= ========= ========= ========= ======== ========
+Channel   Model  Equalizer Output    Amplitude BER       BER 64    Gap      Quadrant
+                 SNR       SNR                                              changes
+========= ====== ========= ========= ========= ========= ========= ======== ========
+awgn-10   double 9.66 dB   9.43 dB   1.051     7.12e-2   7.01e-2   0.66 dB  23
+awgn-10   fixed  9.56 dB   9.30 dB   1.054     7.35e-2   7.23e-2   0.78 dB  24
+awgn-12   double 11.67 dB  11.62 dB  1.032     3.38e-2   3.38e-2   0.42 dB  0
+awgn-12   fixed  11.55 dB  11.48 dB  1.035     3.57e-2   3.57e-2   0.56 dB  0
+awgn-14   double 13.72 dB  13.70 dB  1.020     1.17e-2   1.17e-2   0.34 dB  0
+awgn-14   fixed  13.61 dB  13.57 dB  1.023     1.26e-2   1.26e-2   0.46 dB  0
+awgn-16   double 15.76 dB  15.75 dB  1.012     2.40e-3   2.40e-3   0.30 dB  0
+awgn-16   fixed  15.65 dB  15.60 dB  1.014     2.70e-3   2.70e-3   0.42 dB  0
+awgn-18   double 17.79 dB  17.76 dB  1.008     2.23e-4   2.23e-4   0.29 dB  0
+awgn-18   fixed  17.65 dB  17.56 dB  1.010     2.75e-4   2.75e-4   0.44 dB  0
+========= ====== ========= ========= ========= ========= ========= ======== ========
+
+In double precision target 4 is now met at 16 and 18 dB (0.30 and 0.29 dB)
+and missed by 0.04 to 0.36 dB from 10 to 14 dB. The bit-accurate model lies
+0.12 to 0.15 dB above it in gap at every point, which is the jitter of its
+timing loop (below). The phase search now costs 0.01 to 0.05 dB of output
+SNR against the equalizer at 12 dB and above, and 0.23 dB at 10 dB, where
+23 blocks of 1,024 symbols still change quadrant. With the carrier recovery
+of the previous round, the same target gave:
 
 ========= ====== ========= ========= ========= ========= ========= ======== ========
 Channel   Model  Equalizer Output    Amplitude BER       BER 64    Gap      Quadrant
@@ -349,7 +396,8 @@ awgn-18   fixed  17.65 dB  17.53 dB  1.010     3.01e-4   3.01e-4   0.50 dB  0
 ========= ====== ========= ========= ========= ========= ========= ======== ========
 
 8 lanes (``make measure-float FLOAT_LANES=8``), the same settings and run
-length:
+length, measured with the carrier recovery of the previous round and not
+taken again:
 
 ========= ====== ========= ========= ========= ========= ========= ======== ========
 Channel   Model  Equalizer Output    Amplitude BER       BER 64    Gap      Quadrant
@@ -378,7 +426,7 @@ their samples are not identical.
 The timing loop is a difference of the two runs that is not a number
 format. With it off in the bit-accurate model (``make measure-float
 FLOAT_SET="TR_CTRL=0x000E0700"``, the AWGN channels have no clock offset),
-52 lanes, 40,000 beats:
+52 lanes, 40,000 beats, with the carrier recovery of the previous round:
 
 ========= ========= ========= ========= ======== ========
 Channel   Equalizer Output    BER       Gap      Quadrant
@@ -408,13 +456,14 @@ The figures separate the algorithm from the number formats as follows.
   so a smaller step or a longer filter does not recover it. These two
   figures come from one-off runs of ``zr_float.py`` with those settings, and
   no make target reproduces them.
-* The phase search loses a further 0.05 to 0.06 dB at 16 and 18 dB and
-  0.17 dB at 14 dB. At 12 dB and below its cycle slips dominate in both
-  models (1,030 and 5,125 quadrant changes in double precision).
-* Target 4 is missed in double precision at every point. The gap is 0.35 dB
-  at 18 dB and 0.36 dB at 16 dB, so it misses by 0.05 and 0.06 dB. At 18 dB
-  the output SNR of 17.73 dB accounts for 0.27 dB, and the BER of 2.41e-4
-  lies above the 2.15e-4 that the curve gives at that SNR.
+* With the carrier recovery of this round the phase search loses 0.01 to
+  0.05 dB at 12 dB and above and 0.23 dB at 10 dB in double precision. In
+  the previous round it lost 0.05 to 0.17 dB at 14 dB and above, and its
+  cycle slips dominated at 12 dB and below (1,030 and 5,125 quadrant
+  changes in double precision).
+* Target 4 is met in double precision at 16 and 18 dB (0.30 and 0.29 dB)
+  and missed from 10 to 14 dB, where the equalizer SNR lies 0.28 to 0.34 dB
+  below the channel.
 * At 8 lanes both models slip at 16 dB and below, the double-precision
   model as often or more (2,200 against 2,072 quadrant changes at 10 dB, 191
   against 43 at 14 dB). The slips are therefore the algorithm at 8 lanes,
@@ -426,8 +475,9 @@ The figures separate the algorithm from the number formats as follows.
   gone.
 
 ``test-float-smoke`` runs the double-precision model alone for 12,000 beats,
-of which the second half is scored. On ``awgn-18`` it gave an equalizer SNR
-of 17.58 dB and a BER of 3.36e-4, 0.58 dB from the curve, so it fails. The
+of which the second half is scored. On ``awgn-18`` it gave a BER of
+3.10e-4, 0.53 dB from the curve, with the carrier recovery of this round,
+so it still fails (0.58 dB in the previous round). The
 equalizer has not settled on the final step by then. A run of 24,000 beats
 (``measure_float.py --lanes 52 --symbols 1248000 --channels awgn-18
 --float-only``, the script of the smoke test) gave 0.41 dB.
@@ -499,31 +549,39 @@ The reset settings run the step ladder from ``2^-5`` to ``2^-7``: 2,048 beats
 (106,496 symbols per polarization at 52 lanes) at each of ``2^-5`` and
 ``2^-6``, then ``2^-7``. The first rung coincides with the CMA phase.
 
-52 lanes, reset settings, on the complete block with the carrier recovery of
-this release (``make measure-conv MEASURE_CONV_SETS=reset
-MEASURE_SET="DMAP_CTRL=0x20"``, which fixes the LLR scale so that the output
-SNR can be rebuilt from the LLRs):
+52 lanes, reset settings except for the fixed LLR scale, on the complete
+block with the carrier recovery of this release (``make measure-conv
+MEASURE_CONV_SETS="DMAP_CTRL=0x20"``):
 
 =========== ========= ========== ========= =========== ========
 Channel     SNR       Steady     Reached   Last        Target
                       state                outside
 =========== ========= ========== ========= =========== ========
-conv        output    17.29 dB   401,408   647,168     missed
+conv        output    17.24 dB   226,304   346,112     met
 conv        equalizer 17.62 dB   227,328   347,136     met
-conv-qpsk   output    17.35 dB   190,464   236,544     met
-conv-qpsk   equalizer 17.65 dB   135,168   135,168     met
+conv-qpsk   output    17.26 dB   135,168   135,168     met
+conv-qpsk   equalizer 17.65 dB   136,192   136,192     met
 =========== ========= ========== ========= =========== ========
 
-From cold start the equalizer converges in time, but the output SNR does
-not. zr_cpr changed the quadrant 794 times on ``conv`` (``CNT_SLIP`` 779),
-almost all of them while the equalizer and zr_foe were still acquiring, and
-the output crosses 16.3 dB only near symbol 280,000 and 16.8 dB near symbol
-400,000. After the format commit, where zr_foe and zr_cpr are already
-locked, the target is met. With the equalizer changes alone, before the
-phase search over 68 symbols and the new frequency estimator, the cold start
-met the target at 226,304 symbols with 87 quadrant changes. The target was
-worked on in two rounds (the step ladder in this release, the step size in
-the release before) and the cold start is listed as missed.
+Target 3 is met from cold start and after the format commit. The output
+SNR now follows the equalizer SNR within about 0.4 dB from symbol 131,072
+on, and reaches its band 1,024 symbols before the equalizer does. zr_cpr
+still changes the quadrant 629 times over the run on ``conv`` (``CNT_SLIP``
+466), while the equalizer and zr_foe acquire (the second half of the run has
+none, see Carrier recovery), and none on ``conv-qpsk`` after the commit.
+
+``DMAP_CTRL`` = 0x20 fixes the LLR scale at 32, which the rebuild of the
+output symbols from the LLRs assumes (see What is measured). It changes no
+hard decision and no symbol before zr_dmap. ``make measure-conv`` passes
+``MEASURE_SET`` only to the entries of ``MEASURE_CONV_SETS`` other than
+``reset``, so the table of the previous round, although it named
+``DMAP_CTRL`` = 0x20, was measured with the scale that zr_mon sets from its
+SNR estimate. Its rebuild was off by the ratio of the two scales, and it
+gave 401,408 symbols from cold start. The same run in this round (``make
+measure-conv MEASURE_CONV_SETS=reset``) gives 379,904 symbols from cold
+start and 187,392 after the commit, with the same equalizer figures, so
+most of the earlier miss came from the rebuild and not from the block. The
+convergence of the LLR scale itself is not measured.
 
 Ladders that were tried on ``conv`` from cold start are listed below. The
 ``2^-5``, 1,024 beats row is from ``measure_conv.py --lanes 52 --set
@@ -594,6 +652,49 @@ lock on ``conv`` at 52 lanes, so the timing loop keeps its reset gains.
 Carrier recovery
 ----------------
 
+The carrier recovery of this round was found by taking the slips at 10 dB
+apart in double precision (``dv/py/zr_float.py``, 52 lanes) in three steps:
+the phase search alone on ideal 16QAM symbols with AWGN, then with zr_foe in
+front on a channel without offset, then the whole chain on ``awgn-10``. The
+first two steps ran 8,000 beats (416,000 symbols per polarization) and count
+quadrant changes between blocks of 64 symbols over the second half. The
+chain ran 20,000 beats, scored as in ``make measure-float``. These runs came
+from one-off scripts over ``zr_float.py`` and no make target reproduces
+them.
+
+============================ ================ ================ ================
+Step at 10 dB                Changes per      Phase error      Changes per
+                             million symbols  (rms, modulo a   million symbols
+                             earlier design   quarter turn)    this round
+============================ ================ ================ ================
+Phase search alone           1,445            12.5 / 2.9 deg   2
+With zr_foe, no offset       3,151            15.5 / 4.5 deg   79
+Whole chain on ``awgn-10``   about 2,400                       about 12
+============================ ================ ================ ================
+
+The phase error column gives the earlier design, then this round. The
+chain row counts changes between blocks of 1,024 symbols over the second
+half, 2,472 and 13 of them in 1,039,360 symbols on both polarizations, and
+the second figure was taken before the ring selection of zr_foe. Three
+causes were found, in order of weight:
+
+* The clamp of the metric error at 15/64 removed the radial distance of the
+  outer ring. With the clamp at 31/64 the search alone turned 238 times per
+  million symbols instead of about 1,400 (zr_cpr chapter).
+* 34 scored symbols in a window were too few at 10 dB. Every symbol of a
+  window of 100 symbols brought the search alone to 2 per million.
+* The noise of the frequency estimate turned the phase inside the window.
+  With ``alpha`` = 6 the smoothed estimate wandered by 20 to 30 MHz at 10 dB,
+  and a constant residual of 25 MHz alone raised the changes of the search
+  from 43 to 154 per million. The reset ``alpha`` is now 10, and the middle
+  16QAM ring is left out of the estimate (zr_foe chapter).
+
+The equalizer, whose common phase the blind error does not see, added no
+slips that the first two steps leave unexplained: the chain turned less
+often than the zr_foe step, whose shorter run ended with the frequency
+estimate still in its gear. The wander of the equalizer phase itself was
+not measured.
+
 ``make measure-cpr`` runs ``awgn-16``, ``awgn-18``, ``conv``, ``foe-p2g``,
 ``foe-m2g`` and ``rot-fast`` for 40,000 beats each with the reset settings.
 It lines the FEC port up with the transmitted symbols on the output itself,
@@ -602,6 +703,54 @@ frequency offset on the ``foe-*`` channels. The output SNR and the quadrant
 changes (per 64 symbols) are taken over the second half of the run. The slips
 are the increase of ``CNT_SLIP`` over the same half. The last two columns
 cover the whole run, acquisition included.
+
+52 lanes, carrier recovery of this round, fixed LLR scale so that the
+output can be rebuilt (``make measure-cpr MEASURE_LANES=52
+MEASURE_SET="DMAP_CTRL=0x20"``):
+
+============ ========= ========= ========= ========= =========
+Channel      Output    Quadrant  Slips     Quadrant  Slips
+             SNR       changes   counted   changes,  counted,
+                                           whole run whole run
+============ ========= ========= ========= ========= =========
+``awgn-16``  15.60 dB  0         0         695       722
+``awgn-18``  17.56 dB  0         0         259       377
+``conv``     17.24 dB  0         0         629       466
+``foe-p2g``  17.28 dB  0         0         192       131
+``foe-m2g``  17.30 dB  0         0         480       437
+``rot-fast`` 17.17 dB  0         0         201       246
+============ ========= ========= ========= ========= =========
+
+8 lanes, the same settings (``make measure-cpr MEASURE_LANES=8
+MEASURE_SET="DMAP_CTRL=0x20"``):
+
+============ ========= ========= ========= ========= =========
+Channel      Output    Quadrant  Slips     Quadrant  Slips
+             SNR       changes   counted   changes,  counted,
+                                           whole run whole run
+============ ========= ========= ========= ========= =========
+``awgn-16``  15.64 dB  0         0         93        72
+``awgn-18``  17.61 dB  0         0         36        19
+``conv``     17.29 dB  0         0         176       84
+``foe-p2g``  17.33 dB  0         0         161       79
+``foe-m2g``  17.34 dB  0         0         81        66
+``rot-fast`` 17.28 dB  0         0         237       169
+============ ========= ========= ========= ========= =========
+
+At either lane count no channel turns the quadrant or counts a slip in the
+second half. Both frequency offsets now end above ``conv``, which has none,
+and the 8-lane runs, which slipped on ``awgn-16``, ``conv`` and
+``rot-fast`` in the previous round, end within 0.11 dB of the 52-lane runs.
+
+With the reset settings at 52 lanes, where zr_mon sets the LLR scale, the
+same runs gave no quadrant change in the second half either, and output
+SNRs of 13.36, 17.79, 17.20, 17.29, 17.35 and 17.06 dB. The hard decisions
+do not depend on the scale, so the low figure of ``awgn-16`` comes from the
+LLRs that the rebuild reads at a scale of 32. It was not looked into further
+(doc/known_issues.rst).
+
+The table below was measured with the carrier recovery of the previous
+round and the reset settings:
 
 ============ ===== ========= ========= ========= ========= =========
 Channel      Lanes Output    Quadrant  Slips     Quadrant  Slips
