@@ -12,11 +12,17 @@ Cycle Event
       distribution registers
 3     Beat on ``mimo_*`` (``ZR_LAT_MIMO``)
 8     Errors of its update lanes on ``err_*`` (``ZR_LAT_ERR``)
-11    Tap register on ``upd_taps`` includes its update (``ZR_LAT_UPD``)
-13    First beat on ``win_*`` filtered with those taps (``ZR_LAT_DIST``)
+9     Each tap of zr_upd holds its own copy of the errors and window samples
+13    Tap register on ``upd_taps`` includes its update (``ZR_LAT_UPD``)
+15    First beat on ``win_*`` filtered with those taps (``ZR_LAT_DIST``)
 ===== ============================================================
 
-The feedback latency is therefore 13 cycles.
+The feedback latency is therefore 15 cycles, within the 16 cycles that the
+specification allows at eight update lanes. Cycle 9 is spent on register
+copies that keep the fanout of the error and sample nets inside a cycle, and
+zr_upd registers the slot terms before it sums them, because the product and
+the sum of eight slots do not fit in one cycle together (see the zr_upd
+section of the timing chapter).
 
 Tap distribution
 ----------------
@@ -42,4 +48,5 @@ that cycle with ``upd_taps_off`` set to the commit's lane offset. A
 reacquisition loads the start set for every lane (offset 0).
 
 The window samples that zr_upd correlates with the error are those of the
-update lanes on ``win_*`` in cycle 0, delayed by 8 cycles inside zr_upd.
+update lanes on ``win_*`` in cycle 0, delayed by 8 cycles inside zr_upd and
+then copied into each tap with the errors.

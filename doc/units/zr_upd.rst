@@ -158,17 +158,31 @@ Cycle Event
 ===== ===================================================================
 8     Errors of the beat on ``err_*``, window samples at the end of the
       internal delay
-9     Stage 1 holds the exact slot sums of each setting copy
-10    Stage 2 holds ``delta``, rounded and saturated
-11    ``upd_taps`` shows ``H'`` (``ZR_LAT_UPD`` = 3 from ``err_*``)
-12    ``upd_sat_cnt`` counts the saturations of that write
+9     Stage 1 holds each tap's own copy of the errors, the window samples
+      and the slot selection
+10    Stage 2 holds the slot terms ``e conj(r)`` of each tap
+11    Stage 3 holds the exact slot sums of each setting copy
+12    Stage 4 holds ``delta``, rounded and saturated
+13    ``upd_taps`` shows ``H'`` (``ZR_LAT_UPD`` = 5 from ``err_*``)
+14    ``upd_sat_cnt`` counts the saturations of that write
 ===== ===================================================================
 
-The epoch comparison uses the tap epoch of cycle 10, the cycle before the
+The epoch comparison uses the tap epoch of cycle 12, the cycle before the
 write is visible. A slot stamped with an older epoch contributes nothing.
 The hardware compares in cycle 8 and discards the whole update if an event
-becomes visible in cycles 9 to 11. This gives the same result, because the
+becomes visible in cycles 9 to 13. This gives the same result, because the
 epoch never returns to an old value within the loop.
+
+Stage 1 is a register in every coefficient (zr_upd_coef), loaded from the
+``err_*`` ports and the end of the window delay. Each error net reaches the
+42 coefficients of two filters and each shift and leakage setting all 84,
+so a single register would drive the multipliers or shifters of every tap
+through a buffer tree that does not fit in the cycle. With a copy per
+coefficient, the ports only fan out to flip-flops, and every copy drives the
+logic of one tap. The copies carry the ``keep`` attribute, because Yosys
+would otherwise merge registers with the same input into one. The shift
+and leakage settings are delayed inside each coefficient to the stages that
+use them.
 
 Tap events
 ----------

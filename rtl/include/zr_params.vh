@@ -65,7 +65,7 @@ localparam integer ZR_LAT_CPR = (4 * ZR_CPR_WIN_HALF + ZR_LANES - 1) / ZR_LANES 
 localparam integer ZR_LAT_DMAP = 3;
 localparam integer ZR_LAT_ERR = 5;
 localparam integer ZR_LAT_DIST = 2;
-localparam integer ZR_LAT_UPD = 3;
+localparam integer ZR_LAT_UPD = 5;
 localparam integer ZR_LAT_TOTAL = ZR_LAT_FE + ZR_LAT_TR + ZR_LAT_WIN + ZR_LAT_MIMO
     + ZR_LAT_FOE + ZR_LAT_CPR + ZR_LAT_DMAP;
 

@@ -242,10 +242,16 @@ module zr_upd (
   reg [ZR_LEAK_W-1:0] s2_leak;
   reg [ZR_NFILT-1:0] s1_hold;
   reg [ZR_NFILT-1:0] s2_hold;
+  reg [ZR_NFILT-1:0] s3_hold;
+  reg [ZR_NFILT-1:0] s4_hold;
   reg s1_apply;
   reg s2_apply;
+  reg s3_apply;
+  reg s4_apply;
   reg [ZR_EPOCH_W-1:0] s1_tag;
   reg [ZR_EPOCH_W-1:0] s2_tag;
+  reg [ZR_EPOCH_W-1:0] s3_tag;
+  reg [ZR_EPOCH_W-1:0] s4_tag;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,10 +261,16 @@ module zr_upd (
       s2_leak    <= {ZR_LEAK_W{1'b0}};
       s1_hold    <= {ZR_NFILT{1'b0}};
       s2_hold    <= {ZR_NFILT{1'b0}};
+      s3_hold    <= {ZR_NFILT{1'b0}};
+      s4_hold    <= {ZR_NFILT{1'b0}};
       s1_apply   <= 1'b0;
       s2_apply   <= 1'b0;
+      s3_apply   <= 1'b0;
+      s4_apply   <= 1'b0;
       s1_tag     <= {ZR_EPOCH_W{1'b0}};
       s2_tag     <= {ZR_EPOCH_W{1'b0}};
+      s3_tag     <= {ZR_EPOCH_W{1'b0}};
+      s4_tag     <= {ZR_EPOCH_W{1'b0}};
     end else begin
       s1_shift_a <= shift_a;
       s1_shift_b <= shift_b;
@@ -266,10 +278,16 @@ module zr_upd (
       s2_leak    <= s1_leak;
       s1_hold    <= last_new ? csr_upd_freeze : act_freeze;
       s2_hold    <= s1_hold;
+      s3_hold    <= s2_hold;
+      s4_hold    <= s3_hold;
       s1_apply   <= slot_live[ZR_UPD_LANES-1];
       s2_apply   <= s1_apply;
+      s3_apply   <= s2_apply;
+      s4_apply   <= s3_apply;
       s1_tag     <= epoch;
       s2_tag     <= s1_tag;
+      s3_tag     <= s2_tag;
+      s4_tag     <= s3_tag;
     end
   end
 
@@ -301,7 +319,7 @@ module zr_upd (
   end
 
   // Discard the update if an event moved the epoch since it was checked
-  wire upd_live = s2_apply & (s2_tag == epoch) & !event_now & !reinit_write;
+  wire upd_live = s4_apply & (s4_tag == epoch) & !event_now & !reinit_write;
 
   // Tap events
   wire [ZR_TAPBUS_W-1:0] pre_taps;
@@ -354,7 +372,7 @@ module zr_upd (
           .shift_a  (s1_shift_a),
           .shift_b  (s1_shift_b),
           .leak     (s2_leak),
-          .upd_en   (upd_live & !s2_hold[filt]),
+          .upd_en   (upd_live & !s4_hold[filt]),
           .load_en  (event_now | (reinit_write & (OUT_Y != 0))),
           .load_taps(load_taps[SLICE_W*filt+:SLICE_W]),
           .taps     (upd_taps[SLICE_W*filt+:SLICE_W]),

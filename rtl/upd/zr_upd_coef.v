@@ -44,6 +44,7 @@ module zr_upd_coef (
   localparam signed [DELTA_W-1:0] DELTA_MIN = -(1 << (ZR_TAP_W - 1));
   localparam signed [NEXT_W-1:0] NEXT_MAX = TAP_MAX[NEXT_W-1:0];
   localparam signed [NEXT_W-1:0] NEXT_MIN = TAP_MIN[NEXT_W-1:0];
+  localparam signed [ACC_W-1:0] ROUND_HALF = 1 << (DELTA_SHIFT - 1);
   localparam integer DQ_SHIFT_INT = ZR_TAP_FRAC - BW;
   localparam [ZR_LEAK_W-1:0] DQ_SHIFT = DQ_SHIFT_INT[ZR_LEAK_W-1:0];
 
@@ -95,23 +96,85 @@ module zr_upd_coef (
   output wire [ZR_TAP_W-1:0] tap_im;
   output reg [1:0] sat;
 
-  // Sum the slot terms e conj(r) of each setting copy exactly
-  reg signed [SUM_W-1:0] sum_a_re;
-  reg signed [SUM_W-1:0] sum_a_im;
-  reg signed [SUM_W-1:0] sum_b_re;
-  reg signed [SUM_W-1:0] sum_b_im;
+  // Copy the inputs into registers of this tap
+  // Synthesis must keep every tap's copy. Merged copies would drive the
+  // multipliers of a whole filter from one net, which does not fit in a cycle.
+  reg [ZR_UPD_LANES*ZR_ERR_W-1:0] s1_err_re;
+  reg [ZR_UPD_LANES*ZR_ERR_W-1:0] s1_err_im;
+  reg [ZR_UPD_LANES*ZR_SMP_W-1:0] s1_smp_re;
+  reg [ZR_UPD_LANES*ZR_SMP_W-1:0] s1_smp_im;
+  reg [ZR_UPD_LANES-1:0] s1_a_en;
+  reg [ZR_UPD_LANES-1:0] s1_b_en;
+  reg [SHIFT_W-1:0] s2_shift_a;
+  reg [SHIFT_W-1:0] s2_shift_b;
+  reg [ZR_LEAK_W-1:0] s3_leak;
+
+  (* keep *)
+  always @(posedge clk) begin
+    s1_err_re  <= err_re;
+    s1_err_im  <= err_im;
+    s1_smp_re  <= smp_re;
+    s1_smp_im  <= smp_im;
+    s1_a_en    <= sum_a_en;
+    s1_b_en    <= sum_b_en;
+    s2_shift_a <= shift_a;
+    s2_shift_b <= shift_b;
+    s3_leak    <= leak;
+  end
+
+  // Form the slot terms e conj(r)
+  reg [ZR_UPD_LANES*TERM_W-1:0] term_re;
+  reg [ZR_UPD_LANES*TERM_W-1:0] term_im;
   reg signed [ZR_ERR_W-1:0] ei;
   reg signed [ZR_ERR_W-1:0] eq;
   reg signed [ZR_SMP_W-1:0] ri;
   reg signed [ZR_SMP_W-1:0] rq;
-  reg signed [SUM_W-1:0] term_re;
-  reg signed [SUM_W-1:0] term_im;
-  reg signed [SUM_W-1:0] s1_a_re;
-  reg signed [SUM_W-1:0] s1_a_im;
-  reg signed [SUM_W-1:0] s1_b_re;
-  reg signed [SUM_W-1:0] s1_b_im;
+  reg signed [TERM_W-1:0] prod_re;
+  reg signed [TERM_W-1:0] prod_im;
+  reg [ZR_UPD_LANES*TERM_W-1:0] s2_term_re;
+  reg [ZR_UPD_LANES*TERM_W-1:0] s2_term_im;
+  reg [ZR_UPD_LANES-1:0] s2_a_en;
+  reg [ZR_UPD_LANES-1:0] s2_b_en;
+  reg [SHIFT_W-1:0] s3_shift_a;
+  reg [SHIFT_W-1:0] s3_shift_b;
+  reg [ZR_LEAK_W-1:0] s4_leak;
 
   integer i;
+
+  always @* begin
+    for (i = 0; i < ZR_UPD_LANES; i = i + 1) begin
+      ei = s1_err_re[ZR_ERR_W*i+:ZR_ERR_W];
+      eq = s1_err_im[ZR_ERR_W*i+:ZR_ERR_W];
+      ri = s1_smp_re[ZR_SMP_W*i+:ZR_SMP_W];
+      rq = s1_smp_im[ZR_SMP_W*i+:ZR_SMP_W];
+      prod_re = ei * ri + eq * rq;
+      prod_im = eq * ri - ei * rq;
+      term_re[TERM_W*i+:TERM_W] = prod_re;
+      term_im[TERM_W*i+:TERM_W] = prod_im;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_term_re <= term_re;
+    s2_term_im <= term_im;
+    s2_a_en    <= s1_a_en;
+    s2_b_en    <= s1_b_en;
+    s3_shift_a <= s2_shift_a;
+    s3_shift_b <= s2_shift_b;
+    s4_leak    <= s3_leak;
+  end
+
+  // Sum the slot terms of each setting copy exactly
+  reg signed [SUM_W-1:0] sum_a_re;
+  reg signed [SUM_W-1:0] sum_a_im;
+  reg signed [SUM_W-1:0] sum_b_re;
+  reg signed [SUM_W-1:0] sum_b_im;
+  reg signed [SUM_W-1:0] slot_re;
+  reg signed [SUM_W-1:0] slot_im;
+  reg signed [SUM_W-1:0] s3_a_re;
+  reg signed [SUM_W-1:0] s3_a_im;
+  reg signed [SUM_W-1:0] s3_b_re;
+  reg signed [SUM_W-1:0] s3_b_im;
 
   always @* begin
     sum_a_re = {SUM_W{1'b0}};
@@ -119,50 +182,48 @@ module zr_upd_coef (
     sum_b_re = {SUM_W{1'b0}};
     sum_b_im = {SUM_W{1'b0}};
     for (i = 0; i < ZR_UPD_LANES; i = i + 1) begin
-      ei       = err_re[ZR_ERR_W*i+:ZR_ERR_W];
-      eq       = err_im[ZR_ERR_W*i+:ZR_ERR_W];
-      ri       = smp_re[ZR_SMP_W*i+:ZR_SMP_W];
-      rq       = smp_im[ZR_SMP_W*i+:ZR_SMP_W];
-      term_re  = ei * ri + eq * rq;
-      term_im  = eq * ri - ei * rq;
-      sum_a_re = sum_a_re + (term_re & {SUM_W{sum_a_en[i]}});
-      sum_a_im = sum_a_im + (term_im & {SUM_W{sum_a_en[i]}});
-      sum_b_re = sum_b_re + (term_re & {SUM_W{sum_b_en[i]}});
-      sum_b_im = sum_b_im + (term_im & {SUM_W{sum_b_en[i]}});
+      slot_re  = {{(SUM_W - TERM_W) {s2_term_re[TERM_W*i+TERM_W-1]}}, s2_term_re[TERM_W*i+:TERM_W]};
+      slot_im  = {{(SUM_W - TERM_W) {s2_term_im[TERM_W*i+TERM_W-1]}}, s2_term_im[TERM_W*i+:TERM_W]};
+      sum_a_re = sum_a_re + (slot_re & {SUM_W{s2_a_en[i]}});
+      sum_a_im = sum_a_im + (slot_im & {SUM_W{s2_a_en[i]}});
+      sum_b_re = sum_b_re + (slot_re & {SUM_W{s2_b_en[i]}});
+      sum_b_im = sum_b_im + (slot_im & {SUM_W{s2_b_en[i]}});
     end
   end
 
   always @(posedge clk) begin
-    s1_a_re <= sum_a_re;
-    s1_a_im <= sum_a_im;
-    s1_b_re <= sum_b_re;
-    s1_b_im <= sum_b_im;
+    s3_a_re <= sum_a_re;
+    s3_a_im <= sum_a_im;
+    s3_b_re <= sum_b_re;
+    s3_b_im <= sum_b_im;
   end
 
   // Scale, add and round to Q0.15
-  wire signed [ACC_W-1:0] acc_re = ({{(ACC_W - SUM_W) {s1_a_re[SUM_W-1]}}, s1_a_re} <<< shift_a)
-      + ({{(ACC_W - SUM_W) {s1_b_re[SUM_W-1]}}, s1_b_re} <<< shift_b);
-  wire signed [ACC_W-1:0] acc_im = ({{(ACC_W - SUM_W) {s1_a_im[SUM_W-1]}}, s1_a_im} <<< shift_a)
-      + ({{(ACC_W - SUM_W) {s1_b_im[SUM_W-1]}}, s1_b_im} <<< shift_b);
-  wire signed [DELTA_W-1:0] delta_re = acc_re[ACC_W-1:DELTA_SHIFT]
-      + {{(DELTA_W - 1) {1'b0}}, acc_re[DELTA_SHIFT-1]};
-  wire signed [DELTA_W-1:0] delta_im = acc_im[ACC_W-1:DELTA_SHIFT]
-      + {{(DELTA_W - 1) {1'b0}}, acc_im[DELTA_SHIFT-1]};
+  // The rounding half is a third operand of the scaled add, so that the
+  // stage holds one carry-propagate adder.
+  // verilator lint_off UNUSEDSIGNAL
+  wire signed [ACC_W-1:0] acc_re = ({{(ACC_W - SUM_W) {s3_a_re[SUM_W-1]}}, s3_a_re} <<< s3_shift_a)
+      + ({{(ACC_W - SUM_W) {s3_b_re[SUM_W-1]}}, s3_b_re} <<< s3_shift_b) + ROUND_HALF;
+  wire signed [ACC_W-1:0] acc_im = ({{(ACC_W - SUM_W) {s3_a_im[SUM_W-1]}}, s3_a_im} <<< s3_shift_a)
+      + ({{(ACC_W - SUM_W) {s3_b_im[SUM_W-1]}}, s3_b_im} <<< s3_shift_b) + ROUND_HALF;
+  // verilator lint_on UNUSEDSIGNAL
+  wire signed [DELTA_W-1:0] delta_re = acc_re[ACC_W-1:DELTA_SHIFT];
+  wire signed [DELTA_W-1:0] delta_im = acc_im[ACC_W-1:DELTA_SHIFT];
   wire delta_re_hi = delta_re > DELTA_MAX;
   wire delta_re_lo = delta_re < DELTA_MIN;
   wire delta_im_hi = delta_im > DELTA_MAX;
   wire delta_im_lo = delta_im < DELTA_MIN;
 
-  reg signed [ZR_TAP_W-1:0] s2_delta_re;
-  reg signed [ZR_TAP_W-1:0] s2_delta_im;
-  reg [1:0] s2_delta_sat;
+  reg signed [ZR_TAP_W-1:0] s4_delta_re;
+  reg signed [ZR_TAP_W-1:0] s4_delta_im;
+  reg [1:0] s4_delta_sat;
 
   always @(posedge clk) begin
-    s2_delta_re <= delta_re_hi ? DELTA_MAX[ZR_TAP_W-1:0] :
+    s4_delta_re <= delta_re_hi ? DELTA_MAX[ZR_TAP_W-1:0] :
         delta_re_lo ? DELTA_MIN[ZR_TAP_W-1:0] : delta_re[ZR_TAP_W-1:0];
-    s2_delta_im <= delta_im_hi ? DELTA_MAX[ZR_TAP_W-1:0] :
+    s4_delta_im <= delta_im_hi ? DELTA_MAX[ZR_TAP_W-1:0] :
         delta_im_lo ? DELTA_MIN[ZR_TAP_W-1:0] : delta_im[ZR_TAP_W-1:0];
-    s2_delta_sat <= {delta_im_hi | delta_im_lo, delta_re_hi | delta_re_lo};
+    s4_delta_sat <= {delta_im_hi | delta_im_lo, delta_re_hi | delta_re_lo};
   end
 
   // Round to the tap LSB and take off the leakage
@@ -177,7 +238,7 @@ module zr_upd_coef (
       .VALUE_W(ZR_TAP_W),
       .SHIFT_W(ZR_LEAK_W)
   ) u_dq_re (
-      .value (s2_delta_re),
+      .value (s4_delta_re),
       .shift (DQ_SHIFT),
       .result(dq_re)
   );
@@ -186,7 +247,7 @@ module zr_upd_coef (
       .VALUE_W(ZR_TAP_W),
       .SHIFT_W(ZR_LEAK_W)
   ) u_dq_im (
-      .value (s2_delta_im),
+      .value (s4_delta_im),
       .shift (DQ_SHIFT),
       .result(dq_im)
   );
@@ -196,7 +257,7 @@ module zr_upd_coef (
       .SHIFT_W(ZR_LEAK_W)
   ) u_leak_re (
       .value (h_re),
-      .shift (leak),
+      .shift (s4_leak),
       .result(leak_re_raw)
   );
 
@@ -205,12 +266,12 @@ module zr_upd_coef (
       .SHIFT_W(ZR_LEAK_W)
   ) u_leak_im (
       .value (h_im),
-      .shift (leak),
+      .shift (s4_leak),
       .result(leak_im_raw)
   );
 
   // A leak shift of zero turns leakage off
-  wire leak_on = leak != {ZR_LEAK_W{1'b0}};
+  wire leak_on = s4_leak != {ZR_LEAK_W{1'b0}};
   wire signed [NEXT_W-1:0] next_re = {{(NEXT_W - TAP_W) {h_re[TAP_W-1]}}, h_re}
       + {{(NEXT_W - ZR_TAP_W) {dq_re[ZR_TAP_W-1]}}, dq_re}
       - ({{(NEXT_W - TAP_W) {leak_re_raw[TAP_W-1]}}, leak_re_raw} & {NEXT_W{leak_on}});
@@ -225,7 +286,7 @@ module zr_upd_coef (
       next_re_lo ? NEXT_MIN[TAP_W-1:0] : next_re[TAP_W-1:0];
   wire [TAP_W-1:0] sat_im = next_im_hi ? NEXT_MAX[TAP_W-1:0] :
       next_im_lo ? NEXT_MIN[TAP_W-1:0] : next_im[TAP_W-1:0];
-  wire [1:0] upd_sat = {next_im_hi | next_im_lo, next_re_hi | next_re_lo} | s2_delta_sat;
+  wire [1:0] upd_sat = {next_im_hi | next_im_lo, next_re_hi | next_re_lo} | s4_delta_sat;
 
   // Write the tap register
   always @(posedge clk or negedge rst_n) begin

@@ -342,7 +342,7 @@ module tb_zr_upd;
       pre_out = 1;
       off_out = int'(evs[ZR_SB_OFF_LSB+:ZR_OFF_W]);
     end else begin
-      pd = pend[(n-2)%HIST];
+      pd = pend[(n-ZR_LAT_UPD+1)%HIST];
       if (pd.vld && pd.ep[U-1] == epoch) begin
         for (int i = 0; i < U; i++) if (pd.ep[i] != epoch) slot_discards++;
         for (int c = 0; c < NC; c++) begin

@@ -384,7 +384,7 @@ module tb_zr_upd_reinit;
     ev_ok = (n - EV_DLY > last_reset_edge) && evs[ZR_SB_VLD];
     event_now = ev_ok && (evs[ZR_SB_REACQ] || (evs[ZR_SB_CMT] && evs[ZR_SB_PRE]));
     reinit_write = r_busy && r_step == RUN && !event_now && !r_empty;
-    pd = pend[(n-2)%HIST];
+    pd = pend[(n-ZR_LAT_UPD+1)%HIST];
     if (ev_ok && evs[ZR_SB_REACQ]) begin
       for (int c = 0; c < NC; c++) begin
         if (started) taps[c] = start_set[c];
