@@ -69,8 +69,8 @@ First review
    * - The feedback loop needed about 20 cycles with binary adder trees.
      - high
      - Carry-save trees with one carry-propagate add per sum, and fixed
-       gather and distribution stages. The budget is 13 cycles.
-     - top-latency (13 cycles at 8 lanes)
+       gather and distribution stages. The budget is 15 cycles.
+     - top-latency (15 cycles at 8 lanes)
    * - The layout plan could not fit the flow, even unit by unit.
      - high
      - The layout takes a unit's repeated tile where the unit is too large,

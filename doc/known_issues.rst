@@ -78,7 +78,7 @@ Carrier recovery at 8 lanes                 At 8 lanes the equalizer adapts on e
                                             so its output phase moves faster than at 52 lanes,
                                             and the frequency estimate still wanders by about
                                             14 MHz rms at plus 2 GHz (zr_foe chapter).
-                                            ``top-lock-cold`` ends 0.26 dB under its floor,
+                                            ``top-lock-cold`` ends 0.19 dB under its floor,
                                             ``top-lock-mkf`` slips on ``rot-fast`` and
                                             ``top-lock-foe-p2g`` ends at 15.0 and 14.4 dB with
                                             2 quadrant changes (``dv/known_issues.txt``). At
@@ -86,7 +86,7 @@ Carrier recovery at 8 lanes                 At 8 lanes the equalizer adapts on e
                                             measure-cpr`` without a slip.
 Preload while RDE runs                      ``top-lock-preload`` fails its outcome check at 8
                                             lanes: after three preloads that land while RDE
-                                            runs the output ends at 7.6 and 8.7 dB with 48
+                                            runs the output ends at 8.7 and 9.5 dB with 37
                                             quadrant changes. A preload does not restart the
                                             mode ladder or the step ladder. The
                                             double-precision model replays the same commits
@@ -311,13 +311,10 @@ Front-end timing not rerun                  The lane gain, skew and Gram-Schmidt
                                             figure of zr_fe is from the release before them.
                                             The Gram-Schmidt cross term forms a 17 by 16
                                             product, rounds and saturates in one cycle.
-Timing not closed                           At 4 lanes before placement the zr_upd tile misses
-                                            2,080 ps by 235.3 ps on paths from its ports
-                                            (``make sta-upd``). Registering and replicating
-                                            the error and sample nets in its input stage was
-                                            not tried. The zr_mimo tile meets 2,080 ps, but
-                                            its first stage leaves 306.9 ps, 5.1 ps short of a
-                                            15 % margin (``make sta-mimo``). The zr_cpr
+Timing not closed                           The zr_upd tile (at 4 and 8 lanes) and the
+                                            zr_mimo tile meet 2,080 ps before placement with
+                                            more than 15 % of the period in every stage
+                                            (``make sta-upd``, ``make sta-mimo``). The zr_cpr
                                             metric, window and 52-lane unwrap tiles meet
                                             timing, the unwrap tile by only 4.2 ps (``make
                                             sta-cpr-unwrap``). The whole zr_cpr did not finish
@@ -340,4 +337,23 @@ Size of the phase search                    The metric of one scored symbol is 2
                                             scores 52 symbols a beat, about 1.3 million cells.
                                             The window line of a 4-lane build holds 17 beats
                                             (6,902 flops per polarization in the window tile).
+Little headroom in the loop latency         The feedback latency is 15 cycles against the 16
+                                            that the specification allows (``make
+                                            test-top-latency``). One more register stage in
+                                            zr_mimo, zr_err, zr_upd or the tap distribution
+                                            uses up the budget.
+Input copies in zr_upd                      Every coefficient holds its own copy of the
+                                            errors, window samples and slot selection of the
+                                            update lanes, and its own slot terms: 636
+                                            flip-flops per coefficient at 4 lanes and 1,060 at
+                                            8 lanes (``make sta-upd``), about 89,000 for the
+                                            84 coefficients at 8 lanes. The copies rely on
+                                            Yosys honouring the ``keep`` attribute of their
+                                            ``always`` block. ``make syn-upd-keep`` checks
+                                            that the 21 copies of a slice survive merging, but
+                                            a later flow step that drops the attribute would
+                                            merge them again. The path from the ports to the
+                                            copies, one net to 42 or 84 flip-flops, takes a
+                                            full cycle but is not timed, because only the
+                                            tile is synthesized.
 =========================================== ==================================================

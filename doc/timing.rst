@@ -184,33 +184,42 @@ contains four of them.
 ============================== ================================================
 Configuration                  zr_mimo_dot tile, 4 lanes
 Target                         ``sta-mimo``
-Cells                          117,820
-Area                           14299.4 um2
-Flip-flops                     3,837
-Worst setup slack              306.9 ps (met)
+Cells                          88,831
+Area                           11275.3 um2
+Flip-flops                     1,888
+Worst setup slack              910.2 ps (met)
 Failing endpoints              0
-Start point                    ``dot_xq[40]``
-End point                      ``g_level[0].g_node[70].g_reg.value_q[21]``
-Worst slack between registers  838.3 ps
+Start point                    ``dot_yq[58]``
+End point                      ``g_level[7].g_node[52].g_reg.value_q[18]``
+Worst slack between registers  1193.7 ps
 ============================== ================================================
 
-The worst path runs from a sample input through a half-product multiplier
-and its carry-propagate adder into the first register of the tree. It
-arrives 1,338 ps after the 416 ps input budget, which leaves 306.9 ps. That
-is 14.8 % of the period, 5.1 ps short of a 15 % margin. The worst path
-between registers is in the last stage, with 838.3 ps. In a lane the inputs
-of the tile come from the lane distribution register and, at 8 lanes and
-more, from the output register of zr_win, so the first stage does not need
-the whole input budget. A second synthesis with the ABC delay target set to
-1,352 ps (``ABC_CLOCK_PERIOD_IN_PS``, the period less the input budget and a
-15 % margin) gave the same netlist, so the margin needs a shorter first
-stage, for example half products with a carry-save output instead of their
-own adders.
+The tile has three stages (doc/units/zr_mimo.rst). Each keeps more than the
+15 % margin (312 ps) of the period.
 
-The tile has three stages (doc/units/zr_mimo.rst). The first forms the half
-products, the second holds ten levels of 3:2 compressors, and the third two
-levels, the carry-propagate adder, rounding and saturation. The synthesis
-took 23 minutes.
+===== ================================================== =========== =========
+Stage Logic                                              Worst slack Share
+===== ================================================== =========== =========
+1     Partial products and seven compressor levels,      910.2 ps    43.8 %
+      from the input ports
+2     Seven compressor levels                            1294.4 ps   62.2 %
+3     Two compressor levels, carry-propagate adder,      1193.7 ps   57.4 %
+      rounding and saturation
+===== ================================================== =========== =========
+
+The slack of each stage was read from the mapped netlist of ``sta-mimo``
+with OpenSTA, as the worst path into the registers that end the stage. The
+synthesis took 36 minutes on a loaded machine.
+
+The earlier tile formed each product as two half products with their own
+multipliers and carry-propagate adders, and registered the half products.
+It had 117,820 cells, 14299.4 um2 and 3,837 flip-flops, and its first stage
+left 306.9 ps, 5.1 ps short of the margin. A second synthesis of that tile
+with the ABC delay target at 1,352 ps gave the same netlist, so the first
+stage was shortened in the RTL. With the partial products entering the tree
+directly, the first stage holds only gates and 3:2 compressors, and the
+register after the seventh level holds 60 vectors instead of 168 half
+products.
 
 zr_err
 ~~~~~~
@@ -235,39 +244,62 @@ zr_upd
 ~~~~~~
 
 The unit at 4 lanes is far too large for one run. Its filter slice,
-zr_upd_slice with ``FILT`` 0, was tried first (``sta-upd-slice``). That run
-did not finish, because ABC was still mapping about 630,000 generic gates
-when the 60-minute limit ended it. The tile timed here is one tap of the
-slice, zr_upd_coef with ``BW`` 15, ``D`` 0 and ``SPIKE`` 0 (a full-width tap
-of the reference table). A slice contains 21 of them.
+zr_upd_slice with ``FILT`` 0, was tried first (``sta-upd-slice``) on an
+earlier version. That run did not finish, because ABC was still mapping
+about 630,000 generic gates when the 60-minute limit ended it. The tile
+timed here is one tap of the slice, zr_upd_coef with ``BW`` 15, ``D`` 0 and
+``SPIKE`` 0 (a full-width tap of the reference table). A slice contains 21
+of them. Because the update-lane count is 4 at 4 lanes and 8 from 8 lanes
+on, the tile was also timed at 8 lanes (``make sta-upd SYN_LANES=8``), which
+is the update path of the product.
 
-============================== ==================================
-Configuration                  zr_upd_coef tile, 4 lanes
-Target                         ``sta-upd``
-Cells                          24,753
-Area                           2846.5 um2
-Worst setup slack              -235.3 ps (missed)
-Failing endpoints              96
-Start point                    ``err_im[0]``
-End point                      ``s1_a_re[28]``
-Worst slack between registers  120.9 ps
-============================== ==================================
+============================== ================================ ================================
+Configuration                  zr_upd_coef tile, 4 lanes        zr_upd_coef tile, 8 lanes
+Target                         ``sta-upd``                      ``sta-upd SYN_LANES=8``
+Cells                          23,568                           43,181
+Area                           2868.2 um2                       5280.6 um2
+Flip-flops                     636                              1,060
+Worst setup slack              538.8 ps (met)                   473.1 ps (met)
+Failing endpoints              0                                0
+Start point                    ``s4_leak[2]``                   ``s1_err_re[31]``
+End point                      ``tap_im[14]``                   ``s2_term_im[77]``
+Worst slack between registers  538.8 ps                         473.1 ps
+============================== ================================ ================================
 
-The tile misses timing only on paths that start at its input ports, with a
-TNS of -12,353 ps. Synthesis names the tap register after the output it
-drives, so ``h_re`` and ``h_im`` appear as ``tap_re`` and ``tap_im``.
+Synthesis names the tap register after the output it drives, so ``h_re``
+and ``h_im`` appear as ``tap_re`` and ``tap_im``. The slack of each stage
+was read from the mapped netlists with OpenSTA.
 
-============================ ========================== ===========
-Endpoints                    Start points               Worst slack
-============================ ========================== ===========
-``s1_a_*``, ``s1_b_*``       ``err_re``, ``err_im``     -235.3 ps
-``s2_delta_*``               ``shift_a``, ``shift_b``   -219.4 ps
-Tap register and ``sat``     ``leak``                   -130.5 ps
-============================ ========================== ===========
+===== ================================================== =========== ===========
+Stage Logic                                              4 lanes     8 lanes
+===== ================================================== =========== ===========
+1     Copies of the inputs, from the input ports         1643.6 ps   1643.6 ps
+2     Slot terms ``e conj(r)``                           563.9 ps    473.1 ps
+3     Slot sums of both setting copies                   667.1 ps    510.7 ps
+4     Scaled add with the rounding half, saturation      587.2 ps    513.4 ps
+5     Tap rounding, leakage, saturation, tap register    538.8 ps    500.3 ps
+===== ================================================== =========== ===========
 
-These paths meet timing if the ports arrive no later than about 180 ps
-after the clock edge. In zr_upd each of these nets drives 42 or 84 taps, so
-the buffer tree that drives them must fit in that time.
+The earlier tile took the errors and window samples straight from its ports
+into the products and the slot sum, and missed 2,080 ps by 235.3 ps at
+4 lanes on 96 endpoints, all on paths from its ports (``err_*`` into the
+slot sums, ``shift_*`` into ``delta``, ``leak`` into the tap register). In
+zr_upd each of these nets drives 42 or 84 taps. The tile now copies every
+input into its own registers (stage 1), which synthesis keeps because they
+carry the ``keep`` attribute, so in zr_upd the ports only fan out to
+flip-flops. With the ports out of the way, the product and the eight-slot
+sum still missed by 100.0 ps at 8 lanes between registers, so the slot terms
+are registered before the sum (stage 2), and the rounding half became an
+operand of the scaled add. The two added stages raise ``ZR_LAT_UPD`` from 3
+to 5 and the feedback latency from 13 to 15 cycles
+(doc/units/loop_timing.rst). The synthesis took 8 minutes at 4 lanes and
+24 minutes at 8 lanes on a loaded machine.
+
+The tile holds one coefficient, so it cannot show whether the copies
+survive in a unit that contains many. ``make syn-upd-keep`` reads
+zr_upd_slice at ``SYN_LANES`` with Yosys, flattens it, merges equal cells
+and checks that the 21 copies of the error register are left. Without the
+attribute the same run leaves one.
 
 zr_upd_reinit
 ~~~~~~~~~~~~~

@@ -77,3 +77,17 @@ measure-amp: $(MEASURE_LIBS)
 	@for lanes in $(MEASURE_AMP_LANES); do \
 	  $(MEASURE_PY)/measure_amp.py --lanes $$lanes --target $@ $(if $(MEASURE_SET),--set $(MEASURE_SET)) || exit 1; \
 	done
+
+# Check that synthesis keeps the input copies of every tap in a filter slice
+.PHONY: syn-upd-keep
+syn-upd-keep:
+	@rm -rf $(BUILD)/syn/upd-keep && mkdir -p $(BUILD)/syn/upd-keep
+	@echo "syn-upd-keep: elaborating zr_upd_slice at $(SYN_LANES) lanes with yosys"
+	@yosys -q -l $(BUILD)/syn/upd-keep/yosys.log -p "read_slang -DZR_CFG_LANES=$(SYN_LANES) \
+	  -I rtl/include --top zr_upd_slice $$(tr '\n' ' ' < rtl/upd/zr_upd.f); \
+	  hierarchy -top zr_upd_slice; proc; flatten; opt -full; \
+	  tee -q -o $(BUILD)/syn/upd-keep/regs.txt select -list t:\$$dff" \
+	  || { echo "syn-upd-keep: yosys failed"; exit 1; }
+	@copies=$$(grep -c 'u_coef\.s1_err_re$$' $(BUILD)/syn/upd-keep/regs.txt); \
+	  echo "syn-upd-keep: $$copies copies of the error register after merging, expected 21"; \
+	  test "$$copies" -eq 21

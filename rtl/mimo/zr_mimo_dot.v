@@ -13,6 +13,10 @@ module zr_mimo_dot #(
     dot_z
 );
 
+  // Keep the module out of line in Verilator, which then builds its model
+  // once for each parameter set instead of once for every lane.
+  /* verilator no_inline_module */
+
   `include "zr_params.vh"
   `include "zr_taps.vh"
 

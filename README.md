@@ -79,21 +79,21 @@ runs outside `make test` too, and only its smoke test runs inside.
 
 | Figure | Value | Make target |
 |---|---|---|
-| Feedback latency, sample at the zr_mimo input to the first beat filtered with its update, 8 lanes (target at most 16 cycles) | 13 cycles | `make test-top-latency` |
+| Feedback latency, sample at the zr_mimo input to the first beat filtered with its update, 8 lanes (target at most 16 cycles) | 15 cycles | `make test-top-latency` |
 | Lockstep of the RTL against the C model, 8 lanes, every top-level scenario | bit-exact in every compared cycle | `make test-top-*` |
 | Lockstep at 52 lanes, cold start on the convergence channel (outside `make test`) | bit-exact for 4,287 cycles, 16.8 dB at the zr_dmap input | `make lockstep-52` |
 | Convergence of the output SNR from cold start and after a QPSK-to-16QAM commit, 52-lane model (target 262,144 symbols) | 401,408 symbols from cold start, missed (equalizer SNR 227,328); 190,464 after the commit, met | `make measure-conv` (doc/results.rst) |
 | Decided-symbol BER on AWGN, gap to the Gray 16QAM curve, 52-lane model (target 0.3 dB) | 0.49 dB at 16 dB and 0.50 dB at 18 dB, missed at every point | `make measure-ber` (doc/results.rst) |
 | Equalizer output amplitude against nominal, 10 to 18 dB, 52-lane model | within 0.12 % | `make measure-amp` |
 | Carrier recovery on six channels (AWGN, convergence, plus and minus 2 GHz, fast rotation), 52-lane model | 15.3 dB on `awgn-16`, 17.1 to 17.4 dB on the others, no slip | `make measure-cpr` |
-| Output SNR after a cold start, 8 lanes, convergence channel (18 dB, floor 16.5 dB) | 16.24 dB (X), 16.24 dB (Y), under the floor (doc/known_issues.rst) | `make test-top-lock-cold` |
+| Output SNR after a cold start, 8 lanes, convergence channel (18 dB, floor 16.5 dB) | 16.31 dB (X), 16.31 dB (Y), under the floor (doc/known_issues.rst) | `make test-top-lock-cold` |
 | Output SNR with 1.5 dB and 10 degrees of IQ imbalance, 8 lanes, Gram-Schmidt stage on (off) | 15.9 dB (6.4 dB) | `make test-top-fe-iq` |
 | Output SNR with 0.4 sample of IQ skew, 8 lanes, skew filter on (off) | 16.7 dB (1.5 dB) and 15.6 dB (1.1 dB) | `make test-top-fe-skew-p`, `make test-top-fe-skew-m` |
 | Loss of signal of 6,144 beats, tap register at the start set throughout, 8 lanes | held in every cycle, but the output came back 1.1 dB short within the run | `make test-top-lock-los-long` |
 | Polarization singularity from the centre-spike start, Y reinit, 8 lanes | detected, both outputs on distinct polarizations above 14 dB | `make test-top-lock-sing` |
 | Mutants of the unit RTL caught by the unit tests, at the draw | 28 of 30 killed, one equivalent, one waived, 22 rows still apply and run in `make test` (doc/mutants.rst) | `make mutants-all` |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
-| Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_fe (before its corrections), zr_tr, zr_win, zr_err, zr_mon, the zr_mimo tile (306.9 ps), the Y reinit engine and the zr_cpr tiles; missed by the zr_upd tile (-235.3 ps) | `make sta-<unit>` (doc/timing.rst) |
+| Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_fe (before its corrections), zr_tr, zr_win, zr_err, zr_mon, the zr_mimo tile (910.2 ps), the zr_upd tile (538.8 ps), the Y reinit engine and the zr_cpr tiles | `make sta-<unit>` (doc/timing.rst) |
 
 The accuracy targets are measured on the C model and beside it on the
 double-precision model (doc/results.rst). In this release the convergence
