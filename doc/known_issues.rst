@@ -311,10 +311,15 @@ Front-end timing not rerun                  The lane gain, skew and Gram-Schmidt
                                             figure of zr_fe is from the release before them.
                                             The Gram-Schmidt cross term forms a 17 by 16
                                             product, rounds and saturates in one cycle.
-Timing not closed                           The zr_upd tile (at 4 and 8 lanes) and the
-                                            zr_mimo tile meet 2,080 ps before placement with
-                                            more than 15 % of the period in every stage
-                                            (``make sta-upd``, ``make sta-mimo``). The zr_cpr
+Timing not closed                           The zr_upd tile meets 2,080 ps before placement at
+                                            4 and 8 lanes with more than 15 % of the period in
+                                            every stage (``make sta-upd``). The zr_mimo tile
+                                            meets 2,080 ps, but its first stage leaves
+                                            306.9 ps, 5.1 ps short of a 15 % margin (``make
+                                            sta-mimo``). A tree fed with partial products met
+                                            the margin, but its Verilator model was too large
+                                            for ``make lint`` at 52 lanes and it was not kept
+                                            (doc/timing.rst). The zr_cpr
                                             metric, window and 52-lane unwrap tiles meet
                                             timing, the unwrap tile by only 4.2 ps (``make
                                             sta-cpr-unwrap``). The whole zr_cpr did not finish

@@ -184,42 +184,48 @@ contains four of them.
 ============================== ================================================
 Configuration                  zr_mimo_dot tile, 4 lanes
 Target                         ``sta-mimo``
-Cells                          88,831
-Area                           11275.3 um2
-Flip-flops                     1,888
-Worst setup slack              910.2 ps (met)
+Cells                          117,820
+Area                           14299.4 um2
+Flip-flops                     3,837
+Worst setup slack              306.9 ps (met)
 Failing endpoints              0
-Start point                    ``dot_yq[58]``
-End point                      ``g_level[7].g_node[52].g_reg.value_q[18]``
-Worst slack between registers  1193.7 ps
+Start point                    ``dot_xq[40]``
+End point                      ``g_level[0].g_node[70].g_reg.value_q[21]``
+Worst slack between registers  838.3 ps
 ============================== ================================================
 
-The tile has three stages (doc/units/zr_mimo.rst). Each keeps more than the
-15 % margin (312 ps) of the period.
+The worst path runs from a sample input through a half-product multiplier
+and its carry-propagate adder into the first register of the tree. It
+arrives 1,338 ps after the 416 ps input budget, which leaves 306.9 ps. That
+is 14.8 % of the period, 5.1 ps short of a 15 % margin. The worst path
+between registers is in the last stage, with 838.3 ps. In a lane the inputs
+of the tile come from the lane distribution register and, at 8 lanes and
+more, from the output register of zr_win, so the first stage does not need
+the whole input budget. A second synthesis with the ABC delay target set to
+1,352 ps (``ABC_CLOCK_PERIOD_IN_PS``, the period less the input budget and a
+15 % margin) gave the same netlist, so the margin needs a shorter first
+stage, for example half products with a carry-save output instead of their
+own adders.
 
-===== ================================================== =========== =========
-Stage Logic                                              Worst slack Share
-===== ================================================== =========== =========
-1     Partial products and seven compressor levels,      910.2 ps    43.8 %
-      from the input ports
-2     Seven compressor levels                            1294.4 ps   62.2 %
-3     Two compressor levels, carry-propagate adder,      1193.7 ps   57.4 %
-      rounding and saturation
-===== ================================================== =========== =========
+The tile has three stages (doc/units/zr_mimo.rst). The first forms the half
+products, the second holds ten levels of 3:2 compressors, and the third two
+levels, the carry-propagate adder, rounding and saturation. The synthesis
+took 23 minutes.
 
-The slack of each stage was read from the mapped netlist of ``sta-mimo``
-with OpenSTA, as the worst path into the registers that end the stage. The
-synthesis took 36 minutes on a loaded machine.
-
-The earlier tile formed each product as two half products with their own
-multipliers and carry-propagate adders, and registered the half products.
-It had 117,820 cells, 14299.4 um2 and 3,837 flip-flops, and its first stage
-left 306.9 ps, 5.1 ps short of the margin. A second synthesis of that tile
-with the ABC delay target at 1,352 ps gave the same netlist, so the first
-stage was shortened in the RTL. With the partial products entering the tree
-directly, the first stage holds only gates and 3:2 compressors, and the
-register after the seventh level holds 60 vectors instead of 168 half
-products.
+A third version fed the tree with the 12 partial products of each product
+(the tap gated by each sample bit) instead of the half products, with the
+first register after the seventh compressor level. Its tile met 2,080 ps
+with 910.2 ps of slack from the ports (43.8 % of the period), 1294.4 ps in
+the middle stage and 1193.7 ps in the last, with 88,831 cells, 11275.3 um2
+and 1,888 flip-flops (``sta-mimo``, 36 minutes of synthesis). It passed
+``test-mimo-l4-ref``, ``test-mimo-l4-test`` and the top-level lockstep runs.
+It was not kept, because its tree has about six times as many nodes, the
+Verilator model of zr_mimo at 8 lanes grew from 22 MB to 159 MB of C++, and
+``make lint`` at 52 lanes was killed for lack of memory on the shared
+machine. The first stage of the kept tile therefore still leaves 306.9 ps,
+5.1 ps short of the 15 % margin. A version that keeps the model small, for
+example with the tree written as loops over arrays or with sample thirds,
+was not synthesized.
 
 zr_err
 ~~~~~~

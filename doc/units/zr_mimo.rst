@@ -80,7 +80,7 @@ window elements ``e`` of the four components.
 
       P(H, R) = H * R * 2^(15 - bw)
 
-   The product is ``W`` by 12 bits. The shift is a wiring offset and
+   The multiplier is ``W`` by 12 bits. The shift is a wiring offset and
    costs no logic. Because ``|H| <= 2^(W-1)`` and ``|R| <= 2^11``, the
    magnitude of ``P`` is at most ``2^(26 - d)``.
 
@@ -119,10 +119,9 @@ Pipeline
 ===== ==================================================================
 Cycle Work
 ===== ==================================================================
-c     Partial products of the beat on ``win_*`` with the taps of the lane
-      distribution registers, and the first seven levels of 3:2
-      compressors
-c + 1 Seven more levels, down to four vectors
+c     Half products of the beat on ``win_*`` with the taps of the lane
+      distribution registers
+c + 1 Ten levels of 3:2 compressors, down to four vectors
 c + 2 Last two compressor levels, carry-propagate add of the sum and
       carry vectors, round and saturate
 c + 3 Result on ``mimo_*``, sideband on ``mimo_sb``, epochs on ``mimo_ep``
@@ -190,32 +189,22 @@ starts at zero.
 Implementation
 --------------
 
-Each product ``H * R`` enters the tree as its 12 partial products, ``H``
-gated by each sample bit, with no multiplier of its own. The partial product
-of sample bit 11 is subtracted, because that bit weighs ``-2^11``. The 1,008
-partial products of an output component and one constant enter a single
-tree of 3:2 compressors, which ends in one carry-propagate adder. The tree is
-registered after its seventh level and again two levels before its end, so
-the first stage holds the gating and seven compressor levels, the middle
-stage seven levels, and the last stage two levels and the final adder. The
-first register holds 60 vectors of each output component and the second
-holds four.
+Each product ``H * R`` is formed as two half products, ``H`` times the
+unsigned sample bits 5 to 0 and ``H`` times the signed sample bits 11 to 6,
+so each multiplier is only six rows deep. The 168 half products of an output
+component and one constant enter a single tree of 3:2 compressors, which
+ends in one carry-propagate adder. The half products are registered as they
+enter the tree, and the tree is registered again two levels before its end,
+so the middle stage holds ten compressor levels and the last stage two
+levels and the final adder. The first register holds the 168 half products
+of each output component and the second holds four vectors.
 
-An earlier version formed each product as two half products (``H`` times
-sample bits 5 to 0 and times bits 11 to 6) with their own multipliers and
-carry-propagate adders, and registered the 168 half products. Its first
-stage left 306.9 ps of the period, short of the 15 % margin (312 ps) that
-every stage must keep before placement. The partial products take the
-adders out of the first stage, and the later register needs fewer
-flip-flops.
-
-No term is sign-extended. A partial product of ``W`` bits enters the tree
-with its sign bit inverted, which adds ``2^(W-1)`` at its position, and a
-partial product that is subtracted enters with all of its bits inverted,
-which is its negative less one. The constant at the tree input takes back
-all of these offsets and adds the rounding term ``2^14``. Every sum is taken
-modulo ``2^ACC_W`` and the true sum fits in ``ACC_W`` bits, so the result is
-exact.
+No term is sign-extended. A half product of ``n`` bits enters the tree with
+its sign bit inverted, which adds ``2^(n-1)`` at its position, and a half
+product that is subtracted enters with all of its bits inverted, which is
+its negative less one. The constant at the tree input takes back all of these
+offsets and adds the rounding term ``2^14``. Every sum is taken modulo
+``2^ACC_W`` and the true sum fits in ``ACC_W`` bits, so the result is exact.
 
 The tree is written node by node inside zr_mimo_dot rather than as a
 separate module with wide ports, because Verilator then keeps every node in
@@ -223,8 +212,8 @@ a machine word and the model of a lane stays small.
 
 The accumulator width is computed from the tap table as the smallest width
 that holds the largest possible sum. It is 34 bits for the reference table.
-A tap with ``W = 1`` has single-bit partial products, because ``H`` is -1
-or 0.
+A tap with ``bw = 0`` needs no multiplier, because ``H`` is -1 or 0 and the
+product reduces to a gated negation of the sample.
 
 The unit is split into these modules:
 
@@ -234,7 +223,7 @@ Module          Contents
 zr_mimo         Shared distribution register, sideband and lanes
 zr_mimo_lane    Lane distribution register and epoch, four output
                 components
-zr_mimo_dot     Partial products, compressor tree, final add, round and
+zr_mimo_dot     Half products, compressor tree, final add, round and
                 saturate of one output component
 =============== ==========================================================
 

@@ -13,21 +13,18 @@ module zr_mimo_dot #(
     dot_z
 );
 
-  // Keep the module out of line in Verilator, which then builds its model
-  // once for each parameter set instead of once for every lane.
-  /* verilator no_inline_module */
-
   `include "zr_params.vh"
   `include "zr_taps.vh"
 
   localparam integer PAIR_COEFS = 2 * ZR_NTAPS;
   localparam integer FIRST_COEF = 2 * FILT_PAIR * ZR_NTAPS;
   localparam integer PRODS = 2 * PAIR_COEFS;
-  localparam integer TERMS = ZR_SMP_W * PRODS;
+  localparam integer HALF_W = ZR_SMP_W / 2;
+  localparam integer TERMS = 2 * PRODS;
   localparam integer SLICE_W = ZR_NTAPS * ZR_SMP_W;
   localparam integer RND_SHIFT = ZR_TAP_FRAC;
   localparam integer TREE_IN = TERMS + 1;
-  localparam integer STAGE1_LEVELS = 7;
+  localparam integer STAGE1_LEVELS = 0;
   localparam integer STAGE3_LEVELS = 2;
 
   // Read the tap table
@@ -80,13 +77,12 @@ module zr_mimo_dot #(
     end
   endfunction
 
-  // Tell whether a partial product is subtracted
+  // Tell whether a term is subtracted
   function automatic integer term_negated;
     input integer prod;
-    input integer bit_pos;
     begin
-      term_negated = (bit_pos == ZR_SMP_W - 1) ? 1 : 0;
-      if (IMAG == 0 && prod % 2 == 1) term_negated = 1 - term_negated;
+      term_negated = 0;
+      if (IMAG == 0 && prod % 2 == 1) term_negated = 1;
     end
   endfunction
 
@@ -94,16 +90,16 @@ module zr_mimo_dot #(
   function automatic [63:0] term_constant;
     input integer count;
     integer prod;
-    integer bit_pos;
+    integer half;
     integer width;
     integer pos;
     begin
       term_constant = 64'd1 << (RND_SHIFT - 1);
       for (prod = 0; prod < count; prod = prod + 1) begin
-        width = tap_width(FIRST_COEF + prod / 2);
-        for (bit_pos = 0; bit_pos < ZR_SMP_W; bit_pos = bit_pos + 1) begin
-          pos = bit_pos + ZR_TAP_FRAC - tap_bw(FIRST_COEF + prod / 2);
-          if (term_negated(prod, bit_pos) != 0) term_constant = term_constant + (64'd1 << pos);
+        width = tap_width(FIRST_COEF + prod / 2) + HALF_W;
+        for (half = 0; half < 2; half = half + 1) begin
+          pos = half * HALF_W + ZR_TAP_FRAC - tap_bw(FIRST_COEF + prod / 2);
+          if (term_negated(prod) != 0) term_constant = term_constant + (64'd1 << pos);
           term_constant = term_constant - (64'd1 << (pos + width - 1));
         end
       end
@@ -166,31 +162,39 @@ module zr_mimo_dot #(
   wire dot_ovf;
 
   genvar k;
-  genvar j;
   genvar level;
   genvar node;
 
-  // Form the partial products of each tap and sample
-  // Partial product j is the tap gated by sample bit j and enters the tree
-  // without a carry-propagate add, so that the first stage holds only gates
-  // and compressors. Bit 11 of the sample weighs -2^11, so its partial
-  // product is subtracted. Each partial product is inverted where it is
-  // subtracted and has its sign bit flipped, so it needs no sign extension.
-  // The ones of the inversions and the weights of the flipped sign bits are
-  // summed once into CONST_TERM.
+  // Multiply each tap by the two halves of its sample
+  // A product is kept as the low half (unsigned sample bits 5:0) and the
+  // high half (signed sample bits 11:6), so that each multiplier is only six
+  // bits deep. Each half is inverted where the product is subtracted and has
+  // its sign bit flipped, so it needs no sign extension. The ones of the
+  // inversions and the weights of the flipped sign bits are summed once into
+  // CONST_TERM.
   generate
     for (k = 0; k < PRODS; k = k + 1) begin : g_prod
       localparam integer COEF = FIRST_COEF + k / 2;
       localparam integer WIDTH = tap_width(COEF);
+      localparam integer TERM_W = WIDTH + HALF_W;
       localparam integer SHIFT = ZR_TAP_FRAC - tap_bw(COEF);
       localparam integer POS = coef_pos(k / 2) + (k % 2) * WIDTH;
       localparam integer ELEM = ZR_NTAPS - 1 - ((k / 2) % ZR_NTAPS);
       localparam integer POL_Y = (k / 2) / ZR_NTAPS;
       localparam integer USE_Q = (k % 2) ^ IMAG;
-      localparam [WIDTH-1:0] SIGN_BIT = {1'b1, {(WIDTH - 1) {1'b0}}};
+      localparam [TERM_W-1:0] SIGN_BIT = {1'b1, {(TERM_W - 1) {1'b0}}};
+      localparam [TERM_W-1:0] FLIP = (term_negated(k) != 0) ? ~SIGN_BIT : SIGN_BIT;
 
-      wire [WIDTH-1:0] tap;
+      wire signed [WIDTH-1:0] tap;
       wire [ZR_SMP_W-1:0] smp;
+      wire signed [HALF_W:0] smp_low;
+      wire signed [HALF_W-1:0] smp_high;
+      // verilator lint_off UNUSEDSIGNAL
+      wire signed [TERM_W:0] prod_low;
+      // verilator lint_on UNUSEDSIGNAL
+      wire signed [TERM_W-1:0] prod_high;
+      wire [ACC_W-1:0] term_low;
+      wire [ACC_W-1:0] term_high;
 
       assign tap = dot_taps[POS+:WIDTH];
 
@@ -204,13 +208,13 @@ module zr_mimo_dot #(
         assign smp = dot_yq[ELEM*ZR_SMP_W+:ZR_SMP_W];
       end
 
-      for (j = 0; j < ZR_SMP_W; j = j + 1) begin : g_part
-        localparam [WIDTH-1:0] FLIP = (term_negated(k, j) != 0) ? ~SIGN_BIT : SIGN_BIT;
+      assign smp_low   = {1'b0, smp[HALF_W-1:0]};
+      assign smp_high  = smp[ZR_SMP_W-1:HALF_W];
+      assign prod_low  = tap * smp_low;
+      assign prod_high = tap * smp_high;
 
-        wire [ACC_W-1:0] term;
-
-        assign term = {{(ACC_W - WIDTH) {1'b0}}, (tap & {WIDTH{smp[j]}}) ^ FLIP} << (SHIFT + j);
-      end
+      assign term_low  = {{(ACC_W - TERM_W) {1'b0}}, prod_low[TERM_W-1:0] ^ FLIP} << SHIFT;
+      assign term_high = {{(ACC_W - TERM_W) {1'b0}}, prod_high ^ FLIP} << (SHIFT + HALF_W);
     end
   endgenerate
 
@@ -219,7 +223,7 @@ module zr_mimo_dot #(
   // 3i, 3i + 1 and 3i + 2 of the level below into a sum and a carry, and
   // moves the nodes left over to its end. The carry drops its top bit, as
   // the adder width allows. The outputs of levels REG1_LEVEL and REG2_LEVEL
-  // are registered.
+  // are registered, except the constant.
   generate
     for (level = 0; level <= LEVELS; level = level + 1) begin : g_level
       localparam integer SIZE = tree_size(TREE_IN, level);
@@ -231,8 +235,10 @@ module zr_mimo_dot #(
 
         if (level == 0 && node == TERMS) begin : g_const
           assign value = CONST_TERM;
-        end else if (level == 0) begin : g_term
-          assign value = g_prod[node/ZR_SMP_W].g_part[node%ZR_SMP_W].term;
+        end else if (level == 0 && node % 2 == 0) begin : g_low
+          assign value = g_prod[node/2].term_low;
+        end else if (level == 0) begin : g_high
+          assign value = g_prod[node/2].term_high;
         end else if (node >= 2 * PREV_GROUPS) begin : g_pass
           assign value = g_level[level-1].g_node[node+PREV_GROUPS].out;
         end else if (node % 2 == 0) begin : g_sum
@@ -250,7 +256,8 @@ module zr_mimo_dot #(
           assign value = {(a & b) | (a & c) | (b & c), 1'b0};
         end
 
-        if (level == REG1_LEVEL || level == REG2_LEVEL) begin : g_reg
+        if ((level == REG1_LEVEL && !(level == 0 && node == TERMS)) || level == REG2_LEVEL)
+        begin : g_reg
           reg [ACC_W-1:0] value_q;
 
           always @(posedge clk) begin
