@@ -93,6 +93,8 @@ Every figure below was produced at 4 lanes by the ``sta-<unit>`` target
 named in its table. After the compressor tree of zr_mimo was built, only
 ``sta-mimo`` was run again. The other figures come from the earlier run of
 their targets on RTL that has not changed since.
+The zr_upd tile was run again after its input copies were added, also at
+8 lanes, and the zr_mimo section gives a further run of that tile.
 
 zr_csr
 ~~~~~~
