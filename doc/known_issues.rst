@@ -95,17 +95,6 @@ Carrier recovery at 8 lanes                 At 8 lanes the equalizer adapts on e
                                             quadrant change in the second half of any channel,
                                             and 36 to 237 over a whole run while the receiver
                                             acquires.
-Preload while RDE runs                      ``top-lock-preload`` fails its outcome check at 8
-                                            lanes: after three preloads that land while RDE
-                                            runs the output ends at 14.42 and 14.47 dB,
-                                            against the floor of 16.5 dB, with no quadrant
-                                            change. Before the carrier recovery of this round
-                                            it ended at 7.6 and 8.7 dB with 48 quadrant
-                                            changes. A preload does not restart the mode
-                                            ladder or the step ladder. The double-precision
-                                            model replays the same commits without collapsing
-                                            (``make measure-float-cases``), so the cause lies
-                                            in the fixed-point chain and is not found.
 Sudden phase steps are not counted          A true phase step of more than 1/8 turn within a
                                             few symbols makes the phase search take the short
                                             way round. The output then turns by a quarter turn
@@ -352,14 +341,15 @@ Front-end timing not rerun                  The lane gain, skew and Gram-Schmidt
                                             figure of zr_fe is from the release before them.
                                             The Gram-Schmidt cross term forms a 17 by 16
                                             product, rounds and saturates in one cycle.
-Timing not closed                           At 4 lanes before placement the zr_upd tile misses
-                                            2,080 ps by 235.3 ps on paths from its ports
-                                            (``make sta-upd``). Registering and replicating
-                                            the error and sample nets in its input stage was
-                                            not tried. The zr_mimo tile meets 2,080 ps, but
-                                            its first stage leaves 306.9 ps, 5.1 ps short of a
-                                            15 % margin (``make sta-mimo``). The zr_cpr metric
-                                            tile meets 2,080 ps with the wider metric (``make
+Timing not closed                           The zr_upd tile meets 2,080 ps before placement at
+                                            4 and 8 lanes with more than 15 % of the period in
+                                            every stage (``make sta-upd``). The zr_mimo tile
+                                            meets 2,080 ps, but its first stage leaves
+                                            306.9 ps, 5.1 ps short of a 15 % margin (``make
+                                            sta-mimo``). A tree fed with partial products met
+                                            the margin, but its Verilator model was too large
+                                            for ``make lint`` at 52 lanes and it was not kept
+                                            (doc/timing.rst). The zr_cpr metric tile meets 2,080 ps with the wider metric (``make
                                             sta-cpr-metric``). The window and 52-lane unwrap
                                             tiles met timing before the window of 25 groups,
                                             the unwrap tile by only 4.2 ps (``make sta-cpr-
@@ -391,4 +381,23 @@ Size of the phase search                    zr_cpr now scores every symbol, 104 
                                             million cells, against 1.3 million for the earlier
                                             shape. The window line of a 4-lane build holds 25
                                             beats, against 17 before.
+Little headroom in the loop latency         The feedback latency is 15 cycles against the 16
+                                            that the specification allows (``make
+                                            test-top-latency``). One more register stage in
+                                            zr_mimo, zr_err, zr_upd or the tap distribution
+                                            uses up the budget.
+Input copies in zr_upd                      Every coefficient holds its own copy of the
+                                            errors, window samples and slot selection of the
+                                            update lanes, and its own slot terms: 636
+                                            flip-flops per coefficient at 4 lanes and 1,060 at
+                                            8 lanes (``make sta-upd``), about 89,000 for the
+                                            84 coefficients at 8 lanes. The copies rely on
+                                            Yosys honouring the ``keep`` attribute of their
+                                            ``always`` block. ``make syn-upd-keep`` checks
+                                            that the 21 copies of a slice survive merging, but
+                                            a later flow step that drops the attribute would
+                                            merge them again. The path from the ports to the
+                                            copies, one net to 42 or 84 flip-flops, takes a
+                                            full cycle but is not timed, because only the
+                                            tile is synthesized.
 =========================================== ==================================================

@@ -93,6 +93,8 @@ Every figure below was produced at 4 lanes by the ``sta-<unit>`` target
 named in its table. After the compressor tree of zr_mimo was built, only
 ``sta-mimo`` was run again. The other figures come from the earlier run of
 their targets on RTL that has not changed since.
+The zr_upd tile was run again after its input copies were added, also at
+8 lanes, and the zr_mimo section gives a further run of that tile.
 
 zr_csr
 ~~~~~~
@@ -212,6 +214,21 @@ products, the second holds ten levels of 3:2 compressors, and the third two
 levels, the carry-propagate adder, rounding and saturation. The synthesis
 took 23 minutes.
 
+A third version fed the tree with the 12 partial products of each product
+(the tap gated by each sample bit) instead of the half products, with the
+first register after the seventh compressor level. Its tile met 2,080 ps
+with 910.2 ps of slack from the ports (43.8 % of the period), 1294.4 ps in
+the middle stage and 1193.7 ps in the last, with 88,831 cells, 11275.3 um2
+and 1,888 flip-flops (``sta-mimo``, 36 minutes of synthesis). It passed
+``test-mimo-l4-ref``, ``test-mimo-l4-test`` and the top-level lockstep runs.
+It was not kept, because its tree has about six times as many nodes, the
+Verilator model of zr_mimo at 8 lanes grew from 22 MB to 159 MB of C++, and
+``make lint`` at 52 lanes was killed for lack of memory on the shared
+machine. The first stage of the kept tile therefore still leaves 306.9 ps,
+5.1 ps short of the 15 % margin. A version that keeps the model small, for
+example with the tree written as loops over arrays or with sample thirds,
+was not synthesized.
+
 zr_err
 ~~~~~~
 
@@ -235,39 +252,62 @@ zr_upd
 ~~~~~~
 
 The unit at 4 lanes is far too large for one run. Its filter slice,
-zr_upd_slice with ``FILT`` 0, was tried first (``sta-upd-slice``). That run
-did not finish, because ABC was still mapping about 630,000 generic gates
-when the 60-minute limit ended it. The tile timed here is one tap of the
-slice, zr_upd_coef with ``BW`` 15, ``D`` 0 and ``SPIKE`` 0 (a full-width tap
-of the reference table). A slice contains 21 of them.
+zr_upd_slice with ``FILT`` 0, was tried first (``sta-upd-slice``) on an
+earlier version. That run did not finish, because ABC was still mapping
+about 630,000 generic gates when the 60-minute limit ended it. The tile
+timed here is one tap of the slice, zr_upd_coef with ``BW`` 15, ``D`` 0 and
+``SPIKE`` 0 (a full-width tap of the reference table). A slice contains 21
+of them. Because the update-lane count is 4 at 4 lanes and 8 from 8 lanes
+on, the tile was also timed at 8 lanes (``make sta-upd SYN_LANES=8``), which
+is the update path of the product.
 
-============================== ==================================
-Configuration                  zr_upd_coef tile, 4 lanes
-Target                         ``sta-upd``
-Cells                          24,753
-Area                           2846.5 um2
-Worst setup slack              -235.3 ps (missed)
-Failing endpoints              96
-Start point                    ``err_im[0]``
-End point                      ``s1_a_re[28]``
-Worst slack between registers  120.9 ps
-============================== ==================================
+============================== ================================ ================================
+Configuration                  zr_upd_coef tile, 4 lanes        zr_upd_coef tile, 8 lanes
+Target                         ``sta-upd``                      ``sta-upd SYN_LANES=8``
+Cells                          23,568                           43,181
+Area                           2868.2 um2                       5280.6 um2
+Flip-flops                     636                              1,060
+Worst setup slack              538.8 ps (met)                   473.1 ps (met)
+Failing endpoints              0                                0
+Start point                    ``s4_leak[2]``                   ``s1_err_re[31]``
+End point                      ``tap_im[14]``                   ``s2_term_im[77]``
+Worst slack between registers  538.8 ps                         473.1 ps
+============================== ================================ ================================
 
-The tile misses timing only on paths that start at its input ports, with a
-TNS of -12,353 ps. Synthesis names the tap register after the output it
-drives, so ``h_re`` and ``h_im`` appear as ``tap_re`` and ``tap_im``.
+Synthesis names the tap register after the output it drives, so ``h_re``
+and ``h_im`` appear as ``tap_re`` and ``tap_im``. The slack of each stage
+was read from the mapped netlists with OpenSTA.
 
-============================ ========================== ===========
-Endpoints                    Start points               Worst slack
-============================ ========================== ===========
-``s1_a_*``, ``s1_b_*``       ``err_re``, ``err_im``     -235.3 ps
-``s2_delta_*``               ``shift_a``, ``shift_b``   -219.4 ps
-Tap register and ``sat``     ``leak``                   -130.5 ps
-============================ ========================== ===========
+===== ================================================== =========== ===========
+Stage Logic                                              4 lanes     8 lanes
+===== ================================================== =========== ===========
+1     Copies of the inputs, from the input ports         1643.6 ps   1643.6 ps
+2     Slot terms ``e conj(r)``                           563.9 ps    473.1 ps
+3     Slot sums of both setting copies                   667.1 ps    510.7 ps
+4     Scaled add with the rounding half, saturation      587.2 ps    513.4 ps
+5     Tap rounding, leakage, saturation, tap register    538.8 ps    500.3 ps
+===== ================================================== =========== ===========
 
-These paths meet timing if the ports arrive no later than about 180 ps
-after the clock edge. In zr_upd each of these nets drives 42 or 84 taps, so
-the buffer tree that drives them must fit in that time.
+The earlier tile took the errors and window samples straight from its ports
+into the products and the slot sum, and missed 2,080 ps by 235.3 ps at
+4 lanes on 96 endpoints, all on paths from its ports (``err_*`` into the
+slot sums, ``shift_*`` into ``delta``, ``leak`` into the tap register). In
+zr_upd each of these nets drives 42 or 84 taps. The tile now copies every
+input into its own registers (stage 1), which synthesis keeps because they
+carry the ``keep`` attribute, so in zr_upd the ports only fan out to
+flip-flops. With the ports out of the way, the product and the eight-slot
+sum still missed by 100.0 ps at 8 lanes between registers, so the slot terms
+are registered before the sum (stage 2), and the rounding half became an
+operand of the scaled add. The two added stages raise ``ZR_LAT_UPD`` from 3
+to 5 and the feedback latency from 13 to 15 cycles
+(doc/units/loop_timing.rst). The synthesis took 8 minutes at 4 lanes and
+24 minutes at 8 lanes on a loaded machine.
+
+The tile holds one coefficient, so it cannot show whether the copies
+survive in a unit that contains many. ``make syn-upd-keep`` reads
+zr_upd_slice at ``SYN_LANES`` with Yosys, flattens it, merges equal cells
+and checks that the 21 copies of the error register are left. Without the
+attribute the same run leaves one.
 
 zr_upd_reinit
 ~~~~~~~~~~~~~

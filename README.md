@@ -79,7 +79,7 @@ runs outside `make test` too, and only its smoke test runs inside.
 
 | Figure | Value | Make target |
 |---|---|---|
-| Feedback latency, sample at the zr_mimo input to the first beat filtered with its update, 8 lanes (target at most 16 cycles) | 13 cycles | `make test-top-latency` |
+| Feedback latency, sample at the zr_mimo input to the first beat filtered with its update, 8 lanes (target at most 16 cycles) | 15 cycles | `make test-top-latency` |
 | Lockstep of the RTL against the C model, 8 lanes, every top-level scenario | bit-exact in every compared cycle | `make test-top-*` |
 | Lockstep at 52 lanes, cold start on the convergence channel (outside `make test`) | bit-exact for 4,287 cycles, 16.8 dB at the zr_dmap input | `make lockstep-52` |
 | Convergence of the output SNR from cold start and after a QPSK-to-16QAM commit, 52-lane model (target 262,144 symbols) | 226,304 symbols from cold start, met (equalizer SNR 227,328); 135,168 after the commit, met | `make measure-conv MEASURE_CONV_SETS="DMAP_CTRL=0x20"` (doc/results.rst) |
@@ -93,7 +93,7 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Polarization singularity from the centre-spike start, Y reinit, 8 lanes | detected, both outputs on distinct polarizations above 14 dB | `make test-top-lock-sing` |
 | Mutants of the unit RTL caught by the unit tests, at the draw | first draw: 28 of 30 killed, one equivalent, one waived, 22 rows still apply; second draw (zr_mon, Y reinit, zr_err, zr_cpr, zr_foe): 20 of 20 killed, three of them after new checks; 38 rows run in `make test` (doc/mutants.rst) | `make mutants-all` |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
-| Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_fe (before its corrections), zr_tr, zr_win, zr_err, zr_mon, the zr_mimo tile (306.9 ps), the Y reinit engine and the zr_cpr tiles; missed by the zr_upd tile (-235.3 ps) | `make sta-<unit>` (doc/timing.rst) |
+| Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_fe (before its corrections), zr_tr, zr_win, zr_err, zr_mon, the zr_mimo tile (306.9 ps), the zr_upd tile (538.8 ps), the Y reinit engine and the zr_cpr tiles | `make sta-<unit>` (doc/timing.rst) |
 
 The accuracy targets are measured on the C model and beside it on the
 double-precision model (doc/results.rst). In this release the convergence
