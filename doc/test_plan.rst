@@ -114,7 +114,10 @@ top-lock-mrot       ``m`` from 8 to 1, 4, 2 and back to 8 on ``rot-fast``,
 top-lock-slip       ``SLIP_THR`` = 255 committed on the symbol of a cycle slip
                     that a first lockstep run found: the marker on that
                     symbol, the slips before the threshold's load beat
-                    counted and none after, lockstep through the commit
+                    counted and none after, lockstep through the commit.
+                    It runs on ``conv`` with a linewidth of 4 MHz so that
+                    the phase search slips, with a floor 3 dB under the
+                    channel
 top-fe-iq           IQ gain and phase imbalance (1.5 dB, 10 degrees), output
                     SNR of at least 14 dB with the Gram-Schmidt stage, and
                     1 dB more than without it

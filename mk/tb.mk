@@ -140,9 +140,12 @@ test-top-lock-mrot: $(TB8) $(LOCK_LIBS)
 
 # The scout run finds a slip symbol, the second run commits on it. The
 # scout's verdict is renamed so that only the second run can pass the test.
+# The linewidth is raised to 4 MHz, because the phase search no longer
+# slips on conv itself at 8 lanes.
+SLIP_CHAN := +source=chan +chan=conv +chan_over=linewidth_hz=4e6
 test-top-lock-slip: $(TB8) $(LOCK_LIBS)
 	@mkdir -p $(TB_DIR)/slip
 	@rm -f $(TB_DIR)/slip/conv.txt
-	@$(TB_LOCK) +test=lock-slip-scout +source=chan +chan=conv +cycles=30000 +watchdog=60000 \
+	@$(TB_LOCK) +test=lock-slip-scout $(SLIP_CHAN) +cycles=30000 +watchdog=60000 \
 	  +slip_file=$(TB_DIR)/slip/conv.txt | sed -e 's/^TEST PASS/scout: PASS/'
-	@$(TB_LOCK) +test=lock-slip +source=chan +chan=conv +watchdog=80000 +slip_file=$(TB_DIR)/slip/conv.txt
+	@$(TB_LOCK) +test=lock-slip $(SLIP_CHAN) +watchdog=80000 +slip_file=$(TB_DIR)/slip/conv.txt

@@ -162,6 +162,9 @@ localparam int SLIP_SETTLE = 2000;
 localparam int SLIP_LEAD = 200;
 localparam int SLIP_THR_NONE = 255;
 
+// Allow for the phase noise of the slip channel, eight times the linewidth of conv
+localparam real SLIP_MARGIN_DB = 3.0;
+
 // Read the 64-bit slip index, low word first
 task automatic read_slip_idx(output longint index);
   bit [31:0] lo;
@@ -293,5 +296,5 @@ task automatic test_lock_slip();
   end else if (count != 0 && index >= load_beat * L) begin
     fail($sformatf("lock-slip: SLIP_IDX %0d is at or after the load beat %0d", index, load_beat));
   end
-  check_outcome("lock-slip", cmt_cycle);
+  check_outcome("lock-slip", cmt_cycle, tb_chan_snr_db() - SLIP_MARGIN_DB);
 endtask
