@@ -139,13 +139,17 @@ marked beat passes:
 * Symbol-domain settings (format, radii, ``m``, ``k``, freeze, leakage, tap
   preload, slicer, LLR scale) switch per lane on the marked beat. Lane ``j``
   uses the new copy when ``j >= o``, and every later beat uses it in full.
-* Sample-domain settings act on each sample and switch at the sample
-  ``P = 2S - 10 - ZR_SMP_LOOKBACK`` (``P = 2S - 14``), so that every symbol
-  from ``S`` on is made only of new-setting samples. They are ``DC_EN``,
-  ``GS_EN``, the lane gains and the skews of zr_fe. The beat that holds ``P`` carries
-  ``scmt`` with ``soff = P - 2LI'`` (``I'`` its beat number).
+* Sample-domain settings act on each sample. They are ``DC_EN``,
+  ``GS_EN``, the lane gains and the skews of zr_fe. The beat that holds the
+  sample ``P = 2S - 10 - ZR_SMP_LOOKBACK`` (``P = 2S - 14``) carries ``scmt``
+  with ``soff = P - 2LI'`` (``I'`` its beat number). The main path of zr_fe
+  switches at the sample ``Q = P + ZR_DUAL_SPAN`` (``Q = 2S + 12``), and the
+  dual path computes the samples between them under the new settings, as
+  the next section gives.
 * Settings of loops and estimators that act on sums over a beat or a block
-  switch at the first beat that begins at or after ``P``.
+  switch at the first beat that begins at or after ``Q``. They are the DC
+  shift, the Gram-Schmidt loop settings (``GS_FRZ``, ``GS_BLK``, ``GS_STEP``,
+  ``GS_PWR``) and the five settings of zr_tr.
 
 The settings of zr_tr take effect through the synthesizer loop, whose delay
 ``TR_SYN.DLY`` must be programmed to the delay of the clock synthesizer. The
@@ -162,31 +166,74 @@ unlock the bank.
 Symbols next to a sample-domain switch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The window of symbol ``k`` spans samples ``2k - 10`` to ``2k + 10``. With the
-switch at sample ``P = 2S - 14``, symbols from ``S`` on see only new-setting
-samples. The skew filter of zr_fe and the interpolator of zr_tr also read up
-to three samples ahead, so the windows of the symbols from ``S - 13``
-to ``S - 1`` hold samples of both settings. This breaks the rule that no
-symbol is processed under a mix of old and new settings, and it is a known
-limitation of this release.
+The window of symbol ``k`` spans samples ``2k - 10`` to ``2k + 10`` of the
+zr_tr output, and each of those samples depends on the ADC samples up to
+three places before and after it (two behind and one ahead in the skew
+filter of zr_fe, one behind and two ahead in the interpolator of zr_tr). The
+symbols before ``S`` therefore read ADC samples up to ``2S + 11``, and the
+symbols from ``S`` on read ADC samples from ``2S - 13``. No single switch
+point serves both, so the samples in between are computed twice:
 
-It affects the sample-domain settings of zr_fe: ``DC_EN``, the four lane
-gains (``FE_GAIN_X``, ``FE_GAIN_Y``), the skews (``FE_SKEW``) and
-``GS_EN``. The loop settings of zr_fe and zr_tr change the loop state only
-from the first beat at or after ``P``, and their effect reaches the samples
-later than the windows of symbols before ``S``.
+* The main path of zr_fe and zr_tr processes every ADC sample before ``Q``
+  under the old settings and every sample from ``Q`` on under the new ones.
+  Its output sample ``i`` is made only of old-setting samples for
+  ``i <= 2S + 8`` and only of new-setting samples for ``i >= 2S + 15``.
+* The dual path is a narrow copy of the pointwise stages of zr_fe and zr_tr,
+  ``ZR_DUAL_SLOTS`` = 32 samples wide per lane. It processes the 32 ADC
+  samples ``P`` to ``P + 31`` under the new settings and delivers zr_tr
+  output samples ``2S - 10`` to ``2S + 14`` (the alternate range).
+* zr_win builds the window of every symbol ``k`` from ``S`` to ``S + 12``
+  from the dual path for the samples of the alternate range, and from the
+  main path for all its other samples. Every other window comes from the
+  main path alone.
 
-The top-level test ``top-fe-mixed`` commits each of these settings at a
-symbol inside a beat and compares the equalizer window of every symbol from
-``S - 12`` to ``S + 12`` with a run that kept the old value (symbols before
-``S``) or had the new value from before the window (symbols from ``S``). It
-finds every symbol from ``S - 12`` to ``S - 1`` mixed for each
-sample-domain setting, and is listed in ``dv/known_issues.txt``.
+Every symbol before ``S`` is thereby made only of old-setting samples, and
+every symbol from ``S`` on only of new-setting samples.
 
-The fix computes the straddling samples under both settings, in a second,
-narrow copy of the zr_fe and zr_tr path with its own filter history, and
-lets zr_win build the windows of symbols before ``S`` from the old copy and
-those from ``S`` on from the new copy. It is not built in this release.
+Both paths use the same estimator values for a given beat: the DC estimate
+``R``, the Gram-Schmidt coefficients and the interpolator weights of the
+fine phase ``mu``. The estimators are fed from the main path alone, which is
+unchanged by the commit before ``Q``, so an estimator can differ from a run
+without the commit only from the beat that holds ``Q`` on. No estimator
+output reaches the samples sooner than six beats after the beat it was
+computed from (six for the DC estimate, nine for the Gram-Schmidt
+coefficients, fourteen for the fine phase, and far longer for the
+synthesizer word). The samples that the windows of symbols ``S - 13`` to
+``S + 12`` read lie at most four beats after the beat that holds ``Q`` (at 4
+lanes), so every one of them is computed with the estimator values of a run
+without the commit. The loop settings switch at the first beat that begins
+at or after ``Q``, so the same holds for them, and every estimator block
+after the switch is made of new-setting samples only.
+
+The arithmetic of the dual path is that of the main path, sample for
+sample, with the new settings and the estimator values of the beat that
+holds each sample. The zr_fe and zr_tr chapters give it, and the zr_win
+chapter gives the windows. Nothing in it is saturated, counted or measured
+on its own: ``fe_pow``, ``fe_sat``, the Gram-Schmidt sums and the Gardner
+detector see the main path only. The dual path adds no cycle of latency and
+does not change ``ZR_CMT_LEAD``.
+
+On the beat that carries ``cmt`` with ``o > 0``, lanes before ``o`` need the
+main-path values and lanes from ``o`` on need the dual-path values of the
+same elements. zr_win therefore outputs a second window, ``win_alt_*``, and
+lane ``j`` of zr_mimo and of the update lanes of zr_upd filters
+``win_alt_*`` instead of ``win_*`` when the beat carries ``cmt`` and
+``j >= o``. On every other beat ``win_*`` holds the window of every lane.
+
+Commits cannot overlap in the dual path. The shadow bank stays locked until
+the commit marker has left zr_dmap, ``ZR_LAT_TOTAL`` cycles after the
+marked beat entered zr_fe, and the next commit needs a lead of
+``ZR_CMT_LEAD`` beats, so the next ``P`` lies at least
+``2L ZR_LAT_TOTAL`` samples after the current one. A
+reacquisition needs no special case, because it clears loop state only and
+both paths read the same interpolator weights. A reset clears the dual path
+with the rest of the block, and the commit is lost with it.
+
+The top-level test ``top-fe-mixed`` commits each setting at a symbol inside
+a beat and compares the window of every symbol from ``S - 12`` to ``S + 12``
+with a run that kept the old value (symbols before ``S``) or had the new
+value from before the window (symbols from ``S``). For a loop setting it
+compares only the symbols before ``S``.
 
 Loss of signal and the Y reinit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -14,7 +14,9 @@ corrects the front end's imperfections in four steps:
 
 It also measures the power of every beat, after DC removal, for the
 loss-of-signal detector. The output is Q2.9 and the latency is
-``ZR_LAT_FE`` = 9 cycles.
+``ZR_LAT_FE`` = 9 cycles. Around a commit of a sample-domain setting, a
+narrow dual path computes 32 samples per lane a second time under the new
+settings (see Dual path).
 
 Ports
 -----
@@ -49,6 +51,11 @@ fe_yq         out  2L x 12          Samples YQ
 fe_sb         out  ``ZR_SB_W``      Sideband of the beat on ``fe_*``
 fe_pow        out  24               Power of the beat on ``fe_*``
 fe_sat        out  9                Saturated gain samples of that beat
+fe_dual_xi    out  32 x 12          Dual-path samples XI, slot ``c`` at
+                                    ``[12c +: 12]``
+fe_dual_xq    out  32 x 12          Dual-path samples XQ
+fe_dual_yi    out  32 x 12          Dual-path samples YI
+fe_dual_yq    out  32 x 12          Dual-path samples YQ
 ============= ==== ================ ==========================================
 
 Beat ``n`` below is the beat on ``adc_*`` in cycle ``n``. It appears on
@@ -243,29 +250,77 @@ gs_step      4     14    loop     At the block accumulator
 gs_pwr       12    400   loop     At the block accumulator
 ============ ===== ===== ======== ==============================================
 
-A sample-domain setting switches per sample on the beat that carries
-``scmt``: samples ``s < soff`` of that beat use the old value and samples
-``s >= soff`` the value on ``csr_*``, read in the cycle given. Every later
-beat uses the new value. For the skew filter the switch applies to the
-output sample, whose look-ahead and history may come from the other side
-of the switch.
+The beat that carries ``scmt`` holds the sample ``P`` of the commit, at
+offset ``soff``. The main path switches at the sample
+``Q = P + ZR_DUAL_SPAN`` (``ZR_DUAL_SPAN`` = 26), which lies in the beat
+``floor((soff + 26) / 2L)`` beats after the ``scmt`` beat, at offset
+``sQ = (soff + 26) mod 2L``. Beats are counted whether or not their ``vld``
+is set.
 
-A loop setting takes effect with the first beat that begins at or after the
-switch point: the ``scmt`` beat when ``soff`` is 0, and the beat after it
+A sample-domain setting switches per sample on the beat that holds ``Q``:
+samples ``s < sQ`` of that beat use the old value and samples ``s >= sQ``
+the value on ``csr_*``, read in the cycle given. Every later beat uses the
+new value. For the skew filter the switch applies to the output sample,
+whose look-ahead and history may come from the other side of the switch.
+
+A loop setting takes effect with the first beat that begins at or after
+``Q``: the beat that holds ``Q`` when ``sQ`` is 0, and the beat after it
 otherwise, in the cycle given for that beat. The new ``dc_shift`` applies
 to the ``inc`` of that beat and of every later beat. The Gram-Schmidt block
 accumulator restarts with that beat as the first of a new block, so no
 block mixes settings, and the partial block before it is dropped.
 
-The filters of zr_fe and zr_tr look back up to ``ZR_SMP_LOOKBACK`` = 4
-samples (two in the skew filter, two in the Farrow interpolator). The
-interface specification gives the resulting switch point and its limits.
+The shadow values on ``csr_*`` do not change between the ``scmt`` beat and
+the switch, because the shadow bank is locked until the commit has left
+zr_dmap.
+
+Dual path
+---------
+
+The dual path computes the ADC samples ``P`` to ``P + 31`` a second time,
+under the new values of the sample-domain settings. Slot ``c`` (0 to 31) of
+each lane holds stream sample ``P + c``, which lies in the beat
+``floor((soff + c) / 2L)`` beats after the ``scmt`` beat, at offset
+``(soff + c) mod 2L``. Every quantity below is formed with the arithmetic of
+the main path given above, and with the estimator values that the main
+path uses for the beat that holds the slot's sample: ``R`` of the lane, and
+``GI``, ``GQ`` and ``CQ`` of the polarization.
+
+=================== ========= ================================================
+Quantity            Slots     Definition
+=================== ========= ================================================
+``x~``              0 to 31   ``8 * a`` for the ADC sample of the slot
+``y~``              0 to 31   ``sat12(x~ - R)`` when the new ``dc_en`` is 1,
+                              ``x~`` when it is 0
+``g~``              0 to 31   ``sat12((y~ * G + 2^13) >>> 14)`` with the new
+                              gain ``G`` of the lane, and 0 when the beat of
+                              the slot has ``vld`` 0
+``k~``              2 to 30   The skew filter on ``g~`` of slots ``c + 1``,
+                              ``c``, ``c - 1`` and ``c - 2``, with the delay
+                              ``mu`` that the new skew gives the lane
+``u~``, ``w~``      2 to 30   The Gram-Schmidt products of ``k~`` of the
+                              polarization
+``f~``              2 to 30   ``(u~, w~)`` when the new ``gs_en`` is 1,
+                              ``k~`` of I and Q when it is 0
+=================== ========= ================================================
+
+``fe_dual_*`` carries ``f~``. Slot ``c`` of it takes its value in the cycle
+in which the beat that holds sample ``P + c`` appears on ``fe_*``, and
+keeps it until the same slot is written for the next commit. Slots 0, 1 and
+31 are not defined, and no slot is defined before the first commit after
+reset. A saturation in the dual path is not counted, and the dual path adds
+nothing to ``fe_pow`` or to the Gram-Schmidt sums.
+
+Between commits the dual path holds its slots. Two commits are always far
+enough apart that the next ``scmt`` beat arrives after the last slot of the
+previous one has been written (see the interface specification under
+Commits).
 
 Reset and reacquisition
 -----------------------
 
 Reset clears ``A`` and ``R`` to 0, the Gram-Schmidt accumulators and block
-count to 0, the Gram-Schmidt coefficients to ``GI = GQ = 16384`` and
+count to 0, the switch and slot tracking of the dual path, the Gram-Schmidt coefficients to ``GI = GQ = 16384`` and
 ``RHO = CQ = 0``, the sideband pipeline, ``fe_pow`` and ``fe_sat`` to 0 and
 the active settings to their reset values. The sample registers are not
 reset, and ``fe_*`` is undefined while ``fe_sb`` shows ``vld`` low.
@@ -303,8 +358,9 @@ Checks
 
 The bound checker ``zr_fe_chk`` asserts that ``fe_sb`` equals ``csr_sb``
 delayed by nine cycles, that ``fe_pow`` and ``fe_sat`` are 0 whenever the
-output beat is not valid, and that every active setting changes only on a
-beat that carries or follows its switch point.
+output beat is not valid, that every active setting changes only on a beat
+that holds or follows its switch point, and that no ``scmt`` beat arrives
+while the slots of the previous commit are still being written.
 
 Unit tests
 ----------
@@ -369,4 +425,4 @@ Every channel has 18 dB SNR, 20 km of dispersion, a turning polarization
 and 500 kHz linewidth. ``test-top-fe-gain`` commits gains of 0.5 to 2.5 and
 back to 1.0 on a noise input, and checks ``CNT_FE_SAT``, ``INT_STATUS.FE_SAT``
 and CNT_CLR. ``test-top-fe-mixed`` is described in the interface
-specification under Commits, and fails on this release.
+specification under Commits.

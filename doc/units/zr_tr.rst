@@ -44,6 +44,15 @@ tr_fine       out  16             Fine phase ``mu`` of the beat on ``tr_*``
 syn_phase     out  8              Coarse phase word to the synthesizer
 syn_stb       out  1              High for one cycle when ``syn_phase``
                                   changes
+fe_dual_xi    in   32 x 12        Dual-path samples XI of zr_fe
+fe_dual_xq    in   32 x 12        Dual-path samples XQ
+fe_dual_yi    in   32 x 12        Dual-path samples YI
+fe_dual_yq    in   32 x 12        Dual-path samples YQ
+tr_dual_xi    out  32 x 12        Interpolated dual-path samples XI, slot
+                                  ``c`` at ``[12c +: 12]``
+tr_dual_xq    out  32 x 12        Interpolated dual-path samples XQ
+tr_dual_yi    out  32 x 12        Interpolated dual-path samples YI
+tr_dual_yq    out  32 x 12        Interpolated dual-path samples YQ
 ============= ==== ============== ============================================
 
 Beat ``n`` below is the beat on ``fe_*`` in cycle ``n``. It appears on
@@ -267,8 +276,11 @@ Settings and commits
 
 zr_tr keeps its own active copy of each setting, reset to the values in
 ``zr_cfg.vh``. All five are loop settings. The first beat with the new
-values is the beat that carries ``scmt`` when ``soff`` is 0, and the beat
-after it otherwise.
+values is the first beat that begins at or after the sample
+``Q = P + ZR_DUAL_SPAN`` of the commit: with ``soff`` the offset of ``P`` in
+the beat that carries ``scmt``, it is the beat ``ceil((soff + 26) / 2L)``
+beats after that beat. Beats are counted whether or not their ``vld`` is
+set.
 
 ======= ===== ===== ===========================================================
 Setting Width Reset Use
@@ -280,13 +292,9 @@ dly     8     8     Synthesizer delay in cycles, delay line tap and lead
 ivl     8     4     Cycles between coarse decisions (0 acts as 1)
 ======= ===== ===== ===========================================================
 
-A loop setting changes only the updates from beat ``m`` on, so it reaches
-the sampling phase after the loop delay, later than the windows of the
-symbols before the commit symbol ``S``. The interpolator reads two samples
-ahead of its output and one behind. Together with the skew filter of zr_fe
-this makes ``ZR_SMP_LOOKBACK`` = 4, and the look-ahead widens the symbols
-whose windows straddle a sample-domain switch of zr_fe to ``S - 13`` to
-``S - 1`` (see the interface specification under Commits).
+A loop setting changes only the updates from the switch beat ``m`` on, so it
+reaches the sampling phase after the loop delay, later than every window
+that the dual path serves (see the interface specification under Commits).
 
 The settings are read when the switch beat ``m`` is at the loop filter input
 in cycle ``m + 8``. ``kp``, ``ki`` and ``en`` of beat ``m`` and of every
@@ -295,12 +303,31 @@ later beat are the new values. The registers that the cycle-based parts use
 ``m + 9``. The interval counter reloads with the ``ivl`` that is active when
 it reaches 0.
 
+Dual path
+---------
+
+zr_tr interpolates the dual-path samples of zr_fe with the same arithmetic
+as its main path. Slot ``c`` holds stream sample ``P + c`` as in zr_fe. For
+the slots ``c`` = 4 to 28, which are the output samples ``2S - 10`` to
+``2S + 14``,
+
+``Y~[c] = sat12((H_-1 f~[c-1] + H_0 f~[c] + H_1 f~[c+1] + H_2 f~[c+2] + 2^15) >>> 16)``
+
+where ``f~`` is ``fe_dual_*`` and the weights ``H`` are those of the beat
+that holds sample ``P + c``, which the main path uses for the same beat. An
+element ``f~`` whose slot lies in a beat with ``vld`` 0 reads zero.
+``tr_dual_*`` carries ``Y~``. Slot ``c`` takes its value in the cycle in which
+the beat that holds sample ``P + c`` appears on ``tr_*``, and keeps it until
+the same slot is written for the next commit. Slots 0 to 3 and 29 to 31
+are not defined. The Gardner detector sees the main path only.
+
 Reset and reacquisition
 -----------------------
 
 Reset clears ``tau``, ``I``, ``C``, ``Ca``, the delay line, the decision
 pipeline, ``ic``, ``syn_stb``, ``tr_fine``, ``tr_sat`` and the sideband
-pipeline to 0, and loads the active settings with their reset values. The
+pipeline and the slot tracking of the dual path to 0, and loads the active
+settings with their reset values. The
 history samples of the interpolator and the detector read zero until a valid
 beat has passed. The first decision is launched in the first cycle after
 reset.

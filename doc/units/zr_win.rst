@@ -22,11 +22,20 @@ tr_xq    in   2L x 12         Samples XQ
 tr_yi    in   2L x 12         Samples YI
 tr_yq    in   2L x 12         Samples YQ
 tr_sb    in   ``ZR_SB_W``     Beat sideband
+tr_dual_xi in 32 x 12         Dual-path samples XI of zr_tr, slot ``c`` at
+                              ``[12c +: 12]``
+tr_dual_xq in 32 x 12         Dual-path samples XQ
+tr_dual_yi in 32 x 12         Dual-path samples YI
+tr_dual_yq in 32 x 12         Dual-path samples YQ
 win_xi   out  (2L + 19) x 12  Window XI, element ``e`` at ``[12e +: 12]``
 win_xq   out  (2L + 19) x 12  Window XQ
 win_yi   out  (2L + 19) x 12  Window YI
 win_yq   out  (2L + 19) x 12  Window YQ
 win_sb   out  ``ZR_SB_W``     Sideband of the beat in the window
+win_alt_xi out (2L + 19) x 12 Alternate window XI
+win_alt_xq out (2L + 19) x 12 Alternate window XQ
+win_alt_yi out (2L + 19) x 12 Alternate window YI
+win_alt_yq out (2L + 19) x 12 Alternate window YQ
 ======== ==== =============== ==============================================
 
 All samples are Q2.9 two's complement and pass through unchanged.
@@ -94,15 +103,34 @@ counts the equalizer loop from the cycle in which a beat is on ``win_*``.
 Sample-domain commits
 ---------------------
 
-zr_win has no setting of its own and places every sample as it arrives.
-Around a commit of a sample-domain setting of zr_fe (``DC_EN``, a lane gain,
-a skew or ``GS_EN``), the samples switch at ``P = 2S - 14``, so the windows
-of symbols ``S - 13`` to ``S - 1`` hold samples of both settings. This is a
-known limitation of this release (``top-fe-mixed``, listed in
-``dv/known_issues.txt``). The planned fix gives zr_win a second, narrow
-input with the straddling samples computed under the old setting, and the
-windows of lanes before the commit offset on the marked beats take their
-elements from it. It is not built.
+zr_win has no setting of its own. Around a commit of a sample-domain setting
+it builds the windows of the symbols ``S`` to ``S + 12`` from the dual path
+of zr_fe and zr_tr, as the interface specification gives under Commits.
+
+The alternate stream is the stream on ``tr_*`` with the samples ``2S - 10``
+to ``2S + 14`` replaced by the dual path: stream sample ``P + c`` takes slot
+``c`` of ``tr_dual_*`` for ``c`` = 4 to 28. ``P`` and ``S`` are those of the
+latest beat on ``tr_sb`` that carried ``scmt`` (``P`` is ``soff`` samples
+into that beat, and ``S = (P + 14) / 2``). Before the first such beat after
+reset, the alternate stream is the stream on ``tr_*``.
+
+* ``win_alt_*`` of beat ``b`` holds the alternate stream in the same
+  placement as the main window: element ``e`` is alternate sample
+  ``2Lb - 10 + e``, with the same zeroing of beats whose ``vld`` was low.
+* ``win_*`` of beat ``b`` holds the alternate window on the beats after the
+  beat that carries ``cmt`` whose lane 0 symbol ``Lb`` is at most ``S + 12``,
+  and the main window on every other beat.
+
+On the beat that carries ``cmt``, lane ``j`` takes its window from
+``win_alt_*`` when ``j >= o`` and from ``win_*`` when ``j < o``. zr_mimo and
+zr_upd apply this selection per lane. On every other beat both windows
+agree in every element that a symbol from ``S`` on reads, so ``win_*``
+serves every lane.
+
+The alternate stream and the main stream differ only in the samples
+``2S - 10`` to ``2S + 14``, which the symbols before ``S`` never read, so
+``win_alt_*`` equals ``win_*`` on every beat whose window holds none of
+them.
 
 Reset
 -----
@@ -120,8 +148,9 @@ Checks
 ------
 
 The bound checker ``zr_win_chk`` asserts that ``win_sb`` equals ``tr_sb``
-delayed by two cycles, and that the look-back and look-ahead elements of a
-window are zero when their beat was not valid.
+delayed by two cycles, that the look-back and look-ahead elements of a
+window are zero when their beat was not valid, and that ``win_alt_*`` equals
+``win_*`` outside the alternate range.
 
 Unit tests
 ----------

@@ -74,3 +74,11 @@ localparam integer ZR_SMP_LOOKBACK = 4;
 
 // Commit lead in beats
 localparam integer ZR_CMT_LEAD = 3;
+
+// Dual path of sample-domain commits: slots P to P + 31, main switch at
+// Q = P + 26, alternate samples in slots 4 to 28 (symbols S to S + 12)
+localparam integer ZR_DUAL_SLOTS = 32;
+localparam integer ZR_DUAL_SPAN = 26;
+localparam integer ZR_DUAL_ALT_FIRST = 4;
+localparam integer ZR_DUAL_ALT_LAST = 28;
+localparam integer ZR_DUAL_SYMS = 12;
