@@ -4,4 +4,5 @@ rtl/fe/zr_fe_gain.v
 rtl/fe/zr_fe_skew_table.v
 rtl/fe/zr_fe_skew.v
 rtl/fe/zr_fe_gs.v
+rtl/fe/zr_fe_dual.v
 rtl/fe/zr_fe.v

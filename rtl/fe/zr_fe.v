@@ -27,7 +27,11 @@ module zr_fe (
     fe_yq,
     fe_sb,
     fe_pow,
-    fe_sat
+    fe_sat,
+    fe_dual_xi,
+    fe_dual_xq,
+    fe_dual_yi,
+    fe_dual_yq
 );
 
   `include "zr_params.vh"
@@ -47,6 +51,11 @@ module zr_fe (
   localparam integer GS_ACC_W = 48;
   localparam integer GS_TARGET_W = ZR_GS_PWR_W + 8;
   localparam [GS_ACC_W-1:0] GS_SMPS = {{(GS_ACC_W - 32) {1'b0}}, ZR_SMPS[31:0]};
+  localparam integer SLOT_BUS_W = ZR_DUAL_SLOTS * ZR_SMP_W;
+  localparam integer CROSS_W = 18;
+  localparam integer REM_W = 8;
+  localparam [REM_W-1:0] BEAT_SMPS = ZR_SMPS[REM_W-1:0];
+  localparam [REM_W-1:0] DUAL_SPAN = ZR_DUAL_SPAN[REM_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -75,6 +84,10 @@ module zr_fe (
   output wire [ZR_SB_W-1:0] fe_sb;
   output wire [ZR_POW_W-1:0] fe_pow;
   output wire [ZR_FE_SAT_W-1:0] fe_sat;
+  output wire [SLOT_BUS_W-1:0] fe_dual_xi;
+  output wire [SLOT_BUS_W-1:0] fe_dual_xq;
+  output wire [SLOT_BUS_W-1:0] fe_dual_yi;
+  output wire [SLOT_BUS_W-1:0] fe_dual_yq;
 
   reg [ZR_SB_W-1:0] fe_sb_q[1:SB_STAGES];
   reg fe_dc_en_act;
@@ -126,20 +139,32 @@ module zr_fe (
   wire [ADC_BUS_W-1:0] fe_adc[0:ADC_LANES-1];
   wire [ZR_GAIN_W-1:0] fe_gain_new[0:ADC_LANES-1];
   wire [ADC_LANES*ZR_SMPS-1:0] fe_sat_flags_s4;
+  wire [ADC_LANES*ZR_SMP_W-1:0] fe_est_s1;
+  wire [ZR_GAIN_W-1:0] fe_gi_s7[0:1];
+  wire [ZR_GAIN_W-1:0] fe_gq_s7[0:1];
+  wire [CROSS_W-1:0] fe_cross_s7[0:1];
 
-  wire fe_scmt_s1 = fe_sb_q[1][ZR_SB_SCMT];
-  wire [ZR_SOFF_W-1:0] fe_soff_s1 = fe_sb_q[1][ZR_SB_SOFF_LSB+:ZR_SOFF_W];
-  wire fe_scmt_s2 = fe_sb_q[2][ZR_SB_SCMT];
-  wire [ZR_SOFF_W-1:0] fe_soff_s2 = fe_sb_q[2][ZR_SB_SOFF_LSB+:ZR_SOFF_W];
-  wire fe_scmt_s4 = fe_sb_q[4][ZR_SB_SCMT];
-  wire fe_soff_zero_s4 = (fe_sb_q[4][ZR_SB_SOFF_LSB+:ZR_SOFF_W] == {ZR_SOFF_W{1'b0}});
-  wire fe_scmt_s5 = fe_sb_q[5][ZR_SB_SCMT];
-  wire [ZR_SOFF_W-1:0] fe_soff_s5 = fe_sb_q[5][ZR_SB_SOFF_LSB+:ZR_SOFF_W];
-  wire fe_scmt_s7 = fe_sb_q[7][ZR_SB_SCMT];
-  wire [ZR_SOFF_W-1:0] fe_soff_s7 = fe_sb_q[7][ZR_SB_SOFF_LSB+:ZR_SOFF_W];
+  // main switch point Q of the beat at each stage
+  reg [REM_W-1:0] fe_q_rem_q;
+  reg fe_q_pend_q;
+  reg [REM_W-1:0] fe_q_rem_now;
+  reg fe_q_pend_now;
+  reg fe_qhit_q[1:SB_STAGES];
+  reg [ZR_SOFF_W-1:0] fe_qoff_q[1:SB_STAGES];
+
+  wire fe_qhit_s1 = fe_qhit_q[1];
+  wire [ZR_SOFF_W-1:0] fe_qoff_s1 = fe_qoff_q[1];
+  wire fe_qhit_s2 = fe_qhit_q[2];
+  wire [ZR_SOFF_W-1:0] fe_qoff_s2 = fe_qoff_q[2];
+  wire fe_qhit_s4 = fe_qhit_q[4];
+  wire fe_qoff_zero_s4 = (fe_qoff_q[4] == {ZR_SOFF_W{1'b0}});
+  wire fe_qhit_s5 = fe_qhit_q[5];
+  wire [ZR_SOFF_W-1:0] fe_qoff_s5 = fe_qoff_q[5];
+  wire fe_qhit_s7 = fe_qhit_q[7];
+  wire [ZR_SOFF_W-1:0] fe_qoff_s7 = fe_qoff_q[7];
   wire fe_vld_s12 = fe_sb_q[12][ZR_SB_VLD];
-  wire fe_scmt_s12 = fe_sb_q[12][ZR_SB_SCMT];
-  wire fe_soff_zero_s12 = (fe_sb_q[12][ZR_SB_SOFF_LSB+:ZR_SOFF_W] == {ZR_SOFF_W{1'b0}});
+  wire fe_qhit_s12 = fe_qhit_q[12];
+  wire fe_qoff_zero_s12 = (fe_qoff_q[12] == {ZR_SOFF_W{1'b0}});
 
   integer stage;
   integer s;
@@ -169,10 +194,40 @@ module zr_fe (
     end
   end
 
-  // switch dc_en at the commit sample
+  // find Q, ZR_DUAL_SPAN samples after the scmt sample
+  always @* begin
+    fe_q_pend_now = csr_sb[ZR_SB_SCMT] || fe_q_pend_q;
+    if (csr_sb[ZR_SB_SCMT]) begin
+      fe_q_rem_now = {{(REM_W - ZR_SOFF_W) {1'b0}}, csr_sb[ZR_SB_SOFF_LSB+:ZR_SOFF_W]} + DUAL_SPAN;
+    end else begin
+      fe_q_rem_now = fe_q_rem_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_q_rem_q  <= {REM_W{1'b0}};
+      fe_q_pend_q <= 1'b0;
+      for (stage = 1; stage <= SB_STAGES; stage = stage + 1) begin
+        fe_qhit_q[stage] <= 1'b0;
+        fe_qoff_q[stage] <= {ZR_SOFF_W{1'b0}};
+      end
+    end else begin
+      fe_q_rem_q   <= fe_q_rem_now - BEAT_SMPS;
+      fe_q_pend_q  <= fe_q_pend_now && (fe_q_rem_now >= BEAT_SMPS);
+      fe_qhit_q[1] <= fe_q_pend_now && (fe_q_rem_now < BEAT_SMPS);
+      fe_qoff_q[1] <= fe_q_rem_now[ZR_SOFF_W-1:0];
+      for (stage = 2; stage <= SB_STAGES; stage = stage + 1) begin
+        fe_qhit_q[stage] <= fe_qhit_q[stage-1];
+        fe_qoff_q[stage] <= fe_qoff_q[stage-1];
+      end
+    end
+  end
+
+  // switch dc_en at Q
   always @* begin
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
-      if (fe_scmt_s1 && (s >= fe_soff_s1)) begin
+      if (fe_qhit_s1 && (s >= fe_qoff_s1)) begin
         fe_dc_en_s1[s] = csr_dc_en;
       end else begin
         fe_dc_en_s1[s] = fe_dc_en_act;
@@ -183,14 +238,14 @@ module zr_fe (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_dc_en_act <= ZR_RST_DC_EN[0];
-    end else if (fe_scmt_s1) begin
+    end else if (fe_qhit_s1) begin
       fe_dc_en_act <= csr_dc_en;
     end
   end
 
-  // switch dc_shift at the first whole beat
+  // switch dc_shift at the first beat from Q on
   always @* begin
-    fe_shift_load_s4 = fe_shift_pend || (fe_scmt_s4 && fe_soff_zero_s4);
+    fe_shift_load_s4 = fe_shift_pend || (fe_qhit_s4 && fe_qoff_zero_s4);
     fe_dc_shift_s4   = fe_shift_load_s4 ? csr_dc_shift : fe_dc_shift_act;
   end
 
@@ -200,16 +255,16 @@ module zr_fe (
       fe_shift_pend   <= 1'b0;
     end else begin
       fe_dc_shift_act <= fe_dc_shift_s4;
-      fe_shift_pend   <= fe_scmt_s4 && !fe_soff_zero_s4;
+      fe_shift_pend   <= fe_qhit_s4 && !fe_qoff_zero_s4;
     end
   end
 
   // mark the new-setting samples of the gain and skew stages
   always @* begin
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
-      fe_new_s2[s] = fe_scmt_s2 && (s >= fe_soff_s2);
-      fe_new_s5[s] = fe_scmt_s5 && (s >= fe_soff_s5);
-      if (fe_scmt_s7 && (s >= fe_soff_s7)) begin
+      fe_new_s2[s] = fe_qhit_s2 && (s >= fe_qoff_s2);
+      fe_new_s5[s] = fe_qhit_s5 && (s >= fe_qoff_s5);
+      if (fe_qhit_s7 && (s >= fe_qoff_s7)) begin
         fe_gs_sel_s7[s] = csr_gs_en;
       end else begin
         fe_gs_sel_s7[s] = fe_gs_en_act;
@@ -227,16 +282,16 @@ module zr_fe (
       fe_skew_y_act <= ZR_RST_SKEW[ZR_SKEW_W-1:0];
       fe_gs_en_act  <= ZR_RST_GS_EN[0];
     end else begin
-      if (fe_scmt_s2) begin
+      if (fe_qhit_s2) begin
         for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
           fe_gain_act[lane] <= fe_gain_new[lane];
         end
       end
-      if (fe_scmt_s5) begin
+      if (fe_qhit_s5) begin
         fe_skew_x_act <= csr_skew_x;
         fe_skew_y_act <= csr_skew_y;
       end
-      if (fe_scmt_s7) begin
+      if (fe_qhit_s7) begin
         fe_gs_en_act <= csr_gs_en;
       end
     end
@@ -265,7 +320,8 @@ module zr_fe (
           .dc_en_s1   (fe_dc_en_s1),
           .dc_shift_s4(fe_dc_shift_s4),
           .vld_s5     (fe_sb_q[5][ZR_SB_VLD]),
-          .dc_y_s2    (fe_y_s2[k])
+          .dc_y_s2    (fe_y_s2[k]),
+          .dc_est_s1  (fe_est_s1[ZR_SMP_W*k+:ZR_SMP_W])
       );
 
       zr_fe_gain u_gain (
@@ -293,9 +349,9 @@ module zr_fe (
     end
   endgenerate
 
-  // switch the Gram-Schmidt loop settings at the first whole beat
+  // switch the Gram-Schmidt loop settings at the first beat from Q on
   always @* begin
-    fe_gs_load_s12 = fe_gs_pend || (fe_scmt_s12 && fe_soff_zero_s12);
+    fe_gs_load_s12 = fe_gs_pend || (fe_qhit_s12 && fe_qoff_zero_s12);
     fe_gs_frz_s12 = fe_gs_load_s12 ? csr_gs_frz : fe_gs_frz_act;
     fe_gs_blk_s12 = fe_gs_load_s12 ? csr_gs_blk : fe_gs_blk_act;
     fe_gs_step_s12 = fe_gs_load_s12 ? csr_gs_step : fe_gs_step_act;
@@ -320,7 +376,7 @@ module zr_fe (
       fe_gs_target_s13 <= {GS_ACC_W{1'b0}};
       fe_gs_upd_s14    <= 1'b0;
     end else begin
-      fe_gs_pend <= fe_scmt_s12 && !fe_soff_zero_s12;
+      fe_gs_pend <= fe_qhit_s12 && !fe_qoff_zero_s12;
       fe_gs_frz_act <= fe_gs_frz_s12;
       fe_gs_blk_act <= fe_gs_blk_s12;
       fe_gs_step_act <= fe_gs_step_s12;
@@ -350,7 +406,10 @@ module zr_fe (
       .gs_target_s13(fe_gs_target_s13),
       .gs_upd_s14   (fe_gs_upd_s14),
       .gs_i_s9      (fe_out_s9[0]),
-      .gs_q_s9      (fe_out_s9[1])
+      .gs_q_s9      (fe_out_s9[1]),
+      .gs_gi_s7     (fe_gi_s7[0]),
+      .gs_gq_s7     (fe_gq_s7[0]),
+      .gs_cross_s7  (fe_cross_s7[0])
   );
 
   zr_fe_gs u_gs_y (
@@ -367,7 +426,40 @@ module zr_fe (
       .gs_target_s13(fe_gs_target_s13),
       .gs_upd_s14   (fe_gs_upd_s14),
       .gs_i_s9      (fe_out_s9[2]),
-      .gs_q_s9      (fe_out_s9[3])
+      .gs_q_s9      (fe_out_s9[3]),
+      .gs_gi_s7     (fe_gi_s7[1]),
+      .gs_gq_s7     (fe_gq_s7[1]),
+      .gs_cross_s7  (fe_cross_s7[1])
+  );
+
+  // compute the samples after P under the new settings
+  zr_fe_dual u_dual (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .adc_xi         (adc_xi),
+      .adc_xq         (adc_xq),
+      .adc_yi         (adc_yi),
+      .adc_yq         (adc_yq),
+      .csr_sb         (csr_sb),
+      .csr_dc_en      (csr_dc_en),
+      .csr_gain_xi    (csr_gain_xi),
+      .csr_gain_xq    (csr_gain_xq),
+      .csr_gain_yi    (csr_gain_yi),
+      .csr_gain_yq    (csr_gain_yq),
+      .csr_skew_x     (csr_skew_x),
+      .csr_skew_y     (csr_skew_y),
+      .csr_gs_en      (csr_gs_en),
+      .dual_est_s1    (fe_est_s1),
+      .dual_gi_x_s7   (fe_gi_s7[0]),
+      .dual_gq_x_s7   (fe_gq_s7[0]),
+      .dual_cross_x_s7(fe_cross_s7[0]),
+      .dual_gi_y_s7   (fe_gi_s7[1]),
+      .dual_gq_y_s7   (fe_gq_s7[1]),
+      .dual_cross_y_s7(fe_cross_s7[1]),
+      .fe_dual_xi     (fe_dual_xi),
+      .fe_dual_xq     (fe_dual_xq),
+      .fe_dual_yi     (fe_dual_yi),
+      .fe_dual_yq     (fe_dual_yq)
   );
 
   // measure the beat power

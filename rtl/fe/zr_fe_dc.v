@@ -7,7 +7,8 @@ module zr_fe_dc (
     dc_en_s1,
     dc_shift_s4,
     vld_s5,
-    dc_y_s2
+    dc_y_s2,
+    dc_est_s1
 );
 
   `include "zr_params.vh"
@@ -36,6 +37,7 @@ module zr_fe_dc (
   input wire [ZR_DC_SHIFT_W-1:0] dc_shift_s4;
   input wire vld_s5;
   output wire [SMP_BUS_W-1:0] dc_y_s2;
+  output wire [ZR_SMP_W-1:0] dc_est_s1;
 
   reg signed [ZR_SMP_W-1:0] x_s1[0:ZR_SMPS-1];
   reg signed [DIFF_W-1:0] diff_s2[0:ZR_SMPS-1];
@@ -181,5 +183,7 @@ module zr_fe_dc (
       assign dc_y_s2[ZR_SMP_W*k+:ZR_SMP_W] = y_s2[k];
     end
   endgenerate
+
+  assign dc_est_s1 = est_q;
 
 endmodule

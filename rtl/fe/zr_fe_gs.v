@@ -14,7 +14,10 @@ module zr_fe_gs (
     gs_target_s13,
     gs_upd_s14,
     gs_i_s9,
-    gs_q_s9
+    gs_q_s9,
+    gs_gi_s7,
+    gs_gq_s7,
+    gs_cross_s7
 );
 
   `include "zr_params.vh"
@@ -55,6 +58,9 @@ module zr_fe_gs (
   input wire gs_upd_s14;
   output wire [SMP_BUS_W-1:0] gs_i_s9;
   output wire [SMP_BUS_W-1:0] gs_q_s9;
+  output wire [ZR_GAIN_W-1:0] gs_gi_s7;
+  output wire [ZR_GAIN_W-1:0] gs_gq_s7;
+  output wire [CROSS_W-1:0] gs_cross_s7;
 
   // sample path registers
   reg signed [PI_W-1:0] pi_s8[0:ZR_SMPS-1];
@@ -364,5 +370,9 @@ module zr_fe_gs (
       assign gs_q_s9[ZR_SMP_W*k+:ZR_SMP_W] = out_q_s9[k];
     end
   endgenerate
+
+  assign gs_gi_s7 = act_gi_q;
+  assign gs_gq_s7 = act_gq_q;
+  assign gs_cross_s7 = act_cross_q;
 
 endmodule

@@ -149,6 +149,20 @@ module zr_top (
   wire                               tr_sat;
   wire [                       15:0] tr_fine;
 
+  // dual path of sample-domain commits
+  wire [ZR_DUAL_SLOTS*ZR_SMP_W-1:0] fe_dual_xi;
+  wire [ZR_DUAL_SLOTS*ZR_SMP_W-1:0] fe_dual_xq;
+  wire [ZR_DUAL_SLOTS*ZR_SMP_W-1:0] fe_dual_yi;
+  wire [ZR_DUAL_SLOTS*ZR_SMP_W-1:0] fe_dual_yq;
+  wire [ZR_DUAL_SLOTS*ZR_SMP_W-1:0] tr_dual_xi;
+  wire [ZR_DUAL_SLOTS*ZR_SMP_W-1:0] tr_dual_xq;
+  wire [ZR_DUAL_SLOTS*ZR_SMP_W-1:0] tr_dual_yi;
+  wire [ZR_DUAL_SLOTS*ZR_SMP_W-1:0] tr_dual_yq;
+  wire [             WIN_BUS_W-1:0] win_alt_xi;
+  wire [             WIN_BUS_W-1:0] win_alt_xq;
+  wire [             WIN_BUS_W-1:0] win_alt_yi;
+  wire [             WIN_BUS_W-1:0] win_alt_yq;
+
   // zr_win
   wire [              WIN_BUS_W-1:0] win_xi;
   wire [              WIN_BUS_W-1:0] win_xq;
@@ -393,7 +407,11 @@ module zr_top (
       .fe_yq       (fe_yq),
       .fe_sb       (fe_sb),
       .fe_pow      (fe_pow),
-      .fe_sat      (fe_sat)
+      .fe_sat      (fe_sat),
+      .fe_dual_xi  (fe_dual_xi),
+      .fe_dual_xq  (fe_dual_xq),
+      .fe_dual_yi  (fe_dual_yi),
+      .fe_dual_yq  (fe_dual_yq)
   );
 
   // timing recovery
@@ -418,7 +436,15 @@ module zr_top (
       .tr_sat    (tr_sat),
       .tr_fine   (tr_fine),
       .syn_phase (syn_phase),
-      .syn_stb   (syn_stb)
+      .syn_stb   (syn_stb),
+      .fe_dual_xi(fe_dual_xi),
+      .fe_dual_xq(fe_dual_xq),
+      .fe_dual_yi(fe_dual_yi),
+      .fe_dual_yq(fe_dual_yq),
+      .tr_dual_xi(tr_dual_xi),
+      .tr_dual_xq(tr_dual_xq),
+      .tr_dual_yi(tr_dual_yi),
+      .tr_dual_yq(tr_dual_yq)
   );
 
   // overlapped window
@@ -434,7 +460,15 @@ module zr_top (
       .win_xq(win_xq),
       .win_yi(win_yi),
       .win_yq(win_yq),
-      .win_sb(win_sb)
+      .win_sb(win_sb),
+      .tr_dual_xi(tr_dual_xi),
+      .tr_dual_xq(tr_dual_xq),
+      .tr_dual_yi(tr_dual_yi),
+      .tr_dual_yq(tr_dual_yq),
+      .win_alt_xi(win_alt_xi),
+      .win_alt_xq(win_alt_xq),
+      .win_alt_yi(win_alt_yi),
+      .win_alt_yq(win_alt_yq)
   );
 
   // equalizer
@@ -446,6 +480,10 @@ module zr_top (
       .win_yi      (win_yi),
       .win_yq      (win_yq),
       .win_sb      (win_sb),
+      .win_alt_xi  (win_alt_xi),
+      .win_alt_xq  (win_alt_xq),
+      .win_alt_yi  (win_alt_yi),
+      .win_alt_yq  (win_alt_yq),
       .upd_taps    (upd_taps),
       .upd_taps_ep (upd_taps_ep),
       .upd_taps_pre(upd_taps_pre),
@@ -502,6 +540,10 @@ module zr_top (
       .win_yi         (win_yi),
       .win_yq         (win_yq),
       .win_sb         (win_sb),
+      .win_alt_xi     (win_alt_xi),
+      .win_alt_xq     (win_alt_xq),
+      .win_alt_yi     (win_alt_yi),
+      .win_alt_yq     (win_alt_yq),
       .err_xi         (err_xi),
       .err_xq         (err_xq),
       .err_yi         (err_yi),

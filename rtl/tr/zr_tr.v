@@ -21,7 +21,15 @@ module zr_tr (
     tr_sat,
     tr_fine,
     syn_phase,
-    syn_stb
+    syn_stb,
+    fe_dual_xi,
+    fe_dual_xq,
+    fe_dual_yi,
+    fe_dual_yq,
+    tr_dual_xi,
+    tr_dual_xq,
+    tr_dual_yi,
+    tr_dual_yq
 );
 
   `include "zr_params.vh"
@@ -36,6 +44,10 @@ module zr_tr (
   localparam integer SB_STAGES = 8;
   localparam integer OUT_STAGE = 6;
   localparam integer FINE_STAGES = 9;
+  localparam integer SLOT_BUS_W = ZR_DUAL_SLOTS * ZR_SMP_W;
+  localparam integer REM_W = 8;
+  localparam [REM_W-1:0] BEAT_SMPS = ZR_SMPS[REM_W-1:0];
+  localparam [REM_W-1:0] DUAL_SPAN = ZR_DUAL_SPAN[REM_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -58,6 +70,14 @@ module zr_tr (
   output wire [MU_W-1:0] tr_fine;
   output wire [ZR_SYN_W-1:0] syn_phase;
   output wire syn_stb;
+  input wire [SLOT_BUS_W-1:0] fe_dual_xi;
+  input wire [SLOT_BUS_W-1:0] fe_dual_xq;
+  input wire [SLOT_BUS_W-1:0] fe_dual_yi;
+  input wire [SLOT_BUS_W-1:0] fe_dual_yq;
+  output wire [SLOT_BUS_W-1:0] tr_dual_xi;
+  output wire [SLOT_BUS_W-1:0] tr_dual_xq;
+  output wire [SLOT_BUS_W-1:0] tr_dual_yi;
+  output wire [SLOT_BUS_W-1:0] tr_dual_yq;
 
   reg [ZR_SB_W-1:0] tr_sb_q[1:SB_STAGES];
   reg [LANES_BUS_W-1:0] tr_out_q[5:OUT_STAGE];
@@ -73,6 +93,15 @@ module zr_tr (
   wire [MU_W-1:0] tr_mu_c1;
   wire tr_sat_c1;
 
+  // main switch point Q of the beat at each stage
+  reg [REM_W-1:0] tr_q_rem_q;
+  reg tr_q_pend_q;
+  reg [REM_W-1:0] tr_q_rem_now;
+  reg tr_q_pend_now;
+  reg tr_qhit_q[1:SB_STAGES];
+  reg [ZR_SOFF_W-1:0] tr_qoff_q[1:SB_STAGES];
+  reg [ZR_SB_W-1:0] tr_loop_sb_s8;
+
   integer stage;
 
   // delay the sideband
@@ -87,6 +116,43 @@ module zr_tr (
         tr_sb_q[stage] <= tr_sb_q[stage-1];
       end
     end
+  end
+
+  // find Q, ZR_DUAL_SPAN samples after the scmt sample
+  always @* begin
+    tr_q_pend_now = fe_sb[ZR_SB_SCMT] || tr_q_pend_q;
+    if (fe_sb[ZR_SB_SCMT]) begin
+      tr_q_rem_now = {{(REM_W - ZR_SOFF_W) {1'b0}}, fe_sb[ZR_SB_SOFF_LSB+:ZR_SOFF_W]} + DUAL_SPAN;
+    end else begin
+      tr_q_rem_now = tr_q_rem_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tr_q_rem_q  <= {REM_W{1'b0}};
+      tr_q_pend_q <= 1'b0;
+      for (stage = 1; stage <= SB_STAGES; stage = stage + 1) begin
+        tr_qhit_q[stage] <= 1'b0;
+        tr_qoff_q[stage] <= {ZR_SOFF_W{1'b0}};
+      end
+    end else begin
+      tr_q_rem_q   <= tr_q_rem_now - BEAT_SMPS;
+      tr_q_pend_q  <= tr_q_pend_now && (tr_q_rem_now >= BEAT_SMPS);
+      tr_qhit_q[1] <= tr_q_pend_now && (tr_q_rem_now < BEAT_SMPS);
+      tr_qoff_q[1] <= tr_q_rem_now[ZR_SOFF_W-1:0];
+      for (stage = 2; stage <= SB_STAGES; stage = stage + 1) begin
+        tr_qhit_q[stage] <= tr_qhit_q[stage-1];
+        tr_qoff_q[stage] <= tr_qoff_q[stage-1];
+      end
+    end
+  end
+
+  // hand the loop the switch point Q in place of P
+  always @* begin
+    tr_loop_sb_s8 = tr_sb_q[8];
+    tr_loop_sb_s8[ZR_SB_SCMT] = tr_qhit_q[8];
+    tr_loop_sb_s8[ZR_SB_SOFF_LSB+:ZR_SOFF_W] = tr_qoff_q[8];
   end
 
   // interpolate
@@ -143,7 +209,7 @@ module zr_tr (
       .clk        (clk),
       .rst_n      (rst_n),
       .loop_err_s8(tr_err_s8),
-      .loop_sb_s8 (tr_sb_q[8]),
+      .loop_sb_s8 (tr_loop_sb_s8),
       .csr_tr_en  (csr_tr_en),
       .csr_tr_kp  (csr_tr_kp),
       .csr_tr_ki  (csr_tr_ki),
@@ -161,6 +227,22 @@ module zr_tr (
       .rst_n     (rst_n),
       .coef_mu_c1(tr_mu_c1),
       .coef_c6   (tr_coef_s2)
+  );
+
+  // interpolate the dual-path samples
+  zr_tr_dual u_dual (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fe_sb     (fe_sb),
+      .fe_dual_xi(fe_dual_xi),
+      .fe_dual_xq(fe_dual_xq),
+      .fe_dual_yi(fe_dual_yi),
+      .fe_dual_yq(fe_dual_yq),
+      .coef_s2   (tr_coef_s2),
+      .tr_dual_xi(tr_dual_xi),
+      .tr_dual_xq(tr_dual_xq),
+      .tr_dual_yi(tr_dual_yi),
+      .tr_dual_yq(tr_dual_yq)
   );
 
   // delay the samples to the output

@@ -9,6 +9,10 @@ module zr_upd (
     win_yi,
     win_yq,
     win_sb,
+    win_alt_xi,
+    win_alt_xq,
+    win_alt_yi,
+    win_alt_yq,
     err_xi,
     err_xq,
     err_yi,
@@ -68,6 +72,10 @@ module zr_upd (
   // Only the bound checker reads the window sideband.
   // verilator lint_off UNUSEDSIGNAL
   input wire [ZR_SB_W-1:0] win_sb;
+  input wire [WIN_BUS_W-1:0] win_alt_xi;
+  input wire [WIN_BUS_W-1:0] win_alt_xq;
+  input wire [WIN_BUS_W-1:0] win_alt_yi;
+  input wire [WIN_BUS_W-1:0] win_alt_yq;
   // verilator lint_on UNUSEDSIGNAL
   input wire [ERR_BUS_W-1:0] err_xi;
   input wire [ERR_BUS_W-1:0] err_xq;
@@ -142,6 +150,23 @@ module zr_upd (
   reg [WIN_BUS_W-1:0] dly_xq[0:SMP_DLY-1];
   reg [WIN_BUS_W-1:0] dly_yi[0:SMP_DLY-1];
   reg [WIN_BUS_W-1:0] dly_yq[0:SMP_DLY-1];
+
+  // Hold the alternate window of the commit beat
+  // One register is enough because commits are further apart than the
+  // window delay, which the shadow-bank lock guarantees.
+  reg [WIN_BUS_W-1:0] alt_xi_q;
+  reg [WIN_BUS_W-1:0] alt_xq_q;
+  reg [WIN_BUS_W-1:0] alt_yi_q;
+  reg [WIN_BUS_W-1:0] alt_yq_q;
+
+  always @(posedge clk) begin
+    if (win_sb[ZR_SB_CMT]) begin
+      alt_xi_q <= win_alt_xi;
+      alt_xq_q <= win_alt_xq;
+      alt_yi_q <= win_alt_yi;
+      alt_yq_q <= win_alt_yq;
+    end
+  end
 
   integer stage;
 
@@ -349,6 +374,9 @@ module zr_upd (
           .err_im   ((OUT_Y != 0) ? err_yq : err_xq),
           .win_re   ((IN_Y != 0) ? dly_yi[SMP_DLY-1] : dly_xi[SMP_DLY-1]),
           .win_im   ((IN_Y != 0) ? dly_yq[SMP_DLY-1] : dly_xq[SMP_DLY-1]),
+          .alt_re   ((IN_Y != 0) ? alt_yi_q : alt_xi_q),
+          .alt_im   ((IN_Y != 0) ? alt_yq_q : alt_xq_q),
+          .slot_alt (slot_new),
           .sum_a_en (sum_a_en[ZR_UPD_LANES*filt+:ZR_UPD_LANES]),
           .sum_b_en (sum_b_en[ZR_UPD_LANES*filt+:ZR_UPD_LANES]),
           .shift_a  (s1_shift_a),

@@ -7,6 +7,9 @@ module zr_upd_slice (
     err_im,
     win_re,
     win_im,
+    alt_re,
+    alt_im,
+    slot_alt,
     sum_a_en,
     sum_b_en,
     shift_a,
@@ -38,6 +41,9 @@ module zr_upd_slice (
   input wire [ERR_BUS_W-1:0] err_im;
   input wire [WIN_BUS_W-1:0] win_re;
   input wire [WIN_BUS_W-1:0] win_im;
+  input wire [WIN_BUS_W-1:0] alt_re;
+  input wire [WIN_BUS_W-1:0] alt_im;
+  input wire [ZR_UPD_LANES-1:0] slot_alt;
   input wire [ZR_UPD_LANES-1:0] sum_a_en;
   input wire [ZR_UPD_LANES-1:0] sum_b_en;
   input wire [SHIFT_W-1:0] shift_a;
@@ -73,8 +79,10 @@ module zr_upd_slice (
       for (slot = 0; slot < ZR_UPD_LANES; slot = slot + 1) begin : g_smp
         localparam integer WIN = 2 * slot_lane(slot) + ZR_NTAPS - 1 - tap;
 
-        assign smp_re[ZR_SMP_W*slot+:ZR_SMP_W] = win_re[ZR_SMP_W*WIN+:ZR_SMP_W];
-        assign smp_im[ZR_SMP_W*slot+:ZR_SMP_W] = win_im[ZR_SMP_W*WIN+:ZR_SMP_W];
+        assign smp_re[ZR_SMP_W*slot+:ZR_SMP_W] = slot_alt[slot] ?
+            alt_re[ZR_SMP_W*WIN+:ZR_SMP_W] : win_re[ZR_SMP_W*WIN+:ZR_SMP_W];
+        assign smp_im[ZR_SMP_W*slot+:ZR_SMP_W] = slot_alt[slot] ?
+            alt_im[ZR_SMP_W*WIN+:ZR_SMP_W] : win_im[ZR_SMP_W*WIN+:ZR_SMP_W];
       end
 
       zr_upd_coef #(

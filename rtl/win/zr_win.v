@@ -8,17 +8,27 @@ module zr_win (
     tr_yi,
     tr_yq,
     tr_sb,
+    tr_dual_xi,
+    tr_dual_xq,
+    tr_dual_yi,
+    tr_dual_yq,
     win_xi,
     win_xq,
     win_yi,
     win_yq,
-    win_sb
+    win_sb,
+    win_alt_xi,
+    win_alt_xq,
+    win_alt_yi,
+    win_alt_yq
 );
 
   `include "zr_params.vh"
 
   localparam integer SMP_BUS_W = ZR_SMPS * ZR_SMP_W;
   localparam integer WIN_BUS_W = ZR_WIN_SMPS * ZR_SMP_W;
+  localparam integer SLOT_BUS_W = ZR_DUAL_SLOTS * ZR_SMP_W;
+  localparam integer COMPS = 4;
   localparam integer BACK_SMPS = ZR_WIN_LEAD;
   localparam integer AHEAD_SMPS = ZR_NTAPS - 2 - ZR_WIN_LEAD;
   localparam integer NEXT_SMPS = (AHEAD_SMPS < ZR_SMPS) ? AHEAD_SMPS : ZR_SMPS;
@@ -28,115 +38,191 @@ module zr_win (
   localparam integer LATE_W = LATE_SMPS * ZR_SMP_W;
   localparam integer HELD_W = WIN_BUS_W - LATE_W;
   localparam integer TAIL_POS = ZR_SMPS * ZR_SMP_W;
+  localparam integer BASE_W = 9;
+  localparam integer REM_W = 8;
+  localparam [BASE_W-1:0] BEAT_SMPS = ZR_SMPS[BASE_W-1:0];
+  localparam [BASE_W-1:0] LAST_SLOT = ZR_DUAL_SLOTS[BASE_W-1:0] - 1'b1;
+  localparam [REM_W-1:0] BEAT_SYMS = ZR_LANES[REM_W-1:0];
+  localparam [REM_W-1:0] DUAL_SYMS = ZR_DUAL_SYMS[REM_W-1:0];
 
   input wire clk;
   input wire rst_n;
-
   input wire [SMP_BUS_W-1:0] tr_xi;
   input wire [SMP_BUS_W-1:0] tr_xq;
   input wire [SMP_BUS_W-1:0] tr_yi;
   input wire [SMP_BUS_W-1:0] tr_yq;
   input wire [ZR_SB_W-1:0] tr_sb;
-
+  input wire [SLOT_BUS_W-1:0] tr_dual_xi;
+  input wire [SLOT_BUS_W-1:0] tr_dual_xq;
+  input wire [SLOT_BUS_W-1:0] tr_dual_yi;
+  input wire [SLOT_BUS_W-1:0] tr_dual_yq;
   output wire [WIN_BUS_W-1:0] win_xi;
   output wire [WIN_BUS_W-1:0] win_xq;
   output wire [WIN_BUS_W-1:0] win_yi;
   output wire [WIN_BUS_W-1:0] win_yq;
   output reg [ZR_SB_W-1:0] win_sb;
+  output wire [WIN_BUS_W-1:0] win_alt_xi;
+  output wire [WIN_BUS_W-1:0] win_alt_xq;
+  output wire [WIN_BUS_W-1:0] win_alt_yi;
+  output wire [WIN_BUS_W-1:0] win_alt_yq;
 
-  reg [SMP_BUS_W-1:0] beat_xi_q;
-  reg [SMP_BUS_W-1:0] beat_xq_q;
-  reg [SMP_BUS_W-1:0] beat_yi_q;
-  reg [SMP_BUS_W-1:0] beat_yq_q;
   reg [ZR_SB_W-1:0] beat_sb_q;
+  reg signed [BASE_W-1:0] alt_base_q;
+  reg alt_act_q;
+  reg signed [REM_W-1:0] sel_rem_q;
+  reg sel_pend_q;
 
-  reg [HELD_W-1:0] held_xi_q;
-  reg [HELD_W-1:0] held_xq_q;
-  reg [HELD_W-1:0] held_yi_q;
-  reg [HELD_W-1:0] held_yq_q;
+  reg signed [BASE_W-1:0] alt_base_now;
+  reg alt_act_now;
+  reg signed [BASE_W-1:0] alt_base_next;
+  reg [ZR_SMPS-1:0] alt_take;
+  reg [ZR_SMPS*5-1:0] alt_slot;
+  reg signed [BASE_W-1:0] alt_pos_wide;
+  reg sel_next;
+  reg signed [REM_W-1:0] sel_rem_next;
 
-  wire beat_vld;
-  wire next_vld;
+  wire beat_vld = beat_sb_q[ZR_SB_VLD];
+  wire next_vld = tr_sb[ZR_SB_VLD];
+  wire beat_cmt = beat_sb_q[ZR_SB_CMT];
+  wire [ZR_OFF_W-1:0] beat_off = beat_sb_q[ZR_SB_OFF_LSB+:ZR_OFF_W];
+  wire [SMP_BUS_W-1:0] in_main[0:COMPS-1];
+  wire [SLOT_BUS_W-1:0] in_dual[0:COMPS-1];
+  wire [WIN_BUS_W-1:0] out_main[0:COMPS-1];
+  wire [WIN_BUS_W-1:0] out_alt[0:COMPS-1];
 
-  wire [SMP_BUS_W-1:0] beat_xi;
-  wire [SMP_BUS_W-1:0] beat_xq;
-  wire [SMP_BUS_W-1:0] beat_yi;
-  wire [SMP_BUS_W-1:0] beat_yq;
+  integer s;
 
-  wire [NEXT_W-1:0] next_xi;
-  wire [NEXT_W-1:0] next_xq;
-  wire [NEXT_W-1:0] next_yi;
-  wire [NEXT_W-1:0] next_yq;
+  assign in_main[0] = tr_xi;
+  assign in_main[1] = tr_xq;
+  assign in_main[2] = tr_yi;
+  assign in_main[3] = tr_yq;
+  assign in_dual[0] = tr_dual_xi;
+  assign in_dual[1] = tr_dual_xq;
+  assign in_dual[2] = tr_dual_yi;
+  assign in_dual[3] = tr_dual_yq;
 
-  assign beat_vld = beat_sb_q[ZR_SB_VLD];
-  assign next_vld = tr_sb[ZR_SB_VLD];
-
-  // Zero samples of invalid beats
-  assign beat_xi  = beat_vld ? beat_xi_q : {SMP_BUS_W{1'b0}};
-  assign beat_xq  = beat_vld ? beat_xq_q : {SMP_BUS_W{1'b0}};
-  assign beat_yi  = beat_vld ? beat_yi_q : {SMP_BUS_W{1'b0}};
-  assign beat_yq  = beat_vld ? beat_yq_q : {SMP_BUS_W{1'b0}};
-
-  assign next_xi  = next_vld ? tr_xi[NEXT_W-1:0] : {NEXT_W{1'b0}};
-  assign next_xq  = next_vld ? tr_xq[NEXT_W-1:0] : {NEXT_W{1'b0}};
-  assign next_yi  = next_vld ? tr_yi[NEXT_W-1:0] : {NEXT_W{1'b0}};
-  assign next_yq  = next_vld ? tr_yq[NEXT_W-1:0] : {NEXT_W{1'b0}};
-
-  // Beat register
-  always @(posedge clk) begin
-    beat_xi_q <= tr_xi;
-    beat_xq_q <= tr_xq;
-    beat_yi_q <= tr_yi;
-    beat_yq_q <= tr_yq;
-  end
-
-  // Window register
-  // The look-back is copied from the tail of the previous window, which
-  // was gated when it was loaded, so no separate history register exists.
-  always @(posedge clk) begin
-    held_xi_q <= {next_xi, beat_xi, held_xi_q[TAIL_POS+:BACK_W]};
-    held_xq_q <= {next_xq, beat_xq, held_xq_q[TAIL_POS+:BACK_W]};
-    held_yi_q <= {next_yi, beat_yi, held_yi_q[TAIL_POS+:BACK_W]};
-    held_yq_q <= {next_yq, beat_yq, held_yq_q[TAIL_POS+:BACK_W]};
-  end
-
-  // Append samples two beats ahead
-  // Below five lanes the window reaches into beat b + 2, which is on tr_*
-  // in the output cycle. Those samples pass through the valid gate without
-  // a register to keep the unit latency at two cycles.
-  generate
-    if (LATE_SMPS > 0) begin : g_late
-      wire [LATE_W-1:0] late_xi;
-      wire [LATE_W-1:0] late_xq;
-      wire [LATE_W-1:0] late_yi;
-      wire [LATE_W-1:0] late_yq;
-
-      assign late_xi = next_vld ? tr_xi[LATE_W-1:0] : {LATE_W{1'b0}};
-      assign late_xq = next_vld ? tr_xq[LATE_W-1:0] : {LATE_W{1'b0}};
-      assign late_yi = next_vld ? tr_yi[LATE_W-1:0] : {LATE_W{1'b0}};
-      assign late_yq = next_vld ? tr_yq[LATE_W-1:0] : {LATE_W{1'b0}};
-
-      assign win_xi  = {late_xi, held_xi_q};
-      assign win_xq  = {late_xq, held_xq_q};
-      assign win_yi  = {late_yi, held_yi_q};
-      assign win_yq  = {late_yq, held_yq_q};
-    end else begin : g_held
-      assign win_xi = held_xi_q;
-      assign win_xq = held_xq_q;
-      assign win_yi = held_yi_q;
-      assign win_yq = held_yq_q;
+  // find the dual-path slot of each sample on tr_*
+  always @* begin
+    alt_base_now = tr_sb[ZR_SB_SCMT] ?
+        $signed({{(BASE_W - ZR_SOFF_W) {1'b0}}, tr_sb[ZR_SB_SOFF_LSB+:ZR_SOFF_W]}) : alt_base_q;
+    alt_act_now = tr_sb[ZR_SB_SCMT] || alt_act_q;
+    alt_base_next = alt_base_now - $signed(BEAT_SMPS);
+    for (s = 0; s < ZR_SMPS; s = s + 1) begin
+      alt_pos_wide = $signed(s[BASE_W-1:0]) - alt_base_now;
+      alt_take[s] = alt_act_now && (alt_pos_wide >= $signed(ZR_DUAL_ALT_FIRST[BASE_W-1:0])) &&
+          (alt_pos_wide <= $signed(ZR_DUAL_ALT_LAST[BASE_W-1:0]));
+      alt_slot[5*s+:5] = alt_take[s] ? alt_pos_wide[4:0] : 5'd0;
     end
-  endgenerate
+  end
 
-  // Delay the sideband
+  // pick the window of the beats after the commit beat
+  always @* begin
+    if (beat_cmt) begin
+      sel_next = 1'b0;
+      sel_rem_next = $signed({{(REM_W - ZR_OFF_W) {1'b0}}, beat_off}) + $signed(DUAL_SYMS) -
+          $signed(BEAT_SYMS);
+    end else begin
+      sel_next = sel_pend_q;
+      sel_rem_next = sel_rem_q - $signed(BEAT_SYMS);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_sb_q <= {ZR_SB_W{1'b0}};
-      win_sb <= {ZR_SB_W{1'b0}};
+      beat_sb_q  <= {ZR_SB_W{1'b0}};
+      win_sb     <= {ZR_SB_W{1'b0}};
+      alt_base_q <= {BASE_W{1'b0}};
+      alt_act_q  <= 1'b0;
+      sel_rem_q  <= {REM_W{1'b0}};
+      sel_pend_q <= 1'b0;
     end else begin
       beat_sb_q <= tr_sb;
       win_sb <= beat_sb_q;
+      alt_base_q <= alt_base_next;
+      alt_act_q <= alt_act_now && ((alt_base_next + $signed(LAST_SLOT)) >= 0);
+      sel_rem_q <= sel_rem_next;
+      sel_pend_q <= (beat_cmt || sel_pend_q) && !sel_rem_next[REM_W-1];
     end
   end
+
+  genvar k;
+  generate
+    for (k = 0; k < COMPS; k = k + 1) begin : g_comp
+      reg [SMP_BUS_W-1:0] alt_in;
+      reg [SMP_BUS_W-1:0] main_beat_q;
+      reg [SMP_BUS_W-1:0] alt_beat_q;
+      reg [HELD_W-1:0] main_held_q;
+      reg [HELD_W-1:0] alt_held_q;
+      wire [SMP_BUS_W-1:0] main_beat = beat_vld ? main_beat_q : {SMP_BUS_W{1'b0}};
+      wire [SMP_BUS_W-1:0] alt_beat = beat_vld ? alt_beat_q : {SMP_BUS_W{1'b0}};
+      wire [NEXT_W-1:0] main_next = next_vld ? in_main[k][NEXT_W-1:0] : {NEXT_W{1'b0}};
+      wire [NEXT_W-1:0] alt_next = next_vld ? alt_in[NEXT_W-1:0] : {NEXT_W{1'b0}};
+      integer p;
+
+      // replace the samples of the alternate range
+      always @* begin
+        for (p = 0; p < ZR_SMPS; p = p + 1) begin
+          if (alt_take[p]) begin
+            alt_in[ZR_SMP_W*p+:ZR_SMP_W] = in_dual[k][ZR_SMP_W*alt_slot[5*p+:5]+:ZR_SMP_W];
+          end else begin
+            alt_in[ZR_SMP_W*p+:ZR_SMP_W] = in_main[k][ZR_SMP_W*p+:ZR_SMP_W];
+          end
+        end
+      end
+
+      // beat registers
+      always @(posedge clk) begin
+        main_beat_q <= in_main[k];
+        alt_beat_q  <= alt_in;
+      end
+
+      // window registers
+      // The look-back is copied from the tail of the previous window, which
+      // was gated when it was loaded. The main window takes the alternate
+      // one whole on the beats after the commit beat, tail included, because
+      // their look-back can reach into the alternate range.
+      always @(posedge clk) begin
+        alt_held_q <= {alt_next, alt_beat, alt_held_q[TAIL_POS+:BACK_W]};
+        if (sel_next) begin
+          main_held_q <= {alt_next, alt_beat, alt_held_q[TAIL_POS+:BACK_W]};
+        end else begin
+          main_held_q <= {main_next, main_beat, main_held_q[TAIL_POS+:BACK_W]};
+        end
+      end
+
+      // append samples two beats ahead
+      // Below five lanes the window reaches into beat b + 2, which is on tr_*
+      // in the output cycle. Those samples pass through the valid gate without
+      // a register to keep the unit latency at two cycles.
+      if (LATE_SMPS > 0) begin : g_late
+        reg sel_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            sel_q <= 1'b0;
+          end else begin
+            sel_q <= sel_next;
+          end
+        end
+
+        wire [LATE_W-1:0] main_late = next_vld ? in_main[k][LATE_W-1:0] : {LATE_W{1'b0}};
+        wire [LATE_W-1:0] alt_late = next_vld ? alt_in[LATE_W-1:0] : {LATE_W{1'b0}};
+        assign out_main[k] = {sel_q ? alt_late : main_late, main_held_q};
+        assign out_alt[k]  = {alt_late, alt_held_q};
+      end else begin : g_held
+        assign out_main[k] = main_held_q;
+        assign out_alt[k]  = alt_held_q;
+      end
+    end
+  endgenerate
+
+  assign win_xi = out_main[0];
+  assign win_xq = out_main[1];
+  assign win_yi = out_main[2];
+  assign win_yq = out_main[3];
+  assign win_alt_xi = out_alt[0];
+  assign win_alt_xq = out_alt[1];
+  assign win_alt_yi = out_alt[2];
+  assign win_alt_yq = out_alt[3];
 
 endmodule

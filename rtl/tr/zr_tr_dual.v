@@ -1,0 +1,180 @@
+// Timing-recovery dual path
+
+module zr_tr_dual (
+    clk,
+    rst_n,
+    fe_sb,
+    fe_dual_xi,
+    fe_dual_xq,
+    fe_dual_yi,
+    fe_dual_yq,
+    coef_s2,
+    tr_dual_xi,
+    tr_dual_xq,
+    tr_dual_yi,
+    tr_dual_yq
+);
+
+  `include "zr_params.vh"
+
+  localparam integer SLOTS = ZR_DUAL_SLOTS;
+  localparam integer SLOT_BUS_W = SLOTS * ZR_SMP_W;
+  localparam integer ADC_LANES = 4;
+  localparam integer BASE_W = 9;
+  localparam integer TAPS = 4;
+  localparam integer COEF_W = 18;
+  localparam integer COEF_BUS_W = TAPS * COEF_W;
+  localparam integer COEF_FRAC = 16;
+  localparam integer PROD_W = COEF_W + ZR_SMP_W;
+  localparam integer SUM_W = PROD_W + 2;
+  localparam integer ROUND_W = SUM_W - COEF_FRAC;
+  localparam integer SUM_HALF = 1 << (COEF_FRAC - 1);
+  localparam integer FIRST = ZR_DUAL_ALT_FIRST;
+  localparam integer LAST = ZR_DUAL_ALT_LAST;
+  localparam integer OUT_STAGE = 5;
+  localparam integer SMP_MAX = (1 << (ZR_SMP_W - 1)) - 1;
+  localparam integer SMP_MIN = -(1 << (ZR_SMP_W - 1));
+  localparam [BASE_W-1:0] BEAT_SMPS = ZR_SMPS[BASE_W-1:0];
+  localparam [BASE_W-1:0] LAST_SLOT = SLOTS[BASE_W-1:0] - 1'b1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [ZR_SB_W-1:0] fe_sb;
+  input wire [SLOT_BUS_W-1:0] fe_dual_xi;
+  input wire [SLOT_BUS_W-1:0] fe_dual_xq;
+  input wire [SLOT_BUS_W-1:0] fe_dual_yi;
+  input wire [SLOT_BUS_W-1:0] fe_dual_yq;
+  input wire [COEF_BUS_W-1:0] coef_s2;
+  output wire [SLOT_BUS_W-1:0] tr_dual_xi;
+  output wire [SLOT_BUS_W-1:0] tr_dual_xq;
+  output wire [SLOT_BUS_W-1:0] tr_dual_yi;
+  output wire [SLOT_BUS_W-1:0] tr_dual_yq;
+
+  reg signed [BASE_W-1:0] dual_base_q;
+  reg dual_act_q;
+  reg [SLOTS-1:0] dual_in_q[1:OUT_STAGE];
+  reg [SLOTS-1:0] dual_vld_q;
+
+  reg signed [BASE_W-1:0] dual_base_now;
+  reg dual_act_now;
+  reg [SLOTS-1:0] dual_in_s0;
+  reg signed [BASE_W-1:0] dual_base_next;
+  reg signed [BASE_W-1:0] dual_pos_wide;
+
+  wire [SLOT_BUS_W-1:0] dual_in_bus[0:ADC_LANES-1];
+  wire [SLOT_BUS_W-1:0] dual_out_bus[0:ADC_LANES-1];
+
+  integer c;
+  integer stage;
+
+  assign dual_in_bus[0] = fe_dual_xi;
+  assign dual_in_bus[1] = fe_dual_xq;
+  assign dual_in_bus[2] = fe_dual_yi;
+  assign dual_in_bus[3] = fe_dual_yq;
+
+  // find the slots of the beat on fe_*
+  always @* begin
+    dual_base_now = fe_sb[ZR_SB_SCMT] ?
+        $signed({{(BASE_W - ZR_SOFF_W) {1'b0}}, fe_sb[ZR_SB_SOFF_LSB+:ZR_SOFF_W]}) : dual_base_q;
+    dual_act_now = fe_sb[ZR_SB_SCMT] || dual_act_q;
+    dual_base_next = dual_base_now - $signed(BEAT_SMPS);
+    for (c = 0; c < SLOTS; c = c + 1) begin
+      dual_pos_wide = dual_base_now + $signed(c[BASE_W-1:0]);
+      dual_in_s0[c] = dual_act_now && !dual_pos_wide[BASE_W-1] &&
+          (dual_pos_wide < $signed(BEAT_SMPS));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dual_base_q <= {BASE_W{1'b0}};
+      dual_act_q  <= 1'b0;
+      for (stage = 1; stage <= OUT_STAGE; stage = stage + 1) begin
+        dual_in_q[stage] <= {SLOTS{1'b0}};
+      end
+      dual_vld_q <= {SLOTS{1'b0}};
+    end else begin
+      dual_base_q  <= dual_base_next;
+      dual_act_q   <= dual_act_now && ((dual_base_next + $signed(LAST_SLOT)) >= 0);
+      dual_in_q[1] <= dual_in_s0;
+      for (stage = 2; stage <= OUT_STAGE; stage = stage + 1) begin
+        dual_in_q[stage] <= dual_in_q[stage-1];
+      end
+      for (c = 0; c < SLOTS; c = c + 1) begin
+        if (dual_in_s0[c]) begin
+          dual_vld_q[c] <= fe_sb[ZR_SB_VLD];
+        end
+      end
+    end
+  end
+
+  // interpolate each slot with the weights of its beat
+  genvar k;
+  genvar slot;
+  generate
+    for (k = 0; k < ADC_LANES; k = k + 1) begin : g_lane
+      reg signed [ZR_SMP_W-1:0] smp[ 0:SLOTS-1];
+      reg signed [ZR_SMP_W-1:0] y_q[FIRST:LAST];
+
+      // zero the slots of invalid beats
+      always @* begin
+        for (c = 0; c < SLOTS; c = c + 1) begin
+          smp[c] = dual_vld_q[c] ? $signed(dual_in_bus[k][ZR_SMP_W*c+:ZR_SMP_W]) : {ZR_SMP_W{1'b0}};
+        end
+      end
+
+      for (slot = FIRST; slot <= LAST; slot = slot + 1) begin : g_slot
+        reg signed [PROD_W-1:0] prod_s3[0:TAPS-1];
+        reg signed [SUM_W-1:0] sum;
+        reg signed [ROUND_W-1:0] rounded;
+        reg signed [ZR_SMP_W-1:0] y_next;
+        integer t;
+
+        // multiply when the slot's beat passes
+        always @(posedge clk) begin
+          if (dual_in_q[2][slot]) begin
+            for (t = 0; t < TAPS; t = t + 1) begin
+              prod_s3[t] <= $signed(coef_s2[COEF_W*t+:COEF_W]) * smp[slot-1+t];
+            end
+          end
+        end
+
+        // sum, round and saturate
+        always @* begin
+          sum = SUM_HALF[SUM_W-1:0];
+          for (t = 0; t < TAPS; t = t + 1) begin
+            sum = sum + {{(SUM_W - PROD_W) {prod_s3[t][PROD_W-1]}}, prod_s3[t]};
+          end
+          rounded = sum[SUM_W-1:COEF_FRAC];
+          if (rounded > $signed(SMP_MAX[ROUND_W-1:0])) begin
+            y_next = SMP_MAX[ZR_SMP_W-1:0];
+          end else if (rounded < $signed(SMP_MIN[ROUND_W-1:0])) begin
+            y_next = SMP_MIN[ZR_SMP_W-1:0];
+          end else begin
+            y_next = rounded[ZR_SMP_W-1:0];
+          end
+        end
+
+        // show the slot with its beat on tr_*
+        always @(posedge clk) begin
+          if (dual_in_q[OUT_STAGE][slot]) begin
+            y_q[slot] <= y_next;
+          end
+        end
+
+        assign dual_out_bus[k][ZR_SMP_W*slot+:ZR_SMP_W] = y_q[slot];
+      end
+
+      assign dual_out_bus[k][ZR_SMP_W*FIRST-1:0] = {(ZR_SMP_W * FIRST) {1'b0}};
+      assign dual_out_bus[k][SLOT_BUS_W-1:ZR_SMP_W*(LAST+1)] = {
+        (ZR_SMP_W * (SLOTS - 1 - LAST)) {1'b0}
+      };
+    end
+  endgenerate
+
+  assign tr_dual_xi = dual_out_bus[0];
+  assign tr_dual_xq = dual_out_bus[1];
+  assign tr_dual_yi = dual_out_bus[2];
+  assign tr_dual_yq = dual_out_bus[3];
+
+endmodule
