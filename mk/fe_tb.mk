@@ -21,3 +21,11 @@ test-top-fe-gain: $(FE_TB8) tb-lib-model
 
 test-top-fe-mixed: $(FE_TB8) tb-lib-model
 	@$(TB_LOCK) +test=fe-mixed +seed=35 +source=noise +watchdog=60000
+
+# Sample-domain commits of the other settings, at the beat edges, back to
+# back and together with symbol-domain settings
+TESTS += top-fe-mixed-skew top-fe-mixed-gs top-fe-mixed-tr top-fe-mixed-edge
+TESTS += top-fe-mixed-close top-fe-mixed-sym
+
+test-top-fe-mixed-%: $(FE_TB8) tb-lib-model
+	@$(TB_LOCK) +test=fe-mixed +fe_mix=$* +seed=35 +source=noise +noise_amp=60 +watchdog=120000

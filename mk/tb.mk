@@ -8,6 +8,9 @@ TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp dv/tb/*.f dv/checkers/z
 TB_VFLAGS = --binary --timing --timescale 1ps/1ps --assert -Wno-fatal --x-assign unique --x-initial unique \
 	-j $(NPROC) --top-module zr_tb_top +incdir+$(TB_DIR) -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw" -LDFLAGS -ldl
 
+# Capture the alternate window of the dual path where the top has one
+TB_VFLAGS += $(if $(shell grep -ls win_alt_xi rtl/top/zr_top.v),-DZR_TB_WIN_ALT)
+
 # Compile the C++ at -O0. The same RTL built at -O1 or -Os gives different
 # zr_tr and FEC outputs from cycle 29 after reset, while -O0 and an -Os build
 # with -fsanitize=undefined agree with the reference model. tb-opt builds the

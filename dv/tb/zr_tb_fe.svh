@@ -153,15 +153,62 @@ task automatic test_fe_gain();
   if ((pending & ZR_INT_FE_SAT) != 0) fail("fe-gain: INT_STATUS.FE_SAT set again at unit gain");
 endtask
 
-// Windows of the symbols around a commit, one record per run
+// Windows of the symbols around each commit, one record per pass
+localparam int FE_MIX_BEFORE = 16;
+localparam int FE_MIX_AFTER = FE_MIX_SPAN;
+localparam int FE_MIX_SYMS = FE_MIX_BEFORE + FE_MIX_AFTER + 1;
+localparam int FE_MIX_REGS = 4;
+localparam int FE_MIX_COMMITS = 2;
+localparam int FE_MIX_PASSES = FE_MIX_COMMITS + 2;
+localparam int FE_MIX_SETTLE = 60;
+
 typedef bit [4*FE_WIN_TAPS*12-1:0] fe_window_t;
-fe_window_t fe_windows[3][2*FE_MIX_SPAN+1];
-bit fe_window_seen[3][2*FE_MIX_SPAN+1];
-int fe_capture_run = -1;
-longint fe_capture_symbol = 0;
+fe_window_t fe_windows[FE_MIX_PASSES][FE_MIX_COMMITS][FE_MIX_SYMS];
+bit fe_window_seen[FE_MIX_PASSES][FE_MIX_COMMITS][FE_MIX_SYMS];
+int fe_capture_pass = -1;
+int fe_capture_commits = 0;
+longint fe_capture_symbol[FE_MIX_COMMITS];
 longint fe_win_beats = 0;
 
-// Keep the windows of symbols S - 12 to S + 12 as zr_win hands them on
+// One commit scenario. Stage 0 holds before the first commit and stage k
+// after commit k. Every commit writes all registers of the case.
+class fe_mix_case;
+  string what;
+  int regs;
+  bit [11:0] addr[FE_MIX_REGS];
+  bit [31:0] value[FE_MIX_COMMITS+1][FE_MIX_REGS];
+  int commits;
+  int off[FE_MIX_COMMITS];
+  bit before_only[FE_MIX_COMMITS];
+  bit [31:0] settle_ctrl;
+  bit [31:0] hold_ctrl;
+  bit tr_run;
+
+  function new(string what, bit [31:0] settle_ctrl, bit [31:0] hold_ctrl, int off);
+    this.what = what;
+    this.settle_ctrl = settle_ctrl;
+    this.hold_ctrl = hold_ctrl;
+    regs = 0;
+    commits = 1;
+    tr_run = 1'b0;
+    for (int k = 0; k < FE_MIX_COMMITS; k++) begin
+      this.off[k] = off;
+      before_only[k] = 1'b0;
+    end
+  endfunction
+
+  // Add a register with its value in stages 0, 1 and 2
+  function void add(bit [11:0] reg_addr, bit [31:0] stage0, bit [31:0] stage1,
+                    bit [31:0] stage2 = 0);
+    addr[regs] = reg_addr;
+    value[0][regs] = stage0;
+    value[1][regs] = stage1;
+    value[2][regs] = (commits > 1) ? stage2 : stage1;
+    regs++;
+  endfunction
+endclass
+
+// Keep the windows of symbols S - 16 to S + 12 of every commit as zr_win hands them on
 task automatic fe_capture_tick();
   longint index;
   if (!rst_n) begin
@@ -169,16 +216,28 @@ task automatic fe_capture_tick();
     return;
   end
   if (!dut.win_sb[ZR_SB_VLD]) return;
-  for (int j = 0; j < L; j++) begin
-    index = fe_win_beats * L + j - fe_capture_symbol + FE_MIX_SPAN;
-    if (fe_capture_run >= 0 && index >= 0 && index <= 2 * FE_MIX_SPAN) begin
-      fe_windows[fe_capture_run][index] = {
-        dut.win_yq[12*2*j+:12*FE_WIN_TAPS],
-        dut.win_yi[12*2*j+:12*FE_WIN_TAPS],
-        dut.win_xq[12*2*j+:12*FE_WIN_TAPS],
-        dut.win_xi[12*2*j+:12*FE_WIN_TAPS]
-      };
-      fe_window_seen[fe_capture_run][index] = 1'b1;
+  for (int k = 0; k < fe_capture_commits && fe_capture_pass >= 0; k++) begin
+    for (int j = 0; j < L; j++) begin
+      index = fe_win_beats * L + j - fe_capture_symbol[k] + FE_MIX_BEFORE;
+      if (index >= 0 && index < FE_MIX_SYMS) begin
+        fe_windows[fe_capture_pass][k][index] = {
+          dut.win_yq[12*2*j+:12*FE_WIN_TAPS],
+          dut.win_yi[12*2*j+:12*FE_WIN_TAPS],
+          dut.win_xq[12*2*j+:12*FE_WIN_TAPS],
+          dut.win_xi[12*2*j+:12*FE_WIN_TAPS]
+        };
+`ifdef ZR_TB_WIN_ALT
+        // take the lanes from the commit offset on from the alternate window, as zr_mimo does
+        if (dut.win_sb[ZR_SB_CMT] && j >= int'(dut.win_sb[ZR_SB_OFF_LSB+:ZR_OFF_W]))
+          fe_windows[fe_capture_pass][k][index] = {
+            dut.win_alt_yq[12*2*j+:12*FE_WIN_TAPS],
+            dut.win_alt_yi[12*2*j+:12*FE_WIN_TAPS],
+            dut.win_alt_xq[12*2*j+:12*FE_WIN_TAPS],
+            dut.win_alt_xi[12*2*j+:12*FE_WIN_TAPS]
+          };
+`endif
+        fe_window_seen[fe_capture_pass][k][index] = 1'b1;
+      end
     end
   end
   fe_win_beats++;
@@ -186,107 +245,419 @@ endtask
 
 always @(negedge clk) fe_capture_tick();
 
-// One run from reset: timing loop stopped, base settings, then the commit at S
-task automatic fe_mixed_run(int pass, bit [11:0] addr, bit [31:0] old_value, bit [31:0] new_value,
-                            bit [31:0] base_ctrl, output longint symbol);
-  bit [31:0] early;
-  bit [31:0] late;
+// Timing-loop control that holds the loop, with the reset gains
+function automatic bit [31:0] fe_tr_hold();
+  return 32'(ZR_RST_TR_KP) << ZR_TR_CTRL_KP_SHIFT | 32'(ZR_RST_TR_KI) << ZR_TR_CTRL_KI_SHIFT;
+endfunction
 
-  // pass 0 switches at S, pass 1 keeps the old value, pass 2 has the new value early
-  early = (pass == 2) ? new_value : old_value;
-  late  = (pass == 1) ? old_value : new_value;
+// One pass from reset. Pass 0 steps through the stages at the commits, pass
+// 1 + t holds stage t throughout and commits the same symbols.
+task automatic fe_mixed_run(int pass, fe_mix_case c, output longint symbol[FE_MIX_COMMITS]);
+  int early = (pass == 0) ? 0 : pass - 1;
+
   // seed the noise half a cycle away from the ADC driver, so every pass sees the same stream
   @(posedge clk);
   tb_noise_seed(seed);
   apply_reset(4);
 
-  // stop the timing loop the same way in every pass, so the sampling phase never depends on the
-  // setting under test
-  host.write(12'(ZR_TR_CTRL), 32'(ZR_RST_TR_KP) << ZR_TR_CTRL_KP_SHIFT |
-                                  32'(ZR_RST_TR_KI) << ZR_TR_CTRL_KI_SHIFT);
-  host.write(12'(ZR_FE_CTRL), base_ctrl);
-  arm_next_and_wait("base settings");
-  host.write(addr, early);
+  // let the DC, Gram-Schmidt and timing loops move the same way in every pass
+  host.write(12'(ZR_FE_CTRL), c.settle_ctrl);
+  arm_next_and_wait("settle settings");
+  run(FE_MIX_SETTLE);
+
+  // hold the timing loop, so that the sampling phase does not depend on the setting under test
+  if (!c.tr_run) host.write(12'(ZR_TR_CTRL), fe_tr_hold());
+  host.write(12'(ZR_FE_CTRL), c.hold_ctrl);
+  arm_next_and_wait("hold settings");
+
+  // apply the stage that the pass starts with
+  for (int r = 0; r < c.regs; r++) host.write(c.addr[r], c.value[early][r]);
   arm_next_and_wait("early setting");
   run(40);
-  fe_capture_run = -1;
-  host.write(addr, late);
-  arm_commit(2, L / 2 + 1, 1'b0, 1'b0, symbol);
-  fe_capture_symbol = symbol;
-  for (int i = 0; i <= 2 * FE_MIX_SPAN; i++) fe_window_seen[pass][i] = 1'b0;
-  fe_capture_run = pass;
-  wait_done(done_count + 1, ZR_LAT_TOTAL + 16 * L, "mixed-setting commit");
+
+  // commit each stage inside a beat, the second as soon as the bank unlocks
+  for (int k = 0; k < c.commits; k++) begin
+    int stage = (pass == 0) ? k + 1 : early;
+    for (int r = 0; r < c.regs; r++) host.write(c.addr[r], c.value[stage][r]);
+    arm_commit((k == 0) ? 2 : 0, c.off[k], 1'b0, 1'b0, symbol[k]);
+    fe_capture_symbol[k] = symbol[k];
+    for (int i = 0; i < FE_MIX_SYMS; i++) fe_window_seen[pass][k][i] = 1'b0;
+    fe_capture_commits = k + 1;
+    fe_capture_pass = pass;
+    if (pass == 0)
+      $display(
+          "fe-mixed %s: commit %0d armed at symbol %0d (lane %0d), fine phase %0d",
+          c.what,
+          k,
+          symbol[k],
+          symbol[k] % L,
+          $signed(
+              dut.tr_fine
+          )
+      );
+    wait_done(done_count + 1, ZR_LAT_TOTAL + 16 * L, "mixed-setting commit");
+    if (cmt_symbol != symbol[k])
+      fail($sformatf("fe-mixed %s: marker at %0d, armed at %0d", c.what, cmt_symbol, symbol[k]));
+    host.write(12'(ZR_INT_STATUS), ZR_INT_CMT_DONE);
+  end
   run(8);
-  fe_capture_run = -1;
+  fe_capture_pass = -1;
+  fe_capture_commits = 0;
 endtask
 
-// Every symbol from S - 12 to S + 12 against an old-only or a new-only run
-task automatic fe_mixed_case(string what, bit [11:0] addr, bit [31:0] old_value,
-                             bit [31:0] new_value, bit [31:0] base_ctrl, bit loop_setting,
-                             inout int bad);
-  longint symbol[3];
+// Report the first sample in which two windows differ
+function automatic void fe_window_diff(string what, fe_window_t seen, fe_window_t expected);
+  for (int t = 0; t < 4 * FE_WIN_TAPS; t++) begin
+    logic signed [11:0] seen_smp;
+    logic signed [11:0] ref_smp;
+    seen_smp = seen[12*t+:12];
+    ref_smp  = expected[12*t+:12];
+    if (seen_smp != ref_smp) begin
+      $display("fe-mixed %s: first difference in component %0d window sample %0d: %0d, %0d", what,
+               t / FE_WIN_TAPS, t % FE_WIN_TAPS, seen_smp, ref_smp);
+      return;
+    end
+  end
+endfunction
+
+// Every symbol from S - 16 to S + 12 of every commit against a pass that held one stage
+task automatic fe_mixed_case(fe_mix_case c, inout int bad);
+  longint symbol[FE_MIX_PASSES][FE_MIX_COMMITS];
   int mixed;
-  for (int pass = 0; pass < 3; pass++)
-    fe_mixed_run(pass, addr, old_value, new_value, base_ctrl, symbol[pass]);
-  if (symbol[1] != symbol[0] || symbol[2] != symbol[0]) begin
-    fail($sformatf("fe-mixed %s: the runs committed at %0d, %0d and %0d", what, symbol[0],
-                   symbol[1], symbol[2]));
-    return;
-  end
-  mixed = 0;
-  for (int i = 0; i <= 2 * FE_MIX_SPAN; i++) begin
-    int ref_run = (i < FE_MIX_SPAN) ? 1 : 2;
-    if (loop_setting && ref_run == 2) continue;
-    if (!fe_window_seen[0][i] || !fe_window_seen[ref_run][i]) begin
-      fail($sformatf("fe-mixed %s: symbol %0d was not captured", what, symbol[0] + i - FE_MIX_SPAN));
-      continue;
-    end
-    if (fe_windows[0][i] != fe_windows[ref_run][i]) begin
-      mixed++;
-      for (int t = 0; t < 4 * FE_WIN_TAPS; t++) begin
-        logic signed [11:0] seen_smp;
-        logic signed [11:0] ref_smp;
-        seen_smp = fe_windows[0][i][12*t+:12];
-        ref_smp  = fe_windows[ref_run][i][12*t+:12];
-        if (seen_smp != ref_smp) begin
-          $display("fe-mixed %s: first difference in component %0d window sample %0d: %0d, %0d",
-                   what, t / FE_WIN_TAPS, t % FE_WIN_TAPS, seen_smp, ref_smp);
-          break;
-        end
+  int checked;
+  for (int pass = 0; pass < c.commits + 2; pass++) fe_mixed_run(pass, c, symbol[pass]);
+  for (int k = 0; k < c.commits; k++) begin
+    for (int pass = 1; pass < c.commits + 2; pass++) begin
+      if (symbol[pass][k] != symbol[0][k]) begin
+        fail($sformatf(
+             "fe-mixed %s: commit %0d at symbol %0d in pass %0d, %0d in pass 0",
+             c.what,
+             k,
+             symbol[pass][k],
+             pass,
+             symbol[0][k]
+             ));
+        return;
       end
-      $display("fe-mixed %s: symbol S%s%0d differs from the %s-only run", what,
-               (i < FE_MIX_SPAN) ? "-" : "+", (i < FE_MIX_SPAN) ? FE_MIX_SPAN - i : i - FE_MIX_SPAN,
-               (ref_run == 1) ? "old" : "new");
     end
   end
-  $display("fe-mixed %s: commit at symbol %0d (lane %0d), %0d of %0d symbols mix settings", what,
-           symbol[0], symbol[0] % L, mixed, loop_setting ? FE_MIX_SPAN : 2 * FE_MIX_SPAN + 1);
-  bad += mixed;
+
+  for (int k = 0; k < c.commits; k++) begin
+    mixed   = 0;
+    checked = 0;
+    for (int i = 0; i < FE_MIX_SYMS; i++) begin
+      int rel = i - FE_MIX_BEFORE;
+      int ref_pass = (rel < 0) ? k + 1 : k + 2;
+      if (c.before_only[k] && rel >= 0) continue;
+      checked++;
+      if (!fe_window_seen[0][k][i] || !fe_window_seen[ref_pass][k][i]) begin
+        fail($sformatf("fe-mixed %s: symbol %0d was not captured", c.what, symbol[0][k] + rel));
+        continue;
+      end
+      if (fe_windows[0][k][i] != fe_windows[ref_pass][k][i]) begin
+        mixed++;
+        fe_window_diff(c.what, fe_windows[0][k][i], fe_windows[ref_pass][k][i]);
+        $display("fe-mixed %s: symbol S%s%0d of commit %0d differs from the %s-only pass", c.what,
+                 (rel < 0) ? "-" : "+", (rel < 0) ? -rel : rel, k, (rel < 0) ? "old" : "new");
+      end
+    end
+    $display("fe-mixed %s: commit %0d at symbol %0d (lane %0d), %0d of %0d symbols mix settings",
+             c.what, k, symbol[0][k], symbol[0][k] % L, mixed, checked);
+    bad += mixed;
+  end
 endtask
 
-// Sample-domain commits inside a beat: no symbol may see both settings
-task automatic test_fe_mixed();
+// Front-end control with the DC loop at a shift of 0, so that DC_EN changes the samples
+function automatic bit [31:0] fe_mix_ctrl(bit dc_en, bit gs_en, bit gs_frz);
+  return fe_ctrl_word(dc_en, gs_en, gs_frz) & ~ZR_FE_CTRL_DC_SHIFT_MASK;
+endfunction
+
+function automatic bit [31:0] fe_gain_word(int gain_i, int gain_q);
+  return (32'(gain_q) << ZR_FE_GAIN_Q_SHIFT) | (32'(gain_i) << ZR_FE_GAIN_I_SHIFT);
+endfunction
+
+// Run a list of cases and fail on any mixed symbol
+task automatic fe_mixed_cases(string tag, fe_mix_case cases[$]);
   int bad = 0;
-  bit [31:0] base;
-  bit [31:0] base_gs;
   score_on = 1'b0;
   host.gap_max = 0;
-  // a DC shift of 0 keeps the estimate moving, so that DC_EN changes the samples
-  base = fe_ctrl_word(1'b1, 1'b0, 1'b0) & ~ZR_FE_CTRL_DC_SHIFT_MASK;
-  base_gs = base | ZR_FE_CTRL_GS_EN_MASK;
-  fe_mixed_case("DC_EN", 12'(ZR_FE_CTRL), base, base & ~ZR_FE_CTRL_DC_EN_MASK, base, 1'b0, bad);
-  fe_mixed_case("FE_GAIN_X", 12'(ZR_FE_GAIN_X), ZR_FE_GAIN_RESET, 32'h3000_5000, base, 1'b0, bad);
-  fe_mixed_case("FE_GAIN_Y", 12'(ZR_FE_GAIN_Y), ZR_FE_GAIN_RESET, 32'h5000_3000, base, 1'b0, bad);
-  fe_mixed_case("FE_SKEW", 12'(ZR_FE_SKEW), 0, fe_skew_word(20, -20), base, 1'b0, bad);
-  fe_mixed_case("GS_EN", 12'(ZR_FE_CTRL), base, base_gs, base, 1'b0, bad);
-  fe_mixed_case("GS loop", 12'(ZR_FE_CTRL), base_gs, base_gs | ZR_FE_CTRL_GS_FRZ_MASK, base_gs,
-                1'b1, bad);
-  fe_mixed_case("TR_CTRL", 12'(ZR_TR_CTRL),
-                32'(ZR_RST_TR_KP) << ZR_TR_CTRL_KP_SHIFT | 32'(ZR_RST_TR_KI) << ZR_TR_CTRL_KI_SHIFT,
-                ZR_TR_CTRL_RESET, base, 1'b1, bad);
+  foreach (cases[n]) begin
+    $display("%s: case %0d of %0d, %s", tag, n + 1, cases.size(), cases[n].what);
+    fe_mixed_case(cases[n], bad);
+  end
   if (bad != 0)
-    fail($sformatf("fe-mixed: %0d symbols near a sample-domain commit mix old and new settings",
-                   bad));
+    fail($sformatf("%s: %0d symbols near a sample-domain commit mix old and new settings", tag, bad
+         ));
+endtask
+
+// DC_EN and every lane gain, with the Gram-Schmidt stage off and on
+task automatic test_fe_mixed();
+  fe_mix_case cases[$];
+  fe_mix_case c;
+  bit [31:0] plain = fe_mix_ctrl(1'b1, 1'b0, 1'b0);
+  bit [31:0] gs_run = fe_mix_ctrl(1'b1, 1'b1, 1'b0);
+  bit [31:0] gs_held = fe_mix_ctrl(1'b1, 1'b1, 1'b1);
+  int mid = L / 2 + 1;
+  bit [31:0] one = ZR_FE_GAIN_RESET;
+
+  c = new("DC_EN off", plain, plain, mid);
+  c.add(12'(ZR_FE_CTRL), plain, fe_mix_ctrl(1'b0, 1'b0, 1'b0));
+  cases.push_back(c);
+  c = new("DC_EN on", plain, plain, mid);
+  c.add(12'(ZR_FE_CTRL), fe_mix_ctrl(1'b0, 1'b0, 1'b0), plain);
+  cases.push_back(c);
+  c = new("gain XI", plain, plain, mid);
+  c.add(12'(ZR_FE_GAIN_X), one, fe_gain_word(16'h5000, 16'h4000));
+  cases.push_back(c);
+  c = new("gain XQ", plain, plain, mid);
+  c.add(12'(ZR_FE_GAIN_X), one, fe_gain_word(16'h4000, 16'h3000));
+  cases.push_back(c);
+  c = new("gain YI", plain, plain, mid);
+  c.add(12'(ZR_FE_GAIN_Y), one, fe_gain_word(16'h3000, 16'h4000));
+  cases.push_back(c);
+  c = new("gain YQ", plain, plain, mid);
+  c.add(12'(ZR_FE_GAIN_Y), one, fe_gain_word(16'h4000, 16'h5000));
+  cases.push_back(c);
+  c = new("gains with Gram-Schmidt", gs_run, gs_held, mid);
+  c.add(12'(ZR_FE_GAIN_X), one, fe_gain_word(16'h4800, 16'h3800));
+  c.add(12'(ZR_FE_GAIN_Y), one, fe_gain_word(16'h3800, 16'h4800));
+  cases.push_back(c);
+  fe_mixed_cases("fe-mixed", cases);
+endtask
+
+// Both skews in both directions, a change of direction and the range ends
+task automatic test_fe_mixed_skew();
+  fe_mix_case cases[$];
+  fe_mix_case c;
+  bit [31:0] plain = fe_mix_ctrl(1'b1, 1'b0, 1'b0);
+  int mid = L / 2 + 1;
+
+  c = new("skew X delays Q", plain, plain, mid);
+  c.add(12'(ZR_FE_SKEW), 0, fe_skew_word(20, 0));
+  cases.push_back(c);
+  c = new("skew X delays I", plain, plain, mid);
+  c.add(12'(ZR_FE_SKEW), 0, fe_skew_word(-20, 0));
+  cases.push_back(c);
+  c = new("skew Y delays Q", plain, plain, mid);
+  c.add(12'(ZR_FE_SKEW), 0, fe_skew_word(0, 20));
+  cases.push_back(c);
+  c = new("skew Y delays I", plain, plain, mid);
+  c.add(12'(ZR_FE_SKEW), 0, fe_skew_word(0, -20));
+  cases.push_back(c);
+  c = new("skews change direction", plain, plain, mid);
+  c.add(12'(ZR_FE_SKEW), fe_skew_word(20, -20), fe_skew_word(-20, 20));
+  cases.push_back(c);
+  c = new("skews at the range ends", plain, plain, mid);
+  c.add(12'(ZR_FE_SKEW), fe_skew_word(63, -64), fe_skew_word(-64, 63));
+  cases.push_back(c);
+  fe_mixed_cases("fe-mixed-skew", cases);
+endtask
+
+// GS_EN with running and held coefficients, and the loop settings of zr_fe
+task automatic test_fe_mixed_gs();
+  fe_mix_case cases[$];
+  fe_mix_case c;
+  bit [31:0] off_run = fe_mix_ctrl(1'b1, 1'b0, 1'b0);
+  bit [31:0] on_run = fe_mix_ctrl(1'b1, 1'b1, 1'b0);
+  bit [31:0] off_held = fe_mix_ctrl(1'b1, 1'b0, 1'b1);
+  bit [31:0] on_held = fe_mix_ctrl(1'b1, 1'b1, 1'b1);
+  bit [31:0] field;
+  int mid = L / 2 + 1;
+
+  c = new("GS_EN on, coefficients adapting", off_run, off_run, mid);
+  c.add(12'(ZR_FE_CTRL), off_run, on_run);
+  cases.push_back(c);
+  c = new("GS_EN off, coefficients adapting", on_run, on_run, mid);
+  c.add(12'(ZR_FE_CTRL), on_run, off_run);
+  cases.push_back(c);
+  c = new("GS_EN on, coefficients held", on_run, off_held, mid);
+  c.add(12'(ZR_FE_CTRL), off_held, on_held);
+  cases.push_back(c);
+
+  // loop settings: only the symbols before S have an exact reference
+  c = new("GS_FRZ", on_run, on_run, mid);
+  c.add(12'(ZR_FE_CTRL), on_run, on_held);
+  c.before_only[0] = 1'b1;
+  cases.push_back(c);
+  field = on_run & ~ZR_FE_CTRL_GS_BLK_MASK | (32'(2) << ZR_FE_CTRL_GS_BLK_SHIFT);
+  c = new("GS_BLK", on_run, on_run, mid);
+  c.add(12'(ZR_FE_CTRL), on_run, field);
+  c.before_only[0] = 1'b1;
+  cases.push_back(c);
+  field = on_run & ~ZR_FE_CTRL_GS_STEP_MASK | (32'(8) << ZR_FE_CTRL_GS_STEP_SHIFT);
+  c = new("GS_STEP", on_run, on_run, mid);
+  c.add(12'(ZR_FE_CTRL), on_run, field);
+  c.before_only[0] = 1'b1;
+  cases.push_back(c);
+  field = on_run & ~ZR_FE_CTRL_GS_PWR_MASK | (32'(300) << ZR_FE_CTRL_GS_PWR_SHIFT);
+  c = new("GS_PWR", on_run, on_run, mid);
+  c.add(12'(ZR_FE_CTRL), on_run, field);
+  c.before_only[0] = 1'b1;
+  cases.push_back(c);
+  field = on_run | (32'(3) << ZR_FE_CTRL_DC_SHIFT_SHIFT);
+  c = new("DC_SHIFT", on_run, on_run, mid);
+  c.add(12'(ZR_FE_CTRL), on_run, field);
+  c.before_only[0] = 1'b1;
+  cases.push_back(c);
+  fe_mixed_cases("fe-mixed-gs", cases);
+endtask
+
+// Timing-loop settings with the loop running, and a sample-domain commit under it
+task automatic test_fe_mixed_tr();
+  fe_mix_case cases[$];
+  fe_mix_case c;
+  bit [31:0] plain = fe_mix_ctrl(1'b1, 1'b0, 1'b0);
+  bit [31:0] run_ctrl = ZR_TR_CTRL_RESET;
+  bit [31:0] syn = ZR_TR_SYN_RESET;
+  int mid = L / 2 + 1;
+
+  c = new("TR_EN off", plain, plain, mid);
+  c.add(12'(ZR_TR_CTRL), run_ctrl, fe_tr_hold());
+  cases.push_back(c);
+  c = new("TR_EN on", plain, plain, mid);
+  c.add(12'(ZR_TR_CTRL), fe_tr_hold(), run_ctrl);
+  cases.push_back(c);
+  c = new("TR kp", plain, plain, mid);
+  c.add(12'(ZR_TR_CTRL), run_ctrl,
+        run_ctrl & ~ZR_TR_CTRL_KP_MASK | (32'(3) << ZR_TR_CTRL_KP_SHIFT));
+  cases.push_back(c);
+  c = new("TR ki", plain, plain, mid);
+  c.add(12'(ZR_TR_CTRL), run_ctrl,
+        run_ctrl & ~ZR_TR_CTRL_KI_MASK | (32'(9) << ZR_TR_CTRL_KI_SHIFT));
+  cases.push_back(c);
+  c = new("TR_SYN delay", plain, plain, mid);
+  c.add(12'(ZR_TR_SYN), syn, syn & ~ZR_TR_SYN_DLY_MASK | (32'(2) << ZR_TR_SYN_DLY_SHIFT));
+  cases.push_back(c);
+  c = new("TR_SYN interval", plain, plain, mid);
+  c.add(12'(ZR_TR_SYN), syn, syn & ~ZR_TR_SYN_IVL_MASK | (32'(1) << ZR_TR_SYN_IVL_SHIFT));
+  cases.push_back(c);
+  c = new("gain under a running timing loop", plain, plain, mid);
+  c.add(12'(ZR_FE_GAIN_X), ZR_FE_GAIN_RESET, fe_gain_word(16'h5000, 16'h3000));
+  cases.push_back(c);
+  c = new("skew under a running timing loop", plain, plain, mid);
+  c.add(12'(ZR_FE_SKEW), 0, fe_skew_word(-20, 20));
+  cases.push_back(c);
+  foreach (cases[n]) begin
+    cases[n].tr_run = 1'b1;
+    cases[n].before_only[0] = 1'b1;
+  end
+  fe_mixed_cases("fe-mixed-tr", cases);
+endtask
+
+// Every sample-domain setting of zr_fe in one stage
+function automatic void fe_mix_all(fe_mix_case c, int stage, bit [31:0] ctrl, int gain, int skew);
+  c.value[stage][0] = ctrl;
+  c.value[stage][1] = fe_gain_word(gain, 16'h8000 - gain);
+  c.value[stage][2] = fe_gain_word(16'h8000 - gain, gain);
+  c.value[stage][3] = fe_skew_word(skew, -skew);
+endfunction
+
+function automatic fe_mix_case fe_mix_all_case(string what, int off, bit [31:0] ctrl0,
+                                               bit [31:0] ctrl1);
+  fe_mix_case c = new(what, ctrl0, ctrl0, off);
+  c.add(12'(ZR_FE_CTRL), 0, 0);
+  c.add(12'(ZR_FE_GAIN_X), 0, 0);
+  c.add(12'(ZR_FE_GAIN_Y), 0, 0);
+  c.add(12'(ZR_FE_SKEW), 0, 0);
+  fe_mix_all(c, 0, ctrl0, 16'h4000, 0);
+  fe_mix_all(c, 1, ctrl1, 16'h4c00, 24);
+  fe_mix_all(c, 2, ctrl1, 16'h4c00, 24);
+  return c;
+endfunction
+
+// Commits on the first and the last symbol of a beat
+task automatic test_fe_mixed_edge();
+  fe_mix_case cases[$];
+  fe_mix_case c;
+  bit [31:0] plain = fe_mix_ctrl(1'b1, 1'b0, 1'b0);
+  bit [31:0] gs_held = fe_mix_ctrl(1'b1, 1'b0, 1'b1);
+  bit [31:0] all_new = fe_mix_ctrl(1'b0, 1'b1, 1'b1);
+
+  for (int edge_lane = 0; edge_lane < 2; edge_lane++) begin
+    int off = edge_lane ? L - 1 : 0;
+    string where = edge_lane ? "last symbol" : "first symbol";
+    c = new({"DC_EN on the ", where}, plain, plain, off);
+    c.add(12'(ZR_FE_CTRL), plain, fe_mix_ctrl(1'b0, 1'b0, 1'b0));
+    cases.push_back(c);
+    c = new({"gains on the ", where}, plain, plain, off);
+    c.add(12'(ZR_FE_GAIN_X), ZR_FE_GAIN_RESET, fe_gain_word(16'h5000, 16'h3000));
+    c.add(12'(ZR_FE_GAIN_Y), ZR_FE_GAIN_RESET, fe_gain_word(16'h3000, 16'h5000));
+    cases.push_back(c);
+    c = new({"skews on the ", where}, plain, plain, off);
+    c.add(12'(ZR_FE_SKEW), fe_skew_word(-20, 20), fe_skew_word(20, -20));
+    cases.push_back(c);
+    c = new({"GS_EN on the ", where}, fe_mix_ctrl(1'b1, 1'b0, 1'b0), gs_held, off);
+    c.add(12'(ZR_FE_CTRL), gs_held, fe_mix_ctrl(1'b1, 1'b1, 1'b1));
+    cases.push_back(c);
+    cases.push_back(fe_mix_all_case({"every setting on the ", where}, off, gs_held, all_new));
+  end
+  fe_mixed_cases("fe-mixed-edge", cases);
+endtask
+
+// Two sample-domain commits as close as the shadow bank allows
+task automatic test_fe_mixed_close();
+  fe_mix_case cases[$];
+  fe_mix_case c;
+  bit [31:0] plain = fe_mix_ctrl(1'b1, 1'b0, 1'b0);
+  bit [31:0] gs_held = fe_mix_ctrl(1'b1, 1'b0, 1'b1);
+  int mid = L / 2 + 1;
+
+  c = new("skew twice", plain, plain, mid);
+  c.commits = 2;
+  c.off[1] = 1;
+  c.add(12'(ZR_FE_SKEW), 0, fe_skew_word(20, -20), fe_skew_word(-20, 20));
+  cases.push_back(c);
+  c = new("DC_EN then gains", plain, plain, mid);
+  c.commits = 2;
+  c.off[1] = L - 1;
+  c.add(12'(ZR_FE_CTRL), plain, fe_mix_ctrl(1'b0, 1'b0, 1'b0), fe_mix_ctrl(1'b0, 1'b0, 1'b0));
+  c.add(12'(ZR_FE_GAIN_X), ZR_FE_GAIN_RESET, ZR_FE_GAIN_RESET, fe_gain_word(16'h5000, 16'h3000));
+  cases.push_back(c);
+  c = new("GS_EN on and off", fe_mix_ctrl(1'b1, 1'b0, 1'b0), gs_held, 0);
+  c.commits = 2;
+  c.off[1] = mid;
+  c.add(12'(ZR_FE_CTRL), gs_held, fe_mix_ctrl(1'b1, 1'b1, 1'b1), gs_held);
+  cases.push_back(c);
+  fe_mixed_cases("fe-mixed-close", cases);
+endtask
+
+// A sample-domain commit that carries symbol-domain settings too
+task automatic test_fe_mixed_sym();
+  fe_mix_case cases[$];
+  fe_mix_case c;
+  bit [31:0] plain = fe_mix_ctrl(1'b1, 1'b0, 1'b0);
+  bit [31:0] llr = ZR_DMAP_CTRL_RESET & ~ZR_DMAP_CTRL_LLR_SCALE_MASK | 32'h18;
+  int mid = L / 2 + 1;
+
+  c = new("gains with the LLR scale", plain, plain, mid);
+  c.add(12'(ZR_FE_GAIN_X), ZR_FE_GAIN_RESET, fe_gain_word(16'h5000, 16'h3000));
+  c.add(12'(ZR_DMAP_CTRL), ZR_DMAP_CTRL_RESET, llr);
+  cases.push_back(c);
+  c = new("skews with the format", plain, plain, mid);
+  c.add(12'(ZR_FE_SKEW), 0, fe_skew_word(20, -20));
+  c.add(12'(ZR_MODE), ZR_MODE_RESET, 0);
+  cases.push_back(c);
+  c = new("DC_EN with the format on the first symbol", plain, plain, 0);
+  c.add(12'(ZR_FE_CTRL), plain, fe_mix_ctrl(1'b0, 1'b0, 1'b0));
+  c.add(12'(ZR_MODE), 0, ZR_MODE_RESET);
+  cases.push_back(c);
+  fe_mixed_cases("fe-mixed-sym", cases);
+endtask
+
+// Pick the set of mixed-setting cases named by +fe_mix
+task automatic run_fe_mixed();
+  string set = "basic";
+  void'($value$plusargs("fe_mix=%s", set));
+  case (set)
+    "basic": test_fe_mixed();
+    "skew": test_fe_mixed_skew();
+    "gs": test_fe_mixed_gs();
+    "tr": test_fe_mixed_tr();
+    "edge": test_fe_mixed_edge();
+    "close": test_fe_mixed_close();
+    "sym": test_fe_mixed_sym();
+    default: fail($sformatf("no mixed-setting case set named %s", set));
+  endcase
 endtask
 
 // Dispatch the front-end tests
@@ -296,7 +667,7 @@ task automatic run_fe_test(string name);
     "fe-skew-p": fe_correct("fe-skew-p", 12'(ZR_FE_SKEW), fe_skew_word(FE_SKEW_STEPS, -FE_SKEW_STEPS));
     "fe-skew-m": fe_correct("fe-skew-m", 12'(ZR_FE_SKEW), fe_skew_word(-FE_SKEW_STEPS, FE_SKEW_STEPS));
     "fe-gain": test_fe_gain();
-    "fe-mixed": test_fe_mixed();
+    "fe-mixed": run_fe_mixed();
     default: fail($sformatf("no front-end test named %s", name));
   endcase
 endtask
