@@ -29,3 +29,14 @@ TESTS += top-fe-mixed-close top-fe-mixed-sym
 
 test-top-fe-mixed-%: $(FE_TB8) tb-lib-model
 	@$(TB_LOCK) +test=fe-mixed +fe_mix=$* +seed=35 +source=noise +noise_amp=60 +watchdog=120000
+
+# The same cases on the reference model alone, at 4, 8 and 52 lanes
+TESTS += fe-mixed-model
+
+test-fe-mixed-model: $(BUILD)/model/libzr_model.so
+	@mkdir -p $(BUILD)/fe_mixed
+	@echo "fe-mixed-model: building the model check"
+	@gcc -O2 -std=c99 -Wall -Wextra -Wno-unused-parameter -I dv/model -I $(BUILD)/model -I sw \
+	  -o $(BUILD)/fe_mixed/tb_fe_mixed_model dv/unit/model/tb_fe_mixed_model.c \
+	  $(abspath $(BUILD)/model/libzr_model.so) -Wl,-rpath,$(abspath $(BUILD)/model) -lm
+	@$(BUILD)/fe_mixed/tb_fe_mixed_model 4 8 52

@@ -26,6 +26,8 @@ typedef struct {
   zr_back_out back;
   zr_mon_out mon;
   zr_reinit_port reinit;
+  zr_dual fe_dual;
+  zr_dual tr_dual;
 } zr_ports;
 
 struct zr_model {
@@ -247,10 +249,14 @@ void zr_model_step(zr_model *m, const int8_t adc[4][ZR_MAX_SMPS],
   /* Step the front end and timing */
   zr_fe_step(m->fe, adc, &p->csr.sb, p->csr.beat, cfg, &n->fe, &n->fe_pow,
              &n->fe_sat);
+  zr_fe_dual(m->fe, &n->fe_dual);
+  zr_tr_set_dual(m->tr, &p->fe_dual);
   zr_tr_step(m->tr, &p->fe, cfg, &n->tr, &n->tr_sat, &n->tr_fine, &n->syn_phase,
              &n->syn_stb);
+  zr_tr_dual(m->tr, &n->tr_dual);
 
   /* Step the equalizer loop */
+  zr_win_set_dual(m->win, &p->tr_dual, &n->tr_dual);
   zr_win_step(m->win, &p->tr, &n->tr, &n->win);
   zr_mimo_step(m->mimo, &p->win, &p->taps, &n->mimo);
   zr_err_set_reinit_done(m->err, p->reinit.done);
@@ -322,4 +328,12 @@ int zr_model_probe_sb(const zr_model *m, const char *port, zr_sb *sb) {
   else
     return -1;
   return 0;
+}
+
+/* Window of one lane as zr_mimo filters it, element n at tap 20 - n */
+int zr_model_probe_window(const zr_model *m, int lane, int16_t w[ZR_NCOMP][ZR_NTAPS]) {
+  zr_win_view v = zr_win_lane(&m->port.win, lane);
+  for (int c = 0; c < ZR_NCOMP; c++)
+    for (int e = 0; e < ZR_NTAPS; e++) w[c][e] = v[c][2 * lane + e];
+  return m->port.win.sb.vld;
 }

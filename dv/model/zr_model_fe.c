@@ -28,17 +28,29 @@ typedef struct {
 /* Gram-Schmidt sums of one beat on their way to the block accumulator */
 typedef struct {
   int vld;
-  int scmt;
-  int soff_zero;
+  int restart;
   int64_t ii[2];
   int64_t qq[2];
   int64_t iq[2];
 } fe_gs_sum;
 
+/* Place of a beat relative to the beat that carried scmt, -1 outside a
+ * commit, with the switch offset of the main path on the beat that holds Q */
+typedef struct {
+  int rel;
+  int soff;
+  int main_sw;
+  int main_off;
+  int loop_sw;
+} fe_place;
+
 typedef struct {
   zr_smp_beat beat;
   int pow;
   int sat;
+  fe_place place;
+  uint32_t dual_mask;
+  int16_t dual[ZR_NCOMP][ZR_DUAL_SLOTS];
 } fe_out;
 
 /* Coefficients of the Gram-Schmidt stage, per polarization */
@@ -55,7 +67,6 @@ struct zr_fe {
   int est[ZR_NCOMP];
   int dc_en;
   int dc_shift;
-  int shift_pending;
   int gain[ZR_NCOMP];
   int skew[2];
   int gs_en;
@@ -70,11 +81,16 @@ struct zr_fe {
   int gs_blk;
   int gs_step;
   int gs_pwr;
-  int gs_pending;
   int gs_count;
   int64_t gs_acc_ii[2];
   int64_t gs_acc_qq[2];
   int64_t gs_acc_iq[2];
+
+  /* Dual path: commit tracking, gained slots and the fe_dual port */
+  int track_rel;
+  int track_soff;
+  int16_t dual_g[ZR_NCOMP][ZR_DUAL_SLOTS];
+  zr_dual dual_port;
 
   zr_pipe sum_pipe;
   zr_pipe gs_pipe;
@@ -120,7 +136,6 @@ void zr_fe_reset(zr_fe *u) {
   memset(u->est, 0, sizeof(u->est));
   u->dc_en = ZR_RST_DC_EN;
   u->dc_shift = ZR_RST_DC_SHIFT;
-  u->shift_pending = 0;
   for (int c = 0; c < ZR_NCOMP; c++) u->gain[c] = ZR_RST_GAIN;
   u->skew[0] = u->skew[1] = ZR_RST_SKEW;
   u->gs_en = ZR_RST_GS_EN;
@@ -133,11 +148,14 @@ void zr_fe_reset(zr_fe *u) {
   u->gs_blk = ZR_RST_GS_BLK;
   u->gs_step = ZR_RST_GS_STEP;
   u->gs_pwr = ZR_RST_GS_PWR;
-  u->gs_pending = 0;
   u->gs_count = 0;
   memset(u->gs_acc_ii, 0, sizeof(u->gs_acc_ii));
   memset(u->gs_acc_qq, 0, sizeof(u->gs_acc_qq));
   memset(u->gs_acc_iq, 0, sizeof(u->gs_acc_iq));
+  u->track_rel = -1;
+  u->track_soff = 0;
+  memset(u->dual_g, 0, sizeof(u->dual_g));
+  memset(&u->dual_port, 0, sizeof(u->dual_port));
 
   fe_sum idle_sum;
   memset(&idle_sum, 0, sizeof(idle_sum));
@@ -148,22 +166,62 @@ void zr_fe_reset(zr_fe *u) {
   fe_out idle_out;
   memset(&idle_out, 0, sizeof(idle_out));
   idle_out.beat.beat = -1;
+  idle_out.place.rel = -1;
   zr_pipe_clear(&u->out_pipe, &idle_out);
+}
+
+/* Skew delay of lane c for a skew setting of its polarization */
+static int skew_mu(int c, int skew) {
+  if (c % 2) return skew > 0 ? skew : 0;
+  return skew < 0 ? -skew : 0;
+}
+
+/* Find where a beat lies relative to the commit in flight */
+static fe_place fe_track(zr_fe *u, const zr_sb *sb) {
+  int smps = 2 * u->lanes;
+  fe_place pl;
+  memset(&pl, 0, sizeof(pl));
+  pl.rel = -1;
+
+  /* Count every beat from the scmt beat on, valid or not */
+  if (sb->vld && sb->scmt) {
+    u->track_rel = 0;
+    u->track_soff = sb->soff;
+  } else if (u->track_rel >= 0) {
+    u->track_rel++;
+  }
+  if (u->track_rel < 0) return pl;
+
+  int q = u->track_soff + ZR_DUAL_SPAN;
+  int q_beat = q / smps;
+  int loop_beat = (q + smps - 1) / smps;
+  int last_beat = (u->track_soff + ZR_DUAL_SLOTS - 1) / smps;
+  pl.rel = u->track_rel;
+  pl.soff = u->track_soff;
+  pl.main_sw = pl.rel == q_beat;
+  pl.main_off = q % smps;
+  pl.loop_sw = pl.rel == loop_beat;
+  if (u->track_rel > loop_beat && u->track_rel > last_beat) u->track_rel = -1;
+  return pl;
+}
+
+/* Slot of sample s of a beat, or -1 when the dual path does not hold it */
+static int fe_slot(const zr_fe *u, const fe_place *pl, int s) {
+  if (pl->rel < 0) return -1;
+  int c = 2 * u->lanes * pl->rel + s - pl->soff;
+  return c >= 0 && c < ZR_DUAL_SLOTS ? c : -1;
 }
 
 /* Delay I or Q of each polarization by its skew, for the held beat */
 static void fe_skew(zr_fe *u, const fe_out *next, const zr_cfg *cfg, zr_smp_beat *out) {
   int smps = 2 * u->lanes;
   const zr_smp_beat *in = &u->held.beat;
-  int marked = in->sb.vld && in->sb.scmt;
+  const fe_place *pl = &u->held.place;
+  int marked = pl->main_sw;
   int coef_old[ZR_NCOMP][FE_SKEW_TAPS], coef_new[ZR_NCOMP][FE_SKEW_TAPS];
   for (int c = 0; c < ZR_NCOMP; c++) {
-    int old_skew = u->skew[c / 2], new_skew = cfg->fe_skew[c / 2];
-    int is_q = c % 2;
-    int mu_old = is_q ? (old_skew > 0 ? old_skew : 0) : (old_skew < 0 ? -old_skew : 0);
-    int mu_new = is_q ? (new_skew > 0 ? new_skew : 0) : (new_skew < 0 ? -new_skew : 0);
-    zr_fe_skew_coef(mu_old, coef_old[c]);
-    zr_fe_skew_coef(mu_new, coef_new[c]);
+    zr_fe_skew_coef(skew_mu(c, u->skew[c / 2]), coef_old[c]);
+    zr_fe_skew_coef(skew_mu(c, cfg->fe_skew[c / 2]), coef_new[c]);
   }
 
   *out = *in;
@@ -174,7 +232,7 @@ static void fe_skew(zr_fe *u, const fe_out *next, const zr_cfg *cfg, zr_smp_beat
     for (int s = 0; s < smps; s++) ext[s + 2] = in->v[c][s];
     ext[smps + 2] = next->beat.sb.vld ? next->beat.v[c][0] : 0;
     for (int s = 0; s < smps; s++) {
-      const int *k = marked && s >= in->sb.soff ? coef_new[c] : coef_old[c];
+      const int *k = marked && s >= pl->main_off ? coef_new[c] : coef_old[c];
       int64_t acc = (int64_t)k[0] * ext[s + 3] + (int64_t)k[1] * ext[s + 2] +
                     (int64_t)k[2] * ext[s + 1] + (int64_t)k[3] * ext[s];
       out->v[c][s] = (int16_t)zr_sat(zr_rnd(acc, FE_COEF_FRAC), ZR_SMP_W, NULL);
@@ -193,13 +251,13 @@ static void fe_skew(zr_fe *u, const fe_out *next, const zr_cfg *cfg, zr_smp_beat
 }
 
 /* Orthogonalize and normalize each polarization, and form the loop sums */
-static void fe_gs(zr_fe *u, const zr_cfg *cfg, zr_smp_beat *beat, fe_gs_sum *sum) {
+static void fe_gs(zr_fe *u, const zr_cfg *cfg, const fe_place *pl, zr_smp_beat *beat,
+                  fe_gs_sum *sum) {
   int smps = 2 * u->lanes;
-  int marked = beat->sb.vld && beat->sb.scmt;
+  int marked = pl->main_sw;
   memset(sum, 0, sizeof(*sum));
   sum->vld = beat->sb.vld;
-  sum->scmt = beat->sb.scmt;
-  sum->soff_zero = beat->sb.soff == 0;
+  sum->restart = pl->loop_sw;
   for (int p = 0; p < 2; p++) {
     const fe_gs_coef *k = &u->coef[p];
     for (int s = 0; s < smps; s++) {
@@ -210,7 +268,7 @@ static void fe_gs(zr_fe *u, const zr_cfg *cfg, zr_smp_beat *beat, fe_gs_sum *sum
       sum->ii[p] += (int64_t)yi * yi;
       sum->qq[p] += (int64_t)yq * yq;
       sum->iq[p] += (int64_t)yi * yq;
-      int en = marked && s >= beat->sb.soff ? cfg->gs_en : u->gs_en;
+      int en = marked && s >= pl->main_off ? cfg->gs_en : u->gs_en;
       if (en) {
         beat->v[2 * p][s] = (int16_t)yi;
         beat->v[2 * p + 1][s] = (int16_t)yq;
@@ -222,8 +280,7 @@ static void fe_gs(zr_fe *u, const zr_cfg *cfg, zr_smp_beat *beat, fe_gs_sum *sum
 
 /* Add the sums of one beat to the block and update at the block end */
 static void fe_gs_loop(zr_fe *u, const fe_gs_sum *sum, const zr_cfg *cfg) {
-  int load = u->gs_pending || (sum->scmt && sum->soff_zero);
-  u->gs_pending = sum->scmt && !sum->soff_zero;
+  int load = sum->restart;
 
   /* Restart the block on new loop settings */
   if (load) {
@@ -264,25 +321,72 @@ static void fe_gs_loop(zr_fe *u, const fe_gs_sum *sum, const zr_cfg *cfg) {
   memset(u->gs_acc_iq, 0, sizeof(u->gs_acc_iq));
 }
 
+/* Remove DC and apply the new gains to the slots of the arriving beat */
+static void fe_dual_gain(zr_fe *u, const int8_t adc[ZR_NCOMP][ZR_MAX_SMPS], const zr_sb *sb,
+                         const fe_place *pl, const zr_cfg *cfg) {
+  for (int s = 0; s < 2 * u->lanes; s++) {
+    int slot = fe_slot(u, pl, s);
+    if (slot < 0) continue;
+    for (int c = 0; c < ZR_NCOMP; c++) {
+      int x = 8 * adc[c][s];
+      int y = cfg->dc_en ? (int)zr_sat(x - u->est[c], ZR_SMP_W, NULL) : x;
+      int g = (int)zr_sat(zr_rnd((int64_t)y * cfg->fe_gain[c], ZR_GAIN_FRAC), ZR_SMP_W, NULL);
+      u->dual_g[c][slot] = (int16_t)(sb->vld ? g : 0);
+    }
+  }
+}
+
+/* Skew filter and Gram-Schmidt stage on the slots of the held beat, with the
+ * coefficients that the main path uses for that beat */
+static void fe_dual_finish(zr_fe *u, const zr_cfg *cfg, fe_out *done) {
+  int coef[ZR_NCOMP][FE_SKEW_TAPS];
+  for (int c = 0; c < ZR_NCOMP; c++) zr_fe_skew_coef(skew_mu(c, cfg->fe_skew[c / 2]), coef[c]);
+
+  done->dual_mask = 0;
+  for (int s = 0; s < 2 * u->lanes; s++) {
+    int slot = fe_slot(u, &done->place, s);
+    if (slot < 2 || slot > ZR_DUAL_SLOTS - 2) continue;
+
+    /* Filter the gained slots */
+    int k[ZR_NCOMP];
+    for (int c = 0; c < ZR_NCOMP; c++) {
+      const int16_t *g = u->dual_g[c];
+      int64_t acc = (int64_t)coef[c][0] * g[slot + 1] + (int64_t)coef[c][1] * g[slot] +
+                    (int64_t)coef[c][2] * g[slot - 1] + (int64_t)coef[c][3] * g[slot - 2];
+      k[c] = (int)zr_sat(zr_rnd(acc, FE_COEF_FRAC), ZR_SMP_W, NULL);
+    }
+
+    /* Orthogonalize when the new enable asks for it */
+    for (int p = 0; p < 2; p++) {
+      const fe_gs_coef *gs = &u->coef[p];
+      int a = k[2 * p], b = k[2 * p + 1];
+      if (cfg->gs_en) {
+        a = (int)zr_sat(zr_rnd((int64_t)gs->gi * k[2 * p], ZR_GAIN_FRAC), ZR_SMP_W, NULL);
+        b = (int)zr_sat(zr_rnd((int64_t)gs->gq * k[2 * p + 1] - (int64_t)gs->cross * k[2 * p],
+                               ZR_GAIN_FRAC),
+                        ZR_SMP_W, NULL);
+      }
+      done->dual[2 * p][slot] = (int16_t)a;
+      done->dual[2 * p + 1][slot] = (int16_t)b;
+    }
+    done->dual_mask |= 1u << slot;
+  }
+}
+
 void zr_fe_step(zr_fe *u, const int8_t adc[ZR_NCOMP][ZR_MAX_SMPS],
                 const zr_sb *sb, int64_t beat, const zr_cfg *cfg,
                 zr_smp_beat *out, int *pow, int *sat) {
   int smps = 2 * u->lanes;
-  int marked = sb->vld && sb->scmt;
+  fe_place pl = fe_track(u, sb);
+  int marked = pl.main_sw;
 
   /* Round the accumulator to the estimate */
   for (int c = 0; c < ZR_NCOMP; c++)
     u->est[c] = (int)zr_sat((u->acc[c] + ((int64_t)1 << 21)) >> 22, ZR_SMP_W, NULL);
 
   /* Pick the loop shift */
+  if (pl.loop_sw) u->dc_shift = cfg->dc_shift;
   int shift = u->dc_shift;
-  if (u->shift_pending || (marked && sb->soff == 0)) {
-    shift = cfg->dc_shift;
-    u->shift_pending = 0;
-  } else if (marked) {
-    u->shift_pending = 1;
-  }
-  u->dc_shift = shift;
 
   /* Convert, subtract, sum and apply the lane gains */
   fe_out res;
@@ -290,6 +394,7 @@ void zr_fe_step(zr_fe *u, const int8_t adc[ZR_NCOMP][ZR_MAX_SMPS],
   memset(&res, 0, sizeof(res));
   res.beat.sb = *sb;
   res.beat.beat = sb->vld ? beat : -1;
+  res.place = pl;
   sum.vld = sb->vld;
   int64_t energy = 0;
   int clipped = 0;
@@ -298,9 +403,9 @@ void zr_fe_step(zr_fe *u, const int8_t adc[ZR_NCOMP][ZR_MAX_SMPS],
     for (int s = 0; s < smps; s++) {
       int x = 8 * adc[c][s];
       int d = x - u->est[c];
-      int en = marked && s >= sb->soff ? cfg->dc_en : u->dc_en;
+      int en = marked && s >= pl.main_off ? cfg->dc_en : u->dc_en;
       int y = en ? (int)zr_sat(d, ZR_SMP_W, NULL) : x;
-      int gain = marked && s >= sb->soff ? cfg->fe_gain[c] : u->gain[c];
+      int gain = marked && s >= pl.main_off ? cfg->fe_gain[c] : u->gain[c];
       int flag = 0;
       res.beat.v[c][s] = (int16_t)zr_sat(zr_rnd((int64_t)y * gain, ZR_GAIN_FRAC), ZR_SMP_W, &flag);
       clipped += flag;
@@ -316,6 +421,7 @@ void zr_fe_step(zr_fe *u, const int8_t adc[ZR_NCOMP][ZR_MAX_SMPS],
   int64_t p = (energy + (1 << 7)) >> 8;
   res.pow = sb->vld ? (int)(p > FE_POW_MAX ? FE_POW_MAX : p) : 0;
   res.sat = sb->vld ? (clipped > FE_SAT_MAX ? FE_SAT_MAX : clipped) : 0;
+  fe_dual_gain(u, adc, sb, &pl, cfg);
 
   /* Accumulate the DC sum of the beat four edges back */
   fe_sum old;
@@ -326,17 +432,24 @@ void zr_fe_step(zr_fe *u, const int8_t adc[ZR_NCOMP][ZR_MAX_SMPS],
   /* Finish the held beat now that its look-ahead sample is here */
   fe_out done = u->held;
   fe_skew(u, &res, cfg, &done.beat);
+  fe_dual_finish(u, cfg, &done);
   fe_gs_sum gs_sum, gs_old;
-  fe_gs(u, cfg, &done.beat, &gs_sum);
+  fe_gs(u, cfg, &done.place, &done.beat, &gs_sum);
   u->held = res;
 
   /* Run the Gram-Schmidt loop on the sums of an earlier beat */
   zr_pipe_shift(&u->gs_pipe, &gs_sum, &gs_old);
   fe_gs_loop(u, &gs_old, cfg);
 
+  /* Show the slots of the beat that leaves on fe_dual */
   fe_out final;
   zr_pipe_shift(&u->out_pipe, &done, &final);
+  for (int slot = 0; slot < ZR_DUAL_SLOTS; slot++)
+    if (final.dual_mask >> slot & 1)
+      for (int c = 0; c < ZR_NCOMP; c++) u->dual_port.v[c][slot] = final.dual[c][slot];
   *out = final.beat;
   *pow = final.pow;
   *sat = final.sat;
 }
+
+void zr_fe_dual(const zr_fe *u, zr_dual *out) { *out = u->dual_port; }

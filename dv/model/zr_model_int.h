@@ -96,7 +96,19 @@ typedef struct {
   zr_sb sb;
   int64_t beat;
   int16_t v[ZR_NCOMP][ZR_MAX_WIN];
+  int16_t alt[ZR_NCOMP][ZR_MAX_WIN];
 } zr_win_beat;
+
+/* Window that lane j filters: the alternate one from the commit offset on */
+typedef const int16_t (*zr_win_view)[ZR_MAX_WIN];
+static inline zr_win_view zr_win_lane(const zr_win_beat *w, int j) {
+  return w->sb.vld && w->sb.cmt && j >= w->sb.off ? w->alt : w->v;
+}
+
+/* Dual path of a sample-domain commit, slot c holding stream sample P + c */
+typedef struct {
+  int16_t v[ZR_NCOMP][ZR_DUAL_SLOTS];
+} zr_dual;
 
 /* Equalizer output, one symbol per lane with the epoch of its taps */
 typedef struct {
@@ -172,6 +184,7 @@ void zr_fe_step(zr_fe *u, const int8_t adc[ZR_NCOMP][ZR_MAX_SMPS],
                 const zr_sb *sb, int64_t beat, const zr_cfg *cfg,
                 zr_smp_beat *out, int *pow, int *sat);
 void zr_fe_skew_coef(int mu, int coef[4]);
+void zr_fe_dual(const zr_fe *u, zr_dual *out);
 
 /* zr_tr */
 typedef struct zr_tr zr_tr;
@@ -192,6 +205,8 @@ void zr_tr_reset(zr_tr *u);
 void zr_tr_step(zr_tr *u, const zr_smp_beat *in, const zr_cfg *cfg,
                 zr_smp_beat *out, int *sat, int *fine, int *syn_phase,
                 int *syn_stb);
+void zr_tr_set_dual(zr_tr *u, const zr_dual *in);
+void zr_tr_dual(const zr_tr *u, zr_dual *out);
 
 /* zr_win */
 typedef struct zr_win zr_win;
@@ -200,6 +215,9 @@ void zr_win_free(zr_win *u);
 void zr_win_reset(zr_win *u);
 void zr_win_step(zr_win *u, const zr_smp_beat *in, const zr_smp_beat *after,
                  zr_win_beat *out);
+void zr_win_set_dual(zr_win *u, const zr_dual *now, const zr_dual *after);
+int zr_model_probe_sb(const zr_model *m, const char *port, zr_sb *sb);
+int zr_model_probe_window(const zr_model *m, int lane, int16_t w[ZR_NCOMP][ZR_NTAPS]);
 
 /* zr_mimo */
 typedef struct zr_mimo zr_mimo;

@@ -59,12 +59,13 @@ static int16_t requant(int64_t sum) {
 static void filter_lane(const zr_mimo *u, const zr_win_beat *in, int k,
                         int16_t out[ZR_NCOMP]) {
   const int32_t(*h)[2] = u->lane_taps[k];
+  zr_win_view v = zr_win_lane(in, k);
   int64_t sum[ZR_NCOMP] = {0, 0, 0, 0};
 
   for (int n = 0; n < ZR_NTAPS; n++) {
     int e = 2 * k + 20 - n;
-    int xi = in->v[ZR_XI][e], xq = in->v[ZR_XQ][e];
-    int yi = in->v[ZR_YI][e], yq = in->v[ZR_YQ][e];
+    int xi = v[ZR_XI][e], xq = v[ZR_XQ][e];
+    int yi = v[ZR_YI][e], yq = v[ZR_YQ][e];
     int cxx = ZR_FILT_XX * ZR_NTAPS + n, cxy = ZR_FILT_XY * ZR_NTAPS + n;
     int cyx = ZR_FILT_YX * ZR_NTAPS + n, cyy = ZR_FILT_YY * ZR_NTAPS + n;
 

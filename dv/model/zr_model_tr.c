@@ -14,6 +14,8 @@
 /* Interpolation of a beat happens one cycle after it arrives */
 #define TR_OUT_DELAY (ZR_LAT_TR - 2)
 #define TR_DECIDE_STAGES 2
+/* Beats that the slots of one commit can span, at 4 lanes */
+#define TR_DUAL_BEATS 8
 
 typedef struct {
   int en;
@@ -35,6 +37,8 @@ typedef struct {
   zr_smp_beat beat;
   int mu;
   int sat;
+  uint32_t dual_mask;
+  int16_t dual[ZR_NCOMP][ZR_DUAL_SLOTS];
 } tr_out;
 
 typedef struct {
@@ -53,7 +57,6 @@ struct zr_tr {
   int syn_stb;
   tr_decision stage[TR_DECIDE_STAGES];
   tr_cfg active;
-  int switch_pending;
 
   zr_smp_beat held;
   int held_mu;
@@ -62,6 +65,14 @@ struct zr_tr {
   int16_t prev_last[ZR_NCOMP];
   int prev_y_vld;
   int16_t prev_y[ZR_NCOMP][2];
+
+  /* Dual path: beats counted from the scmt beat, their vld bits and ports */
+  int track_rel;
+  int track_soff;
+  int held_rel;
+  int rel_vld[TR_DUAL_BEATS];
+  zr_dual dual_in;
+  zr_dual dual_port;
 
   zr_tr_dbg dbg;
   zr_pipe mu_pipe;
@@ -107,7 +118,12 @@ void zr_tr_reset(zr_tr *u) {
   u->active.ki = ZR_RST_TR_KI;
   u->active.dly = ZR_RST_TR_DLY;
   u->active.ivl = ZR_RST_TR_IVL;
-  u->switch_pending = 0;
+  u->track_rel = -1;
+  u->track_soff = 0;
+  u->held_rel = -1;
+  memset(u->rel_vld, 0, sizeof(u->rel_vld));
+  memset(&u->dual_in, 0, sizeof(u->dual_in));
+  memset(&u->dual_port, 0, sizeof(u->dual_port));
   memset(&u->held, 0, sizeof(u->held));
   u->held.beat = -1;
   u->held_mu = 0;
@@ -193,6 +209,52 @@ static void interpolate(zr_tr *u, const zr_smp_beat *next, tr_out *res, int64_t 
   }
 }
 
+/* Count the arriving beat from the scmt beat and say whether the loop
+ * settings switch on it */
+static int tr_track(zr_tr *u, const zr_sb *sb, int *rel_out) {
+  int smps = 2 * u->lanes;
+  if (sb->vld && sb->scmt) {
+    u->track_rel = 0;
+    u->track_soff = sb->soff;
+    memset(u->rel_vld, 0, sizeof(u->rel_vld));
+  } else if (u->track_rel >= 0) {
+    u->track_rel++;
+  }
+  *rel_out = u->track_rel;
+  if (u->track_rel < 0) return 0;
+
+  int rel = u->track_rel;
+  int loop_beat = (u->track_soff + ZR_DUAL_SPAN + smps - 1) / smps;
+  int last_beat = (u->track_soff + ZR_DUAL_SLOTS - 1) / smps;
+  if (rel < TR_DUAL_BEATS) u->rel_vld[rel] = sb->vld;
+  if (rel >= loop_beat && rel > last_beat) u->track_rel = -1;
+  return rel == loop_beat;
+}
+
+/* Interpolate the slots of the held beat with the weights of that beat */
+static void tr_dual_interpolate(const zr_tr *u, tr_out *res) {
+  int smps = 2 * u->lanes;
+  res->dual_mask = 0;
+  if (u->held_rel < 0) return;
+  int64_t h[4];
+  weights(u->held_mu, h);
+
+  for (int s = 0; s < smps; s++) {
+    int slot = smps * u->held_rel + s - u->track_soff;
+    if (slot < ZR_DUAL_ALT_FIRST || slot > ZR_DUAL_ALT_LAST) continue;
+    for (int c = 0; c < ZR_NCOMP; c++) {
+      int64_t acc = 0;
+      for (int t = 0; t < 4; t++) {
+        int src = slot - 1 + t;
+        int rel = (u->track_soff + src) / smps;
+        acc += h[t] * (u->rel_vld[rel] ? u->dual_in.v[c][src] : 0);
+      }
+      res->dual[c][slot] = (int16_t)zr_sat((acc + (1 << 15)) >> 16, ZR_SMP_W, NULL);
+    }
+    res->dual_mask |= 1u << slot;
+  }
+}
+
 static tr_cfg shadow(const zr_cfg *cfg) {
   tr_cfg t;
   t.en = cfg->tr_en;
@@ -225,10 +287,13 @@ void zr_tr_step(zr_tr *u, const zr_smp_beat *in, const zr_cfg *cfg,
   zr_pipe_shift(&u->mu_pipe, phase, arrived);
 
   /* Interpolate the held beat with the look-ahead of this one */
+  int in_rel;
+  int is_switch = tr_track(u, &in->sb, &in_rel);
   tr_out res;
   tr_loop loop;
   int64_t err;
   interpolate(u, in, &res, &err);
+  tr_dual_interpolate(u, &res);
   loop.vld = u->held.sb.vld;
   loop.reacq = u->held.sb.reacq;
   loop.sat = u->held_sat;
@@ -246,15 +311,13 @@ void zr_tr_step(zr_tr *u, const zr_smp_beat *in, const zr_cfg *cfg,
   tr_out done;
   zr_pipe_shift(&u->out_pipe, &res, &done);
 
-  /* Find the settings switch beat */
-  int marked = in->sb.vld && in->sb.scmt;
-  int is_switch = u->switch_pending || (marked && in->sb.soff == 0);
-  u->switch_pending = marked && in->sb.soff != 0;
+  /* Delay the settings switch to the loop stage */
   int switch_now;
   zr_pipe_shift(&u->switch_pipe, &is_switch, &switch_now);
 
   /* Hold the arriving beat with its fine phase */
   u->held = *in;
+  u->held_rel = in_rel;
   u->held_mu = arrived[0];
   u->held_sat = arrived[1];
 
@@ -315,6 +378,9 @@ void zr_tr_step(zr_tr *u, const zr_smp_beat *in, const zr_cfg *cfg,
   /* Switch the loop settings */
   if (switch_now) u->active = shadow(cfg);
 
+  for (int slot = 0; slot < ZR_DUAL_SLOTS; slot++)
+    if (done.dual_mask >> slot & 1)
+      for (int c = 0; c < ZR_NCOMP; c++) u->dual_port.v[c][slot] = done.dual[c][slot];
   *out = done.beat;
   *fine = done.mu;
   *sat = done.sat;
@@ -323,3 +389,7 @@ void zr_tr_step(zr_tr *u, const zr_smp_beat *in, const zr_cfg *cfg,
 }
 
 const zr_tr_dbg *zr_tr_debug(const zr_tr *u) { return &u->dbg; }
+
+void zr_tr_set_dual(zr_tr *u, const zr_dual *in) { u->dual_in = *in; }
+
+void zr_tr_dual(const zr_tr *u, zr_dual *out) { *out = u->dual_port; }

@@ -202,9 +202,10 @@ static void slot_terms(zr_upd *u, const zr_err_beat *err, const zr_win_beat *win
       pd->used[i][f] = 1;
       int p = f >> 1, q = f & 1;
       int64_t ei = err->e[2 * p][i], eq = err->e[2 * p + 1][i];
+      zr_win_view v = zr_win_lane(win, lane);
       for (int n = 0; n < ZR_NTAPS; n++) {
         int w = 2 * lane + 20 - n;
-        int64_t ri = win->v[2 * q][w], rq = win->v[2 * q + 1][w];
+        int64_t ri = v[2 * q][w], rq = v[2 * q + 1][w];
         int c = f * ZR_NTAPS + n;
         pd->term[i][c][0] = (ei * ri + eq * rq) * ((int64_t)1 << shift);
         pd->term[i][c][1] = (eq * ri - ei * rq) * ((int64_t)1 << shift);
