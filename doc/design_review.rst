@@ -116,12 +116,15 @@ Second review
    * - A front-end or timing commit processes symbols ``S-10`` to ``S-1``
        from samples of both settings.
      - high
-     - Not fixed yet, and stated as a limitation in the interface
-       specification. With the skew filter of zr_fe the mixed symbols are
-       ``S-13`` to ``S-1``. The fix computes the straddling samples under
-       both settings and lets zr_win select per symbol. It is not built.
-     - top-fe-mixed (fails, listed in dv/known_issues.txt and
-       doc/known_issues.rst)
+     - With the skew filter of zr_fe the mixed symbols were ``S-13`` to
+       ``S-1``. The main path now switches at ``Q = 2S + 12``, and a
+       32-sample dual path of zr_fe and zr_tr computes the samples from
+       ``P = 2S - 14`` under the new settings. zr_win builds the windows of
+       symbols ``S`` to ``S + 12`` from it, and lanes from the commit offset
+       take a second window on the commit beat. Loop settings switch at the
+       first beat from ``Q`` on.
+     - top-fe-mixed and its variants (-skew, -gs, -tr, -edge, -close,
+       -sym), fe-mixed-model, fe-l4, fe-l8, tr-l4, tr-l8, win-l4, win-l8
    * - A Y reinit in progress overwrites a later preload or reacquisition.
      - medium
      - Reacquisition and a preload commit cancel a running or pending reinit

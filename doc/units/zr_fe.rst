@@ -369,9 +369,9 @@ Unit tests
 Make target         What it checks
 =================== ===========================================================
 test-fe-l4          Conversion, DC convergence on a constant offset,
-                    ``fe_pow``, ``dc_en`` switching at the commit sample,
-                    ``dc_shift`` switching, valid gaps and reset, at 4 lanes,
-                    with the corrections at their reset values
+                    ``fe_pow``, ``dc_en`` switching at ``Q`` with the dual
+                    path, ``dc_shift`` switching, valid gaps and reset, at 4
+                    lanes, with the corrections at their reset values
 test-fe-l8          The same at 8 lanes
 test-fe-model-l4    Every output in every cycle against the reference model,
                     with random gains, skews, Gram-Schmidt settings and
@@ -382,7 +382,8 @@ test-fe-model-l8    The same at 8 lanes
 
 The tests ``test-fe-l4`` and ``test-fe-l8`` compare ``fe_*``, ``fe_sb`` and
 ``fe_pow`` in every cycle with a bit-exact model of the DC loop written in
-the testbench. The ADC samples are a constant offset per lane plus uniform
+the testbench, and every defined slot of ``fe_dual_*`` from the cycle in
+which its beat leaves. The ADC samples are a constant offset per lane plus uniform
 noise of plus or minus 40 ADC steps, and the convergence checks run with a
 shift of 1 (4 lanes) or 2 (8 lanes), a per-beat gain of 1/32. The estimate,
 averaged over 512 cycles, must lie within 4 LSB of the offset.

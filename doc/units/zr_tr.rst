@@ -384,8 +384,10 @@ minus 0.25 and 0.75 on every lane, raised-cosine pulses with a roll-off of
 that follows the rules above, with a sampling-frequency offset in ppm. The
 testbench contains a bit-exact model of this chapter and compares
 ``tr_*``, ``tr_sb``, ``tr_fine``, ``tr_sat``, ``syn_phase`` and ``syn_stb``
-with it in every cycle. It also measures the timing error of the symbol
-samples against the true symbol centres.
+with it in every cycle. It drives ``fe_dual_*`` with random values in the
+slots of each commit and compares every defined slot of ``tr_dual_*`` of a
+valid beat from the cycle in which its beat leaves. It also measures the
+timing error of the symbol samples against the true symbol centres.
 
 =================== ===========================================================
 Make target         What it runs

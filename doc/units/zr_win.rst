@@ -150,7 +150,7 @@ Checks
 The bound checker ``zr_win_chk`` asserts that ``win_sb`` equals ``tr_sb``
 delayed by two cycles, that the look-back and look-ahead elements of a
 window are zero when their beat was not valid, and that ``win_alt_*`` equals
-``win_*`` outside the alternate range.
+``win_*`` once no dual-path slot has been placed for five cycles.
 
 Unit tests
 ----------
@@ -158,8 +158,10 @@ Unit tests
 The testbench drives random samples and records every beat. It compares every
 element of every window against the stream numbering above, with elements of
 beats that were not valid expected as zero, and checks ``win_sb``. It runs a
-fully valid stream, then streams with 70 % and 20 % valid beats, then a reset
-in mid-traffic.
+fully valid stream, then a commit every 97 beats at a random symbol with
+random dual-path samples, where it also checks ``win_alt_*`` and the choice
+of ``win_*``, then streams with 70 % and 20 % valid beats, then a reset in
+mid-traffic.
 
 =================== ======= ===============================================
 Make target         Lanes   Result

@@ -254,11 +254,15 @@ module zr_fe_dual (
         always @* begin
           gprod_half = gprod_s3[slot] +
               $signed({{(GAIN_PROD_W - ZR_GAIN_FRAC) {1'b0}}, 1'b1, {(ZR_GAIN_FRAC - 1) {1'b0}}});
-          if (gprod_half[GAIN_PROD_W-1:ZR_GAIN_FRAC] > $signed(
+          if ($signed(
+                  gprod_half[GAIN_PROD_W-1:ZR_GAIN_FRAC]
+              ) > $signed(
                   SMP_MAX[GAIN_PROD_W-ZR_GAIN_FRAC-1:0]
               )) begin
             g_next = SMP_MAX[ZR_SMP_W-1:0];
-          end else if (gprod_half[GAIN_PROD_W-1:ZR_GAIN_FRAC] < $signed(
+          end else if ($signed(
+                  gprod_half[GAIN_PROD_W-1:ZR_GAIN_FRAC]
+              ) < $signed(
                   SMP_MIN[GAIN_PROD_W-ZR_GAIN_FRAC-1:0]
               )) begin
             g_next = SMP_MIN[ZR_SMP_W-1:0];
@@ -291,9 +295,15 @@ module zr_fe_dual (
             sum = sum + {{(SKEW_SUM_W - SKEW_PROD_W) {kprod_s6[slot][t][SKEW_PROD_W-1]}},
                          kprod_s6[slot][t]};
           end
-          if (sum[SKEW_SUM_W-1:COEF_FRAC] > $signed(SMP_MAX[SKEW_SUM_W-COEF_FRAC-1:0])) begin
+          if ($signed(
+                  sum[SKEW_SUM_W-1:COEF_FRAC]
+              ) > $signed(
+                  SMP_MAX[SKEW_SUM_W-COEF_FRAC-1:0]
+              )) begin
             k_next = SMP_MAX[ZR_SMP_W-1:0];
-          end else if (sum[SKEW_SUM_W-1:COEF_FRAC] < $signed(
+          end else if ($signed(
+                  sum[SKEW_SUM_W-1:COEF_FRAC]
+              ) < $signed(
                   SMP_MIN[SKEW_SUM_W-COEF_FRAC-1:0]
               )) begin
             k_next = SMP_MIN[ZR_SMP_W-1:0];
@@ -356,9 +366,13 @@ module zr_fe_dual (
         // round, saturate and select
         always @* begin
           pi_half = pi_s8 + $signed({{(PI_W - COEF_FRAC) {1'b0}}, 1'b1, {(COEF_FRAC - 1) {1'b0}}});
-          if (pi_half[PI_W-1:COEF_FRAC] > $signed(SMP_MAX[PI_W-COEF_FRAC-1:0])) begin
+          if ($signed(pi_half[PI_W-1:COEF_FRAC]) > $signed(SMP_MAX[PI_W-COEF_FRAC-1:0])) begin
             i_next = SMP_MAX[ZR_SMP_W-1:0];
-          end else if (pi_half[PI_W-1:COEF_FRAC] < $signed(SMP_MIN[PI_W-COEF_FRAC-1:0])) begin
+          end else if ($signed(
+                  pi_half[PI_W-1:COEF_FRAC]
+              ) < $signed(
+                  SMP_MIN[PI_W-COEF_FRAC-1:0]
+              )) begin
             i_next = SMP_MIN[ZR_SMP_W-1:0];
           end else begin
             i_next = pi_half[COEF_FRAC+:ZR_SMP_W];
@@ -366,9 +380,13 @@ module zr_fe_dual (
           pq_half = {{(PQ_W - PI_W) {pqb_s8[PI_W-1]}}, pqb_s8}
               - {{(PQ_W - PA_W) {pqa_s8[PA_W-1]}}, pqa_s8}
               + $signed({{(PQ_W - COEF_FRAC) {1'b0}}, 1'b1, {(COEF_FRAC - 1) {1'b0}}});
-          if (pq_half[PQ_W-1:COEF_FRAC] > $signed(SMP_MAX[PQ_W-COEF_FRAC-1:0])) begin
+          if ($signed(pq_half[PQ_W-1:COEF_FRAC]) > $signed(SMP_MAX[PQ_W-COEF_FRAC-1:0])) begin
             q_next = SMP_MAX[ZR_SMP_W-1:0];
-          end else if (pq_half[PQ_W-1:COEF_FRAC] < $signed(SMP_MIN[PQ_W-COEF_FRAC-1:0])) begin
+          end else if ($signed(
+                  pq_half[PQ_W-1:COEF_FRAC]
+              ) < $signed(
+                  SMP_MIN[PQ_W-COEF_FRAC-1:0]
+              )) begin
             q_next = SMP_MIN[ZR_SMP_W-1:0];
           end else begin
             q_next = pq_half[COEF_FRAC+:ZR_SMP_W];

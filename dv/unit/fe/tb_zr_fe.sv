@@ -24,6 +24,7 @@ module tb_zr_fe;
   wire [ZR_SB_W-1:0] fe_sb;
   wire [ZR_POW_W-1:0] fe_pow;
   wire [ZR_FE_SAT_W-1:0] fe_sat;
+  wire [ZR_DUAL_SLOTS*ZR_SMP_W-1:0] fe_dual[AdcLanes];
 
   zr_fe dut (
       .clk         (clk),
@@ -52,7 +53,11 @@ module tb_zr_fe;
       .fe_yq       (fe_bus[3]),
       .fe_sb       (fe_sb),
       .fe_pow      (fe_pow),
-      .fe_sat      (fe_sat)
+      .fe_sat      (fe_sat),
+      .fe_dual_xi  (fe_dual[0]),
+      .fe_dual_xq  (fe_dual[1]),
+      .fe_dual_yi  (fe_dual[2]),
+      .fe_dual_yq  (fe_dual[3])
   );
 
   // clock and watchdog
@@ -88,6 +93,13 @@ module tb_zr_fe;
   bit m_en_act;
   int m_shift_act;
   bit m_pend;
+  bit m_qpend;
+  int m_qrem;
+  bit m_dact;
+  int m_dbase;
+  bit m_dual_en;
+  int m_dual[AdcLanes][ZR_DUAL_SLOTS];
+  int m_dual_beat[ZR_DUAL_SLOTS];
 
   function automatic longint sat_w(longint v, int w);
     longint hi = (longint'(1) <<< (w - 1)) - 1;
@@ -109,6 +121,12 @@ module tb_zr_fe;
     m_en_act = ZR_RST_DC_EN[0];
     m_shift_act = ZR_RST_DC_SHIFT;
     m_pend = 0;
+    m_qpend = 0;
+    m_qrem = 0;
+    m_dact = 0;
+    m_dbase = 0;
+    m_dual_en = ZR_RST_DC_EN[0];
+    for (int c = 0; c < ZR_DUAL_SLOTS; c++) m_dual_beat[c] = -1;
     for (int n = 0; n < Ring; n++) begin
       m_vld[n] = 0;
       m_sb[n]  = 0;
@@ -123,6 +141,10 @@ module tb_zr_fe;
     bit scmt = sb[ZR_SB_SCMT];
     int soff = (sb >> ZR_SB_SOFF_LSB) & ((1 << ZR_SOFF_W) - 1);
     int est_next[AdcLanes];
+    bit qpend;
+    int qrem;
+    bit qhit;
+    int base;
     bit load;
     int shift;
     longint pow;
@@ -133,11 +155,41 @@ module tb_zr_fe;
       est_next[lane] = int'(sat_w(r, ZR_SMP_W));
     end
 
+    // main switch point Q, ZR_DUAL_SPAN samples after P
+    qpend = scmt || m_qpend;
+    qrem = scmt ? soff + ZR_DUAL_SPAN : m_qrem;
+    qhit = qpend && qrem < ZR_SMPS;
+    m_qpend = qpend && qrem >= ZR_SMPS;
+    m_qrem = qrem - ZR_SMPS;
+
+    // dual-path slots of beat t, computed with the new dc_en
+    if (scmt) begin
+      m_dact = 1;
+      m_dbase = soff;
+      m_dual_en = csr_dc_en;
+    end
+    base = m_dbase;
+    if (m_dact) begin
+      for (int c = 0; c < ZR_DUAL_SLOTS; c++) begin
+        int p = base + c;
+        if (p >= 0 && p < ZR_SMPS) begin
+          m_dual_beat[c] = t;
+          for (int lane = 0; lane < AdcLanes; lane++) begin
+            int d = m_x[n][lane][p] - est_next[lane];
+            int y = m_dual_en ? int'(sat_w(d, ZR_SMP_W)) : m_x[n][lane][p];
+            m_dual[lane][c] = m_vld[n] ? y : 0;
+          end
+        end
+      end
+      m_dbase = base - ZR_SMPS;
+      m_dact  = (m_dbase + ZR_DUAL_SLOTS - 1) >= 0;
+    end
+
     // shift of beat t
-    load = m_pend || (scmt && soff == 0);
+    load = m_pend || (qhit && qrem == 0);
     shift = load ? int'(csr_dc_shift) : m_shift_act;
     m_shift_act = shift;
-    m_pend = scmt && soff != 0;
+    m_pend = qhit && qrem != 0;
 
     // outputs, error sum and power of beat t
     pow = 0;
@@ -145,7 +197,7 @@ module tb_zr_fe;
       longint err = 0;
       for (int s = 0; s < ZR_SMPS; s++) begin
         int d = m_x[n][lane][s] - est_next[lane];
-        bit en = (scmt && s >= soff) ? csr_dc_en : m_en_act;
+        bit en = (qhit && s >= qrem) ? csr_dc_en : m_en_act;
         int y = en ? int'(sat_w(d, ZR_SMP_W)) : m_x[n][lane][s];
         m_y[n][lane][s] = y;
         err += d;
@@ -153,7 +205,7 @@ module tb_zr_fe;
       end
       m_inc[n][lane] = err <<< (15 - shift);
     end
-    if (scmt) m_en_act = csr_dc_en;
+    if (qhit) m_en_act = csr_dc_en;
     pow = (pow + 128) >>> 8;
     if (pow > (1 << ZR_POW_W) - 1) pow = (1 << ZR_POW_W) - 1;
     m_pow[n] = m_vld[n] ? pow : 0;
@@ -171,6 +223,7 @@ module tb_zr_fe;
 
   int errors;
   int checks;
+  int dual_checks;
   bit in_reset;
   int hold_reset;
   int gap_percent;
@@ -212,6 +265,18 @@ module tb_zr_fe;
         for (int s = 0; s < ZR_SMPS; s++) begin
           int got = $signed(fe_bus[lane][ZR_SMP_W*s+:ZR_SMP_W]);
           if (got != m_y[n][lane][s]) note_error("fe sample", t, got, m_y[n][lane][s]);
+        end
+      end
+    end
+
+    // dual-path slots from the cycle their beat leaves, slots 2 to 30
+    for (int c = 2; c <= ZR_DUAL_SLOTS - 2; c++) begin
+      if (m_dual_beat[c] >= 0 && m_dual_beat[c] <= t - ZR_LAT_FE) begin
+        dual_checks++;
+        for (int lane = 0; lane < AdcLanes; lane++) begin
+          int got = $signed(fe_dual[lane][ZR_SMP_W*c+:ZR_SMP_W]);
+          if (got != m_dual[lane][c])
+            note_error($sformatf("fe_dual slot %0d", c), t, got, m_dual[lane][c]);
         end
       end
     end
@@ -320,6 +385,7 @@ module tb_zr_fe;
     hold_reset = 2;
     errors = 0;
     checks = 0;
+    dual_checks = 0;
     gap_percent = 0;
     next_scmt = 0;
     next_soff = 0;
@@ -378,7 +444,12 @@ module tb_zr_fe;
     run_cycles(100);
     check_converged("gaps-reset");
 
-    $display("tb_zr_fe: %0d cycles compared, %0d errors", checks, errors);
+    $display("tb_zr_fe: %0d cycles and %0d dual-path slots compared, %0d errors", checks,
+             dual_checks, errors);
+    if (dual_checks == 0) begin
+      errors++;
+      $display("tb_zr_fe: no dual-path slot was compared");
+    end
     if (errors == 0) $display("TEST PASS");
     else $display("TEST FAIL");
     $finish;

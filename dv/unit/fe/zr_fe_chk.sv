@@ -18,7 +18,8 @@ module zr_fe_chk (
     gs_en_act,
     gs_en_switch,
     gs_loop_act,
-    gs_loop_switch
+    gs_loop_switch,
+    dual_busy
 );
 
   `include "zr_params.vh"
@@ -44,6 +45,7 @@ module zr_fe_chk (
   input logic gs_en_switch;
   input logic [ZR_GS_BLK_W+ZR_GS_STEP_W+ZR_GS_PWR_W:0] gs_loop_act;
   input logic gs_loop_switch;
+  input logic dual_busy;
 
   int since_reset;
 
@@ -110,6 +112,10 @@ module zr_fe_chk (
   ))
   else $error("zr_fe_chk: dc_shift changed away from a switch point");
 
+  // a new commit never meets the slots of the previous one
+  assert property (@(posedge clk) disable iff (!rst_n) csr_sb[ZR_SB_SCMT] |-> !dual_busy)
+  else $error("zr_fe_chk: an scmt beat arrived while the dual path was still writing slots");
+
 endmodule
 
 bind zr_fe zr_fe_chk u_chk (
@@ -130,5 +136,6 @@ bind zr_fe zr_fe_chk u_chk (
     .gs_en_act      (fe_gs_en_act),
     .gs_en_switch   (fe_qhit_s7),
     .gs_loop_act    ({fe_gs_frz_act, fe_gs_blk_act, fe_gs_step_act, fe_gs_pwr_act}),
-    .gs_loop_switch (fe_gs_load_s12)
+    .gs_loop_switch (fe_gs_load_s12),
+    .dual_busy      (u_dual.dual_act_q)
 );

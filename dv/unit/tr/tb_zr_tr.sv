@@ -35,6 +35,8 @@ module tb_zr_tr;
   wire [15:0] tr_fine;
   wire [ZR_SYN_W-1:0] syn_phase;
   wire syn_stb;
+  logic [ZR_DUAL_SLOTS*ZR_SMP_W-1:0] fe_dual[AdcLanes];
+  wire [ZR_DUAL_SLOTS*ZR_SMP_W-1:0] tr_dual[AdcLanes];
 
   zr_tr dut (
       .clk       (clk),
@@ -57,7 +59,15 @@ module tb_zr_tr;
       .tr_sat    (tr_sat),
       .tr_fine   (tr_fine),
       .syn_phase (syn_phase),
-      .syn_stb   (syn_stb)
+      .syn_stb   (syn_stb),
+      .fe_dual_xi(fe_dual[0]),
+      .fe_dual_xq(fe_dual[1]),
+      .fe_dual_yi(fe_dual[2]),
+      .fe_dual_yq(fe_dual[3]),
+      .tr_dual_xi(tr_dual[0]),
+      .tr_dual_xq(tr_dual[1]),
+      .tr_dual_yi(tr_dual[2]),
+      .tr_dual_yq(tr_dual[3])
   );
 
   // clock and watchdog
@@ -113,6 +123,15 @@ module tb_zr_tr;
   int m_dly_act;
   int m_ivl_act;
   bit m_pend;
+  bit m_qpend;
+  int m_qrem;
+  bit m_dact;
+  int m_dbase;
+  int m_fd[AdcLanes][ZR_DUAL_SLOTS];
+  bit m_fd_vld[ZR_DUAL_SLOTS];
+  int m_fd_beat[ZR_DUAL_SLOTS];
+  int m_td[AdcLanes][ZR_DUAL_SLOTS];
+  int m_td_beat[ZR_DUAL_SLOTS];
 
   function automatic longint sat_w(longint v, int w);
     longint hi = (longint'(1) <<< (w - 1)) - 1;
@@ -158,6 +177,14 @@ module tb_zr_tr;
     m_dly_act = ZR_RST_TR_DLY;
     m_ivl_act = ZR_RST_TR_IVL;
     m_pend = 0;
+    m_qpend = 0;
+    m_qrem = 0;
+    m_dact = 0;
+    m_dbase = 0;
+    for (int c = 0; c < ZR_DUAL_SLOTS; c++) begin
+      m_fd_beat[c] = -1;
+      m_td_beat[c] = -1;
+    end
     for (int n = 0; n < Ring; n++) begin
       m_vld[n] = 0;
       m_reacq[n] = 0;
@@ -166,6 +193,30 @@ module tb_zr_tr;
       m_mu[n] = 0;
       m_sat[n] = 0;
       m_upd[n] = 0;
+    end
+  endtask
+
+  // interpolate the dual-path slots of one beat
+  task automatic model_dual(int n);
+    longint mu = m_mu[ring(n)];
+    longint m2 = (mu * mu + 16384) >>> 15;
+    longint m3 = (m2 * mu + 16384) >>> 15;
+    longint a = m3 - mu;
+    longint h2 = (a * 21845 + 32768) >>> 16;
+    longint h[4];
+    h[0] = m2 - mu - h2;
+    h[1] = 3 * h2 - 2 * m2 + 65536;
+    h[2] = m2 + mu - 3 * h2;
+    h[3] = h2;
+    for (int c = ZR_DUAL_ALT_FIRST; c <= ZR_DUAL_ALT_LAST; c++) begin
+      if (m_fd_beat[c] == n) begin
+        m_td_beat[c] = n;
+        for (int lane = 0; lane < AdcLanes; lane++) begin
+          longint acc = 32768;
+          for (int k = 0; k < 4; k++) acc += h[k] * (m_fd_vld[c-1+k] ? m_fd[lane][c-1+k] : 0);
+          m_td[lane][c] = int'(sat_w(acc >>> 16, ZR_SMP_W));
+        end
+      end
     end
   endtask
 
@@ -213,6 +264,9 @@ module tb_zr_tr;
   task automatic model_edge(int t);
     int mb;
     int ml;
+    bit qpend;
+    int qrem;
+    bit qhit;
     bit load;
     bit en_b;
     int kp_b;
@@ -241,11 +295,17 @@ module tb_zr_tr;
 
     // interpolate and detect beat t - 1
     model_interp(t - 1);
+    model_dual(t - 1);
     model_ted(t - 1);
 
     // settings and gains of beat t - 8
     mb = t - 8;
-    load = m_pend || (m_scmt[ring(mb)] && m_soff[ring(mb)] == 0);
+    qpend = m_scmt[ring(mb)] || m_qpend;
+    qrem = m_scmt[ring(mb)] ? m_soff[ring(mb)] + ZR_DUAL_SPAN : m_qrem;
+    qhit = qpend && qrem < ZR_SMPS;
+    m_qpend = qpend && qrem >= ZR_SMPS;
+    m_qrem = qrem - ZR_SMPS;
+    load = m_pend || (qhit && qrem == 0);
     en_b = load ? csr_tr_en : m_en_act;
     kp_b = load ? int'(csr_tr_kp) : m_kp_act;
     ki_b = load ? int'(csr_tr_ki) : m_ki_act;
@@ -309,7 +369,7 @@ module tb_zr_tr;
     m_ki_act = ki_b;
     m_dly_act = dly_b;
     m_ivl_act = ivl_b;
-    m_pend = m_scmt[ring(mb)] && m_soff[ring(mb)] != 0;
+    m_pend = qhit && qrem != 0;
   endtask
 
   // -------------------------------------------------------------------------
@@ -388,6 +448,7 @@ module tb_zr_tr;
 
   int errors;
   int checks;
+  int dual_checks;
   int sat_count;
   int wraps;
   int stb_count;
@@ -452,6 +513,18 @@ module tb_zr_tr;
         end
       end
     end
+
+    // dual-path slots of valid beats, from the cycle their beat leaves
+    for (int c = ZR_DUAL_ALT_FIRST; c <= ZR_DUAL_ALT_LAST; c++) begin
+      if (m_td_beat[c] >= 0 && m_td_beat[c] <= n && m_fd_vld[c]) begin
+        dual_checks++;
+        for (int lane = 0; lane < AdcLanes; lane++) begin
+          int got = $signed(tr_dual[lane][ZR_SMP_W*c+:ZR_SMP_W]);
+          if (got != m_td[lane][c])
+            note_error($sformatf("tr_dual slot %0d", c), t, got, m_td[lane][c]);
+        end
+      end
+    end
   endtask
 
   // drive the beat of cycle t and follow the synthesizer
@@ -504,6 +577,28 @@ module tb_zr_tr;
     m_reacq[ring(t)] = next_reacq;
     m_scmt[ring(t)] = next_scmt;
     m_soff[ring(t)] = next_soff;
+
+    // dual-path samples of zr_fe: fresh random values in the slots of this beat
+    if (next_scmt) begin
+      m_dact  = 1;
+      m_dbase = next_soff;
+    end
+    if (m_dact && !in_reset) begin
+      for (int c = 0; c < ZR_DUAL_SLOTS; c++) begin
+        int p = m_dbase + c;
+        if (p >= 0 && p < ZR_SMPS) begin
+          m_fd_beat[c] = t;
+          m_fd_vld[c]  = vld;
+          for (int lane = 0; lane < AdcLanes; lane++) begin
+            int q = int'(rnd() % 4096) - 2048;
+            fe_dual[lane][ZR_SMP_W*c+:ZR_SMP_W] = q[ZR_SMP_W-1:0];
+            m_fd[lane][c] = q;
+          end
+        end
+      end
+      m_dbase = m_dbase - ZR_SMPS;
+      m_dact  = (m_dbase + ZR_DUAL_SLOTS - 1) >= 0;
+    end
     if (next_reacq) reacq_cycle = t;
     next_reacq = 0;
     next_scmt  = 0;
@@ -708,6 +803,8 @@ module tb_zr_tr;
     csr_tr_ivl = ZR_RST_TR_IVL[ZR_TR_IVL_W-1:0];
     errors = 0;
     checks = 0;
+    dual_checks = 0;
+    for (int lane = 0; lane < AdcLanes; lane++) fe_dual[lane] = '0;
     hold_reset = 2;
     next_reacq = 0;
     next_scmt = 0;
@@ -819,7 +916,12 @@ module tb_zr_tr;
       report_scenario("gaps-reset", settle_limit, 0.05, 0.1, 0);
     end
 
-    $display("tb_zr_tr: %0d cycles compared, %0d errors", checks, errors);
+    $display("tb_zr_tr: %0d cycles and %0d dual-path slots compared, %0d errors", checks,
+             dual_checks, errors);
+    if (dual_checks == 0) begin
+      errors++;
+      $display("tb_zr_tr: no dual-path slot was compared");
+    end
     if (errors == 0) $display("TEST PASS");
     else $display("TEST FAIL");
     $finish;

@@ -8,7 +8,12 @@ module zr_win_chk (
     win_xq,
     win_yi,
     win_yq,
-    win_sb
+    win_sb,
+    win_alt_xi,
+    win_alt_xq,
+    win_alt_yi,
+    win_alt_yq,
+    alt_busy
 );
 
   `include "zr_params.vh"
@@ -28,11 +33,17 @@ module zr_win_chk (
   input logic [WIN_BUS_W-1:0] win_yi;
   input logic [WIN_BUS_W-1:0] win_yq;
   input logic [ZR_SB_W-1:0] win_sb;
+  input logic [WIN_BUS_W-1:0] win_alt_xi;
+  input logic [WIN_BUS_W-1:0] win_alt_xq;
+  input logic [WIN_BUS_W-1:0] win_alt_yi;
+  input logic [WIN_BUS_W-1:0] win_alt_yq;
+  input logic alt_busy;
 
   logic [ZR_SB_W-1:0] sb_d1;
   logic [ZR_SB_W-1:0] sb_d2;
   logic prev_vld;
   logic [1:0] fill;
+  logic [2:0] idle;
 
   wire next_vld = sb_d1[ZR_SB_VLD];
 
@@ -40,11 +51,14 @@ module zr_win_chk (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill <= '0;
+      idle <= '0;
       sb_d1 <= '0;
       sb_d2 <= '0;
       prev_vld <= 1'b0;
     end else begin
       if (fill != 2'd3) fill <= fill + 2'd1;
+      if (alt_busy) idle <= '0;
+      else if (idle != 3'd7) idle <= idle + 3'd1;
       sb_d1 <= tr_sb;
       sb_d2 <= sb_d1;
       prev_vld <= win_sb[ZR_SB_VLD];
@@ -66,6 +80,12 @@ module zr_win_chk (
           && win_xq[NEXT_FIRST*ZR_SMP_W+:NEXT_W] == '0 && win_yi[NEXT_FIRST*ZR_SMP_W+:NEXT_W] == '0
           && win_yq[NEXT_FIRST*ZR_SMP_W+:NEXT_W] == '0));
 
+  // both windows agree once no dual-path sample is in reach
+  a_alt_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fill == 2'd3 && idle >= 3'd5 && !alt_busy) |-> (win_alt_xi == win_xi
+          && win_alt_xq == win_xq && win_alt_yi == win_yi && win_alt_yq == win_yq));
+
 endmodule
 
 bind zr_win zr_win_chk u_win_chk (
@@ -76,5 +96,10 @@ bind zr_win zr_win_chk u_win_chk (
     .win_xq(win_xq),
     .win_yi(win_yi),
     .win_yq(win_yq),
-    .win_sb(win_sb)
+    .win_sb(win_sb),
+    .win_alt_xi(win_alt_xi),
+    .win_alt_xq(win_alt_xq),
+    .win_alt_yi(win_alt_yi),
+    .win_alt_yq(win_alt_yq),
+    .alt_busy(alt_act_now)
 );
