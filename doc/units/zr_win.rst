@@ -166,6 +166,8 @@ mid-traffic.
 =================== ======= ===============================================
 Make target         Lanes   Result
 =================== ======= ===============================================
-test-win-l4         4       Passes, 2,496 windows, 551 next to a gap
-test-win-l8         8       Passes, 2,496 windows, 538 next to a gap
+test-win-l4         4       Passes, 3,506 windows, 562 next to a gap, 30
+                            taken from the alternate stream
+test-win-l8         8       Passes, 3,506 windows, 544 next to a gap, 17
+                            taken from the alternate stream
 =================== ======= ===============================================

@@ -45,6 +45,8 @@ int main(int argc, char **argv) {
   // Ports by component
   Port<decltype(top->win_xi)> *const input[ZR_NCOMP] = {
       &top->win_xi, &top->win_xq, &top->win_yi, &top->win_yq};
+  Port<decltype(top->win_alt_xi)> *const alt_port[ZR_NCOMP] = {
+      &top->win_alt_xi, &top->win_alt_xq, &top->win_alt_yi, &top->win_alt_yq};
   Port<decltype(top->mimo_xi)> *const output[ZR_NCOMP] = {
       &top->mimo_xi, &top->mimo_xq, &top->mimo_yi, &top->mimo_yq};
   const char *const names[ZR_NCOMP] = {"mimo_xi", "mimo_xq", "mimo_yi", "mimo_yq"};
@@ -74,6 +76,11 @@ int main(int argc, char **argv) {
     for (int c = 0; c < ZR_NCOMP; c++)
       for (int e = 0; e < ZR_MAX_WIN; e++)
         window.v[c][e] = e < win_smps ? int16_t(rng.sample(ZR_SMP_W, magnitude)) : 0;
+
+    // The alternate window, which lanes from the commit offset take on a commit beat
+    for (int c = 0; c < ZR_NCOMP; c++)
+      for (int e = 0; e < ZR_MAX_WIN; e++)
+        window.alt[c][e] = e < win_smps ? int16_t(rng.sample(ZR_SMP_W, magnitude)) : 0;
 
     // Make every product an odd multiple of half an output LSB
     if (regime == 4) {
@@ -125,6 +132,9 @@ int main(int argc, char **argv) {
     for (int c = 0; c < ZR_NCOMP; c++)
       for (int e = 0; e < win_smps; e++)
         put(*input[c], ZR_SMP_W * e, ZR_SMP_W, uint64_t(window.v[c][e]));
+    for (int c = 0; c < ZR_NCOMP; c++)
+      for (int e = 0; e < win_smps; e++)
+        put(*alt_port[c], ZR_SMP_W * e, ZR_SMP_W, uint64_t(window.alt[c][e]));
     top->win_sb = pack_sb(window.sb);
     for (int c = 0; c < ZR_NCOEF; c++) {
       put(top->upd_taps, ZR_COEF_W * c, ZR_TAP_W, uint64_t(taps.h[c][0]));

@@ -100,6 +100,8 @@ int main(int argc, char **argv) {
   // Ports by component
   Port<decltype(top->win_xi)> *const window_port[ZR_NCOMP] = {
       &top->win_xi, &top->win_xq, &top->win_yi, &top->win_yq};
+  Port<decltype(top->win_alt_xi)> *const alt_port[ZR_NCOMP] = {
+      &top->win_alt_xi, &top->win_alt_xq, &top->win_alt_yi, &top->win_alt_yq};
   Port<decltype(top->err_xi)> *const error_port[ZR_NCOMP] = {
       &top->err_xi, &top->err_xq, &top->err_yi, &top->err_yq};
 
@@ -138,6 +140,11 @@ int main(int argc, char **argv) {
       for (int e = 0; e < ZR_MAX_WIN; e++)
         window.v[c][e] = e < win_smps ? int16_t(rng.sample(ZR_SMP_W, int(rng.range(6, 12)))) : 0;
 
+    // The alternate window, which slots from the commit offset take on a commit beat
+    for (int c = 0; c < ZR_NCOMP; c++)
+      for (int e = 0; e < ZR_MAX_WIN; e++)
+        window.alt[c][e] = e < win_smps ? int16_t(rng.sample(ZR_SMP_W, int(rng.range(6, 12)))) : 0;
+
     // Stamp the errors with the lane epochs, sometimes one slot stale
     error.sb = err_line.shift(window.sb);
     error.beat = error.sb.vld ? int64_t(cycle) : -1;
@@ -174,6 +181,9 @@ int main(int argc, char **argv) {
     for (int c = 0; c < ZR_NCOMP; c++)
       for (int e = 0; e < win_smps; e++)
         put(*window_port[c], ZR_SMP_W * e, ZR_SMP_W, uint64_t(window.v[c][e]));
+    for (int c = 0; c < ZR_NCOMP; c++)
+      for (int e = 0; e < win_smps; e++)
+        put(*alt_port[c], ZR_SMP_W * e, ZR_SMP_W, uint64_t(window.alt[c][e]));
     top->win_sb = pack_sb(window.sb);
     for (int i = 0; i < slots; i++) {
       for (int c = 0; c < ZR_NCOMP; c++)

@@ -75,8 +75,21 @@ int main(int argc, char **argv) {
     since_reset = 0;
   };
 
+  // Dual-path slots of zr_tr, fresh random values in every cycle
+  Port<decltype(top->tr_dual_xi)> *const dual_port[ZR_NCOMP] = {
+      &top->tr_dual_xi, &top->tr_dual_xq, &top->tr_dual_yi, &top->tr_dual_yq};
+  Port<decltype(top->win_alt_xi)> *const alt_port[ZR_NCOMP] = {
+      &top->win_alt_xi, &top->win_alt_xq, &top->win_alt_yi, &top->win_alt_yq};
+  zr_dual dual_now = {};
+  zr_dual dual_ahead = {};
+  auto draw_dual = [&](zr_dual &dual) {
+    for (int c = 0; c < ZR_NCOMP; c++)
+      for (int k = 0; k < ZR_DUAL_SLOTS; k++) dual.v[c][k] = int16_t(rng.sample(ZR_SMP_W, 11));
+  };
+
   reset();
   draw(now, 0);
+  draw_dual(dual_now);
   for (check.cycle = 0; check.cycle < kCycles; check.cycle++) {
     check.watchdog(kWatchdog);
     if (check.cycle == kResetCycle) {
@@ -85,6 +98,9 @@ int main(int argc, char **argv) {
     }
 
     // Apply this cycle's beat and compare the window of the last edge
+    for (int c = 0; c < ZR_NCOMP; c++)
+      for (int k = 0; k < ZR_DUAL_SLOTS; k++)
+        put(*dual_port[c], ZR_SMP_W * k, ZR_SMP_W, uint64_t(dual_now.v[c][k]));
     drive(now);
     top->eval();
     valid_history[check.cycle] = now.sb.vld;
@@ -94,6 +110,10 @@ int main(int argc, char **argv) {
         for (int e = 0; e < win_smps; e++)
           check.same(names[c], e, expected.v[c][e],
                      sext(get(*output[c], ZR_SMP_W * e, ZR_SMP_W), ZR_SMP_W), "element");
+      for (int c = 0; c < ZR_NCOMP; c++)
+        for (int e = 0; e < win_smps; e++)
+          check.same("win_alt", e, expected.alt[c][e],
+                     sext(get(*alt_port[c], ZR_SMP_W * e, ZR_SMP_W), ZR_SMP_W), "element");
       if (expected.sb.vld) {
         const uint64_t held = check.cycle - ZR_LAT_WIN;
         windows++;
@@ -103,7 +123,10 @@ int main(int argc, char **argv) {
 
     // Step the model with the beat of the next cycle as look-ahead
     draw(ahead, check.cycle + 1);
+    draw_dual(dual_ahead);
+    zr_win_set_dual(model, &dual_now, &dual_ahead);
     zr_win_step(model, &now, &ahead, &expected);
+    dual_now = dual_ahead;
     top->clk = 1;
     top->eval();
     top->clk = 0;
