@@ -13,14 +13,21 @@ Function and performance
 =========================================== ==================================================
 Issue                                       Detail
 =========================================== ==================================================
-Mixed-setting symbols on a sample-domain    changes ``DC_EN``, a lane gain, a skew or
-commit                                      ``GS_EN`` are filtered from samples of both
-                                            settings (``top-fe-mixed``, which fails and is
-                                            listed in ``dv/known_issues.txt``). The fix (both
-                                            settings on the straddling samples in a narrow
-                                            second copy of the zr_fe and zr_tr path, selected
-                                            per symbol in zr_win) is not built. Nothing of it
-                                            is in the RTL or the model yet.
+Cost of the dual path                       The dual path of sample-domain commits adds, at 52
+                                            lanes, 32 slots per lane of the gain, skew and
+                                            Gram-Schmidt multipliers, 25 slots per lane of the
+                                            interpolator, a second window register in zr_win
+                                            and an alternate-window register in zr_upd. Its
+                                            slot selection is a 104-to-1 sample multiplexer
+                                            behind the sideband register in zr_fe and a
+                                            25-to-1 multiplexer at the zr_win input. None of
+                                            it has been through synthesis or static timing.
+Commits closer than the dual path           The dual path and the alternate-window register of
+                                            zr_upd hold one commit at a time. The shadow-bank
+                                            lock keeps commits far enough apart, and
+                                            ``zr_fe_chk`` asserts it, but a sideband that
+                                            carried two ``scmt`` beats within 32 samples would
+                                            overwrite the slots of the first.
 BER target missed on AWGN                   The decided-symbol BER misses target 4 at every
                                             point at 52 lanes (``make measure-ber``). The best
                                             gaps are 0.49 dB at 16 dB and 0.50 dB at 18 dB,

@@ -126,8 +126,7 @@ top-fe-mixed        Commits of ``DC_EN``, the lane gains, the skews, ``GS_EN``,
                     the Gram-Schmidt loop and the timing loop inside a beat:
                     the window of every symbol from ``S - 12`` to ``S + 12``
                     equals that of a run with only the old setting (before
-                    ``S``) or only the new one (from ``S``). Listed in
-                    ``dv/known_issues.txt``
+                    ``S``) or only the new one (from ``S``)
 top-taps-sat        One-bit edge taps of the test table saturating on a
                     preload and under adaptation, never wrapping, counted
                     in ``CNT_TAP_SAT`` (own build with the test table)
@@ -241,9 +240,6 @@ parts.
   signal, with the epoch check. ``top-apb-mon`` runs a reinit followed by a
   loss several hundred cycles later, which no longer meets updates in
   flight.
-* A sample-domain commit: symbols ``S - 13`` to ``S - 1`` computed under the
-  old setting only, once the dual path of zr_fe, zr_tr and zr_win is built
-  (``top-fe-mixed`` checks it and fails today).
 * An ``m`` change during fast polarization rotation at 52 lanes (the 8-lane
   case is ``top-lock-mrot``).
 * Lockstep at 52 lanes over the convergence target's 262,144 symbols.

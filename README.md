@@ -22,9 +22,9 @@ everyday tests).
 
 | Unit | What it does in this release |
 |---|---|
-| zr_fe | Conversion to Q2.9, adaptive DC removal per lane, lane gains with saturation count, fractional IQ skew per polarization, adaptive Gram-Schmidt orthogonalization, per-beat input power |
+| zr_fe | Conversion to Q2.9, adaptive DC removal per lane, lane gains with saturation count, fractional IQ skew per polarization, adaptive Gram-Schmidt orthogonalization, per-beat input power, a 32-sample dual path under the new settings around a sample-domain commit |
 | zr_tr | Cubic Farrow interpolator, Gardner detector, PI loop, 8-bit coarse phase word with strobe and a rate lead, fine phase with saturation count |
-| zr_win | Overlapped window of 2L + 19 samples per component |
+| zr_win | Overlapped window of 2L + 19 samples per component, and an alternate window for the symbols S to S + 12 of a sample-domain commit |
 | zr_mimo | 2x2 T/2-spaced 21-tap complex FIR per lane, multipliers only as wide as each tap's stored width, one pipelined carry-save tree per output component, two tap distribution stages with the per-lane preload hold |
 | zr_err | CMA and three-radius RDE error on up to eight update lanes, QPSK and 16QAM radius sets, mode ladder, blind amplitude loop per output, step-ladder rungs |
 | zr_upd | Tap register with per-tap widths, gradient sum over m of 1, 2, 4 or 8 slots, step 2^-k from a step ladder, symmetric rounding, saturation count, leakage, freeze, preload, snapshot, 5-bit tap epoch, Y reinit from the X filters through a serial reciprocal |
@@ -35,8 +35,7 @@ everyday tests).
 | zr_csr | APB4 slave with PSLVERR, shadow bank, commit at any symbol index, cancel, interrupt, counters, 84-word tap window |
 
 Not in this release: the hybrid tap-width table from the genetic search
-(the search itself is included), and the dual path that keeps the symbols
-next to a sample-domain commit free of mixed settings. The reference tap
+(the search itself is included). The reference tap
 table (Q0.15 everywhere) and a non-uniform test table are included.
 
 ## Documents
