@@ -127,6 +127,12 @@ zr_upd apply this selection per lane. On every other beat both windows
 agree in every element that a symbol from ``S`` on reads, so ``win_*``
 serves every lane.
 
+The alternate window has its own beat and window registers, loaded the same
+way from the alternate stream. On the beats that take the alternate window,
+the main window register loads the alternate one whole, look-back included.
+At 4 lanes the element that passes from ``tr_*`` without a register also
+passes the slot multiplexer of the alternate stream.
+
 The alternate stream and the main stream differ only in the samples
 ``2S - 10`` to ``2S + 14``, which the symbols before ``S`` never read, so
 ``win_alt_*`` equals ``win_*`` on every beat whose window holds none of
