@@ -151,14 +151,21 @@ zr_win
 ============================== ===============
 Configuration                  zr_win, 4 lanes
 Target                         ``sta-win``
-Cells                          2,557
-Area                           696.2 um2
-Worst setup slack              1116.3 ps (met)
+Cells                          27,273
+Area                           3552.2 um2
+Worst setup slack              453.7 ps (met)
 Failing endpoints              0
-Start point                    ``tr_sb[0]``
-End point                      ``win_xq[323]``
-Worst slack between registers  1823.5 ps
+Start point                    ``tr_sb[9]``
+End point                      ``win_alt_xi[312]``
+Worst slack between registers  1206.6 ps
 ============================== ===============
+
+The alternate window of sample-domain commits raised the cell count from
+2,557 to 27,273, of which 3,318 are flip-flops. The rest is mostly
+multiplexing: the slot multiplexer of the alternate stream and the choice
+between the main and the alternate window. The worst path runs from the
+sideband through that multiplexer and the 4-lane pass-through to
+``win_alt_*``.
 
 Below five lanes the window takes its last samples straight from ``tr_*``
 through the valid gate, so at 4 lanes there is a path from input to output
