@@ -89,7 +89,7 @@ module zr_fe_dual (
   reg signed [BASE_W-1:0] dual_base_q;
   reg dual_act_q;
   reg [SLOTS-1:0] dual_in_s1;
-  reg [SLOTS-1:0] dual_in_s2[1:6];
+  reg [SLOTS-1:0] dual_in_q[2:7];
   reg [SLOTS-1:0] dual_vld_q;
 
   // settings of the new side, taken at the scmt beat
@@ -142,17 +142,17 @@ module zr_fe_dual (
       dual_base_q <= {BASE_W{1'b0}};
       dual_act_q  <= 1'b0;
       dual_in_s1  <= {SLOTS{1'b0}};
-      for (stage = 1; stage <= 6; stage = stage + 1) begin
-        dual_in_s2[stage] <= {SLOTS{1'b0}};
+      for (stage = 2; stage <= 7; stage = stage + 1) begin
+        dual_in_q[stage] <= {SLOTS{1'b0}};
       end
       dual_vld_q <= {SLOTS{1'b0}};
     end else begin
-      dual_base_q <= dual_base_next;
-      dual_act_q <= dual_act_now && ((dual_base_next + $signed(LAST_SLOT)) >= 0);
-      dual_in_s1 <= dual_in_s0;
-      dual_in_s2[1] <= dual_in_s1;
-      for (stage = 2; stage <= 6; stage = stage + 1) begin
-        dual_in_s2[stage] <= dual_in_s2[stage-1];
+      dual_base_q  <= dual_base_next;
+      dual_act_q   <= dual_act_now && ((dual_base_next + $signed(LAST_SLOT)) >= 0);
+      dual_in_s1   <= dual_in_s0;
+      dual_in_q[2] <= dual_in_s1;
+      for (stage = 3; stage <= 7; stage = stage + 1) begin
+        dual_in_q[stage] <= dual_in_q[stage-1];
       end
       for (c = 0; c < SLOTS; c = c + 1) begin
         if (dual_in_s0[c]) begin
@@ -354,7 +354,7 @@ module zr_fe_dual (
 
         // multiply when the slot's beat passes
         always @(posedge clk) begin
-          if (dual_in_s2[6][slot]) begin
+          if (dual_in_q[7][slot]) begin
             pi_s8  <= $signed({1'b0, gi}) * a;
             pqb_s8 <= $signed({1'b0, gq}) * b;
             pqa_s8 <= cross_term * a;
