@@ -20,8 +20,12 @@ Cost of the dual path                       The dual path of sample-domain commi
                                             and an alternate-window register in zr_upd. Its
                                             slot selection is a 104-to-1 sample multiplexer
                                             behind the sideband register in zr_fe and a
-                                            25-to-1 multiplexer at the zr_win input. None of
-                                            it has been through synthesis or static timing.
+                                            25-to-1 multiplexer at the zr_win input. At 4
+                                            lanes zr_win grew from 2,557 to 27,273 cells and
+                                            meets 2,080 ps with 453.7 ps of slack
+                                            (``sta-win``). At 4 lanes the 32 slots are wider
+                                            than the beat of 8 samples, so the dual path is
+                                            larger than the main path there.
 Commits closer than the dual path           The dual path and the alternate-window register of
                                             zr_upd hold one commit at a time. The shadow-bank
                                             lock keeps commits far enough apart, and
