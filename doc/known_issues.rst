@@ -25,7 +25,10 @@ Cost of the dual path                       The dual path of sample-domain commi
                                             meets 2,080 ps with 453.7 ps of slack
                                             (``sta-win``). At 4 lanes the 32 slots are wider
                                             than the beat of 8 samples, so the dual path is
-                                            larger than the main path there.
+                                            larger than the main path there. ``sta-fe`` with
+                                            the dual path was stopped after 40 minutes in
+                                            technology mapping, and zr_tr was not synthesized
+                                            again, so neither has a timing figure with it.
 Commits closer than the dual path           The dual path and the alternate-window register of
                                             zr_upd hold one commit at a time. The shadow-bank
                                             lock keeps commits far enough apart, and
