@@ -18,7 +18,8 @@ module zr_fe_chk (
     gs_en_act,
     gs_en_switch,
     gs_loop_act,
-    gs_loop_switch
+    gs_loop_switch,
+    dual_busy
 );
 
   `include "zr_params.vh"
@@ -44,6 +45,7 @@ module zr_fe_chk (
   input logic gs_en_switch;
   input logic [ZR_GS_BLK_W+ZR_GS_STEP_W+ZR_GS_PWR_W:0] gs_loop_act;
   input logic gs_loop_switch;
+  input logic dual_busy;
 
   int since_reset;
 
@@ -110,6 +112,10 @@ module zr_fe_chk (
   ))
   else $error("zr_fe_chk: dc_shift changed away from a switch point");
 
+  // a new commit never meets the slots of the previous one
+  assert property (@(posedge clk) disable iff (!rst_n) csr_sb[ZR_SB_SCMT] |-> !dual_busy)
+  else $error("zr_fe_chk: an scmt beat arrived while the dual path was still writing slots");
+
 endmodule
 
 bind zr_fe zr_fe_chk u_chk (
@@ -119,16 +125,17 @@ bind zr_fe zr_fe_chk u_chk (
     .fe_sb          (fe_sb),
     .fe_pow         (fe_pow),
     .dc_en_act      (fe_dc_en_act),
-    .dc_en_switch   (fe_scmt_s1),
+    .dc_en_switch   (fe_qhit_s1),
     .dc_shift_act   (fe_dc_shift_act),
     .dc_shift_switch(fe_shift_load_s4),
     .fe_sat         (fe_sat),
     .gain_act       ({fe_gain_act[3], fe_gain_act[2], fe_gain_act[1], fe_gain_act[0]}),
-    .gain_switch    (fe_scmt_s2),
+    .gain_switch    (fe_qhit_s2),
     .skew_act       ({fe_skew_y_act, fe_skew_x_act}),
-    .skew_switch    (fe_scmt_s5),
+    .skew_switch    (fe_qhit_s5),
     .gs_en_act      (fe_gs_en_act),
-    .gs_en_switch   (fe_scmt_s7),
+    .gs_en_switch   (fe_qhit_s7),
     .gs_loop_act    ({fe_gs_frz_act, fe_gs_blk_act, fe_gs_step_act, fe_gs_pwr_act}),
-    .gs_loop_switch (fe_gs_load_s12)
+    .gs_loop_switch (fe_gs_load_s12),
+    .dual_busy      (u_dual.dual_act_q)
 );
