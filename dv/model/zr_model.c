@@ -3,6 +3,7 @@
 #include <string.h>
 
 #include "zr_model_int.h"
+#include "zr_model_eval.h"
 
 /* Edges after rst_n rises before the synchronized reset is released */
 #define ZR_RST_SYNC_EDGES 2
@@ -322,4 +323,13 @@ int zr_model_probe_sb(const zr_model *m, const char *port, zr_sb *sb) {
   else
     return -1;
   return 0;
+}
+
+/* Equalizer loop inputs for the equalizer-only evaluation */
+void zr_model_probe_eq(const zr_model *m, zr_eval_rec *rec) {
+  rec->tr = m->port.tr;
+  rec->cfg = m->port.csr.cfg;
+  rec->csr_sb = m->port.csr.sb;
+  rec->cmd = m->port.csr.cmd;
+  rec->sing_req = m->port.mon.sing_req;
 }

@@ -134,6 +134,9 @@ class Search:
             if stall >= self.args.stall:
                 log("ga: no improvement for %d generations, stopping" % stall)
                 break
+            if self.args.stop_at and time.time() >= self.args.stop_at:
+                log("ga: stop time reached after %d generations, stopping" % (gen + 1))
+                break
             if gen + 1 < self.args.generations:
                 population = self.next_generation([item[1] for item in scored])
                 if state_path:
@@ -161,8 +164,14 @@ def arguments(argv=None):
     parser.add_argument("--range-beats", type=int, default=40000,
                         help="beats per channel of the tap range and check runs")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--lanes", type=int, default=8)
-    parser.add_argument("--beats", type=int, default=8000, help="beats per channel")
+    parser.add_argument("--stop-at", metavar="HH:MM",
+                        help="end the search after the generation that passes this UTC time")
+    parser.add_argument("--score", choices=("fast", "full"), default="fast",
+                        help="replay of the equalizer over recorded streams, or whole-model runs")
+    parser.add_argument("--fast", nargs="*", metavar="NAME=BEATS",
+                        help="run lengths of the fast score, as in ga_eval.FAST_DEFAULTS")
+    parser.add_argument("--lanes", type=int, help="lanes of the full score (8)")
+    parser.add_argument("--beats", type=int, default=8000, help="beats per channel of the full score")
     parser.add_argument("--workers", type=int, default=ge.default_workers())
     parser.add_argument("--set", nargs="*", help="register settings REGISTER=value")
     parser.add_argument("--out", default="build/ga", help="folder of the result")
@@ -170,7 +179,45 @@ def arguments(argv=None):
                         help="continue from ga_state.pkl in the output folder")
     parser.add_argument("--smoke", action="store_true",
                         help="run twice, compare, and score the reference against itself")
-    return parser.parse_args(argv)
+    args = parser.parse_args(argv)
+    if args.stop_at:
+        hour, minute = (int(v) for v in args.stop_at.split(":"))
+        now = time.time()
+        day = now - now % 86400
+        args.stop_at = day + 3600 * hour + 60 * minute
+    args.fast_settings = dict(ge.FAST_DEFAULTS)
+    for item in args.fast or []:
+        name, value = item.split("=")
+        if name not in args.fast_settings:
+            parser.error("no fast setting %s" % name)
+        args.fast_settings[name] = int(value)
+    if args.lanes is None:
+        args.lanes = args.fast_settings["lanes"] if args.score == "fast" else 8
+    args.fast_settings["lanes"] = args.lanes
+    return args
+
+
+def make_evaluator(args, pool):
+    """Evaluator of the chosen score, with its records in place."""
+    if args.score == "full":
+        return ge.Evaluator(args.lanes, args.beats, args.workers, zl.parse_settings(args.set), pool)
+    if args.set:
+        raise RuntimeError("the fast score runs at the reset settings, --set needs --score full")
+    os.makedirs(args.out, exist_ok=True)
+    ev = ge.FastEvaluator(args.fast_settings, args.workers, args.out, pool)
+    tic = time.time()
+    fresh = ev.capture_all()
+    log("ga: %s the records of the fast score in %s, %.1f s"
+        % ("wrote" if fresh else "reused", ev.path, time.time() - tic))
+    return ev
+
+
+def describe_score(args):
+    if args.score == "full":
+        return "whole-model runs at %d lanes, %d beats per channel" % (args.lanes, args.beats)
+    return "equalizer replay at %d lanes, %s" % (
+        args.lanes, ", ".join("%s %d" % item for item in sorted(args.fast_settings.items())
+                              if item[0] != "lanes"))
 
 
 def finish(args, ev, best, seconds):
@@ -180,7 +227,7 @@ def finish(args, ev, best, seconds):
         % (sum(bw), fit, losses[1]))
 
     # Measure the tap range on runs of their own length and lane count
-    if (args.range_lanes, args.range_beats) != (args.lanes, args.beats):
+    if args.score == "fast" or (args.range_lanes, args.range_beats) != (args.lanes, args.beats):
         ev = ge.Evaluator(args.range_lanes, args.range_beats, args.workers,
                           zl.parse_settings(args.set), ev.pool)
         ev.start()
@@ -217,7 +264,7 @@ def smoke(args, pool):
     """Two runs with one seed must agree, and the reference must lose nothing."""
     runs = []
     for attempt in range(2):
-        ev = ge.Evaluator(args.lanes, args.beats, args.workers, zl.parse_settings(args.set), pool)
+        ev = make_evaluator(args, pool)
         ev.start()
         search = Search(args, ev)
         best, seconds = search.run()
@@ -253,13 +300,13 @@ def main(argv=None):
         % (args.population, args.generations, args.crossover,
            math.ceil(args.elite * args.population), args.mutation, args.threshold,
            args.penalty, args.seed))
-    log("ga: %d lanes, %d beats per channel, %d worker processes, %s"
-        % (args.lanes, args.beats, args.workers, zl.describe(zl.parse_settings(args.set))))
+    log("ga: %s, %d worker processes, %s"
+        % (describe_score(args), args.workers, zl.describe(zl.parse_settings(args.set))))
     pool = multiprocessing.Pool(args.workers) if args.workers > 1 else None
     try:
         if args.smoke:
             return smoke(args, pool)
-        ev = ge.Evaluator(args.lanes, args.beats, args.workers, zl.parse_settings(args.set), pool)
+        ev = make_evaluator(args, pool)
         tic = time.time()
         reference = ev.start()
         for name, result in reference.items():
@@ -269,9 +316,16 @@ def main(argv=None):
             raise RuntimeError("conv-qpsk is delayed, the format commit would miss the switch")
         log("ga: reference runs took %.1f s" % (time.time() - tic))
         os.makedirs(args.out, exist_ok=True)
-        best, seconds = Search(args, ev).run(os.path.join(args.out, "ga_state.pkl"), args.resume)
+        search = Search(args, ev)
+        best, seconds = search.run(os.path.join(args.out, "ga_state.pkl"), args.resume)
+        runs = ev.runs
         result = finish(args, ev, best, seconds)
         result["settings"] = vars(args)
+        result["generations_run"] = len(search.history)
+        result["tables_scored"] = len(ev.cache)
+        result["channel_runs"] = runs
+        log("ga: %d generations, %d tables scored, %d channel runs in the search"
+            % (result["generations_run"], result["tables_scored"], runs))
         os.makedirs(args.out, exist_ok=True)
         path = os.path.join(args.out, "ga_best.json")
         with open(path, "w") as handle:
