@@ -5,35 +5,53 @@ GA_LIBS := $(BUILD)/model/libzr_model.so $(BUILD)/chan/libzr_chan.so
 GA_PY := ZR_MODEL_LIB=$(BUILD)/model/libzr_model.so ZR_CHAN_LIB=$(BUILD)/chan/libzr_chan.so python3 -u dv/py
 GA_WORKERS ?= 3
 GA_ARGS ?=
-TARGET1_TABLE ?= rtl/include/zr_taps_test.vh
+GA_SMOKE_FAST := lanes=8 warm_beats=600 awgn_beats=400 settle=100 conv_beats=800 conv_from=400 \
+  qpsk_warm=700 qpsk_lead=100 qpsk_after=400
+TARGET1_TABLE ?= rtl/include/zr_taps_prod.vh
 
-.PHONY: ga ga-short ga-smoke measure-target1 test-ga-smoke
+.PHONY: ga ga-short ga-smoke ga-install measure-target1 measure-ga-rank test-ga-smoke
+
+# Write the product table of a result and elaborate the block with it at 52 lanes
+define GA_TABLE
+	@mkdir -p $(1)/include
+	@cp rtl/include/zr_taps.vh $(1)/include/
+	@python3 rtl/include/gen_tap_tables.py $(1)/include --product $(1)/ga_best.json
+	@slang -q -DZR_CFG_LANES=52 -I $(1)/include -f rtl/zr_top.f --top zr_top \
+	  && echo "ga: the product table elaborates at 52 lanes"
+endef
 
 # Full search, then the product table into the build folder
 ga: $(GA_LIBS)
 	@mkdir -p $(GA_DIR)
 	@set -o pipefail; $(GA_PY)/ga_search.py --workers $(GA_WORKERS) --out $(GA_DIR) $(GA_ARGS) 2>&1 | tee $(GA_DIR)/ga.log
-	@python3 rtl/include/gen_tap_tables.py $(GA_DIR) --product $(GA_DIR)/ga_best.json
-	@slang -q -DZR_CFG_LANES=52 -DZR_CFG_TAPS_PROD -I $(GA_DIR) -f rtl/zr_top.f --top zr_top \
-	  && echo "ga: the product table elaborates at 52 lanes"
+	$(call GA_TABLE,$(GA_DIR))
 
 # A few generations, to check the path from search to table
 ga-short: $(GA_LIBS)
 	@mkdir -p $(GA_DIR)-short
-	@set -o pipefail; $(GA_PY)/ga_search.py --workers $(GA_WORKERS) --generations 4 --beats 3000 \
+	@set -o pipefail; $(GA_PY)/ga_search.py --workers $(GA_WORKERS) --generations 4 \
 	  --range-lanes 8 --range-beats 3000 \
 	  --out $(GA_DIR)-short $(GA_ARGS) 2>&1 | tee $(GA_DIR)-short/ga.log
-	@python3 rtl/include/gen_tap_tables.py $(GA_DIR)-short --product $(GA_DIR)-short/ga_best.json
-	@slang -q -DZR_CFG_LANES=52 -DZR_CFG_TAPS_PROD -I $(GA_DIR)-short -f rtl/zr_top.f --top zr_top \
-	  && echo "ga: the product table elaborates at 52 lanes"
+	$(call GA_TABLE,$(GA_DIR)-short)
 
-# Two generations of four tables on short runs, twice with one seed
+# Install the result of make ga as the product table, with the result beside it
+ga-install:
+	@cp $(GA_DIR)/ga_best.json rtl/include/zr_taps_prod.json
+	@python3 rtl/include/gen_tap_tables.py rtl/include --product rtl/include/zr_taps_prod.json
+
+# Two generations of four tables on short 8-lane records, twice with one seed
 TESTS += ga-smoke
 ga-smoke: test-ga-smoke
 
 test-ga-smoke: $(GA_LIBS)
-	@$(GA_PY)/ga_search.py --smoke --population 4 --generations 2 --beats 1200 --workers $(GA_WORKERS)
+	@$(GA_PY)/ga_search.py --smoke --population 4 --generations 2 --lanes 8 --beats 1000 \
+	  --fast $(GA_SMOKE_FAST) --workers $(GA_WORKERS) --out $(GA_DIR)-smoke
 
 # Average output SNR of TARGET1_TABLE against the reference formats at 52 lanes
 measure-target1: $(GA_LIBS)
 	@$(GA_PY)/ga_target1.py --table $(TARGET1_TABLE) --workers $(GA_WORKERS)
+
+# Rank agreement of the fast score with whole-model runs, on the records of make ga
+measure-ga-rank: $(GA_LIBS)
+	@$(GA_PY)/ga_rank.py --records $(GA_DIR)/ga_records.pkl --workers $(GA_WORKERS) \
+	  --out $(GA_DIR)-rank

@@ -264,8 +264,10 @@ def default_workers():
 
 FAST_DEFAULTS = {
     "lanes": 52,
+    "awgn_warm": 0,
     "warm_beats": 8000,
-    "awgn_beats": 1100,
+    "awgn_beats": 8000,
+    "awgn_from": 6000,
     "settle": 300,
     "conv_beats": 5500,
     "conv_from": 3000,
@@ -283,8 +285,12 @@ def fast_plan(fast):
     lanes = fast["lanes"]
     specs = []
     for name in AWGN_POINTS:
-        specs.append({"channel": name, "kind": "warm", "warm": fast["warm_beats"],
-                      "beats": fast["awgn_beats"], "settings": WARM_LADDER})
+        if fast["awgn_warm"]:
+            specs.append({"channel": name, "kind": "warm", "warm": fast["warm_beats"],
+                          "beats": fast["awgn_beats"], "settings": WARM_LADDER})
+        else:
+            specs.append({"channel": name, "kind": "cold", "beats": fast["awgn_beats"],
+                          "score_from": fast["awgn_from"]})
     specs.append({"channel": "conv", "kind": "cold", "beats": fast["conv_beats"],
                   "score_from": fast["conv_from"]})
     switch = fast["qpsk_warm"] * lanes

@@ -111,6 +111,12 @@ class Search:
             self.ev.cache.update(state["cache"])
             self.history = state["history"]
             log("ga: resuming at generation %d from %s" % (first, state_path))
+            if self.args.rescore:
+                self.rescored_from = first
+                self.ev.cache.clear()
+                best = None
+                stall = 0
+                log("ga: the saved scores are dropped, and the population is scored afresh")
 
         for gen in range(first, self.args.generations):
             tic = time.time()
@@ -177,6 +183,8 @@ def arguments(argv=None):
     parser.add_argument("--out", default="build/ga", help="folder of the result")
     parser.add_argument("--resume", action="store_true",
                         help="continue from ga_state.pkl in the output folder")
+    parser.add_argument("--rescore", action="store_true",
+                        help="on --resume, drop the saved scores and the best table")
     parser.add_argument("--smoke", action="store_true",
                         help="run twice, compare, and score the reference against itself")
     args = parser.parse_args(argv)
@@ -209,6 +217,11 @@ def make_evaluator(args, pool):
     fresh = ev.capture_all()
     log("ga: %s the records of the fast score in %s, %.1f s"
         % ("wrote" if fresh else "reused", ev.path, time.time() - tic))
+    records = ge.load_records(ev.path)
+    for spec in ev.specs:
+        record = records[spec["channel"]]
+        log("ga: record %-9s %d cycles from cycle %d, %d singularity requests"
+            % (spec["channel"], record["count"], record["rec_cycle"], record["sing"]))
     return ev
 
 
@@ -262,6 +275,15 @@ def finish(args, ev, best, seconds):
 
 def smoke(args, pool):
     """Two runs with one seed must agree, and the reference must lose nothing."""
+    ok = True
+    if args.score == "fast":
+        bw, d = zl.zr_model.read_tap_table(zl.TAPS_TEST)
+        count, differ, sat, full_sat = ge.replay_check(args.lanes, args.beats, bw, d)
+        log("ga-smoke: replay of the test table against the whole model, %d beats on mimo_*, "
+            "%d differ, tap saturations %d and %d" % (count, differ, sat, full_sat))
+        if count == 0 or differ or sat != full_sat:
+            log("ga-smoke: FAIL the equalizer replay does not match the whole model")
+            ok = False
     runs = []
     for attempt in range(2):
         ev = make_evaluator(args, pool)
@@ -270,7 +292,6 @@ def smoke(args, pool):
         best, seconds = search.run()
         runs.append((best, search.history, ev))
         log("ga-smoke: run %d took %.1f s, %d channel runs" % (attempt + 1, seconds, ev.runs))
-    ok = True
     first, second = ([dict(h, seconds=0) for h in run[1]] for run in runs)
     if first != second or runs[0][0][:2] != runs[1][0][:2]:
         log("ga-smoke: FAIL the two runs with seed %d differ" % args.seed)
@@ -322,6 +343,7 @@ def main(argv=None):
         result = finish(args, ev, best, seconds)
         result["settings"] = vars(args)
         result["generations_run"] = len(search.history)
+        result["rescored_from"] = getattr(search, "rescored_from", None)
         result["tables_scored"] = len(ev.cache)
         result["channel_runs"] = runs
         log("ga: %d generations, %d tables scored, %d channel runs in the search"
