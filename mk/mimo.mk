@@ -37,14 +37,18 @@ endef
 
 $(eval $(call MIMO_WIN_TEST,l4,4,11))
 $(eval $(call MIMO_WIN_TEST,l8,8,12))
-$(eval $(call MIMO_FIR_TEST,l4-ref,4,,21))
+$(eval $(call MIMO_FIR_TEST,l4-ref,4,-DZR_CFG_TAPS_REF,21))
 $(eval $(call MIMO_FIR_TEST,l4-test,4,-DZR_CFG_TAPS_TEST,22))
-$(eval $(call MIMO_FIR_TEST,l8-ref,8,,23))
+$(eval $(call MIMO_FIR_TEST,l8-ref,8,-DZR_CFG_TAPS_REF,23))
 $(eval $(call MIMO_FIR_TEST,l8-test,8,-DZR_CFG_TAPS_TEST,24))
+
+# equalizer with the product tap table, the default of zr_taps.vh
+TESTS += mimo-l8-prod
+$(eval $(call MIMO_FIR_TEST,l8-prod,8,,25))
 
 # lint both units alone at every lane count and tap table
 lint-mimo:
-	@for l in 4 8 52; do for t in "" "-DZR_CFG_TAPS_TEST"; do \
+	@for l in 4 8 52; do for t in "" "-DZR_CFG_TAPS_TEST" "-DZR_CFG_TAPS_REF"; do \
 	  echo "lint-mimo: $$l lanes $$t"; \
 	  $(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Irtl/include -DZR_CFG_LANES=$$l $$t \
 	    -f rtl/win/zr_win.f --top-module zr_win || exit 1; \

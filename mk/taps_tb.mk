@@ -19,3 +19,8 @@ TESTS += top-taps-sat
 test-top-taps-sat: $(TAPS_TB) tb-lib-model tb-lib-chan
 	@cd $(CURDIR) && $(TAPS_TB) +model_lib=$(BUILD)/model/libzr_model.so +chan_lib=$(BUILD)/chan/libzr_chan.so \
 	  +lockstep +test=taps-sat +source=chan +chan=conv +cycles=3000 +watchdog=60000
+
+# The same test on the product table, in the default 8-lane bench
+TESTS += top-taps-sat-prod
+test-top-taps-sat-prod: $(TB8) tb-lib-model tb-lib-chan
+	@$(TB_RUN) +lockstep +test=taps-sat +source=chan +chan=conv +cycles=3000 +watchdog=60000

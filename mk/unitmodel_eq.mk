@@ -22,6 +22,7 @@ test-$(1)-model-l$(2):
 	@ar rcs $$(UMEQ_OUT)/model/libzr_unit_model.a $$(UMEQ_OUT)/model/*.o
 	@echo "$(1)-model-l$(2): building zr_$(1) at $(2) lanes with the $(3) tap table"
 	@$(VERILATOR) $(UMEQ_VFLAGS) -DZR_CFG_LANES=$(2) $(if $(filter test,$(3)),-DZR_CFG_TAPS_TEST) \
+	  $(if $(filter ref,$(3)),-DZR_CFG_TAPS_REF) \
 	  --Mdir $$(UMEQ_OUT)/obj --top-module zr_$(1) -o tb -f rtl/$(1)/zr_$(1).f \
 	  $(CURDIR)/dv/unit/model/tb_$(1)_model.cpp $(CURDIR)/$$(UMEQ_OUT)/model/libzr_unit_model.a \
 	  -CFLAGS "-std=c++14 -DZR_TB_LANES=$(2) -I$(CURDIR)/dv/unit/model -I$(CURDIR)/dv/model \

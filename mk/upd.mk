@@ -21,10 +21,15 @@ test-err-l%:
 
 # zr_upd at L lanes with the reference or the test tap table
 test-upd-l%-ref:
-	@$(MAKE) --no-print-directory upd-run UPD_LANES=$* UPD_TABLE=ref UPD_DEFS=
+	@$(MAKE) --no-print-directory upd-run UPD_LANES=$* UPD_TABLE=ref UPD_DEFS=-DZR_CFG_TAPS_REF
 
 test-upd-l%-test:
 	@$(MAKE) --no-print-directory upd-run UPD_LANES=$* UPD_TABLE=test UPD_DEFS=-DZR_CFG_TAPS_TEST
+
+# zr_upd with the product tap table, the default of zr_taps.vh
+TESTS += upd-l8-prod
+test-upd-l%-prod:
+	@$(MAKE) --no-print-directory upd-run UPD_LANES=$* UPD_TABLE=prod UPD_DEFS=
 
 .PHONY: upd-run
 upd-run:
@@ -43,10 +48,14 @@ upd-run:
 TESTS += upd-reinit-l4-test upd-reinit-l8-test upd-reinit-l8-ref
 
 test-upd-reinit-l%-ref:
-	@$(MAKE) --no-print-directory upd-reinit-run UPD_LANES=$* UPD_TABLE=ref UPD_DEFS=
+	@$(MAKE) --no-print-directory upd-reinit-run UPD_LANES=$* UPD_TABLE=ref UPD_DEFS=-DZR_CFG_TAPS_REF
 
 test-upd-reinit-l%-test:
 	@$(MAKE) --no-print-directory upd-reinit-run UPD_LANES=$* UPD_TABLE=test UPD_DEFS=-DZR_CFG_TAPS_TEST
+
+TESTS += upd-reinit-l8-prod
+test-upd-reinit-l%-prod:
+	@$(MAKE) --no-print-directory upd-reinit-run UPD_LANES=$* UPD_TABLE=prod UPD_DEFS=
 
 .PHONY: upd-reinit-run
 upd-reinit-run:

@@ -88,15 +88,16 @@ task automatic test_taps_sat();
   int waited;
   longint symbol;
 
-  // find the one-bit edge taps of the cross filters
+  // find the one-bit edge taps of the cross filters, bw = d
   for (int f = ZR_FILT_XY; f <= ZR_FILT_YX; f++)
     for (int side = 0; side < 2; side++)
-      if (ZR_TAP_BW[4*taps_edge(f, side)+:4] == 0) taps_edge_list.push_back(taps_edge(f, side));
+      if (ZR_TAP_BW[4*taps_edge(f, side)+:4] == ZR_TAP_D[4*taps_edge(f, side)+:4])
+        taps_edge_list.push_back(taps_edge(f, side));
   if (taps_edge_list.size() == 0) begin
-    fail("taps-sat: the tap table has no edge tap with bw = 0, build with ZR_CFG_TAPS_TEST");
+    fail("taps-sat: the tap table has no cross-filter edge tap with one stored bit");
     return;
   end
-  $display("taps-sat: %0d edge taps with bw = 0", taps_edge_list.size());
+  $display("taps-sat: %0d edge taps with one stored bit", taps_edge_list.size());
 
   // converge, then freeze every filter so that only host writes saturate
   lock_start();
