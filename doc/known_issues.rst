@@ -125,21 +125,47 @@ correction                                  constant quadrant changes, and a ske
                                             cycles (it stayed near 2 dB) without a
                                             reacquisition. The tests therefore start each case
                                             from reset.
-Product tap table not searched              ``zr_taps_prod.vh`` does not exist and the
-                                            reference table is the default, so target 1 is not
-                                            measured. The search machinery is built (``make
-                                            ga``, doc/units/tap_search.rst), but a full search
-                                            takes an estimated 30 to 40 hours on three workers
-                                            and was not run.
-Tap search scores at 8 lanes on short runs  The search scores each table on 8,000-beat runs at
-                                            8 lanes, where the taps converge faster in symbols
-                                            than at 52 lanes and are not fully settled at the
-                                            end of a run, and the polarization of ``conv``
-                                            turns by only 0.016 rad in a run. Only
-                                            ``measure-target1`` at 52 lanes checks a result. A
-                                            4-generation table that lost -0.11 dB at 8 lanes
-                                            lost 2.7 dB of equalizer SNR at 52 lanes in this
-                                            release.
+Target 1 missed by the product table       ``make measure-target1`` at 52 lanes gives the
+                                            product table (``zr_taps_prod.vh``) an average
+                                            output SNR loss of 1.33 dB and an equalizer SNR
+                                            loss of 0.81 dB against the reference formats,
+                                            against the target of 0.4 dB. The loss grows with
+                                            the run length (doc/units/tap_search.rst, Target 1
+                                            measurement). The 8-lane outcome floors of
+                                            ``top-lock-cold``, ``top-lock-format`` and
+                                            ``top-lock-snap`` fail with it, and are listed in
+                                            ``dv/known_issues.txt``.
+Tap search stopped after 36 generations     The search that gave the product table was
+                                            stopped by the clock after 36 of 500 generations,
+                                            with the cost still falling. At 58 s a generation
+                                            on the shared machine, 500 generations would take
+                                            about 8 hours.
+Fast tap score reads less loss than long    The search scores 2,000 beats after 6,000 beats
+runs                                        from reset. It ranked eight tables as whole-model
+                                            runs did, but read about a quarter less loss, and
+                                            0.36 dB against 0.81 dB for the product table in
+                                            the target 1 runs. A score that holds the target
+                                            needs a later and longer window, at a higher cost
+                                            per table.
+Coarse centre tap in the product table      Tap 10 of ``xx`` has one fractional bit (``bw`` =
+                                            1, values -1 to 0.5), while tap 10 of ``yy`` has
+                                            12. The search accepts it because the other taps
+                                            and the gain per block of the score absorb it, but
+                                            the X path then depends on its neighbours for its
+                                            gain.
+Feedback latency not seen with the product  ``top-latency`` fails with the product table,
+table                                       because the update of its impulse reaches no beat
+                                            that the test can see (``dv/known_issues.txt``).
+                                            It passed with the reference table.
+Product table searched on this release      The table was searched on the zr_err and zr_upd
+                                            arithmetic, the ladders and the reset settings of
+                                            this release. A change to them needs a new ``make
+                                            ga``.
+Measurements use the reference formats      ``measure-snr``, ``measure-ber``,
+                                            ``measure-conv`` and ``measure-float`` run the
+                                            model with the reference table, not the product
+                                            table that the RTL now selects by default. Only
+                                            ``measure-target1`` measures the product table.
 Target 1 points carry no dispersion         The five AWGN points leave the edge taps near
                                             zero, so a search on them alone prunes taps that
                                             20 km of dispersion needs. The search adds

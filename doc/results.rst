@@ -132,10 +132,34 @@ Output SNR and tap formats
 
 Target 1 asks for the average output SNR with the searched hybrid-precision
 tap table to be within 0.4 dB of the same model with the reference formats.
-The searched table does not exist yet, so target 1 is not measured. The
-tables below compare the reference table (``zr_taps_ref.vh``, bw = 15 and
-d = 0 on every tap) with the non-uniform test table (``zr_taps_test.vh``) for
-information only. The test table was not chosen for accuracy.
+The product table (``zr_taps_prod.vh``) comes from the genetic search of
+doc/units/tap_search.rst, and ``make measure-target1`` measures it at 52
+lanes against the reference table (``zr_taps_ref.vh``, bw = 15 and d = 0 on
+every tap).
+
+``make measure-target1``, 52 lanes, reset settings, 40,000 beats per point,
+second half:
+
+========= ========== ========== ========== ==========
+Channel   Reference  Product    Reference  Product
+          output     output     equalizer  equalizer
+========= ========== ========== ========== ==========
+awgn-10   3.53 dB    3.24 dB    9.56 dB    9.21 dB
+awgn-12   6.82 dB    5.66 dB    11.55 dB   10.85 dB
+awgn-14   9.88 dB    8.60 dB    13.61 dB   12.68 dB
+awgn-16   13.26 dB   11.54 dB   15.65 dB   14.64 dB
+awgn-18   17.75 dB   15.55 dB   17.65 dB   16.57 dB
+Average   10.25 dB   8.92 dB    13.60 dB   12.79 dB
+========= ========== ========== ========== ==========
+
+The product table loses 1.33 dB of average output SNR and 0.81 dB of average
+equalizer SNR, so target 1 is missed by 0.93 dB. The table comes from 36 of
+the 500 generations of the search, and its loss in the search's own score
+was 0.36 dB (doc/units/tap_search.rst, Product table).
+
+The tables below compare the reference table with the non-uniform test table
+(``zr_taps_test.vh``) for information only. The test table was not chosen for
+accuracy.
 
 52 lanes, reset settings (``make measure-snr``):
 
@@ -169,9 +193,8 @@ At 14 dB and below, the output SNR is limited by carrier recovery and the
 equalizer gain, not by the tap formats (see Known limits below), so the
 differences there say little about the tables.
 
-``make measure-target1`` measures target 1 for any table, by default the test
-table, and prints the loss against the 0.4 dB target. The product table and
-the search that writes it are described in doc/units/tap_search.rst.
+``make measure-target1 TARGET1_TABLE=...`` measures target 1 for any other
+table.
 
 Signal amplitude
 ----------------

@@ -34,7 +34,7 @@ fe-model-l4/l8     Lane gains with saturation count, skew filter, Gram-Schmidt
 tr-l4, tr-l8       Acquisition, 100 ppm over ten word wraps, a long strobe
                    interval, the longest delay, a gain commit, reacquisition
 win-l4, win-l8     Window contents and valid gaps
-mimo-*             FIR arithmetic with both tap tables, saturation, rounding
+mimo-*             FIR arithmetic with every tap table, saturation, rounding
                    ties, distribution timing, the per-lane preload hold
 err-l4/l8/l52      Update-slot mapping, radius select, rounding, the ladder,
                    a format commit per lane, the amplitude loop at its limits,
@@ -131,8 +131,12 @@ top-fe-mixed        Commits of ``DC_EN``, the lane gains, the skews, ``GS_EN``,
 top-taps-sat        One-bit edge taps of the test table saturating on a
                     preload and under adaptation, never wrapping, counted
                     in ``CNT_TAP_SAT`` (own build with the test table)
-ga-smoke            Tap-width search: two generations, repeatable with its
-                    seed, zero loss of the reference table against itself
+top-taps-sat-prod   The same on the one-bit edge tap of the product table
+                    (tap 20 of ``hxy``), in the default 8-lane bench
+ga-smoke            Tap-width search: the equalizer replay of the test table
+                    equal to a whole-model run, two generations, repeatable
+                    with its seed, zero loss of the reference table against
+                    itself
 =================== =========================================================
 
 Double-precision model

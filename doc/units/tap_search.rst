@@ -12,11 +12,10 @@ the left shift removes them. The search runs in Python over the bit-accurate
 C model, so a table is judged by exactly the arithmetic that the RTL
 performs.
 
-The product table is ``rtl/include/zr_taps_prod.vh``. It does not exist in
-this release, because the search can only give a meaningful table once the
-receiver reaches its accuracy at low SNR (see Status). ``zr_taps.vh`` selects
-it when ``ZR_CFG_TAPS_PROD`` is defined. Without a define the reference table
-is used, and ``ZR_CFG_TAPS_TEST`` still selects the test table.
+The product table is ``rtl/include/zr_taps_prod.vh``, and ``zr_taps.vh``
+selects it by default. The reference table (``ZR_CFG_TAPS_REF``) is kept for
+comparison and the test table (``ZR_CFG_TAPS_TEST``) for the tests that need
+every stored width.
 
 Cost and constraints
 --------------------
@@ -81,45 +80,117 @@ the same seed give the same generations.
 Evaluation
 ----------
 
-Each candidate is run on the seven channels of ``dv/tests/cases/channels.txt``
-below, with the reference model at 8 lanes (``m`` = 8, every symbol on an
-update lane), the reset settings and its tap table with ``d`` = 0. The
-timing loop is closed through the synthesizer stand-in of ``zr_link.py``.
-During the search the candidates are scored with ``d`` = 0, which keeps the
-integer part of every coefficient.
+A candidate is scored at 52 lanes, the product's lane count, with ``m`` = 8
+update lanes, the reset settings and its tap table with ``d`` = 0. Only the
+equalizer loop (zr_win, zr_mimo, zr_err and zr_upd) is run for a candidate.
+The front end, the timing loop and the host port do not depend on the tap
+table, so their outputs are recorded once per channel and replayed for every
+candidate:
 
-=========== ============ ============================ ==========================
-Channel     Run          Scored window                Purpose
-=========== ============ ============================ ==========================
-awgn-10 to  8,000 beats  Beats 4,000 to 8,000         Target 1 points
-awgn-18     from reset   (32,000 symbols per
-                         polarization)
-conv        8,000 beats  Beats 2,000 to 8,000, which  Convergence and tracking
-            from reset   includes the end of the
-                         convergence
-conv-qpsk   8,000 beats  From 64 beats after the      Mode ladder restart
-            from reset   commit to the end
-=========== ============ ============================ ==========================
+1. At the start of a search, each channel of the table below is run once
+   through the whole model with the reference table, with the timing loop
+   closed through the synthesizer stand-in of ``zr_link.py``. From the
+   record's first cycle on, every cycle keeps what the ports show to the
+   equalizer loop: the ``zr_tr`` output beat, the ``csr_*`` settings, the
+   sideband and tap commands of zr_csr, and the singularity request of
+   zr_mon. The records and the transmitted symbols are written to
+   ``ga_records.pkl`` in the output folder and reused by a later search with
+   the same run lengths.
+2. For each candidate, ``zr_eval_run`` in ``dv/model/zr_model_eval.c``
+   builds the four units with the candidate's table, resets them and steps
+   them over a record exactly as ``zr_model_step`` does. It calls the
+   units' own step functions, so it follows any change to their
+   arithmetic.
 
-On ``conv-qpsk`` the channel switches to 16QAM at symbol 32,000 (beat 4,000,
-``switch_sym`` overridden), and ``MODE`` = 1 is committed on that symbol after
-``MODE`` = 0 at the first beat. The search stops if the reference run of
-``conv-qpsk`` shows a delay other than 0, because the commit would then miss
-the switch.
+Every channel but ``conv-qpsk`` runs cold from reset, so a table is scored
+on the taps it reaches itself, through the mode and step ladders, as in the
+target 1 runs. ``conv-qpsk`` is warm in QPSK and restarts the mode ladder
+with the format commit. Its record begins after a cold run of 5,600 beats,
+with a preload of the reference table's tap register of that cycle and a
+``NEXT`` commit. The replayed units leave reset at the first recorded cycle,
+so a candidate runs the centre spike until the commit and then starts from
+the reference taps, rounded and saturated to its own formats by the
+preload.
+
+=========== ======================================== ============================
+Channel     Replayed run                             Scored window
+=========== ======================================== ============================
+awgn-10 to  8,000 beats from reset                   Beats 6,000 to 8,000
+awgn-18                                              (104,000 symbols per
+                                                     polarization)
+conv        5,500 beats from reset                   Beats 3,000 to 5,500
+conv-qpsk   400 beats in QPSK from the preload,      From 64 beats after the
+            then 2,500 beats after the commit of     commit to the end
+            ``MODE`` = 1 on the switch symbol
+            (beat 6,000, ``switch_sym`` overridden)
+=========== ======================================== ============================
+
+The record of ``conv-qpsk`` commits ``MODE`` = 0 at the first beat and again
+with the preload, because the replayed zr_err leaves reset in 16QAM. The
+format commit restarts 2,048 beats of CMA, so most of its scored window lies
+in CMA. The run lengths are options (``--fast NAME=BEATS``), and
+``--score full`` returns to whole-model runs at 8 lanes.
 
 The score is the equalizer SNR of ``mimo_*`` as doc/results.rst defines it,
 with the carrier phase taken from the transmitted symbols and a real gain
 per block of 512 symbols, over both polarizations of the scored window. The
-equalizer SNR is used rather than the output SNR, because at 8 lanes the
-output SNR is dominated by the cycle slips of zr_cpr. Each channel run of
-each candidate is one job for a pool of worker processes (3 by default,
-``GA_WORKERS``).
+equalizer SNR is used rather than the output SNR because the output SNR at
+the low points is dominated by the quadrant changes of zr_cpr. Each channel
+replay of each candidate is one job for a pool of worker processes (3 by
+default, ``GA_WORKERS``).
 
-The reference table is run once at the start, and its scores are the
-reference of every loss. The reference runs line up the output with the
+The reference table is replayed once at the start, and its scores are the
+reference of every loss. The reference replays line up the output with the
 transmitted symbols over delays of up to 200 symbols, and the candidates
-over delays of up to 8 symbols, which is enough because every reference run
-lines up at a delay of 0.
+over delays of up to 8 symbols around the reference's mapping.
+
+The replay is checked against the whole model by ``test-ga-smoke``: the test
+table is replayed over a cold 8-lane record of ``conv`` and must give the
+same ``mimo_*`` beats and the same number of tap saturations as a
+whole-model run with that table. Beyond that, the replay holds only as long
+as the singularity request of zr_mon stays as recorded. The request is
+replayed from the reference run, and no request was raised in any record.
+
+Rank agreement
+~~~~~~~~~~~~~~
+
+``make measure-ga-rank`` scores eight tables with the fast score and with
+whole-model runs of the five AWGN points at 52 lanes, and compares the
+average AWGN loss of both. The tables are drawn as in the initial
+population, with floors spread from 5 to 12 (seed 7). The whole-model runs
+start cold and last 12,000 beats, and the equalizer SNR is taken over their
+second half. The same whole-model runs were compared with three versions of
+the AWGN score (``--full-from`` reuses them):
+
+===== ====== ============ ============ ============ ============
+Table Bits   Whole model  Cold, beats  Cold, beats  Warm start,
+                          6,000 to     4,500 to     1,100 beats
+                          8,000        6,000
+===== ====== ============ ============ ============ ============
+1     842    9.57 dB      8.83 dB      6.53 dB      0.02 dB
+2     887    9.21 dB      6.47 dB      4.71 dB      0.05 dB
+3     936    2.83 dB      2.51 dB      2.38 dB      0.00 dB
+4     949    1.05 dB      0.77 dB      0.55 dB      0.00 dB
+5     992    0.20 dB      0.15 dB      0.13 dB      0.00 dB
+6     1011   0.12 dB      0.10 dB      0.08 dB      0.01 dB
+7     1080   0.02 dB      0.02 dB      0.03 dB      0.04 dB
+8     1128   0.01 dB      0.01 dB      0.01 dB      0.02 dB
+===== ====== ============ ============ ============ ============
+
+Both cold scores rank the eight tables exactly as the whole-model runs do
+(Spearman rank correlation 1.000) and put all eight on the same side of
+0.4 dB. The default, beats 6,000 to 8,000, is closer in size, but it still
+reads about a quarter less loss than the later window of the whole-model
+runs, because a tap that is too coarse for the final step falls further
+behind as the run goes on. A table that the search holds at 0.4 dB can
+therefore lose more in ``measure-target1``.
+
+The warm start, in which each AWGN point began from the reference table's
+converged taps, rounded to the candidate's formats, with RDE and the final
+step at once, ranked the tables no better than chance (Spearman 0.024). It
+never lets a narrow tap fail to converge, which is what costs those tables
+their SNR, so it was dropped (see Product table). It is still available as
+``--fast awgn_warm=1``.
 
 Redundant bits
 --------------
@@ -145,101 +216,157 @@ Running the search
 ========================== ====================================================
 Make target                Runs
 ========================== ====================================================
-``ga``                     The full search, then ``build/ga/zr_taps_prod.vh``
-                           and an elaboration of the block with it at 52 lanes.
+``ga``                     The full search with the fast score, then
+                           ``build/ga/include/zr_taps_prod.vh`` and an
+                           elaboration of the block with it at 52 lanes.
                            Not in ``make test``.
-``ga-short``               Four generations on runs of 3,000 beats, and the
-                           range runs at 8 lanes and 3,000 beats, writing
-                           ``build/ga-short/zr_taps_prod.vh``
-``test-ga-smoke``          Population 4, two generations, runs of 1,200
-                           beats. The search runs twice with one seed and
-                           must give the same generations, and the reference
-                           table must score a loss of exactly 0 dB on every
-                           channel against itself.
+``ga-short``               Four generations, and the range runs at 8 lanes and
+                           3,000 beats, into ``build/ga-short``
+``ga-install``             Copies ``build/ga/ga_best.json`` to
+                           ``rtl/include/zr_taps_prod.json`` and generates
+                           ``rtl/include/zr_taps_prod.vh`` from it
+``test-ga-smoke``          The replay check of Evaluation, then population 4
+                           and two generations on short 8-lane records. The
+                           search runs twice with one seed and must give the
+                           same generations, and the reference table must
+                           score a loss of exactly 0 dB on every channel
+                           against itself.
+``measure-ga-rank``        The rank agreement of the fast score, on the
+                           records of ``make ga``
 ``measure-target1``        Target 1 at 52 lanes for ``TARGET1_TABLE``
+                           (default ``rtl/include/zr_taps_prod.vh``)
 ========================== ====================================================
 
 ``GA_ARGS`` passes options to ``dv/py/ga_search.py``, for example
-``make ga GA_ARGS="--beats 6000 --set UPD_CTRL=0x503"`` to score at another
-step size. The search saves its state after every generation in
-``ga_state.pkl`` in its output folder, and ``GA_ARGS=--resume`` continues
-a search that was stopped. The result ``ga_best.json`` holds ``bw``, ``d``, the losses, the
-tap ranges and the settings. To install a product table, copy the result
-next to the generator and run::
-
-   python3 rtl/include/gen_tap_tables.py rtl/include --product ga_best.json
+``GA_ARGS="--stop-at 21:00"`` to end the search after the generation that
+passes 21:00 UTC. The search saves its state after every generation in
+``ga_state.pkl`` in its output folder, and ``GA_ARGS=--resume`` continues a
+search that was stopped. The result ``ga_best.json`` holds ``bw``, ``d``,
+the losses, the tap ranges, the settings and the number of generations.
 
 The generator writes only ``zr_taps_prod.vh`` when ``--product`` is given,
-and names the result file in its header. Without it, it writes the reference
-and test tables as before.
+and names the result file, the seed, the number of generations and the
+fractional bits in its header. Without it, it writes the reference and test
+tables. The result that made the product table is committed beside it as
+``rtl/include/zr_taps_prod.json``.
+
+``zr_taps.vh`` selects the product table unless ``ZR_CFG_TAPS_REF`` (the
+reference table) or ``ZR_CFG_TAPS_TEST`` (the test table) is defined.
 
 Runtimes
 --------
 
-The times below were taken with 3 worker processes on an 8-core machine
-that was running other builds at the same time (load average 18 to 23). A
-second run of ``ga-short`` gave the same table in less time, and the ranges
-show that spread.
+The times below were taken with 4 worker processes on an 8-core machine that
+was running other builds and searches at the same time (load average 14 to
+19), so they vary by a factor of about two from one generation to the next.
 
-================================================ ============= =================
+================================================ ============= =======================
 Run                                              Time          Make target
-================================================ ============= =================
-Two searches of the smoke test                   18 s          ``test-ga-smoke``
-Reference runs, 7 channels of 3,000 beats        3.1 s         ``ga-short``
-One generation, 50 new tables, 3,000 beats       73 to 170 s   ``ga-short``
-Four generations, 3,000 beats                    286 to 432 s  ``ga-short``
-Reference runs, 7 channels of 8,000 beats        12 s          ``ga``, one
-                                                               generation
-One generation, 50 new tables, 8,000 beats       285 s         ``ga``, one
-                                                               generation
-Whole target with one generation, with the range 312 s         ``ga``, one
-and check runs at 8 lanes and 8,000 beats                      generation
-================================================ ============= =================
+================================================ ============= =======================
+Records of the seven channels, whole model,      about 2.5 min ``measure-ga-rank``,
+52 lanes, 4 workers                                            reused by ``ga``
+Reference replays, seven channels                3.5 s         ``ga``
+One table, 48,400 replayed beats at 52 lanes     1.65 s of 4   ``ga``, average
+                                                 workers
+One generation, 25 to 50 new tables              26 to 107 s,  ``ga``
+                                                 58 s average
+36 generations (1,268 tables, 8,883 replays)     2,093 s       ``ga``
+Range and check runs, 21 whole-model runs of     about 4 min   ``ga`` with
+20,000 beats at 52 lanes                                       ``--range-beats 20000``
+Eight tables on the five points, whole model,    2,667 s       ``measure-ga-rank``
+12,000 beats at 52 lanes, one worker
+================================================ ============= =======================
 
-At the default 8,000 beats a table costs about 5.7 s of the 3 workers. A
-generation has 35 to 50 new tables, because elites and repeated children
-come from the cache, so it takes 3.5 to 5 minutes, and 500 generations take
-about 30 to 40 hours on this machine, less when the stall rule ends the
-search early. The range and check runs at 52 lanes, now the default, add 21
-runs of 40,000 beats, which is about 10 to 15 minutes with 3 workers (a
-52-lane run of 40,000 beats took about 70 s in ``measure-target1``).
-``--beats`` and ``--workers`` trade accuracy and machine share for time.
+At 58 s a generation, 500 generations would take about 8 hours on this
+machine, less as the population converges and more children come from the
+cache, and less again if the stall rule ends the search. The replay costs
+about 30 us per beat at 52 lanes on an idle core, against about 0.6 ms per
+beat for a whole-model run driven from Python.
+
+Product table
+-------------
+
+The product table was searched with ``make ga GA_WORKERS=4 GA_ARGS="--stop-at
+20:58 --range-beats 20000"`` at the settings of Genetic operators (population
+50, crossover 0.8, 3 elites, seed 1). The search was stopped by the clock
+after 36 of the 500 generations, with the best fitness still falling by a
+few bits per generation, so the stall rule did not end it. It scored 1,268
+tables, which is 8,883 channel replays, in 2,093 s.
+
+================================= ============== ==============
+Table                             Fractional     Stored bits
+                                  bits (cost)    per part
+================================= ============== ==============
+Reference (``zr_taps_ref.vh``)    1,260          1,344
+Product (``zr_taps_prod.vh``)     709            575
+Product against the reference     56 %           43 %
+================================= ============== ==============
+
+The best table had an average fast-score AWGN loss of 0.360 dB, 0.371 dB on
+``conv`` and -0.597 dB on ``conv-qpsk``, so all three constraints held. The
+range and check runs, whole-model runs of 20,000 beats at 52 lanes scored
+over their second half, read more: an average AWGN loss of 0.615 dB (0.37,
+0.63, 0.66, 0.68 and 0.75 dB from 10 to 18 dB), 1.07 dB on ``conv`` and
+0.49 dB on ``conv-qpsk``. Those runs are longer than the fast score's
+windows, and a search that keeps its best table at the threshold also keeps
+the table whose score happened to read lowest. The redundant bits removed
+218 more bits with no tap saturation and no change of any loss in the check
+runs. Twenty-two coefficients keep a single stored bit, among them tap 20 of
+``xy`` with ``bw`` = 0.
+
+The first search, with the AWGN points started warm, ran 75 generations
+(2,391 tables, 2,896 s) and reached 610 fractional bits at a warm AWGN loss
+of 0.33 dB. It was stopped and discarded when the rank check showed that
+the warm score does not see convergence failures, and the product table
+comes from the second search alone, started afresh from the initial
+population.
 
 Target 1 measurement
 --------------------
 
 ``make measure-target1`` runs the five AWGN points at 52 lanes for
-40,000 beats each, with the reference table and with ``TARGET1_TABLE``
-(default ``rtl/include/zr_taps_test.vh``), and averages the output SNR at the
-FEC port and the equalizer SNR over the second half of each run, as
-doc/results.rst defines them. It prints the loss of the table's average
-output SNR against the reference and the margin to the 0.4 dB target, and
-the equalizer SNR loss beside it. It reports and never fails on a missed
-target.
+40,000 beats each, with the reference table and with ``TARGET1_TABLE``,
+and averages the output SNR at the FEC port and the equalizer SNR over the
+second half of each run, as doc/results.rst defines them. It prints the loss
+of the table's average output SNR against the reference and the margin to
+the 0.4 dB target, the equalizer SNR loss beside it, and ``CNT_TAP_SAT`` of
+every run. It reports and never fails on a missed target.
 
-The target was run once with the test table, which was not chosen for
-accuracy, to show the measurement. It took 7 minutes with 3 workers and
-repeats the 52-lane figures of ``measure-snr`` in doc/results.rst.
+The product table misses target 1 (``make measure-target1``, 52 lanes,
+40,000 beats per point, second half, 3 workers, 7 minutes):
 
-================================ ============= ============= ==========
-``make measure-target1``,        Reference     Test table    Loss
-52 lanes, 40,000 beats
-================================ ============= ============= ==========
-Average output SNR, 5 points     11.35 dB      10.01 dB      1.34 dB
-Average equalizer SNR, 5 points  13.50 dB      12.50 dB      1.01 dB
-================================ ============= ============= ==========
+========= ========== ========== ========== ========== ==============
+Channel   Reference  Product    Reference  Product    ``CNT_TAP_SAT``
+          output     output     equalizer  equalizer  of the product
+========= ========== ========== ========== ========== ==============
+awgn-10   3.53 dB    3.24 dB    9.56 dB    9.21 dB    0
+awgn-12   6.82 dB    5.66 dB    11.55 dB   10.85 dB   0
+awgn-14   9.88 dB    8.60 dB    13.61 dB   12.68 dB   0
+awgn-16   13.26 dB   11.54 dB   15.65 dB   14.64 dB   0
+awgn-18   17.75 dB   15.55 dB   17.65 dB   16.57 dB   0
+Average   10.25 dB   8.92 dB    13.60 dB   12.79 dB
+========= ========== ========== ========== ========== ==============
 
-The test table misses the 0.4 dB target by 0.94 dB. This says nothing about
-the product table, which has not been searched.
+The average output SNR loss is 1.33 dB against the target of 0.4 dB, and
+the average equalizer SNR loss 0.81 dB. The loss grows with the length of
+the run: 0.36 dB in the fast score (beats 6,000 to 8,000), 0.62 dB over
+beats 10,000 to 20,000 of the check runs and 0.81 dB over beats 20,000 to
+40,000 here. Taps that are too coarse for the final step of ``2^-7`` stop
+following the reference table's taps while those keep converging. The
+output SNR loses more than the equalizer SNR at 14 dB and above, where the
+reference output is no longer limited by quadrant changes.
 
 Saturation of a one-bit edge tap
 --------------------------------
 
 ``make test-top-taps-sat`` builds the 8-lane testbench with the test table
 (``ZR_CFG_TAPS_TEST``) under ``build/tb/taps8`` and runs the ``taps-sat``
-test in lockstep with the model on the ``conv`` channel. The test table has
-``bw`` = 0 and ``d`` = 0 on taps 0 and 20 of ``hxy`` and ``hyx``, which hold
--1 or 0.
+test in lockstep with the model on the ``conv`` channel. The test takes
+every edge tap of ``hxy`` and ``hyx`` with a single stored bit (``bw`` =
+``d``), which holds -1 or 0. The test table has four, taps 0 and 20 of both
+filters with ``bw`` = 0. ``make test-top-taps-sat-prod`` runs the same test
+in the default 8-lane testbench, on the product table, whose only such tap
+is tap 20 of ``hxy`` (``bw`` = 0).
 
 1. After 2,000 cycles every filter is frozen, and ``CNT_TAP_SAT`` is cleared.
 2. The preload is written with the centre spike and with values on the four
@@ -256,77 +383,35 @@ test in lockstep with the model on the ``conv`` channel. The test table has
    stay a one-bit value, and after a final freeze ``CNT_TAP_SAT`` must equal
    the sum of ``upd_sat_cnt`` over the whole test.
 
-The lockstep compares the tap register and every APB read with the model in
-every cycle. In the run of this release 4,947 saturating writes of the edge
-taps were seen and ``CNT_TAP_SAT`` read 91,472. With the reference table the
-test fails at once, because no coefficient has ``bw`` = 0. It will run on the
-product table once that table has such taps.
+The rounding and saturation points in step 2 are those of ``bw`` = 0, and the
+expected values are computed from each tap's ``bw`` and ``d``. The lockstep
+compares the tap register and every APB read with the model in every cycle.
 
-Status
-------
-
-The search, its smoke test, the generator and the target 1 measurement are
-in place. The full search has not been run, because other parts of the
-receiver (equalizer amplitude at low SNR, carrier recovery) are still being
-fixed and a table searched before that would be tuned to those faults. Target
-1 is therefore not measured and not claimed.
-
-In this release the reference table itself gives an equalizer SNR of 7.1,
-7.0, 6.4, 14.9 and 16.9 dB on the five points at the end of an 8,000-beat
-run at 8 lanes. The three lowest points are in the amplitude collapse of
-doc/results.rst (Known limits), so a loss there measures where each table's
-collapse happens to settle, not its precision.
-
-``ga-short`` was run once to check the path from search to include file. Its
-best table, after 4 of 500 generations, has 867 fractional bits (reference
-1,260) and an average AWGN loss of -0.11 dB, with losses of 0.13 dB on
-``conv`` and 0.01 dB on ``conv-qpsk``. The redundant bits removed 291 more
-bits, leaving 660 stored bits per part (reference 1,344), with no saturation
-in the check runs and the same losses. That table was written only to
-``build/ga-short`` and elaborates at 52 lanes. It is not a product table.
-The same table was then measured at 52 lanes, with its ``d`` and once more
-with ``d`` = 0, to see how the 8-lane score carries over:
-
-==================================== ========== ========== ============== ==========
-``make measure-target1``, 52 lanes,  Output     Equalizer  Output loss at ``CNT_TAP_SAT``
-40,000 beats, 4-generation table     SNR loss   SNR loss   16 and 18 dB   at 16 and
-                                                                          18 dB
-==================================== ========== ========== ============== ==========
-With ``d`` from the 8-lane range     4.32 dB    2.79 dB    0.49, 0.61 dB  1,342, 1,691
-With ``d`` = 0                       3.45 dB    2.74 dB    0.32, 0.51 dB  0, 0
-==================================== ========== ========== ============== ==========
-
-Two lessons follow. The ranges of a 3,000-beat run at 8 lanes are far too
-narrow for a long 52-lane run, which is why the range runs now default to 52
-lanes and 40,000 beats. And a table that scored -0.11 dB at 8 lanes loses
-about 2.7 dB of equalizer SNR at 52 lanes, most of it at the three low
-points, where the amplitude collapse decides the result. The full search
-must therefore wait for the receiver fixes, and its result must be checked
-with ``measure-target1`` before it is installed. If the 8-lane score still
-does not carry over once the receiver is fixed, the search can score at 52
-lanes (``GA_ARGS="--lanes 52"``) at about ten times the run time per beat.
-
-One generation of ``ga`` at the default settings was also run to time it.
-Its best table had 959 fractional bits and 767 stored bits per part after
-the shift, and it stayed in ``build/ga-gen1``.
+On the product table (``make test-top-taps-sat-prod``) one part saturated on
+the preload writes, 1,880 saturating writes of the edge tap were seen under
+adaptation, and ``CNT_TAP_SAT`` read 99,534, equal to the sum of
+``upd_sat_cnt``.
 
 Limits
 ------
 
-* The search scores at 8 lanes. The update arithmetic per beat is the same
-  as at 52 lanes, but an 8-lane beat holds 8 symbols, so the taps converge
-  about 6.5 times faster in symbols and the tracking load per update is
-  lower. ``measure-target1`` at 52 lanes is the check of a result.
-* Runs of 8,000 beats end before full convergence at 8 lanes. The reference
-  equalizer SNR on ``awgn-18`` is about 17.0 dB at the end of the scored
-  window and about 17.3 dB after 11,000 beats, so part of a loss can be
-  slower convergence rather than steady-state precision.
-* The 1 kHz rotation of ``conv`` turns the polarization by only about
-  0.016 rad during a run of 8,000 beats at 8 lanes (2.56 us). The tracking
-  that the score sees is therefore mainly the convergence from the centre
-  spike through 20 km of dispersion and the restart of the mode ladder
-  after the format commit, not the rotation.
-* The tap ranges for ``d`` come from the seven evaluation channels only.
-* The SNR points are AWGN only, and at 14 dB and below the equalizer
-  amplitude collapses in this release (doc/results.rst, Known limits), which
-  makes the losses at those points noisy.
+* The search ran 36 of its 500 generations, so the product table is not the
+  end point of the search that the requirements describe (see Product
+  table).
+* The fast score reads less loss than longer whole-model runs: about a
+  quarter less in the rank check, and 0.36 against 0.62 dB for the product
+  table. The search holds the fast score, not the target 1 runs, at 0.4 dB.
+* The table was searched on the equalizer arithmetic, the ladders and the
+  reset settings of this release. A change to zr_err, zr_upd or the
+  update pipeline, or other reset settings, needs a new ``make ga``, which
+  also records the channels again.
+* The replay takes the singularity request of zr_mon from the reference
+  run. A candidate whose own output would raise the request is scored
+  without the Y reinit that would follow. No request was seen in the
+  records.
+* The tap ranges for ``d`` come from the seven evaluation channels at
+  20,000 beats. A coefficient that did not move there keeps one stored bit.
+* The five points are AWGN only. ``conv`` and ``conv-qpsk`` keep the
+  taps that dispersion, DGD and the format commit need, but the 1 kHz
+  rotation of ``conv`` turns the polarization by only about 0.07 rad in a
+  replay of 5,500 beats at 52 lanes.
