@@ -5,8 +5,8 @@ GA_LIBS := $(BUILD)/model/libzr_model.so $(BUILD)/chan/libzr_chan.so
 GA_PY := ZR_MODEL_LIB=$(BUILD)/model/libzr_model.so ZR_CHAN_LIB=$(BUILD)/chan/libzr_chan.so python3 -u dv/py
 GA_WORKERS ?= 3
 GA_ARGS ?=
-GA_SMOKE_FAST := lanes=8 warm_beats=600 awgn_beats=400 settle=100 conv_beats=800 conv_from=400 \
-  qpsk_warm=700 qpsk_lead=100 qpsk_after=400
+GA_SMOKE_FAST := lanes=8 awgn_beats=600 awgn_from=300 conv_beats=800 conv_from=400 \
+  qpsk_warm=1000 qpsk_lead=300 qpsk_after=400
 TARGET1_TABLE ?= rtl/include/zr_taps_prod.vh
 
 .PHONY: ga ga-short ga-smoke ga-install measure-target1 measure-ga-rank test-ga-smoke

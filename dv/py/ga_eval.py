@@ -216,6 +216,8 @@ class Evaluator:
     def losses(self, results):
         """SNR loss per channel and the average over the five AWGN points."""
         loss = {r["channel"]: self.reference[r["channel"]]["snr"] - r["snr"] for r in results}
+        if not all(np.isfinite(value) for value in loss.values()):
+            raise RuntimeError("an SNR loss is not finite: %s" % loss)
         mean = sum(loss[name] for name in AWGN_POINTS) / len(AWGN_POINTS)
         return loss, mean
 
