@@ -91,10 +91,14 @@ module zr_upd_host (
   wire wr_re_lo = wr_re_ext < wr_min;
   wire wr_im_hi = wr_im_ext > wr_max;
   wire wr_im_lo = wr_im_ext < wr_min;
+  // A table whose widest coefficient is narrower than ZR_TAP_W leaves the top
+  // bits of these two words unused, as the product table does.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ZR_TAP_W-1:0] wr_re = wr_re_hi ? wr_max[ZR_TAP_W-1:0] :
       wr_re_lo ? wr_min[ZR_TAP_W-1:0] : wr_re_rnd;
   wire [ZR_TAP_W-1:0] wr_im = wr_im_hi ? wr_max[ZR_TAP_W-1:0] :
       wr_im_lo ? wr_min[ZR_TAP_W-1:0] : wr_im_rnd;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Read port, exact conversion to Q0.15
   wire [ZR_TAPBUS_W-1:0] snap_q15;
