@@ -134,7 +134,10 @@ Target 1 missed by the product table       ``make measure-target1`` at 52 lanes 
                                             measurement). The 8-lane outcome floors of
                                             ``top-lock-cold``, ``top-lock-format`` and
                                             ``top-lock-snap`` fail with it, and are listed in
-                                            ``dv/known_issues.txt``.
+                                            ``dv/known_issues.txt``. ``lockstep-52`` stays
+                                            bit-exact for 4,287 cycles but ends at 16.08 /
+                                            16.31 dB at the FEC port, below its floor of
+                                            16.5 dB.
 Tap search stopped after 36 generations     The search that gave the product table was
                                             stopped by the clock after 36 of 500 generations,
                                             with the cost still falling. At 58 s a generation
