@@ -83,7 +83,7 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Tap-width cost of the product table against the reference table (1,260 fractional bits, 1,344 stored bits per part) | 709 fractional bits, 575 stored bits per part | `make ga`, 36 of 500 generations |
 | Feedback latency, sample at the zr_mimo input to the first beat filtered with its update, 8 lanes (target at most 16 cycles) | 13 cycles | `make test-top-latency` |
 | Lockstep of the RTL against the C model, 8 lanes, every top-level scenario | bit-exact in every compared cycle | `make test-top-*` |
-| Lockstep at 52 lanes, cold start on the convergence channel (outside `make test`) | bit-exact for 4,287 cycles, 16.8 dB at the zr_dmap input | `make lockstep-52` |
+| Lockstep at 52 lanes, cold start on the convergence channel (outside `make test`) | bit-exact for 4,287 cycles, 16.2 / 16.4 dB at the zr_dmap input with the product tap table, below the 16.5 dB floor | `make lockstep-52` |
 | Convergence of the output SNR from cold start and after a QPSK-to-16QAM commit, 52-lane model (target 262,144 symbols) | 401,408 symbols from cold start, missed (equalizer SNR 227,328); 190,464 after the commit, met | `make measure-conv` (doc/results.rst) |
 | Decided-symbol BER on AWGN, gap to the Gray 16QAM curve, 52-lane model (target 0.3 dB) | 0.49 dB at 16 dB and 0.50 dB at 18 dB, missed at every point | `make measure-ber` (doc/results.rst) |
 | Equalizer output amplitude against nominal, 10 to 18 dB, 52-lane model | within 0.12 % | `make measure-amp` |
