@@ -104,6 +104,19 @@ module tb_mimo;
   endfunction
 
   // Draw one tap within its stored width
+  function automatic int tap_bw(int coef);
+    return int'(ZR_TAP_BW[4*coef+:4]);
+  endfunction
+
+  // Tap that holds 2^-6 for the rounding ties: the xx centre if its format
+  // holds that value, else the first tap whose format does
+  function automatic int tie_coef();
+    for (int c = ZR_NTAPS / 2; c < ZR_NTAPS / 2 + ZR_NCOEF; c++)
+      if (tap_bw(c % ZR_NCOEF) >= 6 && tap_width(c % ZR_NCOEF) >= tap_bw(c % ZR_NCOEF) - 4)
+        return c % ZR_NCOEF;
+    return ZR_NTAPS / 2;
+  endfunction
+
   function automatic int draw_tap(int width, int mode);
     int lo;
     int hi;
@@ -242,7 +255,7 @@ module tb_mimo;
       for (int c = 0; c < ZR_NCOEF; c++) begin
         for (int part = 0; part < 2; part++) begin
           if (amp_mode == AMP_TIE) begin
-            tap_now[c][part] = (c == ZR_NTAPS / 2 && part == 0) ? 512 : 0;
+            tap_now[c][part] = (c == tie_coef() && part == 0) ? 512 >>> (15 - tap_bw(c)) : 0;
           end else if (amp_mode == AMP_PEAK && part == 1) begin
             tap_now[c][part] = 0;
           end else begin

@@ -81,7 +81,7 @@ runs outside `make test` too, and only its smoke test runs inside.
 |---|---|---|
 | Target 1, average output SNR loss of the product tap table against the reference formats over the five AWGN points, 52 lanes (target at most 0.4 dB) | 1.33 dB, missed (equalizer SNR loss 0.81 dB) | `make measure-target1` |
 | Tap-width cost of the product table against the reference table (1,260 fractional bits, 1,344 stored bits per part) | 709 fractional bits, 575 stored bits per part | `make ga`, 36 of 500 generations |
-| Feedback latency, sample at the zr_mimo input to the first beat filtered with its update, 8 lanes (target at most 16 cycles) | 13 cycles | `make test-top-latency` |
+| Feedback latency, sample at the zr_mimo input to the first beat filtered with its update, 8 lanes (target at most 16 cycles) | 13 cycles with the reference tap table, not seen with the product table (doc/known_issues.rst) | `make test-top-latency` |
 | Lockstep of the RTL against the C model, 8 lanes, every top-level scenario | bit-exact in every compared cycle | `make test-top-*` |
 | Lockstep at 52 lanes, cold start on the convergence channel (outside `make test`) | bit-exact for 4,287 cycles, 16.2 / 16.4 dB at the zr_dmap input with the product tap table, below the 16.5 dB floor | `make lockstep-52` |
 | Convergence of the output SNR from cold start and after a QPSK-to-16QAM commit, 52-lane model (target 262,144 symbols) | 401,408 symbols from cold start, missed (equalizer SNR 227,328); 190,464 after the commit, met | `make measure-conv` (doc/results.rst) |
