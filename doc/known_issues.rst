@@ -125,7 +125,7 @@ correction                                  constant quadrant changes, and a ske
                                             cycles (it stayed near 2 dB) without a
                                             reacquisition. The tests therefore start each case
                                             from reset.
-Target 1 missed by the product table       ``make measure-target1`` at 52 lanes gives the
+Target 1 missed by the product table        ``make measure-target1`` at 52 lanes gives the
                                             product table (``zr_taps_prod.vh``) an average
                                             output SNR loss of 1.33 dB and an equalizer SNR
                                             loss of 0.81 dB against the reference formats,
