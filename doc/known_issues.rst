@@ -164,6 +164,10 @@ Product table searched on this release      The table was searched on the zr_err
                                             arithmetic, the ladders and the reset settings of
                                             this release. A change to them needs a new ``make
                                             ga``.
+Synthesis lane parameters from the          ``mk/syn.mk`` derives the zr_mimo lane parameters
+reference table                             from ``zr_taps_ref.vh``, while the RTL now selects
+                                            the product table by default. The tiles have not
+                                            been synthesized with the product table.
 Measurements use the reference formats      ``measure-snr``, ``measure-ber``,
                                             ``measure-conv`` and ``measure-float`` run the
                                             model with the reference table, not the product
