@@ -3,9 +3,10 @@
 SYN_BUILD := $(BUILD)/syn
 SYN_LANES ?= 4
 SYN_TIMEOUT ?= 3600
+SYN_MEMORY ?= 8192
 SYN_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_WC_LIBS = $(sort $(wildcard $(SYN_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*))
-SYN_UNITS := csr fe tr win mimo err upd foe cpr dmap
+SYN_UNITS := csr fe tr win mimo err upd foe cpr dmap mon
 SYN_EXTRA := mimo-lane upd-slice cpr-metric cpr-search cpr-unwrap
 
 # Top module and file list of each run
@@ -24,6 +25,14 @@ SYN_TOP_cpr-search := zr_cpr_search
 SYN_LIST_cpr-search := rtl/cpr/zr_cpr.f
 SYN_TOP_cpr-unwrap := zr_cpr_unwrap
 SYN_LIST_cpr-unwrap := rtl/cpr/zr_cpr.f
+
+# Single sources that a unit takes from outside its own list
+$(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_SRC_$(unit) :=))
+SYN_SRC_mon := rtl/common/zr_recip.v
+
+# Modules mapped as their own hierarchy, by name prefix
+$(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_KEEP_$(unit) :=))
+SYN_KEEP_cpr := zr_cpr_metric zr_cpr_search
 
 # Print the parameters of each run, set for the tiles as their parents set them
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_PARAMS_$(unit) := true))
@@ -59,16 +68,20 @@ syn-$(1): syn-check
 	  echo "syn-$(1): parameters: $$$${params:-none}"; \
 	  echo "syn-$(1): log in $(SYN_BUILD)/$(1)/synth.log"; \
 	  export SYN_ROOT=$(CURDIR) SYN_UNIT=$(1) SYN_TOP=$(SYN_TOP_$(1)) SYN_LANES=$(SYN_LANES); \
-	  export SYN_PARAMS="$$$$params" TMPDIR=/tmp; \
-	  export SYN_FILES="$$$$(sed -e '/^\s*$$$$/d' -e 's|^|$(CURDIR)/|' $(SYN_LIST_$(1)) | tr '\n' ' ')"; \
+	  export SYN_PARAMS="$$$$params" SYN_KEEP="$(SYN_KEEP_$(1))" TMPDIR=/tmp; \
+	  export SYN_FILES="$$$$(sed -e '/^\s*$$$$/d' -e 's|^|$(CURDIR)/|' $(SYN_LIST_$(1)) | tr '\n' ' ') \
+	    $(addprefix $(CURDIR)/,$(SYN_SRC_$(1)))"; \
 	  start=$$$$(date +%s); \
-	  if ! timeout $(SYN_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  if ! python3 syn/watch.py --limit-s $(SYN_TIMEOUT) --limit-mb $(SYN_MEMORY) \
+	      --log $(SYN_BUILD)/$(1)/synth.log --samples $(SYN_BUILD)/$(1)/memory.txt -- \
+	      $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	      DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(SYN_BUILD)/$(1)) synth \
-	      > $(SYN_BUILD)/$(1)/synth.log 2>&1; then \
-	    tail -30 $(SYN_BUILD)/$(1)/synth.log; \
-	    echo "syn-$(1): synthesis failed or timed out after $$$$(( $$$$(date +%s) - start )) s"; \
+	      > $(SYN_BUILD)/$(1)/watch.log; then \
+	    tail -30 $(SYN_BUILD)/$(1)/synth.log; cat $(SYN_BUILD)/$(1)/watch.log; \
+	    echo "syn-$(1): synthesis failed or stopped after $$$$(( $$$$(date +%s) - start )) s"; \
 	    exit 1; \
 	  fi; \
+	  sed 's/^watch/syn-$(1)/' $(SYN_BUILD)/$(1)/watch.log; \
 	  echo "syn-$(1): synthesis took $$$$(( $$$$(date +%s) - start )) s"
 	@python3 syn/summary.py cells $(1) $(SYN_BUILD)/$(1)
 

@@ -22,3 +22,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Map adders through ABC, not the platform full-adder cells
 export ADDER_MAP_FILE =
+
+# Keep the listed modules as their own hierarchy, so that ABC maps each alone
+ifneq ($(strip $(SYN_KEEP)),)
+export SYNTH_CANONICALIZE_TCL = $(SYN_ROOT)/syn/keep.tcl
+endif

@@ -12,9 +12,29 @@ def stat_path(unit, folder):
     return os.path.join(folder, "reports", "asap7", unit, "base", "synth_stat.txt")
 
 
-def read_cells(unit, folder):
+def read_stat(unit, folder):
+    # Take the totals of a netlist that keeps some hierarchy
     with open(stat_path(unit, folder)) as handle:
         text = handle.read()
+    return text.split("=== design hierarchy ===")[-1]
+
+
+def read_modules(unit, folder):
+    # List the local cell count of every module of a hierarchical netlist
+    with open(stat_path(unit, folder)) as handle:
+        text = handle.read()
+    if "=== design hierarchy ===" not in text:
+        return []
+    modules = []
+    for part in text.split("=== design hierarchy ===")[0].split("\n=== ")[1:]:
+        name = part.split(" ===", 1)[0]
+        count = re.search(r"^\s*(\d+)\s+\S+\s+cells\s*$", part, re.M)
+        modules.append((name, int(count.group(1)) if count else 0))
+    return modules
+
+
+def read_cells(unit, folder):
+    text = read_stat(unit, folder)
     count = re.search(r"^\s*(\d+)\s+\S+\s+cells\s*$", text, re.M)
     area = re.search(r"Chip area for (?:module|top module) '\\?\S+': ([0-9.]+)", text)
     if not count or not area:
@@ -24,11 +44,10 @@ def read_cells(unit, folder):
 
 def count_cells(unit, folder, pattern):
     total = 0
-    with open(stat_path(unit, folder)) as handle:
-        for line in handle:
-            match = re.match(r"^\s*(\d+)\s+\S+\s+(\S+_ASAP7_\S+)\s*$", line)
-            if match and re.match(pattern, match.group(2)):
-                total += int(match.group(1))
+    for line in read_stat(unit, folder).splitlines():
+        match = re.match(r"^\s*(\d+)\s+\S+\s+(\S+_ASAP7_\S+)\s*$", line)
+        if match and re.match(pattern, match.group(2)):
+            total += int(match.group(1))
     return total
 
 
@@ -54,6 +73,8 @@ def report_cells(unit, folder):
     flops = count_cells(unit, folder, r"DFF")
     latches = count_cells(unit, folder, r"DHL|DLL")
     print("syn-%s: %d cells, %.1f um2, %d flip-flops" % (unit, cells, area, flops))
+    for name, count in read_modules(unit, folder):
+        print("syn-%s: module %s: %d cells of its own" % (unit, name, count))
     if latches:
         print("syn-%s: %d latches inferred" % (unit, latches))
 
