@@ -1,7 +1,16 @@
 # Keep the hierarchy of the modules named in SYN_KEEP
 
-# Mark every module whose name starts with a listed name, so that each
-# instance of a parameterized module stays a module of its own
+# Map the identical instances of each listed module onto one module. Slang
+# elaborates every instance as a module of its own, so ABC would otherwise
+# map the same logic once per instance.
+set checkpoint $::env(RESULTS_DIR)/1_1_yosys_keep.rtlil
+write_rtlil $checkpoint
+exec python3 $::env(SYN_ROOT)/syn/dedupe.py $checkpoint {*}$::env(SYN_KEEP) >@ stdout
+design -reset
+read_rtlil $checkpoint
+hierarchy -check -top $::env(DESIGN_NAME)
+
+# Mark every module whose name starts with a listed name
 foreach name $::env(SYN_KEEP) {
   setattr -mod -set keep_hierarchy 1 "${name}*"
 }
