@@ -34,6 +34,10 @@ SYN_SRC_mon := rtl/common/zr_recip.v
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_KEEP_$(unit) :=))
 SYN_KEEP_cpr := zr_cpr_metric zr_cpr_search
 
+# Limit on a memory that synthesis maps to logic, raised for constant tables
+$(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_ROM_BITS_$(unit) := 4096))
+SYN_ROM_BITS_fe := 8192
+
 # Print the parameters of each run, set for the tiles as their parents set them
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_PARAMS_$(unit) := true))
 SYN_PARAMS_mimo := echo FILT_PAIR 0 IMAG 0
@@ -69,6 +73,7 @@ syn-$(1): syn-check
 	  echo "syn-$(1): log in $(SYN_BUILD)/$(1)/synth.log"; \
 	  export SYN_ROOT=$(CURDIR) SYN_UNIT=$(1) SYN_TOP=$(SYN_TOP_$(1)) SYN_LANES=$(SYN_LANES); \
 	  export SYN_PARAMS="$$$$params" SYN_KEEP="$(SYN_KEEP_$(1))" TMPDIR=/tmp; \
+	  export SYN_ROM_BITS=$(or $(SYN_ROM_BITS_$(1)),4096); \
 	  export SYN_FILES="$$$$(sed -e '/^\s*$$$$/d' -e 's|^|$(CURDIR)/|' $(SYN_LIST_$(1)) | tr '\n' ' ') \
 	    $(addprefix $(CURDIR)/,$(SYN_SRC_$(1)))"; \
 	  start=$$$$(date +%s); \

@@ -20,6 +20,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Refuse any memory over the limit, which is raised only for a unit whose
+# large memory is a constant table
+export SYNTH_MEMORY_MAX_BITS = $(SYN_ROM_BITS)
+
 # Map adders through ABC, not the platform full-adder cells
 export ADDER_MAP_FILE =
 
