@@ -33,15 +33,32 @@ Target              Action
 =================== =========================================================
 
 ``<unit>`` is one of ``csr``, ``fe``, ``tr``, ``win``, ``mimo``, ``err``,
-``upd``, ``foe``, ``cpr`` and ``dmap``. Five further targets,
+``upd``, ``foe``, ``cpr``, ``dmap`` and ``mon``. Five further targets,
 ``sta-mimo-lane``, ``sta-upd-slice``, ``sta-cpr-metric``, ``sta-cpr-search``
 and ``sta-cpr-unwrap``, take the other tiles described below. ``SYN_LANES`` sets the lane count and ``SYN_TIMEOUT`` the limit on one
 synthesis in seconds (3600 by default).
+
+The synthesis runs under ``syn/watch.py``. It samples the memory of the whole
+run (Yosys and ABC) every 10 s and stops the run when it goes past
+``SYN_MEMORY`` (8192 MB by default) or ``SYN_TIMEOUT``. A stopped run fails
+its target. The samples, with the pass that was running, are written to
+``memory.txt`` in the unit folder, so you can see where a long run spends
+its time.
 
 Synthesis runs in one thread, and ABC takes most of the time. A unit of
 50,000 cells takes about 7 minutes and one of 220,000 cells about
 28 minutes. You can run two units at once with ``make -j2 syn-all``. More
 than two will slow other builds on the machine.
+
+By default a unit is flattened before ABC maps it. ``SYN_KEEP_<unit>`` lists
+module names whose instances keep their own hierarchy, so that ABC maps each
+of them alone and OpenSTA times the hierarchical netlist, paths across the
+module boundaries included. Slang elaborates every instance as a module of
+its own, so ``syn/dedupe.py`` first maps the instances of a listed module onto
+one module when their elaborated logic is identical apart from the instance
+path. It writes one line per instance into the canonicalization log, and an
+instance that differs stays a module of its own. Only ``cpr`` uses this (see
+zr_cpr below).
 
 ``sta-<unit>`` fails when synthesis or timing fails or times out, when a
 report is missing, or when the worst setup slack is negative. ``syn-all``
@@ -55,6 +72,7 @@ File                                            Contents
 ``synth.log``                                   Output of the synthesis run
 ``reports/asap7/<unit>/base/synth_stat.txt``    Cell count and area
 ``results/asap7/<unit>/base/1_2_yosys.v``       Mapped netlist
+``memory.txt``                                  Memory samples of the synthesis run
 ``sta.rpt``                                     Five worst setup paths, TNS and WNS
 ``violators.rpt``                               Every endpoint with negative slack
 ``timing.txt``                                  Worst slack, start and end points
@@ -89,25 +107,30 @@ unit.
 Results
 -------
 
-Every figure below was produced at 4 lanes by the ``sta-<unit>`` target
-named in its table. After the compressor tree of zr_mimo was built, only
-``sta-mimo`` was run again. The other figures come from the earlier run of
-their targets on RTL that has not changed since.
+Every figure below was produced at 4 lanes by the target named in its
+table. Unless a section says otherwise, the RTL that was timed is that of
+commit c26c8e5.
 
 zr_csr
 ~~~~~~
 
-============================== ======================
+============================== =============================================
 Configuration                  zr_csr, 4 lanes
 Target                         ``sta-csr``
-Cells                          4,806
-Area                           702.7 um2
-Worst setup slack              932.1 ps (met)
+Cells                          8,994
+Area                           1300.6 um2
+Flip-flops                     1,565
+Worst setup slack              667.5 ps (met)
 Failing endpoints              0
-Start point                    ``tr_sat``
-End point                      ``tr_sat_count_q[30]``
-Worst slack between registers  976.4 ps
-============================== ======================
+Start point                    ``mon_los``
+End point                      ``u_mon.g_count[1].u_count.high_q[31]``
+Worst slack between registers  920.4 ps
+============================== =============================================
+
+The monitor registers and their 64-bit counters almost doubled the unit. The
+worst path is the carry into the high word of a 64-bit event counter, which
+starts at the event input. Between registers the worst path is the carry of
+the 64-bit input symbol index (``u_seq.u_in_idx``).
 
 zr_fe
 ~~~~~
@@ -153,6 +176,7 @@ Configuration                  zr_win, 4 lanes
 Target                         ``sta-win``
 Cells                          2,557
 Area                           696.2 um2
+Flip-flops                     1,668
 Worst setup slack              1116.3 ps (met)
 Failing endpoints              0
 Start point                    ``tr_sb[0]``
@@ -218,18 +242,28 @@ zr_err
 ============================== ==============================
 Configuration                  zr_err, 4 lanes
 Target                         ``sta-err``
-Cells                          67,773
-Area                           8449.4 um2
-Worst setup slack              36.5 ps (met)
+Cells                          68,423
+Area                           8502.7 um2
+Flip-flops                     2,959
+Worst setup slack              22.9 ps (met)
 Failing endpoints              0
 Start point                    ``csr_fmt``
-End point                      ``g_slot[2].s3_xdist[23]``
-Worst slack between registers  297.4 ps
+End point                      ``g_slot[1].s3_ydist[23]``
+Worst slack between registers  307.0 ps
 ============================== ==============================
 
 The amplitude offset is a third operand of the radius subtraction in stage
 3, which brought the worst slack down from 278.6 ps before the amplitude
-loop. The loop's own registers are not on the worst path.
+loop. The worst path runs from the format setting through the selection of
+the slot's settings on the commit beat, the choice between the QPSK and the
+CMA radius, and the three-operand subtraction into ``s3_ydist``. It has 33
+cells and leaves 1.1 % of the period, which placement will not keep. The
+settings cannot change while a commit is in flight, so the selection can
+move one stage earlier and be registered per slot, with the active copy
+forwarded from a commit that is in stage 2. That takes the settings off this
+path without changing a result.
+The Y reinit restart of the CMA count, added since the last run, is not on
+the worst path.
 
 zr_upd
 ~~~~~~
@@ -289,6 +323,9 @@ End point                      ``q_rr[30]``
 Worst slack between registers  422.6 ps
 ============================== ==================================
 
+The run on commit c26c8e5 gave exactly these figures again. It took
+10 minutes with a peak of 514 MB.
+
 zr_foe
 ~~~~~~
 
@@ -310,10 +347,72 @@ derotator products of ``g_pol[0].g_lane[3].u_derot``.
 zr_cpr
 ~~~~~~
 
-zr_cpr is timed as three tiles, which together cover one symbol of the
-metric, the window and the selection, and the unwrap with the slip
-reference. The whole unit at 4 lanes is run as well (``sta-cpr``), see
-below.
+The whole unit is synthesized at 4 lanes with its metric and search kept as
+modules of their own (``SYN_KEEP_cpr``). The two polarizations elaborate to
+identical metric and search modules, so ``syn/dedupe.py`` maps each pair onto
+one module and ABC maps three modules: the top with the unwrap, the
+derotation and the data delay, one metric and one search. OpenSTA then times
+the whole hierarchical netlist.
+
+============================== =====================================
+Configuration                  zr_cpr, 4 lanes
+Target                         ``sta-cpr``
+Cells                          281,826
+Area                           36668.5 um2
+Flip-flops                     22,943
+Worst setup slack              213.0 ps (met)
+Failing endpoints              0
+Start point                    ``sb_q[72]``
+End point                      ``base_q[63]``
+Worst slack between registers  213.0 ps
+============================== =====================================
+
+The worst path is the carry of the 64-bit symbol index that dates the slips,
+which ABC maps as a chain of OR gates 30 cells deep, like the one in
+zr_dmap. The worst paths that end in each part of the unit are listed below.
+
+================================ ========================== ===========
+Part                             Start point                Worst slack
+================================ ========================== ===========
+Metric (``g_pol[*].u_metric``)   ``foe_xq``, ``foe_yq``     420.1 ps
+Search (``g_pol[*].u_search``)   ``line_vld_q[15]``         297.9 ps
+Derotation (``g_rot_pol``)       ``en_q[1]``                437.4 ps
+Unwrap, 1 group                  ``u_unwrap.ref_round_q``   829.2 ps
+Symbol index ``base_q``          ``sb_q[72]``               213.0 ps
+================================ ========================== ===========
+
+The cells divide as follows. A scored symbol of the metric takes 24,902
+cells, and the metric grows with the lane count: 2 scored symbols per
+polarization at 4 lanes, 26 in the 52-lane product, which is about
+1.3 million cells for the metric of both polarizations.
+
+================================ ========== ================
+Module                           Instances  Cells, each
+================================ ========== ================
+zr_cpr top level                 1          58,226
+zr_cpr_metric, ``MSYMS`` 2       2          49,803
+zr_cpr_search, ``GROUPS`` 1      2          61,997
+================================ ========== ================
+
+The run took 25 minutes with a peak of 1.35 GB: about 6 minutes in Yosys
+before ABC and 18 minutes in ABC (``memory.txt`` in the unit folder). The
+flat runs before did not finish for two reasons. Flattening puts the whole
+unit into one module, and the Yosys passes before ABC took 23 minutes on it
+against 6 here. ABC then had to map the whole unit, about four times the
+largest module here, in one call with its speed script, whose time grows
+faster than the size. With the hierarchy kept but without the
+deduplication, the run reached ABC after 7.5 minutes at 2.1 GB. It took
+4 minutes to map the top level (59,127 generic gates) and was still in the
+first of the four metric and search modules (99,712 generic gates) when it
+was stopped to restart with the deduplication. Memory was never the limit.
+The 66 constant sine and cosine tables of a metric module add no cells,
+because their phase is a constant once the hierarchy below the metric is
+flattened.
+
+The tiles below were timed before on the same RTL and were not run again.
+They cover one symbol of the metric, the window and the selection of one
+polarization, and the unwrap of the 52-lane product, whose serial part grows
+with the lane count.
 
 The metric tile is zr_cpr_metric with ``MSYMS`` 1, that is one scored symbol
 against the 32 test phases (``sta-cpr-metric``). Rounding the symbol to
@@ -383,16 +482,6 @@ the comparison with the reference, the four prefix levels and the count of
 26 slip flags. Counting the slips in the next cycle would take the count off
 that path without changing the arithmetic.
 
-The whole unit at 4 lanes (``sta-cpr``) now reaches ABC. The old unit
-reached it as about 853,000 generic gates after 17 minutes of synthesis. The
-run of this release was started before the window sum was split and the slip
-stage was registered, entered ABC after about 23 minutes, and had not left
-it 25 minutes later, when it was stopped to keep within the time available.
-It gave neither a cell count nor a slack. The three tiles above add up to
-about 4 x 25,079 + 2 x 63,521 cells for the metric and the window of a
-4-lane build, plus the small unwrap, the derotation and the delay of the
-data.
-
 zr_cpr uses zr_sincos and zr_derot from ``rtl/foe``, and ``zr_cpr.f`` does
 not list them, so the runs read ``zr_foe.f`` as well.
 
@@ -402,17 +491,47 @@ zr_dmap
 ============================== ======================
 Configuration                  zr_dmap, 4 lanes
 Target                         ``sta-dmap``
-Cells                          29,095
-Area                           3530.7 um2
-Worst setup slack              305.3 ps (met)
+Cells                          29,605
+Area                           3575.7 um2
+Flip-flops                     1,437
+Worst setup slack              287.0 ps (met)
 Failing endpoints              0
 Start point                    ``sb_q[18]``
 End point                      ``count_q[63]``
-Worst slack between registers  305.3 ps
+Worst slack between registers  287.0 ps
 ============================== ======================
 
-The worst path is the carry of the 64-bit symbol index, which ABC maps as a
-chain of OR gates.
+The worst path is the carry of the 64-bit symbol index, which starts at the
+valid bit of the sideband. ABC maps the carry as a chain of 24 OR gates,
+because nothing asks it for a shorter one while the path meets timing. The
+selection of the LLR scale from zr_mon added 510 cells. It is not on the
+count path, whose slack moved by 18 ps with the new mapping.
+
+zr_mon
+~~~~~~
+
+zr_mon was synthesized whole, with ``zr_recip`` from ``rtl/common``, which its
+file list does not contain.
+
+============================== =================================================
+Configuration                  zr_mon, 4 lanes
+Target                         ``sta-mon``
+Cells                          85,168
+Area                           10818.8 um2
+Flip-flops                     5,259
+Worst setup slack              240.7 ps (met)
+Failing endpoints              0
+Start point                    ``mimo_yq[29]``
+End point                      ``u_sing.g_lane[2].xq_yq_q[23]``
+Worst slack between registers  412.0 ps
+============================== =================================================
+
+The worst path is the product of two output components in the singularity
+correlation, which takes its operands straight from the ports. It arrives
+1,404 ps after the input budget. Between registers the worst path is the
+last adder of the error power tree into ``u_snr.dec_total_q``. Synthesis took
+20 minutes, of which Yosys spent about 6 minutes in its ``check`` passes
+before ABC, with at most 712 MB.
 
 Limits
 ------
@@ -421,5 +540,5 @@ The figures come before placement, with ideal wires and an ideal clock, so
 they are optimistic. Routing and clock skew will take a share of every
 slack above. A tile contains none of the logic its parent shares between
 tiles, and its inputs are driven by a single buffer, where in the parent a
-bus can fan out to every tile. zr_mon has no RTL in the repository, so it is
-not in the results.
+bus can fan out to every tile. In the zr_cpr run the metric and the search
+keep their own hierarchy, so no logic is restructured across their ports.
