@@ -75,7 +75,9 @@ File                                            Contents
 ``memory.txt``                                  Memory samples of the synthesis run
 ``sta.rpt``                                     Five worst setup paths, TNS and WNS
 ``violators.rpt``                               Every endpoint with negative slack
-``timing.txt``                                  Worst slack, start and end points
+``timing.txt``                                  Worst slack, start and end points,
+                                                and the worst slack into each kept
+                                                module
 =============================================== ==================================
 
 Constraints

@@ -71,6 +71,28 @@ puts $summary "end $end"
 puts $summary "inner_slack_ps $inner_slack"
 puts $summary "inner_start $inner_start"
 puts $summary "inner_end $inner_end"
+
+# Summarize the worst path into each module that kept its hierarchy
+set data_pins [all_registers -data_pins]
+foreach cell [get_cells *] {
+  if {![get_property $cell is_hierarchical]} {
+    continue
+  }
+  set name [get_full_name $cell]
+  set ends {}
+  foreach pin $data_pins {
+    if {[string first "$name/" [get_full_name $pin]] == 0} {
+      lappend ends $pin
+    }
+  }
+  if {[llength $ends] > 0} {
+    set path [lindex [find_timing_paths -path_delay max -to $ends -group_path_count 1] 0]
+    set module_slack [format %.1f [get_property $path slack]]
+    set module_start [get_full_name [get_property $path startpoint]]
+    puts $summary "module $name $module_slack $module_start"
+    puts "sta: $top: worst slack into $name $module_slack ps from $module_start"
+  }
+}
 close $summary
 
 puts "sta: $top: worst slack [format %.1f $slack] ps, $failing failing endpoints"
