@@ -325,13 +325,17 @@ Timing not closed                           At 4 lanes before placement the zr_u
                                             after its pairs and smoothing changed, and ``make
                                             syn-all`` was not run again as a whole. No layout
                                             was run. See doc/timing.rst.
-zr_mon outside the synthesis list           ``mon`` is not in the unit list of ``make
-                                            syn-all``. Run by hand as ``make sta-mon
-                                            SYN_UNITS=mon`` at 4 lanes, zr_mon synthesized to
-                                            about 85,000 cells and met 2,080 ps at the slow
-                                            corner before placement, with a worst slack of
-                                            240.7 ps from ``mimo_yq`` into the singularity
-                                            products and 412.0 ps between registers.
+Small margin in zr_err                      At 4 lanes before placement zr_err meets 2,080 ps
+                                            by only 22.9 ps (``make sta-err``). The path runs
+                                            from ``csr_fmt`` through the selection of the
+                                            slot's settings on the commit beat and the
+                                            three-operand radius subtraction into
+                                            ``s3_ydist``, and placement will not keep it.
+Symbol index carries                        The 64-bit symbol indexes of zr_cpr (``base_q``)
+                                            and zr_dmap (``count_q``) are the worst paths of
+                                            both units, with 213.0 and 287.0 ps (``make
+                                            sta-cpr``, ``make sta-dmap``). ABC maps their
+                                            carries as chains of 24 to 30 OR gates.
 Size of zr_csr.v                            zr_csr.v passes 600 lines with the monitor ports,
                                             most of them port declarations. The monitor
                                             registers themselves are in zr_csr_mon.v.

@@ -334,17 +334,23 @@ zr_foe
 ============================== ========================================================
 Configuration                  zr_foe, 4 lanes
 Target                         ``sta-foe``
-Cells                          108,736
-Area                           13640.4 um2
-Worst setup slack              345.5 ps (met)
+Cells                          167,923
+Area                           20928.7 um2
+Flip-flops                     6,733
+Worst setup slack              271.8 ps (met)
 Failing endpoints              0
-Start point                    ``mimo_yq[2]``
-End point                      ``u_est.ab_q[2][23]``
-Worst slack between registers  481.8 ps
+Start point                    ``mimo_yi[27]``
+End point                      ``u_est.ab_q[3][23]``
+Worst slack between registers  396.6 ps
 ============================== ========================================================
 
-The worst path between registers runs from ``data_q[2]`` into the
-derotator products of ``g_pol[0].g_lane[3].u_derot``.
+The estimator now takes the fourth power of every symbol and forms the
+product of every neighbouring pair, which made the unit 59,000 cells larger.
+The worst path runs from a sample input through the first squaring into
+``u_est.ab_q`` and arrives 1,373 ps after the input budget. Between registers
+the worst path is the smoothing of the frequency estimate, from and back
+into its own register (``u_est.freq_q``, named ``u_est.est_freq`` in the
+netlist). Synthesis took 24 minutes with a peak of 1.3 GB.
 
 zr_cpr
 ~~~~~~
