@@ -320,11 +320,12 @@ Timing not closed                           At 4 lanes before placement the zr_u
                                             15 % margin (``make sta-mimo``). The zr_cpr
                                             metric, window and 52-lane unwrap tiles meet
                                             timing, the unwrap tile by only 4.2 ps (``make
-                                            sta-cpr-unwrap``). The whole zr_cpr did not finish
-                                            synthesis at 4 lanes. zr_foe was not timed again
-                                            after its pairs and smoothing changed, and ``make
-                                            syn-all`` was not run again as a whole. No layout
-                                            was run. See doc/timing.rst.
+                                            sta-cpr-unwrap``). The whole zr_cpr meets timing
+                                            at 4 lanes by 213.0 ps (``make sta-cpr``). ``make
+                                            syn-all`` was not run as a whole. Its units but
+                                            the zr_mimo and zr_upd tiles were run one by one
+                                            on the same commit. No layout was run. See
+                                            doc/timing.rst.
 Small margin in zr_err                      At 4 lanes before placement zr_err meets 2,080 ps
                                             by only 22.9 ps (``make sta-err``). The path runs
                                             from ``csr_fmt`` through the selection of the

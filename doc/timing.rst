@@ -404,23 +404,24 @@ zr_cpr_search, ``GROUPS`` 1      2          61,997
 
 The run took 25 minutes with a peak of 1.35 GB: about 6 minutes in Yosys
 before ABC and 18 minutes in ABC (``memory.txt`` in the unit folder). The
-flat runs before did not finish for two reasons. Flattening puts the whole
-unit into one module, and the Yosys passes before ABC took 23 minutes on it
-against 6 here. ABC then had to map the whole unit, about four times the
-largest module here, in one call with its speed script, whose time grows
-faster than the size. With the hierarchy kept but without the
-deduplication, the run reached ABC after 7.5 minutes at 2.1 GB. It took
-4 minutes to map the top level (59,127 generic gates) and was still in the
-first of the four metric and search modules (99,712 generic gates) when it
-was stopped to restart with the deduplication. Memory was never the limit.
-The 66 constant sine and cosine tables of a metric module add no cells,
-because their phase is a constant once the hierarchy below the metric is
-flattened.
+earlier flat runs were stopped for time, for two reasons. Flattening puts the
+whole unit into one module, and the Yosys passes before ABC took 17 to
+23 minutes on it. ABC then has to map the whole unit in one call with its
+speed script: the top level (59,127 generic gates), two metric modules
+(99,712 generic gates each) and two search modules. The run of the release
+before had not left ABC after 25 minutes. With the hierarchy kept but
+without the deduplication, a run of this commit reached ABC after
+7.5 minutes at 2.1 GB, mapped the top level in 4 minutes and was still in
+the first of the four metric and search modules when it was stopped to
+restart with the deduplication. Memory stayed far below the 8 GB limit in
+both runs of this commit. The flat flow was not run again on it. The 66 sine and
+cosine tables of a metric module fold to constants, because their phases
+are constants once the hierarchy below the metric is flattened.
 
-The tiles below were timed before on the same RTL and were not run again.
-They cover one symbol of the metric, the window and the selection of one
-polarization, and the unwrap of the 52-lane product, whose serial part grows
-with the lane count.
+The tiles below were timed before, on RTL of these modules that has not
+changed since, and were not run again. They cover one symbol of the metric,
+the window and the selection of one polarization, and the unwrap of the
+52-lane product, whose serial part grows with the lane count.
 
 The metric tile is zr_cpr_metric with ``MSYMS`` 1, that is one scored symbol
 against the 32 test phases (``sta-cpr-metric``). Rounding the symbol to
