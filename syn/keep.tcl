@@ -10,7 +10,7 @@ design -reset
 read_rtlil $checkpoint
 hierarchy -check -top $::env(DESIGN_NAME)
 
-# Mark every module whose name starts with a listed name
+# Mark every instance of a listed module
 foreach name $::env(SYN_KEEP) {
-  setattr -mod -set keep_hierarchy 1 "${name}*"
+  setattr -mod -set keep_hierarchy 1 "${name}\$*"
 }
