@@ -414,8 +414,8 @@ without the deduplication, a run of this commit reached ABC after
 7.5 minutes at 2.1 GB, mapped the top level in 4 minutes and was still in
 the first of the four metric and search modules when it was stopped to
 restart with the deduplication. Memory stayed far below the 8 GB limit in
-both runs of this commit. The flat flow was not run again on it. The 66 sine and
-cosine tables of a metric module fold to constants, because their phases
+both runs of this commit. The flat flow was not run again on it. The 66 sine
+and cosine tables of a metric module fold to constants, because their phases
 are constants once the hierarchy below the metric is flattened.
 
 The tiles below were timed before, on RTL of these modules that has not
