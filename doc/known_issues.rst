@@ -306,11 +306,17 @@ Combinational path in zr_win at 4 lanes     One window element passes from ``tr_
 Window delay in zr_upd                      The 8-cycle delay of the update-lane windows is
                                             about 47,000 flops at 52 lanes. A RAM macro behind
                                             a wrapper would be smaller.
-Front-end timing not rerun                  The lane gain, skew and Gram-Schmidt stages of
-                                            zr_fe were not synthesized. The doc/timing.rst
-                                            figure of zr_fe is from the release before them.
-                                            The Gram-Schmidt cross term forms a 17 by 16
-                                            product, rounds and saturates in one cycle.
+Front-end timing missed                     At 4 lanes before placement zr_fe misses 2,080 ps
+                                            by 52.2 ps on 104 endpoints (``make sta-fe``),
+                                            every one a product register of the skew filter.
+                                            The path runs from ``csr_skew_x`` or
+                                            ``csr_skew_y`` through the coefficient table and
+                                            the old or new selection into the 16-bit
+                                            multiply. Its eight skew tables are ROMs of
+                                            7,936 bits, over the 4,096-bit memory limit of
+                                            the flow, which ``sta-fe`` raises for this unit.
+                                            The run takes 52 minutes, close to the 60-minute
+                                            limit.
 Timing not closed                           At 4 lanes before placement the zr_upd tile misses
                                             2,080 ps by 235.3 ps on paths from its ports
                                             (``make sta-upd``). Registering and replicating

@@ -137,17 +137,39 @@ the 64-bit input symbol index (``u_seq.u_in_idx``).
 zr_fe
 ~~~~~
 
-============================== =========================
+zr_fe now contains the lane gain, the fractional skew and the Gram-Schmidt
+correction. It was synthesized whole and flat.
+
+============================== ===========================================
 Configuration                  zr_fe, 4 lanes
 Target                         ``sta-fe``
-Cells                          41,042
-Area                           5518.7 um2
-Worst setup slack              700.2 ps (met)
-Failing endpoints              0
-Start point                    ``u_pow.sq_s3[0][27]``
-End point                      ``u_pow.group_s4[0][23]``
-Worst slack between registers  700.2 ps
-============================== =========================
+Cells                          339,180
+Area                           42009.9 um2
+Flip-flops                     13,047
+Worst setup slack              -52.2 ps (missed)
+Failing endpoints              104
+Start point                    ``csr_skew_y[3]``
+End point                      ``g_lane[3].u_skew.prod_s6[1][416]``
+Worst slack between registers  261.7 ps
+============================== ===========================================
+
+Every failing endpoint is a product register ``prod_s6`` of the skew filter,
+with a TNS of -2,309.4 ps. The path starts at the skew setting and runs,
+38 cells deep, through the buffers that spread the setting, the split of the
+skew into the delays of I and Q, the coefficient table, the selection between
+the old and the new coefficients and the 16-bit multiply. The skew settings
+cannot change while a commit is in flight, so the coefficients read from the
+table for the new setting can be registered a cycle ahead of the selection.
+That takes the table off the multiply path without changing a result.
+Between registers the worst path is the sum of squares of the Gram-Schmidt
+loop, from ``u_gs_x.sq_iq_s10`` into ``u_gs_x.grp_iq_s11``.
+
+The eight skew tables (an old and a new one per lane) are constant tables of
+128 x 62 bits, which Yosys infers as ROMs. The flow refuses any memory over
+4,096 bits, so ``sta-fe`` raises that limit to 8,192 bits for zr_fe alone
+(``SYN_ROM_BITS_fe``). The tables are mapped to logic. Synthesis took
+52 minutes with a peak of 2.4 GB, about 44 of them in one ABC call on 447,694
+generic gates, close to the 60-minute limit.
 
 zr_tr
 ~~~~~
@@ -158,17 +180,20 @@ zr_tr was synthesized whole. It is far above the layout limit of about
 ============================== =================================
 Configuration                  zr_tr, 4 lanes
 Target                         ``sta-tr``
-Cells                          223,664
-Area                           28549.7 um2
-Worst setup slack              191.2 ps (met)
+Cells                          224,836
+Area                           28679.3 um2
+Flip-flops                     11,434
+Worst setup slack              175.4 ps (met)
 Failing endpoints              0
 Start point                    ``csr_tr_ki[0]``
-End point                      ``u_loop.tr_int_step_s9[15]``
-Worst slack between registers  291.1 ps
+End point                      ``u_loop.tr_int_step_s9[24]``
+Worst slack between registers  299.0 ps
 ============================== =================================
 
-The worst path between registers is the loop update from ``u_loop.tr_int``
-to ``u_loop.tr_tau``.
+The source of zr_tr has not changed since the last run, and the figures moved
+only with the new mapping. The worst path between registers now runs from
+a Farrow coefficient (``u_coef.coef_c6``) into the products of
+``u_farrow_xi``. Synthesis took 27 minutes with a peak of 1.3 GB.
 
 zr_win
 ~~~~~~

@@ -93,7 +93,7 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Polarization singularity from the centre-spike start, Y reinit, 8 lanes | detected, both outputs on distinct polarizations above 14 dB | `make test-top-lock-sing` |
 | Mutants of the unit RTL caught by the unit tests, at the draw | 28 of 30 killed, one equivalent, one waived, 22 rows still apply and run in `make test` (doc/mutants.rst) | `make mutants-all` |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
-| Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_fe (before its corrections), zr_tr, zr_win, zr_err, zr_mon, the zr_mimo tile (306.9 ps), the Y reinit engine and the zr_cpr tiles; missed by the zr_upd tile (-235.3 ps) | `make sta-<unit>` (doc/timing.rst) |
+| Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_tr, zr_win, zr_err (22.9 ps), zr_foe, the whole zr_cpr (213.0 ps), zr_dmap, zr_mon, the zr_mimo tile (306.9 ps) and the Y reinit engine; missed by zr_fe (-52.2 ps) and the zr_upd tile (-235.3 ps) | `make sta-<unit>` (doc/timing.rst) |
 
 The accuracy targets are measured on the C model and beside it on the
 double-precision model (doc/results.rst). In this release the convergence
