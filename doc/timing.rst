@@ -46,8 +46,8 @@ its target. The samples, with the pass that was running, are written to
 its time.
 
 Synthesis runs in one thread, and ABC takes most of the time. A unit of
-50,000 cells takes about 7 minutes and one of 220,000 cells about
-28 minutes. You can run two units at once with ``make -j2 syn-all``. More
+70,000 cells takes about 10 minutes, one of 220,000 cells about 27 minutes,
+and zr_fe with 340,000 cells 52 minutes. You can run two units at once with ``make -j2 syn-all``. More
 than two will slow other builds on the machine.
 
 By default a unit is flattened before ABC maps it. ``SYN_KEEP_<unit>`` lists
