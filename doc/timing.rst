@@ -429,19 +429,22 @@ zr_cpr_search, ``GROUPS`` 1      2          61,997
 
 The run took 25 minutes with a peak of 1.35 GB: about 6 minutes in Yosys
 before ABC and 18 minutes in ABC (``memory.txt`` in the unit folder). The
-earlier flat runs were stopped for time, for two reasons. Flattening puts the
-whole unit into one module, and the Yosys passes before ABC took 17 to
-23 minutes on it. ABC then has to map the whole unit in one call with its
-speed script: the top level (59,127 generic gates), two metric modules
-(99,712 generic gates each) and two search modules. The run of the release
-before had not left ABC after 25 minutes. With the hierarchy kept but
-without the deduplication, a run of this commit reached ABC after
-7.5 minutes at 2.1 GB, mapped the top level in 4 minutes and was still in
-the first of the four metric and search modules when it was stopped to
-restart with the deduplication. Memory stayed far below the 8 GB limit in
-both runs of this commit. The flat flow was not run again on it. The 66 sine
-and cosine tables of a metric module fold to constants, because their phases
-are constants once the hierarchy below the metric is flattened.
+earlier flat runs were stopped for time. Flattening puts the whole unit into
+one module, which ABC then has to map in one call with its speed script. A
+flat run of this commit (``make sta-cpr SYN_KEEP_cpr= SYN_TIMEOUT=1500``)
+reached ABC after 8 minutes at 2.5 GB with one module of 409,651 generic
+gates, and was still in ABC when its 25-minute limit stopped it. ABC took
+about 44 minutes for the 447,694 generic gates of zr_fe, so the flat unit
+would need close to the 60-minute limit. With the hierarchy kept, ABC maps
+the top level (59,127 generic gates), one metric and one search module in
+18 minutes. A run that kept the hierarchy but did not deduplicate reached
+ABC after 7.5 minutes at 2.1 GB and mapped the top level in 4 minutes. It was
+stopped in the first of its four metric and search modules to restart with
+the deduplication. The metric is a structure replicated per scored symbol,
+32 test phases each, and no single mux or table explodes. Memory stayed far
+below the 8 GB limit in every run of this commit. The 66 sine and cosine
+tables of a metric module fold to constants, because their phases are
+constants once the hierarchy below the metric is flattened.
 
 The tiles below were timed before, on RTL of these modules that has not
 changed since, and were not run again. They cover one symbol of the metric,
