@@ -171,6 +171,16 @@ The eight skew tables (an old and a new one per lane) are constant tables of
 52 minutes with a peak of 2.4 GB, about 44 of them in one ABC call on 447,694
 generic gates, close to the 60-minute limit.
 
+If the unit grows past that limit, you can keep its lane and Gram-Schmidt
+modules as their own hierarchy, as zr_cpr does, with ``make sta-fe
+SYN_KEEP_fe="zr_fe_dc zr_fe_gain zr_fe_skew zr_fe_gs"``. The four lanes and
+the two polarizations then map onto one module each. That run took
+19 minutes with a peak of 992 MB and gave 361,806 cells and a worst slack of
+-58.7 ps on 162 endpoints, again only in the skew products. It is less
+optimistic than the flat run because no logic is restructured across the
+module ports, and its worst slack between registers is 177.4 ps, from the
+sideband into ``u_gs_x``.
+
 zr_tr
 ~~~~~
 
