@@ -442,8 +442,9 @@ before ABC and 18 minutes in ABC (``memory.txt`` in the unit folder). The
 earlier flat runs were stopped for time. Flattening puts the whole unit into
 one module, which ABC then has to map in one call with its speed script. A
 flat run of this commit (``make sta-cpr SYN_KEEP_cpr= SYN_TIMEOUT=1500``)
-reached ABC after 8 minutes at 2.5 GB with one module of 409,651 generic
-gates, and was still in ABC when its 25-minute limit stopped it. ABC took
+reached ABC after 8 minutes with one module of 409,651 generic gates, and
+was still in ABC when its 25-minute limit stopped it, with a peak of
+2.7 GB. ABC took
 about 44 minutes for the 447,694 generic gates of zr_fe, so the flat unit
 would need close to the 60-minute limit. With the hierarchy kept, ABC maps
 the top level (59,127 generic gates), one metric and one search module in
