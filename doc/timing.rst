@@ -413,6 +413,8 @@ Worst slack between registers  213.0 ps
 The worst path is the carry of the 64-bit symbol index that dates the slips,
 which ABC maps as a chain of OR gates 30 cells deep, like the one in
 zr_dmap. The worst paths that end in each part of the unit are listed below.
+``sta-cpr`` prints the rows of the metric and the search. The other rows were
+read from the same netlist with OpenSTA by hand.
 
 ================================ ========================== ===========
 Part                             Start point                Worst slack
@@ -444,9 +446,8 @@ one module, which ABC then has to map in one call with its speed script. A
 flat run of this commit (``make sta-cpr SYN_KEEP_cpr= SYN_TIMEOUT=1500``)
 reached ABC after 8 minutes with one module of 409,651 generic gates, and
 was still in ABC when its 25-minute limit stopped it, with a peak of
-2.7 GB. ABC took
-about 44 minutes for the 447,694 generic gates of zr_fe, so the flat unit
-would need close to the 60-minute limit. With the hierarchy kept, ABC maps
+2.7 GB. ABC took about 44 minutes for the 447,694 generic gates of zr_fe,
+so the flat unit would need close to the 60-minute limit. With the hierarchy kept, ABC maps
 the top level (59,127 generic gates), one metric and one search module in
 18 minutes. A run that kept the hierarchy but did not deduplicate reached
 ABC after 7.5 minutes at 2.1 GB and mapped the top level in 4 minutes. It was
