@@ -383,38 +383,45 @@ Combinational path in zr_win at 4 lanes     One window element passes from ``tr_
 Window delay in zr_upd                      The 8-cycle delay of the update-lane windows is
                                             about 47,000 flops at 52 lanes. A RAM macro behind
                                             a wrapper would be smaller.
-Front-end timing not rerun                  The lane gain, skew and Gram-Schmidt stages of
-                                            zr_fe were not synthesized. The doc/timing.rst
-                                            figure of zr_fe is from the release before them.
-                                            The Gram-Schmidt cross term forms a 17 by 16
-                                            product, rounds and saturates in one cycle.
+Front-end timing missed                     At 4 lanes before placement zr_fe, before the dual
+                                            path of this release, misses 2,080 ps by 52.2 ps
+                                            on 104 endpoints (``make sta-fe``), every one a
+                                            product register of the skew filter. The path runs
+                                            from ``csr_skew_x`` or ``csr_skew_y`` through the
+                                            coefficient table and the old or new selection
+                                            into the 16-bit multiply. The flat run takes 52
+                                            minutes, close to the 60-minute limit. With the
+                                            dual path, ``sta-fe`` was stopped after 40 minutes
+                                            and gives no figure, and zr_tr was not synthesized
+                                            again.
 Timing not closed                           The zr_upd tile meets 2,080 ps before placement at
                                             4 and 8 lanes with more than 15 % of the period in
                                             every stage (``make sta-upd``). The zr_mimo tile
-                                            meets 2,080 ps, but its first stage leaves
-                                            306.9 ps, 5.1 ps short of a 15 % margin (``make
-                                            sta-mimo``). A tree fed with partial products met
-                                            the margin, but its Verilator model was too large
-                                            for ``make lint`` at 52 lanes and it was not kept
-                                            (doc/timing.rst). The zr_cpr metric tile meets 2,080 ps with the wider metric (``make
-                                            sta-cpr-metric``). The window and 52-lane unwrap
-                                            tiles met timing before the window of 25 groups,
-                                            the unwrap tile by only 4.2 ps (``make sta-cpr-
-                                            unwrap``), and they were not timed again. Each
-                                            half of a window sum now adds 13 terms of 13 bits
-                                            instead of 9 terms of 11 bits in one cycle. The
-                                            whole zr_cpr did not finish synthesis at 4 lanes.
-                                            zr_foe was not timed again after its pairs,
-                                            smoothing and ring selection changed, and ``make
-                                            syn-all`` was not run again as a whole. No layout
-                                            was run. See doc/timing.rst.
-zr_mon outside the synthesis list           ``mon`` is not in the unit list of ``make
-                                            syn-all``. Run by hand as ``make sta-mon
-                                            SYN_UNITS=mon`` at 4 lanes, zr_mon synthesized to
-                                            about 85,000 cells and met 2,080 ps at the slow
-                                            corner before placement, with a worst slack of
-                                            240.7 ps from ``mimo_yq`` into the singularity
-                                            products and 412.0 ps between registers.
+                                            meets 2,080 ps, but its first stage leaves 306.9
+                                            ps, 5.1 ps short of a 15 % margin (``make sta-
+                                            mimo``). A tree fed with partial products met the
+                                            margin, but its Verilator model was too large for
+                                            ``make lint`` at 52 lanes and it was not kept. The
+                                            zr_cpr metric tile meets 2,080 ps with the wider
+                                            metric of this release (``make sta-cpr-metric``).
+                                            The whole zr_cpr (``make sta-cpr``, 213.0 ps),
+                                            zr_foe (``make sta-foe``) and the window and
+                                            52-lane unwrap tiles of zr_cpr (the unwrap by only
+                                            4.2 ps) were timed on the RTL before the carrier
+                                            recovery changes of this release. ``make syn-all``
+                                            was not run as a whole. No layout was run. See
+                                            doc/timing.rst.
+Small margin in zr_err                      At 4 lanes before placement zr_err meets 2,080 ps
+                                            by only 22.9 ps (``make sta-err``). The path runs
+                                            from ``csr_fmt`` through the selection of the
+                                            slot's settings on the commit beat and the
+                                            three-operand radius subtraction into
+                                            ``s3_ydist``, and placement will not keep it.
+Symbol index carries                        The 64-bit symbol indexes of zr_cpr (``base_q``)
+                                            and zr_dmap (``count_q``) are the worst paths of
+                                            both units, with 213.0 and 287.0 ps (``make
+                                            sta-cpr``, ``make sta-dmap``). ABC maps their
+                                            carries as chains of 24 to 30 OR gates.
 Size of zr_csr.v                            zr_csr.v passes 600 lines with the monitor ports,
                                             most of them port declarations. The monitor
                                             registers themselves are in zr_csr_mon.v.

@@ -16,7 +16,7 @@ define GA_TABLE
 	@mkdir -p $(1)/include
 	@cp rtl/include/zr_taps.vh $(1)/include/
 	@python3 rtl/include/gen_tap_tables.py $(1)/include --product $(1)/ga_best.json
-	@slang -q -DZR_CFG_LANES=52 -I $(1)/include -f rtl/zr_top.f --top zr_top \
+	@slang -q -DZR_CFG_LANES=52 -DZR_CFG_TAPS_PROD -I $(1)/include -f rtl/zr_top.f --top zr_top \
 	  && echo "ga: the product table elaborates at 52 lanes"
 endef
 
