@@ -159,19 +159,24 @@ correction                                  constant quadrant changes, and a ske
                                             cycles (it stayed near 2 dB) without a
                                             reacquisition. The tests therefore start each case
                                             from reset.
-Target 1 missed by the product table        ``make measure-target1`` at 52 lanes gives the
-                                            product table (``zr_taps_prod.vh``) an average
-                                            output SNR loss of 1.33 dB and an equalizer SNR
-                                            loss of 0.81 dB against the reference formats,
-                                            against the target of 0.4 dB. The loss grows with
-                                            the run length (doc/units/tap_search.rst, Target 1
-                                            measurement). The 8-lane outcome floors of
-                                            ``top-lock-cold``, ``top-lock-format`` and
-                                            ``top-lock-snap`` fail with it, and are listed in
-                                            ``dv/known_issues.txt``. ``lockstep-52`` stays
-                                            bit-exact for 4,287 cycles but ends at 16.08 /
-                                            16.31 dB at the FEC port, below its floor of
-                                            16.5 dB.
+Target 1 missed by the product table        ``make measure-target1 TARGET1_ARGS="--set
+                                            DMAP_CTRL=0x20"`` at 52 lanes gives the product
+                                            table (``zr_taps_prod.vh``) an average output SNR
+                                            loss of 0.82 dB and an equalizer SNR loss of 0.81
+                                            dB against the reference formats, against the
+                                            target of 0.4 dB. The loss grows with the run
+                                            length (doc/units/tap_search.rst, Target 1
+                                            measurement). The block is therefore built with
+                                            the reference table by default, and
+                                            ``ZR_CFG_TAPS_PROD`` selects the searched table.
+                                            On a branch where the searched table was the
+                                            default, the 8-lane outcome floors of ``top-lock-
+                                            cold``, ``top-lock-format`` and ``top-lock-snap``
+                                            failed with it, and ``lockstep-52`` stayed bit-
+                                            exact for 4,287 cycles but ended at 16.08 / 16.31
+                                            dB, below its floor of 16.5 dB. The 8-lane and
+                                            52-lane lockstep tests run with the reference
+                                            table.
 Tap search stopped after 36 generations     The search that gave the product table was
                                             stopped by the clock after 36 of 500 generations,
                                             with the cost still falling. At 58 s a generation
@@ -190,23 +195,21 @@ Coarse centre tap in the product table      Tap 10 of ``xx`` has one fractional 
                                             and the gain per block of the score absorb it, but
                                             the X path then depends on its neighbours for its
                                             gain.
-Feedback latency not seen with the product  ``top-latency`` fails with the product table,
-table                                       because the update of its impulse reaches no beat
-                                            that the test can see (``dv/known_issues.txt``).
-                                            It passed with the reference table.
+Feedback latency not seen with the product  ``top-latency`` failed with the product table as
+table                                       the default on the branch of the search, because
+                                            the update of its impulse reached no beat that the
+                                            test can see. It runs with the reference table.
 Product table searched on this release      The table was searched on the zr_err and zr_upd
                                             arithmetic, the ladders and the reset settings of
                                             this release. A change to them needs a new ``make
                                             ga``.
 Synthesis lane parameters from the          ``mk/syn.mk`` derives the zr_mimo lane parameters
-reference table                             from ``zr_taps_ref.vh``, while the RTL now selects
-                                            the product table by default. The tiles have not
-                                            been synthesized with the product table.
-Measurements use the reference formats      ``measure-snr``, ``measure-ber``,
-                                            ``measure-conv`` and ``measure-float`` run the
-                                            model with the reference table, not the product
-                                            table that the RTL now selects by default. Only
-                                            ``measure-target1`` measures the product table.
+reference table                             from ``zr_taps_ref.vh``. The tiles have not been
+                                            synthesized with the product table.
+Measurements use the reference formats      ``measure-snr``, ``measure-ber``, ``measure-conv``
+                                            and ``measure-float`` run the model with the
+                                            reference table, the default. Only ``measure-
+                                            target1`` measures the product table.
 Target 1 points carry no dispersion         The five AWGN points leave the edge taps near
                                             zero, so a search on them alone prunes taps that
                                             20 km of dispersion needs. The search adds

@@ -224,6 +224,11 @@ would add another 4.4 minutes of one core, so they run only in ``make
 mutants-all``. The checks that kill rows 36 and 39 are part of err-l4 and
 upd-reinit-l4-test, which ``make test`` runs in any case.
 
+Row 13 of draw 1 no longer applies since zr_upd registers a copy of its
+inputs for every coefficient, which rewrote the gradient sum of
+``zr_upd_coef.v``, and it left ``MUTANT_CI``. A new labelled draw over
+``upd`` has not been made.
+
 Rows that are not killed
 ------------------------
 

@@ -137,25 +137,28 @@ doc/units/tap_search.rst, and ``make measure-target1`` measures it at 52
 lanes against the reference table (``zr_taps_ref.vh``, bw = 15 and d = 0 on
 every tap).
 
-``make measure-target1``, 52 lanes, reset settings, 40,000 beats per point,
-second half:
+``make measure-target1 TARGET1_ARGS="--set DMAP_CTRL=0x20"``, 52 lanes,
+40,000 beats per point, second half, with the LLR scale fixed at 32 so that
+the output SNR can be rebuilt from the LLRs:
 
 ========= ========== ========== ========== ==========
 Channel   Reference  Product    Reference  Product
           output     output     equalizer  equalizer
 ========= ========== ========== ========== ==========
-awgn-10   3.53 dB    3.24 dB    9.56 dB    9.21 dB
-awgn-12   6.82 dB    5.66 dB    11.55 dB   10.85 dB
-awgn-14   9.88 dB    8.60 dB    13.61 dB   12.68 dB
-awgn-16   13.26 dB   11.54 dB   15.65 dB   14.64 dB
-awgn-18   17.75 dB   15.55 dB   17.65 dB   16.57 dB
-Average   10.25 dB   8.92 dB    13.60 dB   12.79 dB
+awgn-10   9.29 dB    8.89 dB    9.56 dB    9.20 dB
+awgn-12   11.48 dB   10.76 dB   11.55 dB   10.86 dB
+awgn-14   13.57 dB   12.61 dB   13.61 dB   12.66 dB
+awgn-16   15.60 dB   14.64 dB   15.65 dB   14.68 dB
+awgn-18   17.56 dB   16.48 dB   17.64 dB   16.54 dB
+Average   13.50 dB   12.68 dB   13.60 dB   12.79 dB
 ========= ========== ========== ========== ==========
 
-The product table loses 1.33 dB of average output SNR and 0.81 dB of average
-equalizer SNR, so target 1 is missed by 0.93 dB. The table comes from 36 of
+The product table loses 0.82 dB of average output SNR and 0.81 dB of average
+equalizer SNR, so target 1 is missed by 0.42 dB. The table comes from 36 of
 the 500 generations of the search, and its loss in the search's own score
-was 0.36 dB (doc/units/tap_search.rst, Product table).
+was 0.36 dB (doc/units/tap_search.rst, Product table). Because it misses the
+target, the block is built with the reference table by default, and
+``ZR_CFG_TAPS_PROD`` selects the searched table.
 
 The tables below compare the reference table with the non-uniform test table
 (``zr_taps_test.vh``) for information only. The test table was not chosen for

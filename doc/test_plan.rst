@@ -135,7 +135,7 @@ top-taps-sat        One-bit edge taps of the test table saturating on a
                     preload and under adaptation, never wrapping, counted
                     in ``CNT_TAP_SAT`` (own build with the test table)
 top-taps-sat-prod   The same on the one-bit edge tap of the product table
-                    (tap 20 of ``hxy``), in the default 8-lane bench
+                    (tap 20 of ``hxy``), in an 8-lane bench built with it
 ga-smoke            Tap-width search: the equalizer replay of the test table
                     equal to a whole-model run, two generations, repeatable
                     with its seed, zero loss of the reference table against

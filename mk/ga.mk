@@ -8,6 +8,7 @@ GA_ARGS ?=
 GA_SMOKE_FAST := lanes=8 awgn_beats=600 awgn_from=300 conv_beats=800 conv_from=400 \
   qpsk_warm=1000 qpsk_lead=300 qpsk_after=400
 TARGET1_TABLE ?= rtl/include/zr_taps_prod.vh
+TARGET1_ARGS ?=
 
 .PHONY: ga ga-short ga-smoke ga-install measure-target1 measure-ga-rank test-ga-smoke
 
@@ -49,7 +50,7 @@ test-ga-smoke: $(GA_LIBS)
 
 # Average output SNR of TARGET1_TABLE against the reference formats at 52 lanes
 measure-target1: $(GA_LIBS)
-	@$(GA_PY)/ga_target1.py --table $(TARGET1_TABLE) --workers $(GA_WORKERS)
+	@$(GA_PY)/ga_target1.py --table $(TARGET1_TABLE) --workers $(GA_WORKERS) $(TARGET1_ARGS)
 
 # Rank agreement of the fast score with whole-model runs, on the records of make ga
 measure-ga-rank: $(GA_LIBS)

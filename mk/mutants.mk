@@ -5,7 +5,7 @@ MUTANT_IDS := $(shell sed -n 's/^\([0-9][0-9]*\)\t.*/\1/p' $(MUTANT_TABLE))
 
 # Rows in the regression, those of units whose own tests pass and whose
 # drawn text still occurs exactly once in its file
-MUTANT_CI := 02 03 04 05 06 08 11 12 13 15 19 20 21 22 23 24 25 26 27 28 29 30
+MUTANT_CI := 02 03 04 05 06 08 11 12 15 19 20 21 22 23 24 25 26 27 28 29 30
 
 # Rows of the second draw, the cheapest up to about 8 minutes of one core.
 # Rows 36, 37, 39 and 49 run only in make mutants-all.

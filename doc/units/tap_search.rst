@@ -12,10 +12,12 @@ the left shift removes them. The search runs in Python over the bit-accurate
 C model, so a table is judged by exactly the arithmetic that the RTL
 performs.
 
-The product table is ``rtl/include/zr_taps_prod.vh``, and ``zr_taps.vh``
-selects it by default. The reference table (``ZR_CFG_TAPS_REF``) is kept for
-comparison and the test table (``ZR_CFG_TAPS_TEST``) for the tests that need
-every stored width.
+The searched table is ``rtl/include/zr_taps_prod.vh``. ``zr_taps.vh``
+selects it when ``ZR_CFG_TAPS_PROD`` is defined, and the test table when
+``ZR_CFG_TAPS_TEST`` is defined. Without a define the reference table is
+used. The searched table of this release misses target 1 by 0.42 dB (see
+Product table), so the block is built with the reference table by default
+until a search gives a table that meets it.
 
 Cost and constraints
 --------------------
@@ -250,8 +252,9 @@ fractional bits in its header. Without it, it writes the reference and test
 tables. The result that made the product table is committed beside it as
 ``rtl/include/zr_taps_prod.json``.
 
-``zr_taps.vh`` selects the product table unless ``ZR_CFG_TAPS_REF`` (the
-reference table) or ``ZR_CFG_TAPS_TEST`` (the test table) is defined.
+``zr_taps.vh`` selects the product table when ``ZR_CFG_TAPS_PROD`` is
+defined, the test table when ``ZR_CFG_TAPS_TEST`` is defined, and the
+reference table otherwise.
 
 Runtimes
 --------
@@ -332,29 +335,34 @@ of the table's average output SNR against the reference and the margin to
 the 0.4 dB target, the equalizer SNR loss beside it, and ``CNT_TAP_SAT`` of
 every run. It reports and never fails on a missed target.
 
-The product table misses target 1 (``make measure-target1``, 52 lanes,
-40,000 beats per point, second half, 3 workers, 7 minutes):
+The product table misses target 1 (``make measure-target1
+TARGET1_ARGS="--set DMAP_CTRL=0x20"``, 52 lanes, 40,000 beats per point,
+second half, 3 workers, about 7 minutes). ``DMAP_CTRL`` = 0x20 fixes the LLR
+scale at 32, so that the output SNR can be rebuilt from the LLRs. The run
+was taken on the block with the carrier recovery and the 15-cycle update
+loop of this release:
 
 ========= ========== ========== ========== ========== ==============
 Channel   Reference  Product    Reference  Product    ``CNT_TAP_SAT``
           output     output     equalizer  equalizer  of the product
 ========= ========== ========== ========== ========== ==============
-awgn-10   3.53 dB    3.24 dB    9.56 dB    9.21 dB    0
-awgn-12   6.82 dB    5.66 dB    11.55 dB   10.85 dB   0
-awgn-14   9.88 dB    8.60 dB    13.61 dB   12.68 dB   0
-awgn-16   13.26 dB   11.54 dB   15.65 dB   14.64 dB   0
-awgn-18   17.75 dB   15.55 dB   17.65 dB   16.57 dB   0
-Average   10.25 dB   8.92 dB    13.60 dB   12.79 dB
+awgn-10   9.29 dB    8.89 dB    9.56 dB    9.20 dB    9
+awgn-12   11.48 dB   10.76 dB   11.55 dB   10.86 dB   0
+awgn-14   13.57 dB   12.61 dB   13.61 dB   12.66 dB   1
+awgn-16   15.60 dB   14.64 dB   15.65 dB   14.68 dB   0
+awgn-18   17.56 dB   16.48 dB   17.64 dB   16.54 dB   0
+Average   13.50 dB   12.68 dB   13.60 dB   12.79 dB
 ========= ========== ========== ========== ========== ==============
 
-The average output SNR loss is 1.33 dB against the target of 0.4 dB, and
+The average output SNR loss is 0.82 dB against the target of 0.4 dB, and
 the average equalizer SNR loss 0.81 dB. The loss grows with the length of
 the run: 0.36 dB in the fast score (beats 6,000 to 8,000), 0.62 dB over
 beats 10,000 to 20,000 of the check runs and 0.81 dB over beats 20,000 to
 40,000 here. Taps that are too coarse for the final step of ``2^-7`` stop
-following the reference table's taps while those keep converging. The
-output SNR loses more than the equalizer SNR at 14 dB and above, where the
-reference output is no longer limited by quadrant changes.
+following the reference table's taps while those keep converging. At the
+reset settings, where zr_mon sets the LLR scale, the same run read 1.15 dB
+of output SNR loss, because the rebuild of the output SNR from the LLRs
+does not hold at that scale (doc/known_issues.rst).
 
 Saturation of a one-bit edge tap
 --------------------------------
@@ -365,8 +373,9 @@ test in lockstep with the model on the ``conv`` channel. The test takes
 every edge tap of ``hxy`` and ``hyx`` with a single stored bit (``bw`` =
 ``d``), which holds -1 or 0. The test table has four, taps 0 and 20 of both
 filters with ``bw`` = 0. ``make test-top-taps-sat-prod`` runs the same test
-in the default 8-lane testbench, on the product table, whose only such tap
-is tap 20 of ``hxy`` (``bw`` = 0).
+in an 8-lane testbench built with ``ZR_CFG_TAPS_PROD`` under
+``build/tb/taps8prod``, on the product table, whose only such tap is tap 20
+of ``hxy`` (``bw`` = 0).
 
 1. After 2,000 cycles every filter is frozen, and ``CNT_TAP_SAT`` is cleared.
 2. The preload is written with the centre spike and with values on the four

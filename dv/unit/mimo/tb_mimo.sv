@@ -45,6 +45,8 @@ module tb_mimo;
   wire [ZR_SB_W-1:0] mimo_sb;
   wire [ZR_LANES*ZR_EPOCH_W-1:0] mimo_ep;
 
+  // Drive the alternate window with the main one, so the lane select is
+  // transparent here. test-mimo-model-l8 checks the select against the model.
   zr_mimo u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -53,6 +55,10 @@ module tb_mimo;
       .win_yi      (win_yi),
       .win_yq      (win_yq),
       .win_sb      (win_sb),
+      .win_alt_xi  (win_xi),
+      .win_alt_xq  (win_xq),
+      .win_alt_yi  (win_yi),
+      .win_alt_yq  (win_yq),
       .upd_taps    (upd_taps),
       .upd_taps_ep (upd_taps_ep),
       .upd_taps_pre(upd_taps_pre),

@@ -62,6 +62,8 @@ module tb_zr_upd;
   wire [ZR_EPOCH_W-1:0] upd_epoch;
   wire [7:0] upd_sat_cnt;
 
+  // Drive the alternate window with the main one, so the slot select is
+  // transparent here. test-upd-model-l8 checks the select against the model.
   zr_upd dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -71,6 +73,10 @@ module tb_zr_upd;
       .win_yi        (win_yi),
       .win_yq        (win_yq),
       .win_sb        (win_sb),
+      .win_alt_xi    (win_xi),
+      .win_alt_xq    (win_xq),
+      .win_alt_yi    (win_yi),
+      .win_alt_yq    (win_yq),
       .err_xi        (err_xi),
       .err_xq        (err_xq),
       .err_yi        (err_yi),

@@ -58,6 +58,8 @@ module tb_zr_upd_reinit;
   wire upd_reinit_done;
   wire [6:0] upd_reinit_sat;
 
+  // Drive the alternate window with the main one, so the slot select is
+  // transparent here.
   zr_upd dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -67,6 +69,10 @@ module tb_zr_upd_reinit;
       .win_yi         (win_yi),
       .win_yq         (win_yq),
       .win_sb         (win_sb),
+      .win_alt_xi     (win_xi),
+      .win_alt_xq     (win_xq),
+      .win_alt_yi     (win_yi),
+      .win_alt_yq     (win_yq),
       .err_xi         (err_xi),
       .err_xq         (err_xq),
       .err_yi         (err_yi),

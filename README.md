@@ -34,9 +34,11 @@ everyday tests).
 | zr_mon | Per-polarization error power and SNR against the decisions with a serial reciprocal, LLR scale for zr_dmap from the SNR (LLR_SCALE as override), equalizer, carrier and timing lock with hysteresis, loss of signal with two thresholds that holds the loops in reacquisition, polarization-singularity request with hold-off, 64-bit event counters |
 | zr_csr | APB4 slave with PSLVERR, shadow bank, commit at any symbol index, cancel, interrupt, counters, 84-word tap window |
 
-Not in this release: the hybrid tap-width table from the genetic search
-(the search itself is included). The reference tap
-table (Q0.15 everywhere) and a non-uniform test table are included.
+The block is built with the reference tap table (Q0.15 everywhere) by
+default. The table from the genetic search (`zr_taps_prod.vh`, selected by
+`ZR_CFG_TAPS_PROD`) comes from a search stopped after 36 of its 500
+generations and misses the SNR target, so it is not yet the product's
+table. A non-uniform test table is included for the tests.
 
 ## Documents
 
@@ -83,6 +85,8 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Lockstep at 52 lanes, cold start on the convergence channel (outside `make test`) | bit-exact for 4,287 cycles, 16.8 dB at the zr_dmap input | `make lockstep-52` |
 | Convergence of the output SNR from cold start and after a QPSK-to-16QAM commit, 52-lane model (target 262,144 symbols) | 226,304 symbols from cold start, met (equalizer SNR 227,328); 135,168 after the commit, met | `make measure-conv MEASURE_CONV_SETS="DMAP_CTRL=0x20"` (doc/results.rst) |
 | Decided-symbol BER on AWGN, gap to the Gray 16QAM curve, 52-lane model (target 0.3 dB) | 0.77, 0.56, 0.46, 0.42 and 0.44 dB from 10 to 18 dB, missed at every point, no quadrant change at 12 dB and above | `make measure-ber` (doc/results.rst) |
+| Target 1, average output SNR loss of the searched tap table against the reference formats over the five AWGN points, 52 lanes (target at most 0.4 dB) | 0.82 dB, missed (equalizer SNR loss 0.81 dB) | `make measure-target1 TARGET1_ARGS="--set DMAP_CTRL=0x20"` |
+| Tap-width cost of the searched table against the reference table (1,260 fractional bits, 1,344 stored bits per part) | 709 fractional bits, 575 stored bits per part | `make ga`, stopped after 36 of 500 generations |
 | Equalizer output amplitude against nominal, 10 to 18 dB, 52-lane model | within 0.12 % | `make measure-amp` |
 | Carrier recovery on six channels (AWGN, convergence, plus and minus 2 GHz, fast rotation), 52-lane model | 15.6 dB on `awgn-16`, 17.2 to 17.6 dB on the others, no quadrant change or slip in the second half | `make measure-cpr MEASURE_LANES=52 MEASURE_SET="DMAP_CTRL=0x20"` |
 | Output SNR after a cold start, 8 lanes, convergence channel (18 dB, floor 16.5 dB) | 16.90 dB (X), 16.80 dB (Y), no quadrant change | `make test-top-lock-cold` |
@@ -90,12 +94,12 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Output SNR with 0.4 sample of IQ skew, 8 lanes, skew filter on (off) | 16.7 dB (1.5 dB) and 15.6 dB (1.1 dB) | `make test-top-fe-skew-p`, `make test-top-fe-skew-m` |
 | Loss of signal of 6,144 beats, tap register at the start set throughout, 8 lanes | held in every cycle, and the output came back at 16.65 and 16.72 dB against 16.39 and 16.11 dB before the loss | `make test-top-lock-los-long` |
 | Polarization singularity from the centre-spike start, Y reinit, 8 lanes | detected, both outputs on distinct polarizations above 14 dB | `make test-top-lock-sing` |
-| Mutants of the unit RTL caught by the unit tests, at the draw | first draw: 28 of 30 killed, one equivalent, one waived, 22 rows still apply; second draw (zr_mon, Y reinit, zr_err, zr_cpr, zr_foe): 20 of 20 killed, three of them after new checks; 38 rows run in `make test` (doc/mutants.rst) | `make mutants-all` |
+| Mutants of the unit RTL caught by the unit tests, at the draw | first draw: 28 of 30 killed, one equivalent, one waived, 21 rows still apply; second draw (zr_mon, Y reinit, zr_err, zr_cpr, zr_foe): 20 of 20 killed, three of them after new checks; 37 rows run in `make test` (doc/mutants.rst) | `make mutants-all` |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
 | Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_tr, zr_win with the alternate window (453.7 ps), zr_err (22.9 ps), zr_foe and the whole zr_cpr (both timed before the changes of this release), zr_dmap, zr_mon, the zr_mimo tile (306.9 ps), the zr_upd tile (538.8 ps) and the Y reinit engine; missed by zr_fe before the dual path (-52.2 ps), and zr_fe with the dual path not finished | `make sta-<unit>` (doc/timing.rst) |
 
 The accuracy targets are measured on the C model and beside it on the
 double-precision model (doc/results.rst). In this release the convergence
 target is met from cold start and after the format commit, the BER target
-is missed at every AWGN point by 0.12 to 0.47 dB, and the SNR target of the hybrid tap table is not measured,
-because the full search has not run. doc/known_issues.rst lists these and every other open point.
+is missed at every AWGN point by 0.12 to 0.47 dB, and the searched tap table
+misses the SNR target by 0.42 dB. doc/known_issues.rst lists these and every other open point.
