@@ -438,6 +438,24 @@ Size of the phase search                    zr_cpr now scores every symbol, 104 
                                             million cells, against 1.3 million for the earlier
                                             shape. The window line of a 4-lane build holds 25
                                             beats, against 17 before.
+8-lane outcomes with the 15-cycle update    The two stages that zr_upd now adds to the update
+loop                                        loop (13 to 15 cycles, doc/timing.rst) cost the
+                                            8-lane equalizer, which updates on every symbol,
+                                            about 0.5 dB. ``top-lock-phase`` ends at 15.90 /
+                                            16.01 dB and ``top-lock-los`` at 16.62 / 16.50 dB
+                                            against the floor of 16.5 dB, and ``top-lock-sing-
+                                            cd`` reads 6.30 / 5.85 dB with 12 quadrant changes
+                                            one CMA period after the reinit against its floor
+                                            of 10 dB (12.09 / 12.16 dB with 13 cycles). All
+                                            three passed on the carrier-recovery branch with
+                                            13 cycles and fail with the same figures on the
+                                            merge of the longer loop without the dual path.
+                                            They are listed in ``dv/known_issues.txt``. At 52
+                                            lanes, where a beat has 8 update lanes for 52
+                                            symbols, target 3 stays met with the longer loop
+                                            (``make measure-conv``). A smaller first rung of
+                                            the step ladder or a step scaled with the loop
+                                            delay at 8 lanes was not tried.
 Little headroom in the loop latency         The feedback latency is 15 cycles against the 16
                                             that the specification allows (``make
                                             test-top-latency``). One more register stage in

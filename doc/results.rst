@@ -589,6 +589,11 @@ conv-qpsk   output    17.26 dB   135,168   135,168     met
 conv-qpsk   equalizer 17.65 dB   136,192   136,192     met
 =========== ========= ========== ========= =========== ========
 
+The same target was run again on the merged block, with the update loop of
+15 cycles and the dual path of zr_fe. It gave 226,304 symbols (output,
+17.23 dB) and 228,352 (equalizer) from cold start, and 136,192 for both
+after the format commit, so target 3 stays met.
+
 Target 3 is met from cold start and after the format commit. The output
 SNR now follows the equalizer SNR within about 0.4 dB from symbol 131,072
 on, and reaches its band 1,024 symbols before the equalizer does. zr_cpr

@@ -82,17 +82,17 @@ runs outside `make test` too, and only its smoke test runs inside.
 |---|---|---|
 | Feedback latency, sample at the zr_mimo input to the first beat filtered with its update, 8 lanes (target at most 16 cycles) | 15 cycles | `make test-top-latency` |
 | Lockstep of the RTL against the C model, 8 lanes, every top-level scenario | bit-exact in every compared cycle | `make test-top-*` |
-| Lockstep at 52 lanes, cold start on the convergence channel (outside `make test`) | bit-exact for 4,287 cycles, 16.8 dB at the zr_dmap input | `make lockstep-52` |
+| Lockstep at 52 lanes, cold start on the convergence channel (outside `make test`) | bit-exact for 4,287 cycles, 16.8 dB at the zr_dmap input, on the release before the changes of this one (not run again) | `make lockstep-52` |
 | Convergence of the output SNR from cold start and after a QPSK-to-16QAM commit, 52-lane model (target 262,144 symbols) | 226,304 symbols from cold start, met (equalizer SNR 227,328); 135,168 after the commit, met | `make measure-conv MEASURE_CONV_SETS="DMAP_CTRL=0x20"` (doc/results.rst) |
 | Decided-symbol BER on AWGN, gap to the Gray 16QAM curve, 52-lane model (target 0.3 dB) | 0.77, 0.56, 0.46, 0.42 and 0.44 dB from 10 to 18 dB, missed at every point, no quadrant change at 12 dB and above | `make measure-ber` (doc/results.rst) |
 | Target 1, average output SNR loss of the searched tap table against the reference formats over the five AWGN points, 52 lanes (target at most 0.4 dB) | 0.82 dB, missed (equalizer SNR loss 0.81 dB) | `make measure-target1 TARGET1_ARGS="--set DMAP_CTRL=0x20"` |
 | Tap-width cost of the searched table against the reference table (1,260 fractional bits, 1,344 stored bits per part) | 709 fractional bits, 575 stored bits per part | `make ga`, stopped after 36 of 500 generations |
 | Equalizer output amplitude against nominal, 10 to 18 dB, 52-lane model | within 0.12 % | `make measure-amp` |
 | Carrier recovery on six channels (AWGN, convergence, plus and minus 2 GHz, fast rotation), 52-lane model | 15.6 dB on `awgn-16`, 17.2 to 17.6 dB on the others, no quadrant change or slip in the second half | `make measure-cpr MEASURE_LANES=52 MEASURE_SET="DMAP_CTRL=0x20"` |
-| Output SNR after a cold start, 8 lanes, convergence channel (18 dB, floor 16.5 dB) | 16.90 dB (X), 16.80 dB (Y), no quadrant change | `make test-top-lock-cold` |
+| Output SNR after a cold start, 8 lanes, convergence channel (18 dB, floor 16.5 dB) | 16.91 dB (X), 16.82 dB (Y), no quadrant change | `make test-top-lock-cold` |
 | Output SNR with 1.5 dB and 10 degrees of IQ imbalance, 8 lanes, Gram-Schmidt stage on (off) | 15.9 dB (6.4 dB) | `make test-top-fe-iq` |
 | Output SNR with 0.4 sample of IQ skew, 8 lanes, skew filter on (off) | 16.7 dB (1.5 dB) and 15.6 dB (1.1 dB) | `make test-top-fe-skew-p`, `make test-top-fe-skew-m` |
-| Loss of signal of 6,144 beats, tap register at the start set throughout, 8 lanes | held in every cycle, and the output came back at 16.65 and 16.72 dB against 16.39 and 16.11 dB before the loss | `make test-top-lock-los-long` |
+| Loss of signal of 6,144 beats, tap register at the start set throughout, 8 lanes | held in every cycle, and the output came back within 0.5 dB of its level before the loss | `make test-top-lock-los-long` |
 | Polarization singularity from the centre-spike start, Y reinit, 8 lanes | detected, both outputs on distinct polarizations above 14 dB | `make test-top-lock-sing` |
 | Mutants of the unit RTL caught by the unit tests, at the draw | first draw: 28 of 30 killed, one equivalent, one waived, 21 rows still apply; second draw (zr_mon, Y reinit, zr_err, zr_cpr, zr_foe): 20 of 20 killed, three of them after new checks; 37 rows run in `make test` (doc/mutants.rst) | `make mutants-all` |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
