@@ -267,6 +267,11 @@ awgn-18   2.75e-4   1.43e-4   0.44 dB   2.75e-4   17.56 dB  0        missed
 The counted slips (``CNT_SLIP``) were 1,440, 1,265, 556, 722 and 377 from 10
 to 18 dB. They include the acquisition (doc/known_issues.rst).
 
+The same target was run again on the merged block, with the update loop of
+15 cycles and the dual path of zr_fe. The gaps were 0.79, 0.56, 0.46, 0.42
+and 0.44 dB from 10 to 18 dB, with 30 quadrant changes at 10 dB and none
+above, so the figures above stand within 0.02 dB.
+
 This is the third round on target 4. The carrier recovery of this round
 scores every symbol of a window of 100 symbols with the metric error clamped
 at 31/64, smooths the frequency estimate with a weight of ``2^-10``, and

@@ -84,7 +84,7 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Lockstep of the RTL against the C model, 8 lanes, every top-level scenario | bit-exact in every compared cycle | `make test-top-*` |
 | Lockstep at 52 lanes, cold start on the convergence channel (outside `make test`) | bit-exact for 4,287 cycles, 16.8 dB at the zr_dmap input, on the release before the changes of this one (not run again) | `make lockstep-52` |
 | Convergence of the output SNR from cold start and after a QPSK-to-16QAM commit, 52-lane model (target 262,144 symbols) | 226,304 symbols from cold start, met (equalizer SNR 227,328); 135,168 after the commit, met | `make measure-conv MEASURE_CONV_SETS="DMAP_CTRL=0x20"` (doc/results.rst) |
-| Decided-symbol BER on AWGN, gap to the Gray 16QAM curve, 52-lane model (target 0.3 dB) | 0.77, 0.56, 0.46, 0.42 and 0.44 dB from 10 to 18 dB, missed at every point, no quadrant change at 12 dB and above | `make measure-ber` (doc/results.rst) |
+| Decided-symbol BER on AWGN, gap to the Gray 16QAM curve, 52-lane model (target 0.3 dB) | 0.79, 0.56, 0.46, 0.42 and 0.44 dB from 10 to 18 dB, missed at every point, no quadrant change at 12 dB and above | `make measure-ber` (doc/results.rst) |
 | Target 1, average output SNR loss of the searched tap table against the reference formats over the five AWGN points, 52 lanes (target at most 0.4 dB) | 0.82 dB, missed (equalizer SNR loss 0.81 dB) | `make measure-target1 TARGET1_ARGS="--set DMAP_CTRL=0x20"` |
 | Tap-width cost of the searched table against the reference table (1,260 fractional bits, 1,344 stored bits per part) | 709 fractional bits, 575 stored bits per part | `make ga`, stopped after 36 of 500 generations |
 | Equalizer output amplitude against nominal, 10 to 18 dB, 52-lane model | within 0.12 % | `make measure-amp` |
@@ -101,5 +101,5 @@ runs outside `make test` too, and only its smoke test runs inside.
 The accuracy targets are measured on the C model and beside it on the
 double-precision model (doc/results.rst). In this release the convergence
 target is met from cold start and after the format commit, the BER target
-is missed at every AWGN point by 0.12 to 0.47 dB, and the searched tap table
+is missed at every AWGN point by 0.12 to 0.49 dB, and the searched tap table
 misses the SNR target by 0.42 dB. doc/known_issues.rst lists these and every other open point.
