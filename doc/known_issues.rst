@@ -456,6 +456,25 @@ loop                                        loop (13 to 15 cycles, doc/timing.rs
                                             (``make measure-conv``). A smaller first rung of
                                             the step ladder or a step scaled with the loop
                                             delay at 8 lanes was not tried.
+Dual-path slots do not hold between         The zr_fe chapter says that each slot of the dual
+commits                                     path keeps its value until the same slot is
+                                            written for the next commit. A comparison of the
+                                            ``fe_dual`` ports of zr_fe with the C model,
+                                            written for the dual path but not part of this
+                                            release, saw slots 2 to 30 change in the cycles
+                                            after the next ``scmt`` beat entered zr_fe and
+                                            before they were written again (``fe-model`` at 4
+                                            lanes, seed 1). The values from the rewrite on
+                                            were right, and zr_win does not read the slots in
+                                            those cycles, so nothing changes at the ports of
+                                            zr_top. Either the RTL or the hold rule of the
+                                            chapter must change. The same set of checks also
+                                            widened the mixed-setting windows to ``S - 16`` to
+                                            ``S + 16`` and added a commit that a reset cuts in
+                                            its dual path. They passed against the RTL of the
+                                            dual path, but they were written beside it on the
+                                            same model unit benches and are not merged in this
+                                            release.
 Little headroom in the loop latency         The feedback latency is 15 cycles against the 16
                                             that the specification allows (``make
                                             test-top-latency``). One more register stage in
