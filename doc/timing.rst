@@ -433,6 +433,12 @@ the worst path is the smoothing of the frequency estimate, from and back
 into its own register (``u_est.freq_q``, named ``u_est.est_freq`` in the
 netlist). Synthesis took 24 minutes with a peak of 1.3 GB.
 
+``make sta-foe`` was run again on the zr_foe of this release, which leaves
+the middle 16QAM ring out of the estimate and takes the format as an input.
+It gave 169,433 cells and 21058.7 um2, and met 2,080 ps with a worst slack
+of 318.6 ps from ``mimo_xi[42]`` into ``u_est.ab_q``, and 352.7 ps between
+registers.
+
 zr_cpr
 ~~~~~~
 
