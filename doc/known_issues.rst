@@ -407,13 +407,15 @@ Timing not closed                           The zr_upd tile meets 2,080 ps befor
                                             ``make lint`` at 52 lanes and it was not kept. The
                                             zr_cpr metric tile meets 2,080 ps with the wider
                                             metric of this release (``make sta-cpr-metric``).
-                                            The whole zr_cpr (``make sta-cpr``, 213.0 ps),
-                                            zr_foe (``make sta-foe``) and the window and
-                                            52-lane unwrap tiles of zr_cpr (the unwrap by only
-                                            4.2 ps) were timed on the RTL before the carrier
-                                            recovery changes of this release. ``make syn-all``
-                                            was not run as a whole. No layout was run. See
-                                            doc/timing.rst.
+                                            The whole zr_cpr of this release misses 2,080 ps
+                                            by 400.2 ps at 4 lanes on 894 endpoints, all in
+                                            the window sum of its search (``make sta-cpr
+                                            SYN_ROM_BITS_cpr=8192``). It met with 213.0 ps
+                                            before the window of 25 groups. zr_foe meets with
+                                            318.6 ps (``make sta-foe``). The 52-lane unwrap
+                                            tile was not timed again (4.2 ps before). ``make
+                                            syn-all`` was not run as a whole. No layout was
+                                            run. See doc/timing.rst.
 Small margin in zr_err                      At 4 lanes before placement zr_err meets 2,080 ps
                                             by only 22.9 ps (``make sta-err``). The path runs
                                             from ``csr_fmt`` through the selection of the

@@ -449,6 +449,17 @@ one module and ABC maps three modules: the top with the unwrap, the
 derotation and the data delay, one metric and one search. OpenSTA then times
 the whole hierarchical netlist.
 
+``make sta-cpr SYN_ROM_BITS_cpr=8192`` was run again on the zr_cpr of this
+release, with its window of 25 groups and its wider metric. The limit on
+memory bits is raised because a 4,096-bit memory of the new window line
+stopped the run at the default. Synthesis took 48 minutes with a peak of
+3.7 GB and gave 557,732 cells. The metric meets 2,080 ps (392.3 ps into
+``g_pol[0].u_metric``), but the search misses by 400.2 ps on 894 endpoints.
+The worst path runs between registers from ``u_search/line_vld_q[24]`` into
+``u_search/early_q[0][141]``, the window sum of one half, which now adds 13
+terms of 13 bits in one cycle. Splitting that sum over two cycles was not
+tried.
+
 ============================== =====================================
 Configuration                  zr_cpr, 4 lanes
 Target                         ``sta-cpr``

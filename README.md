@@ -96,7 +96,7 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Polarization singularity from the centre-spike start, Y reinit, 8 lanes | detected, both outputs on distinct polarizations above 14 dB | `make test-top-lock-sing` |
 | Mutants of the unit RTL caught by the unit tests, at the draw | first draw: 28 of 30 killed, one equivalent, one waived, 21 rows still apply; second draw (zr_mon, Y reinit, zr_err, zr_cpr, zr_foe): 20 of 20 killed, three of them after new checks; 37 rows run in `make test` (doc/mutants.rst) | `make mutants-all` |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
-| Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_tr before the dual path, zr_win with the alternate window (453.7 ps), zr_err (22.9 ps), zr_foe (318.6 ps), the whole zr_cpr (timed before the changes of this release), zr_dmap, zr_mon, the zr_mimo tile (306.9 ps), the zr_upd tile (538.8 ps) and the Y reinit engine; missed by zr_fe before the dual path (-52.2 ps), and zr_fe with the dual path not finished | `make sta-<unit>` (doc/timing.rst) |
+| Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_tr before the dual path, zr_win with the alternate window (453.7 ps), zr_err (22.9 ps), zr_foe (318.6 ps), zr_dmap, zr_mon, the zr_mimo tile (306.9 ps), the zr_upd tile (538.8 ps) and the Y reinit engine; missed by the whole zr_cpr (-400.2 ps, window sum of the search) and zr_fe before the dual path (-52.2 ps), and zr_fe with the dual path not finished | `make sta-<unit>` (doc/timing.rst) |
 
 The accuracy targets are measured on the C model and beside it on the
 double-precision model (doc/results.rst). In this release the convergence
