@@ -50,3 +50,52 @@ reacquisition loads the start set for every lane (offset 0).
 The window samples that zr_upd correlates with the error are those of the
 update lanes on ``win_*`` in cycle 0, delayed by 8 cycles inside zr_upd and
 then copied into each tap with the errors.
+
+Loop delay and adaptation
+-------------------------
+
+Each update term multiplies the error of a slot with window samples of the
+same symbol. Both belong to the beat that was on ``win_*`` in cycle 0, and
+they meet in the input copies of every coefficient in cycle 9. A fault in
+this alignment is not subtle. With the window samples taken one beat late,
+or one symbol to the side, the bit-accurate model at 8 lanes never converges
+on ``conv``, and its equalizer SNR stays below 0 dB.
+
+At 8 lanes every symbol of a beat is an update slot, so an update reaches
+the filter 15 beats (120 symbols) after the symbols that formed it. The two
+cycles that the input copies and the registered slot terms added cost the
+equalizer little. The table compares the C model built with a feedback
+latency of 13 cycles (``ZR_LAT_UPD`` of 3) and of 15 cycles, and the
+double-precision model of ``dv/py/zr_float.py`` with its ``latency`` setting
+at 13 and 15. Every run is 6,144 beats of ``conv`` at 8 lanes from reset,
+with the reset settings and an LLR scale of 32 (``DMAP_CTRL`` = 0x20). The
+figures are the SNR of the last 1,024 beats, and the seed is that of the
+channel. The runs were made with one-off scripts over ``dv/py/zr_link.py``
+and ``dv/py/zr_float.py``, and no make target repeats them.
+
+============== ===== ========== ========== ========== ==========
+Model          Seed  Equalizer  Equalizer  Output     Output
+                     SNR, 13    SNR, 15    SNR, 13    SNR, 15
+                     (dB)       (dB)       (dB)       (dB)
+============== ===== ========== ========== ========== ==========
+Bit-accurate   201   17.26      17.24      16.87      16.86
+Bit-accurate   301   17.20      17.18      16.83      16.80
+Bit-accurate   302   17.16      17.16      16.73      16.65
+Bit-accurate   303   17.16      17.15      16.81      16.78
+Bit-accurate   304   17.26      17.24      15.99      15.95
+Bit-accurate   305   17.26      17.23      16.90      16.87
+Bit-accurate   306   17.18      17.16      16.21      16.39
+Double         201   17.38      17.36      16.94      17.01
+============== ===== ========== ========== ========== ==========
+
+The settled equalizer loses at most 0.03 dB to the longer loop. The output
+SNR varies far more from seed to seed than from one loop to the other, and
+it follows the residual step of zr_foe (see the known issues chapter).
+
+The delay matters most in CMA on the first rung of the step ladder, where
+the step is largest. After the Y reinit on ``sing-cd`` (8 lanes, reset
+settings), the bit-accurate model averaged 13.79 dB of equalizer SNR over
+the eight blocks of 256 beats in its CMA period with 13 cycles, and 13.59
+dB with 15 cycles. A smaller first rung at 8 update lanes would win back
+part of those 0.2 dB at the cost of a slower acquisition. The figures above
+give no reason for that trade, so the ladder is left as it is.
