@@ -440,24 +440,53 @@ Size of the phase search                    zr_cpr now scores every symbol, 104 
                                             million cells, against 1.3 million for the earlier
                                             shape. The window line of a 4-lane build holds 25
                                             beats, against 17 before.
-8-lane outcomes with the 15-cycle update    The two stages that zr_upd now adds to the update
-loop                                        loop (13 to 15 cycles, doc/timing.rst) cost the
-                                            8-lane equalizer, which updates on every symbol,
-                                            about 0.5 dB. ``top-lock-phase`` ends at 15.90 /
-                                            16.01 dB and ``top-lock-los`` at 16.62 / 16.50 dB
-                                            against the floor of 16.5 dB, and ``top-lock-sing-
-                                            cd`` reads 6.30 / 5.85 dB with 12 quadrant changes
-                                            one CMA period after the reinit against its floor
-                                            of 10 dB (12.09 / 12.16 dB with 13 cycles). All
-                                            three passed on the carrier-recovery branch with
-                                            13 cycles and fail with the same figures on the
-                                            merge of the longer loop without the dual path.
-                                            They are listed in ``dv/known_issues.txt``. At 52
-                                            lanes, where a beat has 8 update lanes for 52
-                                            symbols, target 3 stays met with the longer loop
-                                            (``make measure-conv``). A smaller first rung of
-                                            the step ladder or a step scaled with the loop
-                                            delay at 8 lanes was not tried.
+8-lane outcomes and the frequency           ``top-lock-phase`` ends at 15.90 / 16.01 dB and
+residual                                    ``top-lock-los`` at 16.62 / 16.50 dB against the
+                                            floor of 16.5 dB, and ``top-lock-sing-cd`` reads
+                                            6.30 / 5.85 dB with 12 quadrant changes one CMA
+                                            period after the reinit against its floor of 10
+                                            dB. They passed with the 13-cycle update loop, but
+                                            the loop does not cause the loss. The update terms
+                                            are aligned, and the two added cycles cost the
+                                            settled 8-lane equalizer at most 0.03 dB and the
+                                            CMA period after a Y reinit 0.2 dB
+                                            (doc/units/loop_timing.rst). The loss comes from
+                                            the residual step of zr_foe on these channels,
+                                            which have no frequency offset. At 8 lanes a block
+                                            holds 448 pairs, and within the 6,000 to 10,500
+                                            cycles of these tests the smoothed step is still
+                                            close to the plain mean of every block angle since
+                                            reset or reacquisition, including the first blocks
+                                            of the CMA acquisition (-21,245 LSB after 256
+                                            cycles of ``top-lock-phase``). Read from the
+                                            reference model in lockstep, ``foe_freq`` was -259
+                                            to -287 LSB (25 to 27 MHz) in the scored window of
+                                            ``top-lock-phase``, 188 to 221 LSB in that of
+                                            ``top-lock-los`` and 555 to 599 LSB at the end of
+                                            the CMA period after the reinit of
+                                            ``top-lock-sing-cd``. ``top-lock-cold`` passes at
+                                            16.91 / 16.82 dB with -117 to +2 LSB. With zr_foe
+                                            turned off (``FOE_CTRL`` = 0x000A0500 committed
+                                            after reset by a testbench copy that is not part
+                                            of the release) the same design passes all three:
+                                            ``top-lock-phase`` at 16.93 / 17.00 dB,
+                                            ``top-lock-los`` at 16.94 / 16.84 dB, and
+                                            ``top-lock-sing-cd`` at 13.48 / 13.57 dB after the
+                                            reinit and 17.50 / 17.46 dB at the end, with no
+                                            quadrant change. On six seeds of ``conv`` the
+                                            bit-accurate model gives the same picture with 13
+                                            and with 15 cycles: a residual near 200 LSB costs
+                                            0.8 to 1.3 dB of output SNR, and 0.34 to 0.38 dB
+                                            remain with zr_foe off. Any change in the loop
+                                            draws a new residual, which is how the two cycles
+                                            moved these three tests under their floors. In the
+                                            double-precision model, leaving the CMA period out
+                                            of the mean (the gear restarted at beat 2,048)
+                                            removed the loss on one seed and raised it on
+                                            another, because fewer blocks then enter the mean.
+                                            The fix therefore belongs to zr_foe or to the
+                                            length of the 8-lane tests, and the three tests
+                                            stay listed in ``dv/known_issues.txt``.
 Dual-path slots do not hold between         The zr_fe chapter says that each slot of the dual
 commits                                     path keeps its value until the same slot is
                                             written for the next commit. A comparison of the
