@@ -58,8 +58,10 @@ Each update term multiplies the error of a slot with window samples of the
 same symbol. Both belong to the beat that was on ``win_*`` in cycle 0, and
 they meet in the input copies of every coefficient in cycle 9. A fault in
 this alignment is not subtle. With the window samples taken one beat late,
-or one symbol to the side, the bit-accurate model at 8 lanes never converges
-on ``conv``, and its equalizer SNR stays below 0 dB.
+or one symbol to the side, the bit-accurate model at 8 lanes does not
+converge within 6,144 beats of ``conv``, and its equalizer SNR stays below 0
+dB. Every top-level test with an outcome check would therefore fail on such
+a fault, even with the RTL and the model changed together and bit-exact.
 
 At 8 lanes every symbol of a beat is an update slot, so an update reaches
 the filter 15 beats (120 symbols) after the symbols that formed it. The two
