@@ -477,17 +477,6 @@ commits                                     path keeps its value until the same 
                                             dual path, but they were written beside it on the
                                             same model unit benches and are not merged in this
                                             release.
-Y reinit bench with the searched table      ``upd-reinit-l8-prod`` fails. Its directed cases
-                                            of the divisor scaling load X taps with chosen DC
-                                            gains, which the narrow taps of the searched table
-                                            cannot hold, so 45 of the 64 gain cases do not
-                                            take their branch of ``t``, and no request is
-                                            ignored, which the bench requires of its directed
-                                            cases. The bench passes with the reference and the
-                                            test tables (``upd-reinit-l8-ref``, ``upd-
-                                            reinit-l8-test``). It is listed in
-                                            ``dv/known_issues.txt``. The gain cases would need
-                                            gains that each table can hold.
 Little headroom in the loop latency         The feedback latency is 15 cycles against the 16
                                             that the specification allows (``make
                                             test-top-latency``). One more register stage in

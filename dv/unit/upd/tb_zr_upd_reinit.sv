@@ -619,16 +619,6 @@ module tb_zr_upd_reinit;
 
   // Load X taps drawn by the caller through the preload buffer
   task automatic load_x(int mode);
-    int sum_re, sum_im;
-    int side_re[NT], side_im[NT];
-    sum_re = 0;
-    sum_im = 0;
-    for (int c = 0; c < NT; c++) begin
-      side_re[c] = (c == NT / 2) ? 0 : rnd_range(-500, 500) & ~((1 << (15 - bw[c])) - 1);
-      side_im[c] = (c == NT / 2) ? 0 : rnd_range(-500, 500) & ~((1 << (15 - bw[c])) - 1);
-      sum_re += side_re[c];
-      sum_im += side_im[c];
-    end
     for (int c = 0; c < 2 * NT; c++) begin
       int re, im;
       case (mode)
@@ -656,23 +646,9 @@ module tb_zr_upd_reinit;
           re = (c % NT == NT / 2) ? ((c < NT) ? 30000 : -12000) : rnd_range(-300, 300);
           im = (c % NT == NT / 2) ? ((c < NT) ? -9000 : 20000) : rnd_range(-300, 300);
         end
-        6: begin
+        default: begin
           re = (c % 2 == 0) ? 32767 : -32768;
           im = (c < NT) ? 32767 : -32768;
-        end
-        default: begin
-          // Equal real DC gains of hxx and hxy give coefficients of one half,
-          // which puts half of the Y sums on a rounding tie.
-          if (c < NT && c != NT / 2) begin
-            re = side_re[c];
-            im = side_im[c];
-          end else if (c == NT / 2) begin
-            re = 16384 - sum_re;
-            im = -sum_im;
-          end else begin
-            re = (c == NT + NT / 2) ? 16384 : 0;
-            im = 0;
-          end
         end
       endcase
       host_write(c, re, im);
@@ -682,47 +658,166 @@ module tb_zr_upd_reinit;
     run(EV_DLY + 2);
   endtask
 
-  // Load X taps whose DC gains put the divisor scaling t on one branch. The
-  // gain parts stay below 2^14, so they are not rescaled, and N follows from
-  // their squares: all four large for t = 0, four medium for t = 1, two for
-  // t = 2 and one for t = 3.
-  task automatic load_gain(int branch);
-    int gain[4];
-    int big [2];
-    big[0] = int'(rnd() % 4);
-    big[1] = (big[0] + 1 + int'(rnd() % 3)) % 4;
+  // Put a Q0.15 value on the grid of coefficient c, within its range
+  function automatic int on_grid(int c, longint value);
+    longint unit, lo, hi, v;
+    unit = longint'(1) << (15 - bw[c]);
+    lo = -(longint'(1) << (15 - dd[c]));
+    hi = (longint'(1) << (15 - dd[c])) - unit;
+    v = ((value + unit / 2) >>> (15 - bw[c])) <<< (15 - bw[c]);
+    if (v < lo) v = lo;
+    if (v > hi) v = hi;
+    return int'(v);
+  endfunction
+
+  // Spread a DC gain over the taps of filter f on their own grids. The
+  // coarsest taps go first, so the finest tap takes up the rest and the sum
+  // is exact unless the ranges run out. The second pass collects what a
+  // clamped tap left over.
+  task automatic spread_gain(int f, longint gain, inout int value[NT]);
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int width = 0; width <= 15; width++) begin
+        for (int n = 0; n < NT; n++) begin
+          longint sum;
+          if (bw[f*NT+n] != width) continue;
+          sum = 0;
+          for (int m = 0; m < NT; m++) sum += value[m];
+          value[n] = on_grid(f * NT + n, value[n] + gain - sum);
+        end
+      end
+    end
+  endtask
+
+  // Divisor scaling t that the reinit takes for the DC gains Ar, Ai, Br, Bi
+  function automatic int gain_branch(longint gain[4]);
+    int k;
+    longint p, n;
+    k = 0;
+    for (int part = 0; part < 4; part++) if (bit_len(gain[part]) > k) k = bit_len(gain[part]);
+    n = 0;
     for (int part = 0; part < 4; part++) begin
-      int mag;
-      case (branch)
-        0: mag = rnd_range(12000, 16383);
-        1: mag = rnd_range(8200, 11500);
-        2: mag = (part == big[0] || part == big[1]) ? rnd_range(8200, 11000) : 0;
-        default: mag = (part == big[0]) ? rnd_range(8200, 11000) : rnd_range(0, 1500);
-      endcase
-      gain[part] = (rnd() & 1) ? -mag : mag;
+      p = (k <= 14) ? (gain[part] <<< (14 - k)) : rhu(gain[part], k - 14);
+      n += p * p;
+    end
+    if (n == 0) return -1;
+    if (n >= (longint'(1) << 29)) return 0;
+    if (n >= (longint'(1) << 28)) return 1;
+    if (n >= (longint'(1) << 27)) return 2;
+    return 3;
+  endfunction
+
+  // Load X taps whose DC gains put the divisor scaling t on one branch. With
+  // the largest part between 2^13 and 2^14, N follows from the squares of the
+  // parts: all four large for t = 0, four medium for t = 1, two for t = 2 and
+  // one for t = 3. The gains are built on the grids of the tap table, and a
+  // draw that misses its branch is drawn again at twice the gain, because a
+  // table of coarse taps only holds coarse gains. The branch is returned as
+  // computed from the loaded taps.
+  task automatic load_gain(int branch, output int expected);
+    longint gain[4], loaded[4];
+    int value [4][NT];
+    int scale;
+    expected = -1;
+    scale = 0;
+    while (expected != branch && scale < 4) begin
+      int big[2];
+
+      // Draw the gain parts
+      big[0] = int'(rnd() % 4);
+      big[1] = (big[0] + 1 + int'(rnd() % 3)) % 4;
+      for (int part = 0; part < 4; part++) begin
+        int mag;
+        case (branch)
+          0: mag = rnd_range(12000, 16000);
+          1: mag = rnd_range(8300, 11500);
+          2: mag = (part == big[0] || part == big[1]) ? rnd_range(8300, 11000) : 0;
+          default: mag = (part == big[0]) ? rnd_range(8300, 11000) : rnd_range(0, 1500);
+        endcase
+        gain[part] = longint'((rnd() & 1) ? -mag : mag) <<< scale;
+      end
+
+      // Spread each part over random side taps
+      for (int part = 0; part < 4; part++) begin
+        loaded[part] = 0;
+        for (int n = 0; n < NT; n++) begin
+          value[part][n] = on_grid((part / 2) * NT + n, rnd_range(-300, 300));
+        end
+        spread_gain(part / 2, gain[part], value[part]);
+        for (int n = 0; n < NT; n++) loaded[part] += value[part][n];
+      end
+      expected = gain_branch(loaded);
+      scale++;
+    end
+    if (expected != branch) begin
+      errors++;
+      $display("tb_zr_upd_reinit: the tap table holds no DC gains for t = %0d (%0d/%0d %0d/%0d)",
+               branch, loaded[0], loaded[1], loaded[2], loaded[3]);
     end
 
-    // Spread the gain over random side taps and the centre tap. Side taps with
-    // fewer than 8 fraction bits stay 0, because their step is coarser than a
-    // side tap.
+    // Write the X filters, then random Y filters
     for (int f = 0; f < 2; f++) begin
-      int sum_re, sum_im;
-      int side_re[NT], side_im[NT];
-      sum_re = 0;
-      sum_im = 0;
-      for (int n = 0; n < NT; n++) begin
-        int c;
-        c = f * NT + n;
-        side_re[n] = (bw[c] < 8 || n == NT / 2) ? 0 :
-            rnd_range(-300, 300) & ~((1 << (15 - bw[c])) - 1);
-        side_im[n] = (bw[c] < 8 || n == NT / 2) ? 0 :
-            rnd_range(-300, 300) & ~((1 << (15 - bw[c])) - 1);
-        sum_re += side_re[n];
-        sum_im += side_im[n];
+      for (int n = 0; n < NT; n++) host_write(f * NT + n, value[2*f][n], value[2*f+1][n]);
+    end
+    for (int c = 2 * NT; c < NC; c++) host_write(c, rnd_range(-500, 500), rnd_range(-500, 500));
+    preload();
+    run(EV_DLY + 2);
+  endtask
+
+  // Load equal real DC gains on hxx and hxy. The coefficients are then
+  // exactly one half, so a Y sum is on a rounding tie wherever x + y has its
+  // lowest set bit at the LSB of that Y tap. X taps coarser than the Y taps
+  // can give none, so the taps are drawn again until the loaded values give a
+  // negative tie. The count of negative ties is returned as computed from the
+  // loaded taps.
+  task automatic load_equal_gains(output int expected);
+    int value [4][NT];
+    int draws;
+    bit exact;
+    expected = 0;
+    draws = 0;
+    while (expected == 0 && draws < 16) begin
+
+      // Spread 1/2 on the real parts and 0 on the imaginary parts
+      exact = 1'b1;
+      for (int part = 0; part < 4; part++) begin
+        longint sum;
+        for (int n = 0; n < NT; n++) begin
+          value[part][n] = on_grid((part / 2) * NT + n, rnd_range(-500, 500));
+        end
+        spread_gain(part / 2, (part % 2 == 0) ? 16384 : 0, value[part]);
+        sum = 0;
+        for (int n = 0; n < NT; n++) sum += value[part][n];
+        if (sum != ((part % 2 == 0) ? 16384 : 0)) exact = 1'b0;
       end
-      side_re[NT/2] = gain[2*f] - sum_re;
-      side_im[NT/2] = gain[2*f+1] - sum_im;
-      for (int n = 0; n < NT; n++) host_write(f * NT + n, side_re[n], side_im[n]);
+
+      // Count the negative ties of yy (sum 2^13 (x + y)) and of yx (its negation)
+      expected = 0;
+      for (int n = 0; n < NT; n++) begin
+        for (int part = 0; part < 2; part++) begin
+          longint sum;
+          sum = longint'(value[part][n] + value[2+part][n]) <<< 13;
+          for (int f = 2; f < 4; f++) begin
+            longint tie_sum;
+            int c;
+            c = f * NT + n;
+            tie_sum = (f == 3) ? sum : -sum;
+            if (tie_sum < 0 && (tie_sum & ((longint'(1) << (29 - bw[c])) - 1))
+                == (longint'(1) << (28 - bw[c])))
+              expected++;
+          end
+        end
+      end
+      if (!exact) expected = 0;
+      draws++;
+    end
+    if (expected == 0) begin
+      errors++;
+      $display("tb_zr_upd_reinit: no draw of equal gains gives a negative tie in the Y taps");
+    end
+
+    // Write the X filters, then random Y filters
+    for (int f = 0; f < 2; f++) begin
+      for (int n = 0; n < NT; n++) host_write(f * NT + n, value[2*f][n], value[2*f+1][n]);
     end
     for (int c = 2 * NT; c < NC; c++) host_write(c, rnd_range(-500, 500), rnd_range(-500, 500));
     preload();
@@ -874,23 +969,46 @@ module tb_zr_upd_reinit;
     end
 
     $display("tb_zr_upd_reinit: X taps with one filter zero, both zero, centred, equal gains");
-    for (int mode = 2; mode <= 7; mode++) begin
+    for (int mode = 2; mode <= 6; mode++) begin
       load_x(mode);
       request();
       run(RUN + 4);
+    end
+    begin
+      int expected, ties_before;
+      load_equal_gains(expected);
+      ties_before = neg_ties;
+      request();
+      run(RUN + 4);
+      if (neg_ties != ties_before + expected) begin
+        errors++;
+        $display("tb_zr_upd_reinit: equal gains gave %0d negative ties, %0d from the loaded taps",
+                 neg_ties - ties_before, expected);
+      end
     end
 
     $display("tb_zr_upd_reinit: DC gains on each branch of the divisor scaling");
     for (int branch = 0; branch < 4; branch++) begin
       for (int trial = 0; trial < 16; trial++) begin
-        int hits;
+        int hits, expected, ignored_before;
+        load_gain(branch, expected);
         hits = t_hits[branch];
-        load_gain(branch);
+        ignored_before = ignored;
+
+        // Repeat the request while the engine is busy, which must be ignored
+        request();
+        run(rnd_range(1, RUN));
         request();
         run(RUN + 4);
+        if (ignored != ignored_before + 1) begin
+          errors++;
+          $display("tb_zr_upd_reinit: gain case %0d did not ignore its second request", trial);
+        end
         if (t_hits[branch] != hits + 1) begin
           errors++;
-          $display("tb_zr_upd_reinit: gain case %0d did not take t = %0d", trial, branch);
+          $display(
+              "tb_zr_upd_reinit: gain case %0d did not take t = %0d (%0d from the loaded taps)",
+              trial, branch, expected);
         end
       end
     end
