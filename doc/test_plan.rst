@@ -47,12 +47,13 @@ upd-reinit-*       Y reinit against the zr_upd chapter: random X taps, the
                    narrowest Y taps saturating, rounding ties, preload and
                    reacquisition during the reinit and in its write cycle,
                    a write meeting a normal update, reset
-upd-reinit-l8-prod The same with the searched table. With every table, the
-                   DC gain cases of each branch of ``t`` and the equal-gain
-                   case of the rounding ties build their X taps on the grid
-                   and within the range of each coefficient, and take the
-                   expected branch and tie count from the loaded taps. Each
-                   gain case repeats its request while the engine is busy
+upd-reinit-l*-prod The same with the searched table, at 4 and 8 lanes. With
+                   every table, the DC gain cases of each branch of ``t``
+                   and the equal-gain case of the rounding ties build their
+                   X taps on the grid and within the range of each
+                   coefficient, and take the expected branch and tie count
+                   from the loaded taps. Each gain case repeats its request
+                   while the engine is busy
 foe-*              CORDIC over the full range, NCO continuity, acquisition
 cpr-l4, cpr-l8     Every test phase, unwrap, slip count and index, a format
                    commit on the first symbol of a slip

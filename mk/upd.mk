@@ -54,6 +54,7 @@ test-upd-reinit-l%-test:
 	@$(MAKE) --no-print-directory upd-reinit-run UPD_LANES=$* UPD_TABLE=test UPD_DEFS=-DZR_CFG_TAPS_TEST
 
 TESTS += upd-reinit-l8-prod
+TESTS += upd-reinit-l4-prod
 test-upd-reinit-l%-prod:
 	@$(MAKE) --no-print-directory upd-reinit-run UPD_LANES=$* UPD_TABLE=prod UPD_DEFS=-DZR_CFG_TAPS_PROD
 
