@@ -312,10 +312,22 @@ Locked-bank check                           The top-level check that no ``csr_*`
                                             compare their effect on the errors and taps.
 52-lane lockstep                            ``make lockstep-52`` ran bit-exact for 4,287
                                             cycles (220,740 symbols per polarization) of the
-                                            cold start on ``conv``. It is outside ``make
-                                            test``. Its outcome check ran before the checker
-                                            took the applied LLR scale and scored 15.7 dB at
-                                            the FEC port, with 16.8 dB at the zr_dmap input.
+                                            cold start on ``conv`` and passed its outcome
+                                            check at 16.71 / 16.69 dB. It is outside ``make
+                                            test`` because its build takes about 40 minutes,
+                                            so a mismatch with the model that shows only at
+                                            52 lanes is not seen in CI.
+52-lane lockstep with the searched table    ``make lockstep-52-prod`` ran bit-exact for 5,403
+                                            cycles (278,772 symbols per polarization) of the
+                                            cold start on ``conv`` with the searched table of
+                                            this release, and fails its outcome check at
+                                            15.94 / 16.13 dB, below the floor of 16.5 dB
+                                            (16.71 / 16.69 dB with the reference table). The
+                                            same binary run with ``+cycles=10000`` ended at
+                                            15.97 / 15.98 dB, so the loss lies in the steady
+                                            state, not in a slower convergence, like the
+                                            target 1 loss of the same table. It is listed in
+                                            ``dv/known_issues.txt``.
 Long runs                                   The top-level lockstep runs are 2,000 to 20,000
                                             cycles. The convergence target is measured only on
                                             the model.

@@ -82,7 +82,8 @@ runs outside `make test` too, and only its smoke test runs inside.
 |---|---|---|
 | Feedback latency, sample at the zr_mimo input to the first beat filtered with its update, 8 lanes (target at most 16 cycles) | 15 cycles | `make test-top-latency` |
 | Lockstep of the RTL against the C model, 8 lanes, every top-level scenario | bit-exact in every compared cycle | `make test-top-*` |
-| Lockstep at 52 lanes, cold start on the convergence channel (outside `make test`) | bit-exact for 4,287 cycles, 16.8 dB at the zr_dmap input, on the release before the changes of this one (not run again) | `make lockstep-52` |
+| Lockstep at 52 lanes, cold start on the convergence channel (outside `make test`) | bit-exact for 4,287 cycles, 16.71 dB (X) and 16.69 dB (Y) at the FEC port, floor 16.5 dB | `make lockstep-52` |
+| Lockstep at 52 lanes with the searched tap table, cold start on the convergence channel, scored after 262,144 symbols (outside `make test`) | bit-exact for 5,403 cycles, 15.94 dB (X) and 16.13 dB (Y), below the floor of 16.5 dB | `make lockstep-52-prod` |
 | Convergence of the output SNR from cold start and after a QPSK-to-16QAM commit, 52-lane model (target 262,144 symbols) | 226,304 symbols from cold start, met (equalizer SNR 227,328); 135,168 after the commit, met | `make measure-conv MEASURE_CONV_SETS="DMAP_CTRL=0x20"` (doc/results.rst) |
 | Decided-symbol BER on AWGN, gap to the Gray 16QAM curve, 52-lane model (target 0.3 dB) | 0.79, 0.56, 0.46, 0.42 and 0.44 dB from 10 to 18 dB, missed at every point, no quadrant change at 12 dB and above | `make measure-ber` (doc/results.rst) |
 | Target 1, average output SNR loss of the searched tap table against the reference formats over the five AWGN points, 52 lanes (target at most 0.4 dB) | 0.82 dB, missed (equalizer SNR loss 0.81 dB) | `make measure-target1 TARGET1_ARGS="--set DMAP_CTRL=0x20"` |
