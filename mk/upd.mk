@@ -58,6 +58,30 @@ TESTS += upd-reinit-l4-prod
 test-upd-reinit-l%-prod:
 	@$(MAKE) --no-print-directory upd-reinit-run UPD_LANES=$* UPD_TABLE=prod UPD_DEFS=-DZR_CFG_TAPS_PROD
 
+# Y reinit with random tap tables, seed:largest bw, each written into its own
+# copy of the include folder so that it replaces the searched table there
+UPD_RAND_TABLES := 1:15 2:9
+UPD_RAND_VFLAGS := $(filter-out -Irtl/include,$(UPD_VFLAGS))
+
+TESTS += upd-reinit-l8-rand
+test-upd-reinit-l8-rand:
+	@for table in $(UPD_RAND_TABLES); do \
+	  seed=$${table%%:*}; top=$${table##*:}; dir=$(UPD_DIR)/reinit-rand$$seed; \
+	  mkdir -p $$dir/include && cp rtl/include/*.vh $$dir/include/ || exit 1; \
+	  echo "test-upd-reinit-l8-rand: random tap table $$seed, bw up to $$top"; \
+	  python3 -c 'import json, random, sys; r = random.Random(int(sys.argv[1])); \
+	    bw = [r.randint(0, int(sys.argv[2])) for c in range(84)]; \
+	    print(json.dumps({"bw": bw, "d": [r.randint(0, min(4, b)) for b in bw], "settings": {"seed": sys.argv[1]}}))' \
+	    $$seed $$top >$$dir/taps.json || exit 1; \
+	  python3 rtl/include/gen_tap_tables.py $$dir/include --product $$dir/taps.json >/dev/null || exit 1; \
+	  $(VERILATOR) $(UPD_RAND_VFLAGS) -I$$dir/include -DZR_CFG_LANES=8 -DZR_CFG_TAPS_PROD \
+	    -Mdir $$dir/obj --top-module tb_zr_upd_reinit \
+	    -f rtl/upd/zr_upd.f dv/unit/upd/zr_upd_chk.sv dv/unit/upd/zr_upd_reinit_chk.sv \
+	    dv/unit/upd/tb_zr_upd_reinit.sv >$$dir/build.log 2>&1 \
+	    || { tail -40 $$dir/build.log; echo "test-upd-reinit-l8-rand: build failed"; exit 1; }; \
+	  $$dir/obj/Vtb_zr_upd_reinit || exit 1; \
+	done
+
 .PHONY: upd-reinit-run
 upd-reinit-run:
 	@mkdir -p $(UPD_DIR)
