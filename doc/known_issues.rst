@@ -312,10 +312,27 @@ Locked-bank check                           The top-level check that no ``csr_*`
                                             compare their effect on the errors and taps.
 52-lane lockstep                            ``make lockstep-52`` ran bit-exact for 4,287
                                             cycles (220,740 symbols per polarization) of the
-                                            cold start on ``conv``. It is outside ``make
-                                            test``. Its outcome check ran before the checker
-                                            took the applied LLR scale and scored 15.7 dB at
-                                            the FEC port, with 16.8 dB at the zr_dmap input.
+                                            cold start on ``conv`` and passed its outcome
+                                            check at 16.71 / 16.69 dB. It is outside ``make
+                                            test`` because its build takes about 40 minutes,
+                                            so a mismatch with the model that shows only at
+                                            52 lanes is not seen in CI. Each C++ compile job
+                                            of the build takes 2 to 3 GB. The testbench exits
+                                            with status 0 after ``TEST FAIL``, so ``make
+                                            lockstep-52`` and ``make lockstep-52-prod``
+                                            succeed on a failed run, and you must read the
+                                            last line of the run.
+52-lane lockstep with the searched table    ``make lockstep-52-prod`` ran bit-exact for 5,403
+                                            cycles (278,772 symbols per polarization) of the
+                                            cold start on ``conv`` with the searched table of
+                                            this release, and fails its outcome check at
+                                            15.94 / 16.13 dB, below the floor of 16.5 dB
+                                            (16.71 / 16.69 dB with the reference table). The
+                                            same binary run with ``+cycles=10000`` ended at
+                                            15.97 / 15.98 dB, so the loss lies in the steady
+                                            state, not in a slower convergence, like the
+                                            target 1 loss of the same table. It is listed in
+                                            ``dv/known_issues.txt``.
 Long runs                                   The top-level lockstep runs are 2,000 to 20,000
                                             cycles. The convergence target is measured only on
                                             the model.
@@ -506,17 +523,6 @@ commits                                     path keeps its value until the same 
                                             dual path, but they were written beside it on the
                                             same model unit benches and are not merged in this
                                             release.
-Y reinit bench with the searched table      ``upd-reinit-l8-prod`` fails. Its directed cases
-                                            of the divisor scaling load X taps with chosen DC
-                                            gains, which the narrow taps of the searched table
-                                            cannot hold, so 45 of the 64 gain cases do not
-                                            take their branch of ``t``, and no request is
-                                            ignored, which the bench requires of its directed
-                                            cases. The bench passes with the reference and the
-                                            test tables (``upd-reinit-l8-ref``, ``upd-
-                                            reinit-l8-test``). It is listed in
-                                            ``dv/known_issues.txt``. The gain cases would need
-                                            gains that each table can hold.
 Little headroom in the loop latency         The feedback latency is 15 cycles against the 16
                                             that the specification allows (``make
                                             test-top-latency``). One more register stage in
