@@ -318,10 +318,10 @@ Locked-bank check                           The top-level check that no ``csr_*`
                                             so a mismatch with the model that shows only at
                                             52 lanes is not seen in CI. Each C++ compile job
                                             of the build takes 2 to 3 GB. The testbench exits
-                                            with status 0 after ``TEST FAIL``, so ``make
-                                            lockstep-52`` and ``make lockstep-52-prod``
-                                            succeed on a failed run, and you must read the
-                                            last line of the run.
+                                            with status 0 after ``TEST FAIL``. The regression
+                                            and the targets outside it (``lockstep-52``,
+                                            ``lockstep-52-prod`` and ``tb-opt``) therefore
+                                            look for the ``TEST PASS`` line in the output.
 52-lane lockstep with the searched table    ``make lockstep-52-prod`` ran bit-exact for 5,403
                                             cycles (278,772 symbols per polarization) of the
                                             cold start on ``conv`` with the searched table of

@@ -126,14 +126,19 @@ test-top-lock-los: $(TB8) $(LOCK_LIBS)
 	@$(TB_LOCK) +test=lock-los +seed=23 +source=chan +chan=conv +cycles=6000 +los_beats=300 \
 	  +watchdog=40000
 
+# Fail a target run outside the regression unless the testbench passed,
+# because the testbench ends with status 0 after a failure as well
+TB_VERDICT = 2>&1 | tee $(1); grep -q '^TEST PASS' $(1)
+
 # Bit-exact run on the optimized build, kept out of CI for its build time
 tb-opt: $(TB_DIR)/opt8/Vzr_tb_top tb-lib-model
 	@cd $(CURDIR) && $(TB_DIR)/opt8/Vzr_tb_top +model_lib=$(TB_MODEL) +lockstep +test=lock-noise \
-	  +seed=11 +cycles=3000 +watchdog=20000
+	  +seed=11 +cycles=3000 +watchdog=20000 $(call TB_VERDICT,$(TB_DIR)/opt8/run.log)
 
 # Full-size lockstep, kept out of CI for its build time
 lockstep-52: $(TB52) $(LOCK_LIBS)
-	@$(TB_RUN52) +lockstep +test=lock-cold +source=chan +chan=conv +cycles=3000 +watchdog=20000
+	@$(TB_RUN52) +lockstep +test=lock-cold +source=chan +chan=conv +cycles=3000 +watchdog=20000 \
+	  $(call TB_VERDICT,$(TB_DIR)/l52/run.log)
 
 # Full-size lockstep with the searched tap table, in its own folder and kept
 # out of CI like lockstep-52. The run is long enough that the scored window
@@ -150,7 +155,7 @@ $(TB52_PROD): $(TB_DEPS) $(TB_DIR)/zr_regs.svh
 .PHONY: lockstep-52-prod
 lockstep-52-prod: $(TB52_PROD) $(LOCK_LIBS)
 	@cd $(CURDIR) && $(TB52_PROD) +model_lib=$(TB_MODEL) +chan_lib=$(TB_CHAN) +lockstep +test=lock-cold \
-	  +source=chan +chan=conv +cycles=5400 +watchdog=20000
+	  +source=chan +chan=conv +cycles=5400 +watchdog=20000 $(call TB_VERDICT,$(TB_DIR)/l52-prod/run.log)
 
 # Outcome corner cases: m changes during fast rotation, a commit on a slip symbol
 TESTS += top-lock-mrot top-lock-slip
