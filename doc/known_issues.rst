@@ -336,9 +336,9 @@ Locked-bank check                           The top-level check that no ``csr_*`
 Long runs                                   The top-level lockstep runs are 2,000 to 20,000
                                             cycles. The convergence target is measured only on
                                             the model.
-Figures from before the front-end stages    he model measurements of doc/results.rst, the
-                                            52-lane lockstep figure and the timing figures
-                                            were taken with ``ZR_LAT_FE`` = 6 and were not run
+Figures from before the front-end stages    The model measurements of doc/results.rst that
+                                            are not said to be taken on this release were
+                                            taken with ``ZR_LAT_FE`` = 6 and were not run
                                             again after zr_fe grew to 9 cycles. With the
                                             corrections at their reset values the samples are
                                             the same, but the timing loop sees a three cycles
