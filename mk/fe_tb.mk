@@ -40,3 +40,43 @@ test-fe-mixed-model: $(BUILD)/model/libzr_model.so
 	  -o $(BUILD)/fe_mixed/tb_fe_mixed_model dv/unit/model/tb_fe_mixed_model.c \
 	  $(abspath $(BUILD)/model/libzr_model.so) -Wl,-rpath,$(abspath $(BUILD)/model) -lm
 	@$(BUILD)/fe_mixed/tb_fe_mixed_model 4 8 52
+
+# Symbols S - 16 to S + 16 of a sample-domain commit, and resets that cut one
+TESTS += top-fe-mixed-wide top-fe-mixed-cut
+
+# fe_dual and tr_dual of the units against the reference model in every cycle. They
+# build the fe-model and tr-model benches with ZR_TB_DUAL into their own folders.
+FEDUAL_DIR := $(BUILD)/fe_dual
+FEDUAL_CFLAGS := -O1 -std=c99 -Wall -Wextra -Wno-unused-parameter -I dv/model
+FEDUAL_VFLAGS := --cc --exe --build --x-assign unique --x-initial unique -Wno-fatal \
+  +incdir+rtl/include -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
+# Arguments: unit, lanes, seed
+define FEDUAL_TEST
+TESTS += $(1)-dual-l$(2)
+.PHONY: test-$(1)-dual-l$(2)
+test-$(1)-dual-l$(2):
+	@mkdir -p $(FEDUAL_DIR)/$(1)-l$(2)/model
+	@python3 -c "$$$$MODEL_GEN_PY" $(FEDUAL_DIR)/$(1)-l$(2)/model/zr_params_gen.h $$(MODEL_VH) >/dev/null
+	@echo "$(1)-dual-l$(2): compiling the model of zr_$(1)"
+	@for src in zr_model_$(1) zr_model_util; do \
+	  gcc $(FEDUAL_CFLAGS) -I $(FEDUAL_DIR)/$(1)-l$(2)/model -c -o $(FEDUAL_DIR)/$(1)-l$(2)/model/$$$$src.o \
+	    dv/model/$$$$src.c || exit 1; \
+	done
+	@echo "$(1)-dual-l$(2): building zr_$(1) at $(2) lanes"
+	@$$(VERILATOR) $(FEDUAL_VFLAGS) -j $$(NPROC) -DZR_CFG_LANES=$(2) \
+	  -CFLAGS "-DZR_CFG_LANES=$(2) -DZR_TB_DUAL -I$(CURDIR)/dv/model -I$(CURDIR)/$(FEDUAL_DIR)/$(1)-l$(2)/model" \
+	  --Mdir $(FEDUAL_DIR)/$(1)-l$(2) --top-module zr_$(1) -o tb_$(1)_dual \
+	  $$$$(cat rtl/$(1)/zr_$(1).f) $(CURDIR)/dv/unit/model/tb_$(1)_model.cpp \
+	  $(CURDIR)/$(FEDUAL_DIR)/$(1)-l$(2)/model/zr_model_$(1).o \
+	  $(CURDIR)/$(FEDUAL_DIR)/$(1)-l$(2)/model/zr_model_util.o \
+	  >$(FEDUAL_DIR)/$(1)-l$(2)/build.log 2>&1 \
+	  || { tail -40 $(FEDUAL_DIR)/$(1)-l$(2)/build.log; echo "TEST FAIL $(1)-dual-l$(2)"; exit 1; }
+	@echo "$(1)-dual-l$(2): running"
+	@$(FEDUAL_DIR)/$(1)-l$(2)/tb_$(1)_dual +seed=$(3)
+endef
+
+$(eval $(call FEDUAL_TEST,fe,4,1))
+$(eval $(call FEDUAL_TEST,fe,8,2))
+$(eval $(call FEDUAL_TEST,tr,4,3))
+$(eval $(call FEDUAL_TEST,tr,8,4))

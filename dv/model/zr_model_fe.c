@@ -91,6 +91,8 @@ struct zr_fe {
   int track_soff;
   int16_t dual_g[ZR_NCOMP][ZR_DUAL_SLOTS];
   zr_dual dual_port;
+  uint32_t dual_defined;
+  uint32_t dual_written;
 
   zr_pipe sum_pipe;
   zr_pipe gs_pipe;
@@ -141,6 +143,7 @@ void zr_fe_reset(zr_fe *u) {
   u->gs_en = ZR_RST_GS_EN;
   memset(&u->held, 0, sizeof(u->held));
   u->held.beat.beat = -1;
+  u->held.place.rel = -1;
   memset(u->tail, 0, sizeof(u->tail));
   gs_coef_reset(&u->coef[0]);
   gs_coef_reset(&u->coef[1]);
@@ -156,6 +159,8 @@ void zr_fe_reset(zr_fe *u) {
   u->track_soff = 0;
   memset(u->dual_g, 0, sizeof(u->dual_g));
   memset(&u->dual_port, 0, sizeof(u->dual_port));
+  u->dual_defined = 0;
+  u->dual_written = 0;
 
   fe_sum idle_sum;
   memset(&idle_sum, 0, sizeof(idle_sum));
@@ -447,9 +452,15 @@ void zr_fe_step(zr_fe *u, const int8_t adc[ZR_NCOMP][ZR_MAX_SMPS],
   for (int slot = 0; slot < ZR_DUAL_SLOTS; slot++)
     if (final.dual_mask >> slot & 1)
       for (int c = 0; c < ZR_NCOMP; c++) u->dual_port.v[c][slot] = final.dual[c][slot];
+  u->dual_defined |= final.dual_mask;
+  u->dual_written = final.dual_mask;
   *out = final.beat;
   *pow = final.pow;
   *sat = final.sat;
 }
 
 void zr_fe_dual(const zr_fe *u, zr_dual *out) { *out = u->dual_port; }
+
+uint32_t zr_fe_dual_defined(const zr_fe *u) { return u->dual_defined; }
+
+uint32_t zr_fe_dual_written(const zr_fe *u) { return u->dual_written; }

@@ -185,6 +185,8 @@ void zr_fe_step(zr_fe *u, const int8_t adc[ZR_NCOMP][ZR_MAX_SMPS],
                 zr_smp_beat *out, int *pow, int *sat);
 void zr_fe_skew_coef(int mu, int coef[4]);
 void zr_fe_dual(const zr_fe *u, zr_dual *out);
+uint32_t zr_fe_dual_defined(const zr_fe *u);
+uint32_t zr_fe_dual_written(const zr_fe *u);
 
 /* zr_tr */
 typedef struct zr_tr zr_tr;
@@ -207,6 +209,8 @@ void zr_tr_step(zr_tr *u, const zr_smp_beat *in, const zr_cfg *cfg,
                 int *syn_stb);
 void zr_tr_set_dual(zr_tr *u, const zr_dual *in);
 void zr_tr_dual(const zr_tr *u, zr_dual *out);
+uint32_t zr_tr_dual_defined(const zr_tr *u);
+uint32_t zr_tr_dual_written(const zr_tr *u);
 
 /* zr_win */
 typedef struct zr_win zr_win;

@@ -73,6 +73,8 @@ struct zr_tr {
   int rel_vld[TR_DUAL_BEATS];
   zr_dual dual_in;
   zr_dual dual_port;
+  uint32_t dual_defined;
+  uint32_t dual_written;
 
   zr_tr_dbg dbg;
   zr_pipe mu_pipe;
@@ -124,6 +126,8 @@ void zr_tr_reset(zr_tr *u) {
   memset(u->rel_vld, 0, sizeof(u->rel_vld));
   memset(&u->dual_in, 0, sizeof(u->dual_in));
   memset(&u->dual_port, 0, sizeof(u->dual_port));
+  u->dual_defined = 0;
+  u->dual_written = 0;
   memset(&u->held, 0, sizeof(u->held));
   u->held.beat = -1;
   u->held_mu = 0;
@@ -381,6 +385,8 @@ void zr_tr_step(zr_tr *u, const zr_smp_beat *in, const zr_cfg *cfg,
   for (int slot = 0; slot < ZR_DUAL_SLOTS; slot++)
     if (done.dual_mask >> slot & 1)
       for (int c = 0; c < ZR_NCOMP; c++) u->dual_port.v[c][slot] = done.dual[c][slot];
+  u->dual_defined |= done.dual_mask;
+  u->dual_written = done.dual_mask;
   *out = done.beat;
   *fine = done.mu;
   *sat = done.sat;
@@ -393,3 +399,7 @@ const zr_tr_dbg *zr_tr_debug(const zr_tr *u) { return &u->dbg; }
 void zr_tr_set_dual(zr_tr *u, const zr_dual *in) { u->dual_in = *in; }
 
 void zr_tr_dual(const zr_tr *u, zr_dual *out) { *out = u->dual_port; }
+
+uint32_t zr_tr_dual_defined(const zr_tr *u) { return u->dual_defined; }
+
+uint32_t zr_tr_dual_written(const zr_tr *u) { return u->dual_written; }

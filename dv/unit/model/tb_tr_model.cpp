@@ -306,6 +306,25 @@ int main(int argc, char **argv) {
   int64_t noise_cycles = 0;
   int resets = 0;
   int64_t mismatches = 0;
+#ifdef ZR_TB_DUAL
+  // Dual-path slots as zr_fe drives them: a slot takes a fresh value with the beat that holds
+  // its sample and keeps it, and the slots that zr_fe leaves undefined change in every cycle
+  zr_dual dual_in;
+  memset(&dual_in, 0, sizeof(dual_in));
+  int dual_rel = -1;
+  int dual_soff = 0;
+  int64_t dual_compared = 0;
+  int64_t dual_mismatches = 0;
+  int64_t dual_bad_cycles = 0;
+  int last_scmt_cycle = -1;
+  const int kDualReports = 12;
+  int dual_write_cycle[ZR_DUAL_SLOTS];
+  for (int slot = 0; slot < ZR_DUAL_SLOTS; slot++) dual_write_cycle[slot] = -1;
+  int64_t dual_held_bad = 0;
+  int64_t dual_fresh_bad = 0;
+  int dual_reported_scmt = -2;
+  int dual_reports = 0;
+#endif
 
   // Hold reset over a few edges
   auto apply_reset = [&]() {
@@ -319,6 +338,9 @@ int main(int argc, char **argv) {
       dut->eval();
     }
     zr_tr_reset(model);
+#ifdef ZR_TB_DUAL
+    dual_rel = -1;
+#endif
     dut->rst_n = 1;
     dut->eval();
     commit = Commit();
@@ -399,6 +421,35 @@ int main(int argc, char **argv) {
     }
     commit.tick();
 
+#ifdef ZR_TB_DUAL
+    // Write the slots of this beat, counting every beat from the scmt beat
+    if (in.sb.vld && in.sb.scmt) {
+      dual_rel = 0;
+      dual_soff = in.sb.soff;
+      last_scmt_cycle = cycle;
+    } else if (dual_rel >= 0) {
+      dual_rel++;
+      if (kSmps * dual_rel - dual_soff >= ZR_DUAL_SLOTS) dual_rel = -1;
+    }
+    for (int slot = 0; slot < ZR_DUAL_SLOTS; slot++) {
+      int beat_of_slot = (dual_soff + slot) / kSmps;
+      bool undefined = slot < 2 || slot == ZR_DUAL_SLOTS - 1;
+      if (!undefined && (dual_rel < 0 || beat_of_slot != dual_rel)) continue;
+      for (int c = 0; c < ZR_NCOMP; c++) {
+        int edge = stim.chance(50) ? 2047 : -2048;
+        dual_in.v[c][slot] =
+            static_cast<int16_t>(stim.chance(10) ? edge : stim.uniform(-1200, 1200));
+      }
+    }
+    uint32_t *dual_port[ZR_NCOMP] = {bus_words(dut->fe_dual_xi), bus_words(dut->fe_dual_xq),
+                                     bus_words(dut->fe_dual_yi), bus_words(dut->fe_dual_yq)};
+    for (int c = 0; c < ZR_NCOMP; c++)
+      for (int slot = 0; slot < ZR_DUAL_SLOTS; slot++)
+        put_bits(dual_port[c], ZR_SMP_W * slot, ZR_SMP_W,
+                 static_cast<uint16_t>(dual_in.v[c][slot]));
+    zr_tr_set_dual(model, &dual_in);
+#endif
+
     // Drive the ports
     for (int s = 0; s < kSmps; s++) {
       put_bits(bus_words(dut->fe_xi), ZR_SMP_W * s, ZR_SMP_W, static_cast<uint16_t>(in.v[ZR_XI][s]));
@@ -474,6 +525,48 @@ int main(int argc, char **argv) {
       if (std::abs(expect_fine) < 2048) tracking_beats++;
     }
 
+#ifdef ZR_TB_DUAL
+    // Compare every defined slot of tr_dual in every cycle, and go on after a mismatch
+    {
+      zr_dual expect_dual;
+      zr_tr_dual(model, &expect_dual);
+      uint32_t defined = zr_tr_dual_defined(model);
+      uint32_t written = zr_tr_dual_written(model);
+      for (int slot = 0; slot < ZR_DUAL_SLOTS; slot++)
+        if (written >> slot & 1) dual_write_cycle[slot] = cycle;
+      const uint32_t *dual_bus[ZR_NCOMP] = {bus_words(dut->tr_dual_xi), bus_words(dut->tr_dual_xq),
+                                            bus_words(dut->tr_dual_yi), bus_words(dut->tr_dual_yq)};
+      const char *dual_names[ZR_NCOMP] = {"tr_dual_xi", "tr_dual_xq", "tr_dual_yi", "tr_dual_yq"};
+      int bad_slots = 0;
+      for (int slot = 0; slot < ZR_DUAL_SLOTS; slot++) {
+        if (!(defined >> slot & 1)) continue;
+        for (int c = 0; c < ZR_NCOMP; c++) {
+          int seen = get_signed(dual_bus[c], ZR_SMP_W * slot, ZR_SMP_W);
+          dual_compared++;
+          if (seen == expect_dual.v[c][slot]) continue;
+
+          // Tell a slot that waits for its rewrite from one written for the latest commit
+          bool held = dual_write_cycle[slot] < last_scmt_cycle;
+          if (held)
+            dual_held_bad++;
+          else
+            dual_fresh_bad++;
+          if (dual_reports < kDualReports && dual_reported_scmt != last_scmt_cycle) {
+            printf("tr-dual: MISMATCH cycle %d output %s slot %d expected %d seen %d, %s, "
+                   "slot written in cycle %d, last scmt beat on the input in cycle %d\n",
+                   cycle, dual_names[c], slot, expect_dual.v[c][slot], seen,
+                   held ? "held from the commit before" : "written for the latest commit",
+                   dual_write_cycle[slot], last_scmt_cycle);
+            dual_reported_scmt = last_scmt_cycle;
+            dual_reports++;
+          }
+          dual_mismatches++;
+          bad_slots++;
+        }
+      }
+      if (bad_slots) dual_bad_cycles++;
+    }
+#endif
     if (mismatches) {
       const zr_tr_dbg *dbg = zr_tr_debug(model);
       printf("tr-model: model loop tau %d I %d C %d Ca %d\n", dbg->tau, dbg->integ, dbg->coarse,
@@ -508,12 +601,29 @@ int main(int argc, char **argv) {
   zr_tr_free(model);
   dut->final();
 
+#ifdef ZR_TB_DUAL
+  printf("tr-dual: %lld slot values compared, %lld differ in %lld cycles\n",
+         static_cast<long long>(dual_compared), static_cast<long long>(dual_mismatches),
+         static_cast<long long>(dual_bad_cycles));
+  printf("tr-dual: %lld differences in slots held from the commit before, %lld in slots "
+         "written for the latest commit\n",
+         static_cast<long long>(dual_held_bad), static_cast<long long>(dual_fresh_bad));
+  if (dual_mismatches || dual_compared == 0) {
+    printf("TEST FAIL tr-dual-l%d\n", kLanes);
+    return 1;
+  }
+#endif
+
   // Refuse a run that never reached the paths it is meant to cover
   if (valid_out < kCycles / 2 || commits < 10 || switch_beats < 10 || reacqs < 3 ||
       strobes < 50 || sat_beats == 0 || tracking_beats < kCycles / 10) {
     printf("tr-model: too little coverage for a verdict\nTEST FAIL tr-model-l%d\n", kLanes);
     return 1;
   }
+#ifdef ZR_TB_DUAL
+  printf("TEST PASS tr-dual-l%d\n", kLanes);
+  return 0;
+#endif
   printf("TEST PASS tr-model-l%d\n", kLanes);
   return 0;
 }
