@@ -7,7 +7,7 @@
 #include "zr_regs.h"
 
 #define MIX_BEFORE 16
-#define MIX_AFTER 12
+#define MIX_AFTER 16
 #define MIX_SYMS (MIX_BEFORE + MIX_AFTER + 1)
 #define MIX_REGS 4
 #define MIX_COMMITS 2
@@ -56,7 +56,7 @@ static uint32_t next_noise(uint32_t *state) {
   return x;
 }
 
-/* Keep the windows of symbols S - 16 to S + 12 of every commit */
+/* Keep the windows of symbols S - 16 to S + 16 of every commit */
 static void capture(mix_run *r) {
   zr_sb sb;
   zr_model_probe_sb(r->m, "win", &sb);
@@ -172,7 +172,7 @@ static void mix_pass(mix_run *r, const mix_case *c, int pass, int64_t symbol[MIX
   r->capture_commits = 0;
 }
 
-/* Every symbol from S - 16 to S + 12 of every commit against a pass that held one stage */
+/* Every symbol from S - 16 to S + 16 of every commit against a pass that held one stage */
 static int mix_check(mix_run *r, const mix_case *c) {
   int64_t symbol[MIX_PASSES][MIX_COMMITS];
   int bad = 0;
