@@ -31,9 +31,22 @@ fe-l4, fe-l8       Conversion, DC loop, input power, ``DC_EN`` switching at
 fe-model-l4/l8     Lane gains with saturation count, skew filter, Gram-Schmidt
                    loop, every front-end setting committed at random sample
                    offsets, against the C model
+fe-dual-l4/l8      The fe-model stimulus with every defined slot of
+                   ``fe_dual_*`` compared with the C model in every cycle,
+                   including the hold of each slot until the next commit
+                   writes it
+fe-mixed-model     The commit cases of the ``top-fe-mixed*`` tests on the C
+                   model alone at 4, 8 and 52 lanes, symbols ``S - 16`` to
+                   ``S + 16``
 tr-l4, tr-l8       Acquisition, 100 ppm over ten word wraps, a long strobe
                    interval, the longest delay, a gain commit, reacquisition
+tr-dual-l4/l8      The tr-model stimulus with ``fe_dual_*`` driven as zr_fe
+                   drives it, and every defined slot of ``tr_dual_*``
+                   compared with the C model in every cycle
 win-l4, win-l8     Window contents and valid gaps
+win-model-l4/l8    ``win_*`` and ``win_alt_*`` in every cycle against the C
+                   model, with commits at random symbols and random
+                   ``tr_dual_*`` in every cycle
 mimo-*             FIR arithmetic with every tap table, saturation, rounding
                    ties, distribution timing, the per-lane preload hold
 err-l4/l8/l52      Update-slot mapping, radius select, rounding, the ladder,
@@ -131,6 +144,16 @@ top-fe-mixed        Commits of ``DC_EN``, the lane gains, the skews, ``GS_EN``,
                     the window of every symbol from ``S - 12`` to ``S + 12``
                     equals that of a run with only the old setting (before
                     ``S``) or only the new one (from ``S``)
+top-fe-mixed-wide   Every sample-domain setting inside a beat and on the first
+                    and last symbol, the skews at their range ends, ``DC_EN``,
+                    ``GS_EN`` and the gains, with the windows compared from
+                    ``S - 16`` to ``S + 16``
+top-fe-mixed-cut    A commit of every front-end setting and two timing-loop
+                    settings, cut by a reset at eleven points from before its
+                    first mark to after its marker has left zr_dmap. Every
+                    window from that reset up to the next commit equals that
+                    of a run without the cut, and the next commit passes the
+                    check of ``top-fe-mixed-wide``
 top-taps-sat        One-bit edge taps of the test table saturating on a
                     preload and under adaptation, never wrapping, counted
                     in ``CNT_TAP_SAT`` (own build with the test table)

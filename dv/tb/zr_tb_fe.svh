@@ -155,12 +155,13 @@ endtask
 
 // Windows of the symbols around each commit, one record per pass
 localparam int FE_MIX_BEFORE = 16;
-localparam int FE_MIX_AFTER = FE_MIX_SPAN;
+localparam int FE_MIX_AFTER = 16;
 localparam int FE_MIX_SYMS = FE_MIX_BEFORE + FE_MIX_AFTER + 1;
 localparam int FE_MIX_REGS = 4;
 localparam int FE_MIX_COMMITS = 2;
 localparam int FE_MIX_PASSES = FE_MIX_COMMITS + 2;
 localparam int FE_MIX_SETTLE = 60;
+localparam int FE_CUTS = 11;
 
 typedef bit [4*FE_WIN_TAPS*12-1:0] fe_window_t;
 fe_window_t fe_windows[FE_MIX_PASSES][FE_MIX_COMMITS][FE_MIX_SYMS];
@@ -169,6 +170,13 @@ int fe_capture_pass = -1;
 int fe_capture_commits = 0;
 longint fe_capture_symbol[FE_MIX_COMMITS];
 longint fe_win_beats = 0;
+int fe_mix_after = FE_MIX_SPAN;
+
+// Every window from reset up to the first mixed-setting commit, main and alternate
+typedef bit [4*ZR_WIN_SMPS*12-1:0] fe_beat_window_t;
+fe_beat_window_t fe_early_main[2][$];
+fe_beat_window_t fe_early_alt[2][$];
+int fe_early_pass = -1;
 
 // One commit scenario. Stage 0 holds before the first commit and stage k
 // after commit k. Every commit writes all registers of the case.
@@ -183,6 +191,8 @@ class fe_mix_case;
   bit [31:0] settle_ctrl;
   bit [31:0] hold_ctrl;
   bit tr_run;
+  bit cut_on;
+  int cut;
 
   function new(string what, bit [31:0] settle_ctrl, bit [31:0] hold_ctrl, int off);
     this.what = what;
@@ -191,6 +201,8 @@ class fe_mix_case;
     regs = 0;
     commits = 1;
     tr_run = 1'b0;
+    cut_on = 1'b0;
+    cut = 0;
     for (int k = 0; k < FE_MIX_COMMITS; k++) begin
       this.off[k] = off;
       before_only[k] = 1'b0;
@@ -208,7 +220,7 @@ class fe_mix_case;
   endfunction
 endclass
 
-// Keep the windows of symbols S - 16 to S + 12 of every commit as zr_win hands them on
+// Keep the windows of symbols S - 16 to S + 16 of every commit as zr_win hands them on
 task automatic fe_capture_tick();
   longint index;
   if (!rst_n) begin
@@ -216,6 +228,13 @@ task automatic fe_capture_tick();
     return;
   end
   if (!dut.win_sb[ZR_SB_VLD]) return;
+  if (fe_early_pass >= 0) begin
+    fe_early_main[fe_early_pass].push_back({dut.win_yq, dut.win_yi, dut.win_xq, dut.win_xi});
+`ifdef ZR_TB_WIN_ALT
+    fe_early_alt[fe_early_pass].push_back(
+        {dut.win_alt_yq, dut.win_alt_yi, dut.win_alt_xq, dut.win_alt_xi});
+`endif
+  end
   for (int k = 0; k < fe_capture_commits && fe_capture_pass >= 0; k++) begin
     for (int j = 0; j < L; j++) begin
       index = fe_win_beats * L + j - fe_capture_symbol[k] + FE_MIX_BEFORE;
@@ -255,10 +274,20 @@ endfunction
 task automatic fe_mixed_run(int pass, fe_mix_case c, output longint symbol[FE_MIX_COMMITS]);
   int early = (pass == 0) ? 0 : pass - 1;
 
+  // cut a commit of the last stage with the reset that starts the pass
+  if (pass == 0 && c.cut_on) fe_cut(c);
+
   // seed the noise half a cycle away from the ADC driver, so every pass sees the same stream
   @(posedge clk);
   tb_noise_seed(seed);
   apply_reset(4);
+
+  // record every window up to the first mixed-setting commit in the first two passes
+  if (pass < 2) begin
+    fe_early_main[pass].delete();
+    fe_early_alt[pass].delete();
+    fe_early_pass = pass;
+  end
 
   // let the DC, Gram-Schmidt and timing loops move the same way in every pass
   host.write(12'(ZR_FE_CTRL), c.settle_ctrl);
@@ -278,6 +307,7 @@ task automatic fe_mixed_run(int pass, fe_mix_case c, output longint symbol[FE_MI
   // commit each stage inside a beat, the second as soon as the bank unlocks
   for (int k = 0; k < c.commits; k++) begin
     int stage = (pass == 0) ? k + 1 : early;
+    fe_early_pass = -1;
     for (int r = 0; r < c.regs; r++) host.write(c.addr[r], c.value[stage][r]);
     arm_commit((k == 0) ? 2 : 0, c.off[k], 1'b0, 1'b0, symbol[k]);
     fe_capture_symbol[k] = symbol[k];
@@ -320,12 +350,18 @@ function automatic void fe_window_diff(string what, fe_window_t seen, fe_window_
   end
 endfunction
 
-// Every symbol from S - 16 to S + 12 of every commit against a pass that held one stage
+// Run every pass of a case and compare its symbols from S - 16 on
 task automatic fe_mixed_case(fe_mix_case c, inout int bad);
   longint symbol[FE_MIX_PASSES][FE_MIX_COMMITS];
+  for (int pass = 0; pass < c.commits + 2; pass++) fe_mixed_run(pass, c, symbol[pass]);
+  fe_mixed_compare(c, symbol, bad);
+endtask
+
+// Compare each symbol up to S + fe_mix_after of pass 0 with the pass that held its stage
+task automatic fe_mixed_compare(fe_mix_case c, longint symbol[FE_MIX_PASSES][FE_MIX_COMMITS],
+                                inout int bad);
   int mixed;
   int checked;
-  for (int pass = 0; pass < c.commits + 2; pass++) fe_mixed_run(pass, c, symbol[pass]);
   for (int k = 0; k < c.commits; k++) begin
     for (int pass = 1; pass < c.commits + 2; pass++) begin
       if (symbol[pass][k] != symbol[0][k]) begin
@@ -349,6 +385,7 @@ task automatic fe_mixed_case(fe_mix_case c, inout int bad);
       int rel = i - FE_MIX_BEFORE;
       int ref_pass = (rel < 0) ? k + 1 : k + 2;
       if (c.before_only[k] && rel >= 0) continue;
+      if (rel > fe_mix_after) continue;
       checked++;
       if (!fe_window_seen[0][k][i] || !fe_window_seen[ref_pass][k][i]) begin
         fail($sformatf("fe-mixed %s: symbol %0d was not captured", c.what, symbol[0][k] + rel));
@@ -644,11 +681,126 @@ task automatic test_fe_mixed_sym();
   fe_mixed_cases("fe-mixed-sym", cases);
 endtask
 
+// Every sample-domain setting mid-beat and at the beat edges, the skews at their range ends,
+// DC_EN, GS_EN and the gains, each compared from S - 16 to S + 16
+task automatic test_fe_mixed_wide();
+  fe_mix_case cases[$];
+  fe_mix_case c;
+  bit [31:0] plain = fe_mix_ctrl(1'b1, 1'b0, 1'b0);
+  bit [31:0] gs_run = fe_mix_ctrl(1'b1, 1'b1, 1'b0);
+  bit [31:0] gs_held = fe_mix_ctrl(1'b1, 1'b1, 1'b1);
+  bit [31:0] off_held = fe_mix_ctrl(1'b1, 1'b0, 1'b1);
+  int mid = L / 2 + 1;
+
+  cases.push_back(fe_mix_all_case("every setting inside a beat", mid, off_held,
+                                  fe_mix_ctrl(1'b0, 1'b1, 1'b1)));
+  cases.push_back(fe_mix_all_case("every setting on the first symbol", 0, off_held,
+                                  fe_mix_ctrl(1'b0, 1'b1, 1'b1)));
+  cases.push_back(fe_mix_all_case("every setting on the last symbol", L - 1, off_held,
+                                  fe_mix_ctrl(1'b0, 1'b1, 1'b1)));
+  c = new("skews at the range ends", plain, plain, mid);
+  c.add(12'(ZR_FE_SKEW), fe_skew_word(63, -64), fe_skew_word(-64, 63));
+  cases.push_back(c);
+  c = new("DC_EN off", plain, plain, mid);
+  c.add(12'(ZR_FE_CTRL), plain, fe_mix_ctrl(1'b0, 1'b0, 1'b0));
+  cases.push_back(c);
+  c = new("GS_EN on, coefficients held", gs_run, off_held, mid);
+  c.add(12'(ZR_FE_CTRL), off_held, gs_held);
+  cases.push_back(c);
+  c = new("gains with Gram-Schmidt", gs_run, gs_held, mid);
+  c.add(12'(ZR_FE_GAIN_X), ZR_FE_GAIN_RESET, fe_gain_word(16'h4800, 16'h3800));
+  c.add(12'(ZR_FE_GAIN_Y), ZR_FE_GAIN_RESET, fe_gain_word(16'h3800, 16'h4800));
+  cases.push_back(c);
+  fe_mix_after = FE_MIX_AFTER;
+  fe_mixed_cases("fe-mixed-wide", cases);
+endtask
+
+// Arm a commit of the last stage of a case and reset the block cut cycles after its
+// sample-domain mark entered zr_fe, or before any mark when cut is negative
+task automatic fe_cut(fe_mix_case c);
+  longint symbol;
+  int waited = 0;
+  @(posedge clk);
+  tb_noise_seed(seed + 1);
+  apply_reset(4);
+  for (int r = 0; r < c.regs; r++) host.write(c.addr[r], c.value[c.commits][r]);
+  host.write(12'(ZR_TR_CTRL), ZR_TR_CTRL_RESET & ~ZR_TR_CTRL_KP_MASK |
+             (32'(3) << ZR_TR_CTRL_KP_SHIFT));
+  host.write(12'(ZR_TR_SYN), ZR_TR_SYN_RESET & ~ZR_TR_SYN_DLY_MASK | (32'(2) << ZR_TR_SYN_DLY_SHIFT));
+  arm_commit(1, c.off[0], 1'b0, 1'b0, symbol);
+  if (c.cut >= 0) begin
+    @(negedge clk);
+    while (!(dut.csr_sb[ZR_SB_VLD] && dut.csr_sb[ZR_SB_SCMT]) && waited < 32 * L) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!dut.csr_sb[ZR_SB_SCMT])
+      fail($sformatf("fe-cut %s: no sample-domain mark for symbol %0d", c.what, symbol));
+    repeat (c.cut) @(posedge clk);
+  end
+  $display("fe-cut %s: reset %0d cycles after the mark of symbol %0d, %0d commits done", c.what,
+           c.cut, symbol, done_count);
+endtask
+
+// Every window from reset up to the first mixed commit must equal that of a pass without the cut
+task automatic fe_early_compare(string what, inout int bad);
+  int beats = fe_early_main[1].size();
+  if (beats == 0 || fe_early_main[0].size() != beats || fe_early_alt[0].size() !=
+      fe_early_alt[1].size()) begin
+    fail($sformatf("fe-cut %s: %0d and %0d windows after the reset", what,
+                   fe_early_main[0].size(), beats));
+    return;
+  end
+  for (int b = 0; b < beats; b++) begin
+    if (fe_early_main[0][b] != fe_early_main[1][b]) begin
+      $display("fe-cut %s: window of beat %0d after the reset differs from the pass without a cut",
+               what, b);
+      bad++;
+      return;
+    end
+    if (b < fe_early_alt[1].size() && fe_early_alt[0][b] != fe_early_alt[1][b]) begin
+      $display("fe-cut %s: alternate window of beat %0d after the reset differs", what, b);
+      bad++;
+      return;
+    end
+  end
+  $display("fe-cut %s: %0d windows after the reset equal the pass without a cut", what, beats);
+endtask
+
+// Resets that cut a pending sample-domain commit at every stage of its way through the block.
+// The passes that hold one stage run once, and every cut pass is compared with them.
+task automatic test_fe_cut();
+  int cuts[FE_CUTS] = '{-1, 0, 4, 9, 10, 12, 16, 18, 21, 30, 40};
+  longint symbol[FE_MIX_PASSES][FE_MIX_COMMITS];
+  fe_mix_case c;
+  int bad = 0;
+  int mid = L / 2 + 1;
+
+  score_on = 1'b0;
+  host.gap_max = 0;
+  fe_mix_after = FE_MIX_AFTER;
+  c = fe_mix_all_case("every setting", mid, fe_mix_ctrl(1'b1, 1'b0, 1'b1),
+                      fe_mix_ctrl(1'b0, 1'b1, 1'b1));
+  for (int pass = 1; pass < c.commits + 2; pass++) fe_mixed_run(pass, c, symbol[pass]);
+  c.cut_on = 1'b1;
+  for (int n = 0; n < FE_CUTS; n++) begin
+    c.cut = cuts[n];
+    $display("fe-cut: cut %0d of %0d, reset %0d cycles after the mark", n + 1, FE_CUTS, c.cut);
+    fe_mixed_run(0, c, symbol[0]);
+    fe_early_compare($sformatf("cut at %0d", c.cut), bad);
+    fe_mixed_compare(c, symbol, bad);
+  end
+  if (bad != 0)
+    fail($sformatf("fe-cut: %0d windows differ after a reset that cut a sample-domain commit", bad));
+endtask
+
 // Pick the set of mixed-setting cases named by +fe_mix
 task automatic run_fe_mixed();
   string set = "basic";
   void'($value$plusargs("fe_mix=%s", set));
   case (set)
+    "wide": test_fe_mixed_wide();
+    "cut": test_fe_cut();
     "basic": test_fe_mixed();
     "skew": test_fe_mixed_skew();
     "gs": test_fe_mixed_gs();
