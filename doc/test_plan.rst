@@ -34,15 +34,17 @@ fe-model-l4/l8     Lane gains with saturation count, skew filter, Gram-Schmidt
 fe-dual-l4/l8      The fe-model stimulus with every defined slot of
                    ``fe_dual_*`` compared with the C model in every cycle,
                    including the hold of each slot until the next commit
-                   writes it
+                   writes it, and a reset 1 to 16 cycles after the
+                   ``scmt`` beat of every twentieth commit
 fe-mixed-model     The commit cases of the ``top-fe-mixed*`` tests on the C
                    model alone at 4, 8 and 52 lanes, symbols ``S - 16`` to
                    ``S + 16``
 tr-l4, tr-l8       Acquisition, 100 ppm over ten word wraps, a long strobe
                    interval, the longest delay, a gain commit, reacquisition
 tr-dual-l4/l8      The tr-model stimulus with ``fe_dual_*`` driven as zr_fe
-                   drives it, and every defined slot of ``tr_dual_*``
-                   compared with the C model in every cycle
+                   drives it, every defined slot of ``tr_dual_*`` compared
+                   with the C model in every cycle, and a reset 1 to 16
+                   cycles after the ``scmt`` beat of every eighth commit
 win-l4, win-l8     Window contents and valid gaps
 win-model-l4/l8    ``win_*`` and ``win_alt_*`` in every cycle against the C
                    model, with commits at random symbols and random

@@ -234,6 +234,12 @@ int main(int argc, char **argv) {
   int64_t dual_fresh_bad = 0;
   int dual_reported_scmt = -2;
   int dual_reports = 0;
+
+  // Reset in the middle of every few commits, from the scmt beat to its last slot
+  const int kCutEvery = 20;
+  const int kCutSpan = 16;
+  int cut_cycle = -1;
+  int cuts = 0;
 #endif
 
   // Hold reset over a few edges
@@ -265,6 +271,14 @@ int main(int argc, char **argv) {
       printf("fe-model: cycle %d reset in mid-traffic\n", cycle);
       apply_reset();
     }
+#ifdef ZR_TB_DUAL
+    if (cycle == cut_cycle) {
+      printf("fe-dual: cycle %d reset %d cycles after the scmt beat\n", cycle,
+             cycle - last_scmt_cycle);
+      apply_reset();
+      cuts++;
+    }
+#endif
 
     if (--stim.mode_left <= 0) stim.next_mode();
 
@@ -294,6 +308,7 @@ int main(int argc, char **argv) {
       if (sb.scmt) switch_beats++;
 #ifdef ZR_TB_DUAL
       if (sb.scmt) last_scmt_cycle = cycle;
+      if (sb.scmt && switch_beats % kCutEvery == 0) cut_cycle = cycle + 1 + cuts % kCutSpan;
 #endif
       if (!sb.cmt && stim.chance(1)) sb.reacq = 1;
       beat_index++;
@@ -438,7 +453,8 @@ int main(int argc, char **argv) {
   printf("fe-dual: %lld differences in slots held from the commit before, %lld in slots "
          "written for the latest commit\n",
          static_cast<long long>(dual_held_bad), static_cast<long long>(dual_fresh_bad));
-  if (dual_mismatches || dual_compared == 0) {
+  printf("fe-dual: %d resets cut a commit\n", cuts);
+  if (dual_mismatches || dual_compared == 0 || cuts < kCutSpan / 2) {
     printf("TEST FAIL fe-dual-l%d\n", kLanes);
     return 1;
   }

@@ -324,6 +324,12 @@ int main(int argc, char **argv) {
   int64_t dual_fresh_bad = 0;
   int dual_reported_scmt = -2;
   int dual_reports = 0;
+
+  // Reset in the middle of every few commits, from the scmt beat to its last slot
+  const int kCutEvery = 8;
+  const int kCutSpan = 16;
+  int cut_cycle = -1;
+  int cuts = 0;
 #endif
 
   // Hold reset over a few edges
@@ -363,6 +369,14 @@ int main(int argc, char **argv) {
       printf("tr-model: cycle %d reset in mid-traffic\n", cycle);
       apply_reset();
     }
+#ifdef ZR_TB_DUAL
+    if (cycle == cut_cycle) {
+      printf("tr-dual: cycle %d reset %d cycles after the scmt beat\n", cycle,
+             cycle - last_scmt_cycle);
+      apply_reset();
+      cuts++;
+    }
+#endif
 
     if (--stim.mode_left <= 0) stim.next_mode(signal);
     synth.apply(cycle, signal.coarse);
@@ -427,6 +441,7 @@ int main(int argc, char **argv) {
       dual_rel = 0;
       dual_soff = in.sb.soff;
       last_scmt_cycle = cycle;
+      if (switch_beats % kCutEvery == 0) cut_cycle = cycle + 1 + cuts % kCutSpan;
     } else if (dual_rel >= 0) {
       dual_rel++;
       if (kSmps * dual_rel - dual_soff >= ZR_DUAL_SLOTS) dual_rel = -1;
@@ -608,7 +623,8 @@ int main(int argc, char **argv) {
   printf("tr-dual: %lld differences in slots held from the commit before, %lld in slots "
          "written for the latest commit\n",
          static_cast<long long>(dual_held_bad), static_cast<long long>(dual_fresh_bad));
-  if (dual_mismatches || dual_compared == 0) {
+  printf("tr-dual: %d resets cut a commit\n", cuts);
+  if (dual_mismatches || dual_compared == 0 || cuts < kCutSpan / 2) {
     printf("TEST FAIL tr-dual-l%d\n", kLanes);
     return 1;
   }
