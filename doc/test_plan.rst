@@ -49,6 +49,8 @@ win-l4, win-l8     Window contents and valid gaps
 win-model-l4/l8    ``win_*`` and ``win_alt_*`` in every cycle against the C
                    model, with commits at random symbols and random
                    ``tr_dual_*`` in every cycle
+win-alt-l4/l8      The same with a reset 1 to 16 cycles after every fourth
+                   ``scmt`` beat
 mimo-*             FIR arithmetic with every tap table, saturation, rounding
                    ties, distribution timing, the per-lane preload hold
 err-l4/l8/l52      Update-slot mapping, radius select, rounding, the ladder,

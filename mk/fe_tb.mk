@@ -80,3 +80,37 @@ $(eval $(call FEDUAL_TEST,fe,4,1))
 $(eval $(call FEDUAL_TEST,fe,8,2))
 $(eval $(call FEDUAL_TEST,tr,4,3))
 $(eval $(call FEDUAL_TEST,tr,8,4))
+
+# win_alt_* of zr_win against the reference model with resets that cut a commit. It
+# builds the win-model bench with ZR_TB_DUAL and its own copy of the model.
+WINALT_DIR := $(BUILD)/win_alt
+
+# Arguments: lanes, seed
+define WINALT_TEST
+TESTS += win-alt-l$(1)
+.PHONY: test-win-alt-l$(1)
+test-win-alt-l$(1):
+	@echo "win-alt-l$(1): building the model"
+	@rm -rf $(WINALT_DIR)/l$(1) && mkdir -p $(WINALT_DIR)/l$(1)/model
+	@python3 -c "$$$$MODEL_GEN_PY" $(WINALT_DIR)/l$(1)/model/zr_params_gen.h $$(MODEL_VH) >/dev/null
+	@for src in $$(filter-out dv/model/zr_channel.c,$$(sort $$(wildcard dv/model/*.c))); do \
+	  gcc -O1 -std=c99 -Wall -Wno-unused-parameter -I dv/model -I $(WINALT_DIR)/l$(1)/model \
+	    -c $$$$src -o $(WINALT_DIR)/l$(1)/model/$$$$(basename $$$$src .c).o || exit 1; \
+	done
+	@ar rcs $(WINALT_DIR)/l$(1)/model/libzr_unit_model.a $(WINALT_DIR)/l$(1)/model/*.o
+	@echo "win-alt-l$(1): building zr_win at $(1) lanes"
+	@$$(VERILATOR) --cc --exe --build -j $$(NPROC) $$(VFLAGS_COMMON) -Wno-fatal -Irtl/include \
+	  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+	  -DZR_CFG_LANES=$(1) -DZR_CFG_TAPS_REF --Mdir $(WINALT_DIR)/l$(1)/obj --top-module zr_win \
+	  -o tb -f rtl/win/zr_win.f $(CURDIR)/dv/unit/model/tb_win_model.cpp \
+	  $(CURDIR)/$(WINALT_DIR)/l$(1)/model/libzr_unit_model.a \
+	  -CFLAGS "-std=c++14 -DZR_TB_LANES=$(1) -DZR_TB_DUAL -I$(CURDIR)/dv/unit/model \
+	    -I$(CURDIR)/dv/model -I$(CURDIR)/$(WINALT_DIR)/l$(1)/model" -LDFLAGS -lm \
+	  > $(WINALT_DIR)/l$(1)/build.log 2>&1 \
+	  || { tail -40 $(WINALT_DIR)/l$(1)/build.log; echo "TEST FAIL win-alt-l$(1)"; exit 1; }
+	@echo "win-alt-l$(1): running"
+	@$(WINALT_DIR)/l$(1)/obj/tb +verilator+seed+$(2) +verilator+rand+reset+2 +seed=$(2)
+endef
+
+$(eval $(call WINALT_TEST,4,405))
+$(eval $(call WINALT_TEST,8,805))

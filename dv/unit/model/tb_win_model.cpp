@@ -87,6 +87,15 @@ int main(int argc, char **argv) {
       for (int k = 0; k < ZR_DUAL_SLOTS; k++) dual.v[c][k] = int16_t(rng.sample(ZR_SMP_W, 11));
   };
 
+#ifdef ZR_TB_DUAL
+  // Reset 1 to 16 cycles after every fourth scmt beat, while its alternate windows are built
+  const int kCutEvery = 4;
+  const int kCutSpan = 16;
+  uint64_t cut_cycle = ~uint64_t(0);
+  uint64_t scmt_beats = 0;
+  int cuts = 0;
+#endif
+
   reset();
   draw(now, 0);
   draw_dual(dual_now);
@@ -96,6 +105,14 @@ int main(int argc, char **argv) {
       std::printf("win-model: cycle %llu reset in mid-traffic\n", (unsigned long long)check.cycle);
       reset();
     }
+#ifdef ZR_TB_DUAL
+    if (check.cycle == cut_cycle) {
+      std::printf("win-alt: cycle %llu reset %d cycles after an scmt beat\n",
+                  (unsigned long long)check.cycle, 1 + cuts % kCutSpan);
+      reset();
+      cuts++;
+    }
+#endif
 
     // Apply this cycle's beat and compare the window of the last edge
     for (int c = 0; c < ZR_NCOMP; c++)
@@ -103,6 +120,10 @@ int main(int argc, char **argv) {
         put(*dual_port[c], ZR_SMP_W * k, ZR_SMP_W, uint64_t(dual_now.v[c][k]));
     drive(now);
     top->eval();
+#ifdef ZR_TB_DUAL
+    if (now.sb.vld && now.sb.scmt && ++scmt_beats % kCutEvery == 0)
+      cut_cycle = check.cycle + 1 + cuts % kCutSpan;
+#endif
     valid_history[check.cycle] = now.sb.vld;
     check.sideband("win_sb", expected.sb, top->win_sb);
     if (since_reset >= ZR_LAT_WIN) {
@@ -150,6 +171,16 @@ int main(int argc, char **argv) {
     std::printf("TEST FAIL win-model\n");
     return 1;
   }
+#ifdef ZR_TB_DUAL
+  std::printf("win-alt: %d resets cut a commit\n", cuts);
+  if (cuts < kCutSpan / 2) {
+    std::printf("TEST FAIL win-alt-l%d\n", lanes);
+    return 1;
+  }
+  std::printf("TEST PASS win-alt-l%d: %llu valid windows, %llu values compared\n", lanes,
+              (unsigned long long)windows, (unsigned long long)check.compared);
+  return 0;
+#endif
   std::printf("TEST PASS win-model-l%d: %llu valid windows, %llu values compared\n", lanes,
               (unsigned long long)windows, (unsigned long long)check.compared);
   return 0;
