@@ -362,6 +362,18 @@ High words of the 64-bit counters           No simulation reaches 2^32 counts. `
 Loss of signal after a reinit               No test lets a loss of signal follow a reinit
                                             within the loop latency. ``top-apb-mon`` runs them
                                             several hundred cycles apart.
+Reach of the dual-path checks               ``top-fe-mixed-wide`` and ``top-fe-mixed-cut``
+                                            compare the windows on ``win_*`` between RTL passes,
+                                            each in lockstep with the C model at the ports of
+                                            zr_top, and not with the windows of the model.
+                                            ``top-fe-mixed-cut`` cuts one commit, of every
+                                            setting at lane 5 of 8, at 15 points. The unit
+                                            benches cut commits at every cycle from 1 to 16
+                                            after the ``scmt`` beat, but they feed zr_tr with
+                                            ``fe_dual_*`` as its chapter gives and zr_win with
+                                            random ``tr_dual_*``, not from the unit before.
+                                            Only ``fe-mixed-model`` runs at 52 lanes, on the
+                                            model alone.
 =========================================== ==================================================
 
 Implementation
