@@ -153,11 +153,12 @@ top-fe-mixed-wide   Every sample-domain setting inside a beat and on the first
                     ``GS_EN`` and the gains, with the windows compared from
                     ``S - 16`` to ``S + 16``
 top-fe-mixed-cut    A commit of every front-end setting and two timing-loop
-                    settings, cut by a reset at eleven points from before its
-                    first mark to after its marker has left zr_dmap. Every
-                    window from that reset up to the next commit equals that
-                    of a run without the cut, and the next commit passes the
-                    check of ``top-fe-mixed-wide``
+                    settings, cut by a reset at fifteen points from before
+                    its first mark to 44 cycles after it, each while the
+                    commit is pending. Every main and alternate window from
+                    that reset up to the next commit equals that of a run
+                    without the cut, and the next commit passes the check
+                    of ``top-fe-mixed-wide``
 top-taps-sat        One-bit edge taps of the test table saturating on a
                     preload and under adaptation, never wrapping, counted
                     in ``CNT_TAP_SAT`` (own build with the test table)

@@ -161,7 +161,7 @@ localparam int FE_MIX_REGS = 4;
 localparam int FE_MIX_COMMITS = 2;
 localparam int FE_MIX_PASSES = FE_MIX_COMMITS + 2;
 localparam int FE_MIX_SETTLE = 60;
-localparam int FE_CUTS = 11;
+localparam int FE_CUTS = 15;
 
 typedef bit [4*FE_WIN_TAPS*12-1:0] fe_window_t;
 fe_window_t fe_windows[FE_MIX_PASSES][FE_MIX_COMMITS][FE_MIX_SYMS];
@@ -719,6 +719,7 @@ endtask
 // sample-domain mark entered zr_fe, or before any mark when cut is negative
 task automatic fe_cut(fe_mix_case c);
   longint symbol;
+  longint done_before;
   int waited = 0;
   @(posedge clk);
   tb_noise_seed(seed + 1);
@@ -728,6 +729,7 @@ task automatic fe_cut(fe_mix_case c);
              (32'(3) << ZR_TR_CTRL_KP_SHIFT));
   host.write(12'(ZR_TR_SYN), ZR_TR_SYN_RESET & ~ZR_TR_SYN_DLY_MASK | (32'(2) << ZR_TR_SYN_DLY_SHIFT));
   arm_commit(1, c.off[0], 1'b0, 1'b0, symbol);
+  done_before = done_count;
   if (c.cut >= 0) begin
     @(negedge clk);
     while (!(dut.csr_sb[ZR_SB_VLD] && dut.csr_sb[ZR_SB_SCMT]) && waited < 32 * L) begin
@@ -738,8 +740,8 @@ task automatic fe_cut(fe_mix_case c);
       fail($sformatf("fe-cut %s: no sample-domain mark for symbol %0d", c.what, symbol));
     repeat (c.cut) @(posedge clk);
   end
-  $display("fe-cut %s: reset %0d cycles after the mark of symbol %0d, %0d commits done", c.what,
-           c.cut, symbol, done_count);
+  $display("fe-cut %s: reset %0d cycles after the mark of symbol %0d, the commit %s", c.what,
+           c.cut, symbol, (done_count > done_before) ? "done" : "pending");
 endtask
 
 // Every window from reset up to the first mixed commit must equal that of a pass without the cut
@@ -770,7 +772,7 @@ endtask
 // Resets that cut a pending sample-domain commit at every stage of its way through the block.
 // The passes that hold one stage run once, and every cut pass is compared with them.
 task automatic test_fe_cut();
-  int cuts[FE_CUTS] = '{-1, 0, 4, 9, 10, 12, 16, 18, 21, 30, 40};
+  int cuts[FE_CUTS] = '{-1, 0, 4, 9, 10, 12, 16, 18, 21, 30, 38, 39, 40, 41, 44};
   longint symbol[FE_MIX_PASSES][FE_MIX_COMMITS];
   fe_mix_case c;
   int bad = 0;
