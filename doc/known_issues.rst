@@ -367,7 +367,9 @@ Reach of the dual-path checks               ``top-fe-mixed-wide`` and ``top-fe-m
                                             each in lockstep with the C model at the ports of
                                             zr_top, and not with the windows of the model.
                                             ``top-fe-mixed-cut`` cuts one commit, of every
-                                            setting at lane 5 of 8, at 15 points. The unit
+                                            setting at lane 5 of 8, at 15 points up to 44
+                                            cycles after its first mark, so no cut falls in
+                                            the cycle in which the commit completes. The unit
                                             benches cut commits at every cycle from 1 to 16
                                             after the ``scmt`` beat, but they feed zr_tr with
                                             ``fe_dual_*`` as its chapter gives and zr_win with
