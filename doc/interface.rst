@@ -230,10 +230,11 @@ both paths read the same interpolator weights. A reset clears the dual path
 with the rest of the block, and the commit is lost with it.
 
 The top-level test ``top-fe-mixed`` commits each setting at a symbol inside
-a beat and compares the window of every symbol from ``S - 12`` to ``S + 12``
+a beat and compares the window of every symbol from ``S - 16`` to ``S + 12``
 with a run that kept the old value (symbols before ``S``) or had the new
-value from before the window (symbols from ``S``). For a loop setting it
-compares only the symbols before ``S``.
+value from before the window (symbols from ``S``), and ``top-fe-mixed-wide``
+compares ``S - 16`` to ``S + 16``. For a loop setting only the symbols
+before ``S`` are compared.
 
 Loss of signal and the Y reinit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -27,6 +27,10 @@ File                        Contents
 ``zr_model_err.c``          zr_err and the update-slot map
 ``zr_model_upd.c``          zr_upd
 ``zr_model_back.c``         zr_foe, zr_cpr and zr_dmap
+``zr_model_mon.c``          zr_mon
+``zr_model_reinit.c``       The Y reinit engine of zr_upd
+``zr_model_eval.c``         Equalizer loop alone, replayed from a record
+                            (tap search)
 ``zr_model_util.c``         Rounding, saturation, delay lines, tracing
 ``zr_model_int.h``          Internal declarations
 =========================== ===============================================
@@ -186,7 +190,7 @@ intends.
 Not modelled
 ------------
 
-zr_mon is not instantiated in ``zr_top``, so there is no loss-of-signal
-reacquisition, no polarization-singularity reinit of the Y taps and no
-SNR-driven LLR scale. zr_fe has no Gram-Schmidt orthogonalization, gain or
-skew correction in this release, and neither has the model.
+Every unit of ``zr_top`` is modelled, zr_mon, the Y reinit and the
+front-end corrections with their dual path included. The model holds
+two-state values only, so X propagation is seen in the RTL simulation
+alone.
