@@ -30,6 +30,7 @@ Target              Action
 ``syn-<unit>``      Synthesize one unit into ``build/syn/<unit>``
 ``sta-<unit>``      Synthesize one unit, then time it at the slow corner
 ``syn-all``         Time every unit and write ``build/syn/summary.txt``
+``syn-summary``     Write the summary from unit folders that are already built
 =================== =========================================================
 
 ``<unit>`` is one of ``csr``, ``fe``, ``tr``, ``win``, ``mimo``, ``err``,
@@ -37,6 +38,26 @@ Target              Action
 ``sta-mimo-lane``, ``sta-upd-slice``, ``sta-cpr-metric``, ``sta-cpr-search``
 and ``sta-cpr-unwrap``, take the other tiles described below. ``SYN_LANES`` sets the lane count and ``SYN_TIMEOUT`` the limit on one
 synthesis in seconds (3600 by default).
+
+``SYN_TAPS`` selects the tap table of a run: ``ref`` (the default), ``prod``
+or ``test``. It passes ``ZR_CFG_TAPS_PROD`` or ``ZR_CFG_TAPS_TEST`` to the
+front end, and the tile targets take their parameters from the same table.
+``sta-mimo-lane`` sums the stored widths of that table into ``TAPS_W`` and
+``PAIR_X_W`` (``syn/lane_params.py``), and ``sta-upd`` times the widest tap of
+that table (``syn/coef_params.py``), which is ``BW`` 15 and ``D`` 0 in the
+reference table and ``BW`` 15 and ``D`` 1 in the product table.
+``SYN_DEFINES`` adds further defines (``-DNAME=VALUE``) to the front end.
+
+Every run writes to ``$(SYN_BUILD)/<unit>``, which is ``build/syn/<unit>``
+unless you set ``SYN_BUILD``. Give each tap table and lane count its own
+folder when you keep several runs of one unit, for example::
+
+    make sta-mimo SYN_TAPS=prod SYN_BUILD=build/syn-prod
+    make sta-upd SYN_LANES=8 SYN_BUILD=build/syn-l8
+
+``make syn-summary`` tabulates the units of ``SYN_SUMMARY_UNITS`` (every unit
+by default) from the folders under ``SYN_BUILD`` without running them again,
+and fails when a folder has no reports.
 
 The synthesis runs under ``syn/watch.py``. It samples the memory of the whole
 run (Yosys and ABC) every 10 s and stops the run when it goes past
@@ -73,6 +94,8 @@ File                                            Contents
 ``reports/asap7/<unit>/base/synth_stat.txt``    Cell count and area
 ``results/asap7/<unit>/base/1_2_yosys.v``       Mapped netlist
 ``memory.txt``                                  Memory samples of the synthesis run
+``config.txt``                                  Lane count, tap table, defines and
+                                                the commit that was synthesized
 ``sta.rpt``                                     Five worst setup paths, TNS and WNS
 ``violators.rpt``                               Every endpoint with negative slack
 ``timing.txt``                                  Worst slack, start and end points,

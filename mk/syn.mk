@@ -9,6 +9,17 @@ SYN_WC_LIBS = $(sort $(wildcard $(SYN_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*
 SYN_UNITS := csr fe tr win mimo err upd foe cpr dmap mon
 SYN_EXTRA := mimo-lane upd-slice cpr-metric cpr-search cpr-unwrap
 
+# Tap table of a run (ref, prod or test), and further defines
+SYN_TAPS ?= ref
+SYN_DEFINES ?=
+SYN_TAPS_FILE = rtl/include/zr_taps_$(SYN_TAPS).vh
+SYN_TAPS_DEFINE_ref :=
+SYN_TAPS_DEFINE_prod := -DZR_CFG_TAPS_PROD
+SYN_TAPS_DEFINE_test := -DZR_CFG_TAPS_TEST
+ifeq ($(filter ref prod test,$(SYN_TAPS)),)
+$(error SYN_TAPS must be ref, prod or test)
+endif
+
 # Top module and file list of each run
 $(foreach unit,$(SYN_UNITS),$(eval SYN_TOP_$(unit) := zr_$(unit)))
 $(foreach unit,$(SYN_UNITS),$(eval SYN_LIST_$(unit) := rtl/$(unit)/zr_$(unit).f))
@@ -41,8 +52,8 @@ SYN_ROM_BITS_fe := 8192
 # Print the parameters of each run, set for the tiles as their parents set them
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_PARAMS_$(unit) := true))
 SYN_PARAMS_mimo := echo FILT_PAIR 0 IMAG 0
-SYN_PARAMS_upd := echo BW 15 D 0 SPIKE 0
-SYN_PARAMS_mimo-lane := python3 syn/lane_params.py rtl/include/zr_taps_ref.vh
+SYN_PARAMS_upd := python3 syn/coef_params.py $(SYN_TAPS_FILE)
+SYN_PARAMS_mimo-lane := python3 syn/lane_params.py $(SYN_TAPS_FILE)
 SYN_PARAMS_upd-slice := echo FILT 0
 SYN_PARAMS_cpr-metric := echo MSYMS 1
 # The search as zr_cpr sets it at SYN_LANES, and the unwrap of the 52-lane product
@@ -66,13 +77,16 @@ syn-check:
 # synthesis and timing of one unit: name
 define SYN_UNIT
 syn-$(1): syn-check
-	@echo "syn-$(1): synthesizing $(SYN_TOP_$(1)) at $(SYN_LANES) lanes"
+	@echo "syn-$(1): synthesizing $(SYN_TOP_$(1)) at $(SYN_LANES) lanes, $(SYN_TAPS) tap table"
 	@rm -rf $(SYN_BUILD)/$(1) && mkdir -p $(SYN_BUILD)/$(1)
+	@echo "syn-$(1): $(SYN_LANES) lanes, $(SYN_TAPS) tap table, defines $(or $(strip $(SYN_TAPS_DEFINE_$(SYN_TAPS)) $(SYN_DEFINES)),none), commit $$$$(git rev-parse --short HEAD)$$$$(git diff --quiet HEAD -- rtl || echo ' with local RTL changes')" \
+	  | tee $(SYN_BUILD)/$(1)/config.txt
 	@params="$$$$($(SYN_PARAMS_$(1)))" || exit 1; \
 	  echo "syn-$(1): parameters: $$$${params:-none}"; \
 	  echo "syn-$(1): log in $(SYN_BUILD)/$(1)/synth.log"; \
 	  export SYN_ROOT=$(CURDIR) SYN_UNIT=$(1) SYN_TOP=$(SYN_TOP_$(1)) SYN_LANES=$(SYN_LANES); \
 	  export SYN_PARAMS="$$$$params" SYN_KEEP="$(SYN_KEEP_$(1))" TMPDIR=/tmp; \
+	  export SYN_DEFINES="$(strip $(SYN_TAPS_DEFINE_$(SYN_TAPS)) $(SYN_DEFINES))"; \
 	  export SYN_ROM_BITS=$(or $(SYN_ROM_BITS_$(1)),4096); \
 	  export SYN_FILES="$$$$(sed -e '/^\s*$$$$/d' -e 's|^|$(CURDIR)/|' $(SYN_LIST_$(1)) | tr '\n' ' ') \
 	    $(addprefix $(CURDIR)/,$(SYN_SRC_$(1)))"; \
@@ -109,3 +123,9 @@ syn-all:
 	$(MAKE) --no-print-directory -k $(addprefix sta-,$(SYN_UNITS)) || status=1; \
 	python3 syn/summary.py table $(SYN_BUILD) $(SYN_UNITS) || status=1; \
 	exit $$status
+
+# Tabulate unit folders that are already built, without running them again
+SYN_SUMMARY_UNITS ?= $(SYN_UNITS)
+.PHONY: syn-summary
+syn-summary:
+	@python3 syn/summary.py table $(SYN_BUILD) $(SYN_SUMMARY_UNITS)
