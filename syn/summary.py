@@ -68,6 +68,15 @@ def read_timing(folder):
     return fields
 
 
+def read_config(folder):
+    # Give the lane count, tap table and commit of a run, where it recorded them
+    try:
+        with open(os.path.join(folder, "config.txt")) as handle:
+            return handle.readline().strip().split(": ", 1)[-1]
+    except OSError:
+        return "not recorded"
+
+
 def report_cells(unit, folder):
     cells, area = read_cells(unit, folder)
     flops = count_cells(unit, folder, r"DFF")
@@ -96,7 +105,7 @@ def table(build, units):
             cells, area = read_cells(unit, folder)
             timing = read_timing(folder)
         except (OSError, ValueError) as error:
-            rows.append((unit, "not measured", "", "", "", "", "", str(error)))
+            rows.append((unit, "not measured", "", "", "", "", "", str(error), ""))
             good = False
             continue
         slack = float(timing["worst_slack_ps"])
@@ -111,10 +120,11 @@ def table(build, units):
                 timing["failing_endpoints"],
                 register_name(timing["start"]),
                 register_name(timing["end"]),
+                read_config(folder),
             )
         )
 
-    header = ("unit", "cells", "area_um2", "slack_ps", "inner_ps", "failing", "start", "end")
+    header = ("unit", "cells", "area_um2", "slack_ps", "inner_ps", "failing", "start", "end", "config")
     out = os.path.join(build, "summary.txt")
     with open(out, "w") as handle:
         for row in [header] + rows:
@@ -141,6 +151,7 @@ def write_rst(build, units):
             inner = timing["inner_slack_ps"]
             inner = "no path" if inner == "none" else inner + " ps"
             rows = [
+                ("Configuration", read_config(folder)),
                 ("Cells", "{:,}".format(cells)),
                 ("Area", "%.1f um2" % area),
                 ("Worst setup slack", "%.1f ps (%s)" % (slack, "met" if slack >= 0 else "missed")),
