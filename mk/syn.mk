@@ -49,6 +49,10 @@ SYN_KEEP_cpr := zr_cpr_metric zr_cpr_search
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_ROM_BITS_$(unit) := 4096))
 SYN_ROM_BITS_fe := 8192
 
+# Register name prefixes of the pipeline stages of a tile
+SYN_STAGES_mimo := g_level[0]. g_level[10]. dot_z
+SYN_STAGES_upd := s1_ s2_ s3_ s4_ h_ sat
+
 # Print the parameters of each run, set for the tiles as their parents set them
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_PARAMS_$(unit) := true))
 SYN_PARAMS_mimo := echo FILT_PAIR 0 IMAG 0
@@ -64,6 +68,7 @@ SYN_PARAMS_cpr-unwrap := echo GROUPS 13
 .PHONY: syn-all syn-check
 .PHONY: $(addprefix syn-,$(SYN_UNITS) $(SYN_EXTRA))
 .PHONY: $(addprefix sta-,$(SYN_UNITS) $(SYN_EXTRA))
+.PHONY: $(addprefix time-,$(SYN_UNITS) $(SYN_EXTRA))
 
 # Check that the flow and the slow-corner libraries are there
 syn-check:
@@ -87,6 +92,7 @@ syn-$(1): syn-check
 	  export SYN_ROOT=$(CURDIR) SYN_UNIT=$(1) SYN_TOP=$(SYN_TOP_$(1)) SYN_LANES=$(SYN_LANES); \
 	  export SYN_PARAMS="$$$$params" SYN_KEEP="$(SYN_KEEP_$(1))" TMPDIR=/tmp; \
 	  export SYN_DEFINES="$(strip $(SYN_TAPS_DEFINE_$(SYN_TAPS)) $(SYN_DEFINES))"; \
+	  export SYN_BLACKBOXES="$(SYN_BLACKBOX_$(1))"; \
 	  export SYN_ROM_BITS=$(or $(SYN_ROM_BITS_$(1)),4096); \
 	  export SYN_FILES="$$$$(sed -e '/^\s*$$$$/d' -e 's|^|$(CURDIR)/|' $(SYN_LIST_$(1)) | tr '\n' ' ') \
 	    $(addprefix $(CURDIR)/,$(SYN_SRC_$(1)))"; \
@@ -105,8 +111,14 @@ syn-$(1): syn-check
 	@python3 syn/summary.py cells $(1) $(SYN_BUILD)/$(1)
 
 sta-$(1): syn-$(1)
+	@$(MAKE) --no-print-directory time-$(1)
+
+time-$(1):
+	@[ -f $(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v ] \
+	  || { echo "sta-$(1): no netlist in $(SYN_BUILD)/$(1)"; exit 1; }
 	@echo "sta-$(1): timing $(SYN_TOP_$(1)) at the slow corner"
-	@SYN_TOP=$(SYN_TOP_$(1)) SYN_LIBS="$(SYN_WC_LIBS)" SYN_SDC=$(CURDIR)/syn/constraints.sdc \
+	@SYN_TOP=$(SYN_TOP_$(1)) SYN_LIBS="$(SYN_WC_LIBS) $(SYN_MODEL_LIBS_$(1))" SYN_SDC=$(CURDIR)/syn/constraints.sdc \
+	  SYN_STAGES="$(SYN_STAGES_$(1))" \
 	  SYN_NETLIST=$(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v \
 	  SYN_OUT=$(SYN_BUILD)/$(1) \
 	  sta -no_init -no_splash -exit syn/sta.tcl > $(SYN_BUILD)/$(1)/sta.log 2>&1 \
@@ -129,3 +141,40 @@ SYN_SUMMARY_UNITS ?= $(SYN_UNITS)
 .PHONY: syn-summary
 syn-summary:
 	@python3 syn/summary.py table $(SYN_BUILD) $(SYN_SUMMARY_UNITS)
+
+# zr_mimo with its lanes replaced by a timing model of the zr_mimo_dot tile,
+# which times the alternate-window selection in front of the lanes
+SYN_TOP_mimo-select := zr_mimo
+SYN_LIST_mimo-select := rtl/mimo/zr_mimo.f
+SYN_PARAMS_mimo-select := true
+SYN_BLACKBOX_mimo-select := zr_mimo_lane
+SYN_MODEL_LIBS_mimo-select = $(abspath $(SYN_BUILD)/mimo-model/zr_mimo_lane.lib)
+SYN_MODEL_DIR := $(SYN_BUILD)/mimo-model
+$(eval $(call SYN_UNIT,mimo-select))
+.PHONY: syn-mimo-select sta-mimo-select mimo-model
+syn-mimo-select: mimo-model
+
+# Model a lane as four tiles: the setup of the tile inputs, four times their load
+mimo-model:
+	@grep -q "^syn-mimo: $(SYN_LANES) lanes, $(SYN_TAPS) tap table" $(SYN_BUILD)/mimo/config.txt 2>/dev/null \
+	  && [ -f $(SYN_BUILD)/mimo/timing.txt ] \
+	  || { echo "mimo-model: run make sta-mimo with SYN_LANES=$(SYN_LANES) SYN_TAPS=$(SYN_TAPS) first"; exit 1; }
+	@rm -rf $(SYN_MODEL_DIR) && mkdir -p $(SYN_MODEL_DIR)
+	@echo "mimo-model: reading the input setup of the zr_mimo_dot tile"
+	@SYN_TOP=zr_mimo_dot SYN_LIBS="$(SYN_WC_LIBS)" SYN_SDC=$(CURDIR)/syn/constraints.sdc \
+	  SYN_NETLIST=$(SYN_BUILD)/mimo/results/asap7/mimo/base/1_2_yosys.v \
+	  SYN_IO_PORTS="dot_xi dot_xq dot_yi dot_yq" SYN_OUT=$(SYN_MODEL_DIR)/tile_io.txt \
+	  sta -no_init -no_splash -exit syn/tile_io.tcl > $(SYN_MODEL_DIR)/tile_io.log 2>&1 \
+	  || { tail -20 $(SYN_MODEL_DIR)/tile_io.log; echo "mimo-model: tile timing failed"; exit 1; }
+	@grep "^tile_io:" $(SYN_MODEL_DIR)/tile_io.log
+	@echo "mimo-model: elaborating the ports of zr_mimo_lane"
+	@params="$$(python3 syn/lane_params.py $(SYN_TAPS_FILE))" || exit 1; \
+	  yosys -q -l $(SYN_MODEL_DIR)/ports.log -p "read_slang -D SYNTHESIS --ignore-assertions \
+	    -DZR_CFG_LANES=$(SYN_LANES) $(SYN_TAPS_DEFINE_$(SYN_TAPS)) $(SYN_DEFINES) -I rtl/include \
+	    --top zr_mimo_lane --blackboxed-module zr_mimo_dot \
+	    $$(echo $$params | awk '{print "-G " $$1 "=" $$2 " -G " $$3 "=" $$4}') \
+	    $$(tr '\n' ' ' < rtl/mimo/zr_mimo.f); write_json $(SYN_MODEL_DIR)/ports.json" \
+	  || { echo "mimo-model: yosys failed"; exit 1; }
+	@python3 syn/block_model.py --ports $(SYN_MODEL_DIR)/ports.json --module zr_mimo_lane \
+	  --io $(SYN_MODEL_DIR)/tile_io.txt --timed lane_xi lane_xq lane_yi lane_yq --fanout 4 \
+	  --out $(SYN_MODEL_DIR)/zr_mimo_lane.lib

@@ -31,3 +31,8 @@ export ADDER_MAP_FILE =
 ifneq ($(strip $(SYN_KEEP)),)
 export SYNTH_CANONICALIZE_TCL = $(SYN_ROOT)/syn/keep.tcl
 endif
+
+# Leave the listed modules as black boxes, timed through a model of their tile
+ifneq ($(strip $(SYN_BLACKBOXES)),)
+export SYNTH_BLACKBOXES = $(SYN_BLACKBOXES)
+endif

@@ -93,6 +93,26 @@ foreach cell [get_cells *] {
     puts "sta: $top: worst slack into $name $module_slack ps from $module_start"
   }
 }
+# Summarize the worst path into each register stage named by its prefix
+if {[info exists ::env(SYN_STAGES)]} {
+  foreach prefix $::env(SYN_STAGES) {
+    set ends {}
+    foreach pin $data_pins {
+      if {[string first $prefix [get_full_name $pin]] == 0} {
+        lappend ends $pin
+      }
+    }
+    if {[llength $ends] == 0} {
+      puts "sta: $top: no register named $prefix*"
+      exit 1
+    }
+    set path [lindex [find_timing_paths -path_delay max -to $ends -group_path_count 1] 0]
+    set stage_slack [format %.1f [get_property $path slack]]
+    set stage_start [get_full_name [get_property $path startpoint]]
+    puts $summary "stage $prefix $stage_slack $stage_start"
+    puts "sta: $top: worst slack into $prefix* $stage_slack ps from $stage_start"
+  }
+}
 close $summary
 
 puts "sta: $top: worst slack [format %.1f $slack] ps, $failing failing endpoints"
