@@ -49,9 +49,10 @@ SYN_KEEP_cpr := zr_cpr_metric zr_cpr_search
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_ROM_BITS_$(unit) := 4096))
 SYN_ROM_BITS_fe := 8192
 
-# Register name prefixes of the pipeline stages of a tile
+# Register name prefixes of the pipeline stages of a tile. Synthesis may name
+# the tap register of zr_upd_coef after the output it drives, hence tap_.
 SYN_STAGES_mimo := g_level[0]. g_level[10]. dot_z
-SYN_STAGES_upd := s1_ s2_ s3_ s4_ h_ sat
+SYN_STAGES_upd := s1_ s2_ s3_ s4_ h_|tap_|sat
 
 # Print the parameters of each run, set for the tiles as their parents set them
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_PARAMS_$(unit) := true))
@@ -100,7 +101,7 @@ syn-$(1): syn-check
 	  if ! python3 syn/watch.py --limit-s $(SYN_TIMEOUT) --limit-mb $(SYN_MEMORY) \
 	      --log $(SYN_BUILD)/$(1)/synth.log --samples $(SYN_BUILD)/$(1)/memory.txt -- \
 	      $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	      DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(SYN_BUILD)/$(1)) synth \
+	      DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(SYN_BUILD)/$(1)) $(or $(SYN_GOAL_$(1)),synth) \
 	      > $(SYN_BUILD)/$(1)/watch.log; then \
 	    tail -30 $(SYN_BUILD)/$(1)/synth.log; cat $(SYN_BUILD)/$(1)/watch.log; \
 	    echo "syn-$(1): synthesis failed or stopped after $$$$(( $$$$(date +%s) - start )) s"; \
@@ -148,6 +149,8 @@ SYN_TOP_mimo-select := zr_mimo
 SYN_LIST_mimo-select := rtl/mimo/zr_mimo.f
 SYN_PARAMS_mimo-select := true
 SYN_BLACKBOX_mimo-select := zr_mimo_lane
+# Stop at the netlist, because the flow database has no layout view of the model
+SYN_GOAL_mimo-select = $(abspath $(SYN_BUILD)/mimo-select)/results/asap7/mimo-select/base/1_2_yosys.v
 SYN_MODEL_LIBS_mimo-select = $(abspath $(SYN_BUILD)/mimo-model/zr_mimo_lane.lib)
 SYN_MODEL_DIR := $(SYN_BUILD)/mimo-model
 $(eval $(call SYN_UNIT,mimo-select))

@@ -34,5 +34,9 @@ endif
 
 # Leave the listed modules as black boxes, timed through a model of their tile
 ifneq ($(strip $(SYN_BLACKBOXES)),)
+ifneq ($(strip $(SYN_KEEP)),)
+$(error a run can either keep modules or leave them as black boxes)
+endif
 export SYNTH_BLACKBOXES = $(SYN_BLACKBOXES)
+export SYNTH_CANONICALIZE_TCL = $(SYN_ROOT)/syn/blackbox.tcl
 endif

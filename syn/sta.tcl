@@ -98,8 +98,11 @@ if {[info exists ::env(SYN_STAGES)]} {
   foreach prefix $::env(SYN_STAGES) {
     set ends {}
     foreach pin $data_pins {
-      if {[string first $prefix [get_full_name $pin]] == 0} {
-        lappend ends $pin
+      foreach name [split $prefix |] {
+        if {[string first $name [get_full_name $pin]] == 0} {
+          lappend ends $pin
+          break
+        }
       }
     }
     if {[llength $ends] == 0} {
