@@ -355,38 +355,65 @@ The unit at 4 lanes is far too large for one run. Its filter slice,
 zr_upd_slice with ``FILT`` 0, was tried first (``sta-upd-slice``) on an
 earlier version. That run did not finish, because ABC was still mapping
 about 630,000 generic gates when the 60-minute limit ended it. The tile
-timed here is one tap of the slice, zr_upd_coef with ``BW`` 15, ``D`` 0 and
-``SPIKE`` 0 (a full-width tap of the reference table). A slice contains 21
-of them. Because the update-lane count is 4 at 4 lanes and 8 from 8 lanes
-on, the tile was also timed at 8 lanes (``make sta-upd SYN_LANES=8``), which
-is the update path of the product.
+timed here is one tap of the slice, zr_upd_coef with ``SPIKE`` 0 and the
+``BW`` and ``D`` of the widest tap of the tap table (``syn/coef_params.py``):
+``BW`` 15 and ``D`` 0 with the reference table, ``BW`` 15 and ``D`` 1 with
+the product table. A slice contains 21 of them. Because the update-lane count
+is 4 at 4 lanes and 8 from 8 lanes on, the tile is also timed at 8 lanes,
+which is the update path of the product.
 
-============================== ================================ ================================
-Configuration                  zr_upd_coef tile, 4 lanes        zr_upd_coef tile, 8 lanes
-Target                         ``sta-upd``                      ``sta-upd SYN_LANES=8``
-Cells                          23,568                           43,181
-Area                           2868.2 um2                       5280.6 um2
-Flip-flops                     636                              1,060
-Worst setup slack              538.8 ps (met)                   473.1 ps (met)
-Failing endpoints              0                                0
-Start point                    ``s4_leak[2]``                   ``s1_err_re[31]``
-End point                      ``tap_im[14]``                   ``s2_term_im[77]``
-Worst slack between registers  538.8 ps                         473.1 ps
-============================== ================================ ================================
+All four runs below were made on the RTL of commit 5186b09. The tile source
+has not changed since the previous reference-table runs, which these runs
+repeat to the last cell. The alternate-window selection of the dual path is
+in zr_upd_slice, in front of the tile (see below).
 
-Synthesis names the tap register after the output it drives, so ``h_re``
-and ``h_im`` appear as ``tap_re`` and ``tap_im``. The slack of each stage
-was read from the mapped netlists with OpenSTA.
+============================== ====================== ====================== ====================== ======================
+Configuration                  Reference, 4 lanes     Product, 4 lanes       Reference, 8 lanes     Product, 8 lanes
+Target                         ``sta-upd``            ``sta-upd``            ``sta-upd``            ``sta-upd``
+Variables                      none                   ``SYN_TAPS=prod``      ``SYN_LANES=8``        ``SYN_LANES=8``
+                                                                                                    ``SYN_TAPS=prod``
+Cells                          23,568                 23,504                 43,181                 42,750
+Area                           2868.2 um2             2856.7 um2             5280.6 um2             5236.4 um2
+Flip-flops                     636                    634                    1,060                  1,058
+Worst setup slack              538.8 ps (met)         487.3 ps (met)         473.1 ps (met)         337.5 ps (met)
+Failing endpoints              0                      0                      0                      0
+Start point                    ``s4_leak[2]``         ``h_im[14]``           ``s1_err_re[31]``      ``s4_leak[2]``
+End point                      ``tap_im[14]``         ``h_im[2]``            ``s2_term_im[77]``     ``h_re[11]``
+Worst slack between registers  538.8 ps               487.3 ps               473.1 ps               337.5 ps
+============================== ====================== ====================== ====================== ======================
 
-===== ================================================== =========== ===========
-Stage Logic                                              4 lanes     8 lanes
-===== ================================================== =========== ===========
-1     Copies of the inputs, from the input ports         1643.6 ps   1643.6 ps
-2     Slot terms ``e conj(r)``                           563.9 ps    473.1 ps
-3     Slot sums of both setting copies                   667.1 ps    510.7 ps
-4     Scaled add with the rounding half, saturation      587.2 ps    513.4 ps
-5     Tap rounding, leakage, saturation, tap register    538.8 ps    500.3 ps
-===== ================================================== =========== ===========
+Synthesis sometimes names the tap register after the output it drives, so
+``h_re`` and ``h_im`` can appear as ``tap_re`` and ``tap_im``. ``sta-upd``
+prints the worst slack into the registers of each stage.
+
+===== ================================================== ========== ========== ========== ==========
+Stage Logic                                              Ref., 4    Prod., 4   Ref., 8    Prod., 8
+===== ================================================== ========== ========== ========== ==========
+1     Copies of the inputs, from the input ports         1643.6 ps  1643.6 ps  1643.6 ps  1643.6 ps
+2     Slot terms ``e conj(r)``                           563.9 ps   519.4 ps   473.1 ps   341.5 ps
+3     Slot sums of both setting copies                   667.1 ps   613.9 ps   510.7 ps   344.3 ps
+4     Scaled add with the rounding half, saturation      587.2 ps   541.6 ps   513.4 ps   350.3 ps
+5     Tap rounding, leakage, saturation, tap register    538.8 ps   487.3 ps   500.3 ps   337.5 ps
+===== ================================================== ========== ========== ========== ==========
+
+Every run meets 2,080 ps with more than 15 % of the period (312 ps) in every
+stage. The product table takes one bit off the widest tap, which leaves
+64 cells fewer at 4 lanes. Stages 2 and 3 contain no logic that depends on
+``BW`` or ``D``, yet at 8 lanes they came out about 130 ps slower with the
+product table than with the reference table. ABC maps the flat tile in one
+call, and its result moves by that much between two runs of almost the same
+logic, so you should not read a difference of this size between two tiles
+as a property of the RTL. Synthesis took 5 and 6 minutes at 4 lanes and 8
+and 9 minutes at 8 lanes, with a peak of 390 MB.
+
+The alternate-window selection of the dual path is not in the tile. In
+zr_upd_slice each update lane takes either the delayed window or the
+registered alternate window (``slot_alt``), and ``slot_alt`` is decoded from
+the commit flag and offset of ``err_sb``. The selection is a 2-to-1
+multiplexer in front of the stage 1 copies, where the tile leaves 1643.6 ps
+from its ports. It was not synthesized, because its select net drives the
+samples of every tap in the unit and only a run of the whole slice would
+time that fan-out.
 
 The earlier tile took the errors and window samples straight from its ports
 into the products and the slot sum, and missed 2,080 ps by 235.3 ps at
@@ -400,8 +427,7 @@ sum still missed by 100.0 ps at 8 lanes between registers, so the slot terms
 are registered before the sum (stage 2), and the rounding half became an
 operand of the scaled add. The two added stages raise ``ZR_LAT_UPD`` from 3
 to 5 and the feedback latency from 13 to 15 cycles
-(doc/units/loop_timing.rst). The synthesis took 8 minutes at 4 lanes and
-24 minutes at 8 lanes on a loaded machine.
+(doc/units/loop_timing.rst).
 
 The tile holds one coefficient, so it cannot show whether the copies
 survive in a unit that contains many. ``make syn-upd-keep`` reads
