@@ -261,6 +261,10 @@ reason 4 lanes is a test configuration of zr_win (doc/units/zr_win.rst), and
 more. The figures above are from a 4-lane run and were not repeated at 8
 lanes.
 
+``make sta-win`` was run again on commit 5186b09, whose zr_win has not
+changed since it gained the dual path, and gave exactly these figures. The
+synthesis took 4 minutes with a peak of 289 MB.
+
 zr_mimo
 ~~~~~~~
 
