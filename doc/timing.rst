@@ -275,38 +275,105 @@ and did not finish, because ABC was still mapping about 550,000 generic gates
 when the 60-minute limit ended it. It was not tried again. The tile timed
 here is therefore one output component of a lane, zr_mimo_dot with
 ``FILT_PAIR`` 0 and ``IMAG`` 0 (the in-phase part of output X). A lane
-contains four of them.
+contains four of them. The tile has three stages (doc/units/zr_mimo.rst). The
+first forms the half products, the second holds ten levels of 3:2
+compressors, and the third two levels, the carry-propagate adder, rounding
+and saturation.
 
-============================== ================================================
-Configuration                  zr_mimo_dot tile, 4 lanes
-Target                         ``sta-mimo``
-Cells                          117,820
-Area                           14299.4 um2
-Flip-flops                     3,837
-Worst setup slack              306.9 ps (met)
-Failing endpoints              0
-Start point                    ``dot_xq[40]``
-End point                      ``g_level[0].g_node[70].g_reg.value_q[21]``
-Worst slack between registers  838.3 ps
-============================== ================================================
+Both tap tables were run on the RTL of commit 5186b09. The tile source has
+not changed since the previous reference-table run, which this run repeats
+to the last cell. The taps of filter pair 0 take 538 stored bits in the
+product table, against 1,344 in the reference table, so the product-table
+tile has less than half the cells.
 
-The worst path runs from a sample input through a half-product multiplier
-and its carry-propagate adder into the first register of the tree. It
-arrives 1,338 ps after the 416 ps input budget, which leaves 306.9 ps. That
-is 14.8 % of the period, 5.1 ps short of a 15 % margin. The worst path
-between registers is in the last stage, with 838.3 ps. In a lane the inputs
-of the tile come from the lane distribution register and, at 8 lanes and
-more, from the output register of zr_win, so the first stage does not need
-the whole input budget. A second synthesis with the ABC delay target set to
-1,352 ps (``ABC_CLOCK_PERIOD_IN_PS``, the period less the input budget and a
-15 % margin) gave the same netlist, so the margin needs a shorter first
-stage, for example half products with a carry-save output instead of their
-own adders.
+============================== ============================================ ============================================
+Configuration                  Reference table, 4 lanes                     Product table, 4 lanes
+Target                         ``sta-mimo``                                 ``sta-mimo SYN_TAPS=prod``
+Cells                          117,820                                      51,910
+Area                           14299.4 um2                                  6417.3 um2
+Flip-flops                     3,837                                        2,208
+Worst setup slack              306.9 ps (met)                               582.7 ps (met)
+Failing endpoints              0                                            0
+Start point                    ``dot_xq[40]``                               ``dot_yq[76]``
+End point                      ``g_level[0].g_node[70].g_reg.value_q[21]``  ``g_level[0].g_node[142].g_reg.value_q[17]``
+Worst slack between registers  838.3 ps                                     995.6 ps
+============================== ============================================ ============================================
 
-The tile has three stages (doc/units/zr_mimo.rst). The first forms the half
-products, the second holds ten levels of 3:2 compressors, and the third two
-levels, the carry-propagate adder, rounding and saturation. The synthesis
-took 23 minutes.
+``sta-mimo`` prints the worst slack into the registers of each stage.
+
+===== ========================================================== ========== ==========
+Stage Logic                                                      Reference  Product
+===== ========================================================== ========== ==========
+1     Half products and their adders, from the sample inputs     306.9 ps   582.7 ps
+2     Ten levels of 3:2 compressors                              991.8 ps   1005.0 ps
+3     Two levels, carry-propagate adder, rounding, saturation    838.3 ps   995.6 ps
+===== ========================================================== ========== ==========
+
+With the reference table the worst path runs from a sample input through a
+half-product multiplier and its carry-propagate adder into the first
+register of the tree. It arrives 1,338 ps after the 416 ps input budget,
+which leaves 306.9 ps. That is 14.8 % of the period, 5.1 ps short of a 15 %
+margin. A second synthesis with the ABC delay target set to 1,352 ps
+(``ABC_CLOCK_PERIOD_IN_PS``, the period less the input budget and a 15 %
+margin) gave the same netlist, so the margin needs a shorter first stage,
+for example half products with a carry-save output instead of their own
+adders. With the product table the same stage leaves 582.7 ps (28.0 %). The
+tile of filter pair 1, whose taps take 612 stored bits in the product table,
+was not timed.
+
+Alternate-window selection
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The dual path added a selection in zr_mimo in front of the lanes, outside
+the tile. On the commit beat every lane from the commit offset on takes its
+samples from ``win_alt_*`` instead of ``win_*``, so each lane decodes the
+commit flag and offset of ``win_sb`` and switches the 1,008 sample bits that
+feed its four tiles. ``make sta-mimo-select`` times this selection. It
+synthesizes zr_mimo with its lanes left as black boxes and times the
+netlist against a Liberty model of the lane, written from the timed tile of
+the same tap table (``syn/tile_io.tcl`` and ``syn/block_model.py``). Every
+sample input of the model carries a setup of the period less the 416 ps
+input budget and less the worst slack of the tile from its sample inputs,
+and four times the largest load of one tile input. A negative slack at a
+lane input is therefore a first tile stage that misses with the selection in
+front of it. You must run ``sta-mimo`` with the same ``SYN_TAPS`` and
+``SYN_LANES`` first.
+
+============================== ==================================== ====================================
+Configuration                  zr_mimo, lanes as models, reference  zr_mimo, lanes as models, product
+Target                         ``sta-mimo-select``                  ``sta-mimo-select SYN_TAPS=prod``
+Lane model                     1357.1 ps setup, 17.25 fF            1081.3 ps setup, 17.67 fF
+Cells                          12,801                               11,263
+Area                           1934.8 um2                           1374.2 um2
+Flip-flops                     2,751                                1,213
+Worst setup slack              -86.5 ps (missed)                    186.6 ps (met)
+Failing endpoints              4,032                                0
+Start point                    ``win_sb[3]``                        ``win_sb[3]``
+End point                      ``g_lane[2].u_lane/lane_xi[151]``    ``g_lane[2].u_lane/lane_xi[151]``
+Worst slack between registers  1950.8 ps                            1950.8 ps
+============================== ==================================== ====================================
+
+With the reference table zr_mimo misses 2,080 ps at every sample input of
+every lane. The worst path starts at bit 1 of the commit offset in
+``win_sb``. It takes 232 ps after the port to decode the lane select and
+buffer it to the multiplexers of the lane, and 142.5 ps in the last
+multiplexer, an AO21x1 that drives the inputs of four tiles (17.3 fF, 248 ps
+slew). The selection costs the first tile stage 393 ps with the reference
+table and 396 ps with the product table, which is left with 186.6 ps (9.0 %
+of the period). The figure is pessimistic in two
+ways. ABC does not see the load of a black box, so it leaves the last
+multiplexer at its smallest size, which a resizer would change after
+placement. The model also counts the drive of the tile's input buffer on top
+of that multiplexer. Against that, ``win_sb`` leaves zr_win from a
+flip-flop, so in the block the select starts at a clock-to-output delay
+rather than at the 416 ps budget, and the window does the same from 8 lanes
+on. Deciding the lane selection in zr_win, one stage before its output
+register, would take the selection off this path, because zr_win holds both
+windows and the commit offset a cycle earlier. The selection runs took
+1 minute each.
+
+Earlier tile versions
+^^^^^^^^^^^^^^^^^^^^^
 
 A third version fed the tree with the 12 partial products of each product
 (the tap gated by each sample bit) instead of the half products, with the
@@ -318,10 +385,11 @@ and 1,888 flip-flops (``sta-mimo``, 36 minutes of synthesis). It passed
 It was not kept, because its tree has about six times as many nodes, the
 Verilator model of zr_mimo at 8 lanes grew from 22 MB to 159 MB of C++, and
 ``make lint`` at 52 lanes was killed for lack of memory on the shared
-machine. The first stage of the kept tile therefore still leaves 306.9 ps,
-5.1 ps short of the 15 % margin. A version that keeps the model small, for
-example with the tree written as loops over arrays or with sample thirds,
-was not synthesized.
+machine. A version that keeps the model small, for example with the tree
+written as loops over arrays or with sample thirds, was not synthesized.
+
+The reference-table tile took 20 minutes of synthesis with a peak of
+732 MB, the product-table tile 8 minutes with 427 MB.
 
 zr_err
 ~~~~~~
