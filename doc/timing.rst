@@ -159,6 +159,10 @@ worst path is the carry into the high word of a 64-bit event counter, which
 starts at the event input. Between registers the worst path is the carry of
 the 64-bit input symbol index (``u_seq.u_in_idx``).
 
+Since then only the reset value of the zr_foe smoothing weight in the
+register bank has changed. ``make sta-csr`` on commit 5186b09 gave exactly
+these figures, with 2 minutes of synthesis.
+
 zr_fe
 ~~~~~
 
@@ -394,31 +398,36 @@ The reference-table tile took 20 minutes of synthesis with a peak of
 zr_err
 ~~~~~~
 
-============================== ==============================
+The figures are from the RTL of commit 5186b09, in which a preload commit
+also restarts the mode ladder, the step ladder and the amplitude loop.
+
+============================== ====================================
 Configuration                  zr_err, 4 lanes
 Target                         ``sta-err``
-Cells                          68,423
-Area                           8502.7 um2
+Cells                          67,148
+Area                           8369.3 um2
 Flip-flops                     2,959
-Worst setup slack              22.9 ps (met)
+Worst setup slack              51.8 ps (met)
 Failing endpoints              0
 Start point                    ``csr_fmt``
-End point                      ``g_slot[1].s3_ydist[23]``
-Worst slack between registers  307.0 ps
-============================== ==============================
+End point                      ``g_slot[2].s3_ydist[22]``
+Worst slack between registers  300.9 ps
+============================== ====================================
 
 The amplitude offset is a third operand of the radius subtraction in stage
 3, which brought the worst slack down from 278.6 ps before the amplitude
 loop. The worst path runs from the format setting through the selection of
 the slot's settings on the commit beat, the choice between the QPSK and the
-CMA radius, and the three-operand subtraction into ``s3_ydist``. It has 33
-cells and leaves 1.1 % of the period, which placement will not keep. The
-settings cannot change while a commit is in flight, so the selection can
-move one stage earlier and be registered per slot, with the active copy
-forwarded from a commit that is in stage 2. That takes the settings off this
-path without changing a result.
-The Y reinit restart of the CMA count, added since the last run, is not on
-the worst path.
+CMA radius, and the three-operand subtraction into ``s3_ydist``. It is the
+same path as in the previous run, which left 22.9 ps. A change of this size
+is within what the mapping alone moves between runs (see zr_upd). The path
+leaves 2.5 % of the period, which placement will not keep. The settings cannot
+change while a commit is in flight, so the selection can move one stage
+earlier and be registered per slot, with the active copy forwarded from a
+commit that is in stage 2. That takes the settings off this path without
+changing a result. Between registers the worst path is in the Y amplitude
+loop, from ``u_amp_y.s5_shift`` into ``u_amp_y.alpha``. The synthesis took
+17 minutes with a peak of 636 MB on a loaded machine.
 
 zr_upd
 ~~~~~~
