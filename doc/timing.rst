@@ -31,6 +31,8 @@ Target              Action
 ``sta-<unit>``      Synthesize one unit, then time it at the slow corner
 ``syn-all``         Time every unit and write ``build/syn/summary.txt``
 ``syn-summary``     Write the summary from unit folders that are already built
+``time-<unit>``     Time a unit that is already synthesized, without running
+                    synthesis again
 =================== =========================================================
 
 ``<unit>`` is one of ``csr``, ``fe``, ``tr``, ``win``, ``mimo``, ``err``,
@@ -58,6 +60,13 @@ folder when you keep several runs of one unit, for example::
 ``make syn-summary`` tabulates the units of ``SYN_SUMMARY_UNITS`` (every unit
 by default) from the folders under ``SYN_BUILD`` without running them again,
 and fails when a folder has no reports.
+
+``SYN_STAGES_<unit>`` lists the register name prefixes of the pipeline
+stages of a tile (``mimo`` and ``upd``). Their timing step then also prints
+the worst slack into each stage and fails when no register matches a
+prefix. ``sta-upd-reinit`` times the Y reinit engine, and
+``sta-mimo-select`` times the alternate-window selection of zr_mimo against
+a model of its lanes (see zr_mimo below).
 
 The synthesis runs under ``syn/watch.py``. It samples the memory of the whole
 run (Yosys and ABC) every 10 s and stops the run when it goes past
