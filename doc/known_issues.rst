@@ -203,9 +203,11 @@ Product table searched on this release      The table was searched on the zr_err
                                             arithmetic, the ladders and the reset settings of
                                             this release. A change to them needs a new ``make
                                             ga``.
-Synthesis lane parameters from the          ``mk/syn.mk`` derives the zr_mimo lane parameters
-reference table                             from ``zr_taps_ref.vh``. The tiles have not been
-                                            synthesized with the product table.
+Synthesis tiles of one tap table            ``SYN_TAPS`` selects the table of a synthesis run,
+                                            and the zr_mimo and zr_upd tiles were timed with
+                                            both. Only filter pair 0 of zr_mimo and the widest
+                                            tap of zr_upd are timed, and the zr_mimo lane is
+                                            timed only as a model of its tiles.
 Measurements use the reference formats      ``measure-snr``, ``measure-ber``, ``measure-conv``
                                             and ``measure-float`` run the model with the
                                             reference table, the default. Only ``measure-
@@ -422,6 +424,28 @@ Small margin in zr_err                      At 4 lanes before placement zr_err m
                                             slot's settings on the commit beat and the
                                             three-operand radius subtraction into
                                             ``s3_ydist``, and placement will not keep it.
+Alternate-window selection of zr_mimo       With the reference table zr_mimo misses 2,080 ps
+                                            by 86.5 ps at 4 lanes before placement, at all
+                                            4,032 lane sample inputs (``make
+                                            sta-mimo-select``). Each lane decodes its select
+                                            from ``win_sb`` and switches its 1,008 sample
+                                            bits in front of the first tile stage, which
+                                            costs that stage about 395 ps. With the product
+                                            table it leaves 186.6 ps. The run gives the
+                                            select the 416 ps input budget although zr_win
+                                            drives ``win_sb`` from a flip-flop, and ABC
+                                            leaves the last multiplexer unsized. Deciding the
+                                            selection in zr_win, before its output register,
+                                            would take it off this path.
+Alternate-window selection of zr_upd        The 2-to-1 sample selection of zr_upd_slice,
+                                            decoded from ``err_sb`` in front of the input
+                                            copies of every tap, is not timed.
+Mapping noise in tile figures               ABC results move between runs of nearly the same
+                                            logic. At 8 lanes the zr_upd tile stages that do
+                                            not depend on the tap table came out about 130 ps
+                                            apart with the two tables (``make sta-upd``), so
+                                            a difference of that size between two runs says
+                                            little about the RTL.
 Symbol index carries                        The 64-bit symbol indexes of zr_cpr (``base_q``)
                                             and zr_dmap (``count_q``) are the worst paths of
                                             both units, with 213.0 and 287.0 ps (``make
