@@ -297,30 +297,35 @@ Both tap tables were run on the RTL of commit 5186b09. The tile source has
 not changed since the previous reference-table run, which this run repeats
 to the last cell. The taps of filter pair 0 take 538 stored bits in the
 product table, against 1,344 in the reference table, so the product-table
-tile has less than half the cells.
+tile has less than half the cells. In the product table the two filter pairs
+differ, so its tile of pair 1 (``FILT_PAIR`` 1, 612 stored bits) was timed
+as well. The two pairs of the reference table are alike.
 
-============================== ============================================ ============================================
-Configuration                  Reference table, 4 lanes                     Product table, 4 lanes
-Target                         ``sta-mimo``                                 ``sta-mimo SYN_TAPS=prod``
-Cells                          117,820                                      51,910
-Area                           14299.4 um2                                  6417.3 um2
-Flip-flops                     3,837                                        2,208
-Worst setup slack              306.9 ps (met)                               582.7 ps (met)
-Failing endpoints              0                                            0
-Start point                    ``dot_xq[40]``                               ``dot_yq[76]``
-End point                      ``g_level[0].g_node[70].g_reg.value_q[21]``  ``g_level[0].g_node[142].g_reg.value_q[17]``
-Worst slack between registers  838.3 ps                                     995.6 ps
-============================== ============================================ ============================================
+============================== ============================================ ============================================ ============================================
+Configuration                  Reference table, pair 0                      Product table, pair 0                        Product table, pair 1
+Target                         ``sta-mimo``                                 ``sta-mimo``                                 ``sta-mimo``
+Variables                      none                                         ``SYN_TAPS=prod``                            ``SYN_TAPS=prod``
+                                                                                                                         ``SYN_PARAMS_mimo="echo FILT_PAIR 1 IMAG 0"``
+Cells                          117,820                                      51,910                                       59,208
+Area                           14299.4 um2                                  6417.3 um2                                   7253.7 um2
+Flip-flops                     3,837                                        2,208                                        2,357
+Worst setup slack              306.9 ps (met)                               582.7 ps (met)                               535.3 ps (met)
+Failing endpoints              0                                            0                                            0
+Start point                    ``dot_xq[40]``                               ``dot_yq[76]``                               ``dot_xi[243]``
+End point                      ``g_level[0].g_node[70].g_reg.value_q[21]``  ``g_level[0].g_node[142].g_reg.value_q[17]`` ``g_level[0].g_node[0].g_reg.value_q[18]``
+Worst slack between registers  838.3 ps                                     995.6 ps                                     999.9 ps
+============================== ============================================ ============================================ ============================================
 
-``sta-mimo`` prints the worst slack into the registers of each stage.
+All three runs are at 4 lanes. ``sta-mimo`` prints the worst slack into the
+registers of each stage.
 
-===== ========================================================== ========== ==========
-Stage Logic                                                      Reference  Product
-===== ========================================================== ========== ==========
-1     Half products and their adders, from the sample inputs     306.9 ps   582.7 ps
-2     Ten levels of 3:2 compressors                              991.8 ps   1005.0 ps
-3     Two levels, carry-propagate adder, rounding, saturation    838.3 ps   995.6 ps
-===== ========================================================== ========== ==========
+===== ========================================================== ========== ========== ==========
+Stage Logic                                                      Ref., 0    Prod., 0   Prod., 1
+===== ========================================================== ========== ========== ==========
+1     Half products and their adders, from the sample inputs     306.9 ps   582.7 ps   535.3 ps
+2     Ten levels of 3:2 compressors                              991.8 ps   1005.0 ps  999.9 ps
+3     Two levels, carry-propagate adder, rounding, saturation    838.3 ps   995.6 ps   1042.3 ps
+===== ========================================================== ========== ========== ==========
 
 With the reference table the worst path runs from a sample input through a
 half-product multiplier and its carry-propagate adder into the first
@@ -330,9 +335,8 @@ margin. A second synthesis with the ABC delay target set to 1,352 ps
 (``ABC_CLOCK_PERIOD_IN_PS``, the period less the input budget and a 15 %
 margin) gave the same netlist, so the margin needs a shorter first stage,
 for example half products with a carry-save output instead of their own
-adders. With the product table the same stage leaves 582.7 ps (28.0 %). The
-tile of filter pair 1, whose taps take 612 stored bits in the product table,
-was not timed.
+adders. With the product table the same stage leaves 582.7 ps (28.0 %) in
+pair 0 and 535.3 ps (25.7 %) in pair 1.
 
 Alternate-window selection
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -352,19 +356,23 @@ lane input is therefore a first tile stage that misses with the selection in
 front of it. You must run ``sta-mimo`` with the same ``SYN_TAPS`` and
 ``SYN_LANES`` first.
 
-============================== ==================================== ====================================
-Configuration                  zr_mimo, lanes as models, reference  zr_mimo, lanes as models, product
-Target                         ``sta-mimo-select``                  ``sta-mimo-select SYN_TAPS=prod``
-Lane model                     1357.1 ps setup, 17.25 fF            1081.3 ps setup, 17.67 fF
-Cells                          12,801                               11,263
-Area                           1934.8 um2                           1374.2 um2
-Flip-flops                     2,751                                1,213
-Worst setup slack              -86.5 ps (missed)                    186.6 ps (met)
-Failing endpoints              4,032                                0
-Start point                    ``win_sb[3]``                        ``win_sb[3]``
-End point                      ``g_lane[2].u_lane/lane_xi[151]``    ``g_lane[2].u_lane/lane_xi[151]``
-Worst slack between registers  1950.8 ps                            1950.8 ps
-============================== ==================================== ====================================
+============================== ================================== ================================== ==================================
+Configuration                  Reference table, pair 0 tiles      Product table, pair 0 tiles        Product table, pair 1 tiles
+Target                         ``sta-mimo-select``                ``sta-mimo-select``                ``sta-mimo-select``
+Variables                      none                               ``SYN_TAPS=prod``                  ``SYN_TAPS=prod``, ``SYN_BUILD``
+                                                                                                      with the pair 1 tile
+Lane model                     1357.1 ps setup, 17.25 fF          1081.3 ps setup, 17.67 fF          1128.7 ps setup, 17.93 fF
+Cells                          12,801                             11,263                             11,263
+Area                           1934.8 um2                         1374.2 um2                         1374.2 um2
+Flip-flops                     2,751                              1,213                              1,213
+Worst setup slack              -86.5 ps (missed)                  186.6 ps (met)                     137.6 ps (met)
+Failing endpoints              4,032                              0                                  0
+Start point                    ``win_sb[3]``                      ``win_sb[3]``                      ``win_sb[3]``
+End point                      ``g_lane[2].u_lane/lane_xi[151]``  ``g_lane[2].u_lane/lane_xi[151]``  ``g_lane[2].u_lane/lane_xi[151]``
+Worst slack between registers  1950.8 ps                          1950.8 ps                          1950.8 ps
+============================== ================================== ================================== ==================================
+
+The cells and flip-flops are those of zr_mimo without its lanes, at 4 lanes.
 
 With the reference table zr_mimo misses 2,080 ps at every sample input of
 every lane. The worst path starts at bit 1 of the commit offset in
@@ -373,7 +381,8 @@ buffer it to the multiplexers of the lane, and 142.5 ps in the last
 multiplexer, an AO21x1 that drives the inputs of four tiles (17.3 fF, 248 ps
 slew). The selection costs the first tile stage 393 ps with the reference
 table and 396 ps with the product table, which is left with 186.6 ps (9.0 %
-of the period). The figure is pessimistic in two
+of the period), or 137.6 ps (6.6 %) when the lane is modelled on the slower
+tile of pair 1. The figure is pessimistic in two
 ways. ABC does not see the load of a black box, so it leaves the last
 multiplexer at its smallest size, which a resizer would change after
 placement. The model also counts the drive of the tile's input buffer on top
@@ -402,7 +411,7 @@ machine. A version that keeps the model small, for example with the tree
 written as loops over arrays or with sample thirds, was not synthesized.
 
 The reference-table tile took 20 minutes of synthesis with a peak of
-732 MB, the product-table tile 8 minutes with 427 MB.
+732 MB, and each product-table tile 8 minutes with at most 469 MB.
 
 zr_err
 ~~~~~~
