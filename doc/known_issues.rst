@@ -205,9 +205,8 @@ Product table searched on this release      The table was searched on the zr_err
                                             ga``.
 Synthesis tiles of one tap table            ``SYN_TAPS`` selects the table of a synthesis run,
                                             and the zr_mimo and zr_upd tiles were timed with
-                                            both. Only filter pair 0 of zr_mimo and the widest
-                                            tap of zr_upd are timed, and the zr_mimo lane is
-                                            timed only as a model of its tiles.
+                                            both. Only the widest tap of zr_upd is timed, and
+                                            the zr_mimo lane only as a model of its tiles.
 Measurements use the reference formats      ``measure-snr``, ``measure-ber``, ``measure-conv``
                                             and ``measure-float`` run the model with the
                                             reference table, the default. Only ``measure-
@@ -431,7 +430,7 @@ Alternate-window selection of zr_mimo       With the reference table zr_mimo mis
                                             from ``win_sb`` and switches its 1,008 sample
                                             bits in front of the first tile stage, which
                                             costs that stage about 395 ps. With the product
-                                            table it leaves 186.6 ps. The run gives the
+                                            table it leaves 137.6 ps. The run gives the
                                             select the 416 ps input budget although zr_win
                                             drives ``win_sb`` from a flip-flop, and ABC
                                             leaves the last multiplexer unsized. Deciding the
