@@ -538,24 +538,35 @@ zr_upd_reinit
 ~~~~~~~~~~~~~
 
 The Y reinit engine of zr_upd has its own target, ``sta-upd-reinit``. It
-does not depend on the lane count. Its worst path is a 16 x 16 multiply, the
-square of a scaled DC gain part.
+does not depend on the lane count, but it reads the tap table to round and
+saturate the taps it writes, so it was run with both tables on the RTL of
+commit 5186b09.
 
-============================== ==================================
-Configuration                  zr_upd_reinit, 4 lanes
-Target                         ``sta-upd-reinit``
-Cells                          71,990
-Area                           9242.9 um2
-Flip-flops                     4,443
-Worst setup slack              422.6 ps (met)
-Failing endpoints              0
-Start point                    ``q_re[4]``
-End point                      ``q_rr[30]``
-Worst slack between registers  422.6 ps
-============================== ==================================
+============================== ================================== ==================================
+Configuration                  zr_upd_reinit, reference table     zr_upd_reinit, product table
+Target                         ``sta-upd-reinit``                 ``sta-upd-reinit SYN_TAPS=prod``
+Cells                          71,990                             72,847
+Area                           9242.9 um2                         9300.0 um2
+Flip-flops                     4,443                              4,463
+Worst setup slack              422.6 ps (met)                     185.4 ps (met)
+Failing endpoints              0                                  0
+Start point                    ``q_re[4]``                        ``u_tap.t_bi_yi[1]``
+End point                      ``q_rr[30]``                       ``u_tap.s_yy_re[33]``
+Worst slack between registers  422.6 ps                           185.4 ps
+============================== ================================== ==================================
 
-The run on commit c26c8e5 gave exactly these figures again. It took
-10 minutes with a peak of 514 MB.
+With the reference table the worst path is a 16 x 16 multiply, the square
+of a scaled DC gain part, and the run repeats the figures of the previous
+release exactly. With the product table the worst path is the four-term sum
+of products into ``u_tap.s_yy_re``, 41 cells deep, which leaves 8.9 % of the
+period. That sum does not read the tap table, and in the reference-table
+netlist the worst path into the same registers leaves 426.4 ps (read with
+OpenSTA by hand). The logic is the same, so the 241 ps between the two runs
+come from the mapping. ABC maps every path only until it meets its delay
+target, which is the clock period, so a margin above zero in these figures
+is not something the flow aims for. Synthesis took 13 minutes with the
+reference table and 18 minutes with the product table, with a peak of
+528 MB.
 
 zr_foe
 ~~~~~~
