@@ -49,6 +49,10 @@ front end, and the tile targets take their parameters from the same table.
 that table (``syn/coef_params.py``), which is ``BW`` 15 and ``D`` 0 in the
 reference table and ``BW`` 15 and ``D`` 1 in the product table.
 ``SYN_DEFINES`` adds further defines (``-DNAME=VALUE``) to the front end.
+``SYN_ABC_PERIOD`` sets the delay target of ABC in picoseconds. By default
+it is the clock period, and ABC then trades any path that meets the period
+for area, so the margins in the tables below are not what the flow aims
+for. A target of 1,768 ps asks for a 15 % margin between registers.
 
 Every run writes to ``$(SYN_BUILD)/<unit>``, which is ``build/syn/<unit>``
 unless you set ``SYN_BUILD``. Give each tap table and lane count its own
@@ -558,7 +562,7 @@ Worst slack between registers  422.6 ps                           185.4 ps
 With the reference table the worst path is a 16 x 16 multiply, the square
 of a scaled DC gain part, and the run repeats the figures of the previous
 release exactly. With the product table the worst path is the four-term sum
-of products into ``u_tap.s_yy_re``, 41 cells deep, which leaves 8.9 % of the
+of products into ``u_tap.s_yy_re``, 38 cells deep, which leaves 8.9 % of the
 period. That sum does not read the tap table, and in the reference-table
 netlist the worst path into the same registers leaves 426.4 ps (read with
 OpenSTA by hand). The logic is the same, so the 241 ps between the two runs
