@@ -439,12 +439,16 @@ Alternate-window selection of zr_mimo       With the reference table zr_mimo mis
 Alternate-window selection of zr_upd        The 2-to-1 sample selection of zr_upd_slice,
                                             decoded from ``err_sb`` in front of the input
                                             copies of every tap, is not timed.
-Mapping noise in tile figures               ABC results move between runs of nearly the same
-                                            logic. At 8 lanes the zr_upd tile stages that do
-                                            not depend on the tap table came out about 130 ps
-                                            apart with the two tables (``make sta-upd``), so
-                                            a difference of that size between two runs says
-                                            little about the RTL.
+Mapping noise in tile figures               ABC maps a path only until it meets the clock
+                                            period, so slack above zero moves between runs of
+                                            the same logic. The four-term sum of the Y reinit
+                                            engine left 426.4 ps with the reference table and
+                                            185.4 ps with the product table (``make
+                                            sta-upd-reinit``), and the zr_upd tile stages that
+                                            do not read the table came out about 130 ps apart
+                                            at 8 lanes (``make sta-upd``). A 15 % margin is
+                                            only meaningful from a run with ``SYN_ABC_PERIOD``
+                                            set below the period.
 Symbol index carries                        The 64-bit symbol indexes of zr_cpr (``base_q``)
                                             and zr_dmap (``count_q``) are the worst paths of
                                             both units, with 213.0 and 287.0 ps (``make
