@@ -439,16 +439,17 @@ Alternate-window selection of zr_mimo       With the reference table zr_mimo mis
 Alternate-window selection of zr_upd        The 2-to-1 sample selection of zr_upd_slice,
                                             decoded from ``err_sb`` in front of the input
                                             copies of every tap, is not timed.
-Mapping noise in tile figures               ABC maps a path only until it meets the clock
-                                            period, so slack above zero moves between runs of
-                                            the same logic. The four-term sum of the Y reinit
-                                            engine left 426.4 ps with the reference table and
+Mapping noise in tile figures               ABC downsizes every path up to the longest one
+                                            it sees in the unit, so slack above zero moves
+                                            between runs of the same logic. The four-term
+                                            sum of the Y reinit engine left 426.4 ps with
+                                            the reference table and
                                             185.4 ps with the product table (``make
                                             sta-upd-reinit``), and the zr_upd tile stages that
                                             do not read the table came out about 130 ps apart
-                                            at 8 lanes (``make sta-upd``). A 15 % margin is
-                                            only meaningful from a run with ``SYN_ABC_PERIOD``
-                                            set below the period.
+                                            at 8 lanes (``make sta-upd``). The delay target
+                                            of ABC does not change the netlist, so the flow
+                                            cannot be asked for a 15 % margin.
 Symbol index carries                        The 64-bit symbol indexes of zr_cpr (``base_q``)
                                             and zr_dmap (``count_q``) are the worst paths of
                                             both units, with 213.0 and 287.0 ps (``make

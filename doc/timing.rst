@@ -49,10 +49,6 @@ front end, and the tile targets take their parameters from the same table.
 that table (``syn/coef_params.py``), which is ``BW`` 15 and ``D`` 0 in the
 reference table and ``BW`` 15 and ``D`` 1 in the product table.
 ``SYN_DEFINES`` adds further defines (``-DNAME=VALUE``) to the front end.
-``SYN_ABC_PERIOD`` sets the delay target of ABC in picoseconds. By default
-it is the clock period, and ABC then trades any path that meets the period
-for area, so the margins in the tables below are not what the flow aims
-for. A target of 1,768 ps asks for a 15 % margin between registers.
 
 Every run writes to ``$(SYN_BUILD)/<unit>``, which is ``build/syn/<unit>``
 unless you set ``SYN_BUILD``. Give each tap table and lane count its own
@@ -566,9 +562,13 @@ of products into ``u_tap.s_yy_re``, 38 cells deep, which leaves 8.9 % of the
 period. That sum does not read the tap table, and in the reference-table
 netlist the worst path into the same registers leaves 426.4 ps (read with
 OpenSTA by hand). The logic is the same, so the 241 ps between the two runs
-come from the mapping. ABC maps every path only until it meets its delay
-target, which is the clock period, so a margin above zero in these figures
-is not something the flow aims for. Synthesis took 13 minutes with the
+come from the mapping. The speed script of the flow maps for delay and then
+downsizes gates for as long as the longest path that ABC sees in the unit
+does not grow, so a path that is not the longest can come out anywhere below
+it. The script does not read the delay target: ``make sta-mimo-select`` with
+``ABC_CLOCK_PERIOD_IN_PS`` set to 250 ps gave the same netlist, as the
+zr_mimo tile did at 1,352 ps. A margin above zero in these figures is
+therefore not something the flow aims for. Synthesis took 13 minutes with the
 reference table and 18 minutes with the product table, with a peak of
 528 MB.
 

@@ -16,8 +16,6 @@ SYN_TAPS_FILE = rtl/include/zr_taps_$(SYN_TAPS).vh
 SYN_TAPS_DEFINE_ref :=
 SYN_TAPS_DEFINE_prod := -DZR_CFG_TAPS_PROD
 SYN_TAPS_DEFINE_test := -DZR_CFG_TAPS_TEST
-# Delay target of ABC in ps, the clock period when empty
-SYN_ABC_PERIOD ?=
 ifeq ($(filter ref prod test,$(SYN_TAPS)),)
 $(error SYN_TAPS must be ref, prod or test)
 endif
@@ -87,7 +85,7 @@ define SYN_UNIT
 syn-$(1): syn-check
 	@echo "syn-$(1): synthesizing $(SYN_TOP_$(1)) at $(SYN_LANES) lanes, $(SYN_TAPS) tap table"
 	@rm -rf $(SYN_BUILD)/$(1) && mkdir -p $(SYN_BUILD)/$(1)
-	@echo "syn-$(1): $(SYN_LANES) lanes, $(SYN_TAPS) tap table, defines $(or $(strip $(SYN_TAPS_DEFINE_$(SYN_TAPS)) $(SYN_DEFINES)),none), ABC target $(or $(SYN_ABC_PERIOD),the clock), commit $$$$(git rev-parse --short HEAD)$$$$(git diff --quiet HEAD -- rtl || echo ' with local RTL changes')" \
+	@echo "syn-$(1): $(SYN_LANES) lanes, $(SYN_TAPS) tap table, defines $(or $(strip $(SYN_TAPS_DEFINE_$(SYN_TAPS)) $(SYN_DEFINES)),none), commit $$$$(git rev-parse --short HEAD)$$$$(git diff --quiet HEAD -- rtl || echo ' with local RTL changes')" \
 	  | tee $(SYN_BUILD)/$(1)/config.txt
 	@params="$$$$($(SYN_PARAMS_$(1)))" || exit 1; \
 	  echo "syn-$(1): parameters: $$$${params:-none}"; \
@@ -95,7 +93,7 @@ syn-$(1): syn-check
 	  export SYN_ROOT=$(CURDIR) SYN_UNIT=$(1) SYN_TOP=$(SYN_TOP_$(1)) SYN_LANES=$(SYN_LANES); \
 	  export SYN_PARAMS="$$$$params" SYN_KEEP="$(SYN_KEEP_$(1))" TMPDIR=/tmp; \
 	  export SYN_DEFINES="$(strip $(SYN_TAPS_DEFINE_$(SYN_TAPS)) $(SYN_DEFINES))"; \
-	  export SYN_BLACKBOXES="$(SYN_BLACKBOX_$(1))" SYN_ABC_PERIOD="$(SYN_ABC_PERIOD)"; \
+	  export SYN_BLACKBOXES="$(SYN_BLACKBOX_$(1))"; \
 	  export SYN_ROM_BITS=$(or $(SYN_ROM_BITS_$(1)),4096); \
 	  export SYN_FILES="$$$$(sed -e '/^\s*$$$$/d' -e 's|^|$(CURDIR)/|' $(SYN_LIST_$(1)) | tr '\n' ' ') \
 	    $(addprefix $(CURDIR)/,$(SYN_SRC_$(1)))"; \

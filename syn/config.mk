@@ -40,8 +40,3 @@ endif
 export SYNTH_BLACKBOXES = $(SYN_BLACKBOXES)
 export SYNTH_CANONICALIZE_TCL = $(SYN_ROOT)/syn/blackbox.tcl
 endif
-
-# Give ABC a shorter delay target than the clock, to map for a margin
-ifneq ($(strip $(SYN_ABC_PERIOD)),)
-export ABC_CLOCK_PERIOD_IN_PS = $(SYN_ABC_PERIOD)
-endif
