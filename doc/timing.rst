@@ -382,17 +382,20 @@ multiplexer, an AO21x1 that drives the inputs of four tiles (17.3 fF, 248 ps
 slew). The selection costs the first tile stage 393 ps with the reference
 table and 396 ps with the product table, which is left with 186.6 ps (9.0 %
 of the period), or 137.6 ps (6.6 %) when the lane is modelled on the slower
-tile of pair 1. The figure is pessimistic in two
-ways. ABC does not see the load of a black box, so it leaves the last
-multiplexer at its smallest size, which a resizer would change after
-placement. The model also counts the drive of the tile's input buffer on top
-of that multiplexer. Against that, ``win_sb`` leaves zr_win from a
-flip-flop, so in the block the select starts at a clock-to-output delay
-rather than at the 416 ps budget, and the window does the same from 8 lanes
-on. Deciding the lane selection in zr_win, one stage before its output
-register, would take the selection off this path, because zr_win holds both
-windows and the commit offset a cycle earlier. The selection runs took
-1 minute each.
+tile of pair 1.
+
+These figures are pessimistic. ABC does not see the load of a black box, so
+it leaves the last multiplexer at its smallest size, which a resizer would
+change after placement. The model also counts the drive of the tile's input
+buffer on top of that multiplexer. Above all, ``win_sb`` leaves zr_win from
+a flip-flop, so in the block the select starts at a clock-to-output delay
+rather than after the 416 ps budget, and the window does the same from 8
+lanes on. Still, the first stage of the reference-table lane has no margin
+left once the selection is in front of it. zr_win has the commit offset in
+``beat_sb_q`` while it loads its output registers, so it could deliver the
+selected window as a further output and take the selection off this path,
+at the cost of one more window register. The selection runs took 1 minute
+each.
 
 Earlier tile versions
 ^^^^^^^^^^^^^^^^^^^^^
