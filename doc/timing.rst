@@ -390,8 +390,8 @@ change after placement. The model also counts the drive of the tile's input
 buffer on top of that multiplexer. Above all, ``win_sb`` leaves zr_win from
 a flip-flop, so in the block the select starts at a clock-to-output delay
 rather than after the 416 ps budget, and the window does the same from 8
-lanes on. Still, the first stage of the reference-table lane has no margin
-left once the selection is in front of it. zr_win has the commit offset in
+lanes on. How much of the miss these effects give back was not measured.
+zr_win has the commit offset in
 ``beat_sb_q`` while it loads its output registers, so it could deliver the
 selected window as a further output and take the selection off this path,
 at the cost of one more window register. The selection runs took 1 minute
