@@ -13,7 +13,7 @@ SYN_EXTRA := mimo-lane upd-slice cpr-metric cpr-search cpr-unwrap
 SYN_TAPS ?= ref
 SYN_DEFINES ?=
 SYN_TAPS_FILE = rtl/include/zr_taps_$(SYN_TAPS).vh
-SYN_TAPS_DEFINE_ref :=
+SYN_TAPS_DEFINE_ref := -DZR_CFG_TAPS_REF
 SYN_TAPS_DEFINE_prod := -DZR_CFG_TAPS_PROD
 SYN_TAPS_DEFINE_test := -DZR_CFG_TAPS_TEST
 ifeq ($(filter ref prod test,$(SYN_TAPS)),)
