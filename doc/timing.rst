@@ -569,8 +569,9 @@ come from the mapping. The speed script of the flow maps for delay and then
 downsizes gates for as long as the longest path that ABC sees in the unit
 does not grow, so a path that is not the longest can come out anywhere below
 it. The script does not read the delay target: ``make sta-mimo-select`` with
-``ABC_CLOCK_PERIOD_IN_PS`` set to 250 ps gave the same netlist, as the
-zr_mimo tile did at 1,352 ps. A margin above zero in these figures is
+``ABC_CLOCK_PERIOD_IN_PS`` set to 250 ps gave the same netlist, as did
+the product-table Y reinit engine at 1,768 ps and the zr_mimo tile at
+1,352 ps. A margin above zero in these figures is
 therefore not something the flow aims for. Synthesis took 13 minutes with the
 reference table and 18 minutes with the product table, with a peak of
 528 MB.
