@@ -42,12 +42,13 @@ and ``sta-cpr-unwrap``, take the other tiles described below. ``SYN_LANES`` sets
 synthesis in seconds (3600 by default).
 
 ``SYN_TAPS`` selects the tap table of a run: ``ref`` (the default), ``prod``
-or ``test``. It passes ``ZR_CFG_TAPS_PROD`` or ``ZR_CFG_TAPS_TEST`` to the
-front end, and the tile targets take their parameters from the same table.
+or ``test``. It passes ``ZR_CFG_TAPS_REF``, ``ZR_CFG_TAPS_PROD`` or
+``ZR_CFG_TAPS_TEST`` to the front end, so the choice holds whichever table
+``zr_taps.vh`` selects by default, and the tile targets take their
+parameters from the same table.
 ``sta-mimo-lane`` sums the stored widths of that table into ``TAPS_W`` and
 ``PAIR_X_W`` (``syn/lane_params.py``), and ``sta-upd`` times the widest tap of
-that table (``syn/coef_params.py``), which is ``BW`` 15 and ``D`` 0 in the
-reference table and ``BW`` 15 and ``D`` 1 in the product table.
+that table (``syn/coef_params.py``).
 ``SYN_DEFINES`` adds further defines (``-DNAME=VALUE``) to the front end.
 
 Every run writes to ``$(SYN_BUILD)/<unit>``, which is ``build/syn/<unit>``
