@@ -339,6 +339,28 @@ for example half products with a carry-save output instead of their own
 adders. With the product table the same stage leaves 582.7 ps (28.0 %) in
 pair 0 and 535.3 ps (25.7 %) in pair 1.
 
+A second search gave a product table of 956 fractional bits (804 stored
+bits per part), whose taps of filter pair 0 take 756 stored bits and those of
+pair 1 852. Its tiles were run with that table copied over
+``rtl/include/zr_taps_prod.vh`` for the run only, on the RTL of commit
+5186b09 otherwise (``sta-mimo SYN_TAPS=prod``, the pair 1 tile with
+``SYN_PARAMS_mimo="echo FILT_PAIR 1 IMAG 0"``).
+
+============================== ============================================ ============================================
+Configuration                  Second product table, pair 0                 Second product table, pair 1
+Cells                          71,024                                       79,555
+Area                           8675.5 um2                                   9691.1 um2
+Flip-flops                     2,645                                        2,842
+Worst setup slack              510.9 ps (met)                               568.8 ps (met)
+Failing endpoints              0                                            0
+Start point                    ``dot_xi[195]``                              ``dot_yq[147]``
+End point                      ``g_level[0].g_node[16].g_reg.value_q[17]``  ``g_level[0].g_node[118].g_reg.value_q[19]``
+Worst slack into stage 2       995.4 ps                                     1009.5 ps
+Worst slack into stage 3       849.6 ps                                     994.4 ps
+============================== ============================================ ============================================
+
+Both tiles took about 10 minutes of synthesis with at most 541 MB.
+
 Alternate-window selection
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -383,7 +405,9 @@ multiplexer, an AO21x1 that drives the inputs of four tiles (17.3 fF, 248 ps
 slew). The selection costs the first tile stage 393 ps with the reference
 table and 396 ps with the product table, which is left with 186.6 ps (9.0 %
 of the period), or 137.6 ps (6.6 %) when the lane is modelled on the slower
-tile of pair 1.
+tile of pair 1. With the second product table the selection leaves 114.3 ps
+(5.5 %) with the pair 0 tile as the model and 171.6 ps with the pair 1 tile
+(``sta-mimo-select SYN_TAPS=prod``, same table copy).
 
 These figures are pessimistic. ABC does not see the load of a black box, so
 it leaves the last multiplexer at its smallest size, which a resizer would
@@ -531,6 +555,10 @@ are registered before the sum (stage 2), and the rounding half became an
 operand of the scaled add. The two added stages raise ``ZR_LAT_UPD`` from 3
 to 5 and the feedback latency from 13 to 15 cycles
 (doc/units/loop_timing.rst).
+
+The widest tap of the second product table (see zr_mimo) has ``BW`` 15 and
+``D`` 0, like the reference table, and ``make sta-upd SYN_TAPS=prod`` with
+that table gave exactly the reference-table figures at 4 lanes.
 
 The tile holds one coefficient, so it cannot show whether the copies
 survive in a unit that contains many. ``make syn-upd-keep`` reads
