@@ -430,7 +430,8 @@ Alternate-window selection of zr_mimo       With the reference table zr_mimo mis
                                             from ``win_sb`` and switches its 1,008 sample
                                             bits in front of the first tile stage, which
                                             costs that stage about 395 ps. With the product
-                                            table it leaves 137.6 ps. The run gives the
+                                            table it leaves 137.6 ps, and 114.3 ps with the
+                                            table of the second search. The run gives the
                                             select the 416 ps input budget although zr_win
                                             drives ``win_sb`` from a flip-flop, and ABC
                                             leaves the last multiplexer unsized. Deciding the
