@@ -359,7 +359,7 @@ Worst slack into stage 2       995.4 ps                                     1009
 Worst slack into stage 3       849.6 ps                                     994.4 ps
 ============================== ============================================ ============================================
 
-Both tiles took about 10 minutes of synthesis with at most 541 MB.
+Both tiles took about 10 minutes of synthesis with at most 563 MB.
 
 Alternate-window selection
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
