@@ -30,6 +30,9 @@ Target              Action
 ``syn-<unit>``      Synthesize one unit into ``build/syn/<unit>``
 ``sta-<unit>``      Synthesize one unit, then time it at the slow corner
 ``syn-all``         Time every unit and write ``build/syn/summary.txt``
+``syn-summary``     Write the summary from unit folders that are already built
+``time-<unit>``     Time a unit that is already synthesized, without running
+                    synthesis again
 =================== =========================================================
 
 ``<unit>`` is one of ``csr``, ``fe``, ``tr``, ``win``, ``mimo``, ``err``,
@@ -37,6 +40,34 @@ Target              Action
 ``sta-mimo-lane``, ``sta-upd-slice``, ``sta-cpr-metric``, ``sta-cpr-search``
 and ``sta-cpr-unwrap``, take the other tiles described below. ``SYN_LANES`` sets the lane count and ``SYN_TIMEOUT`` the limit on one
 synthesis in seconds (3600 by default).
+
+``SYN_TAPS`` selects the tap table of a run: ``ref`` (the default), ``prod``
+or ``test``. It passes ``ZR_CFG_TAPS_REF``, ``ZR_CFG_TAPS_PROD`` or
+``ZR_CFG_TAPS_TEST`` to the front end, so the choice holds whichever table
+``zr_taps.vh`` selects by default, and the tile targets take their
+parameters from the same table.
+``sta-mimo-lane`` sums the stored widths of that table into ``TAPS_W`` and
+``PAIR_X_W`` (``syn/lane_params.py``), and ``sta-upd`` times the widest tap of
+that table (``syn/coef_params.py``).
+``SYN_DEFINES`` adds further defines (``-DNAME=VALUE``) to the front end.
+
+Every run writes to ``$(SYN_BUILD)/<unit>``, which is ``build/syn/<unit>``
+unless you set ``SYN_BUILD``. Give each tap table and lane count its own
+folder when you keep several runs of one unit, for example::
+
+    make sta-mimo SYN_TAPS=prod SYN_BUILD=build/syn-prod
+    make sta-upd SYN_LANES=8 SYN_BUILD=build/syn-l8
+
+``make syn-summary`` tabulates the units of ``SYN_SUMMARY_UNITS`` (every unit
+by default) from the folders under ``SYN_BUILD`` without running them again,
+and fails when a folder has no reports.
+
+``SYN_STAGES_<unit>`` lists the register name prefixes of the pipeline
+stages of a tile (``mimo`` and ``upd``). Their timing step then also prints
+the worst slack into each stage and fails when no register matches a
+prefix. ``sta-upd-reinit`` times the Y reinit engine, and
+``sta-mimo-select`` times the alternate-window selection of zr_mimo against
+a model of its lanes (see zr_mimo below).
 
 The synthesis runs under ``syn/watch.py``. It samples the memory of the whole
 run (Yosys and ABC) every 10 s and stops the run when it goes past
@@ -73,6 +104,8 @@ File                                            Contents
 ``reports/asap7/<unit>/base/synth_stat.txt``    Cell count and area
 ``results/asap7/<unit>/base/1_2_yosys.v``       Mapped netlist
 ``memory.txt``                                  Memory samples of the synthesis run
+``config.txt``                                  Lane count, tap table, defines and
+                                                the commit that was synthesized
 ``sta.rpt``                                     Five worst setup paths, TNS and WNS
 ``violators.rpt``                               Every endpoint with negative slack
 ``timing.txt``                                  Worst slack, start and end points,
@@ -135,6 +168,10 @@ The monitor registers and their 64-bit counters almost doubled the unit. The
 worst path is the carry into the high word of a 64-bit event counter, which
 starts at the event input. Between registers the worst path is the carry of
 the 64-bit input symbol index (``u_seq.u_in_idx``).
+
+Since then only the reset value of the zr_foe smoothing weight in the
+register bank has changed. ``make sta-csr`` on commit 5186b09 gave exactly
+these figures, with 2 minutes of synthesis.
 
 zr_fe
 ~~~~~
@@ -238,6 +275,10 @@ reason 4 lanes is a test configuration of zr_win (doc/units/zr_win.rst), and
 more. The figures above are from a 4-lane run and were not repeated at 8
 lanes.
 
+``make sta-win`` was run again on commit 5186b09, whose zr_win has not
+changed since it gained the dual path, and gave exactly these figures. The
+synthesis took 4 minutes with a peak of 289 MB.
+
 zr_mimo
 ~~~~~~~
 
@@ -248,38 +289,141 @@ and did not finish, because ABC was still mapping about 550,000 generic gates
 when the 60-minute limit ended it. It was not tried again. The tile timed
 here is therefore one output component of a lane, zr_mimo_dot with
 ``FILT_PAIR`` 0 and ``IMAG`` 0 (the in-phase part of output X). A lane
-contains four of them.
+contains four of them. The tile has three stages (doc/units/zr_mimo.rst). The
+first forms the half products, the second holds ten levels of 3:2
+compressors, and the third two levels, the carry-propagate adder, rounding
+and saturation.
 
-============================== ================================================
-Configuration                  zr_mimo_dot tile, 4 lanes
-Target                         ``sta-mimo``
-Cells                          117,820
-Area                           14299.4 um2
-Flip-flops                     3,837
-Worst setup slack              306.9 ps (met)
-Failing endpoints              0
-Start point                    ``dot_xq[40]``
-End point                      ``g_level[0].g_node[70].g_reg.value_q[21]``
-Worst slack between registers  838.3 ps
-============================== ================================================
+Both tap tables were run on the RTL of commit 5186b09. The tile source has
+not changed since the previous reference-table run, which this run repeats
+to the last cell. The taps of filter pair 0 take 538 stored bits in the
+product table, against 1,344 in the reference table, so the product-table
+tile has less than half the cells. In the product table the two filter pairs
+differ, so its tile of pair 1 (``FILT_PAIR`` 1, 612 stored bits) was timed
+as well. The two pairs of the reference table are alike.
 
-The worst path runs from a sample input through a half-product multiplier
-and its carry-propagate adder into the first register of the tree. It
-arrives 1,338 ps after the 416 ps input budget, which leaves 306.9 ps. That
-is 14.8 % of the period, 5.1 ps short of a 15 % margin. The worst path
-between registers is in the last stage, with 838.3 ps. In a lane the inputs
-of the tile come from the lane distribution register and, at 8 lanes and
-more, from the output register of zr_win, so the first stage does not need
-the whole input budget. A second synthesis with the ABC delay target set to
-1,352 ps (``ABC_CLOCK_PERIOD_IN_PS``, the period less the input budget and a
-15 % margin) gave the same netlist, so the margin needs a shorter first
-stage, for example half products with a carry-save output instead of their
-own adders.
+============================== ============================================ ============================================ ============================================
+Configuration                  Reference table, pair 0                      Product table, pair 0                        Product table, pair 1
+Target                         ``sta-mimo``                                 ``sta-mimo``                                 ``sta-mimo``
+Variables                      none                                         ``SYN_TAPS=prod``                            ``SYN_TAPS=prod``
+                                                                                                                         ``SYN_PARAMS_mimo="echo FILT_PAIR 1 IMAG 0"``
+Cells                          117,820                                      51,910                                       59,208
+Area                           14299.4 um2                                  6417.3 um2                                   7253.7 um2
+Flip-flops                     3,837                                        2,208                                        2,357
+Worst setup slack              306.9 ps (met)                               582.7 ps (met)                               535.3 ps (met)
+Failing endpoints              0                                            0                                            0
+Start point                    ``dot_xq[40]``                               ``dot_yq[76]``                               ``dot_xi[243]``
+End point                      ``g_level[0].g_node[70].g_reg.value_q[21]``  ``g_level[0].g_node[142].g_reg.value_q[17]`` ``g_level[0].g_node[0].g_reg.value_q[18]``
+Worst slack between registers  838.3 ps                                     995.6 ps                                     999.9 ps
+============================== ============================================ ============================================ ============================================
 
-The tile has three stages (doc/units/zr_mimo.rst). The first forms the half
-products, the second holds ten levels of 3:2 compressors, and the third two
-levels, the carry-propagate adder, rounding and saturation. The synthesis
-took 23 minutes.
+All three runs are at 4 lanes. ``sta-mimo`` prints the worst slack into the
+registers of each stage.
+
+===== ========================================================== ========== ========== ==========
+Stage Logic                                                      Ref., 0    Prod., 0   Prod., 1
+===== ========================================================== ========== ========== ==========
+1     Half products and their adders, from the sample inputs     306.9 ps   582.7 ps   535.3 ps
+2     Ten levels of 3:2 compressors                              991.8 ps   1005.0 ps  999.9 ps
+3     Two levels, carry-propagate adder, rounding, saturation    838.3 ps   995.6 ps   1042.3 ps
+===== ========================================================== ========== ========== ==========
+
+With the reference table the worst path runs from a sample input through a
+half-product multiplier and its carry-propagate adder into the first
+register of the tree. It arrives 1,338 ps after the 416 ps input budget,
+which leaves 306.9 ps. That is 14.8 % of the period, 5.1 ps short of a 15 %
+margin. A second synthesis with the ABC delay target set to 1,352 ps
+(``ABC_CLOCK_PERIOD_IN_PS``, the period less the input budget and a 15 %
+margin) gave the same netlist, so the margin needs a shorter first stage,
+for example half products with a carry-save output instead of their own
+adders. With the product table the same stage leaves 582.7 ps (28.0 %) in
+pair 0 and 535.3 ps (25.7 %) in pair 1.
+
+A second search gave a product table of 956 fractional bits (804 stored
+bits per part), whose taps of filter pair 0 take 756 stored bits and those of
+pair 1 852. Its tiles were run with that table copied over
+``rtl/include/zr_taps_prod.vh`` for the run only, on the RTL of commit
+5186b09 otherwise (``sta-mimo SYN_TAPS=prod``, the pair 1 tile with
+``SYN_PARAMS_mimo="echo FILT_PAIR 1 IMAG 0"``).
+
+============================== ============================================ ============================================
+Configuration                  Second product table, pair 0                 Second product table, pair 1
+Cells                          71,024                                       79,555
+Area                           8675.5 um2                                   9691.1 um2
+Flip-flops                     2,645                                        2,842
+Worst setup slack              510.9 ps (met)                               568.8 ps (met)
+Failing endpoints              0                                            0
+Start point                    ``dot_xi[195]``                              ``dot_yq[147]``
+End point                      ``g_level[0].g_node[16].g_reg.value_q[17]``  ``g_level[0].g_node[118].g_reg.value_q[19]``
+Worst slack into stage 2       995.4 ps                                     1009.5 ps
+Worst slack into stage 3       849.6 ps                                     994.4 ps
+============================== ============================================ ============================================
+
+Both tiles took about 10 minutes of synthesis with at most 563 MB.
+
+Alternate-window selection
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The dual path added a selection in zr_mimo in front of the lanes, outside
+the tile. On the commit beat every lane from the commit offset on takes its
+samples from ``win_alt_*`` instead of ``win_*``, so each lane decodes the
+commit flag and offset of ``win_sb`` and switches the 1,008 sample bits that
+feed its four tiles. ``make sta-mimo-select`` times this selection. It
+synthesizes zr_mimo with its lanes left as black boxes and times the
+netlist against a Liberty model of the lane, written from the timed tile of
+the same tap table (``syn/tile_io.tcl`` and ``syn/block_model.py``). Every
+sample input of the model carries a setup of the period less the 416 ps
+input budget and less the worst slack of the tile from its sample inputs,
+and four times the largest load of one tile input. A negative slack at a
+lane input is therefore a first tile stage that misses with the selection in
+front of it. You must run ``sta-mimo`` with the same ``SYN_TAPS`` and
+``SYN_LANES`` first.
+
+============================== ================================== ================================== ==================================
+Configuration                  Reference table, pair 0 tiles      Product table, pair 0 tiles        Product table, pair 1 tiles
+Target                         ``sta-mimo-select``                ``sta-mimo-select``                ``sta-mimo-select``
+Variables                      none                               ``SYN_TAPS=prod``                  ``SYN_TAPS=prod``, ``SYN_BUILD``
+                                                                                                      with the pair 1 tile
+Lane model                     1357.1 ps setup, 17.25 fF          1081.3 ps setup, 17.67 fF          1128.7 ps setup, 17.93 fF
+Cells                          12,801                             11,263                             11,263
+Area                           1934.8 um2                         1374.2 um2                         1374.2 um2
+Flip-flops                     2,751                              1,213                              1,213
+Worst setup slack              -86.5 ps (missed)                  186.6 ps (met)                     137.6 ps (met)
+Failing endpoints              4,032                              0                                  0
+Start point                    ``win_sb[3]``                      ``win_sb[3]``                      ``win_sb[3]``
+End point                      ``g_lane[2].u_lane/lane_xi[151]``  ``g_lane[2].u_lane/lane_xi[151]``  ``g_lane[2].u_lane/lane_xi[151]``
+Worst slack between registers  1950.8 ps                          1950.8 ps                          1950.8 ps
+============================== ================================== ================================== ==================================
+
+The cells and flip-flops are those of zr_mimo without its lanes, at 4 lanes.
+
+With the reference table zr_mimo misses 2,080 ps at every sample input of
+every lane. The worst path starts at bit 1 of the commit offset in
+``win_sb``. It takes 232 ps after the port to decode the lane select and
+buffer it to the multiplexers of the lane, and 142.5 ps in the last
+multiplexer, an AO21x1 that drives the inputs of four tiles (17.3 fF, 248 ps
+slew). The selection costs the first tile stage 393 ps with the reference
+table and 396 ps with the product table, which is left with 186.6 ps (9.0 %
+of the period), or 137.6 ps (6.6 %) when the lane is modelled on the slower
+tile of pair 1. With the second product table the selection leaves 114.3 ps
+(5.5 %) with the pair 0 tile as the model and 171.6 ps with the pair 1 tile
+(``sta-mimo-select SYN_TAPS=prod``, same table copy).
+
+These figures are pessimistic. ABC does not see the load of a black box, so
+it leaves the last multiplexer at its smallest size, which a resizer would
+change after placement. The model also counts the drive of the tile's input
+buffer on top of that multiplexer. Above all, ``win_sb`` leaves zr_win from
+a flip-flop, so in the block the select starts at a clock-to-output delay
+rather than after the 416 ps budget, and the window does the same from 8
+lanes on. How much of the miss these effects give back was not measured.
+zr_win has the commit offset in
+``beat_sb_q`` while it loads its output registers, so it could deliver the
+selected window as a further output and take the selection off this path,
+at the cost of one more window register. The selection runs took 1 minute
+each.
+
+Earlier tile versions
+^^^^^^^^^^^^^^^^^^^^^
 
 A third version fed the tree with the 12 partial products of each product
 (the tap gated by each sample bit) instead of the half products, with the
@@ -291,39 +435,45 @@ and 1,888 flip-flops (``sta-mimo``, 36 minutes of synthesis). It passed
 It was not kept, because its tree has about six times as many nodes, the
 Verilator model of zr_mimo at 8 lanes grew from 22 MB to 159 MB of C++, and
 ``make lint`` at 52 lanes was killed for lack of memory on the shared
-machine. The first stage of the kept tile therefore still leaves 306.9 ps,
-5.1 ps short of the 15 % margin. A version that keeps the model small, for
-example with the tree written as loops over arrays or with sample thirds,
-was not synthesized.
+machine. A version that keeps the model small, for example with the tree
+written as loops over arrays or with sample thirds, was not synthesized.
+
+The reference-table tile took 20 minutes of synthesis with a peak of
+732 MB, and each product-table tile 8 minutes with at most 469 MB.
 
 zr_err
 ~~~~~~
 
-============================== ==============================
+The figures are from the RTL of commit 5186b09, in which a preload commit
+also restarts the mode ladder, the step ladder and the amplitude loop.
+
+============================== ====================================
 Configuration                  zr_err, 4 lanes
 Target                         ``sta-err``
-Cells                          68,423
-Area                           8502.7 um2
+Cells                          67,148
+Area                           8369.3 um2
 Flip-flops                     2,959
-Worst setup slack              22.9 ps (met)
+Worst setup slack              51.8 ps (met)
 Failing endpoints              0
 Start point                    ``csr_fmt``
-End point                      ``g_slot[1].s3_ydist[23]``
-Worst slack between registers  307.0 ps
-============================== ==============================
+End point                      ``g_slot[2].s3_ydist[22]``
+Worst slack between registers  300.9 ps
+============================== ====================================
 
 The amplitude offset is a third operand of the radius subtraction in stage
 3, which brought the worst slack down from 278.6 ps before the amplitude
 loop. The worst path runs from the format setting through the selection of
 the slot's settings on the commit beat, the choice between the QPSK and the
-CMA radius, and the three-operand subtraction into ``s3_ydist``. It has 33
-cells and leaves 1.1 % of the period, which placement will not keep. The
-settings cannot change while a commit is in flight, so the selection can
-move one stage earlier and be registered per slot, with the active copy
-forwarded from a commit that is in stage 2. That takes the settings off this
-path without changing a result.
-The Y reinit restart of the CMA count, added since the last run, is not on
-the worst path.
+CMA radius, and the three-operand subtraction into ``s3_ydist``. It is the
+same path as in the previous run, which left 22.9 ps. A change of this size
+is within what the mapping alone moves between runs (see zr_upd). The path
+leaves 2.5 % of the period, which placement will not keep. The settings cannot
+change while a commit is in flight, so the selection can move one stage
+earlier and be registered per slot, with the active copy forwarded from a
+commit that is in stage 2. That takes the settings off this path without
+changing a result. Between registers the worst path is in the Y amplitude
+loop, from ``u_amp_y.s5_shift`` into ``u_amp_y.alpha``. The synthesis took
+17 minutes with a peak of 636 MB on a loaded machine.
 
 zr_upd
 ~~~~~~
@@ -332,38 +482,65 @@ The unit at 4 lanes is far too large for one run. Its filter slice,
 zr_upd_slice with ``FILT`` 0, was tried first (``sta-upd-slice``) on an
 earlier version. That run did not finish, because ABC was still mapping
 about 630,000 generic gates when the 60-minute limit ended it. The tile
-timed here is one tap of the slice, zr_upd_coef with ``BW`` 15, ``D`` 0 and
-``SPIKE`` 0 (a full-width tap of the reference table). A slice contains 21
-of them. Because the update-lane count is 4 at 4 lanes and 8 from 8 lanes
-on, the tile was also timed at 8 lanes (``make sta-upd SYN_LANES=8``), which
-is the update path of the product.
+timed here is one tap of the slice, zr_upd_coef with ``SPIKE`` 0 and the
+``BW`` and ``D`` of the widest tap of the tap table (``syn/coef_params.py``):
+``BW`` 15 and ``D`` 0 with the reference table, ``BW`` 15 and ``D`` 1 with
+the product table. A slice contains 21 of them. Because the update-lane count
+is 4 at 4 lanes and 8 from 8 lanes on, the tile is also timed at 8 lanes,
+which is the update path of the product.
 
-============================== ================================ ================================
-Configuration                  zr_upd_coef tile, 4 lanes        zr_upd_coef tile, 8 lanes
-Target                         ``sta-upd``                      ``sta-upd SYN_LANES=8``
-Cells                          23,568                           43,181
-Area                           2868.2 um2                       5280.6 um2
-Flip-flops                     636                              1,060
-Worst setup slack              538.8 ps (met)                   473.1 ps (met)
-Failing endpoints              0                                0
-Start point                    ``s4_leak[2]``                   ``s1_err_re[31]``
-End point                      ``tap_im[14]``                   ``s2_term_im[77]``
-Worst slack between registers  538.8 ps                         473.1 ps
-============================== ================================ ================================
+All four runs below were made on the RTL of commit 5186b09. The tile source
+has not changed since the previous reference-table runs, which these runs
+repeat to the last cell. The alternate-window selection of the dual path is
+in zr_upd_slice, in front of the tile (see below).
 
-Synthesis names the tap register after the output it drives, so ``h_re``
-and ``h_im`` appear as ``tap_re`` and ``tap_im``. The slack of each stage
-was read from the mapped netlists with OpenSTA.
+============================== ====================== ====================== ====================== ======================
+Configuration                  Reference, 4 lanes     Product, 4 lanes       Reference, 8 lanes     Product, 8 lanes
+Target                         ``sta-upd``            ``sta-upd``            ``sta-upd``            ``sta-upd``
+Variables                      none                   ``SYN_TAPS=prod``      ``SYN_LANES=8``        ``SYN_LANES=8``
+                                                                                                    ``SYN_TAPS=prod``
+Cells                          23,568                 23,504                 43,181                 42,750
+Area                           2868.2 um2             2856.7 um2             5280.6 um2             5236.4 um2
+Flip-flops                     636                    634                    1,060                  1,058
+Worst setup slack              538.8 ps (met)         487.3 ps (met)         473.1 ps (met)         337.5 ps (met)
+Failing endpoints              0                      0                      0                      0
+Start point                    ``s4_leak[2]``         ``h_im[14]``           ``s1_err_re[31]``      ``s4_leak[2]``
+End point                      ``tap_im[14]``         ``h_im[2]``            ``s2_term_im[77]``     ``h_re[11]``
+Worst slack between registers  538.8 ps               487.3 ps               473.1 ps               337.5 ps
+============================== ====================== ====================== ====================== ======================
 
-===== ================================================== =========== ===========
-Stage Logic                                              4 lanes     8 lanes
-===== ================================================== =========== ===========
-1     Copies of the inputs, from the input ports         1643.6 ps   1643.6 ps
-2     Slot terms ``e conj(r)``                           563.9 ps    473.1 ps
-3     Slot sums of both setting copies                   667.1 ps    510.7 ps
-4     Scaled add with the rounding half, saturation      587.2 ps    513.4 ps
-5     Tap rounding, leakage, saturation, tap register    538.8 ps    500.3 ps
-===== ================================================== =========== ===========
+Synthesis sometimes names the tap register after the output it drives, so
+``h_re`` and ``h_im`` can appear as ``tap_re`` and ``tap_im``. ``sta-upd``
+prints the worst slack into the registers of each stage.
+
+===== ================================================== ========== ========== ========== ==========
+Stage Logic                                              Ref., 4    Prod., 4   Ref., 8    Prod., 8
+===== ================================================== ========== ========== ========== ==========
+1     Copies of the inputs, from the input ports         1643.6 ps  1643.6 ps  1643.6 ps  1643.6 ps
+2     Slot terms ``e conj(r)``                           563.9 ps   519.4 ps   473.1 ps   341.5 ps
+3     Slot sums of both setting copies                   667.1 ps   613.9 ps   510.7 ps   344.3 ps
+4     Scaled add with the rounding half, saturation      587.2 ps   541.6 ps   513.4 ps   350.3 ps
+5     Tap rounding, leakage, saturation, tap register    538.8 ps   487.3 ps   500.3 ps   337.5 ps
+===== ================================================== ========== ========== ========== ==========
+
+Every run meets 2,080 ps with more than 15 % of the period (312 ps) in every
+stage. The product table takes one bit off the widest tap, which leaves
+64 cells fewer at 4 lanes. Stages 2 and 3 contain no logic that depends on
+``BW`` or ``D``, yet at 8 lanes they came out about 130 ps slower with the
+product table than with the reference table. ABC maps the flat tile in one
+call, and its result moves by that much between two runs of almost the same
+logic, so you should not read a difference of this size between two tiles
+as a property of the RTL. Synthesis took 5 and 6 minutes at 4 lanes and 8
+and 9 minutes at 8 lanes, with a peak of 390 MB.
+
+The alternate-window selection of the dual path is not in the tile. In
+zr_upd_slice each update lane takes either the delayed window or the
+registered alternate window (``slot_alt``), and ``slot_alt`` is decoded from
+the commit flag and offset of ``err_sb``. The selection is a 2-to-1
+multiplexer in front of the stage 1 copies, where the tile leaves 1643.6 ps
+from its ports. It was not synthesized, because its select net drives the
+samples of every tap in the unit and only a run of the whole slice would
+time that fan-out.
 
 The earlier tile took the errors and window samples straight from its ports
 into the products and the slot sum, and missed 2,080 ps by 235.3 ps at
@@ -377,8 +554,11 @@ sum still missed by 100.0 ps at 8 lanes between registers, so the slot terms
 are registered before the sum (stage 2), and the rounding half became an
 operand of the scaled add. The two added stages raise ``ZR_LAT_UPD`` from 3
 to 5 and the feedback latency from 13 to 15 cycles
-(doc/units/loop_timing.rst). The synthesis took 8 minutes at 4 lanes and
-24 minutes at 8 lanes on a loaded machine.
+(doc/units/loop_timing.rst).
+
+The widest tap of the second product table (see zr_mimo) has ``BW`` 15 and
+``D`` 0, like the reference table, and ``make sta-upd SYN_TAPS=prod`` with
+that table gave exactly the reference-table figures at 4 lanes.
 
 The tile holds one coefficient, so it cannot show whether the copies
 survive in a unit that contains many. ``make syn-upd-keep`` reads
@@ -390,24 +570,40 @@ zr_upd_reinit
 ~~~~~~~~~~~~~
 
 The Y reinit engine of zr_upd has its own target, ``sta-upd-reinit``. It
-does not depend on the lane count. Its worst path is a 16 x 16 multiply, the
-square of a scaled DC gain part.
+does not depend on the lane count, but it reads the tap table to round and
+saturate the taps it writes, so it was run with both tables on the RTL of
+commit 5186b09.
 
-============================== ==================================
-Configuration                  zr_upd_reinit, 4 lanes
-Target                         ``sta-upd-reinit``
-Cells                          71,990
-Area                           9242.9 um2
-Flip-flops                     4,443
-Worst setup slack              422.6 ps (met)
-Failing endpoints              0
-Start point                    ``q_re[4]``
-End point                      ``q_rr[30]``
-Worst slack between registers  422.6 ps
-============================== ==================================
+============================== ================================== ==================================
+Configuration                  zr_upd_reinit, reference table     zr_upd_reinit, product table
+Target                         ``sta-upd-reinit``                 ``sta-upd-reinit SYN_TAPS=prod``
+Cells                          71,990                             72,847
+Area                           9242.9 um2                         9300.0 um2
+Flip-flops                     4,443                              4,463
+Worst setup slack              422.6 ps (met)                     185.4 ps (met)
+Failing endpoints              0                                  0
+Start point                    ``q_re[4]``                        ``u_tap.t_bi_yi[1]``
+End point                      ``q_rr[30]``                       ``u_tap.s_yy_re[33]``
+Worst slack between registers  422.6 ps                           185.4 ps
+============================== ================================== ==================================
 
-The run on commit c26c8e5 gave exactly these figures again. It took
-10 minutes with a peak of 514 MB.
+With the reference table the worst path is a 16 x 16 multiply, the square
+of a scaled DC gain part, and the run repeats the figures of the previous
+release exactly. With the product table the worst path is the four-term sum
+of products into ``u_tap.s_yy_re``, 38 cells deep, which leaves 8.9 % of the
+period. That sum does not read the tap table, and in the reference-table
+netlist the worst path into the same registers leaves 426.4 ps (read with
+OpenSTA by hand). The logic is the same, so the 241 ps between the two runs
+come from the mapping. The speed script of the flow maps for delay and then
+downsizes gates for as long as the longest path that ABC sees in the unit
+does not grow, so a path that is not the longest can come out anywhere below
+it. The script does not read the delay target: ``make sta-mimo-select`` with
+``ABC_CLOCK_PERIOD_IN_PS`` set to 250 ps gave the same netlist, as did
+the product-table Y reinit engine at 1,768 ps and the zr_mimo tile at
+1,352 ps. A margin above zero in these figures is
+therefore not something the flow aims for. Synthesis took 13 minutes with the
+reference table and 18 minutes with the product table, with a peak of
+528 MB.
 
 zr_foe
 ~~~~~~

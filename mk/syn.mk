@@ -9,6 +9,17 @@ SYN_WC_LIBS = $(sort $(wildcard $(SYN_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*
 SYN_UNITS := csr fe tr win mimo err upd foe cpr dmap mon
 SYN_EXTRA := mimo-lane upd-slice cpr-metric cpr-search cpr-unwrap
 
+# Tap table of a run (ref, prod or test), and further defines
+SYN_TAPS ?= ref
+SYN_DEFINES ?=
+SYN_TAPS_FILE = rtl/include/zr_taps_$(SYN_TAPS).vh
+SYN_TAPS_DEFINE_ref := -DZR_CFG_TAPS_REF
+SYN_TAPS_DEFINE_prod := -DZR_CFG_TAPS_PROD
+SYN_TAPS_DEFINE_test := -DZR_CFG_TAPS_TEST
+ifeq ($(filter ref prod test,$(SYN_TAPS)),)
+$(error SYN_TAPS must be ref, prod or test)
+endif
+
 # Top module and file list of each run
 $(foreach unit,$(SYN_UNITS),$(eval SYN_TOP_$(unit) := zr_$(unit)))
 $(foreach unit,$(SYN_UNITS),$(eval SYN_LIST_$(unit) := rtl/$(unit)/zr_$(unit).f))
@@ -38,11 +49,16 @@ SYN_KEEP_cpr := zr_cpr_metric zr_cpr_search
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_ROM_BITS_$(unit) := 4096))
 SYN_ROM_BITS_fe := 8192
 
+# Register name prefixes of the pipeline stages of a tile. Synthesis may name
+# the tap register of zr_upd_coef after the output it drives, hence tap_.
+SYN_STAGES_mimo := g_level[0]. g_level[10]. dot_z
+SYN_STAGES_upd := s1_ s2_ s3_ s4_ h_|tap_|sat
+
 # Print the parameters of each run, set for the tiles as their parents set them
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_PARAMS_$(unit) := true))
 SYN_PARAMS_mimo := echo FILT_PAIR 0 IMAG 0
-SYN_PARAMS_upd := echo BW 15 D 0 SPIKE 0
-SYN_PARAMS_mimo-lane := python3 syn/lane_params.py rtl/include/zr_taps_ref.vh
+SYN_PARAMS_upd := python3 syn/coef_params.py $(SYN_TAPS_FILE)
+SYN_PARAMS_mimo-lane := python3 syn/lane_params.py $(SYN_TAPS_FILE)
 SYN_PARAMS_upd-slice := echo FILT 0
 SYN_PARAMS_cpr-metric := echo MSYMS 1
 # The search as zr_cpr sets it at SYN_LANES, and the unwrap of the 52-lane product
@@ -53,6 +69,7 @@ SYN_PARAMS_cpr-unwrap := echo GROUPS 13
 .PHONY: syn-all syn-check
 .PHONY: $(addprefix syn-,$(SYN_UNITS) $(SYN_EXTRA))
 .PHONY: $(addprefix sta-,$(SYN_UNITS) $(SYN_EXTRA))
+.PHONY: $(addprefix time-,$(SYN_UNITS) $(SYN_EXTRA))
 
 # Check that the flow and the slow-corner libraries are there
 syn-check:
@@ -66,13 +83,17 @@ syn-check:
 # synthesis and timing of one unit: name
 define SYN_UNIT
 syn-$(1): syn-check
-	@echo "syn-$(1): synthesizing $(SYN_TOP_$(1)) at $(SYN_LANES) lanes"
+	@echo "syn-$(1): synthesizing $(SYN_TOP_$(1)) at $(SYN_LANES) lanes, $(SYN_TAPS) tap table"
 	@rm -rf $(SYN_BUILD)/$(1) && mkdir -p $(SYN_BUILD)/$(1)
+	@echo "syn-$(1): $(SYN_LANES) lanes, $(SYN_TAPS) tap table, defines $(or $(strip $(SYN_TAPS_DEFINE_$(SYN_TAPS)) $(SYN_DEFINES)),none), commit $$$$(git rev-parse --short HEAD)$$$$(git diff --quiet HEAD -- rtl || echo ' with local RTL changes')" \
+	  | tee $(SYN_BUILD)/$(1)/config.txt
 	@params="$$$$($(SYN_PARAMS_$(1)))" || exit 1; \
 	  echo "syn-$(1): parameters: $$$${params:-none}"; \
 	  echo "syn-$(1): log in $(SYN_BUILD)/$(1)/synth.log"; \
 	  export SYN_ROOT=$(CURDIR) SYN_UNIT=$(1) SYN_TOP=$(SYN_TOP_$(1)) SYN_LANES=$(SYN_LANES); \
 	  export SYN_PARAMS="$$$$params" SYN_KEEP="$(SYN_KEEP_$(1))" TMPDIR=/tmp; \
+	  export SYN_DEFINES="$(strip $(SYN_TAPS_DEFINE_$(SYN_TAPS)) $(SYN_DEFINES))"; \
+	  export SYN_BLACKBOXES="$(SYN_BLACKBOX_$(1))"; \
 	  export SYN_ROM_BITS=$(or $(SYN_ROM_BITS_$(1)),4096); \
 	  export SYN_FILES="$$$$(sed -e '/^\s*$$$$/d' -e 's|^|$(CURDIR)/|' $(SYN_LIST_$(1)) | tr '\n' ' ') \
 	    $(addprefix $(CURDIR)/,$(SYN_SRC_$(1)))"; \
@@ -80,7 +101,7 @@ syn-$(1): syn-check
 	  if ! python3 syn/watch.py --limit-s $(SYN_TIMEOUT) --limit-mb $(SYN_MEMORY) \
 	      --log $(SYN_BUILD)/$(1)/synth.log --samples $(SYN_BUILD)/$(1)/memory.txt -- \
 	      $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	      DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(SYN_BUILD)/$(1)) synth \
+	      DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(SYN_BUILD)/$(1)) $(or $(SYN_GOAL_$(1)),synth) \
 	      > $(SYN_BUILD)/$(1)/watch.log; then \
 	    tail -30 $(SYN_BUILD)/$(1)/synth.log; cat $(SYN_BUILD)/$(1)/watch.log; \
 	    echo "syn-$(1): synthesis failed or stopped after $$$$(( $$$$(date +%s) - start )) s"; \
@@ -91,8 +112,14 @@ syn-$(1): syn-check
 	@python3 syn/summary.py cells $(1) $(SYN_BUILD)/$(1)
 
 sta-$(1): syn-$(1)
+	@$(MAKE) --no-print-directory time-$(1)
+
+time-$(1):
+	@[ -f $(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v ] \
+	  || { echo "sta-$(1): no netlist in $(SYN_BUILD)/$(1)"; exit 1; }
 	@echo "sta-$(1): timing $(SYN_TOP_$(1)) at the slow corner"
-	@SYN_TOP=$(SYN_TOP_$(1)) SYN_LIBS="$(SYN_WC_LIBS)" SYN_SDC=$(CURDIR)/syn/constraints.sdc \
+	@SYN_TOP=$(SYN_TOP_$(1)) SYN_LIBS="$(SYN_WC_LIBS) $(SYN_MODEL_LIBS_$(1))" SYN_SDC=$(CURDIR)/syn/constraints.sdc \
+	  SYN_STAGES="$(SYN_STAGES_$(1))" \
 	  SYN_NETLIST=$(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v \
 	  SYN_OUT=$(SYN_BUILD)/$(1) \
 	  sta -no_init -no_splash -exit syn/sta.tcl > $(SYN_BUILD)/$(1)/sta.log 2>&1 \
@@ -109,3 +136,48 @@ syn-all:
 	$(MAKE) --no-print-directory -k $(addprefix sta-,$(SYN_UNITS)) || status=1; \
 	python3 syn/summary.py table $(SYN_BUILD) $(SYN_UNITS) || status=1; \
 	exit $$status
+
+# Tabulate unit folders that are already built, without running them again
+SYN_SUMMARY_UNITS ?= $(SYN_UNITS)
+.PHONY: syn-summary
+syn-summary:
+	@python3 syn/summary.py table $(SYN_BUILD) $(SYN_SUMMARY_UNITS)
+
+# zr_mimo with its lanes replaced by a timing model of the zr_mimo_dot tile,
+# which times the alternate-window selection in front of the lanes
+SYN_TOP_mimo-select := zr_mimo
+SYN_LIST_mimo-select := rtl/mimo/zr_mimo.f
+SYN_PARAMS_mimo-select := true
+SYN_BLACKBOX_mimo-select := zr_mimo_lane
+# Stop at the netlist, because the flow database has no layout view of the model
+SYN_GOAL_mimo-select = $(abspath $(SYN_BUILD)/mimo-select)/results/asap7/mimo-select/base/1_2_yosys.v
+SYN_MODEL_LIBS_mimo-select = $(abspath $(SYN_BUILD)/mimo-model/zr_mimo_lane.lib)
+SYN_MODEL_DIR := $(SYN_BUILD)/mimo-model
+$(eval $(call SYN_UNIT,mimo-select))
+.PHONY: syn-mimo-select sta-mimo-select mimo-model
+syn-mimo-select: mimo-model
+
+# Model a lane as four tiles: the setup of the tile inputs, four times their load
+mimo-model:
+	@grep -q "^syn-mimo: $(SYN_LANES) lanes, $(SYN_TAPS) tap table" $(SYN_BUILD)/mimo/config.txt 2>/dev/null \
+	  && [ -f $(SYN_BUILD)/mimo/timing.txt ] \
+	  || { echo "mimo-model: run make sta-mimo with SYN_LANES=$(SYN_LANES) SYN_TAPS=$(SYN_TAPS) first"; exit 1; }
+	@rm -rf $(SYN_MODEL_DIR) && mkdir -p $(SYN_MODEL_DIR)
+	@echo "mimo-model: reading the input setup of the zr_mimo_dot tile"
+	@SYN_TOP=zr_mimo_dot SYN_LIBS="$(SYN_WC_LIBS)" SYN_SDC=$(CURDIR)/syn/constraints.sdc \
+	  SYN_NETLIST=$(SYN_BUILD)/mimo/results/asap7/mimo/base/1_2_yosys.v \
+	  SYN_IO_PORTS="dot_xi dot_xq dot_yi dot_yq" SYN_OUT=$(SYN_MODEL_DIR)/tile_io.txt \
+	  sta -no_init -no_splash -exit syn/tile_io.tcl > $(SYN_MODEL_DIR)/tile_io.log 2>&1 \
+	  || { tail -20 $(SYN_MODEL_DIR)/tile_io.log; echo "mimo-model: tile timing failed"; exit 1; }
+	@grep "^tile_io:" $(SYN_MODEL_DIR)/tile_io.log
+	@echo "mimo-model: elaborating the ports of zr_mimo_lane"
+	@params="$$(python3 syn/lane_params.py $(SYN_TAPS_FILE))" || exit 1; \
+	  yosys -q -l $(SYN_MODEL_DIR)/ports.log -p "read_slang -D SYNTHESIS --ignore-assertions \
+	    -DZR_CFG_LANES=$(SYN_LANES) $(SYN_TAPS_DEFINE_$(SYN_TAPS)) $(SYN_DEFINES) -I rtl/include \
+	    --top zr_mimo_lane --blackboxed-module zr_mimo_dot \
+	    $$(echo $$params | awk '{print "-G " $$1 "=" $$2 " -G " $$3 "=" $$4}') \
+	    $$(tr '\n' ' ' < rtl/mimo/zr_mimo.f); write_json $(SYN_MODEL_DIR)/ports.json" \
+	  || { echo "mimo-model: yosys failed"; exit 1; }
+	@python3 syn/block_model.py --ports $(SYN_MODEL_DIR)/ports.json --module zr_mimo_lane \
+	  --io $(SYN_MODEL_DIR)/tile_io.txt --timed lane_xi lane_xq lane_yi lane_yq --fanout 4 \
+	  --out $(SYN_MODEL_DIR)/zr_mimo_lane.lib

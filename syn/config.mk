@@ -6,7 +6,7 @@ export DESIGN_NAME = $(SYN_TOP)
 export DESIGN_NICKNAME = $(SYN_UNIT)
 export VERILOG_FILES = $(SYN_FILES)
 export VERILOG_INCLUDE_DIRS = $(SYN_ROOT)/rtl/include
-export VERILOG_DEFINES = -DZR_CFG_LANES=$(SYN_LANES)
+export VERILOG_DEFINES = -DZR_CFG_LANES=$(SYN_LANES) $(SYN_DEFINES)
 export VERILOG_TOP_PARAMS = $(SYN_PARAMS)
 export SDC_FILE = $(SYN_ROOT)/syn/constraints.sdc
 
@@ -30,4 +30,13 @@ export ADDER_MAP_FILE =
 # Keep the listed modules as their own hierarchy, so that ABC maps each alone
 ifneq ($(strip $(SYN_KEEP)),)
 export SYNTH_CANONICALIZE_TCL = $(SYN_ROOT)/syn/keep.tcl
+endif
+
+# Leave the listed modules as black boxes, timed through a model of their tile
+ifneq ($(strip $(SYN_BLACKBOXES)),)
+ifneq ($(strip $(SYN_KEEP)),)
+$(error a run can either keep modules or leave them as black boxes)
+endif
+export SYNTH_BLACKBOXES = $(SYN_BLACKBOXES)
+export SYNTH_CANONICALIZE_TCL = $(SYN_ROOT)/syn/blackbox.tcl
 endif
