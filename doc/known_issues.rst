@@ -449,7 +449,8 @@ Timing not closed                           The zr_upd tile meets 2,080 ps befor
                                             syn-all`` was not run as a whole. No layout was
                                             run. See doc/timing.rst.
 Small margin in zr_err                      At 4 lanes before placement zr_err meets 2,080 ps
-                                            by only 22.9 ps (``make sta-err``). The path runs
+                                            by only 51.8 ps (``make sta-err``, 22.9 ps in an
+                                            earlier run of the same RTL). The path runs
                                             from ``csr_fmt`` through the selection of the
                                             slot's settings on the commit beat and the
                                             three-operand radius subtraction into
