@@ -12,18 +12,21 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.txt"
 FIRST_SEED = "zaratite-mutants"
 
 # Units, the files of each, and the cheapest unit test of the unit. A file
-# belongs to the first unit that lists it, so reinit comes before upd.
+# belongs to the first unit that lists it, so reinit comes before upd and the
+# dual-path files before the rest of zr_fe and zr_tr.
 UNITS = {
     "cpr": (["rtl/cpr/*.v"], "cpr-l4"),
     "csr": (["rtl/csr/*.v"], "csr-regs"),
     "dmap": (["rtl/dmap/*.v"], "dmap-l4"),
     "err": (["rtl/err/*.v"], "err-l4"),
     "fe": (["rtl/fe/*.v"], "fe-l4"),
+    "fe-dual": (["rtl/fe/zr_fe_dual.v"], "fe-l4"),
     "foe": (["rtl/foe/*.v"], "foe-l4"),
     "mimo": (["rtl/mimo/*.v"], "mimo-l4-test"),
     "mon": (["rtl/mon/*.v", "rtl/common/zr_recip.v"], "mon-l4"),
     "reinit": (["rtl/upd/zr_upd_reinit*.v"], "upd-reinit-l4-test"),
     "tr": (["rtl/tr/*.v"], "tr-l4"),
+    "tr-dual": (["rtl/tr/zr_tr_dual.v"], "tr-l4"),
     "upd": (["rtl/upd/*.v"], "upd-l4-test"),
     "win": (["rtl/win/*.v"], "win-l4"),
 }
@@ -131,7 +134,8 @@ def seeded_bytes(seed):
 def unit_files():
     """Map every unit to its sorted files, each file in one unit only."""
     owner = {}
-    for unit in ("reinit",) + tuple(sorted(set(UNITS) - {"reinit"})):
+    first = ("reinit", "fe-dual", "tr-dual")
+    for unit in first + tuple(sorted(set(UNITS) - set(first))):
         for pattern in UNITS[unit][0]:
             for path in ROOT.glob(pattern):
                 owner.setdefault(path.relative_to(ROOT).as_posix(), unit)
