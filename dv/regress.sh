@@ -8,8 +8,23 @@ mkdir -p "$results"
 jobs=${REGRESS_JOBS:-$(nproc)}
 known=$(grep -v '^#' dv/known_issues.txt 2>/dev/null | awk '{print $1}')
 
-echo "regress: ${#@} tests, $jobs at a time"
-printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c '
+# Start the long tests and the private bench builds first, so that the last
+# jobs of the run are short ones and both cores stay busy to the end
+first="top-taps-sat top-taps-sat-prod top-fe-iq lint formal-csr-commit formal-csr-commit-l8
+  formal-upd-snap top-fe-skew-p top-fe-skew-m csr-commit csr-regs csr-pslverr mimo-l4-ref
+  mimo-l4-test mimo-l8-ref mimo-l8-test mimo-l8-prod"
+declare -A given=() early=()
+for name in "$@"; do given[$name]=1; done
+order=()
+for name in $first; do
+  [ -n "${given[$name]:-}" ] && { order+=("$name"); early[$name]=1; }
+done
+for name in "$@"; do
+  [ -n "${early[$name]:-}" ] || order+=("$name")
+done
+
+echo "regress: ${#order[@]} tests, $jobs at a time, longest first"
+printf '%s\n' "${order[@]}" | xargs -P "$jobs" -I{} bash -c '
   t={}
   log=build/results/$t.log
   start=$(date +%s)

@@ -15,7 +15,7 @@ define MIMO_WIN_TEST
 test-win-$(1):
 	@echo "win-$(1): building"
 	@rm -rf $(MIMO_BUILD)/win-$(1) && mkdir -p $(MIMO_BUILD)/win-$(1)
-	@$(VERILATOR) $(MIMO_VFLAGS) tb_win -DZR_CFG_LANES=$(2) --Mdir $(MIMO_BUILD)/win-$(1) \
+	@$(VERILATOR) $(MIMO_VFLAGS) tb_win -DZR_CFG_LANES=$(2) $(MIMO_OPT) --Mdir $(MIMO_BUILD)/win-$(1) \
 	    -o tb -f rtl/win/zr_win.f dv/unit/win/zr_win_chk.sv dv/unit/win/tb_win.sv \
 	    > $(MIMO_BUILD)/win-$(1)/build.log 2>&1 || { tail -30 $(MIMO_BUILD)/win-$(1)/build.log; exit 1; }
 	@echo "win-$(1): running"
