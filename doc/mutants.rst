@@ -17,6 +17,9 @@ Draw  Rows   Units
 2     31-50  zr_mon with the serial reciprocal, the Y reinit engine, and
              zr_err, zr_cpr and zr_foe as they are after the first draw,
              10 control and 10 datapath lines
+3     51-60  zr_upd with its new files, zr_win with the alternate window,
+             and the dual-path files ``zr_fe_dual.v`` and ``zr_tr_dual.v``,
+             5 control and 5 datapath lines
 ===== ====== ===================================================================
 
 Drawing
@@ -52,19 +55,25 @@ cpr     ``rtl/cpr/*.v``                               cpr-l4
 csr     ``rtl/csr/*.v`` (zr_csr_seq.v: csr-commit-l4) csr-regs
 dmap    ``rtl/dmap/*.v``                              dmap-l4
 err     ``rtl/err/*.v``                               err-l4
-fe      ``rtl/fe/*.v``                                fe-l4
+fe      the other files of ``rtl/fe``                 fe-l4
+fe-dual ``rtl/fe/zr_fe_dual.v``                       fe-l4
 foe     ``rtl/foe/*.v`` (zr_cordic.v: foe-cordic)     foe-l4
 mimo    ``rtl/mimo/*.v``                              mimo-l4-test
 mon     ``rtl/mon/*.v``, ``rtl/common/zr_recip.v``    mon-l4 (zr_recip.v:
                                                       mon-recip)
 reinit  ``rtl/upd/zr_upd_reinit*.v``                  upd-reinit-l4-test
-tr      ``rtl/tr/*.v``                                tr-l4
+tr      the other files of ``rtl/tr``                 tr-l4
+tr-dual ``rtl/tr/zr_tr_dual.v``                       tr-l4
 upd     the other files of ``rtl/upd``                upd-l4-test
 win     ``rtl/win/*.v``                               win-l4
 ======= ============================================= ====================
 
 The script still gives the rows of draw 1 when it is run with that draw's
-seed, units and count on the RTL of that draw.
+seed, units and count on the RTL of that draw. The units ``fe-dual`` and
+``tr-dual`` came with draw 3, so that a draw can take the dual-path files
+without the rest of zr_fe and zr_tr. They claim their files ahead of ``fe``
+and ``tr``, and since those files did not exist at draw 1, the rows of draw 1
+are unchanged.
 
 Drawing again
 -------------
@@ -148,8 +157,9 @@ These results were taken on the RTL of the draw. Afterwards the equalizer
 error, the Y reinit and the carrier recovery changed zr_err, zr_cpr and
 zr_foe. The drawn text of rows 01, 09, 14, 16, 17 and 18 no longer exists,
 and that of rows 07 (``cma_cnt`` is now also cleared by a Y reinit) and 10
-occurs more than once, so ``run.sh`` refuses them. These eight rows are
-out of ``make test``, which runs the other 22 killed rows. The rewritten
+occurs more than once, so ``run.sh`` refuses them. These eight rows and
+row 13 (see below) are out of ``make test``, which runs the other 21 killed
+rows. The rewritten
 parts of zr_err, zr_cpr and zr_foe, and zr_mon and the Y reinit engine,
 which came after the draw, have their rows in draw 2.
 
@@ -214,20 +224,74 @@ Row          Test                               New check
                                                 reached ``t`` = 0
 ============ ================================== ==============================================
 
+Results of draw 3
+-----------------
+
+Draw 3 was made on the RTL of this release, in which zr_upd copies its
+inputs for every coefficient and zr_fe, zr_tr and zr_win carry the dual path
+of sample-domain commits. Every row was run once with ``make test-mutant-NN``
+and ``NPROC=2`` while the load average of the 8-core machine stood between
+20 and 34, so the wall times are far above those of an idle machine and the
+processor time (user and system) is the figure to compare. Rows 55, 57, 58
+and 60 ran after the zr_fe, zr_win and zr_upd benches moved to unoptimized
+C++ (see Run time in doc/test_plan.rst), and the other rows ran with the
+benches as they were. The ten rows took 14.9 minutes of processor time.
+
+== ========= ======= ======================= ================== ============ ==== ==== ==========
+ID Class     Unit    File                    Fault              Test         Wall CPU  Result
+                                                                             (s)  (s)
+== ========= ======= ======================= ================== ============ ==== ==== ==========
+51 control   upd     upd/zr_upd_coef.v       swap + and -       upd-l4-test   159  104 killed
+52 control   fe-dual fe/zr_fe_dual.v         invert condition   fe-l4         433  112 killed
+53 control   upd     upd/zr_upd.v            swap reset value   upd-l4-test   643  106 killed
+54 control   fe-dual fe/zr_fe_dual.v         invert condition   fe-l4         576   99 killed
+55 control   fe-dual fe/zr_fe_dual.v         change comparison  fe-l4         383   68 equivalent
+56 datapath  upd     upd/zr_upd_host.v       swap + and -       upd-l4-test   689  112 killed
+57 datapath  fe-dual fe/zr_fe_dual.v         swap + and -       fe-l4         367   59 equivalent
+58 datapath  win     win/zr_win.v            drop a term        win-l4        287   58 killed
+59 datapath  upd     upd/zr_upd_coef.v       swap + and -       upd-l4-test   585  103 killed
+60 datapath  upd     upd/zr_upd_coef.v       swap + and -       upd-l4-test   302   72 killed
+== ========= ======= ======================= ================== ============ ==== ==== ==========
+
+The draw placed no row in ``zr_tr_dual.v``, ``zr_upd_rsym.v`` or
+``zr_upd_slice.v``. The datapath pool of the four units held only six
+lines, so five of them were drawn. Row 51 is a control line because its
+enable mask ``s2_a_en`` names a control signal, although the fault swaps
+the sign of a gradient term.
+
+Rows 55 and 57 survived fe-l4, and both are equivalent (see below). No new
+check was written for them, because no test can tell them from the design.
+
 Rows in make test
 -----------------
 
-``make test`` must stay under 60 minutes on 2 cores. The 16 cheapest rows
-of draw 2 by processor time, 476 s together, are in ``MUTANT_CI``: rows 31
-to 35, 38, 40 to 48 and 50. Rows 36, 37, 39 and 49 (54, 42, 86 and 83 s)
-would add another 4.4 minutes of one core, so they run only in ``make
-mutants-all``. The checks that kill rows 36 and 39 are part of err-l4 and
-upd-reinit-l4-test, which ``make test`` runs in any case.
+``make test`` must stay under 60 minutes on 2 cores. The rows in
+``MUTANT_CI`` in ``mk/mutants.mk`` are these:
 
-Row 13 of draw 1 no longer applies since zr_upd registers a copy of its
-inputs for every coefficient, which rewrote the gradient sum of
-``zr_upd_coef.v``, and it left ``MUTANT_CI``. A new labelled draw over
-``upd`` has not been made.
+* the 21 killed rows of draw 1 whose text still applies: 02 to 06, 08, 11,
+  12, 15 and 19 to 30,
+* the 16 cheapest rows of draw 2 by processor time, 476 s together: 31 to
+  35, 38, 40 to 48 and 50,
+* every killed row of draw 3: 51 to 54, 56 and 58 to 60.
+
+Rows 36, 37, 39 and 49 of draw 2 (54, 42, 86 and 83 s) run only in ``make
+mutants-all``. The checks that kill rows 36 and 39 are part of err-l4 and
+upd-reinit-l4-test, which ``make test`` runs in any case. Each row of draw
+3 runs the test that killed it, which is also the cheapest unit test of its
+file. With the zr_fe, zr_win, zr_err and zr_upd benches built at ``-O0``,
+such a row takes about 60 s (fe-l4, win-l4) or 65 s (upd-l4-test) of
+processor time, so the eight rows add about 8.5 minutes of one core.
+
+Rows that no longer apply
+-------------------------
+
+On the RTL of this release the drawn text of rows 01, 09, 13, 14, 16, 17
+and 18 no longer exists, and that of rows 07 (``cma_cnt`` is now also
+cleared by a Y reinit) and 10 occurs more than once, so ``run.sh`` refuses
+these nine rows and they are out of ``MUTANT_CI``. The other rows of draw
+1, and every row of draws 2 and 3, apply. Row 13 went when zr_upd began
+to register a copy of its inputs for every coefficient, which rewrote the
+gradient sum of ``zr_upd_coef.v``. Draw 3 gives zr_upd its new rows.
 
 Rows that are not killed
 ------------------------
@@ -248,3 +312,19 @@ added to err-l4 kills.
 
 Every row of draw 2 is killed, so draw 2 has no equivalent and no waived
 row.
+
+Row 55 is equivalent. It turns ``>`` into ``>=`` in the upper saturation
+test of the Gram-Schmidt output of zr_fe_dual (``pi_half`` against
+``SMP_MAX``). The two forms differ only when the rounded value equals
+``SMP_MAX``, and then the saturating branch gives ``SMP_MAX`` and the other
+branch gives the same value from the low bits, so the output is unchanged.
+
+Row 57 is equivalent. It widens the zero fill of the unused top slot of
+``dual_out`` in zr_fe_dual from ``ZR_SMP_W`` bits to three times that. The
+fill is assigned to a slice of ``ZR_SMP_W`` bits and is truncated to the
+same zeros. The line is a replication width, which ``draw.py`` means to
+leave out, but the formatter places this width on a line of its own, where
+the script does not see the replication. The filter is left as it is, so
+that the script still gives the rows of the earlier draws.
+
+Draw 3 has no waived row, so one of the two waivers is still unused.

@@ -11,6 +11,9 @@ MUTANT_CI := 02 03 04 05 06 08 11 12 15 19 20 21 22 23 24 25 26 27 28 29 30
 # Rows 36, 37, 39 and 49 run only in make mutants-all.
 MUTANT_CI += 31 32 33 34 35 38 40 41 42 43 44 45 46 47 48 50
 
+# Killed rows of the third draw, each with the test that killed it
+MUTANT_CI += 51 52 53 54 56 58 59 60
+
 TESTS += $(addprefix mutant-,$(MUTANT_CI))
 
 .PHONY: mutants-all mutants-draw $(addprefix test-mutant-,$(MUTANT_IDS))
