@@ -233,9 +233,70 @@ The other unit tests and the other top-level tests start from zero
 Mutants
 -------
 
-Fifty deliberate faults, in two labelled draws from the unit RTL, check
+Sixty deliberate faults, in three labelled draws from the unit RTL, check
 that the unit tests catch what they should. doc/mutants.rst describes them
 and gives the results.
+
+Run time
+--------
+
+``make test`` must finish within 60 minutes on 2 cores. ``dv/regress.sh``
+runs as many tests at a time as there are cores, and it starts these first:
+``top-taps-sat`` and ``top-taps-sat-prod``, which build their own top-level
+benches, ``top-fe-iq``, lint, the three longest formal proofs, the
+``top-fe-skew`` tests, the zr_csr benches and the zr_mimo benches. The
+other tests follow in the order of ``TESTS``, so the run ends on short
+tests and both cores stay busy to its end.
+
+Most unit tests spend nearly all of their time in the C++ build of their
+bench. The benches whose run stays short are built with ``OPT_FAST``,
+``OPT_SLOW`` and ``OPT_GLOBAL`` at ``-O0``, which makes the bench run slower
+and does not change what it checks. The table gives the processor time
+(user and system) of one test from a clean build with ``NPROC=2`` on two
+cores, and the run alone at ``-O0`` as Verilator reports it. The load
+average of the 8-core machine stood between 20 and 34 during these runs,
+which inflates the absolute times, so compare the columns with each other.
+
+==================== ============= ========= ===================
+Test                 Default (s)   -O0 (s)   Run at -O0 (s)
+==================== ============= ========= ===================
+fe-l4                107.5         59.0      3.7
+fe-l8                130.5         61.8      5.1
+win-l4               97.1          58.5      1.7
+win-l8               113.5         60.5      1.8
+err-l4               64.5          39.9      0.1
+err-l52              68.1          47.7      0.3
+upd-l4-test          90.4          64.9      3.4
+upd-l8-test          139.4         91.5      9.8
+==================== ============= ========= ===================
+
+The same flags apply to fe-l8, win-l8, rand-win-l4, err-l8, err-l52 and
+every ``upd-l*`` test, and to the mutant rows that run fe-l4, win-l4, err-l4
+and upd-l4-test. The other benches keep their flags. tr-l4 took 74 s at the
+default and 95 s at ``-O0``, because its run grew from 5 to 45 s. mon-l4
+took 41 s with its own mix of ``-O1`` and ``-O0`` and 49 s at ``-O0``.
+upd-reinit-l4-test took 114 s at the default and 95 s at ``-O0``, and the
+Y reinit benches keep the default because their 8-lane runs were not
+measured. foe-l4 (35 and 28 s) and dmap-l4 (27 and 21 s) gain little.
+The top-level bench is built at ``-O0`` already, for the reason given in
+``mk/tb.mk``. Its build took 410 s of processor time (``top-smoke`` from a
+clean build, 425 s with its run of 12 s). The private benches of
+``top-taps-sat`` and ``top-taps-sat-prod`` are built the same way and were
+not timed.
+
+Against the run of 3,530 s, the ``-O0`` benches save about 660 s of
+processor time per run of ``make test`` by the table (fe-l4 with mutant
+rows 11 and 30, fe-l8, win-l4 with rand-win-l4, win-l8, err-l4 with row 33,
+err-l8, err-l52, upd-l4-test with row 15, and the other four ``upd-l*``
+tests), and the eight rows of the third mutant draw add about 545 s. The
+order of the tests shortens the end of the run, by an amount that was not
+measured. A whole run of ``.ci/run`` on two cores was not made after these
+changes. By these figures it stays close to the 3,530 s before them, under
+the limit of 60 minutes but not under 45.
+
+No test was shortened. The fe tests at the top level (``top-fe-iq``,
+``top-fe-skew-p`` and ``top-fe-skew-m``) are the longest runs, but how
+early their output SNR settles was not measured.
 
 Planned cases
 -------------

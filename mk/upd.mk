@@ -4,6 +4,10 @@ UPD_DIR := $(BUILD)/upd
 UPD_VFLAGS := --binary --timing --assert -j $(NPROC) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -fno-inline --unroll-count 1 -Irtl/include
 
+# Build the zr_err and zr_upd benches with unoptimized C++, which cuts their
+# build by a third while their runs stay short
+UPD_OPT0 := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
 TESTS += err-l4 err-l8 err-l52
 TESTS += upd-l4-ref upd-l4-test upd-l8-ref upd-l8-test
 
@@ -11,7 +15,7 @@ TESTS += upd-l4-ref upd-l4-test upd-l8-ref upd-l8-test
 test-err-l%:
 	@mkdir -p $(UPD_DIR)
 	@echo "test-err-l$*: building zr_err at $* lanes"
-	@$(VERILATOR) $(UPD_VFLAGS) -DZR_CFG_LANES=$* -Mdir $(UPD_DIR)/err-l$* \
+	@$(VERILATOR) $(UPD_VFLAGS) $(UPD_OPT0) -DZR_CFG_LANES=$* -Mdir $(UPD_DIR)/err-l$* \
 	  --top-module tb_zr_err -f rtl/err/zr_err.f \
 	  dv/unit/err/zr_err_chk.sv dv/unit/err/tb_zr_err.sv \
 	  >$(UPD_DIR)/err-l$*.build.log 2>&1 \
@@ -35,7 +39,7 @@ test-upd-l%-prod:
 upd-run:
 	@mkdir -p $(UPD_DIR)
 	@echo "test-upd-l$(UPD_LANES)-$(UPD_TABLE): building zr_upd at $(UPD_LANES) lanes"
-	@$(VERILATOR) $(UPD_VFLAGS) -DZR_CFG_LANES=$(UPD_LANES) $(UPD_DEFS) \
+	@$(VERILATOR) $(UPD_VFLAGS) $(UPD_OPT0) -DZR_CFG_LANES=$(UPD_LANES) $(UPD_DEFS) \
 	  -Mdir $(UPD_DIR)/upd-l$(UPD_LANES)-$(UPD_TABLE) --top-module tb_zr_upd \
 	  -f rtl/upd/zr_upd.f dv/unit/upd/zr_upd_chk.sv dv/unit/upd/tb_zr_upd.sv \
 	  >$(UPD_DIR)/upd-l$(UPD_LANES)-$(UPD_TABLE).build.log 2>&1 \
