@@ -56,14 +56,14 @@ csr     ``rtl/csr/*.v`` (zr_csr_seq.v: csr-commit-l4) csr-regs
 dmap    ``rtl/dmap/*.v``                              dmap-l4
 err     ``rtl/err/*.v``                               err-l4
 fe      the other files of ``rtl/fe``                 fe-l4
-fe-dual ``rtl/fe/zr_fe_dual.v``                       fe-l4
+fe-dual ``rtl/fe/zr_fe_dual*.v``                      fe-l4
 foe     ``rtl/foe/*.v`` (zr_cordic.v: foe-cordic)     foe-l4
 mimo    ``rtl/mimo/*.v``                              mimo-l4-test
 mon     ``rtl/mon/*.v``, ``rtl/common/zr_recip.v``    mon-l4 (zr_recip.v:
                                                       mon-recip)
 reinit  ``rtl/upd/zr_upd_reinit*.v``                  upd-reinit-l4-test
 tr      the other files of ``rtl/tr``                 tr-l4
-tr-dual ``rtl/tr/zr_tr_dual.v``                       tr-l4
+tr-dual ``rtl/tr/zr_tr_dual*.v``                      tr-l4
 upd     the other files of ``rtl/upd``                upd-l4-test
 win     ``rtl/win/*.v``                               win-l4
 ======= ============================================= ====================
@@ -73,7 +73,9 @@ seed, units and count on the RTL of that draw. The units ``fe-dual`` and
 ``tr-dual`` came with draw 3, so that a draw can take the dual-path files
 without the rest of zr_fe and zr_tr. They claim their files ahead of ``fe``
 and ``tr``, and since those files did not exist at draw 1, the rows of draw 1
-are unchanged.
+are unchanged. Their patterns also take files that a later split of the dual
+path may add (``zr_fe_dual_lane.v``, for example). On the RTL of this release
+the script gives the rows of draw 3 again.
 
 Drawing again
 -------------
