@@ -270,29 +270,33 @@ upd-l4-test          90.4          64.9      3.4
 upd-l8-test          139.4         91.5      9.8
 ==================== ============= ========= ===================
 
-The same flags apply to fe-l8, win-l8, rand-win-l4, err-l8, err-l52 and
-every ``upd-l*`` test, and to the mutant rows that run fe-l4, win-l4, err-l4
-and upd-l4-test. The other benches keep their flags. tr-l4 took 74 s at the
-default and 95 s at ``-O0``, because its run grew from 5 to 45 s. mon-l4
-took 41 s with its own mix of ``-O1`` and ``-O0`` and 49 s at ``-O0``.
-upd-reinit-l4-test took 114 s at the default and 95 s at ``-O0``, and the
-Y reinit benches keep the default because their 8-lane runs were not
-measured. foe-l4 (35 and 28 s) and dmap-l4 (27 and 21 s) gain little.
-The top-level bench is built at ``-O0`` already, for the reason given in
-``mk/tb.mk``. Its build took 410 s of processor time (``top-smoke`` from a
-clean build, 425 s with its run of 12 s). The private benches of
-``top-taps-sat`` and ``top-taps-sat-prod`` are built the same way and were
-not timed.
+The same flags apply to rand-win-l4, err-l8, every ``upd-l*`` test and
+the zr_foe and zr_dmap benches, and to the mutant rows that run these tests.
+The zr_foe and zr_dmap benches gain less, because they were small already.
+foe-cordic took 25.8 and 17.1 s, foe-l4 34.8 and 28.0 s, foe-l8 57.1 and
+48.7 s, and dmap-l4 26.5 and 21.4 s.
+
+The other benches keep their flags. tr-l4 took 74 s at the default and 95 s
+at ``-O0``, because its run grew from 5 to 45 s. mon-l4 took 41 s with its
+own mix of ``-O1`` and ``-O0`` and 49 s at ``-O0``. upd-reinit-l4-test took
+114 s at the default and 95 s at ``-O0``, and the Y reinit benches keep the
+default because their 8-lane runs were not measured. The top-level bench
+is built at ``-O0`` already, for the reason given in ``mk/tb.mk``. Its
+build took 410 s of processor time (``top-smoke`` from a clean build, 425 s
+with its run of 12 s). The private benches of ``top-taps-sat`` and
+``top-taps-sat-prod`` are built the same way and were not timed.
 
 Against the run of 3,530 s, the ``-O0`` benches save about 660 s of
 processor time per run of ``make test`` by the table (fe-l4 with mutant
 rows 11 and 30, fe-l8, win-l4 with rand-win-l4, win-l8, err-l4 with row 33,
 err-l8, err-l52, upd-l4-test with row 15, and the other four ``upd-l*``
-tests), and the eight rows of the third mutant draw add about 545 s. The
-order of the tests shortens the end of the run, by an amount that was not
+tests), and about 130 s in the zr_foe and zr_dmap benches and their 14
+mutant rows. The eight rows of the third mutant draw add about 545 s. On
+two busy cores that is a net gain of about 2 minutes of wall time, and the
+order of the tests shortens the end of the run by an amount that was not
 measured. A whole run of ``.ci/run`` on two cores was not made after these
-changes. By these figures it stays close to the 3,530 s before them, under
-the limit of 60 minutes but not under 45.
+changes. By these figures it takes about 56 minutes, under the limit of 60
+minutes but not under 45.
 
 No test was shortened. The fe tests at the top level (``top-fe-iq``,
 ``top-fe-skew-p`` and ``top-fe-skew-m``) are the longest runs, but how

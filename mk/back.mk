@@ -26,6 +26,11 @@ endef
 BACK_FOE_TB := dv/unit/foe/zr_foe_chk.sv $(CURDIR)/dv/unit/foe/tb_foe.cpp
 BACK_CORDIC_TB := $(CURDIR)/dv/unit/foe/tb_cordic.cpp
 
+# Build the zr_foe and CORDIC benches unoptimized as well, because their runs
+# take seconds and the build dominates
+BACK_FOE_TB += $(BACK_FAST_BUILD)
+BACK_CORDIC_TB += $(BACK_FAST_BUILD)
+
 $(eval $(call BACK_TEST,foe-cordic,zr_cordic,8,rtl/foe/zr_cordic.v $(BACK_CORDIC_TB)))
 $(eval $(call BACK_TEST,foe-l4,zr_foe,4,$(BACK_FOE_RTL) $(BACK_FOE_TB)))
 $(eval $(call BACK_TEST,foe-l8,zr_foe,8,$(BACK_FOE_RTL) $(BACK_FOE_TB)))
@@ -41,6 +46,7 @@ $(eval $(call BACK_TEST,cpr-l52,zr_cpr,52,$(BACK_FOE_RTL) $(BACK_CPR_RTL) $(BACK
 TESTS := $(filter-out cpr-l52,$(TESTS))
 
 BACK_DMAP_TB := dv/unit/dmap/zr_dmap_chk.sv $(CURDIR)/dv/unit/dmap/tb_dmap.cpp
+BACK_DMAP_TB += $(BACK_FAST_BUILD)
 
 $(eval $(call BACK_TEST,dmap-l4,zr_dmap,4,rtl/dmap/zr_dmap.v $(BACK_DMAP_TB)))
 $(eval $(call BACK_TEST,dmap-l8,zr_dmap,8,rtl/dmap/zr_dmap.v $(BACK_DMAP_TB)))
