@@ -272,6 +272,22 @@ Mutants                                     Row 01 (a reset value of all ones in
                                             new check. Rows 36, 37, 39 and 49 run only in
                                             ``make mutants-all``, to keep ``make test`` within
                                             its time (doc/mutants.rst).
+Mutants of the third draw                   Rows 55 and 57 are equivalent and have no check.
+                                            Row 57 changes a replication width, which
+                                            ``draw.py`` means to leave out, but the script
+                                            misses a width that the formatter puts on a line
+                                            of its own. Row 13 of the first draw no longer
+                                            applies since zr_upd copies its inputs for every
+                                            coefficient. The eight killed rows of the third
+                                            draw add about 545 s of processor time to
+                                            ``make test``.
+Run time of make test                       A whole ``.ci/run`` on two cores was not made
+                                            after this release's changes to the regression.
+                                            The estimate from the processor times of the
+                                            changed tests is about 56 minutes, close to the
+                                            limit of 60 (doc/test_plan.rst). Each of the
+                                            three top-level bench builds takes about 410 s
+                                            of processor time at -O0.
 Step ladder in err-l4                       err-l4 sees a middle rung of the step ladder on
                                             only 8 beats at 4 lanes. The zr_err chapter says
                                             that err-l4 keeps the amplitude and rung settings
