@@ -283,6 +283,8 @@ upd-reinit-l4-test, which ``make test`` runs in any case. Each row of draw
 file. With the zr_fe, zr_win, zr_err and zr_upd benches built at ``-O0``,
 such a row takes about 60 s (fe-l4, win-l4) or 65 s (upd-l4-test) of
 processor time, so the eight rows add about 8.5 minutes of one core.
+Rows 06, 11, 15, 20, 30 and 33, one on each bench that moved to ``-O0``,
+were run again after the move and are still killed.
 
 Rows that no longer apply
 -------------------------
