@@ -4,9 +4,10 @@ UPD_DIR := $(BUILD)/upd
 UPD_VFLAGS := --binary --timing --assert -j $(NPROC) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -fno-inline --unroll-count 1 -Irtl/include
 
-# Build the zr_err and zr_upd benches with unoptimized C++, which cuts their
-# build by a third while their runs stay short
-UPD_OPT0 := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+# Build the zr_err and zr_upd benches with unoptimized C++ in one compiler
+# run, which cuts their build by a third or more while their runs stay short
+UPD_OPT0 := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+  -MAKEFLAGS VM_PARALLEL_BUILDS=0
 
 TESTS += err-l4 err-l8 err-l52
 TESTS += upd-l4-ref upd-l4-test upd-l8-ref upd-l8-test
