@@ -279,12 +279,12 @@ Mutants of the third draw                   Rows 55 and 57 are equivalent and ha
                                             of its own. Row 13 of the first draw no longer
                                             applies since zr_upd copies its inputs for every
                                             coefficient. The eight killed rows of the third
-                                            draw add about 420 s of processor time to
+                                            draw add about 400 s of processor time to
                                             ``make test``.
 Run time of make test                       A whole ``.ci/run`` on two cores was not made
                                             after this release's changes to the regression.
                                             The estimate from the processor times of the
-                                            changed tests is about 54 minutes, close to the
+                                            changed tests is about 53 minutes, close to the
                                             limit of 60 (doc/test_plan.rst). Each of the
                                             three top-level bench builds takes about 410 s
                                             of processor time at -O0.

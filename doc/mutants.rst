@@ -281,9 +281,9 @@ mutants-all``. The checks that kill rows 36 and 39 are part of err-l4 and
 upd-reinit-l4-test, which ``make test`` runs in any case. Each row of draw
 3 runs the test that killed it, which is also the cheapest unit test of its
 file. With the zr_fe, zr_win, zr_err and zr_upd benches built at ``-O0``,
-and those of zr_fe and zr_upd in one compiler run, such a row takes about
-45 s (fe-l4), 60 s (win-l4) or 55 s (upd-l4-test) of processor time, so the
-eight rows add about 7 minutes of one core.
+and in one compiler run, such a row takes about 45 s (fe-l4), 40 s (win-l4)
+or 55 s (upd-l4-test) of processor time, so the eight rows add about 7
+minutes of one core.
 Rows 06, 11, 15, 20, 30 and 33, one on each bench that moved to ``-O0``,
 were run again after the move and are still killed.
 

@@ -270,11 +270,11 @@ upd-l4-test          90.4          64.9      3.4
 upd-l8-test          139.4         91.5      9.8
 ==================== ============= ========= ===================
 
-The zr_fe, zr_err and zr_upd benches also compile the C++ of the design in
-one compiler run (``VM_PARALLEL_BUILDS=0``) instead of one run per file, which
-saves the work that every run repeats. Measured side by side at ``-O0``,
-fe-l4 took 42.7 s against 64.6 s, fe-l8 49.3 s against 61.8 s and
-upd-l4-test 62.9 s against 78.9 s. Such a build uses one core, and the
+The zr_fe, zr_win, zr_err and zr_upd benches also compile the C++ of the
+design in one compiler run (``VM_PARALLEL_BUILDS=0``) instead of one run per
+file, which saves the work that every run repeats. Measured side by side at
+``-O0``, fe-l4 took 42.7 s against 64.6 s, fe-l8 49.3 s against 61.8 s,
+win-l4 39.2 s against 58.4 s and upd-l4-test 62.9 s against 78.9 s. Such a build uses one core, and the
 regression keeps the other core busy with the next test.
 
 The same flags apply to rand-win-l4, err-l8, every ``upd-l*`` test and
@@ -298,12 +298,12 @@ processor time per run of ``make test`` by the table (fe-l4 with mutant
 rows 11 and 30, fe-l8, win-l4 with rand-win-l4, win-l8, err-l4 with row 33,
 err-l8, err-l52, upd-l4-test with row 15, and the other four ``upd-l*``
 tests), about 130 s in the zr_foe and zr_dmap benches and their 14 mutant
-rows, and about 240 s more from the single compiler run of the zr_fe,
-zr_err and zr_upd benches. The eight rows of the third mutant draw add
-about 420 s. On two busy cores that is a net gain of about 5 minutes of
+rows, and about 300 s more from the single compiler run of the zr_fe,
+zr_win, zr_err and zr_upd benches. The eight rows of the third mutant draw
+add about 400 s. On two busy cores that is a net gain of about 6 minutes of
 wall time, and the order of the tests shortens the end of the run by an
 amount that was not measured. A whole run of ``.ci/run`` on two cores was
-not made after these changes. By these figures it takes about 54 minutes,
+not made after these changes. By these figures it takes about 53 minutes,
 under the limit of 60 minutes but not under 45.
 
 No test was shortened. The fe tests at the top level (``top-fe-iq``,

@@ -39,7 +39,7 @@ test-rand-mimo-l4:
 test-rand-win-l4:
 	@echo "rand-win-l4: building"
 	@rm -rf $(RAND_DIR)/win-l4 && mkdir -p $(RAND_DIR)/win-l4
-	@$(VERILATOR) $(MIMO_VFLAGS) tb_win -DZR_CFG_LANES=4 $(MIMO_OPT) --Mdir $(RAND_DIR)/win-l4 \
+	@$(VERILATOR) $(MIMO_VFLAGS) tb_win -DZR_CFG_LANES=4 $(MIMO_WIN_OPT) --Mdir $(RAND_DIR)/win-l4 \
 	  -o tb -f rtl/win/zr_win.f dv/unit/win/zr_win_chk.sv dv/unit/win/tb_win.sv \
 	  > $(RAND_DIR)/win-l4/build.log 2>&1 || { tail -30 $(RAND_DIR)/win-l4/build.log; exit 1; }
 	@for seed in 33 34; do echo "rand-win-l4: running seed $$seed"; \

@@ -95,7 +95,7 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Loss of signal of 6,144 beats, tap register at the start set throughout, 8 lanes | held in every cycle, and the output came back within 0.5 dB of its level before the loss | `make test-top-lock-los-long` |
 | Polarization singularity from the centre-spike start, Y reinit, 8 lanes | detected, both outputs on distinct polarizations above 14 dB | `make test-top-lock-sing` |
 | Mutants of the unit RTL caught by the unit tests, at the draw | first draw: 28 of 30 killed, one equivalent, one waived, 21 rows still apply; second draw (zr_mon, Y reinit, zr_err, zr_cpr, zr_foe): 20 of 20 killed, three of them after new checks; third draw (zr_upd, zr_win, the dual-path files of zr_fe and zr_tr): 8 of 10 killed, two equivalent; 45 rows run in `make test` (doc/mutants.rst) | `make mutants-all` |
-| Run time of `make test` on 2 cores (limit 60 minutes) | 3,530 s before this release's regression order, `-O0` unit benches and the eight rows of the third mutant draw; not measured again after them, about 54 minutes by the processor times of the changed tests (doc/test_plan.rst) | `.ci/run` under `taskset -c 0,1` |
+| Run time of `make test` on 2 cores (limit 60 minutes) | 3,530 s before this release's regression order, `-O0` unit benches and the eight rows of the third mutant draw; not measured again after them, about 53 minutes by the processor times of the changed tests (doc/test_plan.rst) | `.ci/run` under `taskset -c 0,1` |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
 | Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_tr before the dual path, zr_win with the alternate window (453.7 ps), zr_err (22.9 ps), zr_foe (318.6 ps), zr_dmap, zr_mon, the zr_mimo tile (306.9 ps), the zr_upd tile (538.8 ps) and the Y reinit engine; missed by the whole zr_cpr (-400.2 ps, window sum of the search) and zr_fe before the dual path (-52.2 ps), and zr_fe with the dual path not finished | `make sta-<unit>` (doc/timing.rst) |
 
