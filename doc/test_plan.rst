@@ -290,7 +290,10 @@ own mix of ``-O1`` and ``-O0`` and 49 s at ``-O0``. upd-reinit-l4-test took
 default because their 8-lane runs were not measured. The top-level bench
 is built at ``-O0`` already, for the reason given in ``mk/tb.mk``. Its
 build took 410 s of processor time (``top-smoke`` from a clean build, 425 s
-with its run of 12 s). The private benches of ``top-taps-sat`` and
+with its run of 12 s), and ``top-lock-noise`` ran its 3,000 cycles in
+lockstep in 14 s. The default build of the same bench (``tb-opt``) was
+stopped after two of its 75 files had taken 19 minutes of processor time,
+so an optimized top-level bench would cost more than it saves. The private benches of ``top-taps-sat`` and
 ``top-taps-sat-prod`` are built the same way and were not timed.
 
 Against the run of 3,530 s, the ``-O0`` benches save about 660 s of
