@@ -285,7 +285,9 @@ and in one compiler run, such a row takes about 45 s (fe-l4), 40 s (win-l4)
 or 55 s (upd-l4-test) of processor time, so the eight rows add about 7
 minutes of one core.
 Rows 06, 11, 15, 20, 30 and 33, one on each bench that moved to ``-O0``,
-were run again after the move and are still killed.
+were run again after the move and are still killed. Rows 11, 51 and 58 were
+also run with the single compiler run and are killed in 44, 54 and 36 s of
+processor time.
 
 Rows that no longer apply
 -------------------------
