@@ -291,8 +291,9 @@ Cycle        Event
              by the 32 test phases
 1            Distances of the scored symbols
 2            Group sums ``D_t`` enter the window line
-A + 3        The two halves of each window sum, groups ``g - 12`` to ``g``
-             and ``g + 1`` to ``g + 12``
+A + 3        The four runs of each window sum, groups ``g - 12`` to
+             ``g - 6``, ``g - 5`` to ``g + 1``, ``g + 2`` to ``g + 8`` and
+             ``g + 9`` to ``g + 12``
 A + 4        Window sums ``M_t`` of every group of the beat
 A + 5        Estimates ``t*``
 A + 6        Unwrap, the quadrant state advances at the end of the cycle

@@ -17,7 +17,11 @@ module zr_cpr_search #(
   localparam integer TEST_W = 5;
   localparam integer DIST_W = 11;
   localparam integer GROUP_SUM_W = DIST_W + $clog2(SCORED);
-  localparam integer METRIC_W = GROUP_SUM_W + $clog2(2 * WIN_HALF + 1);
+  localparam integer TERMS = 2 * WIN_HALF + 1;
+  localparam integer METRIC_W = GROUP_SUM_W + $clog2(TERMS);
+  localparam integer PARTS = 4;
+  localparam integer PART_TERMS = (TERMS + PARTS - 1) / PARTS;
+  localparam integer LEAVES = PART_TERMS > PARTS ? PART_TERMS : PARTS;
   localparam integer BEATS = 2 * AHEAD + 1;
   localparam integer MSYMS = GROUPS * SCORED;
   localparam integer BEAT_W = GROUPS * TESTS * GROUP_SUM_W;
@@ -33,21 +37,39 @@ module zr_cpr_search #(
   reg [LINE_W-1:0] line_q;
   wire [BEAT_W-1:0] beat_sums;
   reg [BEATS-1:0] line_vld_q;
-  reg [METRIC_W-1:0] early[0:GROUPS*TESTS-1];
-  reg [METRIC_W-1:0] late[0:GROUPS*TESTS-1];
-  reg [METRIC_W-1:0] early_q[0:GROUPS*TESTS-1];
-  reg [METRIC_W-1:0] late_q[0:GROUPS*TESTS-1];
+  reg [LEAVES*METRIC_W-1:0] part_terms[0:GROUPS*TESTS*PARTS-1];
+  reg [METRIC_W-1:0] part_q[0:GROUPS*TESTS*PARTS-1];
+  reg [LEAVES*METRIC_W-1:0] metric_terms[0:GROUPS*TESTS-1];
   reg [METRIC_W-1:0] metric_q[0:GROUPS*TESTS-1];
   reg [TEST_W-1:0] phase_q[0:GROUPS-1];
   integer n;
   integer t;
   integer m;
   integer w;
+  integer p;
   integer k;
   /* verilator lint_off UNUSEDSIGNAL */
   integer offset;
   integer beat;
+  integer part;
+  integer slot;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // add LEAVES values as a balanced tree
+  function automatic [METRIC_W-1:0] tree_sum;
+    input [LEAVES*METRIC_W-1:0] terms;
+    reg [METRIC_W-1:0] node[0:2*LEAVES-2];
+    integer leaf;
+    begin
+      for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin
+        node[LEAVES-1+leaf] = terms[leaf*METRIC_W+:METRIC_W];
+      end
+      for (leaf = LEAVES - 2; leaf >= 0; leaf = leaf - 1) begin
+        node[leaf] = node[2*leaf+1] + node[2*leaf+2];
+      end
+      tree_sum = node[0];
+    end
+  endfunction
 
   // lowest metric of the 32 test phases, lowest phase on a tie
   function automatic [TEST_W-1:0] best_phase;
@@ -106,25 +128,26 @@ module zr_cpr_search #(
     end
   end
 
-  // Add the window around each group of the middle beat in two halves, skipping
-  // beats without data. The halves meet a cycle later, because 17 terms do not
-  // fit one cycle.
+  // Split the window of each group of the middle beat into PARTS runs of
+  // neighbouring groups, skipping beats without data. Each run is added as a
+  // tree and the run sums a cycle later, because half a window of 13 terms
+  // does not fit one cycle.
   always @(*) begin
     for (n = 0; n < GROUPS; n = n + 1) begin
       for (t = 0; t < TESTS; t = t + 1) begin
-        early[n*TESTS+t] = {METRIC_W{1'b0}};
-        late[n*TESTS+t]  = {METRIC_W{1'b0}};
+        for (p = 0; p < PARTS; p = p + 1) begin
+          part_terms[(n*TESTS+t)*PARTS+p] = {(LEAVES * METRIC_W) {1'b0}};
+        end
         for (w = -WIN_HALF; w <= WIN_HALF; w = w + 1) begin
           offset = n + w + AHEAD * GROUPS;
           beat   = 2 * AHEAD - offset / GROUPS;
+          part   = (w + WIN_HALF) / PART_TERMS;
+          slot   = (w + WIN_HALF) % PART_TERMS;
           if (line_vld_q[beat]) begin
-            if (w <= 0) begin
-              early[n*TESTS+t] = early[n*TESTS+t] + {{(METRIC_W - GROUP_SUM_W) {1'b0}},
-                  line_q[beat*BEAT_W+((offset%GROUPS)*TESTS+t)*GROUP_SUM_W+:GROUP_SUM_W]};
-            end else begin
-              late[n*TESTS+t] = late[n*TESTS+t] + {{(METRIC_W - GROUP_SUM_W) {1'b0}},
-                  line_q[beat*BEAT_W+((offset%GROUPS)*TESTS+t)*GROUP_SUM_W+:GROUP_SUM_W]};
-            end
+            part_terms[(n*TESTS+t)*PARTS+part][slot*METRIC_W+:METRIC_W] = {
+              {(METRIC_W - GROUP_SUM_W) {1'b0}},
+              line_q[beat*BEAT_W+((offset%GROUPS)*TESTS+t)*GROUP_SUM_W+:GROUP_SUM_W]
+            };
           end
         end
       end
@@ -132,10 +155,24 @@ module zr_cpr_search #(
   end
 
   always @(posedge clk) begin
+    for (k = 0; k < GROUPS * TESTS * PARTS; k = k + 1) begin
+      part_q[k] <= tree_sum(part_terms[k]);
+    end
+  end
+
+  // add the run sums of each group and test phase
+  always @(*) begin
     for (k = 0; k < GROUPS * TESTS; k = k + 1) begin
-      early_q[k]  <= early[k];
-      late_q[k]   <= late[k];
-      metric_q[k] <= early_q[k] + late_q[k];
+      metric_terms[k] = {(LEAVES * METRIC_W) {1'b0}};
+      for (p = 0; p < PARTS; p = p + 1) begin
+        metric_terms[k][p*METRIC_W+:METRIC_W] = part_q[k*PARTS+p];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < GROUPS * TESTS; k = k + 1) begin
+      metric_q[k] <= tree_sum(metric_terms[k]);
     end
   end
 
