@@ -22,6 +22,7 @@ module zr_cpr_search #(
   localparam integer PARTS = 4;
   localparam integer PART_TERMS = (TERMS + PARTS - 1) / PARTS;
   localparam integer LEAVES = PART_TERMS > PARTS ? PART_TERMS : PARTS;
+  localparam integer ENTRY_W = TEST_W + METRIC_W;
   localparam integer BEATS = 2 * AHEAD + 1;
   localparam integer MSYMS = GROUPS * SCORED;
   localparam integer BEAT_W = GROUPS * TESTS * GROUP_SUM_W;
@@ -71,27 +72,56 @@ module zr_cpr_search #(
     end
   endfunction
 
-  // lowest metric of the 32 test phases, lowest phase on a tie
+  // lowest of four metrics with their phases, the lower phase on a tie
+  function automatic [ENTRY_W-1:0] pick_four;
+    input [4*ENTRY_W-1:0] entries;
+    reg [METRIC_W-1:0] value[0:3];
+    reg [3:0] lose;
+    reg lower;
+    integer i;
+    integer j;
+    begin
+      for (i = 0; i < 4; i = i + 1) begin
+        value[i] = entries[i*ENTRY_W+:METRIC_W];
+      end
+      lose = 4'b0000;
+      for (i = 0; i < 4; i = i + 1) begin
+        for (j = i + 1; j < 4; j = j + 1) begin
+          lower   = value[j] < value[i];
+          lose[i] = lose[i] | lower;
+          lose[j] = lose[j] | !lower;
+        end
+      end
+      pick_four = {ENTRY_W{1'b0}};
+      for (i = 0; i < 4; i = i + 1) begin
+        pick_four = pick_four | ({ENTRY_W{!lose[i]}} & entries[i*ENTRY_W+:ENTRY_W]);
+      end
+    end
+  endfunction
+
+  // Pick the lowest metric of the 32 test phases, the lowest phase on a tie.
+  // Four-way rounds need three levels of compares instead of five.
   function automatic [TEST_W-1:0] best_phase;
     input [TESTS*METRIC_W-1:0] metrics;
-    reg [METRIC_W-1:0] value[0:2*TESTS-2];
-    reg [TEST_W-1:0] index[0:2*TESTS-2];
+    reg [TESTS*ENTRY_W-1:0] first;
+    reg [TESTS/4*ENTRY_W-1:0] second;
+    reg [TESTS/16*ENTRY_W-1:0] third;
     integer node;
     begin
       for (node = 0; node < TESTS; node = node + 1) begin
-        value[TESTS-1+node] = metrics[node*METRIC_W+:METRIC_W];
-        index[TESTS-1+node] = node[TEST_W-1:0];
+        first[node*ENTRY_W+:ENTRY_W] = {node[TEST_W-1:0], metrics[node*METRIC_W+:METRIC_W]};
       end
-      for (node = TESTS - 2; node >= 0; node = node - 1) begin
-        if (value[2*node+2] < value[2*node+1]) begin
-          value[node] = value[2*node+2];
-          index[node] = index[2*node+2];
-        end else begin
-          value[node] = value[2*node+1];
-          index[node] = index[2*node+1];
-        end
+      for (node = 0; node < TESTS / 4; node = node + 1) begin
+        second[node*ENTRY_W+:ENTRY_W] = pick_four(first[node*4*ENTRY_W+:4*ENTRY_W]);
       end
-      best_phase = index[0];
+      for (node = 0; node < TESTS / 16; node = node + 1) begin
+        third[node*ENTRY_W+:ENTRY_W] = pick_four(second[node*4*ENTRY_W+:4*ENTRY_W]);
+      end
+      if (third[ENTRY_W+:METRIC_W] < third[0+:METRIC_W]) begin
+        best_phase = third[ENTRY_W+METRIC_W+:TEST_W];
+      end else begin
+        best_phase = third[METRIC_W+:TEST_W];
+      end
     end
   endfunction
 
