@@ -407,11 +407,15 @@ Timing not closed                           The zr_upd tile meets 2,080 ps befor
                                             ``make lint`` at 52 lanes and it was not kept. The
                                             zr_cpr metric tile meets 2,080 ps with the wider
                                             metric of this release (``make sta-cpr-metric``).
-                                            The whole zr_cpr of this release misses 2,080 ps
-                                            by 400.2 ps at 4 lanes on 894 endpoints, all in
-                                            the window sum of its search (``make sta-cpr
-                                            SYN_ROM_BITS_cpr=8192``). It met with 213.0 ps
-                                            before the window of 25 groups. zr_foe meets with
+                                            The whole zr_cpr of this release missed 2,080 ps
+                                            by 400.2 ps at 4 lanes in the window sum of its
+                                            search (``make sta-cpr SYN_ROM_BITS_cpr=8192``).
+                                            With the window now added in runs, that target was
+                                            stopped by its 60-minute limit in ABC and gave no
+                                            figure. A netlist that combines the earlier run
+                                            with the new search tile, timed by hand, meets
+                                            with 211.4 ps, and the search tile alone with
+                                            662.1 ps (``make sta-cpr-search``). zr_foe meets with
                                             318.6 ps (``make sta-foe``). The 52-lane unwrap
                                             tile was not timed again (4.2 ps before). ``make
                                             syn-all`` was not run as a whole. No layout was

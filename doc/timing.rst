@@ -444,125 +444,142 @@ zr_cpr
 
 The whole unit is synthesized at 4 lanes with its metric and search kept as
 modules of their own (``SYN_KEEP_cpr``). The two polarizations elaborate to
-identical metric and search modules, so ``syn/dedupe.py`` maps each pair onto
-one module and ABC maps three modules: the top with the unwrap, the
-derotation and the data delay, one metric and one search. OpenSTA then times
-the whole hierarchical netlist.
+identical search modules, so ``syn/dedupe.py`` maps them onto one module, and
+ABC maps the top with the unwrap, the derotation and the data delay, the
+metric of each polarization and one search. OpenSTA then times the whole
+hierarchical netlist.
 
-``make sta-cpr SYN_ROM_BITS_cpr=8192`` was run again on the zr_cpr of this
-release, with its window of 25 groups and its wider metric. The limit on
-memory bits is raised because a 4,096-bit memory of the new window line
-stopped the run at the default. Synthesis took 48 minutes with a peak of
-3.7 GB and gave 557,732 cells. The metric meets 2,080 ps (392.3 ps into
-``g_pol[0].u_metric``), but the search misses by 400.2 ps on 894 endpoints.
-The worst path runs between registers from ``u_search/line_vld_q[24]`` into
-``u_search/early_q[0][141]``, the window sum of one half, which now adds 13
-terms of 13 bits in one cycle. Splitting that sum over two cycles was not
-tried.
+On the zr_cpr of the previous release, with its window of 25 groups, every
+symbol scored and the axis error clamped at 31, ``make sta-cpr
+SYN_ROM_BITS_cpr=8192`` gave 557,732 cells and missed by 400.2 ps on
+894 endpoints. The limit on memory bits is raised because a 4,096-bit memory
+of the window line stops the run at the default. The worst path ran between
+registers from ``u_search/line_vld_q[24]`` into ``u_search/early_q``, because
+each half of the window added 13 group sums of 13 bits in one cycle.
+
+The search now splits the window of a group into four runs of up to 7
+neighbouring groups. Each run is added as a balanced tree, and the four run
+sums are added in the next cycle, where the two halves were added before.
+With the window sum fixed, the five levels of compares that pick the
+estimate became the worst path of the search tile (250.6 ps), so the
+estimate is now picked in four-way rounds of six compares each, which take
+three levels. Neither change moves a cycle, so ``ZR_LAT_CPR`` and every
+estimate stay as they were.
+
+``make sta-cpr SYN_ROM_BITS_cpr=8192`` on commit 9dac474 did not finish. It
+was stopped by its 60-minute limit in ABC, on the second metric module, with
+a peak of 3.4 GB. Yosys had taken 22 minutes to reach ABC, against 10 minutes
+in the earlier run, on a machine shared with other builds. The figures below therefore come
+from a combined netlist. It is the netlist of the earlier run (commit
+5186b09), whose top level and metric are the same RTL as in 9dac474, with its
+search module replaced by the netlist of ``make sta-cpr-search`` on 9dac474.
+That tile has the parameters that zr_cpr sets at 4 lanes. ``syn/sta.tcl``
+timed the combined netlist by hand, with the constraints of ``sta-cpr``.
+Because the hierarchy of the search is kept in ``sta-cpr`` as well, the
+combined netlist differs from a full run only in the mapping that ABC would
+choose again.
 
 ============================== =====================================
-Configuration                  zr_cpr, 4 lanes
-Target                         ``sta-cpr``
-Cells                          281,826
-Area                           36668.5 um2
-Flip-flops                     22,943
-Worst setup slack              213.0 ps (met)
+Configuration                  zr_cpr, 4 lanes, combined netlist
+Target                         ``sta-cpr`` (stopped), ``sta-cpr-search``
+Cells                          458,038
+Area                           60987.1 um2
+Flip-flops                     40,547
+Worst setup slack              211.4 ps (met)
 Failing endpoints              0
 Start point                    ``sb_q[72]``
 End point                      ``base_q[63]``
-Worst slack between registers  213.0 ps
+Worst slack between registers  211.4 ps
 ============================== =====================================
 
 The worst path is the carry of the 64-bit symbol index that dates the slips,
 which ABC maps as a chain of OR gates 30 cells deep, like the one in
 zr_dmap. The worst paths that end in each part of the unit are listed below.
-``sta-cpr`` prints the rows of the metric and the search. The other rows were
-read from the same netlist with OpenSTA by hand.
+The rows of the metric and the search are printed by ``syn/sta.tcl``, and the
+other rows were read from the same netlist with OpenSTA by hand.
 
-================================ ========================== ===========
-Part                             Start point                Worst slack
-================================ ========================== ===========
-Metric (``g_pol[*].u_metric``)   ``foe_xq``, ``foe_yq``     420.1 ps
-Search (``g_pol[*].u_search``)   ``line_vld_q[15]``         297.9 ps
-Derotation (``g_rot_pol``)       ``en_q[1]``                437.4 ps
-Unwrap, 1 group                  ``u_unwrap.ref_round_q``   829.2 ps
-Symbol index ``base_q``          ``sb_q[72]``               213.0 ps
-================================ ========================== ===========
+================================ ============================ ===========
+Part                             Start point                  Worst slack
+================================ ============================ ===========
+Metric (``g_pol[*].u_metric``)   ``foe_xq``, ``foe_yi``       392.3 ps
+Search (``g_pol[*].u_search``)   ``u_search/metric_q``        662.1 ps
+Derotation (``g_rot_pol``)       ``group_cos_q``              477.7 ps
+Unwrap                           ``u_unwrap.rate_q``          787.2 ps
+Symbol index ``base_q``          ``sb_q[72]``                 211.4 ps
+================================ ============================ ===========
 
-The cells divide as follows. A scored symbol of the metric takes 24,902
-cells, and the metric grows with the lane count: 2 scored symbols per
-polarization at 4 lanes, 26 in the 52-lane product, which is about
-1.3 million cells for the metric of both polarizations.
+Every stage of the search now leaves more than 30 % of the period. In the
+search tile the worst path into the run sums has 685.3 ps, into the window
+sums 722.3 ps and into the estimate 662.1 ps.
 
-================================ ========== ================
-Module                           Instances  Cells, each
-================================ ========== ================
-zr_cpr top level                 1          58,226
-zr_cpr_metric, ``MSYMS`` 2       2          49,803
-zr_cpr_search, ``GROUPS`` 1      2          61,997
-================================ ========== ================
+The cells divide as follows. At 4 lanes each polarization scores the
+4 symbols of its one group.
 
-The run took 25 minutes with a peak of 1.35 GB: about 6 minutes in Yosys
-before ABC and 18 minutes in ABC (``memory.txt`` in the unit folder). The
-earlier flat runs were stopped for time. Flattening puts the whole unit into
-one module, which ABC then has to map in one call with its speed script. A
-flat run of this commit (``make sta-cpr SYN_KEEP_cpr= SYN_TIMEOUT=1500``)
-reached ABC after 8 minutes with one module of 409,651 generic gates, and
-was still in ABC when its 25-minute limit stopped it, with a peak of
-2.7 GB. ABC took about 44 minutes for the 447,694 generic gates of zr_fe,
-so the flat unit would need close to the 60-minute limit. With the hierarchy kept, ABC maps
-the top level (59,127 generic gates), one metric and one search module in
-18 minutes. A run that kept the hierarchy but did not deduplicate reached
-ABC after 7.5 minutes at 2.1 GB and mapped the top level in 4 minutes. It was
-stopped in the first of its four metric and search modules to restart with
-the deduplication. The metric is a structure replicated per scored symbol,
-32 test phases each, and no single mux or table explodes. Memory stayed far
-below the 8 GB limit in every run of this commit. The 66 sine and cosine
-tables of a metric module fold to constants, because their phases are
-constants once the hierarchy below the metric is flattened.
+============================== ========= =========== =================
+Module                         Instances Cells, each Cells per symbol
+============================== ========= =========== =================
+zr_cpr top level               1         58,392
+zr_cpr_metric, ``MSYMS`` 4     2         118,681 and 29,670 and 30,671
+                                         122,685
+zr_cpr_search, ``GROUPS`` 1    2         79,140      19,785
+============================== ========= =========== =================
 
-The tiles below were timed before, on RTL of these modules that has not
-changed since, and were not run again. They cover one symbol of the metric,
-the window and the selection of one polarization, and the unwrap of the
-52-lane product, whose serial part grows with the lane count.
+The metric grows with the scored symbols, 52 per polarization in the
+52-lane product, which is about 3.1 million cells for both polarizations at
+the 4-lane figure per symbol. Of the 13,022 flip-flops of the search at
+4 lanes, 10,400 hold its window line of 25 beats. At 52 lanes the line holds
+3 beats of 13 groups, so the search costs less per symbol there than at
+4 lanes. The four-way rounds added about 7,700 cells to the search tile.
+
+The unit is not synthesized flat. A flat run of an earlier, smaller zr_cpr
+put 409,651 generic gates into one ABC call and was still in ABC when its
+25-minute limit stopped it, and ABC takes about 44 minutes for the 447,694
+generic gates of zr_fe. The 66 sine and cosine tables of a metric module
+fold to constants, because their phases are constants once the hierarchy
+below the metric is flattened.
+
+The metric and search tiles below were run on commit 9dac474. The unwrap
+tile was timed before, on RTL that has not changed since, and was not run
+again. The tiles cover one symbol of the metric, the window and the
+selection of one polarization, and the unwrap of the 52-lane product, whose
+serial part grows with the lane count.
 
 The metric tile is zr_cpr_metric with ``MSYMS`` 1, that is one scored symbol
 against the 32 test phases (``sta-cpr-metric``). Rounding the symbol to
-9 bits, sharing each coefficient product between a cosine and a sine, and
-clamping the slicer error to 5 bits bring it to 25,079 cells per scored
-symbol, of which 991 are flip-flops. A 4-lane build scores 2 symbols per
-polarization, and the 52-lane product 26.
+9 bits and sharing each coefficient product between a cosine and a sine keep
+it at 31,588 cells per scored symbol, of which 1,055 are flip-flops.
+Synthesis took 11 minutes with a peak of 646 MB.
 
 ============================== =====================================
 Configuration                  zr_cpr_metric tile, ``MSYMS`` 1
 Target                         ``sta-cpr-metric``
-Cells                          25,079
-Area                           2903.2 um2
-Worst setup slack              501.3 ps (met)
+Cells                          31,588
+Area                           3647.6 um2
+Worst setup slack              471.8 ps (met)
 Failing endpoints              0
-Start point                    ``metric_im[2]``
-End point                      ``rot_im_q[1][128]``
-Worst slack between registers  942.6 ps
+Start point                    ``metric_im[5]``
+End point                      ``rot_re_q[0][85]``
+Worst slack between registers  815.3 ps
 ============================== =====================================
 
-The window tile is zr_cpr_search with ``GROUPS`` 1, ``SCORED`` 2,
-``AHEAD`` 8 and ``WIN_HALF`` 8, one polarization as zr_cpr sets it at
-4 lanes (``sta-cpr-search``). It holds the line of 17 beats of group sums,
-the window sums of the 32 test phases and the selection. Its first version
-added the 17 terms of a window in one cycle and missed by 444.3 ps, so the
-window is now added in two halves and the halves a cycle later, which adds
-one cycle to ``ZR_LAT_CPR``.
+The search tile is zr_cpr_search with ``GROUPS`` 1, ``SCORED`` 4,
+``AHEAD`` 12 and ``WIN_HALF`` 12, one polarization as zr_cpr sets it at
+4 lanes (``sta-cpr-search``). It holds the line of 25 beats of group sums,
+the run and window sums of the 32 test phases and the selection. Synthesis
+took 10 minutes with a peak of 608 MB. With the runs but still the
+two-way selection it gave 71,421 cells and 250.6 ps from ``metric_q`` into
+``phase_q``.
 
 ============================== =====================================
 Configuration                  zr_cpr_search tile, 4 lanes
 Target                         ``sta-cpr-search``
-Cells                          63,521
-Area                           8905.1 um2
-Worst setup slack              297.3 ps (met)
+Cells                          79,140
+Area                           12563.7 um2
+Worst setup slack              662.1 ps (met)
 Failing endpoints              0
-Start point                    ``line_vld_q[7]``
-End point                      ``late_q[1][71]``
-Worst slack between registers  297.3 ps
+Start point                    ``metric_q``
+End point                      ``phase_q[0][0]``
+Worst slack between registers  662.1 ps
 ============================== =====================================
 
 The unwrap tile is zr_cpr_unwrap with ``GROUPS`` 13, the 13 groups of a
