@@ -343,7 +343,8 @@ Cycle        Registers
 ``n + 2``    ``d`` and ``y``, formed with ``R(n + 1)``
 ``n + 3``    Gain products, group sums of ``d``, squares of ``y``
 ``n + 4``    ``g`` and its saturation flags, ``E`` per lane
-``n + 5``    ``g`` held for its look-ahead, ``inc``, saturation group counts
+``n + 5``    ``g`` held for its look-ahead, ``inc``, saturation group counts,
+             skew coefficients of the old and the new setting
 ``n + 6``    Skew filter products, beat power and saturation count
 ``n + 7``    ``k``
 ``n + 8``    Gram-Schmidt products
@@ -360,7 +361,12 @@ The bound checker ``zr_fe_chk`` asserts that ``fe_sb`` equals ``csr_sb``
 delayed by nine cycles, that ``fe_pow`` and ``fe_sat`` are 0 whenever the
 output beat is not valid, that every active setting changes only on a beat
 that holds or follows its switch point, and that no ``scmt`` beat arrives
-while the slots of the previous commit are still being written.
+while the slots of the previous commit are still being written. It also
+asserts that a slot of ``fe_dual_*`` changes only in the cycle in which its
+beat appears on ``fe_*``, and that ``csr_skew_x`` and ``csr_skew_y`` hold
+their value in the cycle before the skew switch. The coefficients of both
+skew settings are read from the table a cycle before the filter uses them,
+which is exact only because the shadow bank is locked during a commit.
 
 Unit tests
 ----------
@@ -382,8 +388,9 @@ test-fe-model-l8    The same at 8 lanes
 
 The tests ``test-fe-l4`` and ``test-fe-l8`` compare ``fe_*``, ``fe_sb`` and
 ``fe_pow`` in every cycle with a bit-exact model of the DC loop written in
-the testbench, and every defined slot of ``fe_dual_*`` from the cycle in
-which its beat leaves. The ADC samples are a constant offset per lane plus uniform
+the testbench. Every defined slot of ``fe_dual_*`` is compared in every cycle
+from the one in which its beat leaves, so a slot that does not hold its value
+until the next commit fails the test. The ADC samples are a constant offset per lane plus uniform
 noise of plus or minus 40 ADC steps, and the convergence checks run with a
 shift of 1 (4 lanes) or 2 (8 lanes), a per-beat gain of 1/32. The estimate,
 averaged over 512 cycles, must lie within 4 LSB of the offset.

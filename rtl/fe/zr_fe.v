@@ -118,7 +118,9 @@ module zr_fe (
   reg [ZR_SMPS-1:0] fe_new_s2;
   reg [ZR_SMPS-1:0] fe_new_s5;
   reg [ZR_SMPS-1:0] fe_gs_sel_s7;
-  reg [ZR_SKEW_W-1:0] fe_mu_old[0:ADC_LANES-1];
+  reg [ZR_SKEW_W-1:0] fe_skew_x_next;
+  reg [ZR_SKEW_W-1:0] fe_skew_y_next;
+  reg [ZR_SKEW_W-1:0] fe_mu_old_next[0:ADC_LANES-1];
   reg [ZR_SKEW_W-1:0] fe_mu_new[0:ADC_LANES-1];
   reg fe_gs_load_s12;
   reg fe_gs_frz_s12;
@@ -273,6 +275,11 @@ module zr_fe (
   end
 
   // switch the sample-domain corrections as the marked beat passes
+  always @* begin
+    fe_skew_x_next = fe_qhit_s5 ? csr_skew_x : fe_skew_x_act;
+    fe_skew_y_next = fe_qhit_s5 ? csr_skew_y : fe_skew_y_act;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
@@ -287,10 +294,8 @@ module zr_fe (
           fe_gain_act[lane] <= fe_gain_new[lane];
         end
       end
-      if (fe_qhit_s5) begin
-        fe_skew_x_act <= csr_skew_x;
-        fe_skew_y_act <= csr_skew_y;
-      end
+      fe_skew_x_act <= fe_skew_x_next;
+      fe_skew_y_act <= fe_skew_y_next;
       if (fe_qhit_s7) begin
         fe_gs_en_act <= csr_gs_en;
       end
@@ -299,10 +304,10 @@ module zr_fe (
 
   // split each skew into the delays of I and Q
   always @* begin
-    fe_mu_old[0] = fe_skew_x_act[ZR_SKEW_W-1] ? -fe_skew_x_act : {ZR_SKEW_W{1'b0}};
-    fe_mu_old[1] = fe_skew_x_act[ZR_SKEW_W-1] ? {ZR_SKEW_W{1'b0}} : fe_skew_x_act;
-    fe_mu_old[2] = fe_skew_y_act[ZR_SKEW_W-1] ? -fe_skew_y_act : {ZR_SKEW_W{1'b0}};
-    fe_mu_old[3] = fe_skew_y_act[ZR_SKEW_W-1] ? {ZR_SKEW_W{1'b0}} : fe_skew_y_act;
+    fe_mu_old_next[0] = fe_skew_x_next[ZR_SKEW_W-1] ? -fe_skew_x_next : {ZR_SKEW_W{1'b0}};
+    fe_mu_old_next[1] = fe_skew_x_next[ZR_SKEW_W-1] ? {ZR_SKEW_W{1'b0}} : fe_skew_x_next;
+    fe_mu_old_next[2] = fe_skew_y_next[ZR_SKEW_W-1] ? -fe_skew_y_next : {ZR_SKEW_W{1'b0}};
+    fe_mu_old_next[3] = fe_skew_y_next[ZR_SKEW_W-1] ? {ZR_SKEW_W{1'b0}} : fe_skew_y_next;
     fe_mu_new[0] = csr_skew_x[ZR_SKEW_W-1] ? -csr_skew_x : {ZR_SKEW_W{1'b0}};
     fe_mu_new[1] = csr_skew_x[ZR_SKEW_W-1] ? {ZR_SKEW_W{1'b0}} : csr_skew_x;
     fe_mu_new[2] = csr_skew_y[ZR_SKEW_W-1] ? -csr_skew_y : {ZR_SKEW_W{1'b0}};
@@ -335,14 +340,14 @@ module zr_fe (
       );
 
       zr_fe_skew u_skew (
-          .clk        (clk),
-          .skew_g_s4  (fe_g_s4[k]),
-          .skew_vld_s4(fe_sb_q[4][ZR_SB_VLD]),
-          .skew_vld_s5(fe_sb_q[5][ZR_SB_VLD]),
-          .skew_mu_old(fe_mu_old[k]),
-          .skew_mu_new(fe_mu_new[k]),
-          .skew_sel_s5(fe_new_s5),
-          .skew_k_s7  (fe_k_s7[k])
+          .clk             (clk),
+          .skew_g_s4       (fe_g_s4[k]),
+          .skew_vld_s4     (fe_sb_q[4][ZR_SB_VLD]),
+          .skew_vld_s5     (fe_sb_q[5][ZR_SB_VLD]),
+          .skew_mu_old_next(fe_mu_old_next[k]),
+          .skew_mu_new     (fe_mu_new[k]),
+          .skew_sel_s5     (fe_new_s5),
+          .skew_k_s7       (fe_k_s7[k])
       );
 
       assign fe_sat_flags_s4[ZR_SMPS*k+:ZR_SMPS] = fe_sat_s4[k];

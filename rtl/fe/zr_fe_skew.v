@@ -5,7 +5,7 @@ module zr_fe_skew (
     skew_g_s4,
     skew_vld_s4,
     skew_vld_s5,
-    skew_mu_old,
+    skew_mu_old_next,
     skew_mu_new,
     skew_sel_s5,
     skew_k_s7
@@ -31,7 +31,7 @@ module zr_fe_skew (
   input wire [SMP_BUS_W-1:0] skew_g_s4;
   input wire skew_vld_s4;
   input wire skew_vld_s5;
-  input wire [MU_W-1:0] skew_mu_old;
+  input wire [MU_W-1:0] skew_mu_old_next;
   input wire [MU_W-1:0] skew_mu_new;
   input wire [ZR_SMPS-1:0] skew_sel_s5;
   output wire [SMP_BUS_W-1:0] skew_k_s7;
@@ -40,6 +40,9 @@ module zr_fe_skew (
   reg signed [ZR_SMP_W-1:0] tail_q[0:1];
   reg signed [PROD_W-1:0] prod_s6[0:ZR_SMPS-1][0:TAPS-1];
   reg signed [ZR_SMP_W-1:0] k_s7[0:ZR_SMPS-1];
+
+  reg [TAPS*COEF_W-1:0] coef_old_q;
+  reg [TAPS*COEF_W-1:0] coef_new_q;
 
   wire [TAPS*COEF_W-1:0] coef_old;
   wire [TAPS*COEF_W-1:0] coef_new;
@@ -53,7 +56,7 @@ module zr_fe_skew (
 
   // look up both coefficient sets
   zr_fe_skew_table u_table_old (
-      .table_mu  (skew_mu_old),
+      .table_mu  (skew_mu_old_next),
       .table_coef(coef_old)
   );
 
@@ -61,6 +64,14 @@ module zr_fe_skew (
       .table_mu  (skew_mu_new),
       .table_coef(coef_new)
   );
+
+  // Register both sets a cycle ahead to take the table off the multiply path.
+  // The shadow skew is locked from the arm of a commit, so the new set is
+  // settled long before the switch reaches the filter.
+  always @(posedge clk) begin
+    coef_old_q <= coef_old;
+    coef_new_q <= coef_new;
+  end
 
   // hold the beat one cycle for its look-ahead sample
   always @(posedge clk) begin
@@ -89,8 +100,8 @@ module zr_fe_skew (
   always @(posedge clk) begin
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       for (t = 0; t < TAPS; t = t + 1) begin
-        prod_s6[s][t] <= $signed(
-            skew_sel_s5[s] ? coef_new[COEF_W*t+:COEF_W] : coef_old[COEF_W*t+:COEF_W]) * ext[s+3-t];
+        prod_s6[s][t] <= $signed(skew_sel_s5[s] ? coef_new_q[COEF_W*t+:COEF_W] :
+                                 coef_old_q[COEF_W*t+:COEF_W]) * ext[s+3-t];
       end
     end
   end

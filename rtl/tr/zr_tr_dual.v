@@ -24,16 +24,7 @@ module zr_tr_dual (
   localparam integer TAPS = 4;
   localparam integer COEF_W = 18;
   localparam integer COEF_BUS_W = TAPS * COEF_W;
-  localparam integer COEF_FRAC = 16;
-  localparam integer PROD_W = COEF_W + ZR_SMP_W;
-  localparam integer SUM_W = PROD_W + 2;
-  localparam integer ROUND_W = SUM_W - COEF_FRAC;
-  localparam integer SUM_HALF = 1 << (COEF_FRAC - 1);
-  localparam integer FIRST = ZR_DUAL_ALT_FIRST;
-  localparam integer LAST = ZR_DUAL_ALT_LAST;
   localparam integer OUT_STAGE = 5;
-  localparam integer SMP_MAX = (1 << (ZR_SMP_W - 1)) - 1;
-  localparam integer SMP_MIN = -(1 << (ZR_SMP_W - 1));
   localparam [BASE_W-1:0] BEAT_SMPS = ZR_SMPS[BASE_W-1:0];
   localparam [BASE_W-1:0] LAST_SLOT = SLOTS[BASE_W-1:0] - 1'b1;
 
@@ -110,65 +101,17 @@ module zr_tr_dual (
 
   // interpolate each slot with the weights of its beat
   genvar k;
-  genvar slot;
   generate
     for (k = 0; k < ADC_LANES; k = k + 1) begin : g_lane
-      reg signed [ZR_SMP_W-1:0] smp[ 0:SLOTS-1];
-      reg signed [ZR_SMP_W-1:0] y_q[FIRST:LAST];
-
-      // zero the slots of invalid beats
-      always @* begin
-        for (c = 0; c < SLOTS; c = c + 1) begin
-          smp[c] = dual_vld_q[c] ? $signed(dual_in_bus[k][ZR_SMP_W*c+:ZR_SMP_W]) : {ZR_SMP_W{1'b0}};
-        end
-      end
-
-      for (slot = FIRST; slot <= LAST; slot = slot + 1) begin : g_slot
-        reg signed [PROD_W-1:0] prod_s3[0:TAPS-1];
-        reg signed [SUM_W-1:0] sum;
-        reg signed [ROUND_W-1:0] rounded;
-        reg signed [ZR_SMP_W-1:0] y_next;
-        integer t;
-
-        // multiply when the slot's beat passes
-        always @(posedge clk) begin
-          if (dual_in_q[2][slot]) begin
-            for (t = 0; t < TAPS; t = t + 1) begin
-              prod_s3[t] <= $signed(coef_s2[COEF_W*t+:COEF_W]) * smp[slot-1+t];
-            end
-          end
-        end
-
-        // sum, round and saturate
-        always @* begin
-          sum = SUM_HALF[SUM_W-1:0];
-          for (t = 0; t < TAPS; t = t + 1) begin
-            sum = sum + {{(SUM_W - PROD_W) {prod_s3[t][PROD_W-1]}}, prod_s3[t]};
-          end
-          rounded = sum[SUM_W-1:COEF_FRAC];
-          if (rounded > $signed(SMP_MAX[ROUND_W-1:0])) begin
-            y_next = SMP_MAX[ZR_SMP_W-1:0];
-          end else if (rounded < $signed(SMP_MIN[ROUND_W-1:0])) begin
-            y_next = SMP_MIN[ZR_SMP_W-1:0];
-          end else begin
-            y_next = rounded[ZR_SMP_W-1:0];
-          end
-        end
-
-        // show the slot with its beat on tr_*
-        always @(posedge clk) begin
-          if (dual_in_q[OUT_STAGE][slot]) begin
-            y_q[slot] <= y_next;
-          end
-        end
-
-        assign dual_out_bus[k][ZR_SMP_W*slot+:ZR_SMP_W] = y_q[slot];
-      end
-
-      assign dual_out_bus[k][ZR_SMP_W*FIRST-1:0] = {(ZR_SMP_W * FIRST) {1'b0}};
-      assign dual_out_bus[k][SLOT_BUS_W-1:ZR_SMP_W*(LAST+1)] = {
-        (ZR_SMP_W * (SLOTS - 1 - LAST)) {1'b0}
-      };
+      zr_tr_dual_lane u_lane (
+          .clk         (clk),
+          .lane_vld    (dual_vld_q),
+          .lane_in_s2  (dual_in_q[2]),
+          .lane_in_s5  (dual_in_q[OUT_STAGE]),
+          .lane_smp    (dual_in_bus[k]),
+          .lane_coef_s2(coef_s2),
+          .lane_y      (dual_out_bus[k])
+      );
     end
   endgenerate
 

@@ -100,6 +100,8 @@ module tb_zr_fe;
   bit m_dual_en;
   int m_dual[AdcLanes][ZR_DUAL_SLOTS];
   int m_dual_beat[ZR_DUAL_SLOTS];
+  int m_shown[AdcLanes][ZR_DUAL_SLOTS];
+  bit m_shown_set[ZR_DUAL_SLOTS];
 
   function automatic longint sat_w(longint v, int w);
     longint hi = (longint'(1) <<< (w - 1)) - 1;
@@ -126,7 +128,10 @@ module tb_zr_fe;
     m_dact = 0;
     m_dbase = 0;
     m_dual_en = ZR_RST_DC_EN[0];
-    for (int c = 0; c < ZR_DUAL_SLOTS; c++) m_dual_beat[c] = -1;
+    for (int c = 0; c < ZR_DUAL_SLOTS; c++) begin
+      m_dual_beat[c] = -1;
+      m_shown_set[c] = 0;
+    end
     for (int n = 0; n < Ring; n++) begin
       m_vld[n] = 0;
       m_sb[n]  = 0;
@@ -269,14 +274,22 @@ module tb_zr_fe;
       end
     end
 
-    // dual-path slots from the cycle their beat leaves, slots 2 to 30
+    // take each dual-path slot in the cycle its beat leaves
+    for (int c = 0; c < ZR_DUAL_SLOTS; c++) begin
+      if (m_dual_beat[c] >= 0 && m_dual_beat[c] == t - ZR_LAT_FE) begin
+        m_shown_set[c] = 1;
+        for (int lane = 0; lane < AdcLanes; lane++) m_shown[lane][c] = m_dual[lane][c];
+      end
+    end
+
+    // check slots 2 to 30 in every cycle, so that a slot must hold between commits
     for (int c = 2; c <= ZR_DUAL_SLOTS - 2; c++) begin
-      if (m_dual_beat[c] >= 0 && m_dual_beat[c] <= t - ZR_LAT_FE) begin
+      if (m_shown_set[c]) begin
         dual_checks++;
         for (int lane = 0; lane < AdcLanes; lane++) begin
           int got = $signed(fe_dual[lane][ZR_SMP_W*c+:ZR_SMP_W]);
-          if (got != m_dual[lane][c])
-            note_error($sformatf("fe_dual slot %0d", c), t, got, m_dual[lane][c]);
+          if (got != m_shown[lane][c])
+            note_error($sformatf("fe_dual slot %0d", c), t, got, m_shown[lane][c]);
         end
       end
     end

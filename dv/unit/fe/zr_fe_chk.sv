@@ -15,11 +15,14 @@ module zr_fe_chk (
     gain_switch,
     skew_act,
     skew_switch,
+    skew_csr,
     gs_en_act,
     gs_en_switch,
     gs_loop_act,
     gs_loop_switch,
-    dual_busy
+    dual_busy,
+    dual_write,
+    dual_out
 );
 
   `include "zr_params.vh"
@@ -41,11 +44,14 @@ module zr_fe_chk (
   input logic gain_switch;
   input logic [2*ZR_SKEW_W-1:0] skew_act;
   input logic skew_switch;
+  input logic [2*ZR_SKEW_W-1:0] skew_csr;
   input logic gs_en_act;
   input logic gs_en_switch;
   input logic [ZR_GS_BLK_W+ZR_GS_STEP_W+ZR_GS_PWR_W:0] gs_loop_act;
   input logic gs_loop_switch;
   input logic dual_busy;
+  input logic [ZR_DUAL_SLOTS-1:0] dual_write;
+  input logic [4*ZR_DUAL_SLOTS*ZR_SMP_W-1:0] dual_out;
 
   int since_reset;
 
@@ -112,6 +118,27 @@ module zr_fe_chk (
   ))
   else $error("zr_fe_chk: dc_shift changed away from a switch point");
 
+  // the new skew coefficients are registered a cycle ahead of the switch
+  assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 1 && skew_switch) |->
+      (skew_csr == $past(
+      skew_csr
+  )))
+  else $error("zr_fe_chk: the shadow skew changed in the cycle before its switch");
+
+  // a dual-path slot changes only when its beat leaves
+  for (genvar lane = 0; lane < 4; lane++) begin : g_hold
+    for (genvar c = 0; c < ZR_DUAL_SLOTS; c++) begin : g_slot
+      localparam int Lsb = (lane * ZR_DUAL_SLOTS + c) * ZR_SMP_W;
+      assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 1 && dual_out[Lsb+:
+          ZR_SMP_W] != $past(
+          dual_out[Lsb+:ZR_SMP_W]
+      )) |-> $past(
+          dual_write[c]
+      ))
+      else $error("zr_fe_chk: dual-path slot %0d of lane %0d changed between commits", c, lane);
+    end
+  end
+
   // a new commit never meets the slots of the previous one
   assert property (@(posedge clk) disable iff (!rst_n) csr_sb[ZR_SB_SCMT] |-> !dual_busy)
   else $error("zr_fe_chk: an scmt beat arrived while the dual path was still writing slots");
@@ -133,9 +160,12 @@ bind zr_fe zr_fe_chk u_chk (
     .gain_switch    (fe_qhit_s2),
     .skew_act       ({fe_skew_y_act, fe_skew_x_act}),
     .skew_switch    (fe_qhit_s5),
+    .skew_csr       ({csr_skew_y, csr_skew_x}),
     .gs_en_act      (fe_gs_en_act),
     .gs_en_switch   (fe_qhit_s7),
     .gs_loop_act    ({fe_gs_frz_act, fe_gs_blk_act, fe_gs_step_act, fe_gs_pwr_act}),
     .gs_loop_switch (fe_gs_load_s12),
-    .dual_busy      (u_dual.dual_act_q)
+    .dual_busy      (u_dual.dual_act_q),
+    .dual_write     (u_dual.dual_in_q[8]),
+    .dual_out       ({fe_dual_yq, fe_dual_yi, fe_dual_xq, fe_dual_xi})
 );
