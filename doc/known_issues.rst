@@ -458,25 +458,6 @@ loop                                        loop (13 to 15 cycles, doc/timing.rs
                                             (``make measure-conv``). A smaller first rung of
                                             the step ladder or a step scaled with the loop
                                             delay at 8 lanes was not tried.
-Dual-path slots do not hold between         The zr_fe chapter says that each slot of the dual
-commits                                     path keeps its value until the same slot is
-                                            written for the next commit. ``fe-dual-l4`` and
-                                            ``fe-dual-l8`` compare every defined slot of
-                                            ``fe_dual_*`` with the C model in every cycle, and
-                                            fail on this alone. One to four cycles after the
-                                            next ``scmt`` beat enters zr_fe, the slots held
-                                            from the commit before change, before that commit
-                                            writes them again (at 4 lanes, seed 1, slot 2 of
-                                            ``fe_dual_xi`` shows 100 in cycle 647 where the
-                                            model holds 0). Every value written for the
-                                            latest commit is right, and zr_tr and zr_win read
-                                            a slot only after the commit has written it, so
-                                            nothing changes at the ports of zr_top. Either the
-                                            RTL or the hold rule of the chapter must change.
-                                            ``tr-dual-l4`` and ``tr-dual-l8`` pass with
-                                            ``fe_dual_*`` driven as the chapter says, so they
-                                            do not show what zr_tr does with the values that
-                                            zr_fe now drives.
 Y reinit bench with the searched table      ``upd-reinit-l8-prod`` fails. Its directed cases
                                             of the divisor scaling load X taps with chosen DC
                                             gains, which the narrow taps of the searched table
