@@ -4,6 +4,8 @@ rtl/fe/zr_fe_gain.v
 rtl/fe/zr_fe_skew_table.v
 rtl/fe/zr_fe_skew.v
 rtl/fe/zr_fe_gs.v
+rtl/fe/zr_fe_dual_smp.v
+rtl/fe/zr_fe_dual_tap.v
 rtl/fe/zr_fe_dual_lane.v
 rtl/fe/zr_fe_dual_gs.v
 rtl/fe/zr_fe_dual.v

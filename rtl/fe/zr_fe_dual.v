@@ -45,6 +45,9 @@ module zr_fe_dual (
   localparam [COEF_BUS_W-1:0] COEF_IDENTITY = {{(2 * COEF_W) {1'b0}}, COEF_ONE, {COEF_W{1'b0}}};
   localparam integer OUT_STAGE = 8;
   localparam integer CROSS_W = 18;
+  localparam integer FIRST = 2;
+  localparam integer LAST = SLOTS - 2;
+  localparam integer HIGH_W = ZR_SMP_W * (SLOTS - 1 - LAST);
   localparam [BASE_W-1:0] BEAT_SMPS = ZR_SMPS[BASE_W-1:0];
   localparam [BASE_W-1:0] LAST_SLOT = SLOTS[BASE_W-1:0] - 1'b1;
 
@@ -214,32 +217,38 @@ module zr_fe_dual (
   endgenerate
 
   // Gram-Schmidt with the coefficients of the slot's beat
-  zr_fe_dual_gs u_gs_x (
-      .clk         (clk),
-      .pol_in_s7   (dual_in_q[7]),
-      .pol_in_s8   (dual_in_q[OUT_STAGE]),
-      .pol_gs_en   (dual_gs_en_q),
-      .pol_gi_s7   (dual_gi_x_s7),
-      .pol_gq_s7   (dual_gq_x_s7),
-      .pol_cross_s7(dual_cross_x_s7),
-      .pol_a_s7    (dual_k_s7[0]),
-      .pol_b_s7    (dual_k_s7[1]),
-      .pol_i_s9    (fe_dual_xi),
-      .pol_q_s9    (fe_dual_xq)
-  );
+  wire [SLOT_BUS_W-1:0] dual_out[0:ADC_LANES-1];
 
-  zr_fe_dual_gs u_gs_y (
-      .clk         (clk),
-      .pol_in_s7   (dual_in_q[7]),
-      .pol_in_s8   (dual_in_q[OUT_STAGE]),
-      .pol_gs_en   (dual_gs_en_q),
-      .pol_gi_s7   (dual_gi_y_s7),
-      .pol_gq_s7   (dual_gq_y_s7),
-      .pol_cross_s7(dual_cross_y_s7),
-      .pol_a_s7    (dual_k_s7[2]),
-      .pol_b_s7    (dual_k_s7[3]),
-      .pol_i_s9    (fe_dual_yi),
-      .pol_q_s9    (fe_dual_yq)
-  );
+  genvar pol;
+  genvar slot;
+  generate
+    for (pol = 0; pol < 2; pol = pol + 1) begin : g_pol
+      for (slot = FIRST; slot <= LAST; slot = slot + 1) begin : g_slot
+        zr_fe_dual_gs u_gs (
+            .clk          (clk),
+            .slot_in_s7   (dual_in_q[7][slot]),
+            .slot_in_s8   (dual_in_q[OUT_STAGE][slot]),
+            .slot_gs_en   (dual_gs_en_q),
+            .slot_gi_s7   ((pol == 0) ? dual_gi_x_s7 : dual_gi_y_s7),
+            .slot_gq_s7   ((pol == 0) ? dual_gq_x_s7 : dual_gq_y_s7),
+            .slot_cross_s7((pol == 0) ? dual_cross_x_s7 : dual_cross_y_s7),
+            .slot_a_s7    (dual_k_s7[2*pol][ZR_SMP_W*slot+:ZR_SMP_W]),
+            .slot_b_s7    (dual_k_s7[2*pol+1][ZR_SMP_W*slot+:ZR_SMP_W]),
+            .slot_i_s9    (dual_out[2*pol][ZR_SMP_W*slot+:ZR_SMP_W]),
+            .slot_q_s9    (dual_out[2*pol+1][ZR_SMP_W*slot+:ZR_SMP_W])
+        );
+      end
+
+      assign dual_out[2*pol][ZR_SMP_W*FIRST-1:0] = {(ZR_SMP_W * FIRST) {1'b0}};
+      assign dual_out[2*pol+1][ZR_SMP_W*FIRST-1:0] = {(ZR_SMP_W * FIRST) {1'b0}};
+      assign dual_out[2*pol][SLOT_BUS_W-1:ZR_SMP_W*(LAST+1)] = {HIGH_W{1'b0}};
+      assign dual_out[2*pol+1][SLOT_BUS_W-1:ZR_SMP_W*(LAST+1)] = {HIGH_W{1'b0}};
+    end
+  endgenerate
+
+  assign fe_dual_xi = dual_out[0];
+  assign fe_dual_xq = dual_out[1];
+  assign fe_dual_yi = dual_out[2];
+  assign fe_dual_yq = dual_out[3];
 
 endmodule

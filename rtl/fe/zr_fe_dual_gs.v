@@ -1,129 +1,103 @@
-// Front-end dual path, Gram-Schmidt of one polarization
+// Front-end dual path, Gram-Schmidt of one slot
 
 module zr_fe_dual_gs (
     clk,
-    pol_in_s7,
-    pol_in_s8,
-    pol_a_s7,
-    pol_b_s7,
-    pol_gs_en,
-    pol_gi_s7,
-    pol_gq_s7,
-    pol_cross_s7,
-    pol_i_s9,
-    pol_q_s9
+    slot_in_s7,
+    slot_in_s8,
+    slot_gs_en,
+    slot_gi_s7,
+    slot_gq_s7,
+    slot_cross_s7,
+    slot_a_s7,
+    slot_b_s7,
+    slot_i_s9,
+    slot_q_s9
 );
 
   `include "zr_params.vh"
   `include "zr_cfg.vh"
 
-  localparam integer SLOTS = ZR_DUAL_SLOTS;
-  localparam integer SLOT_BUS_W = SLOTS * ZR_SMP_W;
   localparam integer COEF_FRAC = 14;
   localparam integer CROSS_W = 18;
   localparam integer PI_W = ZR_SMP_W + ZR_GAIN_W + 1;
   localparam integer PA_W = ZR_SMP_W + CROSS_W;
   localparam integer PQ_W = PA_W + 1;
-  localparam integer FIRST = 2;
-  localparam integer LAST = SLOTS - 2;
   localparam integer SMP_MAX = (1 << (ZR_SMP_W - 1)) - 1;
   localparam integer SMP_MIN = -(1 << (ZR_SMP_W - 1));
-  localparam integer HIGH_W = ZR_SMP_W * (SLOTS - 1 - LAST);
 
   input wire clk;
-  // Slots 0, 1 and 31 carry no filtered sample.
+  input wire slot_in_s7;
+  input wire slot_in_s8;
+  input wire slot_gs_en;
+  input wire [ZR_GAIN_W-1:0] slot_gi_s7;
+  input wire [ZR_GAIN_W-1:0] slot_gq_s7;
+  input wire [CROSS_W-1:0] slot_cross_s7;
+  input wire [ZR_SMP_W-1:0] slot_a_s7;
+  input wire [ZR_SMP_W-1:0] slot_b_s7;
+  output wire [ZR_SMP_W-1:0] slot_i_s9;
+  output wire [ZR_SMP_W-1:0] slot_q_s9;
+
+  reg signed [PI_W-1:0] pi_s8;
+  reg signed [PI_W-1:0] pqb_s8;
+  reg signed [PA_W-1:0] pqa_s8;
+  reg signed [ZR_SMP_W-1:0] a_s8;
+  reg signed [ZR_SMP_W-1:0] b_s8;
+  reg signed [ZR_SMP_W-1:0] i_s9;
+  reg signed [ZR_SMP_W-1:0] q_s9;
+  // The bits below the rounding point are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [SLOTS-1:0] pol_in_s7;
-  input wire [SLOTS-1:0] pol_in_s8;
-  input wire [SLOT_BUS_W-1:0] pol_a_s7;
-  input wire [SLOT_BUS_W-1:0] pol_b_s7;
+  reg signed [PI_W-1:0] pi_half;
+  reg signed [PQ_W-1:0] pq_half;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire pol_gs_en;
-  input wire [ZR_GAIN_W-1:0] pol_gi_s7;
-  input wire [ZR_GAIN_W-1:0] pol_gq_s7;
-  input wire [CROSS_W-1:0] pol_cross_s7;
-  output wire [SLOT_BUS_W-1:0] pol_i_s9;
-  output wire [SLOT_BUS_W-1:0] pol_q_s9;
+  reg signed [ZR_SMP_W-1:0] i_next;
+  reg signed [ZR_SMP_W-1:0] q_next;
 
-  wire signed [CROSS_W-1:0] cross_term = pol_cross_s7;
+  wire signed [ZR_SMP_W-1:0] a = slot_a_s7;
+  wire signed [ZR_SMP_W-1:0] b = slot_b_s7;
+  wire signed [CROSS_W-1:0] cross_term = slot_cross_s7;
 
-  genvar slot;
-  generate
-    for (slot = FIRST; slot <= LAST; slot = slot + 1) begin : g_slot
-      wire signed [ZR_SMP_W-1:0] a = pol_a_s7[ZR_SMP_W*slot+:ZR_SMP_W];
-      wire signed [ZR_SMP_W-1:0] b = pol_b_s7[ZR_SMP_W*slot+:ZR_SMP_W];
-      reg signed [PI_W-1:0] pi_s8;
-      reg signed [PI_W-1:0] pqb_s8;
-      reg signed [PA_W-1:0] pqa_s8;
-      reg signed [ZR_SMP_W-1:0] a_s8;
-      reg signed [ZR_SMP_W-1:0] b_s8;
-      reg signed [ZR_SMP_W-1:0] i_s9;
-      reg signed [ZR_SMP_W-1:0] q_s9;
-      // The bits below the rounding point are dropped
-      /* verilator lint_off UNUSEDSIGNAL */
-      reg signed [PI_W-1:0] pi_half;
-      reg signed [PQ_W-1:0] pq_half;
-      /* verilator lint_on UNUSEDSIGNAL */
-      reg signed [ZR_SMP_W-1:0] i_next;
-      reg signed [ZR_SMP_W-1:0] q_next;
-
-      // multiply when the slot's beat passes
-      always @(posedge clk) begin
-        if (pol_in_s7[slot]) begin
-          pi_s8  <= $signed({1'b0, pol_gi_s7}) * a;
-          pqb_s8 <= $signed({1'b0, pol_gq_s7}) * b;
-          pqa_s8 <= cross_term * a;
-          a_s8   <= a;
-          b_s8   <= b;
-        end
-      end
-
-      // round, saturate and select
-      always @* begin
-        pi_half = pi_s8 + $signed({{(PI_W - COEF_FRAC) {1'b0}}, 1'b1, {(COEF_FRAC - 1) {1'b0}}});
-        if ($signed(pi_half[PI_W-1:COEF_FRAC]) > $signed(SMP_MAX[PI_W-COEF_FRAC-1:0])) begin
-          i_next = SMP_MAX[ZR_SMP_W-1:0];
-        end else if ($signed(
-                pi_half[PI_W-1:COEF_FRAC]
-            ) < $signed(
-                SMP_MIN[PI_W-COEF_FRAC-1:0]
-            )) begin
-          i_next = SMP_MIN[ZR_SMP_W-1:0];
-        end else begin
-          i_next = pi_half[COEF_FRAC+:ZR_SMP_W];
-        end
-        pq_half = {{(PQ_W - PI_W) {pqb_s8[PI_W-1]}}, pqb_s8}
-            - {{(PQ_W - PA_W) {pqa_s8[PA_W-1]}}, pqa_s8}
-            + $signed({{(PQ_W - COEF_FRAC) {1'b0}}, 1'b1, {(COEF_FRAC - 1) {1'b0}}});
-        if ($signed(pq_half[PQ_W-1:COEF_FRAC]) > $signed(SMP_MAX[PQ_W-COEF_FRAC-1:0])) begin
-          q_next = SMP_MAX[ZR_SMP_W-1:0];
-        end else if ($signed(
-                pq_half[PQ_W-1:COEF_FRAC]
-            ) < $signed(
-                SMP_MIN[PQ_W-COEF_FRAC-1:0]
-            )) begin
-          q_next = SMP_MIN[ZR_SMP_W-1:0];
-        end else begin
-          q_next = pq_half[COEF_FRAC+:ZR_SMP_W];
-        end
-      end
-
-      // write the slot once, as its beat leaves, and hold it until the next commit
-      always @(posedge clk) begin
-        if (pol_in_s8[slot]) begin
-          i_s9 <= pol_gs_en ? i_next : a_s8;
-          q_s9 <= pol_gs_en ? q_next : b_s8;
-        end
-      end
-
-      assign pol_i_s9[ZR_SMP_W*slot+:ZR_SMP_W] = i_s9;
-      assign pol_q_s9[ZR_SMP_W*slot+:ZR_SMP_W] = q_s9;
+  // multiply when the slot's beat passes
+  always @(posedge clk) begin
+    if (slot_in_s7) begin
+      pi_s8  <= $signed({1'b0, slot_gi_s7}) * a;
+      pqb_s8 <= $signed({1'b0, slot_gq_s7}) * b;
+      pqa_s8 <= cross_term * a;
+      a_s8   <= a;
+      b_s8   <= b;
     end
-  endgenerate
+  end
 
-  assign pol_i_s9[ZR_SMP_W*FIRST-1:0] = {(ZR_SMP_W * FIRST) {1'b0}};
-  assign pol_q_s9[ZR_SMP_W*FIRST-1:0] = {(ZR_SMP_W * FIRST) {1'b0}};
-  assign pol_i_s9[SLOT_BUS_W-1:ZR_SMP_W*(LAST+1)] = {HIGH_W{1'b0}};
-  assign pol_q_s9[SLOT_BUS_W-1:ZR_SMP_W*(LAST+1)] = {HIGH_W{1'b0}};
+  // round, saturate and select
+  always @* begin
+    pi_half = pi_s8 + $signed({{(PI_W - COEF_FRAC) {1'b0}}, 1'b1, {(COEF_FRAC - 1) {1'b0}}});
+    if ($signed(pi_half[PI_W-1:COEF_FRAC]) > $signed(SMP_MAX[PI_W-COEF_FRAC-1:0])) begin
+      i_next = SMP_MAX[ZR_SMP_W-1:0];
+    end else if ($signed(pi_half[PI_W-1:COEF_FRAC]) < $signed(SMP_MIN[PI_W-COEF_FRAC-1:0])) begin
+      i_next = SMP_MIN[ZR_SMP_W-1:0];
+    end else begin
+      i_next = pi_half[COEF_FRAC+:ZR_SMP_W];
+    end
+    pq_half = {{(PQ_W - PI_W) {pqb_s8[PI_W-1]}}, pqb_s8}
+        - {{(PQ_W - PA_W) {pqa_s8[PA_W-1]}}, pqa_s8}
+        + $signed({{(PQ_W - COEF_FRAC) {1'b0}}, 1'b1, {(COEF_FRAC - 1) {1'b0}}});
+    if ($signed(pq_half[PQ_W-1:COEF_FRAC]) > $signed(SMP_MAX[PQ_W-COEF_FRAC-1:0])) begin
+      q_next = SMP_MAX[ZR_SMP_W-1:0];
+    end else if ($signed(pq_half[PQ_W-1:COEF_FRAC]) < $signed(SMP_MIN[PQ_W-COEF_FRAC-1:0])) begin
+      q_next = SMP_MIN[ZR_SMP_W-1:0];
+    end else begin
+      q_next = pq_half[COEF_FRAC+:ZR_SMP_W];
+    end
+  end
+
+  // write the slot once, as its beat leaves, and hold it until the next commit
+  always @(posedge clk) begin
+    if (slot_in_s8) begin
+      i_s9 <= slot_gs_en ? i_next : a_s8;
+      q_s9 <= slot_gs_en ? q_next : b_s8;
+    end
+  end
+
+  assign slot_i_s9 = i_s9;
+  assign slot_q_s9 = q_s9;
 
 endmodule

@@ -17,15 +17,8 @@ module zr_tr_dual_lane (
   localparam integer TAPS = 4;
   localparam integer COEF_W = 18;
   localparam integer COEF_BUS_W = TAPS * COEF_W;
-  localparam integer COEF_FRAC = 16;
-  localparam integer PROD_W = COEF_W + ZR_SMP_W;
-  localparam integer SUM_W = PROD_W + 2;
-  localparam integer ROUND_W = SUM_W - COEF_FRAC;
-  localparam integer SUM_HALF = 1 << (COEF_FRAC - 1);
   localparam integer FIRST = ZR_DUAL_ALT_FIRST;
   localparam integer LAST = ZR_DUAL_ALT_LAST;
-  localparam integer SMP_MAX = (1 << (ZR_SMP_W - 1)) - 1;
-  localparam integer SMP_MIN = -(1 << (ZR_SMP_W - 1));
 
   input wire clk;
   input wire [SLOTS-1:0] lane_vld;
@@ -39,7 +32,6 @@ module zr_tr_dual_lane (
   output wire [SLOT_BUS_W-1:0] lane_y;
 
   reg signed [ZR_SMP_W-1:0] smp[0:SLOTS-1];
-  reg signed [ZR_SMP_W-1:0] y_q[FIRST:LAST];
 
   integer c;
 
@@ -51,47 +43,22 @@ module zr_tr_dual_lane (
   end
 
   genvar slot;
+  genvar t;
   generate
     for (slot = FIRST; slot <= LAST; slot = slot + 1) begin : g_slot
-      reg signed [PROD_W-1:0] prod_s3[0:TAPS-1];
-      reg signed [SUM_W-1:0] sum;
-      reg signed [ROUND_W-1:0] rounded;
-      reg signed [ZR_SMP_W-1:0] y_next;
-      integer t;
-
-      // multiply when the slot's beat passes
-      always @(posedge clk) begin
-        if (lane_in_s2[slot]) begin
-          for (t = 0; t < TAPS; t = t + 1) begin
-            prod_s3[t] <= $signed(lane_coef_s2[COEF_W*t+:COEF_W]) * smp[slot-1+t];
-          end
-        end
+      wire [TAPS*ZR_SMP_W-1:0] window;
+      for (t = 0; t < TAPS; t = t + 1) begin : g_tap
+        assign window[ZR_SMP_W*t+:ZR_SMP_W] = smp[slot-1+t];
       end
 
-      // sum, round and saturate
-      always @* begin
-        sum = SUM_HALF[SUM_W-1:0];
-        for (t = 0; t < TAPS; t = t + 1) begin
-          sum = sum + {{(SUM_W - PROD_W) {prod_s3[t][PROD_W-1]}}, prod_s3[t]};
-        end
-        rounded = sum[SUM_W-1:COEF_FRAC];
-        if (rounded > $signed(SMP_MAX[ROUND_W-1:0])) begin
-          y_next = SMP_MAX[ZR_SMP_W-1:0];
-        end else if (rounded < $signed(SMP_MIN[ROUND_W-1:0])) begin
-          y_next = SMP_MIN[ZR_SMP_W-1:0];
-        end else begin
-          y_next = rounded[ZR_SMP_W-1:0];
-        end
-      end
-
-      // show the slot with its beat on tr_*
-      always @(posedge clk) begin
-        if (lane_in_s5[slot]) begin
-          y_q[slot] <= y_next;
-        end
-      end
-
-      assign lane_y[ZR_SMP_W*slot+:ZR_SMP_W] = y_q[slot];
+      zr_tr_dual_slot u_slot (
+          .clk         (clk),
+          .slot_in_s2  (lane_in_s2[slot]),
+          .slot_in_s5  (lane_in_s5[slot]),
+          .slot_smp    (window),
+          .slot_coef_s2(lane_coef_s2),
+          .slot_y      (lane_y[ZR_SMP_W*slot+:ZR_SMP_W])
+      );
     end
   endgenerate
 

@@ -1,0 +1,75 @@
+// Timing-recovery dual path, one slot
+
+module zr_tr_dual_slot (
+    clk,
+    slot_in_s2,
+    slot_in_s5,
+    slot_smp,
+    slot_coef_s2,
+    slot_y
+);
+
+  `include "zr_params.vh"
+
+  localparam integer TAPS = 4;
+  localparam integer COEF_W = 18;
+  localparam integer COEF_BUS_W = TAPS * COEF_W;
+  localparam integer COEF_FRAC = 16;
+  localparam integer PROD_W = COEF_W + ZR_SMP_W;
+  localparam integer SUM_W = PROD_W + 2;
+  localparam integer ROUND_W = SUM_W - COEF_FRAC;
+  localparam integer SUM_HALF = 1 << (COEF_FRAC - 1);
+  localparam integer SMP_MAX = (1 << (ZR_SMP_W - 1)) - 1;
+  localparam integer SMP_MIN = -(1 << (ZR_SMP_W - 1));
+
+  input wire clk;
+  input wire slot_in_s2;
+  input wire slot_in_s5;
+  input wire [TAPS*ZR_SMP_W-1:0] slot_smp;
+  input wire [COEF_BUS_W-1:0] slot_coef_s2;
+  output wire [ZR_SMP_W-1:0] slot_y;
+
+  reg signed [PROD_W-1:0] prod_s3[0:TAPS-1];
+  reg signed [SUM_W-1:0] sum;
+  reg signed [ROUND_W-1:0] rounded;
+  reg signed [ZR_SMP_W-1:0] y_next;
+  reg signed [ZR_SMP_W-1:0] y_q;
+
+  integer t;
+
+  // multiply when the slot's beat passes, sample n - 1 first
+  always @(posedge clk) begin
+    if (slot_in_s2) begin
+      for (t = 0; t < TAPS; t = t + 1) begin
+        prod_s3[t] <= $signed(slot_coef_s2[COEF_W*t+:COEF_W]) *
+            $signed(slot_smp[ZR_SMP_W*t+:ZR_SMP_W]);
+      end
+    end
+  end
+
+  // sum, round and saturate
+  always @* begin
+    sum = SUM_HALF[SUM_W-1:0];
+    for (t = 0; t < TAPS; t = t + 1) begin
+      sum = sum + {{(SUM_W - PROD_W) {prod_s3[t][PROD_W-1]}}, prod_s3[t]};
+    end
+    rounded = sum[SUM_W-1:COEF_FRAC];
+    if (rounded > $signed(SMP_MAX[ROUND_W-1:0])) begin
+      y_next = SMP_MAX[ZR_SMP_W-1:0];
+    end else if (rounded < $signed(SMP_MIN[ROUND_W-1:0])) begin
+      y_next = SMP_MIN[ZR_SMP_W-1:0];
+    end else begin
+      y_next = rounded[ZR_SMP_W-1:0];
+    end
+  end
+
+  // show the slot with its beat on tr_*
+  always @(posedge clk) begin
+    if (slot_in_s5) begin
+      y_q <= y_next;
+    end
+  end
+
+  assign slot_y = y_q;
+
+endmodule
