@@ -34,7 +34,7 @@ SYN_SRC_mon := rtl/common/zr_recip.v
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_KEEP_$(unit) :=))
 SYN_KEEP_cpr := zr_cpr_metric zr_cpr_search
 SYN_KEEP_fe := zr_fe_dc zr_fe_gain zr_fe_skew zr_fe_gs zr_fe_dual_smp zr_fe_dual_tap zr_fe_dual_gs
-SYN_KEEP_tr := zr_tr_farrow zr_tr_ted zr_tr_dual_slot
+SYN_KEEP_tr := zr_tr_ted zr_tr_dual_slot
 
 # Limit on a memory that synthesis maps to logic, raised for constant tables
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_ROM_BITS_$(unit) := 4096))

@@ -86,8 +86,6 @@ module zr_fe_dual (
   reg [SLOTS-1:0] dual_vld_q;
 
   // settings of the new side, taken at the scmt beat
-  reg dual_dc_en_q;
-  reg [ZR_GAIN_W-1:0] dual_gain_q[0:ADC_LANES-1];
   reg [COEF_BUS_W-1:0] dual_coef_q[0:ADC_LANES-1];
   reg dual_gs_en_q;
 
@@ -177,17 +175,11 @@ module zr_fe_dual (
   // take the new settings with the scmt beat
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dual_dc_en_q <= ZR_RST_DC_EN[0];
       for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
-        dual_gain_q[lane] <= ZR_RST_GAIN[ZR_GAIN_W-1:0];
         dual_coef_q[lane] <= COEF_IDENTITY;
       end
       dual_gs_en_q <= ZR_RST_GS_EN[0];
     end else if (dual_scmt_s0) begin
-      dual_dc_en_q <= csr_dc_en;
-      for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
-        dual_gain_q[lane] <= dual_gain_new[lane];
-      end
       for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
         dual_coef_q[lane] <= dual_coef_new[lane];
       end
@@ -207,8 +199,8 @@ module zr_fe_dual (
           .lane_in_s0 (dual_in_s0),
           .lane_in_s1 (dual_in_s1),
           .lane_vld   (dual_vld_q),
-          .lane_dc_en (dual_dc_en_q),
-          .lane_gain  (dual_gain_q[k]),
+          .lane_dc_en (csr_dc_en),
+          .lane_gain  (dual_gain_new[k]),
           .lane_coef  (dual_coef_q[k]),
           .lane_est_s1(dual_est_s1[ZR_SMP_W*k+:ZR_SMP_W]),
           .lane_k_s7  (dual_k_s7[k])

@@ -37,6 +37,7 @@ module zr_fe_dual_gs (
   output wire [ZR_SMP_W-1:0] slot_i_s9;
   output wire [ZR_SMP_W-1:0] slot_q_s9;
 
+  reg gs_en_s8;
   reg signed [PI_W-1:0] pi_s8;
   reg signed [PI_W-1:0] pqb_s8;
   reg signed [PA_W-1:0] pqa_s8;
@@ -59,11 +60,12 @@ module zr_fe_dual_gs (
   // multiply when the slot's beat passes
   always @(posedge clk) begin
     if (slot_in_s7) begin
-      pi_s8  <= $signed({1'b0, slot_gi_s7}) * a;
+      pi_s8 <= $signed({1'b0, slot_gi_s7}) * a;
       pqb_s8 <= $signed({1'b0, slot_gq_s7}) * b;
       pqa_s8 <= cross_term * a;
-      a_s8   <= a;
-      b_s8   <= b;
+      a_s8 <= a;
+      b_s8 <= b;
+      gs_en_s8 <= slot_gs_en;
     end
   end
 
@@ -92,8 +94,8 @@ module zr_fe_dual_gs (
   // write the slot once, as its beat leaves, and hold it until the next commit
   always @(posedge clk) begin
     if (slot_in_s8) begin
-      i_s9 <= slot_gs_en ? i_next : a_s8;
-      q_s9 <= slot_gs_en ? q_next : b_s8;
+      i_s9 <= gs_en_s8 ? i_next : a_s8;
+      q_s9 <= gs_en_s8 ? q_next : b_s8;
     end
   end
 

@@ -68,10 +68,11 @@ module zr_fe_dual_lane (
       end
 
       zr_fe_dual_tap u_tap (
-          .clk     (clk),
-          .tap_coef(lane_coef),
-          .tap_g_s4(window),
-          .tap_k_s7(lane_k_s7[ZR_SMP_W*slot+:ZR_SMP_W])
+          .clk      (clk),
+          .tap_in_s1(lane_in_s1[slot]),
+          .tap_coef (lane_coef),
+          .tap_g_s4 (window),
+          .tap_k_s7 (lane_k_s7[ZR_SMP_W*slot+:ZR_SMP_W])
       );
     end
   endgenerate

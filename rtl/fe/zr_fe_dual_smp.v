@@ -35,6 +35,8 @@ module zr_fe_dual_smp (
   input wire [ZR_SMP_W-1:0] smp_est_s1;
   output wire [ZR_SMP_W-1:0] smp_g_s4;
 
+  reg dc_en_s1;
+  reg [ZR_GAIN_W-1:0] gain_s1;
   reg signed [ZR_SMP_W-1:0] x_s1;
   reg signed [ZR_SMP_W-1:0] y_s2;
   reg signed [GAIN_PROD_W-1:0] gprod_s3;
@@ -49,6 +51,15 @@ module zr_fe_dual_smp (
   wire signed [ZR_ADC_W-1:0] adc = smp_adc[ZR_ADC_W*smp_pos_s0+:ZR_ADC_W];
   wire signed [DIFF_W-1:0] diff = x_s1 - $signed(smp_est_s1);
 
+  // Take the new settings into every slot with its sample, so that the shared
+  // setting drives one flop per slot and not every multiplier.
+  always @(posedge clk) begin
+    if (smp_in_s0) begin
+      dc_en_s1 <= smp_dc_en;
+      gain_s1  <= smp_gain;
+    end
+  end
+
   // convert the sample of the slot
   always @(posedge clk) begin
     if (smp_in_s0) begin
@@ -60,7 +71,7 @@ module zr_fe_dual_smp (
 
   // subtract the estimate of the slot's beat
   always @* begin
-    if (!smp_dc_en) begin
+    if (!dc_en_s1) begin
       y_next = x_s1;
     end else if (diff > $signed(SMP_MAX[DIFF_W-1:0])) begin
       y_next = SMP_MAX[ZR_SMP_W-1:0];
@@ -79,7 +90,7 @@ module zr_fe_dual_smp (
 
   // apply the new gain
   always @(posedge clk) begin
-    gprod_s3 <= y_s2 * $signed({1'b0, smp_gain});
+    gprod_s3 <= y_s2 * $signed({1'b0, gain_s1});
   end
 
   always @* begin

@@ -2,6 +2,7 @@
 
 module zr_fe_dual_tap (
     clk,
+    tap_in_s1,
     tap_coef,
     tap_g_s4,
     tap_k_s7
@@ -18,10 +19,12 @@ module zr_fe_dual_tap (
   localparam integer SMP_MIN = -(1 << (ZR_SMP_W - 1));
 
   input wire clk;
+  input wire tap_in_s1;
   input wire [TAPS*COEF_W-1:0] tap_coef;
   input wire [TAPS*ZR_SMP_W-1:0] tap_g_s4;
   output wire [ZR_SMP_W-1:0] tap_k_s7;
 
+  reg [TAPS*COEF_W-1:0] coef_q;
   reg signed [SKEW_PROD_W-1:0] kprod_s6[0:TAPS-1];
   reg signed [ZR_SMP_W-1:0] k_s7;
   reg signed [SKEW_SUM_W-1:0] sum;
@@ -29,10 +32,18 @@ module zr_fe_dual_tap (
 
   integer t;
 
+  // Copy the coefficients as the slot's sample passes the DC stage, three
+  // cycles before the first product of the slot is needed.
+  always @(posedge clk) begin
+    if (tap_in_s1) begin
+      coef_q <= tap_coef;
+    end
+  end
+
   // filter with the new skew, sample n + 1 first
   always @(posedge clk) begin
     for (t = 0; t < TAPS; t = t + 1) begin
-      kprod_s6[t] <= $signed(tap_coef[COEF_W*t+:COEF_W]) * $signed(tap_g_s4[ZR_SMP_W*t+:ZR_SMP_W]);
+      kprod_s6[t] <= $signed(coef_q[COEF_W*t+:COEF_W]) * $signed(tap_g_s4[ZR_SMP_W*t+:ZR_SMP_W]);
     end
   end
 

@@ -107,6 +107,7 @@ module zr_tr_dual (
           .clk         (clk),
           .lane_vld    (dual_vld_q),
           .lane_in_s2  (dual_in_q[2]),
+          .lane_in_s3  (dual_in_q[3]),
           .lane_in_s5  (dual_in_q[OUT_STAGE]),
           .lane_smp    (dual_in_bus[k]),
           .lane_coef_s2(coef_s2),

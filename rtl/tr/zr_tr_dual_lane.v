@@ -4,6 +4,7 @@ module zr_tr_dual_lane (
     clk,
     lane_vld,
     lane_in_s2,
+    lane_in_s3,
     lane_in_s5,
     lane_smp,
     lane_coef_s2,
@@ -25,6 +26,7 @@ module zr_tr_dual_lane (
   // Only the slots that zr_win can read are interpolated.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [SLOTS-1:0] lane_in_s2;
+  input wire [SLOTS-1:0] lane_in_s3;
   input wire [SLOTS-1:0] lane_in_s5;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [SLOT_BUS_W-1:0] lane_smp;
@@ -54,6 +56,7 @@ module zr_tr_dual_lane (
       zr_tr_dual_slot u_slot (
           .clk         (clk),
           .slot_in_s2  (lane_in_s2[slot]),
+          .slot_in_s3  (lane_in_s3[slot]),
           .slot_in_s5  (lane_in_s5[slot]),
           .slot_smp    (window),
           .slot_coef_s2(lane_coef_s2),

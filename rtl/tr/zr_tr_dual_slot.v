@@ -3,6 +3,7 @@
 module zr_tr_dual_slot (
     clk,
     slot_in_s2,
+    slot_in_s3,
     slot_in_s5,
     slot_smp,
     slot_coef_s2,
@@ -24,12 +25,14 @@ module zr_tr_dual_slot (
 
   input wire clk;
   input wire slot_in_s2;
+  input wire slot_in_s3;
   input wire slot_in_s5;
   input wire [TAPS*ZR_SMP_W-1:0] slot_smp;
   input wire [COEF_BUS_W-1:0] slot_coef_s2;
   output wire [ZR_SMP_W-1:0] slot_y;
 
-  reg signed [PROD_W-1:0] prod_s3[0:TAPS-1];
+  reg [COEF_BUS_W-1:0] coef_s3;
+  reg signed [PROD_W-1:0] prod_s4[0:TAPS-1];
   reg signed [SUM_W-1:0] sum;
   reg signed [ROUND_W-1:0] rounded;
   reg signed [ZR_SMP_W-1:0] y_next;
@@ -37,12 +40,21 @@ module zr_tr_dual_slot (
 
   integer t;
 
-  // multiply when the slot's beat passes, sample n - 1 first
+  // Keep a copy of the beat's weights in every slot, so that the shared
+  // coefficient register drives one flop per slot and not every multiplier.
+  // The samples of the slot hold until the next commit, so the multiply can
+  // follow a cycle later.
   always @(posedge clk) begin
     if (slot_in_s2) begin
+      coef_s3 <= slot_coef_s2;
+    end
+  end
+
+  // multiply, sample n - 1 first
+  always @(posedge clk) begin
+    if (slot_in_s3) begin
       for (t = 0; t < TAPS; t = t + 1) begin
-        prod_s3[t] <= $signed(slot_coef_s2[COEF_W*t+:COEF_W]) *
-            $signed(slot_smp[ZR_SMP_W*t+:ZR_SMP_W]);
+        prod_s4[t] <= $signed(coef_s3[COEF_W*t+:COEF_W]) * $signed(slot_smp[ZR_SMP_W*t+:ZR_SMP_W]);
       end
     end
   end
@@ -51,7 +63,7 @@ module zr_tr_dual_slot (
   always @* begin
     sum = SUM_HALF[SUM_W-1:0];
     for (t = 0; t < TAPS; t = t + 1) begin
-      sum = sum + {{(SUM_W - PROD_W) {prod_s3[t][PROD_W-1]}}, prod_s3[t]};
+      sum = sum + {{(SUM_W - PROD_W) {prod_s4[t][PROD_W-1]}}, prod_s4[t]};
     end
     rounded = sum[SUM_W-1:COEF_FRAC];
     if (rounded > $signed(SMP_MAX[ROUND_W-1:0])) begin
