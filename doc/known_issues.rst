@@ -25,10 +25,18 @@ Cost of the dual path                       The dual path of sample-domain commi
                                             meets 2,080 ps with 453.7 ps of slack
                                             (``sta-win``). At 4 lanes the 32 slots are wider
                                             than the beat of 8 samples, so the dual path is
-                                            larger than the main path there. ``sta-fe`` with
-                                            the dual path was stopped after 40 minutes in
-                                            technology mapping, and zr_tr was not synthesized
-                                            again, so neither has a timing figure with it.
+                                            larger than the main path there. Counted per
+                                            instance, zr_fe grew from 339,180 cells to
+                                            1,502,590 (``sta-fe``) and zr_tr from 224,836 to
+                                            884,215 (``sta-tr``). Each slot
+                                            keeps its own copy of the dual-path settings,
+                                            16,858 flops in the two units at any lane count,
+                                            so that the flow, which times before placement,
+                                            sees no setting net that drives every slot
+                                            multiplier. A placed design with buffered setting
+                                            nets would not need them.
+                                            Both units meet 2,080 ps at 4 lanes with
+                                            143.7 ps and 124.7 ps of slack.
 Commits closer than the dual path           The dual path and the alternate-window register of
                                             zr_upd hold one commit at a time. The shadow-bank
                                             lock keeps commits far enough apart, and

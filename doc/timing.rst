@@ -57,8 +57,8 @@ module boundaries included. Slang elaborates every instance as a module of
 its own, so ``syn/dedupe.py`` first maps the instances of a listed module onto
 one module when their elaborated logic is identical apart from the instance
 path. It writes one line per instance into the canonicalization log, and an
-instance that differs stays a module of its own. Only ``cpr`` uses this (see
-zr_cpr below).
+instance that differs stays a module of its own. ``cpr``, ``fe`` and ``tr``
+use this (see their sections below).
 
 ``sta-<unit>`` fails when synthesis or timing fails or times out, when a
 report is missing, or when the worst setup slack is negative. ``syn-all``
@@ -139,73 +139,96 @@ the 64-bit input symbol index (``u_seq.u_in_idx``).
 zr_fe
 ~~~~~
 
-zr_fe now contains the lane gain, the fractional skew and the Gram-Schmidt
-correction. It was synthesized whole and flat.
+zr_fe contains the lane gain, the fractional skew, the Gram-Schmidt
+correction and the dual path. It is synthesized with its lane and
+Gram-Schmidt modules and the three slot modules of the dual path as their own
+hierarchy (``SYN_KEEP_fe`` in ``mk/syn.mk``). The RTL that was timed is that
+of commit a18293b.
 
 ============================== ===========================================
-Configuration                  zr_fe, 4 lanes
+Configuration                  zr_fe, 4 lanes, hierarchical
 Target                         ``sta-fe``
-Cells                          339,180
-Area                           42009.9 um2
-Flip-flops                     13,047
-Worst setup slack              -52.2 ps (missed)
-Failing endpoints              104
-Start point                    ``csr_skew_y[3]``
-End point                      ``g_lane[3].u_skew.prod_s6[1][416]``
-Worst slack between registers  261.7 ps
+Cells                          1,502,590
+Area                           184094.4 um2
+Flip-flops                     51,345
+Worst setup slack              143.7 ps (met)
+Failing endpoints              0
+Start point                    ``fe_qhit_s5``
+End point                      ``g_lane[0].u_skew.prod_s6[0][53]``
+Worst slack between registers  143.7 ps
 ============================== ===========================================
 
-Every failing endpoint is a product register ``prod_s6`` of the skew filter,
-with a TNS of -2,309.4 ps. The path starts at the skew setting and runs,
-38 cells deep, through the buffers that spread the setting, the split of the
-skew into the delays of I and Q, the coefficient table, the selection between
-the old and the new coefficients and the 16-bit multiply. The skew settings
-cannot change while a commit is in flight, so the coefficients read from the
-table for the new setting can be registered a cycle ahead of the selection.
-That takes the table off the multiply path without changing a result.
-Between registers the worst path is the sum of squares of the Gram-Schmidt
-loop, from ``u_gs_x.sq_iq_s10`` into ``u_gs_x.grp_iq_s11``.
+The skew coefficients of the active and the shadow setting are now read from
+the table a cycle before the old/new selection, so the path from the skew
+setting ends at a coefficient register and the multiply starts from one. The
+skew filter of the main path, which missed by 52.2 ps in the earlier flat run
+without the dual path, meets with 143.7 ps of slack, and the lane gain
+with 180.7 ps. In both, the worst path starts at the switch flag of the
+beat (``fe_qhit_s5`` and ``fe_qhit_s2``).
 
-The eight skew tables (an old and a new one per lane) are constant tables of
-128 x 62 bits, which Yosys infers as ROMs. The flow refuses any memory over
-4,096 bits, so ``sta-fe`` raises that limit to 8,192 bits for zr_fe alone
-(``SYN_ROM_BITS_fe``). The tables are mapped to logic. Synthesis took
-52 minutes with a peak of 2.4 GB, about 44 of them in one ABC call on 447,694
-generic gates, close to the 60-minute limit.
+At 4 lanes the dual path is most of the unit, because its 32 slots per lane
+are four times the beat. The flat run of the unit with the dual path was
+stopped after 40 minutes in technology mapping. Every slot is now an
+instance of one of three small modules (``zr_fe_dual_smp``,
+``zr_fe_dual_tap`` and ``zr_fe_dual_gs``), which ``syn/dedupe.py`` maps onto
+one copy each. A first run of that structure, in which the slots used the
+shared dual-path settings directly, missed by 2,658.3 ps on 9,036 endpoints.
+Each bit of a shared setting drove every multiplier of the 29 to 32 slots of
+a lane through one unbuffered inverter, because the flow times the netlist
+before placement and ABC does not buffer a net that leaves the module it
+maps. Each slot now copies the gain and the skew coefficients as its sample
+passes, a cycle or more before its first product, so a shared setting drives
+one flop per slot.
 
-If the unit grows past that limit, you can keep its lane and Gram-Schmidt
-modules as their own hierarchy, as zr_cpr does, with ``make sta-fe
-SYN_KEEP_fe="zr_fe_dc zr_fe_gain zr_fe_skew zr_fe_gs"``. The four lanes and
-the two polarizations then map onto one module each. That run took
-19 minutes with a peak of 992 MB and gave 361,806 cells and a worst slack of
--58.7 ps on 162 endpoints, again only in the skew products. It is less
-optimistic than the flat run because no logic is restructured across the
-module ports, and its worst slack between registers is 177.4 ps, from the
-sideband into ``u_gs_x``.
+The unit meets 2,080 ps. The tightest dual-path paths run from the
+Gram-Schmidt coefficients of the main path (``u_gs_x.gs_gq_s7``) into the
+products of the 58 Gram-Schmidt slots, with 156.1 ps of slack, because those
+coefficients change per block and each slot multiplies by them in the cycle
+of its beat. The other slot modules meet with more than 700 ps. The cells
+are counted once per instance, and the 302 slot instances are 1,140,628 of
+them.
+
+Synthesis took 28 minutes with a peak of 3.4 GB.
 
 zr_tr
 ~~~~~
 
-zr_tr was synthesized whole. It is far above the layout limit of about
-60,000 cells, but synthesis and timing do not need layout.
+zr_tr contains the Farrow interpolator, the Gardner detector, the PI loop and
+the dual path. Each slot of the dual path is an instance of
+``zr_tr_dual_slot``, and the slot module and the Gardner detector keep their
+own hierarchy (``SYN_KEEP_tr``). The Farrow filters of the main path are
+mapped flat with the rest of the unit. The RTL that was timed is that of
+commit a18293b.
 
 ============================== =================================
-Configuration                  zr_tr, 4 lanes
+Configuration                  zr_tr, 4 lanes, hierarchical
 Target                         ``sta-tr``
-Cells                          224,836
-Area                           28679.3 um2
-Flip-flops                     11,434
-Worst setup slack              175.4 ps (met)
+Cells                          884,215
+Area                           109178.7 um2
+Flip-flops                     32,195
+Worst setup slack              124.7 ps (met)
 Failing endpoints              0
-Start point                    ``csr_tr_ki[0]``
-End point                      ``u_loop.tr_int_step_s9[24]``
-Worst slack between registers  299.0 ps
+Start point                    ``csr_tr_kp[0]``
+End point                      ``u_loop.tr_prop_s9[11]``
+Worst slack between registers  140.7 ps
 ============================== =================================
 
-The source of zr_tr has not changed since the last run, and the figures moved
-only with the new mapping. The worst path between registers now runs from
-a Farrow coefficient (``u_coef.coef_c6``) into the products of
-``u_farrow_xi``. Synthesis took 27 minutes with a peak of 1.3 GB.
+A first run that also kept the Farrow filters as modules, with the dual-path
+slots multiplying by the shared interpolator weights, missed by 3,091.5 ps on
+15,444 endpoints. Each bit of the weight register ``u_coef.coef_c6`` drove
+924 multiplier inputs of the Farrow filters and the 100 slots through one
+unbuffered inverter. Each slot now copies the weights of its beat and
+multiplies a cycle later, which the held slots of zr_fe allow, and the Farrow
+filters are mapped flat so that ABC buffers their weights.
+
+The unit meets 2,080 ps. The worst path runs from the loop gain
+``csr_tr_kp`` into the proportional term of the loop. Between registers it
+runs from the interpolator weights (``u_coef.coef_c6``) into the products of
+``u_farrow_xi``. Every dual-path slot meets with at least 418.0 ps, on the
+path from its input ``fe_dual_*``. The 100 slots are 660,200 of the 884,215 cells,
+which are counted once per instance.
+
+Synthesis took 37 minutes with a peak of 2.1 GB.
 
 zr_win
 ~~~~~~

@@ -421,9 +421,9 @@ without it. The Gram-Schmidt stage runs with ``blk`` = 4 and ``step`` = 11.
 ================== ======================= ========= =========== ==================
 Make target        Channel                 Corrected Uncorrected Correction
 ================== ======================= ========= =========== ==================
-test-top-fe-iq     1.5 dB and 10 degrees   16.77 dB  9.47 dB     ``GS_EN``
+test-top-fe-iq     1.5 dB and 10 degrees   16.78 dB  11.10 dB    ``GS_EN``
                    IQ imbalance on X and Y
-test-top-fe-skew-p Skew +0.4 sample on X,  15.90 dB  8.91 dB     ``SKEW_X`` = 26,
+test-top-fe-skew-p Skew +0.4 sample on X,  16.15 dB  9.05 dB     ``SKEW_X`` = 26,
                    -0.4 on Y                                     ``SKEW_Y`` = -26
 test-top-fe-skew-m Skew -0.4 sample on X,  16.36 dB  9.16 dB     ``SKEW_X`` = -26,
                    +0.4 on Y                                     ``SKEW_Y`` = 26
