@@ -25,10 +25,18 @@ Cost of the dual path                       The dual path of sample-domain commi
                                             meets 2,080 ps with 453.7 ps of slack
                                             (``sta-win``). At 4 lanes the 32 slots are wider
                                             than the beat of 8 samples, so the dual path is
-                                            larger than the main path there. ``sta-fe`` with
-                                            the dual path was stopped after 40 minutes in
-                                            technology mapping, and zr_tr was not synthesized
-                                            again, so neither has a timing figure with it.
+                                            larger than the main path there. Counted per
+                                            instance, zr_fe grew from 339,180 cells to
+                                            1,502,590 (``sta-fe``) and zr_tr from 224,836 to
+                                            884,215 (``sta-tr``). Each slot
+                                            keeps its own copy of the dual-path settings,
+                                            16,858 flops in the two units at any lane count,
+                                            so that the flow, which times before placement,
+                                            sees no setting net that drives every slot
+                                            multiplier. A placed design with buffered setting
+                                            nets would not need them.
+                                            Both units meet 2,080 ps at 4 lanes with
+                                            143.7 ps and 124.7 ps of slack.
 Commits closer than the dual path           The dual path and the alternate-window register of
                                             zr_upd hold one commit at a time. The shadow-bank
                                             lock keeps commits far enough apart, and
@@ -568,25 +576,6 @@ residual                                    ``top-lock-los`` at 16.62 / 16.50 dB
                                             The fix therefore belongs to zr_foe or to the
                                             length of the 8-lane tests, and the three tests
                                             stay listed in ``dv/known_issues.txt``.
-Dual-path slots do not hold between         The zr_fe chapter says that each slot of the dual
-commits                                     path keeps its value until the same slot is
-                                            written for the next commit. ``fe-dual-l4`` and
-                                            ``fe-dual-l8`` compare every defined slot of
-                                            ``fe_dual_*`` with the C model in every cycle, and
-                                            fail on this alone. One to four cycles after the
-                                            next ``scmt`` beat enters zr_fe, the slots held
-                                            from the commit before change, before that commit
-                                            writes them again (at 4 lanes, seed 1, slot 2 of
-                                            ``fe_dual_xi`` shows 100 in cycle 647 where the
-                                            model holds 0). Every value written for the
-                                            latest commit is right, and zr_tr and zr_win read
-                                            a slot only after the commit has written it, so
-                                            nothing changes at the ports of zr_top. Either the
-                                            RTL or the hold rule of the chapter must change.
-                                            ``tr-dual-l4`` and ``tr-dual-l8`` pass with
-                                            ``fe_dual_*`` driven as the chapter says, so they
-                                            do not show what zr_tr does with the values that
-                                            zr_fe now drives.
 Little headroom in the loop latency         The feedback latency is 15 cycles against the 16
                                             that the specification allows (``make
                                             test-top-latency``). One more register stage in
