@@ -274,7 +274,8 @@ Rows in make test
   12, 15 and 19 to 30,
 * the 16 cheapest rows of draw 2 by processor time, 476 s together: 31 to
   35, 38, 40 to 48 and 50,
-* every killed row of draw 3: 51 to 54, 56 and 58 to 60.
+* every killed row of draw 3 whose text still applies: 51 to 53, 56 and 58
+  to 60.
 
 Rows 36, 37, 39 and 49 of draw 2 (54, 42, 86 and 83 s) run only in ``make
 mutants-all``. The checks that kill rows 36 and 39 are part of err-l4 and
@@ -299,6 +300,13 @@ these nine rows and they are out of ``MUTANT_CI``. The other rows of draw
 1, and every row of draws 2 and 3, apply. Row 13 went when zr_upd began
 to register a copy of its inputs for every coefficient, which rewrote the
 gradient sum of ``zr_upd_coef.v``. Draw 3 gives zr_upd its new rows.
+
+Rows 54, 55 and 57 of draw 3 were drawn and run on ``zr_fe_dual.v`` before
+each slot of the zr_fe dual path became a module of its own with its own
+copy of the settings. The text of rows 54 and 57 is gone since then, and
+that of row 55 moved to ``zr_fe_dual_gs.v``, so row 54 left
+``MUTANT_CI``. A new labelled draw over ``fe-dual`` would give the new files
+their rows. It was not made in this release.
 
 Rows that are not killed
 ------------------------
