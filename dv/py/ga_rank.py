@@ -38,7 +38,7 @@ def main():
     parser.add_argument("--records", required=True, help="ga_records.pkl of a fast search")
     parser.add_argument("--count", type=int, default=8)
     parser.add_argument("--seed", type=int, default=7)
-    parser.add_argument("--beats", type=int, default=12000, help="beats of the whole-model runs")
+    parser.add_argument("--beats", type=int, default=40000, help="beats of the whole-model runs")
     parser.add_argument("--workers", type=int, default=1)
     parser.add_argument("--out", default="build/ga-rank")
     parser.add_argument("--full-from", metavar="JSON",

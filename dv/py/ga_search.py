@@ -140,13 +140,15 @@ class Search:
             if stall >= self.args.stall:
                 log("ga: no improvement for %d generations, stopping" % stall)
                 break
-            if self.args.stop_at and time.time() >= self.args.stop_at:
-                log("ga: stop time reached after %d generations, stopping" % (gen + 1))
-                break
             if gen + 1 < self.args.generations:
                 population = self.next_generation([item[1] for item in scored])
                 if state_path:
                     self.save(state_path, gen + 1, population, best, stall)
+
+            # Save before a clock stop, so that --resume can go on from here
+            if self.args.stop_at and time.time() >= self.args.stop_at:
+                log("ga: stop time reached after %d generations, stopping" % (gen + 1))
+                break
         return best, time.time() - started
 
 
@@ -168,7 +170,8 @@ def arguments(argv=None):
     parser.add_argument("--range-lanes", type=int, default=52,
                         help="lanes of the tap range and check runs")
     parser.add_argument("--range-beats", type=int, default=40000,
-                        help="beats per channel of the tap range and check runs")
+                        help="beats per channel of the tap range and check runs, "
+                        "0 for replays of the fast score's records")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--stop-at", metavar="HH:MM",
                         help="end the search after the generation that passes this UTC time")
@@ -193,6 +196,10 @@ def arguments(argv=None):
         now = time.time()
         day = now - now % 86400
         args.stop_at = day + 3600 * hour + 60 * minute
+
+        # Take a stop time earlier in the day as the same time tomorrow
+        if args.stop_at <= now:
+            args.stop_at += 86400
     args.fast_settings = dict(ge.FAST_DEFAULTS)
     for item in args.fast or []:
         name, value = item.split("=")
@@ -240,12 +247,16 @@ def finish(args, ev, best, seconds):
         % (sum(bw), fit, losses[1]))
 
     # Measure the tap range on runs of their own length and lane count
-    if args.score == "fast" or (args.range_lanes, args.range_beats) != (args.lanes, args.beats):
-        ev = ge.Evaluator(args.range_lanes, args.range_beats, args.workers,
-                          zl.parse_settings(args.set), ev.pool)
-        ev.start()
-    log("ga: tap range and check runs at %d lanes, %d beats per channel"
-        % (args.range_lanes, args.range_beats))
+    if args.score == "fast" and args.range_beats == 0:
+        log("ga: tap range and check runs replayed over the records of the fast score")
+    else:
+        if args.score == "fast" or (args.range_lanes, args.range_beats) != (args.lanes,
+                                                                            args.beats):
+            ev = ge.Evaluator(args.range_lanes, args.range_beats, args.workers,
+                              zl.parse_settings(args.set), ev.pool)
+            ev.start()
+        log("ga: tap range and check runs at %d lanes, %d beats per channel"
+            % (args.range_lanes, args.range_beats))
     results = ev.map(ev.expand(bw, peaks=True))
     loss_full, mean_full = ev.losses(results)
     log("ga: before the shift, average AWGN loss %.3f dB, conv %.3f dB, conv-qpsk %.3f dB"

@@ -3,13 +3,43 @@
 
 import argparse
 import math
+import multiprocessing
 import os
+import pickle
 import sys
 
 import ga_eval as ge
 import zr_link as zl
 
 TARGET_DB = 0.4
+
+
+def replay_losses(args, name, bw, d):
+    """Equalizer SNR loss of a table on the replayed records of a search."""
+    with open(args.replay, "rb") as handle:
+        key = pickle.load(handle).get("key")
+    fast = dict(key)
+    pool = multiprocessing.Pool(args.workers) if args.workers > 1 else None
+    try:
+        ev = ge.FastEvaluator(fast, args.workers, os.path.dirname(args.replay), pool)
+        ev.path = args.replay
+        zl.log("target1: replay of %s at %d lanes, beats %d to %d of the AWGN points"
+               % (args.replay, fast["lanes"], fast["awgn_from"], fast["awgn_beats"]))
+        reference = ev.start()
+        results = ev.map(ev.expand(bw, d))
+    finally:
+        if pool is not None:
+            pool.close()
+            pool.join()
+    loss, mean = ev.losses(results)
+    for result in results:
+        channel = result["channel"]
+        zl.log("target1: replay %-9s equalizer SNR, reference %6.2f dB, %s %6.2f dB, "
+               "loss %6.3f dB, CNT_TAP_SAT %d"
+               % (channel, reference[channel]["snr"], name, result["snr"], loss[channel],
+                  result["counters"]["CNT_TAP_SAT"]))
+    zl.log("target1: replay average AWGN equalizer SNR loss %.3f dB" % mean)
+    return mean
 
 
 def main():
@@ -21,12 +51,23 @@ def main():
                         help="fraction of the run left out as convergence")
     parser.add_argument("--workers", type=int, default=ge.default_workers())
     parser.add_argument("--set", nargs="*", help="register settings REGISTER=value")
+    parser.add_argument("--replay", metavar="RECORDS",
+                        help="also score the table by the equalizer replay of a search's records")
+    parser.add_argument("--replay-only", action="store_true",
+                        help="score by the replay alone, without whole-model runs")
     args = parser.parse_args()
 
     settings = zl.parse_settings(args.set)
     bw, d = zl.zr_model.read_tap_table(args.table)
     name = os.path.basename(args.table)
     tables = [("reference", None, None), (name, bw, d)]
+
+    if args.replay:
+        replay_losses(args, name, bw, d)
+    elif args.replay_only:
+        parser.error("--replay-only needs --replay")
+    if args.replay_only:
+        return 0
 
     # Run the five points with both tables
     jobs = []
