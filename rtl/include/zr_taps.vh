@@ -2,8 +2,8 @@
 
 `ifdef ZR_CFG_TAPS_TEST
 `include "zr_taps_test.vh"
-`elsif ZR_CFG_TAPS_PROD
-`include "zr_taps_prod.vh"
-`else
+`elsif ZR_CFG_TAPS_REF
 `include "zr_taps_ref.vh"
+`else
+`include "zr_taps_prod.vh"
 `endif
