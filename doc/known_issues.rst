@@ -159,46 +159,21 @@ correction                                  constant quadrant changes, and a ske
                                             cycles (it stayed near 2 dB) without a
                                             reacquisition. The tests therefore start each case
                                             from reset.
-Target 1 missed by the product table        ``make measure-target1 TARGET1_ARGS="--set
-                                            DMAP_CTRL=0x20"`` at 52 lanes gives the product
-                                            table (``zr_taps_prod.vh``) an average output SNR
-                                            loss of 0.82 dB and an equalizer SNR loss of 0.81
-                                            dB against the reference formats, against the
-                                            target of 0.4 dB. The loss grows with the run
-                                            length (doc/units/tap_search.rst, Target 1
-                                            measurement). The block is therefore built with
-                                            the reference table by default, and
-                                            ``ZR_CFG_TAPS_PROD`` selects the searched table.
-                                            On a branch where the searched table was the
-                                            default, the 8-lane outcome floors of ``top-lock-
-                                            cold``, ``top-lock-format`` and ``top-lock-snap``
-                                            failed with it, and ``lockstep-52`` stayed bit-
-                                            exact for 4,287 cycles but ended at 16.08 / 16.31
-                                            dB, below its floor of 16.5 dB. The 8-lane and
-                                            52-lane lockstep tests run with the reference
-                                            table.
-Tap search stopped after 36 generations     The search that gave the product table was
-                                            stopped by the clock after 36 of 500 generations,
-                                            with the cost still falling. At 58 s a generation
-                                            on the shared machine, 500 generations would take
-                                            about 8 hours.
-Fast tap score reads less loss than long    The search scores 2,000 beats after 6,000 beats
-runs                                        from reset. It ranked eight tables as whole-model
-                                            runs did, but read about a quarter less loss, and
-                                            0.36 dB against 0.81 dB for the product table in
-                                            the target 1 runs. A score that holds the target
-                                            needs a later and longer window, at a higher cost
-                                            per table.
-Coarse centre tap in the product table      Tap 10 of ``xx`` has one fractional bit (``bw`` =
-                                            1, values -1 to 0.5), while tap 10 of ``yy`` has
-                                            12. The search accepts it because the other taps
-                                            and the gain per block of the score absorb it, but
-                                            the X path then depends on its neighbours for its
-                                            gain.
-Feedback latency not seen with the product  ``top-latency`` failed with the product table as
-table                                       the default on the branch of the search, because
-                                            the update of its impulse reached no beat that the
-                                            test can see. It runs with the reference table.
+Target 1 met with a short search            The product table (zr_taps_prod.vh, the default)
+                                            loses 0.21 dB of average output SNR against the
+                                            reference formats in ``make measure-target1
+                                            TARGET1_ARGS="--set DMAP_CTRL=0x20"`` at 52 lanes,
+                                            a margin of 0.19 dB. It comes from 3 of the 500
+                                            generations of the search, stopped to leave time
+                                            for the measurement and the tests. At about 790 s
+                                            a generation on the shared machine, 500
+                                            generations would take about 110 hours.
+                                            ``lockstep-52`` and the 52-lane tests were not run
+                                            with the product table as the default.
+Tap score of the tracking channels          The search scores the AWGN points on the target 1
+                                            window, but ``conv`` and ``conv-qpsk`` only over
+                                            5,500 and 2,900 beats. A table that falls behind
+                                            late on those channels is not seen by the search.
 Product table searched on this release      The table was searched on the zr_err and zr_upd
                                             arithmetic, the ladders and the reset settings of
                                             this release. A change to them needs a new ``make
@@ -208,18 +183,23 @@ reference table                             from ``zr_taps_ref.vh``. The tiles h
                                             synthesized with the product table.
 Measurements use the reference formats      ``measure-snr``, ``measure-ber``, ``measure-conv``
                                             and ``measure-float`` run the model with the
-                                            reference table, the default. Only ``measure-
-                                            target1`` measures the product table.
+                                            reference table, although the RTL now uses the
+                                            product table by default. Only ``measure-target1``
+                                            measures the product table.
 Target 1 points carry no dispersion         The five AWGN points leave the edge taps near
                                             zero, so a search on them alone prunes taps that
                                             20 km of dispersion needs. The search adds
                                             ``conv`` and ``conv-qpsk`` as constraints to keep
                                             them.
 Redundant bits from seven channels          ``d`` of each coefficient comes from its range on
-                                            the seven evaluation channels. A coefficient that
-                                            never moved there keeps one stored bit and can
-                                            saturate on another channel (counted, never
-                                            wrapped). ``--guard`` keeps extra bits.
+                                            replays of the seven evaluation channels, 40,000
+                                            beats on the AWGN points but 5,500 on ``conv``. A
+                                            coefficient that never moved there keeps one
+                                            stored bit and can saturate on another channel
+                                            (counted, never wrapped). Five coefficients of the
+                                            product table do (tap 17 of ``xx``, taps 1, 2 and
+                                            18 of ``xy`` and tap 12 of ``yx``). ``--guard``
+                                            keeps extra bits.
 Monitor thresholds not tuned                The reset values of the loss-of-signal, lock and
                                             singularity thresholds (``MON_LOS_THR``,
                                             ``MON_LOCK``, ``MON_SING``) and of

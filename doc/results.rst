@@ -132,10 +132,10 @@ Output SNR and tap formats
 
 Target 1 asks for the average output SNR with the searched hybrid-precision
 tap table to be within 0.4 dB of the same model with the reference formats.
-The product table (``zr_taps_prod.vh``) comes from the genetic search of
-doc/units/tap_search.rst, and ``make measure-target1`` measures it at 52
-lanes against the reference table (``zr_taps_ref.vh``, bw = 15 and d = 0 on
-every tap).
+The product table (``zr_taps_prod.vh``, the default of ``zr_taps.vh``) comes
+from the genetic search of doc/units/tap_search.rst, and ``make
+measure-target1`` measures it at 52 lanes against the reference table
+(``zr_taps_ref.vh``, bw = 15 and d = 0 on every tap).
 
 ``make measure-target1 TARGET1_ARGS="--set DMAP_CTRL=0x20"``, 52 lanes,
 40,000 beats per point, second half, with the LLR scale fixed at 32 so that
@@ -145,20 +145,21 @@ the output SNR can be rebuilt from the LLRs:
 Channel   Reference  Product    Reference  Product
           output     output     equalizer  equalizer
 ========= ========== ========== ========== ==========
-awgn-10   9.29 dB    8.89 dB    9.56 dB    9.20 dB
-awgn-12   11.48 dB   10.76 dB   11.55 dB   10.86 dB
-awgn-14   13.57 dB   12.61 dB   13.61 dB   12.66 dB
-awgn-16   15.60 dB   14.64 dB   15.65 dB   14.68 dB
-awgn-18   17.56 dB   16.48 dB   17.64 dB   16.54 dB
-Average   13.50 dB   12.68 dB   13.60 dB   12.79 dB
+awgn-10   9.29 dB    9.06 dB    9.56 dB    9.37 dB
+awgn-12   11.48 dB   11.31 dB   11.55 dB   11.39 dB
+awgn-14   13.57 dB   13.34 dB   13.61 dB   13.38 dB
+awgn-16   15.60 dB   15.38 dB   15.65 dB   15.43 dB
+awgn-18   17.56 dB   17.34 dB   17.64 dB   17.42 dB
+Average   13.50 dB   13.29 dB   13.60 dB   13.40 dB
 ========= ========== ========== ========== ==========
 
-The product table loses 0.82 dB of average output SNR and 0.81 dB of average
-equalizer SNR, so target 1 is missed by 0.42 dB. The table comes from 36 of
-the 500 generations of the search, and its loss in the search's own score
-was 0.36 dB (doc/units/tap_search.rst, Product table). Because it misses the
-target, the block is built with the reference table by default, and
-``ZR_CFG_TAPS_PROD`` selects the searched table.
+The product table loses 0.21 dB of average output SNR and 0.20 dB of average
+equalizer SNR, so target 1 is met with a margin of 0.19 dB. The table costs
+956 fractional bits against the reference's 1,260 (76 %) and stores 804
+bits per part against 1,344 (60 %). It comes from 3 of the 500 generations
+of the search (doc/units/tap_search.rst, Product table). The measurement was
+taken on the model of the same commit as the search, so a later change to
+the equalizer loop needs it again.
 
 The tables below compare the reference table with the non-uniform test table
 (``zr_taps_test.vh``) for information only. The test table was not chosen for
