@@ -243,8 +243,9 @@ Make target                Runs
                            ``build/ga/include/zr_taps_prod.vh`` and an
                            elaboration of the block with it at 52 lanes.
                            Not in ``make test``.
-``ga-short``               Four generations, and the range runs at 8 lanes and
-                           3,000 beats, into ``build/ga-short``
+``ga-short``               Four generations with the AWGN points scored on
+                           beats 6,000 to 8,000, and the range runs at 8 lanes
+                           and 3,000 beats, into ``build/ga-short``
 ``ga-install``             Copies ``build/ga/ga_best.json`` to
                            ``rtl/include/zr_taps_prod.json`` and generates
                            ``rtl/include/zr_taps_prod.vh`` from it
@@ -265,9 +266,12 @@ Make target                Runs
 
 ``GA_ARGS`` passes options to ``dv/py/ga_search.py``, for example
 ``GA_ARGS="--stop-at 21:00"`` to end the search after the generation that
-passes 21:00 UTC. The search saves its state after every generation in
+passes 21:00 UTC (a time that has already passed today is taken as
+tomorrow's). The search saves its state after every generation in
 ``ga_state.pkl`` in its output folder, and ``GA_ARGS=--resume`` continues a
-search that was stopped. The result ``ga_best.json`` holds ``bw``, ``d``,
+search that was stopped. To end a search early and keep its best table, you
+can stop it after a generation and run ``GA_ARGS="--resume --generations
+N"`` with ``N`` the number of generations that ran. The result ``ga_best.json`` holds ``bw``, ``d``,
 the losses, the tap ranges, the settings and the number of generations.
 
 The generator writes only ``zr_taps_prod.vh`` when ``--product`` is given,
