@@ -167,7 +167,12 @@ Target 1 met with a short search            The product table (zr_taps_prod.vh, 
                                             generations of the search, stopped to leave time
                                             for the measurement and the tests. At about 790 s
                                             a generation on the shared machine, 500
-                                            generations would take about 110 hours.
+                                            generations would take about 110 hours. With it as
+                                            the default, ``top-lock-phase`` (16.55 / 16.75 dB)
+                                            and ``top-lock-sing-cd`` (12.59 / 12.59 dB one CMA
+                                            period after the reinit) pass, although they are
+                                            listed in ``dv/known_issues.txt``, and
+                                            ``top-lock-los`` still fails (16.41 / 16.51 dB).
                                             ``lockstep-52`` and the 52-lane tests were not run
                                             with the product table as the default.
 Tap score of the tracking channels          The search scores the AWGN points on the target 1
@@ -460,14 +465,22 @@ commits                                     path keeps its value until the same 
 Y reinit bench with the searched table      ``upd-reinit-l8-prod`` fails. Its directed cases
                                             of the divisor scaling load X taps with chosen DC
                                             gains, which the narrow taps of the searched table
-                                            cannot hold, so 45 of the 64 gain cases do not
-                                            take their branch of ``t``, and no request is
-                                            ignored, which the bench requires of its directed
-                                            cases. The bench passes with the reference and the
-                                            test tables (``upd-reinit-l8-ref``, ``upd-
-                                            reinit-l8-test``). It is listed in
-                                            ``dv/known_issues.txt``. The gain cases would need
-                                            gains that each table can hold.
+                                            cannot hold, so 17 of the 64 gain cases do not
+                                            take their branch of ``t`` with the product table
+                                            of this release. The bench passes with the
+                                            reference and the test tables
+                                            (``upd-reinit-l8-ref``, ``upd-reinit-l8-test``).
+                                            It is listed in ``dv/known_issues.txt``. The gain
+                                            cases would need gains that each table can hold.
+One-bit edge tap bench with the product     ``top-taps-sat-prod`` fails because the product
+table                                       table has no edge tap of ``hxy`` or ``hyx`` with
+                                            one stored bit, so the bench finds no tap to push
+                                            past its range. Its one-bit coefficients are taps
+                                            1, 2 and 18 of ``xy`` and tap 12 of ``yx``.
+                                            ``top-taps-sat`` still checks the one-bit
+                                            saturation on the test table. The test is listed
+                                            in ``dv/known_issues.txt``. The bench would need
+                                            to take any one-bit tap of the cross filters.
 Little headroom in the loop latency         The feedback latency is 15 cycles against the 16
                                             that the specification allows (``make
                                             test-top-latency``). One more register stage in

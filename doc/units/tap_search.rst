@@ -416,8 +416,8 @@ every edge tap of ``hxy`` and ``hyx`` with a single stored bit (``bw`` =
 ``d``), which holds -1 or 0. The test table has four, taps 0 and 20 of both
 filters with ``bw`` = 0. ``make test-top-taps-sat-prod`` runs the same test
 in an 8-lane testbench built with ``ZR_CFG_TAPS_PROD`` under
-``build/tb/taps8prod``, on the product table, whose only such tap is tap 20
-of ``hxy`` (``bw`` = 0).
+``build/tb/taps8prod``, on the product table. The product table of this
+release has no such tap, so that test fails (doc/known_issues.rst).
 
 1. After 2,000 cycles every filter is frozen, and ``CNT_TAP_SAT`` is cleared.
 2. The preload is written with the centre spike and with values on the four
@@ -439,11 +439,41 @@ expected values are computed from each tap's ``bw`` and ``d``. The lockstep
 compares the tap register and every APB read with the model in every cycle.
 
 On the test table (``make test-top-taps-sat``) 4,999 saturating writes of the
-edge taps were seen and ``CNT_TAP_SAT`` read 91,833. On the product table
-(``make test-top-taps-sat-prod``) one part saturated on
-the preload writes, 1,880 saturating writes of the edge tap were seen under
-adaptation, and ``CNT_TAP_SAT`` read 99,534, equal to the sum of
-``upd_sat_cnt``.
+edge taps were seen and ``CNT_TAP_SAT`` read 91,833.
+
+Tests with the product table
+----------------------------
+
+The product table became the default of ``zr_taps.vh`` after target 1 was
+measured. ``make lint`` and ``make elab`` pass with it, and the 8-lane tests
+below were run with it as the default, or with ``ZR_CFG_TAPS_PROD`` where
+the name says so:
+
+============================= ====== =========================================
+Make target                   Result Outcome
+============================= ====== =========================================
+``test-top-lock-cold``        Pass   16.61 / 16.65 dB, no quadrant change
+``test-top-lock-noise``       Pass
+``test-top-lock-format``      Pass   16.86 / 16.87 dB, no quadrant change
+``test-top-lock-snap``        Pass   16.59 / 16.67 dB, no quadrant change
+``test-top-latency``          Pass
+``test-top-lock-phase``       Pass   16.55 / 16.75 dB
+``test-top-lock-sing-cd``     Pass   12.59 / 12.59 dB one CMA period after
+                                     the reinit
+``test-top-lock-los``         Fail   16.41 / 16.51 dB against the floor of
+                                     16.5 dB
+``test-mimo-l8-prod``         Pass
+``test-upd-l8-prod``          Pass
+``test-upd-reinit-l8-prod``   Fail   17 of 64 gain cases miss their branch
+``test-top-taps-sat-prod``    Fail   No one-bit edge tap of ``hxy`` or
+                                     ``hyx`` in the table
+``test-ga-smoke``             Pass   Replay and whole model equal on 980
+                                     beats
+============================= ====== =========================================
+
+The three failing tests are listed in ``dv/known_issues.txt``.
+``lockstep-52`` and the other 52-lane tests were not run with the product
+table as the default.
 
 Limits
 ------
