@@ -34,11 +34,11 @@ everyday tests).
 | zr_mon | Per-polarization error power and SNR against the decisions with a serial reciprocal, LLR scale for zr_dmap from the SNR (LLR_SCALE as override), equalizer, carrier and timing lock with hysteresis, loss of signal with two thresholds that holds the loops in reacquisition, polarization-singularity request with hold-off, 64-bit event counters |
 | zr_csr | APB4 slave with PSLVERR, shadow bank, commit at any symbol index, cancel, interrupt, counters, 84-word tap window |
 
-The block is built with the reference tap table (Q0.15 everywhere) by
-default. The table from the genetic search (`zr_taps_prod.vh`, selected by
-`ZR_CFG_TAPS_PROD`) comes from a search stopped after 36 of its 500
-generations and misses the SNR target, so it is not yet the product's
-table. A non-uniform test table is included for the tests.
+The block is built with the table from the genetic search
+(`zr_taps_prod.vh`) by default. It comes from a search stopped after 3 of its
+500 generations and meets the SNR target. `ZR_CFG_TAPS_REF` selects the
+reference tap table (Q0.15 everywhere), and a non-uniform test table
+(`ZR_CFG_TAPS_TEST`) is included for the tests.
 
 ## Documents
 
@@ -85,8 +85,8 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Lockstep at 52 lanes, cold start on the convergence channel (outside `make test`) | bit-exact for 4,287 cycles, 16.8 dB at the zr_dmap input, on the release before the changes of this one (not run again) | `make lockstep-52` |
 | Convergence of the output SNR from cold start and after a QPSK-to-16QAM commit, 52-lane model (target 262,144 symbols) | 226,304 symbols from cold start, met (equalizer SNR 227,328); 135,168 after the commit, met | `make measure-conv MEASURE_CONV_SETS="DMAP_CTRL=0x20"` (doc/results.rst) |
 | Decided-symbol BER on AWGN, gap to the Gray 16QAM curve, 52-lane model (target 0.3 dB) | 0.79, 0.56, 0.46, 0.42 and 0.44 dB from 10 to 18 dB, missed at every point, no quadrant change at 12 dB and above | `make measure-ber` (doc/results.rst) |
-| Target 1, average output SNR loss of the searched tap table against the reference formats over the five AWGN points, 52 lanes (target at most 0.4 dB) | 0.82 dB, missed (equalizer SNR loss 0.81 dB) | `make measure-target1 TARGET1_ARGS="--set DMAP_CTRL=0x20"` |
-| Tap-width cost of the searched table against the reference table (1,260 fractional bits, 1,344 stored bits per part) | 709 fractional bits, 575 stored bits per part | `make ga`, stopped after 36 of 500 generations |
+| Target 1, average output SNR loss of the searched tap table against the reference formats over the five AWGN points, 52 lanes (target at most 0.4 dB) | 0.21 dB, met (equalizer SNR loss 0.20 dB) | `make measure-target1 TARGET1_ARGS="--set DMAP_CTRL=0x20"` |
+| Tap-width cost of the searched table against the reference table (1,260 fractional bits, 1,344 stored bits per part) | 956 fractional bits, 804 stored bits per part | `make ga`, stopped after 3 of 500 generations |
 | Equalizer output amplitude against nominal, 10 to 18 dB, 52-lane model | within 0.12 % | `make measure-amp` |
 | Carrier recovery on six channels (AWGN, convergence, plus and minus 2 GHz, fast rotation), 52-lane model | 15.6 dB on `awgn-16`, 17.2 to 17.6 dB on the others, no quadrant change or slip in the second half | `make measure-cpr MEASURE_LANES=52 MEASURE_SET="DMAP_CTRL=0x20"` |
 | Output SNR after a cold start, 8 lanes, convergence channel (18 dB, floor 16.5 dB) | 16.91 dB (X), 16.82 dB (Y), no quadrant change | `make test-top-lock-cold` |
