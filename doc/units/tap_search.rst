@@ -303,7 +303,7 @@ Generation 0, 50 new tables                      1,063 s       ``ga``
 Generations 1 and 2, 36 and 41 new tables        718 and 593 s ``ga``
 Range and check replays, 14 replays              under 1 min   ``ga`` with
                                                                ``--range-beats 0``
-Target 1, ten whole-model runs of 40,000 beats   about 10 min  ``measure-target1``
+Target 1, ten whole-model runs of 40,000 beats   about 14 min  ``measure-target1``
 at 52 lanes, 3 workers
 ================================================ ============= =======================
 
@@ -399,8 +399,8 @@ margin of 0.19 dB, and the average equalizer SNR loss 0.20 dB. The replay of
 the same table over the search's records reads an equalizer SNR loss of
 0.203 dB, and every replayed equalizer SNR equals the whole-model figure
 within 0.01 dB, so the search's score and the target agree on this table.
-The earlier product table lost 0.81 dB of equalizer SNR in the same
-measurement. Its replay (``TARGET1_TABLE`` set to that table and
+The earlier product table lost 0.81 dB of equalizer SNR when it was
+measured the same way. Its replay (``TARGET1_TABLE`` set to that table and
 ``TARGET1_ARGS="--replay build/ga/ga_records.pkl --replay-only"``) reads
 0.813 dB, with the same equalizer SNR on every point within 0.01 dB and the
 same ``CNT_TAP_SAT`` (9 at 10 dB, 1 at 14 dB), so the score holds for a table
