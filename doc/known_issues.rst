@@ -173,8 +173,11 @@ Target 1 met with a short search            The product table (zr_taps_prod.vh, 
                                             period after the reinit) pass, although they are
                                             listed in ``dv/known_issues.txt``, and
                                             ``top-lock-los`` still fails (16.41 / 16.51 dB).
-                                            ``lockstep-52`` and the 52-lane tests were not run
-                                            with the product table as the default.
+                                            ``lockstep-52`` stays bit-exact for 4,287 cycles
+                                            but ends at 16.55 / 16.46 dB, Y under its floor of
+                                            16.5 dB (16.08 / 16.31 dB with the earlier product
+                                            table). It was not run with the reference table in
+                                            this release.
 Tap score of the tracking channels          The search scores the AWGN points on the target 1
                                             window, but ``conv`` and ``conv-qpsk`` only over
                                             5,500 and 2,900 beats. A table that falls behind

@@ -471,9 +471,10 @@ Make target                   Result Outcome
                                      beats
 ============================= ====== =========================================
 
-The three failing tests are listed in ``dv/known_issues.txt``.
-``lockstep-52`` and the other 52-lane tests were not run with the product
-table as the default.
+The three failing tests are listed in ``dv/known_issues.txt``. ``make
+lockstep-52``, outside ``make test``, stays bit-exact for 4,287 cycles with
+the product table but ends at 16.55 / 16.46 dB, Y under its floor of
+16.5 dB. The other 52-lane tests were not run with it as the default.
 
 Limits
 ------
