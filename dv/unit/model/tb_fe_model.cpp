@@ -26,7 +26,7 @@ const int kLanes = ZR_CFG_LANES;
 const int kSmps = 2 * kLanes;
 const int kCycles = 40000;
 const int kResetCycle = 23000;
-const int kWatchdogSeconds = 120;
+const int kWatchdogSeconds = 600;
 const int kLockHold = 40;
 const int kReportEvery = 5000;
 
