@@ -1,5 +1,5 @@
 # Narrow tap saturation at the top level, 8 lanes with the test and the
-# searched tap tables
+# product tap tables
 
 TAPS_TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp dv/tb/*.f dv/checkers/zr_top_chk.sv) \
 	$(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f' 2>/dev/null)
@@ -15,7 +15,6 @@ $(BUILD)/tb/$(1)/Vzr_tb_top: $(TAPS_TB_DEPS) $(BUILD)/tb/zr_regs.svh
 endef
 
 $(eval $(call TAPS_BENCH,taps8,ZR_CFG_TAPS_TEST))
-$(eval $(call TAPS_BENCH,taps8prod,ZR_CFG_TAPS_PROD))
 
 TAPS_RUN = +model_lib=$(BUILD)/model/libzr_model.so +chan_lib=$(BUILD)/chan/libzr_chan.so \
 	+lockstep +test=taps-sat +source=chan +chan=conv +cycles=3000 +watchdog=60000
@@ -27,7 +26,7 @@ TESTS += top-taps-sat
 test-top-taps-sat: $(BUILD)/tb/taps8/Vzr_tb_top tb-lib-model tb-lib-chan
 	@cd $(CURDIR) && $< $(TAPS_RUN)
 
-# The searched table has a one-bit edge tap on hxy
+# The product table is the default, so the bench of the lockstep tests runs it
 TESTS += top-taps-sat-prod
-test-top-taps-sat-prod: $(BUILD)/tb/taps8prod/Vzr_tb_top tb-lib-model tb-lib-chan
+test-top-taps-sat-prod: $(BUILD)/tb/l8/Vzr_tb_top tb-lib-model tb-lib-chan
 	@cd $(CURDIR) && $< $(TAPS_RUN)

@@ -13,19 +13,16 @@ function automatic int taps_store(input int value, input int bw, input int d, ou
   return rounded;
 endfunction
 
-// Edge coefficient of filter f: tap 0 when side is 0, tap 20 otherwise
-function automatic int taps_edge(int f, int side);
-  return ZR_NTAPS * f + ((side != 0) ? ZR_NTAPS - 1 : 0);
-endfunction
-
-// Host values of the edge taps, chosen around the rounding and saturation points
-function automatic bit [31:0] taps_edge_word(int c);
-  case (c % (2 * ZR_NTAPS))
-    ZR_NTAPS: return {16'sd32767, 16'sd16384};
-    ZR_NTAPS + ZR_NTAPS - 1: return {-16'sd16384, 16'sd16383};
-    0: return {16'sd16384, -16'sd32768};
-    ZR_NTAPS - 1: return {-16'sd1, -16'sd16385};
-    default: return 32'h0;
+// Host values of the k-th one-bit tap, around its rounding and saturation points
+function automatic bit [31:0] taps_edge_word(int c, int k);
+  int bw = int'(ZR_TAP_BW[4*c+:4]);
+  int lsb = 1 << (15 - bw);
+  int half = lsb / 2;
+  case (k % 4)
+    0: return {16'sd32767, 16'(half)};
+    1: return {16'(-half), 16'(half - 1)};
+    2: return {16'(half), -16'sd32768};
+    default: return {-16'sd1, (bw == 0) ? -16'sd16385 : 16'(-lsb - half)};
   endcase
 endfunction
 
@@ -72,7 +69,7 @@ task automatic taps_check_count(string when);
          "taps-sat: CNT_TAP_SAT is %0d %s, upd_sat_cnt summed to %0d", count, when, taps_sat_sum));
 endtask
 
-// One-bit edge taps pushed past their range by a preload and by updates
+// One-bit taps of the cross filters pushed past their range by a preload and by updates
 task automatic test_taps_sat();
   bit [31:0] upd_reset;
   bit [31:0] frozen;
@@ -88,16 +85,14 @@ task automatic test_taps_sat();
   int waited;
   longint symbol;
 
-  // find the one-bit edge taps of the cross filters, bw = d
-  for (int f = ZR_FILT_XY; f <= ZR_FILT_YX; f++)
-    for (int side = 0; side < 2; side++)
-      if (ZR_TAP_BW[4*taps_edge(f, side)+:4] == ZR_TAP_D[4*taps_edge(f, side)+:4])
-        taps_edge_list.push_back(taps_edge(f, side));
+  // find the one-bit taps of the cross filters, bw = d
+  for (int c = ZR_NTAPS * ZR_FILT_XY; c < ZR_NTAPS * (ZR_FILT_YX + 1); c++)
+    if (ZR_TAP_BW[4*c+:4] == ZR_TAP_D[4*c+:4]) taps_edge_list.push_back(c);
   if (taps_edge_list.size() == 0) begin
-    fail("taps-sat: the tap table has no cross-filter edge tap with one stored bit");
+    fail("taps-sat: the tap table has no cross-filter tap with one stored bit");
     return;
   end
-  $display("taps-sat: %0d edge taps with one stored bit", taps_edge_list.size());
+  $display("taps-sat: %0d cross-filter taps with one stored bit", taps_edge_list.size());
 
   // converge, then freeze every filter so that only host writes saturate
   lock_start();
@@ -118,7 +113,7 @@ task automatic test_taps_sat();
     bw = int'(ZR_TAP_BW[4*c+:4]);
     d = int'(ZR_TAP_D[4*c+:4]);
     word = (c == 10 || c == 73) ? 32'h0000_6000 : 32'h0;
-    foreach (taps_edge_list[i]) if (taps_edge_list[i] == c) word = taps_edge_word(c);
+    foreach (taps_edge_list[i]) if (taps_edge_list[i] == c) word = taps_edge_word(c, i);
     host.write(12'(ZR_TAP_BASE + 4 * c), word);
     for (int part = 0; part < 2; part++) begin
       stored[part] = taps_store(int'($signed(word[16*part+:16])), bw, d, sat);
@@ -159,7 +154,7 @@ task automatic test_taps_sat();
            ));
   end
 
-  // read the edge taps back through a snapshot
+  // read the one-bit taps back through a snapshot
   host.read(12'(ZR_SNAP_SEQ), seq);
   host.write(12'(ZR_CMD), ZR_CMD_SNAP);
   waited = 0;
@@ -170,15 +165,17 @@ task automatic test_taps_sat();
   foreach (taps_edge_list[i]) begin
     int c = taps_edge_list[i];
     host.read(12'(ZR_TAP_BASE + 4 * c), data);
+    bw = int'(ZR_TAP_BW[4*c+:4]);
     word = {
-      16'($signed(preload_taps[32*c+16+:16]) <<< 15), 16'($signed(preload_taps[32*c+:16]) <<< 15)
+      16'($signed(preload_taps[32*c+16+:16]) <<< (15 - bw)),
+      16'($signed(preload_taps[32*c+:16]) <<< (15 - bw))
     };
-    $display("taps-sat: %s wrote 0x%08h, reads 0x%08h", filter_name(c), taps_edge_word(c), data);
+    $display("taps-sat: %s wrote 0x%08h, reads 0x%08h", filter_name(c), taps_edge_word(c, i), data);
     if (data != word)
       fail($sformatf("taps-sat: %s reads 0x%08h, expected 0x%08h", filter_name(c), data, word));
   end
 
-  // let xy alone adapt at step 2^0, which pushes its edge taps past their range
+  // let xy alone adapt at step 2^0, which pushes its one-bit taps past their range
   taps_upd_ctrl(
       (upd_reset & ~(ZR_UPD_CTRL_STEP_MASK | ZR_UPD_CTRL_FREEZE_MASK)) |
                   (32'hd << ZR_UPD_CTRL_FREEZE_SHIFT),
@@ -186,8 +183,8 @@ task automatic test_taps_sat();
   run_report(run_cycles, "taps-sat");
   taps_upd_ctrl(frozen, "freeze again");
   run(ZR_LAT_TOTAL + 40);
-  $display("taps-sat: %0d saturating writes of the edge taps under adaptation", taps_edge_sat);
-  if (taps_edge_sat == 0) fail("taps-sat: no edge tap saturated under adaptation");
+  $display("taps-sat: %0d saturating writes of the one-bit taps under adaptation", taps_edge_sat);
+  if (taps_edge_sat == 0) fail("taps-sat: no one-bit tap saturated under adaptation");
   taps_check_count("after adaptation");
   if (taps_sat_sum <= longint'(expect_sat)) fail("taps-sat: adaptation added no saturation");
 endtask
