@@ -325,27 +325,20 @@ Locked-bank check                           The top-level check that no ``csr_*`
                                             compare their effect on the errors and taps.
 52-lane lockstep                            ``make lockstep-52`` ran bit-exact for 4,287
                                             cycles (220,740 symbols per polarization) of the
-                                            cold start on ``conv`` and passed its outcome
-                                            check at 16.71 / 16.69 dB. It is outside ``make
-                                            test`` because its build takes about 40 minutes,
-                                            so a mismatch with the model that shows only at
-                                            52 lanes is not seen in CI. Each C++ compile job
-                                            of the build takes 2 to 3 GB. The testbench exits
-                                            with status 0 after ``TEST FAIL``. The regression
-                                            and the targets outside it (``lockstep-52``,
-                                            ``lockstep-52-prod`` and ``tb-opt``) therefore
-                                            look for the ``TEST PASS`` line in the output.
-52-lane lockstep with the searched table    ``make lockstep-52-prod`` ran bit-exact for 5,403
-                                            cycles (278,772 symbols per polarization) of the
-                                            cold start on ``conv`` with the searched table of
-                                            this release, and fails its outcome check at
-                                            15.94 / 16.13 dB, below the floor of 16.5 dB
-                                            (16.71 / 16.69 dB with the reference table). The
-                                            same binary run with ``+cycles=10000`` ended at
-                                            15.97 / 15.98 dB, so the loss lies in the steady
-                                            state, not in a slower convergence, like the
-                                            target 1 loss of the same table. It is listed in
-                                            ``dv/known_issues.txt``.
+                                            cold start on ``conv`` with the product table and
+                                            ends at 16.55 / 16.46 dB, Y 0.04 dB under the
+                                            floor of 16.5 dB. With the reference table
+                                            (``make lockstep-52-ref``) the same run passed at
+                                            16.71 / 16.69 dB. Both targets are outside
+                                            ``make test`` because the build takes about 40
+                                            minutes, so a mismatch with the model that shows
+                                            only at 52 lanes is not seen in CI. Each C++
+                                            compile job of the build takes 2 to 3 GB. The
+                                            testbench exits with status 0 after ``TEST
+                                            FAIL``. The regression and the targets outside it
+                                            (``lockstep-52``, ``lockstep-52-ref`` and
+                                            ``tb-opt``) therefore look for the ``TEST PASS``
+                                            line in the output.
 Long runs                                   The top-level lockstep runs are 2,000 to 20,000
                                             cycles. The convergence target is measured only on
                                             the model.

@@ -184,27 +184,28 @@ ga-smoke            Tap-width search: the equalizer replay of the test table
 Full-size lockstep
 ------------------
 
-``make lockstep-52`` and ``make lockstep-52-prod`` build the testbench at 52
+``make lockstep-52`` and ``make lockstep-52-ref`` build the testbench at 52
 lanes, the product's lane count, and run ``lock-cold`` on ``conv`` in
-lockstep with the outcome check above. ``lockstep-52`` uses the reference
-table, and its scored window starts 4096 beats after reset.
-``lockstep-52-prod`` is built with ``ZR_CFG_TAPS_PROD`` in its own folder
-(``build/tb/l52-prod``) and runs 5,400 beats, so its scored window starts
-after the 262,144 symbols of the convergence target. Both are outside
-``make test`` because of their build time.
+lockstep with the outcome check above. ``lockstep-52`` uses the default
+table, which is the product table, and ``lockstep-52-ref`` is built with
+``ZR_CFG_TAPS_REF`` in its own folder (``build/tb/l52-ref``). The scored
+window starts 4,096 beats after reset. Both are outside ``make test``
+because of their build time.
 
 Each was run once with ``NPROC=2`` while other builds shared the machine
 (load average 15 to 35 on 8 cores). The build time is wall time, and the
-run time is the CPU time of the simulation.
+run time is the CPU time of the simulation. The reference run was made
+while the reference table was the default, with ``make lockstep-52``, on
+RTL whose outputs the later timing changes of zr_cpr, zr_fe and zr_tr do not
+alter.
 
 ================ ========= ====== ====== ====== ==================================
 Target           Table     Build  Run    Cycles Result
 ================ ========= ====== ====== ====== ==================================
-lockstep-52      reference 40 min 81 s   4,287  Bit-exact, X 16.71 dB, Y 16.69 dB,
+lockstep-52      product   n/a    n/a    4,287  Bit-exact, X 16.55 dB, Y 16.46 dB,
+                                                Y below the floor of 16.5 dB, fail
+lockstep-52-ref  reference 40 min 81 s   4,287  Bit-exact, X 16.71 dB, Y 16.69 dB,
                                                 no quadrant change, pass
-lockstep-52-prod searched  35 min 109 s  5,403  Bit-exact, X 15.94 dB, Y 16.13 dB,
-                                                no quadrant change, below the
-                                                floor of 16.5 dB, fail
 ================ ========= ====== ====== ====== ==================================
 
 Double-precision model

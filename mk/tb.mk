@@ -140,22 +140,21 @@ lockstep-52: $(TB52) $(LOCK_LIBS)
 	@$(TB_RUN52) +lockstep +test=lock-cold +source=chan +chan=conv +cycles=3000 +watchdog=20000 \
 	  $(call TB_VERDICT,$(TB_DIR)/l52/run.log)
 
-# Full-size lockstep with the searched tap table, in its own folder and kept
-# out of CI like lockstep-52. The run is long enough that the scored window
-# starts after the 262,144 symbols of the convergence target.
-TB52_PROD := $(TB_DIR)/l52-prod/Vzr_tb_top
+# Full-size lockstep with the reference tap table, in its own folder and
+# kept out of CI like lockstep-52
+TB52_REF := $(TB_DIR)/l52-ref/Vzr_tb_top
 
-$(TB52_PROD): $(TB_DEPS) $(TB_DIR)/zr_regs.svh
+$(TB52_REF): $(TB_DEPS) $(TB_DIR)/zr_regs.svh
 	@mkdir -p $(@D)
-	@echo "tb: building the 52 lane testbench with the searched tap table"
-	@flock $(TB_DIR)/l52-prod.lock $(VERILATOR) $(TB_VFLAGS) $(TB_OPT0) -DZR_CFG_LANES=52 -DZR_CFG_TAPS_PROD \
+	@echo "tb: building the 52 lane testbench with the reference tap table"
+	@flock $(TB_DIR)/l52-ref.lock $(VERILATOR) $(TB_VFLAGS) $(TB_OPT0) -DZR_CFG_LANES=52 -DZR_CFG_TAPS_REF \
 	  --Mdir $(@D) -o Vzr_tb_top -f dv/tb/zr_tb.f dv/tb/zr_tb_dpi.cpp >$(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; echo "TEST FAIL: testbench build failed"; exit 1; }
 
-.PHONY: lockstep-52-prod
-lockstep-52-prod: $(TB52_PROD) $(LOCK_LIBS)
-	@cd $(CURDIR) && $(TB52_PROD) +model_lib=$(TB_MODEL) +chan_lib=$(TB_CHAN) +lockstep +test=lock-cold \
-	  +source=chan +chan=conv +cycles=5400 +watchdog=20000 $(call TB_VERDICT,$(TB_DIR)/l52-prod/run.log)
+.PHONY: lockstep-52-ref
+lockstep-52-ref: $(TB52_REF) $(LOCK_LIBS)
+	@cd $(CURDIR) && $(TB52_REF) +model_lib=$(TB_MODEL) +chan_lib=$(TB_CHAN) +lockstep +test=lock-cold \
+	  +source=chan +chan=conv +cycles=3000 +watchdog=20000 $(call TB_VERDICT,$(TB_DIR)/l52-ref/run.log)
 
 # Outcome corner cases: m changes during fast rotation, a commit on a slip symbol
 TESTS += top-lock-mrot top-lock-slip

@@ -72,7 +72,7 @@ The tools are Verilator 5.052, slang, Verible, gcc, GNU make and Python 3 with
 NumPy and SciPy, and SymbiYosys with Yosys and Yices for the formal proofs,
 which run inside `make test`. Synthesis and static timing (`make syn-all`),
 the measurements (`make measure-*`) and the 52-lane lockstep
-(`make lockstep-52`) are separate targets outside `make test`.
+(`make lockstep-52`, `make lockstep-52-ref`) are separate targets outside `make test`.
 The genetic search of the tap widths (`make ga`, doc/units/tap_search.rst)
 runs outside `make test` too, and only its smoke test runs inside.
 
@@ -82,8 +82,7 @@ runs outside `make test` too, and only its smoke test runs inside.
 |---|---|---|
 | Feedback latency, sample at the zr_mimo input to the first beat filtered with its update, 8 lanes (target at most 16 cycles) | 15 cycles | `make test-top-latency` |
 | Lockstep of the RTL against the C model, 8 lanes, every top-level scenario | bit-exact in every compared cycle | `make test-top-*` |
-| Lockstep at 52 lanes, cold start on the convergence channel (outside `make test`) | bit-exact for 4,287 cycles, 16.71 dB (X) and 16.69 dB (Y) at the FEC port, floor 16.5 dB | `make lockstep-52` |
-| Lockstep at 52 lanes with the searched tap table, cold start on the convergence channel, scored after 262,144 symbols (outside `make test`) | bit-exact for 5,403 cycles, 15.94 dB (X) and 16.13 dB (Y), below the floor of 16.5 dB | `make lockstep-52-prod` |
+| Lockstep at 52 lanes, cold start on the convergence channel (outside `make test`) | bit-exact for 4,287 cycles; 16.55 dB (X) and 16.46 dB (Y) at the FEC port with the product table, Y under the floor of 16.5 dB; 16.71 dB and 16.69 dB with the reference table | `make lockstep-52`, `make lockstep-52-ref` |
 | Convergence of the output SNR from cold start and after a QPSK-to-16QAM commit, 52-lane model (target 262,144 symbols) | 226,304 symbols from cold start, met (equalizer SNR 227,328); 135,168 after the commit, met | `make measure-conv MEASURE_CONV_SETS="DMAP_CTRL=0x20"` (doc/results.rst) |
 | Decided-symbol BER on AWGN, gap to the Gray 16QAM curve, 52-lane model (target 0.3 dB) | 0.79, 0.56, 0.46, 0.42 and 0.44 dB from 10 to 18 dB, missed at every point, no quadrant change at 12 dB and above | `make measure-ber` (doc/results.rst) |
 | Target 1, average output SNR loss of the searched tap table against the reference formats over the five AWGN points, 52 lanes (target at most 0.4 dB) | 0.21 dB, met (equalizer SNR loss 0.20 dB) | `make measure-target1 TARGET1_ARGS="--set DMAP_CTRL=0x20"` |
@@ -98,10 +97,11 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Mutants of the unit RTL caught by the unit tests, at the draw | first draw: 28 of 30 killed, one equivalent, one waived, 21 rows still apply; second draw (zr_mon, Y reinit, zr_err, zr_cpr, zr_foe): 20 of 20 killed, three of them after new checks; third draw (zr_upd, zr_win, the dual-path files of zr_fe and zr_tr): 8 of 10 killed, two equivalent; 45 rows run in `make test` (doc/mutants.rst) | `make mutants-all` |
 | Run time of `make test` on 2 cores (limit 60 minutes) | 3,530 s before this release's regression order, `-O0` unit benches and the eight rows of the third mutant draw; not measured again after them, about 53 minutes by the processor times of the changed tests (doc/test_plan.rst) | `.ci/run` under `taskset -c 0,1` |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
-| Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_tr before the dual path, zr_win with the alternate window (453.7 ps), zr_err (22.9 ps), zr_foe (318.6 ps), zr_dmap, zr_mon, the zr_mimo tile (306.9 ps), the zr_upd tile (538.8 ps) and the Y reinit engine; missed by the whole zr_cpr (-400.2 ps, window sum of the search) and zr_fe before the dual path (-52.2 ps), and zr_fe with the dual path not finished | `make sta-<unit>` (doc/timing.rst) |
+| Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_fe (143.7 ps) and zr_tr (124.7 ps) with the dual path, zr_win (453.7 ps), zr_err (51.8 ps), zr_foe (318.6 ps), zr_dmap, zr_mon, the zr_mimo tile (510.9 and 568.8 ps with the product table, 306.9 ps with the reference table), the zr_upd tile (538.8 ps), the Y reinit engine and the zr_cpr search (662.1 ps); zr_mimo with its alternate-window selection meets with the product table (114.3 ps) and misses with the reference table (-86.5 ps); the whole zr_cpr has no figure from its make target, which stopped at its 60-minute limit (211.4 ps on a netlist combined by hand) | `make sta-<unit>` (doc/timing.rst) |
 
 The accuracy targets are measured on the C model and beside it on the
 double-precision model (doc/results.rst). In this release the convergence
 target is met from cold start and after the format commit, the BER target
-is missed at every AWGN point by 0.12 to 0.49 dB, and the searched tap table
-misses the SNR target by 0.42 dB. doc/known_issues.rst lists these and every other open point.
+is missed at every AWGN point by 0.12 to 0.49 dB, and the product tap table
+meets the SNR target with a loss of 0.21 dB. The BER, convergence, amplitude
+and carrier figures were measured with the reference table. doc/known_issues.rst lists these and every other open point.
