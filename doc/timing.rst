@@ -143,10 +143,11 @@ Results
 -------
 
 Every figure below was produced at 4 lanes by the target named in its
-table. Unless a section says otherwise, the RTL that was timed is that of
-commit c26c8e5.
-The zr_upd tile was run again after its input copies were added, also at
-8 lanes, and the zr_mimo section gives a further run of that tile.
+table, unless its section gives another lane count. Each section names the
+commit whose RTL was timed, and where it names none, the RTL is that of
+commit c26c8e5. ``make syn-all`` was not run as one target on this release.
+The units were timed one by one with their ``sta-<unit>`` targets, and
+``make syn-summary`` tabulates their folders.
 
 zr_csr
 ~~~~~~
