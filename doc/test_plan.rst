@@ -74,7 +74,9 @@ upd-reinit-l*-prod The same with the searched table, at 4 and 8 lanes. With
 upd-reinit-l8-rand The same with two random tap tables, ``bw`` up to 15 and
                    up to 9 and ``d`` up to 4, which ``gen_tap_tables.py``
                    writes in place of the searched table in a copy of the
-                   include folder under the build folder
+                   include folder under the build folder. Outside ``make
+                   test``, because its two bench builds take about five
+                   minutes
 foe-*              CORDIC over the full range, NCO continuity, acquisition
 cpr-l4, cpr-l8     Every test phase, unwrap, slip count and index, a format
                    commit on the first symbol of a slip

@@ -64,11 +64,12 @@ test-upd-reinit-l%-prod:
 	@$(MAKE) --no-print-directory upd-reinit-run UPD_LANES=$* UPD_TABLE=prod UPD_DEFS=-DZR_CFG_TAPS_PROD
 
 # Y reinit with random tap tables, seed:largest bw, each written into its own
-# copy of the include folder so that it replaces the searched table there
+# copy of the include folder so that it replaces the searched table there.
+# Kept out of make test, because its two bench builds add about five minutes
 UPD_RAND_TABLES := 1:15 2:9
 UPD_RAND_VFLAGS := $(filter-out -Irtl/include,$(UPD_VFLAGS))
 
-TESTS += upd-reinit-l8-rand
+.PHONY: test-upd-reinit-l8-rand
 test-upd-reinit-l8-rand:
 	@for table in $(UPD_RAND_TABLES); do \
 	  seed=$${table%%:*}; top=$${table##*:}; dir=$(UPD_DIR)/reinit-rand$$seed; \
