@@ -50,6 +50,7 @@ SYN_KEEP_tr := zr_tr_ted zr_tr_dual_slot
 # Limit on a memory that synthesis maps to logic, raised for constant tables
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_ROM_BITS_$(unit) := 4096))
 SYN_ROM_BITS_fe := 8192
+SYN_ROM_BITS_cpr := 8192
 
 # Register name prefixes of the pipeline stages of a tile. Synthesis may name
 # the tap register of zr_upd_coef after the output it drives, hence tap_.
