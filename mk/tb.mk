@@ -17,11 +17,13 @@ TB_VFLAGS += $(if $(shell grep -ls win_alt_xi rtl/top/zr_top.v),-DZR_TB_WIN_ALT)
 # bench at the default optimization to show it.
 TB_OPT0 = -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
-# Turn the register header's constants into localparams
+# Turn the register header's constants into localparams. Parallel tests can
+# make the header at once, so each writes its own file and renames it.
 $(TB_DIR)/zr_regs.svh: sw/zr_regs.h mk/tb.mk
 	@mkdir -p $(@D)
 	@sed -n -e 's/^#define \(ZR_[A-Z0-9_]*\) 0x\([0-9A-Fa-f]*\)u$$/localparam int unsigned \1 = 32'"'"'h\2;/p' \
-	  -e 's/^#define \(ZR_[A-Z0-9_]*\) \([0-9][0-9]*\)$$/localparam int \1 = \2;/p' $< >$@.tmp && mv $@.tmp $@
+	  -e 's/^#define \(ZR_[A-Z0-9_]*\) \([0-9][0-9]*\)$$/localparam int \1 = \2;/p' $< >$@.$$$$.tmp \
+	  && mv -f $@.$$$$.tmp $@
 
 # Build the testbench at L lanes; the lock keeps parallel test runs from building twice
 $(TB_DIR)/l%/Vzr_tb_top: $(TB_DEPS) $(TB_DIR)/zr_regs.svh
