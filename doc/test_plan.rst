@@ -172,11 +172,12 @@ top-fe-mixed-cut    A commit of every front-end setting and two timing-loop
                     that reset up to the next commit equals that of a run
                     without the cut, and the next commit passes the check
                     of ``top-fe-mixed-wide``
-top-taps-sat        One-bit edge taps of the test table saturating on a
+top-taps-sat        One-bit taps of the cross filters in the test table,
+                    edge taps with ``bw`` = 0 among them, saturating on a
                     preload and under adaptation, never wrapping, counted
                     in ``CNT_TAP_SAT`` (own build with the test table)
-top-taps-sat-prod   The same on the one-bit edge tap of the product table
-                    (tap 20 of ``hxy``), in an 8-lane bench built with it
+top-taps-sat-prod   The same on the one-bit taps of the product table, on
+                    the 8-lane bench of the other top-level tests
 ga-smoke            Tap-width search: the equalizer replay of the test table
                     equal to a whole-model run, two generations, repeatable
                     with its seed, zero loss of the reference table against
@@ -310,8 +311,8 @@ Run time
 
 ``make test`` must finish within 60 minutes on 2 cores. ``dv/regress.sh``
 runs as many tests at a time as there are cores, and it starts these first:
-``top-taps-sat`` and ``top-taps-sat-prod``, which build their own top-level
-benches, ``top-fe-iq``, lint, the three longest formal proofs, the
+``top-taps-sat``, which builds its own top-level bench, and
+``top-taps-sat-prod``, which builds the shared one, ``top-fe-iq``, lint, the three longest formal proofs, the
 ``top-fe-skew`` tests, the zr_csr benches and the zr_mimo benches. The
 other tests follow in the order of ``TESTS``, so the run ends on short
 tests and both cores stay busy to its end.
@@ -361,8 +362,8 @@ build took 410 s of processor time (``top-smoke`` from a clean build, 425 s
 with its run of 12 s), and ``top-lock-noise`` ran its 3,000 cycles in
 lockstep in 14 s. The default build of the same bench (``tb-opt``) was
 stopped after two of its 75 files had taken 19 minutes of processor time,
-so an optimized top-level bench would cost more than it saves. The private benches of ``top-taps-sat`` and
-``top-taps-sat-prod`` are built the same way and were not timed.
+so an optimized top-level bench would cost more than it saves. The private
+bench of ``top-taps-sat`` is built the same way and was not timed.
 
 Against the run of 3,530 s, the ``-O0`` benches save about 660 s of
 processor time per run of ``make test`` by the table (fe-l4 with mutant

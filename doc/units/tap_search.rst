@@ -406,40 +406,50 @@ measured the same way. Its replay (``TARGET1_TABLE`` set to that table and
 same ``CNT_TAP_SAT`` (9 at 10 dB, 1 at 14 dB), so the score holds for a table
 that misses the target as well.
 
-Saturation of a one-bit edge tap
---------------------------------
+Saturation of a one-bit tap
+---------------------------
 
 ``make test-top-taps-sat`` builds the 8-lane testbench with the test table
 (``ZR_CFG_TAPS_TEST``) under ``build/tb/taps8`` and runs the ``taps-sat``
 test in lockstep with the model on the ``conv`` channel. The test takes
-every edge tap of ``hxy`` and ``hyx`` with a single stored bit (``bw`` =
-``d``), which holds -1 or 0. The test table has four, taps 0 and 20 of both
-filters with ``bw`` = 0. ``make test-top-taps-sat-prod`` runs the same test
-in an 8-lane testbench built with ``ZR_CFG_TAPS_PROD`` under
-``build/tb/taps8prod``, on the product table. The product table of this
-release has no such tap, so that test fails (doc/known_issues.rst).
+every tap of ``hxy`` and ``hyx`` with a single stored bit (``bw`` = ``d``),
+which holds ``-2^-bw`` or 0. The test table has six, among them the edge
+taps 0 and 20 of both filters with ``bw`` = 0. ``make
+test-top-taps-sat-prod`` runs the same test on the bench of the other
+top-level tests, which is built with the product table, the default. The
+product table has four such taps (taps 1, 2 and 18 of ``hxy`` and tap 12 of
+``hyx``), none of them an edge tap.
 
 1. After 2,000 cycles every filter is frozen, and ``CNT_TAP_SAT`` is cleared.
-2. The preload is written with the centre spike and with values on the four
-   edge taps that sit on both sides of the rounding and saturation points
-   (+16,384 and +32,767 saturate to 0, +16,383 and -1 round to 0, -16,384,
-   -16,385 and -32,768 round to -1). ``CNT_TAP_SAT`` must equal the number
-   of saturated parts (3) and the count summed from ``upd_sat_cnt``, and
-   ``INT_STATUS.TAP_SAT`` must be set.
-3. A preload commit loads the taps. Every edge tap must hold its saturated
-   value on ``upd_taps`` and read back through a snapshot as 0 or -32,768. A
-   wrap would read +1 as -1.
-4. ``hxy`` alone adapts with ``STEP`` = 0, which pushes its edge taps past
-   their range. The edge taps must saturate at least once, every part must
-   stay a one-bit value, and after a final freeze ``CNT_TAP_SAT`` must equal
-   the sum of ``upd_sat_cnt`` over the whole test.
+2. The preload is written with the centre spike and with values on the
+   one-bit taps that sit on both sides of their rounding and saturation
+   points. With ``bw`` = 0 these are +16,384 and +32,767, which saturate to
+   0, +16,383 and -1, which round to 0, and -16,384, -16,385 and -32,768,
+   which round to -1. For a larger ``bw`` the same pattern is scaled to the
+   tap's LSB of ``2^(15 - bw)``. The k-th one-bit tap takes the k-th of four
+   pairs, so the first four taps cover every point. ``CNT_TAP_SAT`` must
+   equal the number of saturated parts and the count summed from
+   ``upd_sat_cnt``, and ``INT_STATUS.TAP_SAT`` must be set.
+3. A preload commit loads the taps. Every one-bit tap must hold its
+   saturated value on ``upd_taps`` and read back through a snapshot as
+   ``H << (15 - bw)``. A wrap would read +1 as -1.
+4. ``hxy`` alone adapts with ``STEP`` = 0, which pushes its one-bit taps
+   past their range. They must saturate at least once, every part must stay
+   a one-bit value, and after a final freeze ``CNT_TAP_SAT`` must equal the
+   sum of ``upd_sat_cnt`` over the whole test.
 
-The rounding and saturation points in step 2 are those of ``bw`` = 0, and the
-expected values are computed from each tap's ``bw`` and ``d``. The lockstep
-compares the tap register and every APB read with the model in every cycle.
+The expected values are computed from each tap's ``bw`` and ``d``. The
+lockstep compares the tap register and every APB read with the model in
+every cycle.
 
-On the test table (``make test-top-taps-sat``) 4,999 saturating writes of the
-edge taps were seen and ``CNT_TAP_SAT`` read 91,833.
+=========================== ========== =========== ============ ===============
+Make target                 One-bit    Saturated   Saturating   ``CNT_TAP_SAT``
+                            taps       parts at    writes under at the end
+                                       preload     adaptation
+=========================== ========== =========== ============ ===============
+``test-top-taps-sat``       6          6           10,584       92,150
+``test-top-taps-sat-prod``  4          5           8,270        90,599
+=========================== ========== =========== ============ ===============
 
 Tests with the product table
 ----------------------------
@@ -465,8 +475,9 @@ Make target                   Result Outcome
 ``test-mimo-l8-prod``         Pass
 ``test-upd-l8-prod``          Pass
 ``test-upd-reinit-l8-prod``   Fail   17 of 64 gain cases miss their branch
-``test-top-taps-sat-prod``    Fail   No one-bit edge tap of ``hxy`` or
-                                     ``hyx`` in the table
+``test-top-taps-sat-prod``    Pass   Four one-bit taps of ``hxy`` and
+                                     ``hyx`` saturate, never wrap, and are
+                                     counted
 ``test-ga-smoke``             Pass   Replay and whole model equal on 980
                                      beats
 ============================= ====== =========================================
