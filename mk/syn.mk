@@ -133,10 +133,11 @@ endef
 
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval $(call SYN_UNIT,$(unit))))
 
-# Time every unit, carry on past a failure, then tabulate
+# Time every unit, the longest first, carry on past a failure, then tabulate
+SYN_ALL_ORDER := cpr tr fe mimo upd err foe mon win dmap csr
 syn-all:
 	@status=0; \
-	$(MAKE) --no-print-directory -k $(addprefix sta-,$(SYN_UNITS)) || status=1; \
+	$(MAKE) --no-print-directory -k $(addprefix sta-,$(SYN_ALL_ORDER)) || status=1; \
 	python3 syn/summary.py table $(SYN_BUILD) $(SYN_UNITS) || status=1; \
 	exit $$status
 
