@@ -178,14 +178,16 @@ Target 1 met with a short search            The product table (zr_taps_prod.vh, 
                                             generations would take about 110 hours. With it as
                                             the default, ``top-lock-phase`` (16.55 / 16.75 dB)
                                             and ``top-lock-sing-cd`` (12.59 / 12.59 dB one CMA
-                                            period after the reinit) pass, although they are
-                                            listed in ``dv/known_issues.txt``, and
-                                            ``top-lock-los`` still fails (16.41 / 16.51 dB).
-                                            ``lockstep-52`` stays bit-exact for 4,287 cycles
-                                            but ends at 16.55 / 16.46 dB, Y under its floor of
-                                            16.5 dB (16.08 / 16.31 dB with the earlier product
-                                            table). It was not run with the reference table in
-                                            this release.
+                                            period after the reinit) pass and left
+                                            ``dv/known_issues.txt``. ``top-lock-los`` still
+                                            fails (16.41 / 16.51 dB), and ``top-lock-preload``
+                                            and ``rand-top-lock-preload-s3`` now fail at 16.38
+                                            / 16.61 dB against the floor of 16.5 dB, where they
+                                            passed with the reference table. All three are
+                                            listed. ``lockstep-52`` stays bit-exact for 4,287
+                                            cycles but ends at 16.55 / 16.46 dB, Y under its
+                                            floor of 16.5 dB (16.71 / 16.69 dB with the
+                                            reference table, ``make lockstep-52-ref``).
 Tap score of the tracking channels          The search scores the AWGN points on the target 1
                                             window, but ``conv`` and ``conv-qpsk`` only over
                                             5,500 and 2,900 beats. A table that falls behind
@@ -510,9 +512,14 @@ Size of the phase search                    zr_cpr now scores every symbol, 104 
                                             million cells, against 1.3 million for the earlier
                                             shape. The window line of a 4-lane build holds 25
                                             beats, against 17 before.
-8-lane outcomes and the frequency           ``top-lock-phase`` ends at 15.90 / 16.01 dB and
-residual                                    ``top-lock-los`` at 16.62 / 16.50 dB against the
-                                            floor of 16.5 dB, and ``top-lock-sing-cd`` reads
+8-lane outcomes and the frequency           The figures of this row were taken with the
+residual                                    reference table, before the product table became
+                                            the default (see Target 1 met with a short
+                                            search for the figures with it). With the
+                                            reference table ``top-lock-phase`` ends at 15.90 /
+                                            16.01 dB and ``top-lock-los`` at 16.62 / 16.50 dB
+                                            against the floor of 16.5 dB, and
+                                            ``top-lock-sing-cd`` reads
                                             6.30 / 5.85 dB with 12 quadrant changes one CMA
                                             period after the reinit against its floor of 10
                                             dB. They passed with the 13-cycle update loop, but
@@ -555,17 +562,7 @@ residual                                    ``top-lock-los`` at 16.62 / 16.50 dB
                                             removed the loss on one seed and raised it on
                                             another, because fewer blocks then enter the mean.
                                             The fix therefore belongs to zr_foe or to the
-                                            length of the 8-lane tests, and the three tests
-                                            stay listed in ``dv/known_issues.txt``.
-One-bit edge tap bench with the product     ``top-taps-sat-prod`` fails because the product
-table                                       table has no edge tap of ``hxy`` or ``hyx`` with
-                                            one stored bit, so the bench finds no tap to push
-                                            past its range. Its one-bit coefficients are taps
-                                            1, 2 and 18 of ``xy`` and tap 12 of ``yx``.
-                                            ``top-taps-sat`` still checks the one-bit
-                                            saturation on the test table. The test is listed
-                                            in ``dv/known_issues.txt``. The bench would need
-                                            to take any one-bit tap of the cross filters.
+                                            length of the 8-lane tests. It was not made.
 Little headroom in the loop latency         The feedback latency is 15 cycles against the 16
                                             that the specification allows (``make
                                             test-top-latency``). One more register stage in

@@ -308,6 +308,14 @@ that of row 55 moved to ``zr_fe_dual_gs.v``, so row 54 left
 ``MUTANT_CI``. A new labelled draw over ``fe-dual`` would give the new files
 their rows. It was not made in this release.
 
+Row 52 still applies, but after the same change it survives fe-l4 (seen in
+``make test``, where it failed as a survivor). It inverts the condition
+under which a dual-path slot of zr_fe takes the valid bit of its beat.
+fe-dual-l4, which compares every slot of ``fe_dual_*`` with the C model in
+every cycle, kills it at cycle 23 (slot 16 of ``fe_dual_xi`` shows -368
+where the model holds 0), so the row now names fe-dual-l4, and ``make
+test-mutant-52`` passes with it.
+
 Rows that are not killed
 ------------------------
 

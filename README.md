@@ -89,12 +89,12 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Tap-width cost of the searched table against the reference table (1,260 fractional bits, 1,344 stored bits per part) | 956 fractional bits, 804 stored bits per part | `make ga`, stopped after 3 of 500 generations |
 | Equalizer output amplitude against nominal, 10 to 18 dB, 52-lane model | within 0.12 % | `make measure-amp` |
 | Carrier recovery on six channels (AWGN, convergence, plus and minus 2 GHz, fast rotation), 52-lane model | 15.6 dB on `awgn-16`, 17.2 to 17.6 dB on the others, no quadrant change or slip in the second half | `make measure-cpr MEASURE_LANES=52 MEASURE_SET="DMAP_CTRL=0x20"` |
-| Output SNR after a cold start, 8 lanes, convergence channel (18 dB, floor 16.5 dB) | 16.91 dB (X), 16.82 dB (Y), no quadrant change | `make test-top-lock-cold` |
-| Output SNR with 1.5 dB and 10 degrees of IQ imbalance, 8 lanes, Gram-Schmidt stage on (off) | 15.9 dB (6.4 dB) | `make test-top-fe-iq` |
-| Output SNR with 0.4 sample of IQ skew, 8 lanes, skew filter on (off) | 16.7 dB (1.5 dB) and 15.6 dB (1.1 dB) | `make test-top-fe-skew-p`, `make test-top-fe-skew-m` |
+| Output SNR after a cold start, 8 lanes, convergence channel (18 dB, floor 16.5 dB), product table | 16.61 dB (X), 16.65 dB (Y), no quadrant change | `make test-top-lock-cold` |
+| Output SNR with 1.5 dB and 10 degrees of IQ imbalance, 8 lanes, Gram-Schmidt stage on (off) | 16.07 dB (10.79 dB) | `make test-top-fe-iq` |
+| Output SNR with 0.4 sample of IQ skew, 8 lanes, skew filter on (off) | 15.57 dB (4.54 dB) and 15.55 dB (9.17 dB) | `make test-top-fe-skew-p`, `make test-top-fe-skew-m` |
 | Loss of signal of 6,144 beats, tap register at the start set throughout, 8 lanes | held in every cycle, and the output came back within 0.5 dB of its level before the loss | `make test-top-lock-los-long` |
 | Polarization singularity from the centre-spike start, Y reinit, 8 lanes | detected, both outputs on distinct polarizations above 14 dB | `make test-top-lock-sing` |
-| Mutants of the unit RTL caught by the unit tests, at the draw | first draw: 28 of 30 killed, one equivalent, one waived, 21 rows still apply; second draw (zr_mon, Y reinit, zr_err, zr_cpr, zr_foe): 20 of 20 killed, three of them after new checks; third draw (zr_upd, zr_win, the dual-path files of zr_fe and zr_tr): 8 of 10 killed, two equivalent; 45 rows run in `make test` (doc/mutants.rst) | `make mutants-all` |
+| Mutants of the unit RTL caught by the unit tests, at the draw | first draw: 28 of 30 killed, one equivalent, one waived, 21 rows still apply; second draw (zr_mon, Y reinit, zr_err, zr_cpr, zr_foe): 20 of 20 killed, three of them after new checks; third draw (zr_upd, zr_win, the dual-path files of zr_fe and zr_tr): 8 of 10 killed, two equivalent, and row 52 is now killed by fe-dual-l4 instead of fe-l4; 44 rows run in `make test` (doc/mutants.rst) | `make mutants-all` |
 | Run time of `make test` on 2 cores (limit 60 minutes) | 3,530 s before this release's regression order, `-O0` unit benches and the eight rows of the third mutant draw; not measured again after them, about 53 minutes by the processor times of the changed tests (doc/test_plan.rst) | `.ci/run` under `taskset -c 0,1` |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
 | Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_fe (143.7 ps) and zr_tr (124.7 ps) with the dual path, zr_win (453.7 ps), zr_err (51.8 ps), zr_foe (318.6 ps), zr_dmap, zr_mon, the zr_mimo tile (510.9 and 568.8 ps with the product table, 306.9 ps with the reference table), the zr_upd tile (538.8 ps), the Y reinit engine and the zr_cpr search (662.1 ps); zr_mimo with its alternate-window selection meets with the product table (114.3 ps) and misses with the reference table (-86.5 ps); the whole zr_cpr has no figure from its make target, which stopped at its 60-minute limit (211.4 ps on a netlist combined by hand) | `make sta-<unit>` (doc/timing.rst) |
