@@ -280,13 +280,18 @@ Mutants of the third draw                   Rows 55 and 57 are equivalent and ha
                                             coefficient. The eight killed rows of the third
                                             draw add about 400 s of processor time to
                                             ``make test``.
-Run time of make test                       A whole ``.ci/run`` on two cores was not made
-                                            after this release's changes to the regression.
-                                            The estimate from the processor times of the
-                                            changed tests is about 53 minutes, close to the
-                                            limit of 60 (doc/test_plan.rst). Each of the
-                                            three top-level bench builds takes about 410 s
-                                            of processor time at -O0.
+Run time of make test                       ``.ci/run`` on a fresh clone, pinned to two
+                                            cores with ``taskset -c 0,1`` while synthesis ran
+                                            on the other six cores of the machine, took
+                                            3,977 s, over the limit of 60 minutes. The new
+                                            dual-path checks, the third mutant draw and the
+                                            product-table tests added about 1,100 s of
+                                            processor time, more than the ``-O0`` benches
+                                            and the test order saved. Each mutant row builds
+                                            a bench of its own (about 45 to 110 s of
+                                            processor time), and the 44 rows take about a
+                                            third of the run. Sharing bench builds between
+                                            tests and rows was not done.
 Step ladder in err-l4                       err-l4 sees a middle rung of the step ladder on
                                             only 8 beats at 4 lanes. The zr_err chapter says
                                             that err-l4 keeps the amplitude and rung settings

@@ -374,9 +374,11 @@ rows, and about 300 s more from the single compiler run of the zr_fe,
 zr_win, zr_err and zr_upd benches. The eight rows of the third mutant draw
 add about 400 s. On two busy cores that is a net gain of about 6 minutes of
 wall time, and the order of the tests shortens the end of the run by an
-amount that was not measured. A whole run of ``.ci/run`` on two cores was
-not made after these changes. By these figures it takes about 53 minutes,
-under the limit of 60 minutes but not under 45.
+amount that was not measured. By these figures the run would take about 53
+minutes. The whole ``.ci/run`` on two cores (``taskset -c 0,1``, with
+synthesis on the other cores of the machine), with the dual-path checks and
+the product-table tests added, took 3,977 s, over the limit of 60 minutes
+(doc/known_issues.rst).
 
 No test was shortened. The fe tests at the top level (``top-fe-iq``,
 ``top-fe-skew-p`` and ``top-fe-skew-m``) are the longest runs, but how

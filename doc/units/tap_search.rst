@@ -472,9 +472,11 @@ Make target                   Result Outcome
                                      the reinit
 ``test-top-lock-los``         Fail   16.41 / 16.51 dB against the floor of
                                      16.5 dB
+``test-top-lock-preload``     Fail   16.38 / 16.61 dB against the floor of
+                                     16.5 dB
 ``test-mimo-l8-prod``         Pass
 ``test-upd-l8-prod``          Pass
-``test-upd-reinit-l8-prod``   Fail   17 of 64 gain cases miss their branch
+``test-upd-reinit-l8-prod``   Pass   Gain cases built on the table's grid
 ``test-top-taps-sat-prod``    Pass   Four one-bit taps of ``hxy`` and
                                      ``hyx`` saturate, never wrap, and are
                                      counted
@@ -482,9 +484,12 @@ Make target                   Result Outcome
                                      beats
 ============================= ====== =========================================
 
-The three failing tests are listed in ``dv/known_issues.txt``. ``make
-lockstep-52``, outside ``make test``, stays bit-exact for 4,287 cycles with
-the product table but ends at 16.55 / 16.46 dB, Y under its floor of
+The table gives the results of the ``.ci/run`` of this release, which ran
+every test of ``make test`` with the product table as the default. The two
+failing tests, and ``rand-top-lock-preload-s3`` (the preload run from random
+initial state, 16.38 / 16.61 dB), are listed in ``dv/known_issues.txt``.
+``make lockstep-52``, outside ``make test``, stays bit-exact for 4,287 cycles
+with the product table but ends at 16.55 / 16.46 dB, Y under its floor of
 16.5 dB. The other 52-lane tests were not run with it as the default.
 
 Limits

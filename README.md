@@ -95,7 +95,7 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Loss of signal of 6,144 beats, tap register at the start set throughout, 8 lanes | held in every cycle, and the output came back within 0.5 dB of its level before the loss | `make test-top-lock-los-long` |
 | Polarization singularity from the centre-spike start, Y reinit, 8 lanes | detected, both outputs on distinct polarizations above 14 dB | `make test-top-lock-sing` |
 | Mutants of the unit RTL caught by the unit tests, at the draw | first draw: 28 of 30 killed, one equivalent, one waived, 21 rows still apply; second draw (zr_mon, Y reinit, zr_err, zr_cpr, zr_foe): 20 of 20 killed, three of them after new checks; third draw (zr_upd, zr_win, the dual-path files of zr_fe and zr_tr): 8 of 10 killed, two equivalent, and row 52 is now killed by fe-dual-l4 instead of fe-l4; 44 rows run in `make test` (doc/mutants.rst) | `make mutants-all` |
-| Run time of `make test` on 2 cores (limit 60 minutes) | 3,530 s before this release's regression order, `-O0` unit benches and the eight rows of the third mutant draw; not measured again after them, about 53 minutes by the processor times of the changed tests (doc/test_plan.rst) | `.ci/run` under `taskset -c 0,1` |
+| Run time of `make test` on 2 cores (limit 60 minutes) | 3,977 s, missed, with synthesis running on the other six cores of the machine (doc/known_issues.rst) | `.ci/run` under `taskset -c 0,1` |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
 | Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_fe (143.7 ps) and zr_tr (124.7 ps) with the dual path, zr_win (453.7 ps), zr_err (51.8 ps), zr_foe (318.6 ps), zr_dmap, zr_mon, the zr_mimo tile (510.9 and 568.8 ps with the product table, 306.9 ps with the reference table), the zr_upd tile (538.8 ps), the Y reinit engine and the zr_cpr search (662.1 ps); zr_mimo with its alternate-window selection meets with the product table (114.3 ps) and misses with the reference table (-86.5 ps); the whole zr_cpr has no figure from its make target, which stopped at its 60-minute limit (211.4 ps on a netlist combined by hand) | `make sta-<unit>` (doc/timing.rst) |
 
