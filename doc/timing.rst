@@ -145,9 +145,33 @@ Results
 Every figure below was produced at 4 lanes by the target named in its
 table, unless its section gives another lane count. Each section names the
 commit whose RTL was timed, and where it names none, the RTL is that of
-commit c26c8e5. ``make syn-all`` was not run as one target on this release.
-The units were timed one by one with their ``sta-<unit>`` targets, and
-``make syn-summary`` tabulates their folders.
+commit c26c8e5.
+
+``make -j5 syn-all SYN_TIMEOUT=5400`` was run on commit 3206ee3 with the
+reference table (the default of ``SYN_TAPS``, the larger case for the
+zr_mimo and zr_upd tiles), starting the longest units first. Nine units
+finished and met 2,080 ps, with the figures of their sections below:
+
+======= ========== ============ ============== ================ =========
+Unit    Cells      Area (um2)   Worst slack    Between          Failing
+                                (ps)           registers (ps)
+======= ========== ============ ============== ================ =========
+zr_csr  8,994      1300.6       667.5          920.4            0
+zr_fe   1,502,590  184094.4     143.7          143.7            0
+zr_tr   884,215    109178.7     124.7          140.7            0
+zr_win  27,273     3552.2       453.7          1206.6           0
+zr_mimo 117,820    14299.4      306.9          838.3            0
+zr_err  67,148     8369.3       51.8           300.9            0
+zr_upd  23,568     2868.2       538.8          538.8            0
+zr_dmap 29,605     3575.7       287.0          287.0            0
+zr_mon  85,168     10818.8      240.7          412.0            0
+======= ========== ============ ============== ================ =========
+
+The rows of zr_mimo and zr_upd are their tiles. zr_cpr and zr_foe were
+still in technology mapping when this document was written, after 66 and
+44 minutes on a machine that was also running the regression, so the run
+gives no figure for them. Their figures below come from their own targets
+on earlier commits (zr_foe on RTL that has not changed since).
 
 zr_csr
 ~~~~~~
