@@ -52,7 +52,7 @@ $(eval $(call MIMO_FIR_TEST,l8-prod,8,-DZR_CFG_TAPS_PROD,25))
 
 # lint both units alone at every lane count and tap table
 lint-mimo:
-	@for l in 4 8 52; do for t in "" "-DZR_CFG_TAPS_TEST" "-DZR_CFG_TAPS_PROD"; do \
+	@for l in 4 8 52; do for t in "" "-DZR_CFG_TAPS_REF" "-DZR_CFG_TAPS_TEST"; do \
 	  echo "lint-mimo: $$l lanes $$t"; \
 	  $(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME -Wno-UNUSEDPARAM -Irtl/include -DZR_CFG_LANES=$$l $$t \
 	    -f rtl/win/zr_win.f --top-module zr_win || exit 1; \

@@ -63,7 +63,7 @@ make test
 ```
 
 It runs Verilator and Verible lint at 4, 8 and 52 lanes, slang elaboration
-with both tap tables, the unit tests, and the top-level tests at 8 lanes, and
+with every tap table, the unit tests, and the top-level tests at 8 lanes, and
 closes with a line `N passed, N failed`. `.ci/run` installs the Python
 packages and calls it. Tests listed in `dv/known_issues.txt` are reported but
 do not fail the run. A single test runs as `make test-NAME`.
