@@ -149,7 +149,7 @@ commit c26c8e5.
 
 ``make -j5 syn-all SYN_TIMEOUT=5400`` was run on commit 3206ee3 with the
 reference table (the default of ``SYN_TAPS``, the larger case for the
-zr_mimo and zr_upd tiles), starting the longest units first. Nine units
+zr_mimo and zr_upd tiles), starting the longest units first. Ten units
 finished and met 2,080 ps, with the figures of their sections below:
 
 ======= ========== ============ ============== ================ =========
@@ -162,16 +162,17 @@ zr_tr   884,215    109178.7     124.7          140.7            0
 zr_win  27,273     3552.2       453.7          1206.6           0
 zr_mimo 117,820    14299.4      306.9          838.3            0
 zr_err  67,148     8369.3       51.8           300.9            0
+zr_foe  169,433    21058.7      318.6          352.7            0
 zr_upd  23,568     2868.2       538.8          538.8            0
 zr_dmap 29,605     3575.7       287.0          287.0            0
 zr_mon  85,168     10818.8      240.7          412.0            0
 ======= ========== ============ ============== ================ =========
 
-The rows of zr_mimo and zr_upd are their tiles. zr_cpr and zr_foe were
-still in technology mapping when this document was written, after 66 and
-44 minutes on a machine that was also running the regression, so the run
-gives no figure for them. Their figures below come from their own targets
-on earlier commits (zr_foe on RTL that has not changed since).
+The rows of zr_mimo and zr_upd are their tiles. zr_foe took 48 minutes of
+synthesis on a machine that was also running the regression. zr_cpr was
+still in technology mapping after 72 minutes when this document was
+written, so the run gives no figure for it, and its figures below come from
+its own targets.
 
 zr_csr
 ~~~~~~
