@@ -147,3 +147,37 @@ Second review
        compensation delay.
      - tr-l8 (100 ppm at the 52-lane rate with a delay of 64 cycles). The
        longest supported delay is 64 cycles
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A singularity found just before a preload or reacquisition still
+       rewrote Y after it. zr_upd wrote the event from its early copy of the
+       sideband, zr_mon saw the restart 14 cycles later, after its request,
+       and the request was accepted.
+     - high
+     - zr_mon delays the restart of the input sideband itself and withholds
+       a request when zr_upd writes a reacquisition or a preload commit at
+       the end of any cycle from 14 before the request to the request's own
+       cycle. With the block-stage rule, a restart beat on ``mimo_*`` from
+       1 to 19 cycles after the block's last beat drops the request.
+     - mon-l4, mon-l8 (restarts on ``csr_sb`` at every cycle from 30
+       before to 2 after a request). The top-level lockstep tests are
+       planned
+   * - A commit of ``MON_LLR.GAIN`` reached the LLRs one to two SNR blocks
+       after ``S``, because each block copied the gain at its first beat.
+     - high
+     - The gain switches with the commit marker and is applied to the last
+       SNR. zr_mon outputs the scale at the old and at the new gain, and
+       zr_dmap takes the new one for the lanes of the commit beat from its
+       offset.
+     - mon-l4, mon-l8, dmap-l4, dmap-l8 (scale per lane on commit beats).
+       The top-level lockstep tests are planned

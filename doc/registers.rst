@@ -329,7 +329,10 @@ LLR_AUTO selects the LLR scale of zr_dmap per symbol, like LLR_SCALE: with
 1 the scale is the monitor's estimate ``mon_llr_scale``, with 0 it is
 LLR_SCALE. The monitor settings are given with their arithmetic in the zr_mon
 chapter. zr_mon takes them when the commit marker reaches ``cpr_sb``, and
-every block uses the values that were active at its first beat.
+every block uses the values that were active at its first beat. MON_LLR GAIN
+is the exception: it switches per symbol at ``S``, like LLR_SCALE, and the
+symbols from ``S`` on are scaled with the new gain applied to the last SNR
+estimate.
 
 Counters and monitor readouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -11,34 +11,35 @@ port. The latency is ``ZR_LAT_DMAP`` = 3 cycles.
 In this chapter ``X`` is one axis of a symbol (the real or the imaginary part
 on ``cpr_*``) as a 12-bit integer in Q2.9, ``x = X / 512`` is its value, and
 ``S`` is the 8-bit LLR scale of the symbol (unsigned Q4.4, so the scale is
-``S / 16``), taken from ``csr_llr_scale`` or from ``mon_llr_scale`` as given
-under Settings.
+``S / 16``), taken from ``csr_llr_scale``, ``mon_llr_scale`` or
+``mon_llr_scale_cmt`` as given under Settings.
 
 Ports
 -----
 
-============== ====== ============ ==============================================
-Port           Dir    Width        Function
-============== ====== ============ ==============================================
-clk            in     1            DSP clock
-rst_n          in     1            Asynchronous reset, active low
-cpr_xi         in     L x 12       Symbol X real, lane ``j`` at ``[12j +: 12]``, Q2.9
-cpr_xq         in     L x 12       Symbol X imaginary
-cpr_yi         in     L x 12       Symbol Y real
-cpr_yq         in     L x 12       Symbol Y imaginary
-cpr_sb         in     ZR_SB_W      Beat sideband
-csr_fmt        in     1            Modulation format (0 QPSK, 1 16QAM)
-csr_llr_scale  in     8            LLR scale override, unsigned Q4.4
-csr_llr_auto   in     1            Use the scale of zr_mon (1) or the override
-mon_llr_scale  in     8            LLR scale estimated by zr_mon, unsigned Q4.4
-fec_vld        out    1            FEC port valid
-fec_idx        out    64           Symbol index of lane 0 of the beat
-fec_x_hard     out    L x 4        Hard bits of X, lane ``j`` at ``[4j +: 4]``
-fec_x_llr      out    L x 24       LLRs of X, lane ``j`` bit ``i`` at ``[24j + 6i +: 6]``
-fec_y_hard     out    L x 4        Hard bits of Y
-fec_y_llr      out    L x 24       LLRs of Y
-dmap_sb        out    ZR_SB_W      ``cpr_sb`` of the beat on the FEC port
-============== ====== ============ ==============================================
+================= ====== ============ ==============================================
+Port              Dir    Width        Function
+================= ====== ============ ==============================================
+clk               in     1            DSP clock
+rst_n             in     1            Asynchronous reset, active low
+cpr_xi            in     L x 12       Symbol X real, lane ``j`` at ``[12j +: 12]``, Q2.9
+cpr_xq            in     L x 12       Symbol X imaginary
+cpr_yi            in     L x 12       Symbol Y real
+cpr_yq            in     L x 12       Symbol Y imaginary
+cpr_sb            in     ZR_SB_W      Beat sideband
+csr_fmt           in     1            Modulation format (0 QPSK, 1 16QAM)
+csr_llr_scale     in     8            LLR scale override, unsigned Q4.4
+csr_llr_auto      in     1            Use the scale of zr_mon (1) or the override
+mon_llr_scale     in     8            LLR scale estimated by zr_mon, unsigned Q4.4
+mon_llr_scale_cmt in     8            Estimated scale at the committed gain
+fec_vld           out    1            FEC port valid
+fec_idx           out    64           Symbol index of lane 0 of the beat
+fec_x_hard        out    L x 4        Hard bits of X, lane ``j`` at ``[4j +: 4]``
+fec_x_llr         out    L x 24       LLRs of X, lane ``j`` bit ``i`` at ``[24j + 6i +: 6]``
+fec_y_hard        out    L x 4        Hard bits of Y
+fec_y_llr         out    L x 24       LLRs of Y
+dmap_sb           out    ZR_SB_W      ``cpr_sb`` of the beat on the FEC port
+================= ====== ============ ==============================================
 
 Bit order
 ---------
@@ -121,12 +122,15 @@ that carries ``cmt``, lanes ``j >= off`` use the values on ``csr_*`` and lanes
 ``j < off`` use the active copy. The active copy is then loaded from
 ``csr_*`` for every later beat.
 
-A symbol whose ``llr_auto`` is 1 takes ``S`` from ``mon_llr_scale`` in the
-cycle in which its beat is on ``cpr_*``, and a symbol whose ``llr_auto`` is 0
-takes the override. ``mon_llr_scale`` is not a shadowed setting and needs no
-commit. zr_mon changes it only between beats, so every lane of a beat that
-uses the estimate sees the same value. The zr_mon chapter gives the cycle in
-which a new estimate appears, and so the first symbol that uses it.
+A symbol whose ``llr_auto`` is 0 takes the override. A symbol whose
+``llr_auto`` is 1 takes ``S`` in the cycle in which its beat is on ``cpr_*``
+from ``mon_llr_scale_cmt`` when the beat carries ``cmt`` and the lane is
+``j >= off``, and from ``mon_llr_scale`` otherwise. The estimated scale is
+not a shadowed setting, but the LLR gain of zr_mon that it contains is: the
+two inputs carry the scale at the old and at the new gain, so a commit of
+``MON_LLR.GAIN`` switches at the commit symbol like ``LLR_SCALE``. The zr_mon
+chapter gives the cycle in which a new estimate appears, and so the first
+symbol that uses it.
 
 FEC port
 --------
@@ -144,6 +148,13 @@ times the number of beats with ``vld`` high that reached the port before this
 one since reset, so the first valid beat has index 0 and lane ``j`` of a beat
 has index ``fec_idx + j``. A reacquisition does not restart it.
 
+To avoid a 64-bit add in one cycle, the index is counted in two 32-bit
+halves. The low half adds ``L`` for every valid beat and registers its
+carry, the high half adds that carry one cycle later, and the low half is
+delayed by one cycle to meet it. The count starts one stage earlier in the
+unit to make up for that cycle, and ``fec_idx`` is the concatenation of the
+two registers, exact in every cycle.
+
 The hard bits and LLRs of a beat whose ``vld`` bit is 0 are undefined.
 
 Unit tests
@@ -157,4 +168,8 @@ test-dmap-l4/l8   Every input value in both formats at scales    Exact against t
 test-dmap-l4/l8   Format and scale switch at lane offsets        Exact
 test-dmap-l4/l8   ``fec_vld`` and ``fec_idx`` from reset, with   As specified
                   gaps, and after a reset in mid-traffic
+test-dmap-l4/l8   Carries of the low index half, from an index   Exact
+                  preset near ``2^32`` through the testbench
+test-dmap-l4/l8   Estimated scale on commit beats with the two   Exact
+                  scale inputs different, at every offset
 ================= ============================================== =====================

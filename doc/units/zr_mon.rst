@@ -8,9 +8,10 @@ SNR and the LLR scale for zr_dmap. It declares equalizer, carrier and timing
 lock with hysteresis over consecutive blocks, detects loss of signal from the
 beat power of zr_fe, and detects a polarization singularity on the equalizer
 outputs, for which it requests the Y reinit in zr_upd. It never changes a
-beat of the data path. Its effect on the other units goes through three
-outputs: ``mon_llr_scale`` to zr_dmap, ``mon_los`` to zr_csr, which turns it
-into reacquisition on the input sideband, and ``mon_sing_req`` to zr_upd.
+beat of the data path. Its effect on the other units goes through four
+outputs: ``mon_llr_scale`` and ``mon_llr_scale_cmt`` to zr_dmap, ``mon_los``
+to zr_csr, which turns it into reacquisition on the input sideband, and
+``mon_sing_req`` to zr_upd.
 
 In this chapter ``L`` is the lane count, ``>>`` is a logical and ``>>>`` an
 arithmetic shift right, ``sat_N(v)`` clamps ``v`` to the range of an
@@ -20,47 +21,51 @@ bits of a nonzero 32-bit value. All sums are exact.
 Ports
 -----
 
-============== ====== ============ ==============================================
-Port           Dir    Width        Function
-============== ====== ============ ==============================================
-clk            in     1            DSP clock
-rst_n          in     1            Asynchronous reset, active low
-fe_pow         in     24           Power of the beat on ``fe_*``
-fe_sb          in     ZR_SB_W      Sideband of the beat on ``fe_*``
-tr_fine        in     16           Fine phase ``mu`` of the beat on ``tr_*``
-tr_sat         in     1            That beat used a saturated fine phase
-tr_sb          in     ZR_SB_W      Sideband of the beat on ``tr_*``
-mimo_xi        in     L x 12       Equalizer output X real, Q2.9
-mimo_xq        in     L x 12       Equalizer output X imaginary
-mimo_yi        in     L x 12       Equalizer output Y real
-mimo_yq        in     L x 12       Equalizer output Y imaginary
-mimo_sb        in     ZR_SB_W      Sideband of the beat on ``mimo_*``
-cpr_xi         in     L x 12       Phase-corrected X real, Q2.9
-cpr_xq         in     L x 12       Phase-corrected X imaginary
-cpr_yi         in     L x 12       Phase-corrected Y real
-cpr_yq         in     L x 12       Phase-corrected Y imaginary
-cpr_sb         in     ZR_SB_W      Sideband of the beat on ``cpr_*``
-cpr_slip_cnt   in     8            Slips in the beat on ``cpr_*``
-csr_fmt        in     1            Modulation format (0 QPSK, 1 16QAM)
-csr_mon_*      in     see below    Shadow values of the monitor settings
-mon_llr_scale  out    8            LLR scale for zr_dmap, unsigned Q4.4
-mon_los        out    1            Loss of signal is asserted
-mon_sing_req   out    1            One-cycle request for the Y reinit
-mon_snr_x      out    16           SNR of X, unsigned Q10.6
-mon_snr_y      out    16           SNR of Y
-mon_err_pow_x  out    32           Error power of X per beat, LSB 2^-18
-mon_err_pow_y  out    32           Error power of Y
-mon_sig_pow_x  out    32           Decision power of X per beat, LSB 2^-18
-mon_sig_pow_y  out    32           Decision power of Y
-mon_tr_act     out    16           Fine-phase activity of the last timing block
-mon_blk_slips  out    16           Slips of the last carrier block
-mon_snr_seq    out    16           Number of SNR estimates since reset, wraps
-mon_eq_lock    out    1            Equalizer lock
-mon_car_lock   out    1            Carrier lock
-mon_tim_lock   out    1            Timing lock
-mon_sing_hold  out    1            The singularity hold-off is running
-mon_snr_stb    out    1            High for one cycle when ``mon_snr_*`` change
-============== ====== ============ ==============================================
+================= ====== ============ ==============================================
+Port              Dir    Width        Function
+================= ====== ============ ==============================================
+clk               in     1            DSP clock
+rst_n             in     1            Asynchronous reset, active low
+fe_pow            in     24           Power of the beat on ``fe_*``
+csr_sb            in     ZR_SB_W      Input beat sideband, for the early view of tap
+                                      events
+fe_sb             in     ZR_SB_W      Sideband of the beat on ``fe_*``
+tr_fine           in     16           Fine phase ``mu`` of the beat on ``tr_*``
+tr_sat            in     1            That beat used a saturated fine phase
+tr_sb             in     ZR_SB_W      Sideband of the beat on ``tr_*``
+mimo_xi           in     L x 12       Equalizer output X real, Q2.9
+mimo_xq           in     L x 12       Equalizer output X imaginary
+mimo_yi           in     L x 12       Equalizer output Y real
+mimo_yq           in     L x 12       Equalizer output Y imaginary
+mimo_sb           in     ZR_SB_W      Sideband of the beat on ``mimo_*``
+cpr_xi            in     L x 12       Phase-corrected X real, Q2.9
+cpr_xq            in     L x 12       Phase-corrected X imaginary
+cpr_yi            in     L x 12       Phase-corrected Y real
+cpr_yq            in     L x 12       Phase-corrected Y imaginary
+cpr_sb            in     ZR_SB_W      Sideband of the beat on ``cpr_*``
+cpr_slip_cnt      in     8            Slips in the beat on ``cpr_*``
+csr_fmt           in     1            Modulation format (0 QPSK, 1 16QAM)
+csr_mon_*         in     see below    Shadow values of the monitor settings
+mon_llr_scale     out    8            LLR scale for zr_dmap, unsigned Q4.4
+mon_llr_scale_cmt out    8            LLR scale at the committed gain, for the lanes
+                                      of a commit beat from its offset
+mon_los           out    1            Loss of signal is asserted
+mon_sing_req      out    1            One-cycle request for the Y reinit
+mon_snr_x         out    16           SNR of X, unsigned Q10.6
+mon_snr_y         out    16           SNR of Y
+mon_err_pow_x     out    32           Error power of X per beat, LSB 2^-18
+mon_err_pow_y     out    32           Error power of Y
+mon_sig_pow_x     out    32           Decision power of X per beat, LSB 2^-18
+mon_sig_pow_y     out    32           Decision power of Y
+mon_tr_act        out    16           Fine-phase activity of the last timing block
+mon_blk_slips     out    16           Slips of the last carrier block
+mon_snr_seq       out    16           Number of SNR estimates since reset, wraps
+mon_eq_lock       out    1            Equalizer lock
+mon_car_lock      out    1            Carrier lock
+mon_tim_lock      out    1            Timing lock
+mon_sing_hold     out    1            The singularity hold-off is running
+mon_snr_stb       out    1            High for one cycle when ``mon_snr_*`` change
+================= ====== ============ ==============================================
 
 Settings
 --------
@@ -94,11 +99,11 @@ zr_mon keeps one active copy of these settings. It takes the ``csr_mon_*``
 values at the edge that ends a cycle in which ``cpr_sb`` shows ``vld`` and
 ``cmt``, so a commit reaches the monitor when its marker has passed the last
 stream that the monitor reads. The loss-of-signal detector, the hold-off
-load and the lock counts (``lock_n``, ``unlock_n``) use the active copy of the
-cycle in which they act. Every block copies the other settings it uses
-(``blk``, the thresholds, ``sing_en`` and the gain) from the active copy in
-the cycle in which its first beat reaches the block stage, so no block mixes
-settings. The block stage is reached 8 cycles after a beat is on ``cpr_*`` or
+load, the lock counts (``lock_n``, ``unlock_n``) and the LLR gain use the
+active copy of the cycle in which they act. Every block copies the other
+settings it uses (``blk``, the thresholds and ``sing_en``) from the active
+copy in the cycle in which its first beat reaches the block stage, so no block
+mixes settings. The block stage is reached 8 cycles after a beat is on ``cpr_*`` or
 ``mimo_*`` and 1 cycle after it is on ``tr_*``.
 
 The format of each symbol follows zr_dmap: zr_mon keeps an active copy of
@@ -160,16 +165,40 @@ Q10.6, so 64 is 0 dB and 65535 is 30.1 dB. When ``Pe`` is 0, ``SNR`` is
 ``QUO_W`` = 16 and ``POW`` = 47. The two polarizations are computed in
 parallel by two instances.
 
-The LLR scale follows from both polarizations:
+LLR scale
+---------
+
+The LLR scale for a gain ``G`` follows from the last SNR of both
+polarizations:
 
 .. code-block:: text
 
-   S = min(255, (G * (SNRx + SNRy) + 2^14) >> 15)
+   scale(G) = min(255, (G * (SNRx + SNRy) + 2^14) >> 15)
 
-with ``G`` the block's ``llr_gain``. With the reset gain of 0.5, an SNR of
-18 dB on both polarizations gives ``S`` = 32, which is a scale of 2.0.
-``mon_llr_scale`` holds ``ZR_RST_LLR_SCALE`` (32) from reset until the first
-estimate.
+where ``SNRx`` and ``SNRy`` are the values on ``mon_snr_x`` and
+``mon_snr_y``. With the reset gain of 0.5, an SNR of 18 dB on both
+polarizations gives a scale of 32, which is 2.0.
+
+The gain is not copied per block. It switches with the commit marker, per
+lane, like ``LLR_SCALE`` in zr_dmap, and it is applied to the last SNR. At
+the edge that ends cycle ``t``, with the SNR values of cycle ``t``:
+
+* ``mon_llr_scale`` is loaded with ``scale(G)``, where ``G`` is
+  ``csr_mon_llr_gain`` when ``cpr_sb`` shows ``vld`` and ``cmt`` in cycle
+  ``t`` and the active gain otherwise. This is the gain that is active from
+  cycle ``t + 1``.
+* ``mon_llr_scale_cmt`` is loaded with ``scale(csr_mon_llr_gain)``.
+
+Until the first cycle with ``mon_snr_stb`` high after reset, both are loaded
+with ``ZR_RST_LLR_SCALE`` (32) instead, and reset sets them to 32. zr_dmap takes
+``mon_llr_scale_cmt`` for the lanes ``j >= off`` of the beat on ``cpr_*``
+that carries ``cmt``, and ``mon_llr_scale`` for every other lane (see
+Timing). The shadow bank stays locked from the arm until the commit marker
+has left zr_dmap, so ``csr_mon_llr_gain`` holds the committed gain for many
+cycles before the commit beat reaches ``cpr_*``. A commit of the gain at
+symbol ``S`` therefore scales every symbol from ``S`` on with the new gain
+and every symbol before ``S`` with the old one, both applied to the same
+SNR.
 
 Lock
 ----
@@ -270,13 +299,34 @@ with the first valid beat after ``sing_hold`` valid beats. A restart beat
 (reacquisition, or a preload commit with ``cmt`` and ``pre``) also loads the
 hold-off, does not enter a block itself, discards the block in progress and
 drops the evaluation of any block that ended before it and has not yet led
-to a request, so no request follows from measurements taken before the
-event. Reset loads the hold-off with
-the reset value 4096. ``mon_sing_hold`` is high while the hold-off is above 0.
+to a request. Reset loads the hold-off with the reset value 4096.
+``mon_sing_hold`` is high while the hold-off is above 0.
+
+A restart reaches the tap register before zr_mon sees it on ``mimo_*``.
+zr_upd writes a reacquisition or a preload commit at the end of the cycle 14
+cycles after its beat is on ``csr_sb``, while the beat is on ``mimo_*`` 20
+cycles after ``csr_sb`` and reaches the block stage 8 cycles later. To keep
+a request from measurements taken before such a write, zr_mon delays the
+restart condition of ``csr_sb`` (``vld`` and ``reacq``, or ``vld``, ``cmt``
+and ``pre``) itself, and withholds a request that would be high in cycle
+``r`` when ``csr_sb`` carried a restart beat in any cycle from ``r - 28`` to
+``r - 14``. These are exactly the restarts that zr_upd writes at the end of
+cycles ``r - 14`` to ``r``. A withheld request is not output, so it is not
+counted and raises no interrupt, and it neither loads the hold-off nor
+discards the block in progress. The restart beat does both when it reaches
+the block stage.
+
+For a block whose last beat is on ``mimo_*`` in cycle ``c`` (its request
+would be high in cycle ``c + 13``), the two rules together mean that a
+restart beat on ``mimo_*`` in any cycle from ``c + 1`` to ``c + 19`` drops
+the request: up to ``c + 4`` at the block stage, from ``c + 5`` through
+``csr_sb``. A restart beat on ``mimo_*`` from ``c + 20`` on is written to the
+tap register after the request and cancels the reinit inside zr_upd, while
+the request itself is output and counted.
 
 zr_mon does not wait for the reinit. The hold-off must be long enough for
 the reinit engine in zr_upd and for the equalizer to settle on the new Y
-filters. A reacquisition or a preload commit cancels the reinit inside zr_upd.
+filters.
 
 Timing
 ------
@@ -293,21 +343,27 @@ Output                                                  Cycle
 ``mon_eq_lock``, ``mon_car_lock``                       ``c + 11``
 ``mon_sing_req`` high, hold-off loaded                  ``c + 13``
 ``mon_snr_*``, ``mon_snr_seq``, ``mon_snr_stb`` high    ``c + 24``
-``mon_llr_scale``                                       ``c + 25``
+``mon_llr_scale``, ``mon_llr_scale_cmt``                ``c + 25``
+``mon_llr_scale`` (commit beat on ``cpr_*`` in ``c``)   ``c + 1``
 ======================================================= ==========
 
 For the singularity, a restart beat that is on ``mimo_*`` in cycle ``m``
 reaches the block stage in cycle ``m + 8``, which is also when the last beat
-of a block in cycle ``c`` reaches it (``c + 8``). When ``mon_sing_req`` is set
-at the edge that ends cycle ``c + 12``, the beats that reached the block stage
-in cycles ``c + 9`` to ``c + 12`` are discarded with their block.
+of a block in cycle ``c`` reaches it (``c + 8``). A restart at the block
+stage in cycles ``c + 9`` to ``c + 12`` drops the request. When
+``mon_sing_req`` is set at the edge that ends cycle ``c + 12``, the beats that
+reached the block stage in cycles ``c + 9`` to ``c + 12`` are discarded with
+their block. A restart beat on ``csr_sb`` in cycles ``c - 15`` to ``c - 1``
+withholds the request (see Polarization singularity).
 
-zr_dmap applies ``mon_llr_scale`` without a commit: every lane of the beat on
-``cpr_*`` in cycle ``t`` uses the value of ``mon_llr_scale`` in cycle ``t``
-when its lane selects the estimated scale. A new scale from the block whose
-last beat was on ``cpr_*`` in cycle ``c`` is therefore first used by lane 0 of
-the beat on ``cpr_*`` in cycle ``c + 25``, and every symbol of that beat and
-of later beats uses it. The scale never changes inside a beat.
+A lane of the beat on ``cpr_*`` in cycle ``t`` that selects the estimated
+scale in zr_dmap uses ``mon_llr_scale`` of cycle ``t``, or
+``mon_llr_scale_cmt`` of cycle ``t`` when the beat carries ``cmt`` and the
+lane is ``j >= off``. A new SNR from the block whose last beat was on
+``cpr_*`` in cycle ``c`` is therefore first used by lane 0 of the beat on
+``cpr_*`` in cycle ``c + 25``, and every symbol of that beat and of later
+beats uses it. A gain committed on the beat in cycle ``t`` is used by lanes
+``off`` and up of that beat and by every lane of the later beats.
 
 Counters and interrupts
 -----------------------
@@ -374,8 +430,8 @@ Reset
 -----
 
 Reset clears every block, sum, counter, lock state, ``mon_los`` and the SNR
-and power outputs to 0, sets ``mon_llr_scale`` to 32, loads the hold-off with
-4096 and loads the active settings with their reset values. There is one
+and power outputs to 0, sets ``mon_llr_scale`` and ``mon_llr_scale_cmt`` to
+32, clears the delayed restarts of ``csr_sb``, loads the hold-off with 4096 and loads the active settings with their reset values. There is one
 clock domain, so this is the only reset.
 
 Unit tests
@@ -393,5 +449,9 @@ test-mon-l4/l8      Every output in every cycle against a          Exact
                     valid gaps, format commits at lane offsets,
                     setting commits, reacquisitions, power steps
                     through both thresholds, correlated and
-                    independent polarizations, preload markers
+                    independent polarizations, preload markers,
+                    gain commits with the scale of both lane
+                    groups, and restarts on ``csr_sb`` placed at
+                    every cycle from 30 before to 2 after a
+                    request
 =================== ============================================== =====================

@@ -344,6 +344,13 @@ Schedule
 A request is accepted in cycle ``r`` when ``mon_sing_req`` is high,
 ``upd_reinit_busy`` is low and no reacquisition or preload commit is written
 at the end of cycle ``r``. The snapshot is taken at the end of cycle ``r``.
+A reacquisition or a preload commit reaches the singularity block stage of
+zr_mon only 14 cycles after zr_upd has written it, so zr_mon withholds every request for which zr_upd
+writes such an event at the end of any cycle from ``r - 14`` to ``r`` (the
+zr_mon chapter, Polarization singularity, gives the rule). Together with the
+cancel below, no reinit is written from a block whose measurements were
+taken before a reacquisition or a preload commit reached the tap
+register.
 The engine then steps through these stages (each register is loaded at the
 end of the cycles given):
 
