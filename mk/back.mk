@@ -46,7 +46,7 @@ $(eval $(call BACK_TEST,cpr-l52,zr_cpr,52,$(BACK_FOE_RTL) $(BACK_CPR_RTL) $(BACK
 TESTS := $(filter-out cpr-l52,$(TESTS))
 
 BACK_DMAP_TB := dv/unit/dmap/zr_dmap_chk.sv $(CURDIR)/dv/unit/dmap/tb_dmap.cpp
-BACK_DMAP_TB += $(BACK_FAST_BUILD)
+BACK_DMAP_TB += $(BACK_FAST_BUILD) --public-flat-rw
 
 $(eval $(call BACK_TEST,dmap-l4,zr_dmap,4,rtl/dmap/zr_dmap.v $(BACK_DMAP_TB)))
 $(eval $(call BACK_TEST,dmap-l8,zr_dmap,8,rtl/dmap/zr_dmap.v $(BACK_DMAP_TB)))

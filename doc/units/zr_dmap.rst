@@ -151,9 +151,9 @@ has index ``fec_idx + j``. A reacquisition does not restart it.
 To avoid a 64-bit add in one cycle, the index is counted in two 32-bit
 halves. The low half adds ``L`` for every valid beat and registers its
 carry, the high half adds that carry one cycle later, and the low half is
-delayed by one cycle to meet it. The count starts one stage earlier in the
-unit to make up for that cycle, and ``fec_idx`` is the concatenation of the
-two registers, exact in every cycle.
+delayed by one cycle to meet it. The high half and the delayed low half
+drive ``fec_idx`` directly, with no output register, so the index is exact
+in every cycle.
 
 The hard bits and LLRs of a beat whose ``vld`` bit is 0 are undefined.
 

@@ -157,6 +157,7 @@ static void back_cfg(const zr_cfg *cfg, const zr_mon_out *mon, zr_back_cfg *b) {
   b->llr_scale = cfg->llr_scale;
   b->llr_auto = cfg->llr_auto;
   b->mon_llr_scale = mon->llr_scale;
+  b->mon_llr_scale_cmt = mon->llr_scale_cmt;
 }
 
 static void fill_out(const zr_model *m, zr_model_out *out) {
@@ -276,6 +277,7 @@ void zr_model_step(zr_model *m, const int8_t adc[4][ZR_MAX_SMPS],
 
   /* Step the monitor beside the path */
   zr_mon_in mon_in;
+  mon_in.csr_sb = p->csr.sb;
   mon_in.fe_pow = p->fe_pow;
   mon_in.fe_sb = p->fe.sb;
   mon_in.tr_fine = p->tr_fine;

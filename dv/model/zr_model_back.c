@@ -593,7 +593,7 @@ static void dmap_step(zr_back *b, const bk_beat *in, const zr_back_cfg *cfg, bk_
     int fmt = use_new ? cfg->fmt : b->dmap_fmt;
     int scale = use_new ? cfg->llr_scale : b->dmap_scale;
     int automatic = use_new ? cfg->llr_auto : b->dmap_auto;
-    if (automatic) scale = cfg->mon_llr_scale;
+    if (automatic) scale = use_new ? cfg->mon_llr_scale_cmt : cfg->mon_llr_scale;
     for (pol = 0; pol < 2; pol++) {
       int hard[4], llr[4];
       dmap_axis(in->v[pol][0][j], fmt, scale, &hard[0], &llr[0]);

@@ -21,6 +21,7 @@ typedef struct {
   int llr_scale;
   int llr_auto;      /* csr_llr_auto */
   int mon_llr_scale; /* mon_llr_scale port in this cycle */
+  int mon_llr_scale_cmt; /* mon_llr_scale_cmt port in this cycle */
 } zr_back_cfg;
 
 /* What the three units show on their output ports in one cycle */

@@ -278,6 +278,7 @@ void zr_reinit_port_next(const zr_reinit *r, zr_reinit_port *port);
 /* zr_mon */
 typedef struct zr_mon zr_mon;
 typedef struct {
+  zr_sb csr_sb;
   int fe_pow;
   zr_sb fe_sb;
   int tr_fine;
@@ -288,6 +289,7 @@ typedef struct {
 } zr_mon_in;
 typedef struct {
   int llr_scale;
+  int llr_scale_cmt;
   int los;
   int sing_req;
   int snr[2];

@@ -4,6 +4,12 @@
 
 #include "zr_model_int.h"
 
+/* Restarts on csr_sb that withhold a request, counted back from the
+ * evaluation cycle: zr_upd writes them in the 14 cycles before the request
+ * and in its cycle */
+#define MON_EARLY_FIRST 13
+#define MON_EARLY_LAST 27
+
 /* Cycles from a stream's port to its block stage */
 #define MON_STAGE_CPR 8
 #define MON_STAGE_MIMO 8
@@ -15,7 +21,6 @@
 #define MON_DLY_POW 2
 #define MON_DLY_LOCK 3
 #define MON_DLY_SNR 16
-#define MON_DLY_SCALE 17
 #define MON_MAX_EVENTS 64
 #define MON_MIN_BLK 6
 
@@ -37,7 +42,7 @@ typedef struct {
   int llr_gain;
 } mon_cfg;
 
-enum { EV_POW, EV_LOCK, EV_SNR, EV_SCALE, EV_TR_ACT, EV_TIM_LOCK };
+enum { EV_POW, EV_LOCK, EV_SNR, EV_TR_ACT, EV_TIM_LOCK };
 
 /* An output change on its way, visible from cycle due */
 typedef struct {
@@ -98,6 +103,8 @@ struct zr_mon {
   int sing_pending;
   uint64_t sing_due;
   int sing_singular;
+  uint32_t early;
+  int estimated;
 
   mon_event ev[MON_MAX_EVENTS];
   int nev;
@@ -175,6 +182,7 @@ void zr_mon_reset(zr_mon *u, zr_mon_out *out) {
   u->hold = ZR_RST_MON_SING_HOLD;
 
   u->out.llr_scale = ZR_RST_LLR_SCALE;
+  u->out.llr_scale_cmt = ZR_RST_LLR_SCALE;
   u->out.sing_hold = 1;
   *out = u->out;
 }
@@ -245,6 +253,12 @@ static int snr_q6(uint32_t pe, uint32_t ps) {
   return snr > 65535 ? 65535 : (int)snr;
 }
 
+/* LLR scale of a gain from the SNR of both polarizations */
+static int llr_scale_of(int gain, const int snr[2]) {
+  int64_t v = ((int64_t)gain * (snr[0] + snr[1]) + (1 << 14)) >> 15;
+  return v > 255 ? 255 : (int)v;
+}
+
 /* Hard decision of one axis, as zr_dmap slices it */
 static int decide(int v, int fmt) {
   if (fmt == ZR_FMT_QPSK) return v >= 0 ? 288 : -288;
@@ -302,8 +316,6 @@ static void snr_stage(zr_mon *u, const mon_beat *mb) {
   for (int pol = 0; pol < 2; pol++)
     if (!(256 * (int64_t)ev.err_pow[pol] < (int64_t)b->cfg.eq_thr * ev.sig_pow[pol])) ev.good[0] = 0;
   ev.good[1] = b->sat <= b->cfg.slip_max;
-  ev.value = (int)(((int64_t)b->cfg.llr_gain * (ev.snr[0] + ev.snr[1]) + (1 << 14)) >> 15);
-  if (ev.value > 255) ev.value = 255;
 
   ev.kind = EV_POW;
   ev.due = u->cyc + MON_DLY_POW;
@@ -313,9 +325,6 @@ static void snr_stage(zr_mon *u, const mon_beat *mb) {
   schedule(u, &ev);
   ev.kind = EV_SNR;
   ev.due = u->cyc + MON_DLY_SNR;
-  schedule(u, &ev);
-  ev.kind = EV_SCALE;
-  ev.due = u->cyc + MON_DLY_SCALE;
   schedule(u, &ev);
   b->open = 0;
 }
@@ -407,11 +416,13 @@ static void sing_stage(zr_mon *u, const mon_beat *mb) {
     }
   }
 
-  /* Evaluate the finished block four cycles later */
+  /* Evaluate the finished block four cycles later, unless zr_upd writes a
+   * restart that has not reached the block stage yet */
   u->out.sing_req = 0;
   if (u->sing_pending && u->sing_due == u->cyc) {
+    uint32_t window = ((1u << (MON_EARLY_LAST - MON_EARLY_FIRST + 1)) - 1) << MON_EARLY_FIRST;
     u->sing_pending = 0;
-    if (u->sing_singular) {
+    if (u->sing_singular && !(u->early & window)) {
       u->out.sing_req = 1;
       u->hold = u->active.sing_hold;
       b->open = 0;
@@ -480,9 +491,6 @@ static void apply_events(zr_mon *u) {
         u->out.snr_seq = (u->out.snr_seq + 1) & 0xFFFF;
         u->out.snr_stb = 1;
         break;
-      case EV_SCALE:
-        u->out.llr_scale = ev->value;
-        break;
       case EV_TR_ACT:
         u->out.tr_act = ev->value;
         break;
@@ -511,18 +519,31 @@ void zr_mon_step(zr_mon *u, const zr_mon_in *in, const zr_cfg *cfg, zr_mon_out *
   cpr_beat(u, in->cpr, cfg, &port);
   zr_pipe_shift(&u->cpr_pipe, &port, &stage);
   snr_stage(u, &stage);
+  const zr_sb *early = &in->csr_sb;
+  u->early = u->early << 1 | (early->vld && (early->reacq || (early->cmt && early->pre)));
   mimo_beat(u, in->mimo, &port);
   zr_pipe_shift(&u->sing_pipe, &port, &stage);
   sing_stage(u, &stage);
 
+  /* Scale the SNR on the ports by the gain of the next cycle and the committed gain */
+  const zr_sb *sb = &in->cpr->cpr_sb;
+  int gain_next = sb->vld && sb->cmt ? cfg->mon_llr_gain : u->active.llr_gain;
+  u->estimated |= u->out.snr_stb;
+  int scale = ZR_RST_LLR_SCALE, scale_cmt = ZR_RST_LLR_SCALE;
+  if (u->estimated) {
+    scale = llr_scale_of(gain_next, u->out.snr);
+    scale_cmt = llr_scale_of(cfg->mon_llr_gain, u->out.snr);
+  }
+
   apply_events(u);
+  u->out.llr_scale = scale;
+  u->out.llr_scale_cmt = scale_cmt;
   u->out.los = u->los;
   u->out.eq_lock = u->lock[LOCK_EQ].state;
   u->out.car_lock = u->lock[LOCK_CAR].state;
   u->out.tim_lock = u->lock[LOCK_TIM].state;
 
   /* Take the settings and the format behind the commit marker */
-  const zr_sb *sb = &in->cpr->cpr_sb;
   if (sb->vld && sb->cmt) {
     take_cfg(cfg, &u->active);
     u->fmt = cfg->fmt;

@@ -12,6 +12,7 @@ module zr_dmap (
     csr_llr_scale,
     csr_llr_auto,
     mon_llr_scale,
+    mon_llr_scale_cmt,
     fec_vld,
     fec_idx,
     fec_x_hard,
@@ -38,7 +39,8 @@ module zr_dmap (
   localparam signed [LAM_W-1:0] OUTER_OFFSET = 1024;
   localparam signed [PROD_W-1:0] LLR_HALF = 1 <<< (LLR_SHIFT - 1);
   localparam signed [SHIFT_W-1:0] LLR_MAX = 31;
-  localparam [ZR_IDX_W-1:0] BEAT_SYMS = {{(ZR_IDX_W - 32) {1'b0}}, ZR_LANES};
+  localparam integer HALF_W = ZR_IDX_W / 2;
+  localparam [HALF_W-1:0] BEAT_SYMS = ZR_LANES;
 
   input wire clk;
   input wire rst_n;
@@ -51,8 +53,9 @@ module zr_dmap (
   input wire [ZR_LLR_SCALE_W-1:0] csr_llr_scale;
   input wire csr_llr_auto;
   input wire [ZR_LLR_SCALE_W-1:0] mon_llr_scale;
+  input wire [ZR_LLR_SCALE_W-1:0] mon_llr_scale_cmt;
   output reg fec_vld;
-  output reg [ZR_IDX_W-1:0] fec_idx;
+  output wire [ZR_IDX_W-1:0] fec_idx;
   output wire [HARD_BUS_W-1:0] fec_x_hard;
   output wire [LLR_BUS_W-1:0] fec_x_llr;
   output wire [HARD_BUS_W-1:0] fec_y_hard;
@@ -66,7 +69,10 @@ module zr_dmap (
   reg [ZR_LLR_SCALE_W-1:0] lane_scale[0:ZR_LANES-1];
   reg [ZR_LLR_SCALE_W-1:0] scale1_q[0:ZR_LANES-1];
   reg [ZR_SB_W-1:0] sb_q[0:ZR_LAT_DMAP-1];
-  reg [ZR_IDX_W-1:0] count_q;
+  reg [HALF_W-1:0] count_low_q;
+  reg count_carry_q;
+  reg [HALF_W-1:0] count_high_q;
+  reg [HALF_W-1:0] index_low_q;
   wire [ZR_OFF_W-1:0] cmt_off;
   wire [SYM_BUS_W-1:0] in_data[0:2*POLS-1];
   wire [HARD_BUS_W-1:0] hard_bus[0:POLS-1];
@@ -89,7 +95,7 @@ module zr_dmap (
     for (j = 0; j < ZR_LANES; j = j + 1) begin
       if (cpr_sb[ZR_SB_CMT] && j >= cmt_off) begin
         lane_fmt[j]   = csr_fmt;
-        lane_scale[j] = csr_llr_auto ? mon_llr_scale : csr_llr_scale;
+        lane_scale[j] = csr_llr_auto ? mon_llr_scale_cmt : csr_llr_scale;
       end else begin
         lane_fmt[j]   = active_fmt_q;
         lane_scale[j] = active_auto_q ? mon_llr_scale : active_scale_q;
@@ -216,27 +222,43 @@ module zr_dmap (
   assign fec_y_hard = hard_bus[1];
   assign fec_y_llr  = llr_bus[1];
 
-  // delay the sideband, raise the valid and count the symbols
+  // delay the sideband and raise the valid
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (stage = 0; stage < ZR_LAT_DMAP; stage = stage + 1) begin
         sb_q[stage] <= {ZR_SB_W{1'b0}};
       end
       fec_vld <= 1'b0;
-      fec_idx <= {ZR_IDX_W{1'b0}};
-      count_q <= {ZR_IDX_W{1'b0}};
     end else begin
       sb_q[0] <= cpr_sb;
       for (stage = 1; stage < ZR_LAT_DMAP; stage = stage + 1) begin
         sb_q[stage] <= sb_q[stage-1];
       end
       fec_vld <= fec_vld || sb_q[ZR_LAT_DMAP-2][ZR_SB_VLD];
-      fec_idx <= count_q;
-      if (sb_q[ZR_LAT_DMAP-2][ZR_SB_VLD]) begin
-        count_q <= count_q + BEAT_SYMS;
-      end
     end
   end
+
+  // Count the symbols in two halves. The high half takes the carry one
+  // cycle late, and the delayed low half meets it, so no 64-bit add is
+  // needed in one cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_low_q   <= {HALF_W{1'b0}};
+      count_carry_q <= 1'b0;
+      count_high_q  <= {HALF_W{1'b0}};
+      index_low_q   <= {HALF_W{1'b0}};
+    end else begin
+      if (sb_q[ZR_LAT_DMAP-2][ZR_SB_VLD]) begin
+        {count_carry_q, count_low_q} <= {1'b0, count_low_q} + {1'b0, BEAT_SYMS};
+      end else begin
+        count_carry_q <= 1'b0;
+      end
+      count_high_q <= count_high_q + {{(HALF_W - 1) {1'b0}}, count_carry_q};
+      index_low_q  <= count_low_q;
+    end
+  end
+
+  assign fec_idx = {count_high_q, index_low_q};
 
   assign dmap_sb = sb_q[ZR_LAT_DMAP-1];
 

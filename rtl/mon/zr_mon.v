@@ -3,6 +3,7 @@
 module zr_mon (
     clk,
     rst_n,
+    csr_sb,
     fe_pow,
     fe_sb,
     tr_fine,
@@ -36,6 +37,7 @@ module zr_mon (
     csr_mon_sing_hold,
     csr_mon_llr_gain,
     mon_llr_scale,
+    mon_llr_scale_cmt,
     mon_los,
     mon_sing_req,
     mon_snr_x,
@@ -63,6 +65,7 @@ module zr_mon (
 
   input wire clk;
   input wire rst_n;
+  input wire [ZR_SB_W-1:0] csr_sb;
   input wire [ZR_POW_W-1:0] fe_pow;
   input wire [ZR_SB_W-1:0] fe_sb;
   input wire [FINE_W-1:0] tr_fine;
@@ -96,6 +99,7 @@ module zr_mon (
   input wire [ZR_MON_BEATS_W-1:0] csr_mon_sing_hold;
   input wire [ZR_MON_RATIO_W-1:0] csr_mon_llr_gain;
   output wire [ZR_LLR_SCALE_W-1:0] mon_llr_scale;
+  output wire [ZR_LLR_SCALE_W-1:0] mon_llr_scale_cmt;
   output wire mon_los;
   output wire mon_sing_req;
   output wire [ZR_MON_SNR_W-1:0] mon_snr_x;
@@ -230,6 +234,7 @@ module zr_mon (
   zr_mon_sing u_sing (
       .clk          (clk),
       .rst_n        (rst_n),
+      .csr_sb       (csr_sb),
       .mimo_xi      (mimo_xi),
       .mimo_xq      (mimo_xq),
       .mimo_yi      (mimo_yi),
@@ -245,33 +250,36 @@ module zr_mon (
 
   // SNR, LLR scale, equalizer and carrier lock
   zr_mon_snr u_snr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cpr_xi       (cpr_xi),
-      .cpr_xq       (cpr_xq),
-      .cpr_yi       (cpr_yi),
-      .cpr_yq       (cpr_yq),
-      .cpr_sb       (cpr_sb),
-      .cpr_slip_cnt (cpr_slip_cnt),
-      .lane_fmt     (lane_fmt),
-      .blk          (act_blk_q),
-      .eq_thr       (act_eq_thr_q),
-      .slip_max     (act_slip_max_q),
-      .llr_gain     (act_llr_gain_q),
-      .lock_n       (act_lock_n_q),
-      .unlock_n     (act_unlock_n_q),
-      .mon_llr_scale(mon_llr_scale),
-      .mon_snr_x    (mon_snr_x),
-      .mon_snr_y    (mon_snr_y),
-      .mon_err_pow_x(mon_err_pow_x),
-      .mon_err_pow_y(mon_err_pow_y),
-      .mon_sig_pow_x(mon_sig_pow_x),
-      .mon_sig_pow_y(mon_sig_pow_y),
-      .mon_blk_slips(mon_blk_slips),
-      .mon_snr_seq  (mon_snr_seq),
-      .mon_snr_stb  (mon_snr_stb),
-      .mon_eq_lock  (mon_eq_lock),
-      .mon_car_lock (mon_car_lock)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cpr_xi           (cpr_xi),
+      .cpr_xq           (cpr_xq),
+      .cpr_yi           (cpr_yi),
+      .cpr_yq           (cpr_yq),
+      .cpr_sb           (cpr_sb),
+      .cpr_slip_cnt     (cpr_slip_cnt),
+      .lane_fmt         (lane_fmt),
+      .blk              (act_blk_q),
+      .eq_thr           (act_eq_thr_q),
+      .slip_max         (act_slip_max_q),
+      .llr_gain         (act_llr_gain_q),
+      .llr_gain_cmt     (csr_mon_llr_gain),
+      .gain_load        (load),
+      .lock_n           (act_lock_n_q),
+      .unlock_n         (act_unlock_n_q),
+      .mon_llr_scale    (mon_llr_scale),
+      .mon_llr_scale_cmt(mon_llr_scale_cmt),
+      .mon_snr_x        (mon_snr_x),
+      .mon_snr_y        (mon_snr_y),
+      .mon_err_pow_x    (mon_err_pow_x),
+      .mon_err_pow_y    (mon_err_pow_y),
+      .mon_sig_pow_x    (mon_sig_pow_x),
+      .mon_sig_pow_y    (mon_sig_pow_y),
+      .mon_blk_slips    (mon_blk_slips),
+      .mon_snr_seq      (mon_snr_seq),
+      .mon_snr_stb      (mon_snr_stb),
+      .mon_eq_lock      (mon_eq_lock),
+      .mon_car_lock     (mon_car_lock)
   );
 
 endmodule

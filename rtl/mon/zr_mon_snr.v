@@ -14,9 +14,12 @@ module zr_mon_snr (
     eq_thr,
     slip_max,
     llr_gain,
+    llr_gain_cmt,
+    gain_load,
     lock_n,
     unlock_n,
     mon_llr_scale,
+    mon_llr_scale_cmt,
     mon_snr_x,
     mon_snr_y,
     mon_err_pow_x,
@@ -75,9 +78,12 @@ module zr_mon_snr (
   input wire [ZR_MON_RATIO_W-1:0] eq_thr;
   input wire [ZR_MON_RATIO_W-1:0] slip_max;
   input wire [ZR_MON_RATIO_W-1:0] llr_gain;
+  input wire [ZR_MON_RATIO_W-1:0] llr_gain_cmt;
+  input wire gain_load;
   input wire [ZR_MON_CNT_W-1:0] lock_n;
   input wire [ZR_MON_CNT_W-1:0] unlock_n;
   output reg [ZR_LLR_SCALE_W-1:0] mon_llr_scale;
+  output reg [ZR_LLR_SCALE_W-1:0] mon_llr_scale_cmt;
   output wire [SNR_W-1:0] mon_snr_x;
   output wire [SNR_W-1:0] mon_snr_y;
   output wire [POW_W-1:0] mon_err_pow_x;
@@ -112,7 +118,6 @@ module zr_mon_snr (
   reg     [         SLIP_W-1:0] slip_acc_q;
   reg     [ ZR_MON_RATIO_W-1:0] block_eq_thr_q;
   reg     [ ZR_MON_RATIO_W-1:0] block_slip_max_q;
-  reg     [ ZR_MON_RATIO_W-1:0] block_gain_q;
   wire    [          ACC_W-1:0] err_next         [  0:POLS-1];
   wire    [          ACC_W-1:0] dec_next         [  0:POLS-1];
   wire    [         SLIP_W-1:0] slip_next;
@@ -125,7 +130,6 @@ module zr_mon_snr (
   reg     [   ZR_MON_BLK_W-1:0] shift_q;
   reg     [ ZR_MON_RATIO_W-1:0] eq_thr_q;
   reg     [ ZR_MON_RATIO_W-1:0] slip_max_q;
-  reg     [ ZR_MON_RATIO_W-1:0] gain_q;
 
   // Means, normalization and the reciprocal
   reg                           mean_q;
@@ -156,9 +160,9 @@ module zr_mon_snr (
 
   // LLR scale
   wire    [            SNR_W:0] snr_sum;
-  wire    [   SCALE_PROD_W-1:0] scale_product;
-  wire    [   SCALE_PROD_W-1:0] scale_shifted;
-  wire                          scale_over;
+  wire    [ ZR_LLR_SCALE_W-1:0] scale_active;
+  wire    [ ZR_LLR_SCALE_W-1:0] scale_cmt;
+  reg                           estimated_q;
 
   // Lock evaluation
   wire                          eq_good;
@@ -323,12 +327,10 @@ module zr_mon_snr (
       slip_total_q     <= {SLIP_W{1'b0}};
       block_eq_thr_q   <= ZR_RST_MON_EQ_THR[ZR_MON_RATIO_W-1:0];
       block_slip_max_q <= ZR_RST_MON_SLIP_MAX[ZR_MON_RATIO_W-1:0];
-      block_gain_q     <= ZR_RST_MON_LLR_GAIN[ZR_MON_RATIO_W-1:0];
       done_q           <= 1'b0;
       shift_q          <= {ZR_MON_BLK_W{1'b0}};
       eq_thr_q         <= {ZR_MON_RATIO_W{1'b0}};
       slip_max_q       <= {ZR_MON_RATIO_W{1'b0}};
-      gain_q           <= {ZR_MON_RATIO_W{1'b0}};
     end else begin
       done_q <= last;
       if (block_vld) begin
@@ -340,7 +342,6 @@ module zr_mon_snr (
         if (first) begin
           block_eq_thr_q   <= eq_thr;
           block_slip_max_q <= slip_max;
-          block_gain_q     <= llr_gain;
         end
       end
       if (last) begin
@@ -352,7 +353,6 @@ module zr_mon_snr (
         shift_q      <= shift;
         eq_thr_q     <= block_eq_thr_q;
         slip_max_q   <= block_slip_max_q;
-        gain_q       <= block_gain_q;
       end
     end
   end
@@ -500,21 +500,22 @@ module zr_mon_snr (
     end
   end
 
-  // Derive the LLR scale from both polarizations
+  // Scale the last SNR by the active and by the committed gain
   assign snr_sum = {1'b0, snr_q[0]} + {1'b0, snr_q[1]};
-  assign scale_product = gain_q * snr_sum + (1 << (SCALE_SHIFT - 1));
-  assign scale_shifted = scale_product >> SCALE_SHIFT;
-  assign scale_over = (scale_shifted >> ZR_LLR_SCALE_W) != {SCALE_PROD_W{1'b0}};
+  assign scale_active = llr_scale_of(llr_gain, snr_sum);
+  assign scale_cmt = llr_scale_of(llr_gain_cmt, snr_sum);
 
+  // Load the scale of the gain active in the next cycle, so that a gain
+  // committed on the beat in cpr_* reaches the following beats at once
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mon_llr_scale <= ZR_RST_LLR_SCALE[ZR_LLR_SCALE_W-1:0];
-    end else if (mon_snr_stb) begin
-      if (scale_over) begin
-        mon_llr_scale <= {ZR_LLR_SCALE_W{1'b1}};
-      end else begin
-        mon_llr_scale <= scale_shifted[ZR_LLR_SCALE_W-1:0];
-      end
+      estimated_q       <= 1'b0;
+      mon_llr_scale     <= ZR_RST_LLR_SCALE[ZR_LLR_SCALE_W-1:0];
+      mon_llr_scale_cmt <= ZR_RST_LLR_SCALE[ZR_LLR_SCALE_W-1:0];
+    end else if (estimated_q || mon_snr_stb) begin
+      estimated_q       <= 1'b1;
+      mon_llr_scale     <= gain_load ? scale_cmt : scale_active;
+      mon_llr_scale_cmt <= scale_cmt;
     end
   end
 
@@ -524,6 +525,23 @@ module zr_mon_snr (
   assign mon_err_pow_y = err_pow_q[1];
   assign mon_sig_pow_x = sig_pow_q[0];
   assign mon_sig_pow_y = sig_pow_q[1];
+
+  // LLR scale of a gain, rounded and saturated
+  function automatic [ZR_LLR_SCALE_W-1:0] llr_scale_of;
+    input [ZR_MON_RATIO_W-1:0] gain;
+    input [SNR_W:0] sum;
+    reg [SCALE_PROD_W-1:0] product;
+    reg [SCALE_PROD_W-1:0] shifted;
+    begin
+      product = gain * sum + (1 << (SCALE_SHIFT - 1));
+      shifted = product >> SCALE_SHIFT;
+      if ((shifted >> ZR_LLR_SCALE_W) != {SCALE_PROD_W{1'b0}}) begin
+        llr_scale_of = {ZR_LLR_SCALE_W{1'b1}};
+      end else begin
+        llr_scale_of = shifted[ZR_LLR_SCALE_W-1:0];
+      end
+    end
+  endfunction
 
   // Saturate a total to the power width
   function automatic [POW_W-1:0] sat_pow;

@@ -239,6 +239,7 @@ module zr_top (
   wire [ZR_MON_BEATS_W-1:0] csr_mon_sing_hold;
   wire [ZR_MON_RATIO_W-1:0] csr_mon_llr_gain;
   wire [ZR_LLR_SCALE_W-1:0] mon_llr_scale;
+  wire [ZR_LLR_SCALE_W-1:0] mon_llr_scale_cmt;
   wire                   mon_los;
   wire                   mon_sing_req;
   wire [ZR_MON_SNR_W-1:0] mon_snr_x;
@@ -619,30 +620,32 @@ module zr_top (
 
   // decisions and LLRs
   zr_dmap u_dmap (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .cpr_xi       (cpr_xi),
-      .cpr_xq       (cpr_xq),
-      .cpr_yi       (cpr_yi),
-      .cpr_yq       (cpr_yq),
-      .cpr_sb       (cpr_sb),
-      .csr_fmt      (csr_fmt),
-      .csr_llr_scale(csr_llr_scale),
-      .csr_llr_auto (csr_llr_auto),
-      .mon_llr_scale(mon_llr_scale),
-      .fec_vld      (fec_vld),
-      .fec_idx      (fec_idx),
-      .fec_x_hard   (fec_x_hard),
-      .fec_x_llr    (fec_x_llr),
-      .fec_y_hard   (fec_y_hard),
-      .fec_y_llr    (fec_y_llr),
-      .dmap_sb      (dmap_sb)
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .cpr_xi           (cpr_xi),
+      .cpr_xq           (cpr_xq),
+      .cpr_yi           (cpr_yi),
+      .cpr_yq           (cpr_yq),
+      .cpr_sb           (cpr_sb),
+      .csr_fmt          (csr_fmt),
+      .csr_llr_scale    (csr_llr_scale),
+      .csr_llr_auto     (csr_llr_auto),
+      .mon_llr_scale    (mon_llr_scale),
+      .mon_llr_scale_cmt(mon_llr_scale_cmt),
+      .fec_vld          (fec_vld),
+      .fec_idx          (fec_idx),
+      .fec_x_hard       (fec_x_hard),
+      .fec_x_llr        (fec_x_llr),
+      .fec_y_hard       (fec_y_hard),
+      .fec_y_llr        (fec_y_llr),
+      .dmap_sb          (dmap_sb)
   );
 
   // monitor
   zr_mon u_mon (
       .clk              (clk),
       .rst_n            (rst_sync_n),
+      .csr_sb           (csr_sb),
       .fe_pow           (fe_pow),
       .fe_sb            (fe_sb),
       .tr_fine          (tr_fine),
@@ -676,6 +679,7 @@ module zr_top (
       .csr_mon_sing_hold(csr_mon_sing_hold),
       .csr_mon_llr_gain (csr_mon_llr_gain),
       .mon_llr_scale    (mon_llr_scale),
+      .mon_llr_scale_cmt(mon_llr_scale_cmt),
       .mon_los          (mon_los),
       .mon_sing_req     (mon_sing_req),
       .mon_snr_x        (mon_snr_x),

@@ -51,6 +51,7 @@ int main(int argc, char **argv) {
   // the wrapper ties the estimated scale to its reset value, 32, and LLR_AUTO to 0
   cfg.llr_auto = 0;
   cfg.mon_llr_scale = 32;
+  cfg.mon_llr_scale_cmt = 32;
   int busy = 0, errors = 0, checked = 0, commits = 0;
   int z[2][2][ZR_MAX_LANES] = {};
 

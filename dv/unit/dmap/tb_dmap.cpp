@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "Vzr_dmap.h"
+#include "Vzr_dmap___024root.h"
 #include "tb_util.h"
 #include "verilated.h"
 #include "zr_params_gen.h"
@@ -75,12 +76,30 @@ class Bench {
     queue_.clear();
     fmt_ = ZR_RST_FMT;
     scale_ = ZR_RST_LLR_SCALE;
+    auto_ = ZR_RST_LLR_AUTO;
     count_ = 0;
     vld_ = false;
   }
 
+  // load both index halves while no beat is in the unit
+  void preset_index(uint64_t index) {
+    auto *root = top_->rootp;
+    root->zr_dmap__DOT__count_low_q = uint32_t(index);
+    root->zr_dmap__DOT__index_low_q = uint32_t(index);
+    root->zr_dmap__DOT__count_high_q = uint32_t(index >> 32);
+    root->zr_dmap__DOT__count_carry_q = 0;
+    top_->eval();
+    count_ = index;
+  }
+
   // drive one beat and check the port after the edge
   void beat(std::vector<int> z[2][2], bool vld, int cmt, int off, int fmt, int scale) {
+    beat(z, vld, cmt, off, fmt, scale, 0, ZR_RST_LLR_SCALE, ZR_RST_LLR_SCALE);
+  }
+
+  // the same with the estimated scale at the active and at the committed gain
+  void beat(std::vector<int> z[2][2], bool vld, int cmt, int off, int fmt, int scale, int automatic,
+            int mon, int mon_cmt) {
     Input in;
     for (int p = 0; p < 2; p++)
       for (int a = 0; a < 2; a++) {
@@ -93,14 +112,18 @@ class Bench {
     for (int j = 0; j < lanes_; j++) {
       const bool fresh = cmt && j >= off;
       in.fmt[j] = fresh ? fmt : fmt_;
-      in.scale[j] = fresh ? scale : scale_;
+      if (fresh)
+        in.scale[j] = automatic ? mon_cmt : scale;
+      else
+        in.scale[j] = auto_ ? mon : scale_;
     }
-    if (cmt) fmt_ = fmt, scale_ = scale;
+    if (cmt) fmt_ = fmt, scale_ = scale, auto_ = automatic;
     top_->cpr_sb = in.sb;
     top_->csr_fmt = fmt;
     top_->csr_llr_scale = scale;
-    top_->csr_llr_auto = 0;
-    top_->mon_llr_scale = ZR_RST_LLR_SCALE;
+    top_->csr_llr_auto = automatic;
+    top_->mon_llr_scale = mon;
+    top_->mon_llr_scale_cmt = mon_cmt;
     queue_.push_back(in);
     clock();
     if (queue_.size() > size_t(kLatency)) queue_.pop_front();
@@ -160,7 +183,7 @@ class Bench {
   std::unique_ptr<Vzr_dmap> top_;
   std::deque<Input> queue_;
   uint64_t cycle_ = 0;
-  int fmt_ = ZR_RST_FMT, scale_ = ZR_RST_LLR_SCALE;
+  int fmt_ = ZR_RST_FMT, scale_ = ZR_RST_LLR_SCALE, auto_ = ZR_RST_LLR_AUTO;
   uint64_t count_ = 0;
   bool vld_ = false;
 };
@@ -246,6 +269,51 @@ static void test_port(int lanes) {
               std::to_string(bench.errors) + " wrong, last index " + std::to_string(bench.fec_idx()));
 }
 
+// estimated scale on commit beats, at every offset, against the override
+static void test_gain(int lanes) {
+  Bench bench(lanes);
+  bench.reset();
+  std::mt19937 rng(19);
+  std::vector<int> z[2][2];
+  fill(z, lanes, 0);
+  int commits = 0;
+  for (int round = 0; round < 4; round++) {
+    for (int off = 0; off < lanes; off++) {
+      for (int b = 0; b < 3; b++) {
+        for (int p = 0; p < 2; p++)
+          for (int a = 0; a < 2; a++)
+            for (int j = 0; j < lanes; j++) z[p][a][j] = int(rng() % 1024) - 512;
+        const bool cmt = b == 1;
+        const int automatic = cmt ? (round == 3 ? int(rng() & 1) : int(round != 2)) : 1;
+        const int mon = 8 + int(rng() % 120), mon_cmt = 130 + int(rng() % 120);
+        bench.beat(z, true, cmt, off, 1, 20 + round, cmt ? automatic : 0, mon, mon_cmt);
+        commits += cmt;
+      }
+    }
+  }
+  for (int i = 0; i < kLatency; i++) bench.beat(z, false, 0, 0, 1, 20);
+  verdict("estimated scale per lane on commits", bench.errors == 0,
+          std::to_string(commits) + " commit beats, " + std::to_string(bench.errors) + " wrong");
+}
+
+// carries of the low index half into the high half
+static void test_carry(int lanes) {
+  Bench bench(lanes);
+  std::vector<int> z[2][2];
+  fill(z, lanes, 50);
+  long beats = 0;
+  for (uint64_t start : {0x00000000FFFFFF00ull, 0x12345677FFFFFFF0ull, 0xFFFFFFFFFFFFFF80ull}) {
+    // preset in the first cycle after reset, before the index checker is armed
+    bench.reset();
+    bench.preset_index(start);
+    for (int b = 0; b < 400 / lanes + 8; b++, beats++) bench.beat(z, b % 5 != 2 || b > 40, 0, 0, 1, 32);
+  }
+  for (int i = 0; i < kLatency; i++) bench.beat(z, false, 0, 0, 1, 32);
+  verdict("fec_idx across the half boundary", bench.errors == 0,
+          std::to_string(beats) + " beats over three carries and the wrap, " + std::to_string(bench.errors) +
+              " wrong");
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   Verilated::randReset(2);
@@ -254,6 +322,8 @@ int main(int argc, char **argv) {
   test_grid(lanes);
   test_commit(lanes);
   test_port(lanes);
+  test_gain(lanes);
+  test_carry(lanes);
   if (failures) {
     std::printf("TEST FAIL (%d checks failed)\n", failures);
     return 1;

@@ -109,24 +109,25 @@ module zr_back_chain (
   );
 
   zr_dmap u_dmap (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cpr_xi       (cpr_xi),
-      .cpr_xq       (cpr_xq),
-      .cpr_yi       (cpr_yi),
-      .cpr_yq       (cpr_yq),
-      .cpr_sb       (cpr_sb),
-      .csr_fmt      (csr_fmt),
-      .csr_llr_scale(csr_llr_scale),
-      .csr_llr_auto (1'b0),
-      .mon_llr_scale(ZR_RST_LLR_SCALE[ZR_LLR_SCALE_W-1:0]),
-      .fec_vld      (fec_vld),
-      .fec_idx      (fec_idx),
-      .fec_x_hard   (fec_x_hard),
-      .fec_x_llr    (fec_x_llr),
-      .fec_y_hard   (fec_y_hard),
-      .fec_y_llr    (fec_y_llr),
-      .dmap_sb      (dmap_sb)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cpr_xi           (cpr_xi),
+      .cpr_xq           (cpr_xq),
+      .cpr_yi           (cpr_yi),
+      .cpr_yq           (cpr_yq),
+      .cpr_sb           (cpr_sb),
+      .csr_fmt          (csr_fmt),
+      .csr_llr_scale    (csr_llr_scale),
+      .csr_llr_auto     (1'b0),
+      .mon_llr_scale    (ZR_RST_LLR_SCALE[ZR_LLR_SCALE_W-1:0]),
+      .mon_llr_scale_cmt(ZR_RST_LLR_SCALE[ZR_LLR_SCALE_W-1:0]),
+      .fec_vld          (fec_vld),
+      .fec_idx          (fec_idx),
+      .fec_x_hard       (fec_x_hard),
+      .fec_x_llr        (fec_x_llr),
+      .fec_y_hard       (fec_y_hard),
+      .fec_y_llr        (fec_y_llr),
+      .dmap_sb          (dmap_sb)
   );
 
 endmodule

@@ -48,6 +48,7 @@ struct Beat {
 };
 
 struct Input {
+  Beat csr_sb;
   int fe_pow = 0;
   Beat fe;
   int tr_fine = 0;
@@ -63,7 +64,7 @@ struct Input {
 };
 
 struct Output {
-  int llr_scale, los, sing_req, snr_x, snr_y;
+  int llr_scale, llr_scale_cmt, los, sing_req, snr_x, snr_y;
   uint32_t err_x, err_y, sig_x, sig_y;
   int tr_act, blk_slips, snr_seq, eq_lock, car_lock, tim_lock, sing_hold, snr_stb;
 };
@@ -137,10 +138,12 @@ static int bitlength(uint64_t v) {
 class Model {
  public:
   void reset() { *this = Model(); }
+  long withheld_ = 0;
 
   Output out() const {
     Output o;
     o.llr_scale = scale_;
+    o.llr_scale_cmt = scale_cmt_;
     o.los = los_;
     o.sing_req = sing_req_;
     o.snr_x = snr_[0];
@@ -172,6 +175,18 @@ class Model {
     if (in.cpr_sb.cmt) fmt_ = in.fmt;
     if (in.cpr_sb.vld && in.cpr_sb.cmt) act_ = in.csr;
 
+    // LLR scale of the SNR shown now, at the gain of the next cycle and at the committed gain
+    estimated_ = estimated_ || stb_;
+    if (estimated_) {
+      const int gain_next = (in.cpr_sb.vld && in.cpr_sb.cmt) ? in.csr.llr_gain : act.llr_gain;
+      scale_ = scale_of(gain_next);
+      scale_cmt_ = scale_of(in.csr.llr_gain);
+    }
+
+    // restarts on the input sideband, bit k from k cycles ago
+    early_ = early_ << 1 |
+             uint32_t(in.csr_sb.vld && (in.csr_sb.reacq || (in.csr_sb.cmt && in.csr_sb.pre)));
+
     // scheduled outputs
     stb_ = 0;
     sing_req_ = 0;
@@ -182,15 +197,6 @@ class Model {
       seq_ = (seq_ + 1) & 0xFFFF;
       stb_ = 1;
       snr_due_.erase(due);
-    }
-    if (scale_due_ >= 0 && scale_due_ == t) {
-      const long v = (long(scale_gain_) * (snr_[0] + snr_[1]) + (1 << 14)) >> 15;
-      scale_ = int(std::min<long>(v, 255));
-      scale_due_ = -1;
-    }
-    if (stb_) {
-      scale_due_ = t + 1;
-      scale_gain_ = due_gain_;
     }
 
     // loss of signal
@@ -234,6 +240,11 @@ class Model {
     int en, thr;
   };
 
+  int scale_of(int gain) const {
+    const long v = (long(gain) * (snr_[0] + snr_[1]) + (1 << 14)) >> 15;
+    return int(std::min<long>(v, 255));
+  }
+
   static int decide(int v, int fmt) {
     if (!fmt) return v < 0 ? -288 : 288;
     if (v >= 256) return 384;
@@ -269,7 +280,6 @@ class Model {
       d.snr[0] = snr_of(pe_[0], ps_[0]);
       d.snr[1] = snr_of(pe_[1], ps_[1]);
       snr_due_[t + 14] = d;
-      due_gain_ = cpr_gain_;
       cpr_eval_ = t + 1;
     }
 
@@ -307,7 +317,6 @@ class Model {
       if (first) {
         cpr_blk_eq_thr_ = act.eq_thr;
         cpr_blk_slip_max_ = act.slip_max;
-        cpr_blk_gain_ = act.llr_gain;
       }
     }
     if (last) {
@@ -316,7 +325,6 @@ class Model {
       cpr_shift_ = cpr_block_.cur_shift;
       cpr_eq_thr_ = cpr_blk_eq_thr_;
       cpr_slip_max_ = cpr_blk_slip_max_;
-      cpr_gain_ = cpr_blk_gain_;
       cpr_done_ = t + 1;
     }
   }
@@ -392,7 +400,11 @@ class Model {
       const int sh = std::max(0, bitlength(uint64_t(e.px | e.py)) - 16);
       const int64_t cr = e.cr >> sh, ci = e.ci >> sh, px = e.px >> sh, py = e.py >> sh;
       const bool singular = 256 * (cr * cr + ci * ci) > int64_t(e.thr) * px * py;
-      declare = singular && e.en;
+      // zr_upd writes the restarts of csr_sb from 13 to 27 cycles ago in the 14 cycles before
+      // the request and in its cycle
+      const bool withhold = (early_ & (0x7FFFu << 13)) != 0;
+      declare = singular && e.en && !withhold;
+      withheld_ += singular && e.en && withhold;
       sing_evals_.erase(ev);
     }
     sing_req_ = declare;
@@ -422,9 +434,11 @@ class Model {
   long cycle_ = 0;
   Settings act_;
   int fmt_ = ZR_RST_FMT;
+  uint32_t early_ = 0;
+  bool estimated_ = false;
 
   // outputs
-  int scale_ = ZR_RST_LLR_SCALE, los_ = 0, sing_req_ = 0, snr_[2] = {0, 0};
+  int scale_ = ZR_RST_LLR_SCALE, scale_cmt_ = ZR_RST_LLR_SCALE, los_ = 0, sing_req_ = 0, snr_[2] = {0, 0};
   uint32_t pe_[2] = {0, 0}, ps_[2] = {0, 0};
   int tr_act_ = 0, blk_slips_ = 0, seq_ = 0, stb_ = 0;
   Lock eq_, car_, tim_;
@@ -437,15 +451,12 @@ class Model {
   Block cpr_block_;
   uint64_t cpr_acc_e_[2] = {0, 0}, cpr_acc_d_[2] = {0, 0};
   int cpr_acc_slips_ = 0;
-  int cpr_blk_eq_thr_ = ZR_RST_MON_EQ_THR, cpr_blk_slip_max_ = ZR_RST_MON_SLIP_MAX,
-      cpr_blk_gain_ = ZR_RST_MON_LLR_GAIN;
+  int cpr_blk_eq_thr_ = ZR_RST_MON_EQ_THR, cpr_blk_slip_max_ = ZR_RST_MON_SLIP_MAX;
   uint64_t cpr_tot_e_[2] = {0, 0}, cpr_tot_d_[2] = {0, 0};
-  int cpr_tot_slips_ = 0, cpr_shift_ = 0, cpr_eq_thr_ = 0, cpr_slip_max_ = 0, cpr_gain_ = 0;
+  int cpr_tot_slips_ = 0, cpr_shift_ = 0, cpr_eq_thr_ = 0, cpr_slip_max_ = 0;
   long cpr_done_ = -1, cpr_eval_ = -1;
   int cpr_eval_eq_thr_ = 0, cpr_eval_slip_max_ = 0, cpr_eval_slips_ = 0;
   std::map<long, SnrDue> snr_due_;
-  long scale_due_ = -1;
-  int due_gain_ = 0, scale_gain_ = 0;
 
   // timing stream
   struct TimStage {
@@ -491,20 +502,43 @@ class Stimulus {
     return b;
   }
 
+  // fixed settings, correlated outputs and no restarts but those on csr_sb
+  bool directed = false;
+
   void next(Input &in, long t) {
     // change the regime now and then
-    if (t % 3000 == 0) {
-      noise_ = 5.0 + uni(0, 120);
-      correlated_ = chance(0.5);
-      power_mode_ = uni(0, 3);
+    if (directed) {
+      noise_ = 20.0;
+      correlated_ = true;
+      power_mode_ = 0;
+      reacq_run_ = 0;
+      in.csr = Settings();
+      in.csr.blk = 6;
+      in.csr.sing_hold = 40;
+    } else {
+      if (t % 3000 == 0) {
+        noise_ = 5.0 + uni(0, 120);
+        correlated_ = chance(0.5);
+        power_mode_ = uni(0, 3);
+      }
+      if (reacq_run_ > 0) reacq_run_--;
+      if (chance(0.0005)) reacq_run_ = uni(1, 80);
+      if (t % 700 == 0) randomize(in.csr);
     }
-    if (reacq_run_ > 0) reacq_run_--;
-    if (chance(0.0005)) reacq_run_ = uni(1, 80);
-    if (t % 700 == 0) randomize(in.csr);
+
+    // input sideband with restarts of both kinds, which reach only the request
+    in.csr_sb = Beat();
+    in.csr_sb.vld = directed || !chance(0.05);
+    if (!directed && in.csr_sb.vld && chance(0.004)) {
+      in.csr_sb.reacq = chance(0.5);
+      in.csr_sb.cmt = !in.csr_sb.reacq;
+      in.csr_sb.pre = in.csr_sb.cmt && chance(0.7);
+      in.csr_sb.off = in.csr_sb.cmt ? uni(0, L - 1) : 0;
+    }
 
     // symbols after carrier recovery
-    in.cpr_sb = beat(0.08, 0.0005);
-    if (cmt_wait_-- <= 0) {
+    in.cpr_sb = beat(directed ? 0.0 : 0.08, directed ? 0.0 : 0.0005);
+    if (!directed && cmt_wait_-- <= 0) {
       cmt_wait_ = uni(200, 2000);
       in.cpr_sb.cmt = in.cpr_sb.vld;
       in.cpr_sb.off = uni(0, L - 1);
@@ -522,8 +556,8 @@ class Stimulus {
     in.slips = chance(0.01) ? uni(1, 3) : 0;
 
     // equalizer outputs, the two polarizations alike or independent
-    in.mimo_sb = beat(0.08, 0.0005);
-    in.mimo_sb.cmt = in.mimo_sb.vld && !in.mimo_sb.reacq && chance(0.0008);
+    in.mimo_sb = beat(directed ? 0.02 : 0.08, directed ? 0.0 : 0.0005);
+    in.mimo_sb.cmt = in.mimo_sb.vld && !in.mimo_sb.reacq && !directed && chance(0.0008);
     in.mimo_sb.pre = in.mimo_sb.cmt && chance(0.5);
     in.mimo_sb.off = in.mimo_sb.cmt ? uni(0, L - 1) : 0;
     for (int j = 0; j < L; j++) {
@@ -603,6 +637,7 @@ class Bench {
   ~Bench() { top_->final(); }
 
   void drive(const Input &in) {
+    top_->csr_sb = sb(in.csr_sb);
     top_->fe_pow = in.fe_pow;
     top_->fe_sb = sb(in.fe);
     top_->tr_fine = in.tr_fine;
@@ -644,6 +679,7 @@ class Bench {
   Output sample() {
     Output o;
     o.llr_scale = top_->mon_llr_scale;
+    o.llr_scale_cmt = top_->mon_llr_scale_cmt;
     o.los = top_->mon_los;
     o.sing_req = top_->mon_sing_req;
     o.snr_x = top_->mon_snr_x;
@@ -696,35 +732,28 @@ class Bench {
     errors++;                                                                              \
   }
 
-int main(int argc, char **argv) {
-  Verilated::commandArgs(argc, argv);
+// One cycle of the bench and the reference, compared before the edge
+struct Run {
   Bench bench;
   Model model;
-  Stimulus stim(0x5eed + L);
-  Input in;
   long errors = 0;
-  long blocks = 0, declares = 0, los_edges = 0, stbs = 0, locks = 0;
+  long stbs = 0, declares = 0, los_edges = 0, locks = 0, gain_commits = 0, withheld = 0;
   int last_los = 0, last_lock = 0;
 
-  std::printf("mon: %d lanes, %d cycles, reset in the middle\n", L, kCycles);
-  bench.reset(true);
-  for (int i = 0; i < 3; i++) bench.clock();
-  bench.reset(false);
+  void reset() {
+    withheld += model.withheld_;
+    bench.reset(true);
+    for (int i = 0; i < 3; i++) bench.clock();
+    bench.reset(false);
+    model.reset();
+  }
 
-  for (long t = 0; t < kCycles; t++) {
-    // reset alone in mid-traffic
-    if (t == kCycles / 2) {
-      std::printf("mon: reset at cycle %ld\n", t);
-      bench.reset(true);
-      for (int i = 0; i < 3; i++) bench.clock();
-      bench.reset(false);
-      model.reset();
-    }
-    stim.next(in, t);
+  Output step(const Input &in, long t) {
     bench.drive(in);
     const Output got = bench.sample();
     const Output want = model.out();
     CHECK_FIELD(llr_scale);
+    CHECK_FIELD(llr_scale_cmt);
     CHECK_FIELD(los);
     CHECK_FIELD(sing_req);
     CHECK_FIELD(snr_x);
@@ -748,17 +777,105 @@ int main(int argc, char **argv) {
     const int lock = want.eq_lock | (want.car_lock << 1) | (want.tim_lock << 2);
     locks += (lock != last_lock);
     last_lock = lock;
+    gain_commits += in.cpr_sb.vld && in.cpr_sb.cmt && want.llr_scale != want.llr_scale_cmt;
     model.edge(in);
     bench.clock();
-    if (t % 10000 == 0) std::printf("mon: cycle %ld, %ld errors so far\n", t, errors);
+    return want;
   }
-  blocks = stbs;
+};
 
-  std::printf("mon: %ld SNR estimates, %ld singularities, %ld loss-of-signal events, "
-              "%ld lock changes\n",
-              blocks, declares, los_edges, locks);
+// Place a restart on csr_sb at each offset k from a request in cycle r (the
+// restart in cycle r - k), with the request found by running a copy of the
+// reference ahead. Offsets 14 to 28 must withhold the request.
+static long directed_early(Run &run, long &t) {
+  Stimulus stim(0xea71 + L);
+  stim.directed = true;
+  Input in;
+  long wrong = 0;
+  run.reset();
+
+  // commit the directed settings, then wait out the hold-off of reset
+  stim.next(in, t);
+  in.cpr_sb.cmt = in.cpr_sb.vld = true;
+  run.step(in, t++);
+  for (int k = 30; k >= -2; k--) {
+    long request = -1;
+    {
+      Model ahead = run.model;
+      Stimulus ahead_stim = stim;
+      Input ahead_in = in;
+      for (long u = t; u < t + 10000 && request < 0; u++) {
+        ahead_stim.next(ahead_in, u);
+        ahead.edge(ahead_in);
+        if (ahead.out().sing_req && u + 1 - k > t + 1 && u + 1 - 30 > t) request = u + 1;
+      }
+    }
+    if (request < 0) {
+      std::printf("mon: no request found ahead of cycle %ld\n", t);
+      return wrong + 1;
+    }
+    int seen = 0;
+    for (; t <= request; t++) {
+      stim.next(in, t);
+      if (t == request - k) {
+        in.csr_sb.reacq = k & 1;
+        in.csr_sb.cmt = !in.csr_sb.reacq;
+        in.csr_sb.pre = in.csr_sb.cmt;
+        in.csr_sb.off = in.csr_sb.cmt ? (k + 3) % L : 0;
+      }
+      const Output want = run.step(in, t);
+      if (t == request) seen = want.sing_req;
+    }
+    const bool expect_withheld = k >= 14 && k <= 28;
+    std::printf("mon: %s on csr_sb %d cycles %s the request in cycle %ld: %s\n",
+                (k & 1) ? "reacquisition" : "preload commit", std::abs(k),
+                k >= 0 ? "before" : "after", request, seen ? "requested" : "withheld");
+    if (seen == expect_withheld) {
+      std::printf("mon: offset %d should have %s the request\n", k,
+                  expect_withheld ? "withheld" : "kept");
+      wrong++;
+    }
+    for (int i = 0; i < 40; i++, t++) {
+      stim.next(in, t);
+      run.step(in, t);
+    }
+  }
+  return wrong;
+}
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  Run run;
+  Stimulus stim(0x5eed + L);
+  Input in;
+  long t = 0;
+
+  std::printf("mon: %d lanes, %d cycles, reset in the middle\n", L, kCycles);
+  run.reset();
+  for (t = 0; t < kCycles; t++) {
+    // reset alone in mid-traffic
+    if (t == kCycles / 2) {
+      std::printf("mon: reset at cycle %ld\n", t);
+      run.reset();
+    }
+    stim.next(in, t);
+    run.step(in, t);
+    if (t % 10000 == 0) std::printf("mon: cycle %ld, %ld errors so far\n", t, run.errors);
+  }
+  run.withheld += run.model.withheld_;
+  run.model.withheld_ = 0;
+  const long random_withheld = run.withheld;
+
+  std::printf("mon: restarts on csr_sb around requests\n");
+  const long misplaced = directed_early(run, t);
+  std::printf("mon: %ld SNR estimates, %ld singularities, %ld withheld in the random phase, "
+              "%ld loss-of-signal events, %ld lock changes, %ld gain commits\n",
+              run.stbs, run.declares, random_withheld, run.los_edges, run.locks,
+              run.gain_commits);
+  long errors = run.errors + misplaced;
   // the run must reach every kind of event
-  if (blocks < 50 || declares < 3 || los_edges < 3 || locks < 10) {
+  if (run.stbs < 50 || run.declares < 3 || run.los_edges < 3 || run.locks < 10 ||
+      run.gain_commits < 10 || random_withheld < 1) {
     std::printf("mon: the stimulus missed a kind of event\n");
     errors++;
   }

@@ -11,7 +11,8 @@ module zr_mon_chk (
     mon_snr_x,
     mon_snr_y,
     mon_snr_seq,
-    mon_llr_scale
+    mon_llr_scale,
+    gain_load
 );
 
   `include "zr_params.vh"
@@ -28,6 +29,7 @@ module zr_mon_chk (
   input logic [ZR_MON_SNR_W-1:0] mon_snr_y;
   input logic [ZR_MON_SNR_W-1:0] mon_snr_seq;
   input logic [ZR_LLR_SCALE_W-1:0] mon_llr_scale;
+  input logic gain_load;
 
   // the reinit request and the estimate strobe are single-cycle pulses
   sing_pulse :
@@ -36,14 +38,17 @@ module zr_mon_chk (
   snr_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) mon_snr_stb |=> !mon_snr_stb);
 
-  // the estimates change only with their strobe, and the scale one cycle later
+  // the estimates change only with their strobe, and the scale one cycle after it or
+  // after a gain commit
   snr_with_stb :
   assert property (@(posedge clk) disable iff (!rst_n) !mon_snr_stb |=> $stable(
       {mon_snr_x, mon_snr_y, mon_snr_seq}
   ) || mon_snr_stb);
 
   scale_after_stb :
-  assert property (@(posedge clk) disable iff (!rst_n) !mon_snr_stb |=> $stable(mon_llr_scale));
+  assert property (@(posedge clk) disable iff (!rst_n) !mon_snr_stb && !gain_load |=> $stable(
+      mon_llr_scale
+  ));
 
   // loss of signal moves only on a valid beat or when it is switched off
   los_on_beat :
@@ -67,5 +72,6 @@ bind zr_mon zr_mon_chk u_mon_chk (
     .mon_snr_x    (mon_snr_x),
     .mon_snr_y    (mon_snr_y),
     .mon_snr_seq  (mon_snr_seq),
-    .mon_llr_scale(mon_llr_scale)
+    .mon_llr_scale(mon_llr_scale),
+    .gain_load    (load)
 );
