@@ -164,11 +164,11 @@ Third review
        sideband, zr_mon saw the restart 14 cycles later, after its request,
        and the request was accepted.
      - high
-     - zr_mon delays the restart of the input sideband itself and withholds
-       a request when zr_upd writes a reacquisition or a preload commit at
-       the end of any cycle from 14 before the request to the request's own
-       cycle. With the block-stage rule, a restart beat on ``mimo_*`` from
-       1 to 19 cycles after the block's last beat drops the request.
+     - The singularity estimator of zr_mon also takes each restart from the
+       input sideband, one cycle before zr_upd writes it. A restart beat on
+       ``mimo_*`` up to 19 cycles after the block's last beat drops the
+       request, so it is neither output nor counted. From 20 cycles on, the
+       event is written after the request and cancels the reinit.
      - mon-l4, mon-l8 (restarts on ``csr_sb`` at every cycle from 30
        before to 2 after a request). The top-level lockstep tests are
        planned

@@ -274,10 +274,11 @@ writes them into the tap register in one beat, as the zr_upd chapter gives.
   reached the tap register in between. A reacquisition or a preload commit
   cancels a reinit that is being computed or waits to be written.
 * In zr_mon, a reacquisition or a preload commit discards the singularity
-  measurement block in progress and restarts the hold-off. zr_mon also
-  withholds a request when zr_upd writes a reacquisition or a preload commit
-  in the 14 cycles before it or in its own cycle, so no request follows from
-  measurements taken before the event. The zr_mon chapter gives the cycles.
+  measurement block in progress and restarts the hold-off. zr_mon takes
+  this restart from the input sideband, one cycle before zr_upd writes the
+  event to the tap register, so no request follows from measurements taken
+  before an event that zr_upd wrote in or before the request's cycle. The
+  zr_mon chapter gives the cycles.
 * In the tap register a reinit ranks after a reacquisition and a preload
   commit and before a normal update, and it advances the tap epoch.
 

@@ -302,27 +302,37 @@ drops the evaluation of any block that ended before it and has not yet led
 to a request. Reset loads the hold-off with the reset value 4096.
 ``mon_sing_hold`` is high while the hold-off is above 0.
 
-A restart reaches the tap register before zr_mon sees it on ``mimo_*``.
-zr_upd writes a reacquisition or a preload commit at the end of the cycle 14
-cycles after its beat is on ``csr_sb``, while the beat is on ``mimo_*`` 20
-cycles after ``csr_sb`` and reaches the block stage 8 cycles later. To keep
-a request from measurements taken before such a write, zr_mon delays the
-restart condition of ``csr_sb`` (``vld`` and ``reacq``, or ``vld``, ``cmt``
-and ``pre``) itself, and withholds a request that would be high in cycle
-``r`` when ``csr_sb`` carried a restart beat in any cycle from ``r - 28`` to
-``r - 14``. These are exactly the restarts that zr_upd writes at the end of
-cycles ``r - 14`` to ``r``. A withheld request is not output, so it is not
-counted and raises no interrupt, and it neither loads the hold-off nor
-discards the block in progress. The restart beat does both when it reaches
-the block stage.
+A restart reaches the tap register before its beat reaches zr_mon on
+``mimo_*``. zr_upd writes a reacquisition or a preload commit at the end of
+the cycle 14 cycles after its beat is on ``csr_sb``, while the beat is on
+``mimo_*`` 20 cycles after ``csr_sb`` and reaches the block stage 8 cycles
+later. The singularity estimator therefore also takes every restart early.
+It delays the restart condition of ``csr_sb`` (``vld`` and ``reacq``, or
+``vld``, ``cmt`` and ``pre``) by 13 cycles, so that a restart beat on
+``csr_sb`` in cycle ``e`` acts at the block stage in cycle ``e + 13``, one
+cycle before zr_upd writes it. There it does what a restart beat does:
+it loads the hold-off, discards the block in progress with the beat that
+reaches the block stage in that cycle, and drops the evaluation of any block
+that ended before it and has not yet led to a request. The beats that reach
+the block stage after it and before the restart beat itself (cycles
+``e + 14`` to ``e + 27``, filtered with the taps before the event) count
+down the hold-off and do not enter a block. The restart beat acts again when
+it reaches the block stage in cycle ``e + 28``, which reloads the hold-off
+and discards whatever entered a block in between, so that with a short
+hold-off no block mixes beats from before and after the event.
 
-For a block whose last beat is on ``mimo_*`` in cycle ``c`` (its request
-would be high in cycle ``c + 13``), the two rules together mean that a
-restart beat on ``mimo_*`` in any cycle from ``c + 1`` to ``c + 19`` drops
-the request: up to ``c + 4`` at the block stage, from ``c + 5`` through
-``csr_sb``. A restart beat on ``mimo_*`` from ``c + 20`` on is written to the
-tap register after the request and cancels the reinit inside zr_upd, while
-the request itself is output and counted.
+The window follows from this. For a block whose last beat is on ``mimo_*``
+in cycle ``c``, so that its request would be high in cycle ``r = c + 13``, a
+restart beat on ``csr_sb`` in any cycle up to ``c - 1`` drops the request:
+its early restart reaches the block stage by cycle ``c + 12``, and zr_upd
+writes it at the end of cycle ``r`` at the latest. Seen on ``mimo_*``, every
+restart beat up to cycle ``c + 19`` drops the request. A restart beat on
+``csr_sb`` from cycle ``c`` on (on ``mimo_*`` from ``c + 20`` on) is
+written at the end of cycle ``r + 1`` or later. The request is then output,
+counted and raises the interrupt, and the event cancels the reinit inside
+zr_upd. So no reinit and no request follow from a block measured before a
+reacquisition or a preload commit that zr_upd wrote in or before the
+request's cycle.
 
 zr_mon does not wait for the reinit. The hold-off must be long enough for
 the reinit engine in zr_upd and for the equalizer to settle on the new Y
@@ -350,11 +360,12 @@ Output                                                  Cycle
 For the singularity, a restart beat that is on ``mimo_*`` in cycle ``m``
 reaches the block stage in cycle ``m + 8``, which is also when the last beat
 of a block in cycle ``c`` reaches it (``c + 8``). A restart at the block
-stage in cycles ``c + 9`` to ``c + 12`` drops the request. When
+stage in cycles ``c + 9`` to ``c + 12`` drops the request, whether it comes
+from ``mimo_*`` or early from ``csr_sb``. When
 ``mon_sing_req`` is set at the edge that ends cycle ``c + 12``, the beats that
 reached the block stage in cycles ``c + 9`` to ``c + 12`` are discarded with
-their block. A restart beat on ``csr_sb`` in cycles ``c - 15`` to ``c - 1``
-withholds the request (see Polarization singularity).
+their block. The early restart of a beat on ``csr_sb`` in cycle ``e``
+reaches the block stage in cycle ``e + 13`` (see Polarization singularity).
 
 A lane of the beat on ``cpr_*`` in cycle ``t`` that selects the estimated
 scale in zr_dmap uses ``mon_llr_scale`` of cycle ``t``, or
@@ -452,6 +463,6 @@ test-mon-l4/l8      Every output in every cycle against a          Exact
                     independent polarizations, preload markers,
                     gain commits with the scale of both lane
                     groups, and restarts on ``csr_sb`` placed at
-                    every cycle from 30 before to 2 after a
-                    request
+                    every cycle from 30 before to 2 after the
+                    cycle of a request
 =================== ============================================== =====================

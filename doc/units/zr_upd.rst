@@ -344,13 +344,6 @@ Schedule
 A request is accepted in cycle ``r`` when ``mon_sing_req`` is high,
 ``upd_reinit_busy`` is low and no reacquisition or preload commit is written
 at the end of cycle ``r``. The snapshot is taken at the end of cycle ``r``.
-A reacquisition or a preload commit reaches the singularity block stage of
-zr_mon only 14 cycles after zr_upd has written it, so zr_mon withholds every request for which zr_upd
-writes such an event at the end of any cycle from ``r - 14`` to ``r`` (the
-zr_mon chapter, Polarization singularity, gives the rule). Together with the
-cancel below, no reinit is written from a block whose measurements were
-taken before a reacquisition or a preload commit reached the tap
-register.
 The engine then steps through these stages (each register is loaded at the
 end of the cycles given):
 
@@ -394,6 +387,14 @@ cycle, ``upd_reinit_done`` stays low and nothing is counted. A cancelled
 reinit is not retried. A reinit is therefore only written from the X taps
 that are in the tap register when it starts, and only if no such event came
 in between.
+
+The beat of a reacquisition or a preload commit reaches the singularity
+block stage of zr_mon 14 cycles after zr_upd has written it, so zr_mon takes
+the restart from ``csr_sb`` as well, one cycle before zr_upd writes it (the
+zr_mon chapter, Polarization singularity, gives the window). A request from
+a block measured before such an event therefore never reaches zr_upd when
+the event is written at the end of cycle ``r`` or earlier, and the cancel
+above covers the events written later.
 
 ============================================= ===========================================
 Same cycle                                    Outcome
