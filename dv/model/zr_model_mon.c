@@ -4,11 +4,9 @@
 
 #include "zr_model_int.h"
 
-/* Restarts on csr_sb that withhold a request, counted back from the
- * evaluation cycle: zr_upd writes them in the 14 cycles before the request
- * and in its cycle */
-#define MON_EARLY_FIRST 13
-#define MON_EARLY_LAST 27
+/* Cycles from a restart on csr_sb to the singularity block stage, one
+ * before zr_upd writes it to the tap register */
+#define MON_EARLY_SING 13
 
 /* Cycles from a stream's port to its block stage */
 #define MON_STAGE_CPR 8
@@ -387,12 +385,13 @@ static void sing_stage(zr_mon *u, const mon_beat *mb) {
   mon_block *b = &u->sing_blk;
   int enter = 0;
 
-  if (sb->vld) {
-    if (sb->reacq || (sb->cmt && sb->pre)) {
-      b->open = 0;
-      u->sing_pending = 0;
-      u->hold = u->active.sing_hold;
-    } else if (u->hold > 0) {
+  int early = (u->early >> MON_EARLY_SING) & 1;
+  if (early || (sb->vld && (sb->reacq || (sb->cmt && sb->pre)))) {
+    b->open = 0;
+    u->sing_pending = 0;
+    u->hold = u->active.sing_hold;
+  } else if (sb->vld) {
+    if (u->hold > 0) {
       u->hold--;
     } else {
       enter = 1;
@@ -416,13 +415,11 @@ static void sing_stage(zr_mon *u, const mon_beat *mb) {
     }
   }
 
-  /* Evaluate the finished block four cycles later, unless zr_upd writes a
-   * restart that has not reached the block stage yet */
+  /* Evaluate the finished block four cycles later */
   u->out.sing_req = 0;
   if (u->sing_pending && u->sing_due == u->cyc) {
-    uint32_t window = ((1u << (MON_EARLY_LAST - MON_EARLY_FIRST + 1)) - 1) << MON_EARLY_FIRST;
     u->sing_pending = 0;
-    if (u->sing_singular && !(u->early & window)) {
+    if (u->sing_singular) {
       u->out.sing_req = 1;
       u->hold = u->active.sing_hold;
       b->open = 0;

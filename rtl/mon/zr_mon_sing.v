@@ -39,8 +39,6 @@ module zr_mon_sing (
   localparam integer TERM_PX = 2;
   localparam integer TERM_PY = 3;
   localparam integer EARLY_LAT = 13;
-  localparam integer EARLY_SPAN = 14;
-  localparam integer EARLY_W = 4;
 
   input wire clk;
   input wire rst_n;
@@ -65,13 +63,12 @@ module zr_mon_sing (
   reg         [         SB_LAT-1:0] vld_pipe_q;
   reg         [         SB_LAT-1:0] restart_pipe_q;
   wire                              block_vld;
+  wire                              beat_restart;
   wire                              block_restart;
 
   // Restarts on the input sideband, as zr_upd writes them
   reg         [      EARLY_LAT-1:0] early_pipe_q;
-  reg         [        EARLY_W-1:0] early_span_q;
   wire                              early_restart;
-  wire                              withhold;
 
   // Hold-off and block stage
   reg         [ ZR_MON_BEATS_W-1:0] hold_q;
@@ -195,34 +192,28 @@ module zr_mon_sing (
   end
 
   assign block_vld = vld_pipe_q[SB_LAT-1];
-  assign block_restart = restart_pipe_q[SB_LAT-1];
+  assign beat_restart = restart_pipe_q[SB_LAT-1];
 
-  // Delay the input restarts to one cycle before zr_upd writes them. A
-  // request is withheld while a restart is written in its own cycle or in
-  // the 14 before, because the restart reaches the block stage only later.
+  // Take each restart also from the input sideband, one cycle before zr_upd
+  // writes it, because its beat reaches the block stage 14 cycles after the
+  // write and a request must not follow from the taps it replaced
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       early_pipe_q <= {EARLY_LAT{1'b0}};
-      early_span_q <= {EARLY_W{1'b0}};
     end else begin
       early_pipe_q <= {
         early_pipe_q[EARLY_LAT-2:0],
         csr_sb[ZR_SB_VLD] && (csr_sb[ZR_SB_REACQ] || (csr_sb[ZR_SB_CMT] && csr_sb[ZR_SB_PRE]))
       };
-      if (early_restart) begin
-        early_span_q <= EARLY_SPAN[EARLY_W-1:0];
-      end else if (early_span_q != {EARLY_W{1'b0}}) begin
-        early_span_q <= early_span_q - 1'b1;
-      end
     end
   end
 
   assign early_restart = early_pipe_q[EARLY_LAT-1];
-  assign withhold = early_restart || (early_span_q != {EARLY_W{1'b0}});
+  assign block_restart = beat_restart || early_restart;
 
   // Skip beats while the hold-off runs
   assign singular = (lhs_q > {{(LHS_W - RHS_W) {1'b0}}, rhs_q});
-  assign declare = compare_q && en_q && singular && !block_restart && !withhold;
+  assign declare = compare_q && en_q && singular && !block_restart;
   assign discard = block_restart || declare;
   assign take = block_vld && (hold_q == {ZR_MON_BEATS_W{1'b0}}) && !discard;
 

@@ -20,6 +20,7 @@ using tbutil::put;
 static const int L = ZR_TB_LANES;
 static const int kCycles = 60000;
 static const int kTreeStage = 8;
+static const int kCsrToMimo = ZR_LAT_FE + ZR_LAT_TR + ZR_LAT_WIN + ZR_LAT_MIMO;
 
 struct Settings {
   int blk = ZR_RST_MON_BLK;
@@ -138,7 +139,7 @@ static int bitlength(uint64_t v) {
 class Model {
  public:
   void reset() { *this = Model(); }
-  long withheld_ = 0;
+  long early_restarts_ = 0;
 
   Output out() const {
     Output o;
@@ -391,6 +392,12 @@ class Model {
     auto it = mimo_hist_.find(t - kTreeStage);
     if (it != mimo_hist_.end()) b = it->second;
 
+    // a restart on csr_sb acts here 13 cycles later, one cycle before zr_upd writes it
+    if ((early_ >> 13) & 1) {
+      early_restarts_ += !b.restart;
+      b.restart = true;
+    }
+
     // a restart drops every evaluation in flight
     if (b.restart) sing_evals_.clear();
     bool declare = false;
@@ -400,11 +407,7 @@ class Model {
       const int sh = std::max(0, bitlength(uint64_t(e.px | e.py)) - 16);
       const int64_t cr = e.cr >> sh, ci = e.ci >> sh, px = e.px >> sh, py = e.py >> sh;
       const bool singular = 256 * (cr * cr + ci * ci) > int64_t(e.thr) * px * py;
-      // zr_upd writes the restarts of csr_sb from 13 to 27 cycles ago in the 14 cycles before
-      // the request and in its cycle
-      const bool withhold = (early_ & (0x7FFFu << 13)) != 0;
-      declare = singular && e.en && !withhold;
-      withheld_ += singular && e.en && withhold;
+      declare = singular && e.en;
       sing_evals_.erase(ev);
     }
     sing_req_ = declare;
@@ -737,11 +740,11 @@ struct Run {
   Bench bench;
   Model model;
   long errors = 0;
-  long stbs = 0, declares = 0, los_edges = 0, locks = 0, gain_commits = 0, withheld = 0;
+  long stbs = 0, declares = 0, los_edges = 0, locks = 0, gain_commits = 0, early = 0;
   int last_los = 0, last_lock = 0;
 
   void reset() {
-    withheld += model.withheld_;
+    early += model.early_restarts_;
     bench.reset(true);
     for (int i = 0; i < 3; i++) bench.clock();
     bench.reset(false);
@@ -785,8 +788,9 @@ struct Run {
 };
 
 // Place a restart on csr_sb at each offset k from a request in cycle r (the
-// restart in cycle r - k), with the request found by running a copy of the
-// reference ahead. Offsets 14 to 28 must withhold the request.
+// restart in cycle r - k, its beat on mimo_* 20 cycles later as at the top
+// level), with the request found by running a copy of the reference ahead.
+// Offsets from 14 on must drop the request.
 static long directed_early(Run &run, long &t) {
   Stimulus stim(0xea71 + L);
   stim.directed = true;
@@ -815,29 +819,27 @@ static long directed_early(Run &run, long &t) {
       return wrong + 1;
     }
     int seen = 0;
-    for (; t <= request; t++) {
+    Beat event;
+    event.vld = true;
+    event.reacq = k & 1;
+    event.cmt = event.pre = !event.reacq;
+    event.off = event.cmt ? (k + 3) % L : 0;
+    const long csr_cycle = request - k, mimo_cycle = csr_cycle + kCsrToMimo;
+    for (; t <= std::max(request, mimo_cycle) + 40; t++) {
       stim.next(in, t);
-      if (t == request - k) {
-        in.csr_sb.reacq = k & 1;
-        in.csr_sb.cmt = !in.csr_sb.reacq;
-        in.csr_sb.pre = in.csr_sb.cmt;
-        in.csr_sb.off = in.csr_sb.cmt ? (k + 3) % L : 0;
-      }
+      if (t == csr_cycle) in.csr_sb = event;
+      if (t == mimo_cycle) in.mimo_sb = event;
       const Output want = run.step(in, t);
       if (t == request) seen = want.sing_req;
     }
-    const bool expect_withheld = k >= 14 && k <= 28;
+    const bool expect_drop = k >= 14;
     std::printf("mon: %s on csr_sb %d cycles %s the request in cycle %ld: %s\n",
                 (k & 1) ? "reacquisition" : "preload commit", std::abs(k),
-                k >= 0 ? "before" : "after", request, seen ? "requested" : "withheld");
-    if (seen == expect_withheld) {
+                k >= 0 ? "before" : "after", request, seen ? "requested" : "dropped");
+    if (seen == expect_drop) {
       std::printf("mon: offset %d should have %s the request\n", k,
-                  expect_withheld ? "withheld" : "kept");
+                  expect_drop ? "dropped" : "kept");
       wrong++;
-    }
-    for (int i = 0; i < 40; i++, t++) {
-      stim.next(in, t);
-      run.step(in, t);
     }
   }
   return wrong;
@@ -862,20 +864,20 @@ int main(int argc, char **argv) {
     run.step(in, t);
     if (t % 10000 == 0) std::printf("mon: cycle %ld, %ld errors so far\n", t, run.errors);
   }
-  run.withheld += run.model.withheld_;
-  run.model.withheld_ = 0;
-  const long random_withheld = run.withheld;
+  run.early += run.model.early_restarts_;
+  run.model.early_restarts_ = 0;
+  const long random_early = run.early;
 
   std::printf("mon: restarts on csr_sb around requests\n");
   const long misplaced = directed_early(run, t);
-  std::printf("mon: %ld SNR estimates, %ld singularities, %ld withheld in the random phase, "
+  std::printf("mon: %ld SNR estimates, %ld singularities, %ld early restarts in the random phase, "
               "%ld loss-of-signal events, %ld lock changes, %ld gain commits\n",
-              run.stbs, run.declares, random_withheld, run.los_edges, run.locks,
+              run.stbs, run.declares, random_early, run.los_edges, run.locks,
               run.gain_commits);
   long errors = run.errors + misplaced;
   // the run must reach every kind of event
   if (run.stbs < 50 || run.declares < 3 || run.los_edges < 3 || run.locks < 10 ||
-      run.gain_commits < 10 || random_withheld < 1) {
+      run.gain_commits < 10 || random_early < 10) {
     std::printf("mon: the stimulus missed a kind of event\n");
     errors++;
   }
