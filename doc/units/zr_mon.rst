@@ -316,17 +316,20 @@ reaches the block stage in that cycle, and drops the evaluation of any block
 that ended before it and has not yet led to a request. The beats that reach
 the block stage after it and before the restart beat itself (cycles
 ``e + 14`` to ``e + 27``, filtered with the taps before the event) count
-down the hold-off and do not enter a block. The restart beat acts again when
+down the hold-off and enter no block while it is above 0. The restart beat
+acts again when
 it reaches the block stage in cycle ``e + 28``, which reloads the hold-off
 and discards whatever entered a block in between, so that with a short
 hold-off no block mixes beats from before and after the event.
 
-The window follows from this. For a block whose last beat is on ``mimo_*``
-in cycle ``c``, so that its request would be high in cycle ``r = c + 13``, a
-restart beat on ``csr_sb`` in any cycle up to ``c - 1`` drops the request:
-its early restart reaches the block stage by cycle ``c + 12``, and zr_upd
-writes it at the end of cycle ``r`` at the latest. Seen on ``mimo_*``, every
-restart beat up to cycle ``c + 19`` drops the request. A restart beat on
+The window follows from this. Take a block whose first beat reaches the
+block stage in cycle ``f`` and whose last beat is on ``mimo_*`` in cycle
+``c``, so that its request would be high in cycle ``r = c + 13``. Because a
+block has at least 64 beats, ``f <= c - 55``. A restart beat on ``csr_sb`` in
+any cycle from ``f - 13`` to ``c - 1`` drops the request: its early restart
+reaches the block stage from cycle ``f`` to ``c + 12``, and zr_upd writes it
+at the end of cycle ``r`` at the latest. Seen on ``mimo_*``, every restart
+beat from cycle ``f + 7`` to ``c + 19`` drops the request. A restart beat on
 ``csr_sb`` from cycle ``c`` on (on ``mimo_*`` from ``c + 20`` on) is
 written at the end of cycle ``r + 1`` or later. The request is then output,
 counted and raises the interrupt, and the event cancels the reinit inside
