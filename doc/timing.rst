@@ -865,21 +865,21 @@ zr_dmap
 ============================== ======================
 Configuration                  zr_dmap, 4 lanes
 Target                         ``sta-dmap``
-Cells                          29,605
-Area                           3575.7 um2
-Flip-flops                     1,437
-Worst setup slack              287.0 ps (met)
+Cells                          28,753
+Area                           3502.9 um2
+Flip-flops                     1,406
+Worst setup slack              785.3 ps (met)
 Failing endpoints              0
-Start point                    ``sb_q[18]``
-End point                      ``count_q[63]``
-Worst slack between registers  287.0 ps
+Start point                    ``scale1_q[2][5]``
+End point                      ``sign_prod2_q[23]`` (lane 2, Y)
+Worst slack between registers  785.3 ps
 ============================== ======================
 
-The worst path is the carry of the 64-bit symbol index, which starts at the
-valid bit of the sideband. ABC maps the carry as a chain of 24 OR gates,
-because nothing asks it for a shorter one while the path meets timing. The
-selection of the LLR scale from zr_mon added 510 cells. It is not on the
-count path, whose slack moved by 18 ps with the new mapping.
+The symbol index is counted in two 32-bit halves with a registered carry
+(zr_dmap chapter, FEC port), which took the 64-bit carry chain of 287.0 ps
+off the worst path. The worst path is now the LLR product of a lane, from
+the registered scale. These figures come from ``make sta-dmap`` on commit
+13fe1e8, after the syn-all run in the table above.
 
 zr_mon
 ~~~~~~
