@@ -312,6 +312,12 @@ Outcome check at the FEC port               The checker rebuilds the amplitude f
                                             checked by lockstep only. The limits are those of
                                             the product and the tests run at 8 lanes, where
                                             the carrier recovery is weaker.
+Scale of a gain commit beat                 The outcome checker takes one LLR scale per FEC
+                                            beat, ``mon_llr_scale``. On the beat that commits
+                                            a new ``MON_LLR`` GAIN, zr_dmap scales the lanes
+                                            from the commit offset with ``mon_llr_scale_cmt``,
+                                            so the checker rebuilds those symbols of that one
+                                            beat with the old gain.
 Two outcome checkers                        The monitor tests (``dv/tb/zr_tb_mon.svh``) and
                                             the front-end tests (``dv/tb/zr_tb_fe.svh``) keep
                                             scorers of their own beside the general one in
