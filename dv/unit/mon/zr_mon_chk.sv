@@ -12,7 +12,8 @@ module zr_mon_chk (
     mon_snr_y,
     mon_snr_seq,
     mon_llr_scale,
-    gain_load
+    gain_load,
+    early_restart
 );
 
   `include "zr_params.vh"
@@ -30,10 +31,15 @@ module zr_mon_chk (
   input logic [ZR_MON_SNR_W-1:0] mon_snr_seq;
   input logic [ZR_LLR_SCALE_W-1:0] mon_llr_scale;
   input logic gain_load;
+  input logic early_restart;
 
   // the reinit request and the estimate strobe are single-cycle pulses
   sing_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) mon_sing_req |=> !mon_sing_req);
+
+  // a restart taken from the input sideband drops the request of that edge
+  sing_early :
+  assert property (@(posedge clk) disable iff (!rst_n) early_restart |=> !mon_sing_req);
 
   snr_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) mon_snr_stb |=> !mon_snr_stb);
@@ -73,5 +79,6 @@ bind zr_mon zr_mon_chk u_mon_chk (
     .mon_snr_y    (mon_snr_y),
     .mon_snr_seq  (mon_snr_seq),
     .mon_llr_scale(mon_llr_scale),
-    .gain_load    (load)
+    .gain_load    (load),
+    .early_restart(u_sing.early_restart)
 );
