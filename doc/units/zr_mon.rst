@@ -464,8 +464,8 @@ test-mon-l4/l8      Every output in every cycle against a          Exact
                     setting commits, reacquisitions, power steps
                     through both thresholds, correlated and
                     independent polarizations, preload markers,
-                    gain commits with the scale of both lane
-                    groups, and restarts on ``csr_sb`` placed at
+                    gain commits with both scale outputs, and
+                    restarts on ``csr_sb`` placed at
                     every cycle from 30 before to 2 after the
                     cycle of a request
 =================== ============================================== =====================
