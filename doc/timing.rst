@@ -890,22 +890,25 @@ file list does not contain.
 ============================== =================================================
 Configuration                  zr_mon, 4 lanes
 Target                         ``sta-mon``
-Cells                          85,168
-Area                           10818.8 um2
-Flip-flops                     5,259
-Worst setup slack              240.7 ps (met)
+Cells                          85,670
+Area                           10854.6 um2
+Flip-flops                     5,265
+Worst setup slack              282.6 ps (met)
 Failing endpoints              0
-Start point                    ``mimo_yq[29]``
-End point                      ``u_sing.g_lane[2].xq_yq_q[23]``
-Worst slack between registers  412.0 ps
+Start point                    ``csr_mon_llr_gain[1]``
+End point                      ``u_snr.mon_llr_scale[2]``
+Worst slack between registers  397.4 ps
 ============================== =================================================
 
-The worst path is the product of two output components in the singularity
-correlation, which takes its operands straight from the ports. It arrives
-1,404 ps after the input budget. Between registers the worst path is the
-last adder of the error power tree into ``u_snr.dec_total_q``. Synthesis took
-20 minutes, of which Yosys spent about 6 minutes in its ``check`` passes
-before ABC, with at most 712 MB.
+The worst path is the LLR scale at the committed gain, which multiplies the
+SNR sum by ``csr_mon_llr_gain`` straight from the port and selects between
+the two scales on the commit marker. Between registers the worst path is the
+last adder of the error power tree into ``u_snr.err_acc_q``. These figures
+come from ``make sta-mon`` on commit a4502ca, with the early singularity
+restart and the two LLR scales. Synthesis took 36 minutes on a loaded
+machine, with at most 672 MB. The run before these changes had 240.7 ps of
+worst slack on the singularity products from the ``mimo_*`` ports, and
+412.0 ps between registers.
 
 Limits
 ------
