@@ -1,16 +1,18 @@
 Formal proofs
 =============
 
-Two properties of the block are proved with SymbiYosys at small sizes: the
-host sees tap snapshots that are never torn, and a commit moves the settings
-atomically on the symbol index that the host names. Each proof wraps the
+Four properties of the block are proved with SymbiYosys at small sizes: the
+host sees tap snapshots that are never torn, a commit moves the settings
+atomically on the symbol index that the host names, the host port refuses
+exactly the transfers that the register chapter lists, and the FEC port
+delivers a beat in every cycle with the index in order. Each proof wraps the
 unchanged RTL in a top-level module under ``dv/formal`` that drives every
 input freely, keeps its own copies of the state it checks against, and
 asserts one expression per property. The RTL is read with the Yosys
 ``read_slang`` front end, with ``ZR_CFG_LANES`` = 4 (8 for one commit run)
 and the include path ``rtl/include``. Every proof uses the ``smtbmc`` engine
 with yices and closes by k-induction, so it holds for traces of any length.
-Two cover runs with the same wrappers show that the properties are not
+Three cover runs with the same wrappers show that the properties are not
 vacuous.
 
 Running the proofs
@@ -32,6 +34,8 @@ formal-upd-snap-cover upd_snap upd_cover   4     cover 8     70 to 80 s
 formal-csr-commit     csr_commit commit    4     prove 12    90 to 100 s
 formal-csr-commit-l8  csr_commit commit_l8 8     prove 12    80 to 100 s
 formal-csr-cover      csr_commit cover     4     cover 30    10 to 15 s
+formal-fec            fec prove_l4         4     prove 96    about 90 s
+formal-fec-cover      fec cover_l4         4     cover 140   about 90 s
 ===================== ==================== ===== ===== ===== ==============
 
 The times are for one proof at a time on an otherwise idle machine. With
@@ -185,11 +189,82 @@ l_ahead      Before its ``cmt`` marker, an open commit has ``S >= I + L``.
 l_distance   The distance counter equals ``S - I + L`` before the marker.
 ============ ===============================================================
 
+Refused transfers
+-----------------
+
+The same proof checks the refusal table of the register chapter. The wrapper
+decodes every access from the address map alone (the listed registers, the
+84 tap words, and every other word as unmapped) and keeps the commit state
+as above.
+
+================= ============================================================
+Property          Statement
+================= ============================================================
+a_refuse_table    An access ends with ``pslverr`` exactly when the table
+                  gives a cause: an unmapped word, a write to a RO register,
+                  a write to a shadowed register or the commit index while a
+                  commit is open, a tap-window write while a commit is open
+                  or without all four strobes, a tap word above 83, an
+                  ``UPD_CTRL`` write whose new MSEL gives ``m`` above
+                  ``ZR_UPD_LANES``, ARM and CANCEL together, a refused arm,
+                  and a cancel with no commit open or after a marker. A
+                  cancel in time is left to ``a_cancel_clean`` and
+                  ``a_cancel_taken``, because a marker set at its access
+                  edge still refuses it.
+a_refuse_idle     ``pslverr`` is low outside an access phase.
+a_refuse_read_zero A refused read returns 0.
+a_refuse_keeps    No ``csr_*`` setting output changes at a refused write.
+================= ============================================================
+
+The same rules run in simulation as the concurrent assertions
+``a_refuse_table`` and ``a_cancel_edge`` of ``zr_csr_chk``, which is bound
+into zr_csr in the zr_csr unit benches.
+
+FEC port order and continuity
+-----------------------------
+
+The FEC proof (``formal-fec``) runs on the whole of zr_top at 4 lanes. Every
+input is free after a first cycle in reset: the ADC lanes, the APB port
+without any protocol assumption, and ``rst_n``, so resets in mid-traffic,
+commits of every kind, cancels, preloads, snapshots and REACQ commands are
+all included. The modules that compute data only (the filters, estimators
+and loops of zr_fe, zr_tr, zr_mimo, zr_foe and zr_cpr, and the whole of
+zr_err, zr_upd and zr_mon) are black boxes whose outputs are cut points, so
+they are free in every cycle as well. This is sound for these properties,
+because the real modules can only produce values that the free outputs
+already include. Among those free outputs is ``mon_los``, so loss of signal
+and its reacquisition are covered too. The sideband path through every unit
+and the commit sequencer of zr_csr are the real RTL.
+
+================= ============================================================
+Property          Statement
+================= ============================================================
+a_vld_stays       Once ``fec_vld`` is high it stays high until reset.
+a_idx_step        In every cycle after a valid one, ``fec_idx`` is the
+                  previous index plus ``L``.
+a_idx_first       The first valid beat after reset has index 0.
+a_vld_reset       ``fec_vld`` is low while ``rst_n`` is low.
+================= ============================================================
+
+The induction closes at depth 96, above the 4-lane latency from the APB port
+to the FEC port, with no lemma. The proof assumes that the index stays below
+2^62 (``m_index_range``), as the commit proof does. The cover run reaches the
+first index step at step 56, and a commit marker and a reacquisition beat at
+the FEC port at steps 59 and 56. A planted fault that clears the valid bit
+of a reacquisition beat in zr_win, applied to a copy of the RTL, fails
+``a_idx_step`` at step 57. The same properties run in simulation as the
+concurrent assertions on ``fec_vld`` and ``fec_idx`` in ``zr_top_chk``,
+which the top-level testbench binds into zr_top, together with the fixed
+sideband delay of each unit.
+
+Cover runs
+----------
+
 The cover run (``formal-csr-cover``) shows that the properties are not
 vacuous. It reaches a completed commit (step 10), an ``scmt`` marker on a
 beat before the ``cmt`` beat, an accepted cancel, a cancel after the
-``scmt`` marker, a shadow write while the marker is in flight, and an arm in
-the cycle after a completion.
+``scmt`` marker, a shadow write while the marker is in flight, an arm in
+the cycle after a completion, and every cause of the refusal table.
 
 Limits
 ------
@@ -204,3 +279,6 @@ Limits
 * The APB master is never reset, and the ``pprot`` input is free.
 * The proofs check zr_csr and zr_upd separately. The path between them
   through zr_top is not part of any proof.
+* The FEC proof shows order and continuity of the index and the valid bit.
+  That each lane carries the symbol of its index is checked in simulation,
+  by the lockstep comparison, not by a proof.

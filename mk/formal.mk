@@ -3,7 +3,7 @@
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900
 
-FORMAL_PROOFS := upd-snap-host upd-snap upd-snap-cover csr-commit csr-commit-l8 csr-cover
+FORMAL_PROOFS := upd-snap-host upd-snap upd-snap-cover csr-commit csr-commit-l8 csr-cover fec fec-cover
 TESTS += $(addprefix formal-,$(FORMAL_PROOFS))
 
 # Sby file and task of each proof
@@ -13,6 +13,8 @@ FORMAL_SBY_upd-snap-cover := upd_snap.sby upd_cover
 FORMAL_SBY_csr-commit := csr_commit.sby commit
 FORMAL_SBY_csr-commit-l8 := csr_commit.sby commit_l8
 FORMAL_SBY_csr-cover := csr_commit.sby cover
+FORMAL_SBY_fec := fec.sby prove_l4
+FORMAL_SBY_fec-cover := fec.sby cover_l4
 
 # Run one proof and accept only a PASS from sby
 define FORMAL_RULE

@@ -18,10 +18,13 @@ module zr_csr_chk (
     csr_tap_we,
     locked,
     settings,
+    cmt_idx,
+    upd_msel,
     mon_los
 );
 
   `include "zr_params.vh"
+  `include "zr_cfg.vh"
 
   localparam int L = ZR_LANES;
   localparam int SETTINGS_W = 512;
@@ -43,6 +46,8 @@ module zr_csr_chk (
   input logic csr_tap_we;
   input logic locked;
   input logic [SETTINGS_W-1:0] settings;
+  input logic [ZR_IDX_W-1:0] cmt_idx;
+  input logic [ZR_MSEL_W-1:0] upd_msel;
   input logic mon_los;
 
   logic sb_vld;
@@ -218,5 +223,95 @@ module zr_csr_chk (
   a_tap_we_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) csr_tap_we |=> !csr_tap_we)
   else $error("zr_csr_chk: csr_tap_we longer than one cycle");
+
+  // Refusal table of the register chapter
+  localparam int CTRL_ARM = 0;
+  localparam int CTRL_CANCEL = 1;
+  localparam int CTRL_NEXT = 3;
+  localparam logic [9:0] WORD_CMT_CTRL = 10'h005;
+  localparam logic [9:0] WORD_UPD_CTRL = 10'h058;
+  localparam logic [9:0] WORD_TAP_FIRST = 10'h200;
+  localparam logic [9:0] WORD_TAP_LAST = 10'h253;
+  localparam logic [ZR_IDX_W:0] LEAD = (ZR_IDX_W + 1)'(ZR_CMT_LEAD * ZR_LANES);
+
+  logic [9:0] word;
+  logic access;
+  logic ro_word;
+  logic cmd_word;
+  logic int_word;
+  logic idx_word;
+  logic setting_word;
+  logic tap_word;
+  logic mapped_word;
+  logic [ZR_MSEL_W-1:0] msel_new;
+  logic msel_over;
+  logic ctrl_any;
+  logic ctrl_both;
+  logic arm_try;
+  logic cancel_try;
+  logic marked;
+  logic arm_bad;
+  logic cancel_bad;
+  logic cancel_open;
+  logic refuse_expect;
+  logic [ZR_IDX_W-1:0] beat_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_idx <= '0;
+    end else if (sb_vld) begin
+      beat_idx <= beat_idx + ZR_IDX_W'(L);
+    end
+  end
+
+  always_comb begin
+    word = paddr[11:2];
+    access = psel && penable && pready;
+    ro_word = (word == 10'h000) || (word == 10'h001) || ((word >= 10'h008) && (word <= 10'h00A))
+        || ((word >= 10'h080) && (word <= 10'h082)) || ((word >= 10'h084) && (word <= 10'h094))
+        || ((word >= 10'h098) && (word <= 10'h09F));
+    cmd_word = (word == 10'h004) || (word == WORD_CMT_CTRL);
+    int_word = (word == 10'h00C) || (word == 10'h00D);
+    idx_word = (word == 10'h006) || (word == 10'h007);
+    setting_word = (word == 10'h040) || ((word >= 10'h044) && (word <= 10'h049))
+        || ((word >= 10'h04C) && (word <= 10'h056)) || ((word >= 10'h058) && (word <= 10'h05A))
+        || (word == 10'h05C) || (word == 10'h060) || (word == 10'h064)
+        || ((word >= 10'h068) && (word <= 10'h06D));
+    tap_word = (word >= WORD_TAP_FIRST) && (word <= WORD_TAP_LAST);
+    mapped_word = ro_word || cmd_word || int_word || idx_word || setting_word || tap_word;
+    msel_new = pstrb[0] ? pwdata[ZR_MSEL_W-1:0] : upd_msel;
+    msel_over = (word == WORD_UPD_CTRL) && ((1 << msel_new) > ZR_UPD_LANES);
+    ctrl_any = (word == WORD_CMT_CTRL) && pstrb[0];
+    ctrl_both = ctrl_any && pwdata[CTRL_ARM] && pwdata[CTRL_CANCEL];
+    arm_try = ctrl_any && pwdata[CTRL_ARM] && !pwdata[CTRL_CANCEL];
+    cancel_try = ctrl_any && pwdata[CTRL_CANCEL] && !pwdata[CTRL_ARM];
+    marked = cmt_seen || scmt_seen || (sb_vld && (sb_cmt || sb_scmt));
+    arm_bad = arm_try && (locked
+        || (!pwdata[CTRL_NEXT] && ({1'b0, cmt_idx} < {1'b0, beat_idx} + (ZR_IDX_W + 1)'(L) + LEAD)));
+    cancel_bad = cancel_try && (!locked || marked);
+    cancel_open = pwrite && cancel_try && !cancel_bad;
+    refuse_expect = !mapped_word
+        || (pwrite && ro_word)
+        || (pwrite && (setting_word || idx_word) && locked)
+        || (pwrite && tap_word && (locked || (pstrb != 4'hF)))
+        || (pwrite && msel_over)
+        || (pwrite && (ctrl_both || arm_bad || cancel_bad));
+  end
+
+  a_refuse_table :
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_n)
+    (access && !cancel_open) |-> (pslverr == refuse_expect))
+  else
+    $error(
+        "zr_csr_chk: pslverr %0b at word 0x%03h, the table gives %0b", pslverr, word, refuse_expect
+    );
+
+  // A cancel in time is refused only by a marker set at its access edge
+  a_cancel_edge :
+  assert property (@(posedge clk) disable iff (!rst_seen || !rst_n)
+    (access && cancel_open) |=> ($past(
+      pslverr
+  ) == (sb_vld && (sb_cmt || sb_scmt))))
+  else $error("zr_csr_chk: cancel refused without a marker at its edge, or taken with one");
 
 endmodule

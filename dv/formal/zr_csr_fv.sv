@@ -500,6 +500,75 @@ module zr_csr_fv (
     end
   end
 
+  // Decode the refusal table of the register chapter
+  localparam [WORD_W-1:0] REG_UPD_CTRL = 10'h058;
+
+  wire ro_word = (word == 10'h000) || (word == 10'h001) || ((word >= 10'h008) && (word <= 10'h00A))
+      || ((word >= 10'h080) && (word <= 10'h082)) || ((word >= 10'h084) && (word <= 10'h094))
+      || ((word >= 10'h098) && (word <= 10'h09F));
+  wire cmd_word = (word >= 10'h004) && (word <= 10'h005);
+  wire int_word = (word == 10'h00C) || (word == 10'h00D);
+  wire setting_word = (word == 10'h040) || ((word >= 10'h044) && (word <= 10'h049))
+      || ((word >= 10'h04C) && (word <= 10'h056)) || ((word >= 10'h058) && (word <= 10'h05A))
+      || (word == 10'h05C) || (word == 10'h060) || (word == 10'h064)
+      || ((word >= 10'h068) && (word <= 10'h06D));
+  wire tap_page = (word >= TAP_FIRST) && (word <= 10'h27F);
+  wire mapped_word = ro_word || cmd_word || int_word || idx_word || setting_word || tap_word;
+  wire [ZR_MSEL_W-1:0] msel_new = pstrb[0] ? pwdata[ZR_MSEL_W-1:0] : csr_upd_msel;
+  wire msel_over = (word == REG_UPD_CTRL) && ((1 << msel_new) > ZR_UPD_LANES);
+  wire ctrl_any = (word == REG_CMT_CTRL) && pstrb[0];
+  wire ctrl_both = ctrl_any && pwdata[CTRL_ARM] && pwdata[CTRL_CANCEL];
+  wire arm_bad = ctrl_any && pwdata[CTRL_ARM] && !pwdata[CTRL_CANCEL]
+      && (busy || (!pwdata[CTRL_NEXT] && (idx_s < idx_arm + LEAD)));
+  wire cancel_bad = ctrl_any && pwdata[CTRL_CANCEL] && !pwdata[CTRL_ARM]
+      && (!busy || cmt_seen || scmt_seen);
+  wire refuse_expect = !mapped_word
+      || (pwrite && ro_word)
+      || (pwrite && (setting_word || idx_word) && busy)
+      || (pwrite && tap_word && (busy || (pstrb != 4'hF)))
+      || (pwrite && msel_over)
+      || (pwrite && (ctrl_both || arm_bad || cancel_bad));
+  logic [SETTINGS_W-1:0] past_settings;
+  logic past_refused_write;
+
+  // A cancel in time is refused only if a marker is set at its access edge,
+  // which a_cancel_taken and a_cancel_clean check a cycle later
+  wire cancel_open = pwrite && ctrl_any && pwdata[CTRL_CANCEL] && !pwdata[CTRL_ARM] && !cancel_bad;
+
+  always_ff @(posedge clk) begin
+    past_settings <= settings;
+    past_refused_write <= write_access && pslverr;
+  end
+
+  // Refuse exactly the transfers of the table, and nothing else
+  always_comb begin
+    if (rst_n && access && !cancel_open) begin
+      a_refuse_table : assert (pslverr == refuse_expect);
+    end
+    if (rst_n && !access) begin
+      a_refuse_idle : assert (!pslverr);
+    end
+    if (rst_n && read_access && pslverr) begin
+      a_refuse_read_zero : assert (prdata == '0);
+    end
+    if (rst_n && past_ok && past_refused_write) begin
+      a_refuse_keeps : assert (settings == past_settings);
+    end
+  end
+
+  // Reach every cause of a refusal
+  always_comb begin
+    if (rst_n && access) begin
+      c_unmapped : cover (!mapped_word && pslverr);
+      c_ro_write : cover (pwrite && ro_word && pslverr);
+      c_tap_strobe : cover (pwrite && tap_word && !busy && (pstrb != 4'hF) && pslverr);
+      c_tap_beyond : cover (tap_page && !tap_word && pslverr);
+      c_msel : cover (pwrite && msel_over && !busy && pslverr);
+      c_both : cover (pwrite && ctrl_both && pslverr);
+      c_cancel_idle : cover (pwrite && cancel_bad && !busy && pslverr);
+    end
+  end
+
   // Reach the interesting cases
   always_comb begin
     if (rst_n) begin

@@ -236,6 +236,8 @@ module tb_zr_csr;
       .csr_snap(csr_snap),
       .csr_tap_we(csr_tap_we),
       .locked(locked),
+      .cmt_idx({cmt_idx_hi_q, cmt_idx_lo_q}),
+      .upd_msel(csr_upd_msel),
       .settings(512'({
         cmt_idx_hi_q,
         cmt_idx_lo_q,
