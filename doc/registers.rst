@@ -63,7 +63,8 @@ Byte address    Group
 0x800 to 0x94C  Tap window (84 words)
 =============== ====================================================
 
-Any other address is unmapped. Reads and writes to it are refused with
+Any other address is unmapped, and so is every word inside these groups
+that the tables below do not list. Reads and writes to it are refused with
 ``pslverr``.
 
 The tables use these access types:
