@@ -19,8 +19,9 @@ module zr_mimo_dot #(
   localparam integer PAIR_COEFS = 2 * ZR_NTAPS;
   localparam integer FIRST_COEF = 2 * FILT_PAIR * ZR_NTAPS;
   localparam integer PRODS = 2 * PAIR_COEFS;
-  localparam integer HALF_W = ZR_SMP_W / 2;
-  localparam integer TERMS = 2 * PRODS;
+  localparam integer PIECE_W = 3;
+  localparam integer PIECES = ZR_SMP_W / PIECE_W;
+  localparam integer TERMS = PIECES * PRODS;
   localparam integer SLICE_W = ZR_NTAPS * ZR_SMP_W;
   localparam integer RND_SHIFT = ZR_TAP_FRAC;
   localparam integer TREE_IN = TERMS + 1;
@@ -90,15 +91,15 @@ module zr_mimo_dot #(
   function automatic [63:0] term_constant;
     input integer count;
     integer prod;
-    integer half;
+    integer piece;
     integer width;
     integer pos;
     begin
       term_constant = 64'd1 << (RND_SHIFT - 1);
       for (prod = 0; prod < count; prod = prod + 1) begin
-        width = tap_width(FIRST_COEF + prod / 2) + HALF_W;
-        for (half = 0; half < 2; half = half + 1) begin
-          pos = half * HALF_W + ZR_TAP_FRAC - tap_bw(FIRST_COEF + prod / 2);
+        width = tap_width(FIRST_COEF + prod / 2) + PIECE_W;
+        for (piece = 0; piece < PIECES; piece = piece + 1) begin
+          pos = piece * PIECE_W + ZR_TAP_FRAC - tap_bw(FIRST_COEF + prod / 2);
           if (term_negated(prod) != 0) term_constant = term_constant + (64'd1 << pos);
           term_constant = term_constant - (64'd1 << (pos + width - 1));
         end
@@ -162,21 +163,22 @@ module zr_mimo_dot #(
   wire dot_ovf;
 
   genvar k;
+  genvar piece;
   genvar level;
   genvar node;
 
-  // Multiply each tap by the two halves of its sample
-  // A product is kept as the low half (unsigned sample bits 5:0) and the
-  // high half (signed sample bits 11:6), so that each multiplier is only six
-  // bits deep. Each half is inverted where the product is subtracted and has
-  // its sign bit flipped, so it needs no sign extension. The ones of the
-  // inversions and the weights of the flipped sign bits are summed once into
-  // CONST_TERM.
+  // Multiply each tap by the four pieces of its sample
+  // A product is kept as four partial products of three sample bits each,
+  // the unsigned bits 2:0, 5:3 and 8:6 and the signed bits 11:9, so that
+  // each multiplier is only four rows deep and the first stage stays short.
+  // Each piece is inverted where the product is subtracted and has its sign
+  // bit flipped, so it needs no sign extension. The ones of the inversions
+  // and the weights of the flipped sign bits are summed once into CONST_TERM.
   generate
     for (k = 0; k < PRODS; k = k + 1) begin : g_prod
       localparam integer COEF = FIRST_COEF + k / 2;
       localparam integer WIDTH = tap_width(COEF);
-      localparam integer TERM_W = WIDTH + HALF_W;
+      localparam integer TERM_W = WIDTH + PIECE_W;
       localparam integer SHIFT = ZR_TAP_FRAC - tap_bw(COEF);
       localparam integer POS = coef_pos(k / 2) + (k % 2) * WIDTH;
       localparam integer ELEM = ZR_NTAPS - 1 - ((k / 2) % ZR_NTAPS);
@@ -187,14 +189,6 @@ module zr_mimo_dot #(
 
       wire signed [WIDTH-1:0] tap;
       wire [ZR_SMP_W-1:0] smp;
-      wire signed [HALF_W:0] smp_low;
-      wire signed [HALF_W-1:0] smp_high;
-      // verilator lint_off UNUSEDSIGNAL
-      wire signed [TERM_W:0] prod_low;
-      // verilator lint_on UNUSEDSIGNAL
-      wire signed [TERM_W-1:0] prod_high;
-      wire [ACC_W-1:0] term_low;
-      wire [ACC_W-1:0] term_high;
 
       assign tap = dot_taps[POS+:WIDTH];
 
@@ -208,13 +202,23 @@ module zr_mimo_dot #(
         assign smp = dot_yq[ELEM*ZR_SMP_W+:ZR_SMP_W];
       end
 
-      assign smp_low   = {1'b0, smp[HALF_W-1:0]};
-      assign smp_high  = smp[ZR_SMP_W-1:HALF_W];
-      assign prod_low  = tap * smp_low;
-      assign prod_high = tap * smp_high;
+      for (piece = 0; piece < PIECES; piece = piece + 1) begin : g_piece
+        wire signed [PIECE_W:0] smp_piece;
+        // verilator lint_off UNUSEDSIGNAL
+        wire signed [TERM_W:0] prod;
+        // verilator lint_on UNUSEDSIGNAL
+        wire [ACC_W-1:0] term;
 
-      assign term_low  = {{(ACC_W - TERM_W) {1'b0}}, prod_low[TERM_W-1:0] ^ FLIP} << SHIFT;
-      assign term_high = {{(ACC_W - TERM_W) {1'b0}}, prod_high ^ FLIP} << (SHIFT + HALF_W);
+        // take the top piece signed and the others unsigned
+        if (piece == PIECES - 1) begin : g_top
+          assign smp_piece = {smp[ZR_SMP_W-1], smp[ZR_SMP_W-1-:PIECE_W]};
+        end else begin : g_low
+          assign smp_piece = {1'b0, smp[PIECE_W*piece+:PIECE_W]};
+        end
+
+        assign prod = tap * smp_piece;
+        assign term = {{(ACC_W - TERM_W) {1'b0}}, prod[TERM_W-1:0] ^ FLIP} << (SHIFT + PIECE_W * piece);
+      end
     end
   endgenerate
 
@@ -235,10 +239,8 @@ module zr_mimo_dot #(
 
         if (level == 0 && node == TERMS) begin : g_const
           assign value = CONST_TERM;
-        end else if (level == 0 && node % 2 == 0) begin : g_low
-          assign value = g_prod[node/2].term_low;
-        end else if (level == 0) begin : g_high
-          assign value = g_prod[node/2].term_high;
+        end else if (level == 0) begin : g_term
+          assign value = g_prod[node/PIECES].g_piece[node%PIECES].term;
         end else if (node >= 2 * PREV_GROUPS) begin : g_pass
           assign value = g_level[level-1].g_node[node+PREV_GROUPS].out;
         end else if (node % 2 == 0) begin : g_sum
