@@ -3,15 +3,11 @@
 module zr_mimo (
     clk,
     rst_n,
-    win_xi,
-    win_xq,
-    win_yi,
-    win_yq,
+    win_lane_xi,
+    win_lane_xq,
+    win_lane_yi,
+    win_lane_yq,
     win_sb,
-    win_alt_xi,
-    win_alt_xq,
-    win_alt_yi,
-    win_alt_yq,
     upd_taps,
     upd_taps_ep,
     upd_taps_pre,
@@ -27,10 +23,9 @@ module zr_mimo (
   `include "zr_params.vh"
   `include "zr_taps.vh"
 
-  localparam integer WIN_BUS_W = ZR_WIN_SMPS * ZR_SMP_W;
   localparam integer SYM_BUS_W = ZR_LANES * ZR_SMP_W;
   localparam integer SLICE_W = ZR_NTAPS * ZR_SMP_W;
-  localparam integer LANE_STEP_W = 2 * ZR_SMP_W;
+  localparam integer LANE_BUS_W = ZR_LANES * SLICE_W;
 
   // Read the tap table
   function automatic integer tap_width;
@@ -58,15 +53,11 @@ module zr_mimo (
   input wire clk;
   input wire rst_n;
 
-  input wire [WIN_BUS_W-1:0] win_xi;
-  input wire [WIN_BUS_W-1:0] win_xq;
-  input wire [WIN_BUS_W-1:0] win_yi;
-  input wire [WIN_BUS_W-1:0] win_yq;
+  input wire [LANE_BUS_W-1:0] win_lane_xi;
+  input wire [LANE_BUS_W-1:0] win_lane_xq;
+  input wire [LANE_BUS_W-1:0] win_lane_yi;
+  input wire [LANE_BUS_W-1:0] win_lane_yq;
   input wire [ZR_SB_W-1:0] win_sb;
-  input wire [WIN_BUS_W-1:0] win_alt_xi;
-  input wire [WIN_BUS_W-1:0] win_alt_xq;
-  input wire [WIN_BUS_W-1:0] win_alt_yi;
-  input wire [WIN_BUS_W-1:0] win_alt_yq;
 
   // The bits above each stored width only repeat the sign. The bound
   // checker asserts that, and the datapath drops them.
@@ -134,19 +125,6 @@ module zr_mimo (
   // Lanes
   generate
     for (j = 0; j < ZR_LANES; j = j + 1) begin : g_lane
-      localparam [ZR_OFF_W-1:0] LANE_OFF = j[ZR_OFF_W-1:0];
-
-      // lanes from the commit offset on read the alternate window
-      wire lane_alt = win_sb[ZR_SB_CMT] && (LANE_OFF >= win_sb[ZR_SB_OFF_LSB+:ZR_OFF_W]);
-      wire [SLICE_W-1:0] lane_xi = lane_alt ? win_alt_xi[j*LANE_STEP_W+:SLICE_W]
-          : win_xi[j*LANE_STEP_W+:SLICE_W];
-      wire [SLICE_W-1:0] lane_xq = lane_alt ? win_alt_xq[j*LANE_STEP_W+:SLICE_W]
-          : win_xq[j*LANE_STEP_W+:SLICE_W];
-      wire [SLICE_W-1:0] lane_yi = lane_alt ? win_alt_yi[j*LANE_STEP_W+:SLICE_W]
-          : win_yi[j*LANE_STEP_W+:SLICE_W];
-      wire [SLICE_W-1:0] lane_yq = lane_alt ? win_alt_yq[j*LANE_STEP_W+:SLICE_W]
-          : win_yq[j*LANE_STEP_W+:SLICE_W];
-
       zr_mimo_lane #(
           .TAPS_W  (TAPS_W),
           .PAIR_X_W(PAIR_X_W)
@@ -156,10 +134,10 @@ module zr_mimo (
           .lane_hold(dist_hold_q[j]),
           .dist_taps(dist_taps_q),
           .dist_ep  (dist_ep_q),
-          .lane_xi  (lane_xi),
-          .lane_xq  (lane_xq),
-          .lane_yi  (lane_yi),
-          .lane_yq  (lane_yq),
+          .lane_xi  (win_lane_xi[j*SLICE_W+:SLICE_W]),
+          .lane_xq  (win_lane_xq[j*SLICE_W+:SLICE_W]),
+          .lane_yi  (win_lane_yi[j*SLICE_W+:SLICE_W]),
+          .lane_yq  (win_lane_yq[j*SLICE_W+:SLICE_W]),
           .lane_zxi (mimo_xi[j*ZR_SMP_W+:ZR_SMP_W]),
           .lane_zxq (mimo_xq[j*ZR_SMP_W+:ZR_SMP_W]),
           .lane_zyi (mimo_yi[j*ZR_SMP_W+:ZR_SMP_W]),

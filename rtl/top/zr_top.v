@@ -68,6 +68,7 @@ module zr_top (
 
   localparam integer SMP_BUS_W = ZR_SMPS * ZR_SMP_W;
   localparam integer WIN_BUS_W = ZR_WIN_SMPS * ZR_SMP_W;
+  localparam integer LANE_BUS_W = ZR_LANES * ZR_NTAPS * ZR_SMP_W;
   localparam integer SYM_BUS_W = ZR_LANES * ZR_SMP_W;
   localparam integer ERR_BUS_W = ZR_UPD_LANES * ZR_ERR_W;
 
@@ -169,6 +170,10 @@ module zr_top (
   wire [              WIN_BUS_W-1:0] win_yi;
   wire [              WIN_BUS_W-1:0] win_yq;
   wire [                ZR_SB_W-1:0] win_sb;
+  wire [             LANE_BUS_W-1:0] win_lane_xi;
+  wire [             LANE_BUS_W-1:0] win_lane_xq;
+  wire [             LANE_BUS_W-1:0] win_lane_yi;
+  wire [             LANE_BUS_W-1:0] win_lane_yq;
 
   // zr_mimo
   wire [              SYM_BUS_W-1:0] mimo_xi;
@@ -468,22 +473,22 @@ module zr_top (
       .win_alt_xi(win_alt_xi),
       .win_alt_xq(win_alt_xq),
       .win_alt_yi(win_alt_yi),
-      .win_alt_yq(win_alt_yq)
+      .win_alt_yq(win_alt_yq),
+      .win_lane_xi(win_lane_xi),
+      .win_lane_xq(win_lane_xq),
+      .win_lane_yi(win_lane_yi),
+      .win_lane_yq(win_lane_yq)
   );
 
   // equalizer
   zr_mimo u_mimo (
       .clk         (clk),
       .rst_n       (rst_sync_n),
-      .win_xi      (win_xi),
-      .win_xq      (win_xq),
-      .win_yi      (win_yi),
-      .win_yq      (win_yq),
+      .win_lane_xi (win_lane_xi),
+      .win_lane_xq (win_lane_xq),
+      .win_lane_yi (win_lane_yi),
+      .win_lane_yq (win_lane_yq),
       .win_sb      (win_sb),
-      .win_alt_xi  (win_alt_xi),
-      .win_alt_xq  (win_alt_xq),
-      .win_alt_yi  (win_alt_yi),
-      .win_alt_yq  (win_alt_yq),
       .upd_taps    (upd_taps),
       .upd_taps_ep (upd_taps_ep),
       .upd_taps_pre(upd_taps_pre),

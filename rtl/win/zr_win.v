@@ -20,7 +20,11 @@ module zr_win (
     win_alt_xi,
     win_alt_xq,
     win_alt_yi,
-    win_alt_yq
+    win_alt_yq,
+    win_lane_xi,
+    win_lane_xq,
+    win_lane_yi,
+    win_lane_yq
 );
 
   `include "zr_params.vh"
@@ -28,6 +32,9 @@ module zr_win (
   localparam integer SMP_BUS_W = ZR_SMPS * ZR_SMP_W;
   localparam integer WIN_BUS_W = ZR_WIN_SMPS * ZR_SMP_W;
   localparam integer SLOT_BUS_W = ZR_DUAL_SLOTS * ZR_SMP_W;
+  localparam integer SLICE_W = ZR_NTAPS * ZR_SMP_W;
+  localparam integer LANE_BUS_W = ZR_LANES * SLICE_W;
+  localparam integer LANE_STEP_W = 2 * ZR_SMP_W;
   localparam integer COMPS = 4;
   localparam integer BACK_SMPS = ZR_WIN_LEAD;
   localparam integer AHEAD_SMPS = ZR_NTAPS - 2 - ZR_WIN_LEAD;
@@ -65,6 +72,10 @@ module zr_win (
   output wire [WIN_BUS_W-1:0] win_alt_xq;
   output wire [WIN_BUS_W-1:0] win_alt_yi;
   output wire [WIN_BUS_W-1:0] win_alt_yq;
+  output wire [LANE_BUS_W-1:0] win_lane_xi;
+  output wire [LANE_BUS_W-1:0] win_lane_xq;
+  output wire [LANE_BUS_W-1:0] win_lane_yi;
+  output wire [LANE_BUS_W-1:0] win_lane_yq;
 
   reg [ZR_SB_W-1:0] beat_sb_q;
   reg signed [BASE_W-1:0] alt_base_q;
@@ -89,6 +100,8 @@ module zr_win (
   wire [SLOT_BUS_W-1:0] in_dual[0:COMPS-1];
   wire [WIN_BUS_W-1:0] out_main[0:COMPS-1];
   wire [WIN_BUS_W-1:0] out_alt[0:COMPS-1];
+  wire [LANE_BUS_W-1:0] out_lane[0:COMPS-1];
+  reg [ZR_LANES-1:0] lane_alt_next;
 
   integer s;
 
@@ -127,6 +140,13 @@ module zr_win (
     end
   end
 
+  // Select the lanes that read the alternate window on the commit beat
+  always @* begin
+    for (s = 0; s < ZR_LANES; s = s + 1) begin
+      lane_alt_next[s] = beat_cmt && (s[ZR_OFF_W-1:0] >= beat_off);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_sb_q  <= {ZR_SB_W{1'b0}};
@@ -146,6 +166,7 @@ module zr_win (
   end
 
   genvar k;
+  genvar l;
   generate
     for (k = 0; k < COMPS; k = k + 1) begin : g_comp
       reg [SMP_BUS_W-1:0] alt_in;
@@ -176,17 +197,35 @@ module zr_win (
         alt_beat_q  <= alt_in;
       end
 
+      wire [HELD_W-1:0] alt_held_next = {alt_next, alt_beat, alt_held_q[TAIL_POS+:BACK_W]};
+      wire [HELD_W-1:0] main_held_next = sel_next ? alt_held_next
+          : {main_next, main_beat, main_held_q[TAIL_POS+:BACK_W]};
+      wire [WIN_BUS_W-1:0] alt_wide = {{LATE_W{1'b0}}, alt_held_next};
+      wire [WIN_BUS_W-1:0] main_wide = {{LATE_W{1'b0}}, main_held_next};
+      // Below five lanes the late samples of the last lanes bypass this
+      // register, so its top bits are unused there.
+      // verilator lint_off UNUSEDSIGNAL
+      reg [LANE_BUS_W-1:0] lane_q;
+      // verilator lint_on UNUSEDSIGNAL
+
       // window registers
       // The look-back is copied from the tail of the previous window, which
       // was gated when it was loaded. The main window takes the alternate
       // one whole on the beats after the commit beat, tail included, because
       // their look-back can reach into the alternate range.
       always @(posedge clk) begin
-        alt_held_q <= {alt_next, alt_beat, alt_held_q[TAIL_POS+:BACK_W]};
-        if (sel_next) begin
-          main_held_q <= {alt_next, alt_beat, alt_held_q[TAIL_POS+:BACK_W]};
-        end else begin
-          main_held_q <= {main_next, main_beat, main_held_q[TAIL_POS+:BACK_W]};
+        alt_held_q  <= alt_held_next;
+        main_held_q <= main_held_next;
+      end
+
+      // lane windows, selected before the register
+      // On the commit beat the lanes from the commit offset on read the
+      // alternate window. Selecting here spares zr_mimo a multiplexer on
+      // every sample input, behind a select that fans out to all of them.
+      for (l = 0; l < ZR_LANES; l = l + 1) begin : g_lane
+        always @(posedge clk) begin
+          lane_q[SLICE_W*l+:SLICE_W] <= lane_alt_next[l] ? alt_wide[LANE_STEP_W*l+:SLICE_W]
+              : main_wide[LANE_STEP_W*l+:SLICE_W];
         end
       end
 
@@ -196,22 +235,51 @@ module zr_win (
       // a register to keep the unit latency at two cycles.
       if (LATE_SMPS > 0) begin : g_late
         reg sel_q;
+        // verilator lint_off UNUSEDSIGNAL
+        reg [ZR_LANES-1:0] lane_alt_q;
+        // verilator lint_on UNUSEDSIGNAL
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             sel_q <= 1'b0;
+            lane_alt_q <= {ZR_LANES{1'b0}};
           end else begin
             sel_q <= sel_next;
+            lane_alt_q <= lane_alt_next;
           end
         end
 
         wire [LATE_W-1:0] main_late = next_vld ? in_main[k][LATE_W-1:0] : {LATE_W{1'b0}};
         wire [LATE_W-1:0] alt_late = next_vld ? alt_in[LATE_W-1:0] : {LATE_W{1'b0}};
-        assign out_main[k] = {sel_q ? alt_late : main_late, main_held_q};
-        assign out_alt[k]  = {alt_late, alt_held_q};
+        wire [WIN_BUS_W-1:0] main_win = {sel_q ? alt_late : main_late, main_held_q};
+        wire [WIN_BUS_W-1:0] alt_win = {alt_late, alt_held_q};
+
+        assign out_main[k] = main_win;
+        assign out_alt[k]  = alt_win;
+
+        // take the late samples of each lane after its register
+        for (l = 0; l < ZR_LANES; l = l + 1) begin : g_lane_late
+          localparam integer FIRST = 2 * l;
+          localparam integer HELD_SMPS = HELD_W / ZR_SMP_W;
+          localparam integer OWN = (HELD_SMPS > FIRST + ZR_NTAPS) ? ZR_NTAPS : HELD_SMPS - FIRST;
+
+          if (OWN < ZR_NTAPS) begin : g_mix
+            // verilator lint_off UNUSEDSIGNAL
+            wire [SLICE_W-1:0] late_win = lane_alt_q[l] ? alt_win[LANE_STEP_W*l+:SLICE_W]
+                : main_win[LANE_STEP_W*l+:SLICE_W];
+            // verilator lint_on UNUSEDSIGNAL
+
+            assign out_lane[k][SLICE_W*l+:SLICE_W] = {
+              late_win[SLICE_W-1:OWN*ZR_SMP_W], lane_q[SLICE_W*l+:OWN*ZR_SMP_W]
+            };
+          end else begin : g_own
+            assign out_lane[k][SLICE_W*l+:SLICE_W] = lane_q[SLICE_W*l+:SLICE_W];
+          end
+        end
       end else begin : g_held
         assign out_main[k] = main_held_q;
         assign out_alt[k]  = alt_held_q;
+        assign out_lane[k] = lane_q;
       end
     end
   endgenerate
@@ -224,5 +292,9 @@ module zr_win (
   assign win_alt_xq = out_alt[1];
   assign win_alt_yi = out_alt[2];
   assign win_alt_yq = out_alt[3];
+  assign win_lane_xi = out_lane[0];
+  assign win_lane_xq = out_lane[1];
+  assign win_lane_yi = out_lane[2];
+  assign win_lane_yq = out_lane[3];
 
 endmodule

@@ -9,6 +9,7 @@ module tb_mimo;
 
   localparam integer WIN_BUS_W = ZR_WIN_SMPS * ZR_SMP_W;
   localparam integer SYM_BUS_W = ZR_LANES * ZR_SMP_W;
+  localparam integer SLICE_W = ZR_NTAPS * ZR_SMP_W;
   localparam integer LAT = ZR_LAT_MIMO;
   localparam integer MAX_CYCLES = 20000;
   localparam integer RND_SHIFT = ZR_TAP_FRAC;
@@ -45,20 +46,29 @@ module tb_mimo;
   wire [ZR_SB_W-1:0] mimo_sb;
   wire [ZR_LANES*ZR_EPOCH_W-1:0] mimo_ep;
 
-  // Drive the alternate window with the main one, so the lane select is
-  // transparent here. test-mimo-model-l8 checks the select against the model.
+  // Cut the window into the lane windows that zr_win delivers
+  // Every lane reads the main window here. test-win-l4 and test-win-l8
+  // check the lane windows of zr_win on the commit beats.
+  wire [ZR_LANES*SLICE_W-1:0] win_lane_xi;
+  wire [ZR_LANES*SLICE_W-1:0] win_lane_xq;
+  wire [ZR_LANES*SLICE_W-1:0] win_lane_yi;
+  wire [ZR_LANES*SLICE_W-1:0] win_lane_yq;
+
+  for (genvar lane = 0; lane < ZR_LANES; lane++) begin : g_cut
+    assign win_lane_xi[lane*SLICE_W+:SLICE_W] = win_xi[2*lane*ZR_SMP_W+:SLICE_W];
+    assign win_lane_xq[lane*SLICE_W+:SLICE_W] = win_xq[2*lane*ZR_SMP_W+:SLICE_W];
+    assign win_lane_yi[lane*SLICE_W+:SLICE_W] = win_yi[2*lane*ZR_SMP_W+:SLICE_W];
+    assign win_lane_yq[lane*SLICE_W+:SLICE_W] = win_yq[2*lane*ZR_SMP_W+:SLICE_W];
+  end
+
   zr_mimo u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
-      .win_xi      (win_xi),
-      .win_xq      (win_xq),
-      .win_yi      (win_yi),
-      .win_yq      (win_yq),
+      .win_lane_xi (win_lane_xi),
+      .win_lane_xq (win_lane_xq),
+      .win_lane_yi (win_lane_yi),
+      .win_lane_yq (win_lane_yq),
       .win_sb      (win_sb),
-      .win_alt_xi  (win_xi),
-      .win_alt_xq  (win_xq),
-      .win_alt_yi  (win_yi),
-      .win_alt_yq  (win_yq),
       .upd_taps    (upd_taps),
       .upd_taps_ep (upd_taps_ep),
       .upd_taps_pre(upd_taps_pre),

@@ -43,10 +43,8 @@ int main(int argc, char **argv) {
   uint64_t linear = 0, high = 0, low = 0, preloads = 0, events = 0;
 
   // Ports by component
-  Port<decltype(top->win_xi)> *const input[ZR_NCOMP] = {
-      &top->win_xi, &top->win_xq, &top->win_yi, &top->win_yq};
-  Port<decltype(top->win_alt_xi)> *const alt_port[ZR_NCOMP] = {
-      &top->win_alt_xi, &top->win_alt_xq, &top->win_alt_yi, &top->win_alt_yq};
+  Port<decltype(top->win_lane_xi)> *const lane_port[ZR_NCOMP] = {
+      &top->win_lane_xi, &top->win_lane_xq, &top->win_lane_yi, &top->win_lane_yq};
   Port<decltype(top->mimo_xi)> *const output[ZR_NCOMP] = {
       &top->mimo_xi, &top->mimo_xq, &top->mimo_yi, &top->mimo_yq};
   const char *const names[ZR_NCOMP] = {"mimo_xi", "mimo_xq", "mimo_yi", "mimo_yq"};
@@ -129,12 +127,14 @@ int main(int argc, char **argv) {
 
   // Drive the window and the tap bus
   auto drive = [&]() {
-    for (int c = 0; c < ZR_NCOMP; c++)
-      for (int e = 0; e < win_smps; e++)
-        put(*input[c], ZR_SMP_W * e, ZR_SMP_W, uint64_t(window.v[c][e]));
-    for (int c = 0; c < ZR_NCOMP; c++)
-      for (int e = 0; e < win_smps; e++)
-        put(*alt_port[c], ZR_SMP_W * e, ZR_SMP_W, uint64_t(window.alt[c][e]));
+    // zr_win selects each lane's window, the alternate one from the commit offset on
+    for (int j = 0; j < lanes; j++) {
+      const bool alt = window.sb.cmt && j >= window.sb.off;
+      for (int c = 0; c < ZR_NCOMP; c++)
+        for (int n = 0; n < ZR_NTAPS; n++)
+          put(*lane_port[c], ZR_SMP_W * (ZR_NTAPS * j + n), ZR_SMP_W,
+              uint64_t(alt ? window.alt[c][2 * j + n] : window.v[c][2 * j + n]));
+    }
     top->win_sb = pack_sb(window.sb);
     for (int c = 0; c < ZR_NCOEF; c++) {
       put(top->upd_taps, ZR_COEF_W * c, ZR_TAP_W, uint64_t(taps.h[c][0]));

@@ -9,6 +9,7 @@ module tb_win;
   localparam integer SMP_BUS_W = ZR_SMPS * ZR_SMP_W;
   localparam integer WIN_BUS_W = ZR_WIN_SMPS * ZR_SMP_W;
   localparam integer SLOT_BUS_W = ZR_DUAL_SLOTS * ZR_SMP_W;
+  localparam integer SLICE_W = ZR_NTAPS * ZR_SMP_W;
   localparam integer CMT_EVERY = 97;
   localparam integer LAT = ZR_LAT_WIN;
   localparam integer BEATS = 4000;
@@ -30,6 +31,7 @@ module tb_win;
   wire [WIN_BUS_W-1:0] win_yq;
   wire [ZR_SB_W-1:0] win_sb;
   wire [WIN_BUS_W-1:0] win_alt[4];
+  wire [ZR_LANES*SLICE_W-1:0] win_lane[4];
 
   zr_win u_dut (
       .clk   (clk),
@@ -51,7 +53,11 @@ module tb_win;
       .win_alt_xi(win_alt[0]),
       .win_alt_xq(win_alt[1]),
       .win_alt_yi(win_alt[2]),
-      .win_alt_yq(win_alt[3])
+      .win_alt_yq(win_alt[3]),
+      .win_lane_xi(win_lane[0]),
+      .win_lane_xq(win_lane[1]),
+      .win_lane_yi(win_lane[2]),
+      .win_lane_yq(win_lane[3])
   );
 
   // Every beat driven, by beat number
@@ -70,6 +76,7 @@ module tb_win;
   longint cmt_sym[$];
   int dual_smp[longint][4];
   int checked_alt;
+  int checked_lane_alt;
   bit commits_on;
   longint next_cmt;
 
@@ -185,6 +192,26 @@ module tb_win;
         end
       end
     end
+
+    // The lane windows, from the alternate stream from the commit offset on
+    for (int lane = 0; lane < ZR_LANES; lane++) begin
+      bit lane_alt;
+      lane_alt = beat_sb[b][ZR_SB_CMT] && lane >= int'(beat_sb[b][ZR_SB_OFF_LSB+:ZR_OFF_W]);
+      if (lane_alt) checked_lane_alt++;
+      for (int comp = 0; comp < 4; comp++) begin
+        for (int n = 0; n < ZR_NTAPS; n++) begin
+          got  = int'($signed(win_lane[comp][(lane*ZR_NTAPS+n)*ZR_SMP_W+:ZR_SMP_W]));
+          want = expect_elem(b, comp, 2 * lane + n, lane_alt || main_takes_alt(b));
+          if (got != want) begin
+            if (errors < 20) begin
+              $display("ERROR beat %0d: component %0d lane %0d element %0d is %0d expected %0d",
+                       b, comp, lane, n, got, want);
+            end
+            errors++;
+          end
+        end
+      end
+    end
     checked_windows++;
     if (beat_vld[b] && ((b > 0 && !beat_vld[b-1]) || !beat_vld[b+1])) checked_gaps++;
   endtask
@@ -213,6 +240,7 @@ module tb_win;
     checked_windows = 0;
     checked_gaps = 0;
     checked_alt = 0;
+    checked_lane_alt = 0;
     commits_on = 1'b0;
     for (int comp = 0; comp < 4; comp++) tr_dual[comp] = '0;
     beat = 0;
@@ -259,6 +287,12 @@ module tb_win;
 
     $display("tb_win: %0d windows checked, %0d next to a gap", checked_windows, checked_gaps);
     $display("tb_win: %0d main windows taken from the alternate stream", checked_alt);
+    $display("tb_win: %0d lane windows taken from the alternate stream on commit beats",
+             checked_lane_alt);
+    if (checked_lane_alt == 0) begin
+      $display("ERROR: no lane window on a commit beat");
+      errors++;
+    end
     if (checked_alt == 0) begin
       $display("ERROR: no window after a commit beat");
       errors++;
