@@ -51,6 +51,8 @@ module zr_upd (
   localparam integer ERR_BUS_W = ZR_UPD_LANES * ZR_ERR_W;
   localparam integer EP_BUS_W = ZR_UPD_LANES * ZR_EPOCH_W;
   localparam integer SLICE_W = ZR_NTAPS * ZR_COEF_W;
+  localparam integer SLOT_W = ZR_NTAPS * ZR_SMP_W;
+  localparam integer SLOT_BUS_W = ZR_UPD_LANES * SLOT_W;
   localparam integer SMP_DLY = ZR_LAT_MIMO + ZR_LAT_ERR;
   localparam integer EV_DLY = ZR_LAT_FE + ZR_LAT_TR + ZR_LAT_WIN - ZR_LAT_DIST - 1;
   localparam integer SHIFT_W = 5;
@@ -145,11 +147,11 @@ module zr_upd (
     end
   end
 
-  // Delay the window to meet its errors
-  reg [WIN_BUS_W-1:0] dly_xi[0:SMP_DLY-1];
-  reg [WIN_BUS_W-1:0] dly_xq[0:SMP_DLY-1];
-  reg [WIN_BUS_W-1:0] dly_yi[0:SMP_DLY-1];
-  reg [WIN_BUS_W-1:0] dly_yq[0:SMP_DLY-1];
+  // Delay the window to one cycle before its errors
+  reg [WIN_BUS_W-1:0] dly_xi[0:SMP_DLY-2];
+  reg [WIN_BUS_W-1:0] dly_xq[0:SMP_DLY-2];
+  reg [WIN_BUS_W-1:0] dly_yi[0:SMP_DLY-2];
+  reg [WIN_BUS_W-1:0] dly_yq[0:SMP_DLY-2];
 
   // Hold the alternate window of the commit beat
   // One register is enough because commits are further apart than the
@@ -175,13 +177,64 @@ module zr_upd (
     dly_xq[0] <= win_xq;
     dly_yi[0] <= win_yi;
     dly_yq[0] <= win_yq;
-    for (stage = 1; stage < SMP_DLY; stage = stage + 1) begin
+    for (stage = 1; stage < SMP_DLY - 1; stage = stage + 1) begin
       dly_xi[stage] <= dly_xi[stage-1];
       dly_xq[stage] <= dly_xq[stage-1];
       dly_yi[stage] <= dly_yi[stage-1];
       dly_yq[stage] <= dly_yq[stage-1];
     end
   end
+
+  // Delay the commit marker of the window with it
+  reg [ZR_OFF_W:0] mark_line[0:SMP_DLY-2];
+  wire mark_cmt = mark_line[SMP_DLY-2][ZR_OFF_W];
+  wire [ZR_OFF_W-1:0] mark_off = mark_line[SMP_DLY-2][ZR_OFF_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stage = 0; stage < SMP_DLY - 1; stage = stage + 1) begin
+        mark_line[stage] <= {(ZR_OFF_W + 1) {1'b0}};
+      end
+    end else begin
+      mark_line[0] <= {win_sb[ZR_SB_VLD] & win_sb[ZR_SB_CMT], win_sb[ZR_SB_OFF_LSB+:ZR_OFF_W]};
+      for (stage = 1; stage < SMP_DLY - 1; stage = stage + 1) begin
+        mark_line[stage] <= mark_line[stage-1];
+      end
+    end
+  end
+
+  // Select the window of each update slot before its last register
+  // On the commit beat the slots from the commit offset on take the
+  // alternate window. The selection is decided a cycle ahead from the
+  // delayed marker, so the slices get a ready window when the errors of
+  // the beat arrive, as slot_new would select it from err_sb.
+  reg [SLOT_BUS_W-1:0] slot_xi_q;
+  reg [SLOT_BUS_W-1:0] slot_xq_q;
+  reg [SLOT_BUS_W-1:0] slot_yi_q;
+  reg [SLOT_BUS_W-1:0] slot_yq_q;
+
+  genvar slot;
+  genvar filt;
+
+  generate
+    for (slot = 0; slot < ZR_UPD_LANES; slot = slot + 1) begin : g_slot_win
+      localparam integer LANE = slot_lane(slot);
+      localparam integer FIRST = 2 * LANE * ZR_SMP_W;
+      localparam [ZR_OFF_W-1:0] LANE_OFF = LANE[ZR_OFF_W-1:0];
+      wire pick = mark_cmt & (LANE_OFF >= mark_off);
+
+      always @(posedge clk) begin
+        slot_xi_q[SLOT_W*slot+:SLOT_W] <= pick ? alt_xi_q[FIRST+:SLOT_W]
+            : dly_xi[SMP_DLY-2][FIRST+:SLOT_W];
+        slot_xq_q[SLOT_W*slot+:SLOT_W] <= pick ? alt_xq_q[FIRST+:SLOT_W]
+            : dly_xq[SMP_DLY-2][FIRST+:SLOT_W];
+        slot_yi_q[SLOT_W*slot+:SLOT_W] <= pick ? alt_yi_q[FIRST+:SLOT_W]
+            : dly_yi[SMP_DLY-2][FIRST+:SLOT_W];
+        slot_yq_q[SLOT_W*slot+:SLOT_W] <= pick ? alt_yq_q[FIRST+:SLOT_W]
+            : dly_yq[SMP_DLY-2][FIRST+:SLOT_W];
+      end
+    end
+  endgenerate
 
   // Active settings
   reg [ZR_MSEL_W-1:0] act_msel;
@@ -222,9 +275,6 @@ module zr_upd (
   wire [ZR_UPD_LANES-1:0] slot_live;
   wire [ZR_UPD_LANES*ZR_NFILT-1:0] sum_a_en;
   wire [ZR_UPD_LANES*ZR_NFILT-1:0] sum_b_en;
-
-  genvar slot;
-  genvar filt;
 
   generate
     for (slot = 0; slot < ZR_UPD_LANES; slot = slot + 1) begin : g_slot
@@ -390,11 +440,8 @@ module zr_upd (
           .rst_n    (rst_n),
           .err_re   ((OUT_Y != 0) ? err_yi : err_xi),
           .err_im   ((OUT_Y != 0) ? err_yq : err_xq),
-          .win_re   ((IN_Y != 0) ? dly_yi[SMP_DLY-1] : dly_xi[SMP_DLY-1]),
-          .win_im   ((IN_Y != 0) ? dly_yq[SMP_DLY-1] : dly_xq[SMP_DLY-1]),
-          .alt_re   ((IN_Y != 0) ? alt_yi_q : alt_xi_q),
-          .alt_im   ((IN_Y != 0) ? alt_yq_q : alt_xq_q),
-          .slot_alt (slot_new),
+          .slot_re  ((IN_Y != 0) ? slot_yi_q : slot_xi_q),
+          .slot_im  ((IN_Y != 0) ? slot_yq_q : slot_xq_q),
           .sum_a_en (sum_a_en[ZR_UPD_LANES*filt+:ZR_UPD_LANES]),
           .sum_b_en (sum_b_en[ZR_UPD_LANES*filt+:ZR_UPD_LANES]),
           .shift_a  (s1_shift_a),

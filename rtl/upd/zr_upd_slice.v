@@ -5,11 +5,8 @@ module zr_upd_slice (
     rst_n,
     err_re,
     err_im,
-    win_re,
-    win_im,
-    alt_re,
-    alt_im,
-    slot_alt,
+    slot_re,
+    slot_im,
     sum_a_en,
     sum_b_en,
     shift_a,
@@ -28,7 +25,8 @@ module zr_upd_slice (
 
   parameter integer FILT = ZR_FILT_XX;
 
-  localparam integer WIN_BUS_W = ZR_WIN_SMPS * ZR_SMP_W;
+  localparam integer SLOT_W = ZR_NTAPS * ZR_SMP_W;
+  localparam integer SLOT_BUS_W = ZR_UPD_LANES * SLOT_W;
   localparam integer ERR_BUS_W = ZR_UPD_LANES * ZR_ERR_W;
   localparam integer SLICE_W = ZR_NTAPS * ZR_COEF_W;
   localparam integer SHIFT_W = 5;
@@ -39,11 +37,8 @@ module zr_upd_slice (
   input wire rst_n;
   input wire [ERR_BUS_W-1:0] err_re;
   input wire [ERR_BUS_W-1:0] err_im;
-  input wire [WIN_BUS_W-1:0] win_re;
-  input wire [WIN_BUS_W-1:0] win_im;
-  input wire [WIN_BUS_W-1:0] alt_re;
-  input wire [WIN_BUS_W-1:0] alt_im;
-  input wire [ZR_UPD_LANES-1:0] slot_alt;
+  input wire [SLOT_BUS_W-1:0] slot_re;
+  input wire [SLOT_BUS_W-1:0] slot_im;
   input wire [ZR_UPD_LANES-1:0] sum_a_en;
   input wire [ZR_UPD_LANES-1:0] sum_b_en;
   input wire [SHIFT_W-1:0] shift_a;
@@ -54,14 +49,6 @@ module zr_upd_slice (
   input wire [SLICE_W-1:0] load_taps;
   output wire [SLICE_W-1:0] taps;
   output wire [2*ZR_NTAPS-1:0] sat;
-
-  // Lane of update slot i, i (L - 1) / (U - 1) rounded to nearest
-  function automatic integer slot_lane;
-    input integer slot;
-    begin
-      slot_lane = (2 * slot * (ZR_LANES - 1) + ZR_UPD_LANES - 1) / (2 * (ZR_UPD_LANES - 1));
-    end
-  endfunction
 
   genvar tap;
   genvar slot;
@@ -75,14 +62,12 @@ module zr_upd_slice (
       wire [ZR_UPD_LANES*ZR_SMP_W-1:0] smp_re;
       wire [ZR_UPD_LANES*ZR_SMP_W-1:0] smp_im;
 
-      // Pick window sample 2 lane + 20 - n for each slot
+      // Pick sample 20 - n of the window of each slot
       for (slot = 0; slot < ZR_UPD_LANES; slot = slot + 1) begin : g_smp
-        localparam integer WIN = 2 * slot_lane(slot) + ZR_NTAPS - 1 - tap;
+        localparam integer ELEM = SLOT_W * slot + ZR_SMP_W * (ZR_NTAPS - 1 - tap);
 
-        assign smp_re[ZR_SMP_W*slot+:ZR_SMP_W] = slot_alt[slot] ?
-            alt_re[ZR_SMP_W*WIN+:ZR_SMP_W] : win_re[ZR_SMP_W*WIN+:ZR_SMP_W];
-        assign smp_im[ZR_SMP_W*slot+:ZR_SMP_W] = slot_alt[slot] ?
-            alt_im[ZR_SMP_W*WIN+:ZR_SMP_W] : win_im[ZR_SMP_W*WIN+:ZR_SMP_W];
+        assign smp_re[ZR_SMP_W*slot+:ZR_SMP_W] = slot_re[ELEM+:ZR_SMP_W];
+        assign smp_im[ZR_SMP_W*slot+:ZR_SMP_W] = slot_im[ELEM+:ZR_SMP_W];
       end
 
       zr_upd_coef #(
