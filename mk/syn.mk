@@ -7,7 +7,9 @@ SYN_MEMORY ?= 8192
 SYN_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_WC_LIBS = $(sort $(wildcard $(SYN_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*))
 SYN_UNITS := csr fe tr win mimo err upd foe cpr dmap mon
-SYN_EXTRA := mimo-lane upd-slice cpr-metric cpr-search cpr-unwrap
+SYN_EXTRA := mimo-lane upd-slice cpr-metric cpr-search cpr-unwrap mimo-top upd-top
+SYN_EXTRA += fe-dc fe-gain fe-skew fe-gs fe-slot-smp fe-slot-tap fe-slot-gs fe-top
+SYN_EXTRA += tr-ted tr-farrow tr-slot tr-top
 
 # Tap table of a run (ref, prod or test), and further defines
 SYN_TAPS ?= ref
@@ -36,14 +38,43 @@ SYN_TOP_cpr-search := zr_cpr_search
 SYN_LIST_cpr-search := rtl/cpr/zr_cpr.f
 SYN_TOP_cpr-unwrap := zr_cpr_unwrap
 SYN_LIST_cpr-unwrap := rtl/cpr/zr_cpr.f
+SYN_TOP_mimo-top := zr_mimo
+SYN_LIST_mimo-top := rtl/mimo/zr_mimo.f
+SYN_TOP_upd-top := zr_upd
+SYN_LIST_upd-top := rtl/upd/zr_upd.f
+
+# Tiles of zr_fe and zr_tr for the full-size run, each module as it stands
+SYN_TOP_fe-dc := zr_fe_dc
+SYN_TOP_fe-gain := zr_fe_gain
+SYN_TOP_fe-skew := zr_fe_skew
+SYN_TOP_fe-gs := zr_fe_gs
+SYN_TOP_fe-slot-smp := zr_fe_dual_smp
+SYN_TOP_fe-slot-tap := zr_fe_dual_tap
+SYN_TOP_fe-slot-gs := zr_fe_dual_gs
+SYN_TOP_fe-top := zr_fe
+SYN_TOP_tr-ted := zr_tr_ted
+SYN_TOP_tr-farrow := zr_tr_farrow
+SYN_TOP_tr-slot := zr_tr_dual_slot
+SYN_TOP_tr-top := zr_tr
+$(foreach run,fe-dc fe-gain fe-skew fe-gs fe-slot-smp fe-slot-tap fe-slot-gs fe-top, \
+  $(eval SYN_LIST_$(run) := rtl/fe/zr_fe.f))
+$(foreach run,tr-ted tr-farrow tr-slot tr-top,$(eval SYN_LIST_$(run) := rtl/tr/zr_tr.f))
 
 # Single sources that a unit takes from outside its own list
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_SRC_$(unit) :=))
 SYN_SRC_mon := rtl/common/zr_recip.v
 
+# Modules left as black boxes and timed through an abstract of their tile
+$(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_BLACKBOX_$(unit) :=))
+SYN_BLACKBOX_cpr := zr_cpr_metric zr_cpr_search
+SYN_BLACKBOX_mimo-top := zr_mimo_dot
+SYN_BLACKBOX_upd-top := zr_upd_coef zr_upd_reinit
+SYN_BLACKBOX_fe-top := zr_fe_dc zr_fe_gain zr_fe_skew zr_fe_gs zr_fe_dual_smp zr_fe_dual_tap \
+  zr_fe_dual_gs
+SYN_BLACKBOX_tr-top := zr_tr_ted zr_tr_farrow zr_tr_dual_slot
+
 # Modules mapped as their own hierarchy, by name prefix
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_KEEP_$(unit) :=))
-SYN_KEEP_cpr := zr_cpr_metric zr_cpr_search
 SYN_KEEP_fe := zr_fe_dc zr_fe_gain zr_fe_skew zr_fe_gs zr_fe_dual_smp zr_fe_dual_tap zr_fe_dual_gs
 SYN_KEEP_tr := zr_tr_ted zr_tr_dual_slot
 
@@ -51,11 +82,13 @@ SYN_KEEP_tr := zr_tr_ted zr_tr_dual_slot
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_ROM_BITS_$(unit) := 4096))
 SYN_ROM_BITS_fe := 8192
 SYN_ROM_BITS_cpr := 8192
+$(foreach run,fe-dc fe-gain fe-skew fe-gs fe-top cpr-metric cpr-search,$(eval SYN_ROM_BITS_$(run) := 8192))
 
 # Register name prefixes of the pipeline stages of a tile. Synthesis may name
 # the tap register of zr_upd_coef after the output it drives, hence tap_.
-SYN_STAGES_mimo := g_level[0]. g_level[10]. dot_z
+SYN_STAGES_mimo := g_level[0]. g_level[12]. dot_z
 SYN_STAGES_upd := s1_ s2_ s3_ s4_ h_|tap_|sat
+SYN_STAGES_win := win_lane_
 
 # Print the parameters of each run, set for the tiles as their parents set them
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_PARAMS_$(unit) := true))
@@ -82,6 +115,36 @@ syn-check:
 	  echo "syn: expected 5 slow-corner RVT libraries, found $(words $(SYN_WC_LIBS))"; exit 1; fi
 	@for tool in yosys openroad sta python3; do \
 	  command -v $$tool >/dev/null || { echo "syn: missing tool $$tool"; exit 1; }; done
+
+# Tiles that write a timing abstract for their parents, and the tiles that a
+# parent takes as abstracts, as module=run
+SYN_TILES := cpr-metric cpr-search mimo upd upd-reinit
+SYN_TILES += fe-dc fe-gain fe-skew fe-gs fe-slot-smp fe-slot-tap fe-slot-gs tr-ted tr-farrow tr-slot
+$(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_ABSTRACT_$(unit) :=))
+SYN_ABSTRACT_cpr := zr_cpr_metric=cpr-metric zr_cpr_search=cpr-search
+SYN_ABSTRACT_mimo-top := zr_mimo_dot=mimo
+SYN_ABSTRACT_upd-top := zr_upd_coef=upd zr_upd_reinit=upd-reinit
+SYN_ABSTRACT_fe-top := zr_fe_dc=fe-dc zr_fe_gain=fe-gain zr_fe_skew=fe-skew zr_fe_gs=fe-gs \
+  zr_fe_dual_smp=fe-slot-smp zr_fe_dual_tap=fe-slot-tap zr_fe_dual_gs=fe-slot-gs
+SYN_ABSTRACT_tr-top := zr_tr_ted=tr-ted zr_tr_farrow=tr-farrow zr_tr_dual_slot=tr-slot
+
+# Write the abstract of a timed tile: run
+define SYN_ABSTRACT_TILE
+SYN_TOP=$(SYN_TOP_$(1)) SYN_LIBS="$(SYN_WC_LIBS)" SYN_SDC=$(CURDIR)/syn/constraints.sdc \
+	  SYN_NETLIST=$(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v SYN_OUT=$(SYN_BUILD)/$(1)/abstract.txt \
+	  sta -no_init -no_splash -exit syn/abstract.tcl > $(SYN_BUILD)/$(1)/abstract.log 2>&1 \
+	  || { tail -20 $(SYN_BUILD)/$(1)/abstract.log; echo "sta-$(1): abstract failed"; exit 1; }; \
+	  grep "^abstract:" $(SYN_BUILD)/$(1)/abstract.log
+endef
+
+# Write the Liberty abstracts of the black boxes of a parent: run
+define SYN_ABSTRACT_LIB
+for tile in $(foreach item,$(SYN_ABSTRACT_$(1)),$(lastword $(subst =, ,$(item)))); do \
+	  [ -f $(SYN_BUILD)/$$$$tile/abstract.txt ] || { echo "sta-$(1): no abstract of $$$$tile, run make sta-$$$$tile"; exit 1; }; done; \
+	  python3 syn/abstract_lib.py --types $(SYN_BUILD)/$(1)/results/asap7/$(1)/base/blackboxes.json \
+	    --abstract $(foreach item,$(SYN_ABSTRACT_$(1)),$(firstword $(subst =, ,$(item)))=$(SYN_BUILD)/$(lastword $(subst =, ,$(item)))/abstract.txt) \
+	    --name $(subst -,_,$(1))_abstracts --out $(SYN_BUILD)/$(1)/abstracts.lib | sed 's/^/sta-$(1): /'
+endef
 
 # synthesis and timing of one unit: name
 define SYN_UNIT
@@ -120,18 +183,31 @@ sta-$(1): syn-$(1)
 time-$(1):
 	@[ -f $(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v ] \
 	  || { echo "sta-$(1): no netlist in $(SYN_BUILD)/$(1)"; exit 1; }
+	@$(if $(SYN_ABSTRACT_$(1)),$(call SYN_ABSTRACT_LIB,$(1)))
 	@echo "sta-$(1): timing $(SYN_TOP_$(1)) at the slow corner"
-	@SYN_TOP=$(SYN_TOP_$(1)) SYN_LIBS="$(SYN_WC_LIBS) $(SYN_MODEL_LIBS_$(1))" SYN_SDC=$(CURDIR)/syn/constraints.sdc \
+	@SYN_TOP=$(SYN_TOP_$(1)) SYN_LIBS="$(SYN_WC_LIBS) $(SYN_MODEL_LIBS_$(1)) $(if $(SYN_ABSTRACT_$(1)),$(SYN_BUILD)/$(1)/abstracts.lib)" \
+	  SYN_SDC=$(CURDIR)/syn/constraints.sdc \
 	  SYN_STAGES="$(SYN_STAGES_$(1))" \
 	  SYN_NETLIST=$(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v \
 	  SYN_OUT=$(SYN_BUILD)/$(1) \
 	  sta -no_init -no_splash -exit syn/sta.tcl > $(SYN_BUILD)/$(1)/sta.log 2>&1 \
 	  || { tail -20 $(SYN_BUILD)/$(1)/sta.log; echo "sta-$(1): timing failed"; exit 1; }
 	@grep "^sta:" $(SYN_BUILD)/$(1)/sta.log
+	@$(if $(filter $(1),$(SYN_TILES)),$(call SYN_ABSTRACT_TILE,$(1)))
 	@python3 syn/summary.py timing $(1) $(SYN_BUILD)/$(1)
 endef
 
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval $(call SYN_UNIT,$(unit))))
+
+# A parent synthesizes the tiles of its abstracts first, unless
+# SYN_REUSE_TILES is set, which takes the abstracts already in SYN_BUILD
+SYN_REUSE_TILES ?=
+syn-cpr: $(if $(SYN_REUSE_TILES),,sta-cpr-metric sta-cpr-search)
+syn-mimo-top: $(if $(SYN_REUSE_TILES),,sta-mimo)
+syn-upd-top: $(if $(SYN_REUSE_TILES),,sta-upd sta-upd-reinit)
+syn-fe-top: $(if $(SYN_REUSE_TILES),,$(addprefix sta-,fe-dc fe-gain fe-skew fe-gs fe-slot-smp \
+  fe-slot-tap fe-slot-gs))
+syn-tr-top: $(if $(SYN_REUSE_TILES),,sta-tr-ted sta-tr-farrow sta-tr-slot)
 
 # Time every unit, the longest first, carry on past a failure, then tabulate
 SYN_ALL_ORDER := cpr tr fe mimo upd err foe mon win dmap csr
@@ -185,3 +261,29 @@ mimo-model:
 	@python3 syn/block_model.py --ports $(SYN_MODEL_DIR)/ports.json --module zr_mimo_lane \
 	  --io $(SYN_MODEL_DIR)/tile_io.txt --timed lane_xi lane_xq lane_yi lane_yq --fanout 4 \
 	  --out $(SYN_MODEL_DIR)/zr_mimo_lane.lib
+
+# Full-size synthesis: every tile alone at 52 lanes, then every parent with
+# its tiles as abstracts, then one table of the cells and the worst slack
+SYNTH_BUILD ?= $(BUILD)/synth
+SYNTH_LANES := 52
+SYNTH_JOBS ?= 3
+SYNTH_MEMORY ?= 6144
+SYNTH_TILES := fe-slot-smp fe-slot-tap fe-slot-gs tr-slot cpr-metric cpr-search upd upd-reinit \
+  mimo tr-ted fe-dc fe-gain fe-gs fe-skew tr-farrow
+SYNTH_PARENTS := csr dmap win cpr mimo-top upd-top err mon foe tr-top fe-top
+SYNTH_ARGS = SYN_LANES=$(SYNTH_LANES) SYN_BUILD=$(SYNTH_BUILD) SYN_REUSE_TILES=1 SYN_MEMORY=$(SYNTH_MEMORY)
+
+.PHONY: synth synth-table
+synth: syn-check
+	@echo "synth: $(SYNTH_LANES) lanes into $(SYNTH_BUILD), $(SYNTH_JOBS) runs at once"
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) $(SYNTH_ARGS) $(addprefix sta-,$(SYNTH_TILES)) \
+	  || status=1; \
+	$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) $(SYNTH_ARGS) $(addprefix sta-,$(SYNTH_PARENTS)) \
+	  || status=1; \
+	python3 syn/synth_table.py $(SYNTH_BUILD) || status=1; \
+	exit $$status
+
+# Print the table again from the runs already in SYNTH_BUILD
+synth-table:
+	@python3 syn/synth_table.py $(SYNTH_BUILD)

@@ -23,11 +23,12 @@ Port          Dir  Width          Function
 ============= ==== ============== =================================================
 clk           in   1              Clock
 rst_n         in   1              Asynchronous reset, active low
-win_xi        in   (2L + 19) x 12 Window XI, element ``e`` at ``[12e +: 12]``
-win_xq        in   (2L + 19) x 12 Window XQ
-win_yi        in   (2L + 19) x 12 Window YI
-win_yq        in   (2L + 19) x 12 Window YQ
-win_sb        in   ``ZR_SB_W``    Sideband of the beat on ``win_*``
+win_lane_xi   in   L x 21 x 12    Lane windows XI, element ``n`` of lane ``k`` at
+                                  ``[12(21k + n) +: 12]``
+win_lane_xq   in   L x 21 x 12    Lane windows XQ
+win_lane_yi   in   L x 21 x 12    Lane windows YI
+win_lane_yq   in   L x 21 x 12    Lane windows YQ
+win_sb        in   ``ZR_SB_W``    Sideband of the beat on ``win_lane_*``
 upd_taps      in   84 x 32        Tap register, coefficient ``c`` at ``[32c +: 32]``
 upd_taps_ep   in   5              Epoch of ``upd_taps``
 upd_taps_pre  in   1              Preload on ``upd_taps`` starts at lane ``upd_taps_off``
@@ -66,9 +67,12 @@ everywhere.
 Arithmetic
 ----------
 
-The arithmetic below is bit-exact. For lane ``k`` and tap ``n``, the sample
-index is ``e = 2k + 20 - n``, and ``xi``, ``xq``, ``yi`` and ``yq`` are the
-window elements ``e`` of the four components.
+The arithmetic below is bit-exact. For lane ``k`` and tap ``n``, ``xi``,
+``xq``, ``yi`` and ``yq`` are the elements ``20 - n`` of the lane windows of
+the four components. zr_win delivers each lane its own window, already
+selected between the main and the alternate window on a commit beat, and
+element ``m`` of the window of lane ``k`` is element ``2k + m`` of that
+window.
 
 1. zr_mimo reads the low ``W`` bits of each 16-bit tap field and
    sign-extends them. This is the stored integer ``H`` of the reference
@@ -106,22 +110,22 @@ window elements ``e`` of the four components.
 
    A sum that lies exactly halfway between two output codes rounds up.
 
-These equations use the window samples of the beat on ``win_*`` and the taps
+These equations use the window samples of the beat on ``win_lane_*`` and the taps
 that lane ``k`` holds in its distribution register in the same cycle, as
 described below.
 
 Pipeline
 --------
 
-``ZR_LAT_MIMO`` is 3. The beat on ``win_*`` in cycle ``c`` appears on
+``ZR_LAT_MIMO`` is 3. The beat on ``win_lane_*`` in cycle ``c`` appears on
 ``mimo_*`` in cycle ``c + 3``.
 
 ===== ==================================================================
 Cycle Work
 ===== ==================================================================
-c     Half products of the beat on ``win_*`` with the taps of the lane
-      distribution registers
-c + 1 Ten levels of 3:2 compressors, down to four vectors
+c     Partial products of the beat on ``win_lane_*`` with the taps of the
+      lane distribution registers
+c + 1 Twelve levels of 3:2 compressors, down to four vectors
 c + 2 Last two compressor levels, carry-propagate add of the sum and
       carry vectors, round and saturate
 c + 3 Result on ``mimo_*``, sideband on ``mimo_sb``, epochs on ``mimo_ep``
@@ -147,7 +151,7 @@ Lane register   one per lane The shared register, unless the hold bit of
                              its lane is set
 =============== ============ ===============================================
 
-In the normal case, the beat on ``win_*`` in cycle ``c`` is filtered with
+In the normal case, the beat on ``win_lane_*`` in cycle ``c`` is filtered with
 the value that ``upd_taps`` showed in cycle ``c - 2``, and its lanes report the
 ``upd_taps_ep`` of cycle ``c - 2`` on ``mimo_ep``.
 
@@ -189,19 +193,22 @@ starts at zero.
 Implementation
 --------------
 
-Each product ``H * R`` is formed as two half products, ``H`` times the
-unsigned sample bits 5 to 0 and ``H`` times the signed sample bits 11 to 6,
-so each multiplier is only six rows deep. The 168 half products of an output
-component and one constant enter a single tree of 3:2 compressors, which
-ends in one carry-propagate adder. The half products are registered as they
-enter the tree, and the tree is registered again two levels before its end,
-so the middle stage holds ten compressor levels and the last stage two
-levels and the final adder. The first register holds the 168 half products
-of each output component and the second holds four vectors.
+Each product ``H * R`` is formed as four partial products, ``H`` times the
+unsigned sample bits 2 to 0, 5 to 3 and 8 to 6 and the signed bits 11 to 9,
+so each multiplier is only four rows deep. The 336 partial products of an
+output component and one constant enter a single tree of 3:2 compressors,
+which ends in one carry-propagate adder. The partial products are
+registered as they enter the tree, and the tree is registered again two
+levels before its end, so the middle stage holds twelve compressor levels
+and the last stage two levels and the final adder. The first register holds
+the 336 partial products of each output component and the second holds four
+vectors. Splitting the sample in four rather than two keeps the first stage
+short (about 1,000 ps from the tile inputs in ``make sta-mimo``), at the
+cost of two compressor levels in the middle stage.
 
-No term is sign-extended. A half product of ``n`` bits enters the tree with
-its sign bit inverted, which adds ``2^(n-1)`` at its position, and a half
-product that is subtracted enters with all of its bits inverted, which is
+No term is sign-extended. A partial product of ``n`` bits enters the tree
+with its sign bit inverted, which adds ``2^(n-1)`` at its position, and a
+partial product that is subtracted enters with all of its bits inverted, which is
 its negative less one. The constant at the tree input takes back all of these
 offsets and adds the rounding term ``2^14``. Every sum is taken modulo
 ``2^ACC_W`` and the true sum fits in ``ACC_W`` bits, so the result is exact.
@@ -223,7 +230,7 @@ Module          Contents
 zr_mimo         Shared distribution register, sideband and lanes
 zr_mimo_lane    Lane distribution register and epoch, four output
                 components
-zr_mimo_dot     Half products, compressor tree, final add, round and
+zr_mimo_dot     Partial products, compressor tree, final add, round and
                 saturate of one output component
 =============== ==========================================================
 

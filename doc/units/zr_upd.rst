@@ -30,6 +30,10 @@ win_xq         in     (2L+19) x 12 Window X imaginary
 win_yi         in     (2L+19) x 12 Window Y real
 win_yq         in     (2L+19) x 12 Window Y imaginary
 win_sb         in     ZR_SB_W      Window sideband
+win_alt_xi     in     (2L+19) x 12 Alternate window X real, as ``win_xi``
+win_alt_xq     in     (2L+19) x 12 Alternate window X imaginary
+win_alt_yi     in     (2L+19) x 12 Alternate window Y real
+win_alt_yq     in     (2L+19) x 12 Alternate window Y imaginary
 err_xi         in     U x 13       Error X real per slot, Q2.10
 err_xq         in     U x 13       Error X imaginary
 err_yi         in     U x 13       Error Y real
@@ -88,7 +92,10 @@ which zr_upd takes from ``win_*`` and delays by ``ZR_LAT_MIMO + ZR_LAT_ERR``
 chapter. For coefficient ``c`` of filter ``pq``, tap ``n``, and slot ``i``,
 let ``e = (EI, EQ)`` be the slot's error of output ``p`` (Q2.10) and
 ``r = (RI, RQ)`` window sample ``2 lane(i) + 20 - n`` of input ``q`` (Q2.9).
-The slot's term is ``e conj(r)`` as an exact integer with LSB ``2^-19``:
+On the beat that carries ``cmt`` with offset ``o``, the slots with
+``lane(i) >= o`` take ``r`` from ``win_alt_*`` of that beat instead, as
+zr_win selects the lane windows of zr_mimo. The slot's term is
+``e conj(r)`` as an exact integer with LSB ``2^-19``:
 
 .. code-block:: text
 
@@ -157,8 +164,10 @@ Cycle 0 is the cycle in which a beat is on ``win_*``.
 ===== ===================================================================
 Cycle Event
 ===== ===================================================================
-8     Errors of the beat on ``err_*``, window samples at the end of the
-      internal delay
+7     The window of the beat at the end of the internal delay, the
+      alternate window of a commit beat in its hold register
+8     Errors of the beat on ``err_*``, the 21 window samples of each slot
+      in the slot register
 9     Stage 1 holds each tap's own copy of the errors, the window samples
       and the slot selection
 10    Stage 2 holds the slot terms ``e conj(r)`` of each tap
@@ -184,6 +193,15 @@ logic of one tap. The copies carry the ``keep`` attribute, because Yosys
 would otherwise merge registers with the same input into one. The shift
 and leakage settings are delayed inside each coefficient to the stages that
 use them.
+
+The window of each slot is selected a cycle before its errors arrive. zr_upd
+delays the commit flag and offset of ``win_sb`` with the window, and in
+cycle 7 loads the slot register of every slot from the hold register of the
+alternate window or from the end of the delay. Stage 1 therefore copies the
+samples from a register, and no selection decoded from ``err_sb`` lies in
+front of the sample copies. Because ``err_sb`` is ``win_sb`` delayed by
+``ZR_LAT_MIMO + ZR_LAT_ERR``, the result is the one a selection by
+``err_sb`` in cycle 8 would give.
 
 Tap events
 ----------

@@ -36,6 +36,11 @@ win_alt_xi out (2L + 19) x 12 Alternate window XI
 win_alt_xq out (2L + 19) x 12 Alternate window XQ
 win_alt_yi out (2L + 19) x 12 Alternate window YI
 win_alt_yq out (2L + 19) x 12 Alternate window YQ
+win_lane_xi out L x 21 x 12   Lane windows XI, element ``n`` of lane ``k`` at
+                              ``[12(21k + n) +: 12]``
+win_lane_xq out L x 21 x 12   Lane windows XQ
+win_lane_yi out L x 21 x 12   Lane windows YI
+win_lane_yq out L x 21 x 12   Lane windows YQ
 ======== ==== =============== ==============================================
 
 All samples are Q2.9 two's complement and pass through unchanged.
@@ -97,7 +102,7 @@ synthesis of the single units may use it, but ``make pnr`` and any layout of
 zr_win or of a chain that contains it must use 8 lanes or more, where the
 unit is registered on every output.
 
-``win_*`` is the input register of zr_mimo. ``doc/units/loop_timing.rst``
+``win_lane_*`` is the input register of zr_mimo. ``doc/units/loop_timing.rst``
 counts the equalizer loop from the cycle in which a beat is on ``win_*``.
 
 Sample-domain commits
@@ -122,16 +127,33 @@ reset, the alternate stream is the stream on ``tr_*``.
   and the main window on every other beat.
 
 On the beat that carries ``cmt``, lane ``j`` takes its window from
-``win_alt_*`` when ``j >= o`` and from ``win_*`` when ``j < o``. zr_mimo and
-zr_upd apply this selection per lane. On every other beat both windows
-agree in every element that a symbol from ``S`` on reads, so ``win_*``
-serves every lane.
+``win_alt_*`` when ``j >= o`` and from ``win_*`` when ``j < o``. On every
+other beat both windows agree in every element that a symbol from ``S`` on
+reads, so ``win_*`` serves every lane. zr_win applies this selection itself
+and delivers the result on ``win_lane_*``:
+
+* Element ``n`` of lane ``j`` on ``win_lane_*`` is element ``2j + n`` of
+  ``win_alt_*`` when the beat carries ``cmt`` and ``j >= o``, and element
+  ``2j + n`` of ``win_*`` otherwise.
+
+zr_mimo filters ``win_lane_*`` as it stands. zr_upd takes ``win_*`` and
+``win_alt_*`` and applies the same selection to its update slots, a cycle
+before the errors of the beat arrive.
 
 The alternate window has its own beat and window registers, loaded the same
 way from the alternate stream. On the beats that take the alternate window,
 the main window register loads the alternate one whole, look-back included.
 At 4 lanes the element that passes from ``tr_*`` without a register also
 passes the slot multiplexer of the alternate stream.
+
+The lane windows have a register of their own, ``L x 21`` samples per
+component, which loads in the same cycle as the window registers. Its
+multiplexer decides between the values that the main and the alternate
+window registers load, with the lane select decoded from the sideband of the
+beat register. The select therefore never reaches zr_mimo, whose
+multipliers take their samples straight from this register. At 4 lanes the
+element of beat ``b + 2`` reaches the lane windows behind the register, with
+a registered copy of the lane select.
 
 The alternate stream and the main stream differ only in the samples
 ``2S - 10`` to ``2S + 14``, which the symbols before ``S`` never read, so
@@ -163,17 +185,22 @@ Unit tests
 
 The testbench drives random samples and records every beat. It compares every
 element of every window against the stream numbering above, with elements of
-beats that were not valid expected as zero, and checks ``win_sb``. It runs a
-fully valid stream, then a commit every 97 beats at a random symbol with
-random dual-path samples, where it also checks ``win_alt_*`` and the choice
-of ``win_*``, then streams with 70 % and 20 % valid beats, then a reset in
-mid-traffic.
+beats that were not valid expected as zero, and checks ``win_sb``. It checks
+every lane window on ``win_lane_*`` in the same way, from the alternate
+stream on the lanes from the commit offset on. It runs a fully valid stream,
+then a commit every 97 beats at a random symbol with random dual-path
+samples, where it also checks ``win_alt_*`` and the choice of ``win_*``, then
+streams with 70 % and 20 % valid beats, then a reset in mid-traffic.
 
 =================== ======= ===============================================
 Make target         Lanes   Result
 =================== ======= ===============================================
 test-win-l4         4       Passes, 3,506 windows, 562 next to a gap, 30
-                            taken from the alternate stream
+                            taken from the alternate stream, 24 lane
+                            windows from the alternate stream on a
+                            commit beat
 test-win-l8         8       Passes, 3,506 windows, 544 next to a gap, 17
-                            taken from the alternate stream
+                            taken from the alternate stream, 33 lane
+                            windows from the alternate stream on a
+                            commit beat
 =================== ======= ===============================================
