@@ -262,24 +262,21 @@ mimo-model:
 	  --io $(SYN_MODEL_DIR)/tile_io.txt --timed lane_xi lane_xq lane_yi lane_yq --fanout 4 \
 	  --out $(SYN_MODEL_DIR)/zr_mimo_lane.lib
 
-# Full-size synthesis: every tile alone at 52 lanes, then every parent with
-# its tiles as abstracts, then one table of the cells and the worst slack
+# Full-size synthesis: every unit at 52 lanes, each parent after the tiles it
+# takes as abstracts, then one table of the cells and the worst slack. The
+# small units go first, so that a long run leaves the most figures.
 SYNTH_BUILD ?= $(BUILD)/synth
 SYNTH_LANES := 52
 SYNTH_JOBS ?= 3
 SYNTH_MEMORY ?= 6144
-SYNTH_TILES := fe-slot-smp fe-slot-tap fe-slot-gs tr-slot cpr-metric cpr-search upd upd-reinit \
-  mimo tr-ted fe-dc fe-gain fe-gs fe-skew tr-farrow
-SYNTH_PARENTS := csr dmap win cpr mimo-top upd-top err mon foe tr-top fe-top
-SYNTH_ARGS = SYN_LANES=$(SYNTH_LANES) SYN_BUILD=$(SYNTH_BUILD) SYN_REUSE_TILES=1 SYN_MEMORY=$(SYNTH_MEMORY)
+SYNTH_RUNS := csr dmap win cpr mimo-top upd-top err mon tr-top fe-top foe
+SYNTH_ARGS = SYN_LANES=$(SYNTH_LANES) SYN_BUILD=$(SYNTH_BUILD) SYN_MEMORY=$(SYNTH_MEMORY)
 
 .PHONY: synth synth-table
 synth: syn-check
 	@echo "synth: $(SYNTH_LANES) lanes into $(SYNTH_BUILD), $(SYNTH_JOBS) runs at once"
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) $(SYNTH_ARGS) $(addprefix sta-,$(SYNTH_TILES)) \
-	  || status=1; \
-	$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) $(SYNTH_ARGS) $(addprefix sta-,$(SYNTH_PARENTS)) \
+	$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) $(SYNTH_ARGS) $(addprefix sta-,$(SYNTH_RUNS)) \
 	  || status=1; \
 	python3 syn/synth_table.py $(SYNTH_BUILD) || status=1; \
 	exit $$status
