@@ -146,6 +146,10 @@ for tile in $(foreach item,$(SYN_ABSTRACT_$(1)),$(lastword $(subst =, ,$(item)))
 	    --name $(subst -,_,$(1))_abstracts --out $(SYN_BUILD)/$(1)/abstracts.lib | sed 's/^/sta-$(1): /'
 endef
 
+# Goal of the flow: a run with black boxes stops at the netlist, because the
+# flow database has no layout view of an abstract
+SYN_GOAL = $(if $(SYN_BLACKBOX_$(1)),$(abspath $(SYN_BUILD)/$(1))/results/asap7/$(1)/base/1_2_yosys.v,synth)
+
 # synthesis and timing of one unit: name
 define SYN_UNIT
 syn-$(1): syn-check
@@ -167,7 +171,7 @@ syn-$(1): syn-check
 	  if ! python3 syn/watch.py --limit-s $(SYN_TIMEOUT) --limit-mb $(SYN_MEMORY) \
 	      --log $(SYN_BUILD)/$(1)/synth.log --samples $(SYN_BUILD)/$(1)/memory.txt -- \
 	      $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	      DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(SYN_BUILD)/$(1)) $(or $(SYN_GOAL_$(1)),synth) \
+	      DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(SYN_BUILD)/$(1)) $(call SYN_GOAL,$(1)) \
 	      > $(SYN_BUILD)/$(1)/watch.log; then \
 	    tail -30 $(SYN_BUILD)/$(1)/synth.log; cat $(SYN_BUILD)/$(1)/watch.log; \
 	    echo "syn-$(1): synthesis failed or stopped after $$$$(( $$$$(date +%s) - start )) s"; \
@@ -229,8 +233,6 @@ SYN_TOP_mimo-select := zr_mimo
 SYN_LIST_mimo-select := rtl/mimo/zr_mimo.f
 SYN_PARAMS_mimo-select := true
 SYN_BLACKBOX_mimo-select := zr_mimo_lane
-# Stop at the netlist, because the flow database has no layout view of the model
-SYN_GOAL_mimo-select = $(abspath $(SYN_BUILD)/mimo-select)/results/asap7/mimo-select/base/1_2_yosys.v
 SYN_MODEL_LIBS_mimo-select = $(abspath $(SYN_BUILD)/mimo-model/zr_mimo_lane.lib)
 SYN_MODEL_DIR := $(SYN_BUILD)/mimo-model
 $(eval $(call SYN_UNIT,mimo-select))
