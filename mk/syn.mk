@@ -190,7 +190,7 @@ time-$(1):
 	@$(if $(SYN_ABSTRACT_$(1)),$(call SYN_ABSTRACT_LIB,$(1)))
 	@echo "sta-$(1): timing $(SYN_TOP_$(1)) at the slow corner"
 	@SYN_TOP=$(SYN_TOP_$(1)) SYN_LIBS="$(SYN_WC_LIBS) $(SYN_MODEL_LIBS_$(1)) $(if $(SYN_ABSTRACT_$(1)),$(SYN_BUILD)/$(1)/abstracts.lib)" \
-	  SYN_SDC=$(CURDIR)/syn/constraints.sdc \
+	  SYN_SDC=$(CURDIR)/syn/constraints.sdc SYN_BOX_LIST=$(if $(SYN_ABSTRACT_$(1)),$(SYN_BUILD)/$(1)/abstracts.cells) \
 	  SYN_STAGES="$(SYN_STAGES_$(1))" \
 	  SYN_NETLIST=$(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v \
 	  SYN_OUT=$(SYN_BUILD)/$(1) \

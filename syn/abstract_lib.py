@@ -142,6 +142,8 @@ def main():
 
     with open(args.out, "w") as handle:
         handle.write("\n".join(out) + "\n")
+    with open(args.out.rsplit(".", 1)[0] + ".cells", "w") as handle:
+        handle.write("".join(name + "\n" for name in sorted(types)))
 
 
 if __name__ == "__main__":

@@ -93,6 +93,46 @@ foreach cell [get_cells *] {
     puts "sta: $top: worst slack into $name $module_slack ps from $module_start"
   }
 }
+# Summarize the worst path into and out of the instances of each abstract
+if {[info exists ::env(SYN_BOX_LIST)] && $::env(SYN_BOX_LIST) ne ""} {
+  set handle [open $::env(SYN_BOX_LIST)]
+  set types [split [string trim [read $handle]] "\n"]
+  close $handle
+  foreach type $types {
+    set ins {}
+    set outs {}
+    foreach cell [get_cells *] {
+      if {[get_property $cell ref_name] ne $type} {
+        continue
+      }
+      foreach pin [get_pins -of_objects $cell] {
+        if {[get_property $pin direction] eq "input"} {
+          lappend ins $pin
+        } else {
+          lappend outs $pin
+        }
+      }
+    }
+    if {[llength $ins] == 0} {
+      puts "sta: $top: no instance of $type"
+      exit 1
+    }
+    foreach {side pins option} [list into $ins -to from $outs -through] {
+      set paths [find_timing_paths -path_delay max $option $pins -group_path_count 1]
+      if {[llength $paths] == 0} {
+        puts $summary "abstract $type $side none"
+        continue
+      }
+      set path [lindex $paths 0]
+      set box_slack [format %.1f [get_property $path slack]]
+      set box_start [get_full_name [get_property $path startpoint]]
+      set box_end [get_full_name [get_property $path endpoint]]
+      puts $summary "abstract $type $side $box_slack $box_start $box_end"
+      puts "sta: $top: worst slack $side $type $box_slack ps, $box_start to $box_end"
+    }
+  }
+}
+
 # Summarize the worst path into each register stage named by its prefix
 if {[info exists ::env(SYN_STAGES)]} {
   foreach prefix $::env(SYN_STAGES) {
