@@ -427,9 +427,10 @@ Combinational path in zr_win at 4 lanes     One window element passes from ``tr_
                                             lanes is therefore a test configuration, and
                                             ``make pnr`` must use 8 lanes or more
                                             (doc/units/zr_win.rst).
-Window delay in zr_upd                      The 8-cycle delay of the update-lane windows is
-                                            about 47,000 flops at 52 lanes. A RAM macro behind
-                                            a wrapper would be smaller.
+Window delay in zr_upd                      The 8-cycle delay of the update-lane windows,
+                                            whose last stage holds the window of each update
+                                            slot, is about 49,000 flops at 52 lanes. A RAM
+                                            macro behind a wrapper would be smaller.
 Front-end timing missed                     At 4 lanes before placement zr_fe, before the dual
                                             path of this release, misses 2,080 ps by 52.2 ps
                                             on 104 endpoints (``make sta-fe``), every one a
@@ -441,28 +442,13 @@ Front-end timing missed                     At 4 lanes before placement zr_fe, b
                                             dual path, ``sta-fe`` was stopped after 40 minutes
                                             and gives no figure, and zr_tr was not synthesized
                                             again.
-Timing not closed                           The zr_upd tile meets 2,080 ps before placement at
-                                            4 and 8 lanes with more than 15 % of the period in
-                                            every stage (``make sta-upd``). The zr_mimo tile
-                                            meets 2,080 ps, but its first stage leaves 306.9
-                                            ps, 5.1 ps short of a 15 % margin (``make sta-
-                                            mimo``). A tree fed with partial products met the
-                                            margin, but its Verilator model was too large for
-                                            ``make lint`` at 52 lanes and it was not kept. The
-                                            zr_cpr metric tile meets 2,080 ps with the wider
-                                            metric of this release (``make sta-cpr-metric``).
-                                            The whole zr_cpr of this release missed 2,080 ps
-                                            by 400.2 ps at 4 lanes in the window sum of its
-                                            search (``make sta-cpr SYN_ROM_BITS_cpr=8192``).
-                                            With the window now added in runs, that target was
-                                            stopped by its 60-minute limit in ABC and gave no
-                                            figure. A netlist that combines the earlier run
-                                            with the new search tile, timed by hand, meets
-                                            with 211.4 ps, and the search tile alone with
-                                            662.1 ps (``make sta-cpr-search``). zr_foe meets with
-                                            318.6 ps (``make sta-foe``). The 52-lane unwrap
-                                            tile was not timed again (4.2 ps before). ``make
-                                            syn-all`` was not run as a whole. No layout was
+Timing not closed                           At 4 lanes before placement every unit meets
+                                            2,080 ps, but zr_fe (143.7 ps), zr_tr (124.7 ps),
+                                            zr_err (51.8 ps) and zr_cpr (176.0 ps) keep less
+                                            than 10 % of the period (``make sta-<unit>``).
+                                            zr_fe, zr_tr and zr_err were last timed on earlier
+                                            commits. The 52-lane unwrap tile of zr_cpr keeps
+                                            4.2 ps (``make sta-cpr-unwrap``). No layout was
                                             run. See doc/timing.rst.
 Small margin in zr_err                      At 4 lanes before placement zr_err meets 2,080 ps
                                             by only 51.8 ps (``make sta-err``, 22.9 ps in an
@@ -471,23 +457,24 @@ Small margin in zr_err                      At 4 lanes before placement zr_err m
                                             slot's settings on the commit beat and the
                                             three-operand radius subtraction into
                                             ``s3_ydist``, and placement will not keep it.
-Alternate-window selection of zr_mimo       With the reference table zr_mimo misses 2,080 ps
-                                            by 86.5 ps at 4 lanes before placement, at all
-                                            4,032 lane sample inputs (``make
-                                            sta-mimo-select``). Each lane decodes its select
-                                            from ``win_sb`` and switches its 1,008 sample
-                                            bits in front of the first tile stage, which
-                                            costs that stage about 395 ps. With the product
-                                            table it leaves 137.6 ps, and 114.3 ps with the
-                                            table of the second search. The run gives the
-                                            select the 416 ps input budget although zr_win
-                                            drives ``win_sb`` from a flip-flop, and ABC
-                                            leaves the last multiplexer unsized. Deciding the
-                                            selection in zr_win, before its output register,
-                                            would take it off this path.
-Alternate-window selection of zr_upd        The 2-to-1 sample selection of zr_upd_slice,
-                                            decoded from ``err_sb`` in front of the input
-                                            copies of every tap, is not timed.
+Lane windows of zr_win                      zr_win registers a window of 21 samples per lane
+                                            and component, selected between the main and the
+                                            alternate window, so zr_mimo takes no selection
+                                            in front of its multipliers. That register is
+                                            about 52,000 flops at 52 lanes. At 4 lanes it
+                                            raised zr_win from 27,273 to 40,668 cells.
+Model size of zr_mimo                       The four partial products per product double the
+                                            nodes of the compressor tree, and the Verilator
+                                            model of zr_mimo at 8 lanes grew from 22 MB to
+                                            50 MB of C++, which takes several minutes to
+                                            compile at -O0 on a loaded machine.
+Timing abstracts                            A parent is timed against one figure per port bus
+                                            of its tile, the worst bit, and every parameter
+                                            variant of a module against the variant that was
+                                            timed (pair 0 of zr_mimo_dot, the widest tap of
+                                            zr_upd_coef, one scored symbol of zr_cpr_metric).
+                                            ABC does not see the load of a black box, so it
+                                            leaves nets into the tiles unbuffered.
 Mapping noise in tile figures               ABC downsizes every path up to the longest one
                                             it sees in the unit, so slack above zero moves
                                             between runs of the same logic. The four-term
@@ -501,7 +488,7 @@ Mapping noise in tile figures               ABC downsizes every path up to the l
                                             cannot be asked for a 15 % margin.
 Symbol index carries                        The 64-bit symbol indexes of zr_cpr (``base_q``)
                                             and zr_dmap (``count_q``) are the worst paths of
-                                            both units, with 213.0 and 287.0 ps (``make
+                                            both units, with 176.0 and 287.0 ps (``make
                                             sta-cpr``, ``make sta-dmap``). ABC maps their
                                             carries as chains of 24 to 30 OR gates.
 Size of zr_csr.v                            zr_csr.v passes 600 lines with the monitor ports,

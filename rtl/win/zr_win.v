@@ -218,7 +218,7 @@ module zr_win (
         main_held_q <= main_held_next;
       end
 
-      // lane windows, selected before the register
+      // select each lane window before its register
       // On the commit beat the lanes from the commit offset on read the
       // alternate window. Selecting here spares zr_mimo a multiplexer on
       // every sample input, behind a select that fans out to all of them.
