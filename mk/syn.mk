@@ -89,6 +89,7 @@ $(foreach run,fe-dc fe-gain fe-skew fe-gs fe-top cpr-metric cpr-search,$(eval SY
 SYN_STAGES_mimo := g_level[0]. g_level[12]. dot_z
 SYN_STAGES_upd := s1_ s2_ s3_ s4_ h_|tap_|sat
 SYN_STAGES_win := win_lane_
+SYN_STAGES_upd-top := slot_ ev_line
 
 # Print the parameters of each run, set for the tiles as their parents set them
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_PARAMS_$(unit) := true))

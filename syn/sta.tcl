@@ -101,6 +101,7 @@ if {[info exists ::env(SYN_BOX_LIST)] && $::env(SYN_BOX_LIST) ne ""} {
   foreach type $types {
     set ins {}
     set outs {}
+    set buses {}
     foreach cell [get_cells *] {
       if {[get_property $cell ref_name] ne $type} {
         continue
@@ -108,6 +109,7 @@ if {[info exists ::env(SYN_BOX_LIST)] && $::env(SYN_BOX_LIST) ne ""} {
       foreach pin [get_pins -of_objects $cell] {
         if {[get_property $pin direction] eq "input"} {
           lappend ins $pin
+          dict lappend buses [regsub {\[[0-9]+\]$} [get_property $pin lib_pin_name] ""] $pin
         } else {
           lappend outs $pin
         }
@@ -129,6 +131,19 @@ if {[info exists ::env(SYN_BOX_LIST)] && $::env(SYN_BOX_LIST) ne ""} {
       set box_end [get_full_name [get_property $path endpoint]]
       puts $summary "abstract $type $side $box_slack $box_start $box_end"
       puts "sta: $top: worst slack $side $type $box_slack ps, $box_start to $box_end"
+    }
+
+    # Give the worst path into each input bus of the abstract
+    dict for {bus pins} $buses {
+      set paths [find_timing_paths -path_delay max -to $pins -group_path_count 1]
+      if {[llength $paths] == 0} {
+        continue
+      }
+      set path [lindex $paths 0]
+      set bus_slack [format %.1f [get_property $path slack]]
+      set bus_start [get_full_name [get_property $path startpoint]]
+      puts $summary "abstract_input $type $bus $bus_slack $bus_start"
+      puts "sta: $top: worst slack into $type $bus $bus_slack ps from $bus_start"
     }
   }
 }
