@@ -183,7 +183,7 @@ zr_tr   ``sta-tr``              884,215    124.7        140.7       a18293b
 zr_win  ``sta-win``             40,668     485.0        1235.0      this
 zr_mimo ``sta-mimo-top``        see below  619.4        963.4       this
 zr_err  ``sta-err``             67,148     51.8         300.9       5186b09
-zr_upd  ``sta-upd-top``         see below  UPDTOP       UPDTOPIN    this
+zr_upd  ``sta-upd-top``         see below  631.1        857.0       this
 zr_foe  ``sta-foe``             169,433    318.6        352.7       3206ee3
 zr_cpr  ``sta-cpr``             see below  176.0        176.0       this
 zr_dmap ``sta-dmap``            29,605     287.0        287.0       3206ee3
@@ -333,9 +333,48 @@ Stage Logic                                              Slack
 5     Tap rounding, leakage, saturation, tap register    538.8 ps
 ===== ================================================== ==========
 
-UPDREINIT
+The Y reinit engine is timed alone by ``sta-upd-reinit``, whose RTL the
+table above shares. It gave 71,990 cells, 9242.9 um2 and 4,443 flip-flops,
+and met 2,080 ps with 422.6 ps between registers, from ``q_re[4]`` into
+``q_rr[30]`` (a 16 x 16 multiply).
 
-UPDTOPTEXT
+``sta-upd-top`` synthesizes zr_upd at 4 lanes with its 84 taps as
+abstracts of the ``sta-upd`` tile and the Y reinit engine as an abstract of
+``sta-upd-reinit``. It times what the tile leaves out: the paths from the
+ports to the input copies of every tap, the selection of the window of each
+update slot, the tap events and the readout.
+
+============================== ==========================================
+Configuration                  zr_upd, 4 lanes, tiles as abstracts
+Target                         ``sta-upd-top``
+Cells                          68,482 of its own, 84 taps and the Y
+                               reinit engine
+Area of its own                12309.2 um2
+Flip-flops of its own          22,793
+Worst setup slack              631.1 ps (met)
+Failing endpoints              0
+Start point                    ``csr_tap_addr[3]``
+End point                      ``upd_tap_rdata[14]``
+Worst slack between registers  857.0 ps
+============================== ==========================================
+
+======================================== ======================== ===========
+Path                                     Start point              Worst slack
+======================================== ======================== ===========
+Errors into the tap copies (``err_*``)   ``err_xi``, ``err_xq``   1570.9 ps
+Sum enables into the tap copies          ``err_sb``               1231.6 ps
+Commit marker into the slot windows      ``mark_cmt``             1590.0 ps
+Slot windows into the tap copies         ``slot_xi_q``            1958.9 ps
+Load enable of the tap registers         ``ev_line``              1046.9 ps
+Update enable of the tap registers       ``ev_line``              1073.2 ps
+Tap saturation flags into the count      ``u_coef/sat``           857.0 ps
+Into the Y reinit engine                 ``mon_sing_req``         1322.1 ps
+Readout of a tap                         ``csr_tap_addr``         631.1 ps
+======================================== ======================== ===========
+
+Each error bit drives the copies of 42 taps, and each bit of a slot window
+the copies of the 42 taps of two filters. Synthesis took 12 minutes with a
+peak of 1.6 GB.
 
 zr_err
 ~~~~~~

@@ -70,7 +70,7 @@ do not fail the run. A single test runs as `make test-NAME`.
 
 The tools are Verilator 5.052, slang, Verible, gcc, GNU make and Python 3 with
 NumPy and SciPy, and SymbiYosys with Yosys and Yices for the formal proofs,
-which run inside `make test`. Synthesis and static timing (`make syn-all`),
+which run inside `make test`. Synthesis and static timing (`make syn-all`, and `make synth` at 52 lanes),
 the measurements (`make measure-*`) and the 52-lane lockstep
 (`make lockstep-52`, `make lockstep-52-ref`) are separate targets outside `make test`.
 The genetic search of the tap widths (`make ga`, doc/units/tap_search.rst)
@@ -97,7 +97,7 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Mutants of the unit RTL caught by the unit tests, at the draw | first draw: 28 of 30 killed, one equivalent, one waived, 21 rows still apply; second draw (zr_mon, Y reinit, zr_err, zr_cpr, zr_foe): 20 of 20 killed, three of them after new checks; third draw (zr_upd, zr_win, the dual-path files of zr_fe and zr_tr): 8 of 10 killed, two equivalent, and row 52 is now killed by fe-dual-l4 instead of fe-l4; 44 rows run in `make test` (doc/mutants.rst) | `make mutants-all` |
 | Run time of `make test` on 2 cores (limit 60 minutes) | 3,977 s, missed, with synthesis running on the other six cores of the machine (doc/known_issues.rst) | `.ci/run` under `taskset -c 0,1` |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
-| Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes | met by zr_csr, zr_fe (143.7 ps) and zr_tr (124.7 ps) with the dual path, zr_win (453.7 ps), zr_err (51.8 ps), zr_foe (318.6 ps), zr_dmap, zr_mon, the zr_mimo tile (510.9 and 568.8 ps with the product table, 306.9 ps with the reference table), the zr_upd tile (538.8 ps), the Y reinit engine and the zr_cpr search (662.1 ps); zr_mimo with its alternate-window selection meets with the product table (114.3 ps) and misses with the reference table (-86.5 ps); the whole zr_cpr has no figure from its make target, which stopped at its 60-minute limit (211.4 ps on a netlist combined by hand) | `make sta-<unit>` (doc/timing.rst) |
+| Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes, reference table | met by every unit: zr_csr (667.5 ps), zr_fe (143.7 ps), zr_tr (124.7 ps), zr_win (485.0 ps), zr_mimo with its tiles as abstracts (619.4 ps, first tile stage 664.4 ps), zr_err (51.8 ps), zr_upd with its tiles as abstracts (631.1 ps), zr_foe (318.6 ps), zr_cpr with its tiles as abstracts (176.0 ps), zr_dmap (287.0 ps), zr_mon (240.7 ps); zr_fe, zr_tr, zr_err, zr_cpr and the 52-lane unwrap tile of zr_cpr (4.2 ps) keep less than the floor of 208 ps | `make sta-<unit>`, `make sta-mimo-top`, `make sta-upd-top`, `make sta-cpr-unwrap` (doc/timing.rst) |
 
 The accuracy targets are measured on the C model and beside it on the
 double-precision model (doc/results.rst). In this release the convergence
