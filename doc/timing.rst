@@ -470,7 +470,42 @@ tree into ``u_snr.dec_total_q``.
 Full-size synthesis
 -------------------
 
-SYNTHTEXT
+``make synth`` synthesizes the block at 52 lanes with the hierarchy of the
+architecture's physical budget. Each distinct tile module is synthesized
+once and timed alone, and its parent is synthesized with the tile as a black
+box and timed against the tile's abstract, so the logic that grows with the
+lane count is timed at 52 lanes. The runs of each unit are these:
+
+======= ============== ===================================================
+Unit    Parent run     Tiles entered as abstracts
+======= ============== ===================================================
+zr_csr  ``csr``        none
+zr_fe   ``fe-top``     ``fe-dc``, ``fe-gain``, ``fe-skew``, ``fe-gs`` (the
+                       lane and Gram-Schmidt modules, one per component or
+                       polarization), ``fe-slot-smp``, ``fe-slot-tap``,
+                       ``fe-slot-gs`` (the dual-path slots)
+zr_tr   ``tr-top``     ``tr-ted``, ``tr-farrow``, ``tr-slot``
+zr_win  ``win``        none
+zr_mimo ``mimo-top``   ``mimo``
+zr_err  ``err``        none
+zr_upd  ``upd-top``    ``upd``, ``upd-reinit``
+zr_foe  ``foe``        none
+zr_cpr  ``cpr``        ``cpr-metric``, ``cpr-search``
+zr_dmap ``dmap``       none
+zr_mon  ``mon``        none
+======= ============== ===================================================
+
+The parent runs start with the smallest units, and a parent starts once its
+tiles are timed. ``SYNTH_JOBS`` (3 by default) runs go at once, each
+limited to ``SYNTH_MEMORY`` (6144 MB by default) and ``SYN_TIMEOUT``.
+``syn/synth_table.py`` then prints one table. The cells of a unit are those
+of its parent run with every black box replaced by the cells of its tile,
+scaled by the ratio of the widest port of the instance to that port of the
+tile (the 52 scored symbols of a metric instance against the one of the
+tile). The slack of a unit is the worst of its parent run and its tiles. A
+unit without a figure fails the table, and the block then has no cell count.
+
+SYNTHRESULT
 
 Limits
 ------

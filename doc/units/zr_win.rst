@@ -12,36 +12,34 @@ arrived.
 Ports
 -----
 
-======== ==== =============== ==============================================
-Port     Dir  Width           Function
-======== ==== =============== ==============================================
-clk      in   1               Clock
-rst_n    in   1               Asynchronous reset, active low
-tr_xi    in   2L x 12         Samples XI, sample ``s`` at ``[12s +: 12]``
-tr_xq    in   2L x 12         Samples XQ
-tr_yi    in   2L x 12         Samples YI
-tr_yq    in   2L x 12         Samples YQ
-tr_sb    in   ``ZR_SB_W``     Beat sideband
-tr_dual_xi in 32 x 12         Dual-path samples XI of zr_tr, slot ``c`` at
-                              ``[12c +: 12]``
-tr_dual_xq in 32 x 12         Dual-path samples XQ
-tr_dual_yi in 32 x 12         Dual-path samples YI
-tr_dual_yq in 32 x 12         Dual-path samples YQ
-win_xi   out  (2L + 19) x 12  Window XI, element ``e`` at ``[12e +: 12]``
-win_xq   out  (2L + 19) x 12  Window XQ
-win_yi   out  (2L + 19) x 12  Window YI
-win_yq   out  (2L + 19) x 12  Window YQ
-win_sb   out  ``ZR_SB_W``     Sideband of the beat in the window
-win_alt_xi out (2L + 19) x 12 Alternate window XI
-win_alt_xq out (2L + 19) x 12 Alternate window XQ
-win_alt_yi out (2L + 19) x 12 Alternate window YI
-win_alt_yq out (2L + 19) x 12 Alternate window YQ
-win_lane_xi out L x 21 x 12   Lane windows XI, element ``n`` of lane ``k`` at
-                              ``[12(21k + n) +: 12]``
-win_lane_xq out L x 21 x 12   Lane windows XQ
-win_lane_yi out L x 21 x 12   Lane windows YI
-win_lane_yq out L x 21 x 12   Lane windows YQ
-======== ==== =============== ==============================================
+============ ==== =============== ==============================================================
+Port         Dir  Width           Function
+============ ==== =============== ==============================================================
+clk          in   1               Clock
+rst_n        in   1               Asynchronous reset, active low
+tr_xi        in   2L x 12         Samples XI, sample ``s`` at ``[12s +: 12]``
+tr_xq        in   2L x 12         Samples XQ
+tr_yi        in   2L x 12         Samples YI
+tr_yq        in   2L x 12         Samples YQ
+tr_sb        in   ``ZR_SB_W``     Beat sideband
+tr_dual_xi   in   32 x 12         Dual-path samples XI of zr_tr, slot ``c`` at ``[12c +: 12]``
+tr_dual_xq   in   32 x 12         Dual-path samples XQ
+tr_dual_yi   in   32 x 12         Dual-path samples YI
+tr_dual_yq   in   32 x 12         Dual-path samples YQ
+win_xi       out  (2L + 19) x 12  Window XI, element ``e`` at ``[12e +: 12]``
+win_xq       out  (2L + 19) x 12  Window XQ
+win_yi       out  (2L + 19) x 12  Window YI
+win_yq       out  (2L + 19) x 12  Window YQ
+win_sb       out  ``ZR_SB_W``     Sideband of the beat in the window
+win_alt_xi   out  (2L + 19) x 12  Alternate window XI
+win_alt_xq   out  (2L + 19) x 12  Alternate window XQ
+win_alt_yi   out  (2L + 19) x 12  Alternate window YI
+win_alt_yq   out  (2L + 19) x 12  Alternate window YQ
+win_lane_xi  out  L x 21 x 12     Lane windows XI, element ``n`` of lane ``k`` at ``[12(21k + n) +: 12]``
+win_lane_xq  out  L x 21 x 12     Lane windows XQ
+win_lane_yi  out  L x 21 x 12     Lane windows YI
+win_lane_yq  out  L x 21 x 12     Lane windows YQ
+============ ==== =============== ==============================================================
 
 All samples are Q2.9 two's complement and pass through unchanged.
 
