@@ -242,6 +242,7 @@ task automatic run_test(string name);
     "lock-sing", "lock-sing-cd", "lock-los-long", "lock-los-short", "lock-reinit-pre",
         "lock-reinit-reacq", "lock-llr", "apb-mon":
     run_mon_test(name);
+    "review-sing", "review-gain", "review-ladder", "review-slip": run_review_test(name);
     default: begin
       $display("TEST FAIL: no test named %s", name);
       $finish;

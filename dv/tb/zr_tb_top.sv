@@ -569,6 +569,7 @@ module zr_tb_top;
   `include "zr_tb_fe.svh"
   `include "zr_tb_taps.svh"
   `include "zr_tb_mon.svh"
+  `include "zr_tb_review.svh"
   `include "zr_tb_tests.svh"
 
   initial begin
