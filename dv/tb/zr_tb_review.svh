@@ -95,39 +95,72 @@ localparam int REVIEW_SING_TAIL = 150;
 localparam int REVIEW_SING_SPIKE = 20000;
 localparam int REVIEW_SING_OFF = 3;
 localparam int REVIEW_SING_LEAD = 120;
+localparam int REVIEW_SING_BLK = 6;
+localparam int REVIEW_SING_HOLD = 512;
 localparam int REVIEW_CSR_TO_MIMO = ZR_LAT_FE + ZR_LAT_TR + ZR_LAT_WIN + ZR_LAT_MIMO;
 
 // Requests are dropped for restarts on mimo_* up to 6 cycles after the
 // request, which is 19 cycles after the last beat of the singular block
 localparam int REVIEW_SING_DROP_LAST = 6;
 
-// Reset, preload buffer, then freeze every filter once the outputs sit on one polarization
-task automatic review_sing_start(output longint start);
-  bit [31:0] ctrl;
-  review_restart(start);
-  host.write(12'(ZR_INT_ENABLE), ZR_INT_SING, 1'b0, 4'hf, 0);
-  host.write(12'(ZR_INT_STATUS), ZR_INT_ALL, 1'b0, 4'hf, 0);
-  write_preload(REVIEW_SING_SPIKE);
-  run_until(start + REVIEW_SING_FREEZE);
-  host.read(12'(ZR_UPD_CTRL), ctrl, 1'b0, 0);
-  host.write(12'(ZR_UPD_CTRL), ctrl | ZR_UPD_CTRL_FREEZE_MASK, 1'b0, 4'hf, 0);
-  arm_next_and_wait("freeze");
+// Write a tap set to the preload buffer so that the preload gives it back exactly
+task automatic review_write_taps(bit [ZR_TAPBUS_W-1:0] taps);
+  int shift;
+  int re;
+  int im;
+  for (int c = 0; c < ZR_NCOEF; c++) begin
+    shift = 15 - int'(ZR_TAP_BW[4*c+:4]);
+    re = int'($signed(taps[32*c+:16])) <<< shift;
+    im = int'($signed(taps[32*c+16+:16])) <<< shift;
+    host.write(12'(ZR_TAP_BASE + 4 * c), {16'(im), 16'(re)}, 1'b0, 4'hf, 0);
+  end
 endtask
 
-// Scout: find the request of the frozen singular outputs and the REACQ write latency
-task automatic review_sing_scout(output longint request, output longint beat_base,
+// Preload the singular set at the next allowed symbol, return the marker cycle on csr_sb
+task automatic review_sing_enter(bit [ZR_TAPBUS_W-1:0] taps, output longint marker,
+                                 output longint beat);
+  host.write(12'(ZR_INT_STATUS), ZR_INT_ALL, 1'b0, 4'hf, 0);
+  review_write_taps(taps);
+  host.write(12'(ZR_CMT_CTRL), ZR_CMT_CTRL_ARM | ZR_CMT_CTRL_PRE | ZR_CMT_CTRL_NEXT, 1'b0, 4'hf, 0);
+  wait_done(done_count + 1, ZR_LAT_TOTAL + 16 * L, "singular preload");
+  host.write(12'(ZR_INT_STATUS), ZR_INT_CMT_DONE, 1'b0, 4'hf, 0);
+  marker = cmt_cycle;
+  beat = cmt_symbol / L;
+endtask
+
+// Scout: the centre-spike start drives both outputs onto one polarization.
+// The filters are frozen there, and the frozen set is kept as the singular
+// set that every pass preloads. With a short hold-off committed, a pass
+// needs about a thousand cycles instead of a run from reset.
+task automatic review_sing_scout(output bit [ZR_TAPBUS_W-1:0] singular, output longint lead,
                                  output int reacq_lat);
   longint start;
+  longint request;
   longint count;
   longint wrote;
   longint reacqs;
+  longint marker;
+  longint beat;
+  bit [31:0] ctrl;
   int waited = 0;
-  request = -1;
+  lead = -1;
   reacq_lat = -1;
-  review_sing_start(start);
-  beat_base = cmt_symbol / L - (cmt_cycle - start);
-  $display("review-sing scout: filters frozen by the commit at symbol %0d, cycle %0d", cmt_symbol,
-           cmt_cycle - start);
+  review_restart(start);
+  host.write(12'(ZR_INT_ENABLE), ZR_INT_SING, 1'b0, 4'hf, 0);
+  host.write(12'(ZR_INT_STATUS), ZR_INT_ALL, 1'b0, 4'hf, 0);
+
+  // freeze every filter, shorten the blocks and the hold-off
+  run_until(start + REVIEW_SING_FREEZE);
+  host.read(12'(ZR_UPD_CTRL), ctrl, 1'b0, 0);
+  host.write(12'(ZR_UPD_CTRL), ctrl | ZR_UPD_CTRL_FREEZE_MASK, 1'b0, 4'hf, 0);
+  host.write(12'(ZR_MON_CTRL), (ZR_MON_CTRL_RESET & ~ZR_MON_CTRL_BLK_MASK) | REVIEW_SING_BLK,
+             1'b0, 4'hf, 0);
+  host.write(12'(ZR_MON_SING), (ZR_MON_SING_RESET & ~ZR_MON_SING_HOLD_MASK) |
+             (32'(REVIEW_SING_HOLD) << ZR_MON_SING_HOLD_SHIFT), 1'b0, 4'hf, 0);
+  arm_next_and_wait("freeze");
+  $display("review-sing scout: filters frozen at cycle %0d", cmt_cycle - start);
+
+  // the first request, out of the reset hold-off
   while (!irq && waited < REVIEW_SING_LIMIT) begin
     @(negedge clk);
     waited++;
@@ -140,6 +173,7 @@ task automatic review_sing_scout(output longint request, output longint beat_bas
     return;
   end
   request = now() - 2;
+  singular = dut.upd_taps;
   $display("review-sing scout: singularity request at cycle %0d after reset", request - start);
   run_until(request + REVIEW_SING_TAIL);
   mon_read_cnt64(12'(ZR_CNT_SING_LO), count);
@@ -157,18 +191,39 @@ task automatic review_sing_scout(output longint request, output longint beat_bas
   if (reacq_count != reacqs + 1) fail("review-sing scout: no reacquisition marker for REACQ");
   else reacq_lat = int'(reacq_cycle - wrote);
   $display("review-sing scout: REACQ reaches csr_sb %0d cycles after its write starts", reacq_lat);
-  request -= start;
+
+  // the singular set preloaded: exact, and the request a fixed time after the marker
+  review_sing_enter(singular, marker, beat);
+  review_tap_start(singular, marker + REVIEW_CSR_TO_MIMO - 5, marker + REVIEW_CSR_TO_MIMO + 100);
+  waited = 0;
+  while (!irq && waited < 4 * REVIEW_SING_HOLD) begin
+    @(negedge clk);
+    waited++;
+  end
+  review_tap_watch = 1'b0;
+  if (review_tap_bad != 0)
+    fail($sformatf("review-sing scout: the preloaded singular set reads back differently, first %s",
+                   review_tap_first_what));
+  if (!irq) begin
+    fail("review-sing scout: no request after the singular set was preloaded");
+    return;
+  end
+  lead = now() - 2 - marker;
+  $display("review-sing scout: request %0d cycles after the preload marker on csr_sb", lead);
+  run(REVIEW_SING_TAIL);
 endtask
 
-// One pass: a restart beat on mimo_* offset cycles after the request
-task automatic review_sing_pass(bit pre, int offset, longint request_rel, longint beat_base,
-                                int reacq_lat, inout int bad);
+// One pass: the singular set preloaded, then a restart beat on mimo_* offset cycles after its request
+task automatic review_sing_pass(bit pre, int offset, bit [ZR_TAPBUS_W-1:0] singular,
+                                longint lead, int reacq_lat, inout int bad);
   string tag = pre ? "review-sing-pre" : "review-sing-reacq";
-  longint start;
+  longint marker;
+  longint beat;
   longint request;
   longint on_mimo;
   longint on_csr;
   longint symbol;
+  longint count_before;
   longint count;
   longint reacqs;
   longint marks;
@@ -177,16 +232,23 @@ task automatic review_sing_pass(bit pre, int offset, longint request_rel, longin
   bit dropped = offset <= REVIEW_SING_DROP_LAST;
   int errors_before = errors;
 
-  review_sing_start(start);
-  request = start + request_rel;
+  mon_read_cnt64(12'(ZR_CNT_SING_LO), count_before);
+  review_sing_enter(singular, marker, beat);
+  request = marker + lead;
   on_mimo = request + offset;
   on_csr = on_mimo - REVIEW_CSR_TO_MIMO;
 
   // place the restart beat on csr_sb in cycle on_csr
+  if (pre) write_preload(REVIEW_SING_SPIKE);
   marks = cmt_count;
   reacqs = reacq_count;
+  if (now() + REVIEW_SING_LEAD > on_csr) begin
+    fail($sformatf("%s offset %0d: cycle %0d is too late to place the restart beat", tag, offset,
+                   now()));
+    return;
+  end
   if (pre) begin
-    symbol = (on_csr - start + beat_base) * L + REVIEW_SING_OFF;
+    symbol = (beat + on_csr - marker) * L + REVIEW_SING_OFF;
     run_until(on_csr - REVIEW_SING_LEAD);
     review_arm(symbol, 1'b1);
   end else begin
@@ -201,13 +263,14 @@ task automatic review_sing_pass(bit pre, int offset, longint request_rel, longin
   review_tap_watch = 1'b0;
   if (pre ? (cmt_count != marks + 1 || cmt_cycle != on_csr || !cmt_pre) :
       (reacq_count != reacqs + 1 || reacq_cycle != on_csr))
-    fail($sformatf("%s offset %0d: restart beat on csr_sb at cycle %0d, expected %0d", tag, offset,
-                   (pre ? cmt_cycle : reacq_cycle) - start, on_csr - start));
+    fail($sformatf("%s offset %0d: restart beat on csr_sb at request %s, expected %s", tag, offset,
+                   review_sgn((pre ? cmt_cycle : reacq_cycle) - request),
+                   review_sgn(on_csr - request)));
   if (review_tap_bad != 0)
     fail($sformatf(
-         "%s offset %0d: cycle %0d (request %s), tap register differs from the %s set in %0d of %0d cycles, first %s",
-         tag, offset, review_tap_first_bad - start, review_sgn(review_tap_first_bad - request),
-         pre ? "preload" : "start", review_tap_bad, review_tap_checked, review_tap_first_what));
+         "%s offset %0d: from request %s on, the tap register differs from the %s set in %0d of %0d cycles, first %s",
+         tag, offset, review_sgn(review_tap_first_bad - request), pre ? "preload" : "start",
+         review_tap_bad, review_tap_checked, review_tap_first_what));
   steps = mon_ep_steps_in(request - 40, request + REVIEW_SING_TAIL);
   if (steps != 1 || mon_ep_steps_in(on_mimo - 5, on_mimo - 5) != 1)
     fail($sformatf("%s offset %0d: %0d epoch steps from request -40 to +%0d, expected 1 at request %s",
@@ -215,14 +278,14 @@ task automatic review_sing_pass(bit pre, int offset, longint request_rel, longin
   rises = review_irq_in(request - 40, request + REVIEW_SING_TAIL);
   if (dropped ? rises != 0 : (rises != 1 || review_irq_in(request + 2, request + 2) != 1))
     fail($sformatf("%s offset %0d: %0d SING interrupts, expected %s", tag, offset, rises,
-                   dropped ? "none" : $sformatf("one at cycle %0d", request + 2 - start)));
+                   dropped ? "none" : "one at request +2"));
   mon_read_cnt64(12'(ZR_CNT_SING_LO), count);
-  if (count != (dropped ? 0 : 1))
-    fail($sformatf("%s offset %0d: CNT_SING %0d, expected %0d", tag, offset, count,
-                   dropped ? 0 : 1));
+  if (count - count_before != (dropped ? 0 : 1))
+    fail($sformatf("%s offset %0d: CNT_SING went up by %0d, expected %0d", tag, offset,
+                   count - count_before, dropped ? 0 : 1));
   $display("%s: offset %s (mimo_* at c%s), request %s: %s", tag, review_sgn(offset),
-           review_sgn(offset + 13),
-           dropped ? "dropped" : "counted", (errors == errors_before) ? "ok" : "FAILED");
+           review_sgn(offset + 13), dropped ? "dropped" : "counted",
+           (errors == errors_before) ? "ok" : "FAILED");
   if (errors != errors_before) bad++;
 endtask
 
@@ -232,20 +295,20 @@ task automatic test_review_sing();
   int last = 20;
   int bad = 0;
   int reacq_lat;
-  longint request;
-  longint beat_base;
+  longint lead;
+  bit [ZR_TAPBUS_W-1:0] singular;
   void'($value$plusargs("sing_from=%d", first));
   void'($value$plusargs("sing_to=%d", last));
   void'($value$plusargs("sing_kinds=%s", kinds));
   max_errors = 400;
-  review_sing_scout(request, beat_base, reacq_lat);
-  if (request < 0 || reacq_lat < 0) return;
+  review_sing_scout(singular, lead, reacq_lat);
+  if (lead < 0 || reacq_lat < 0) return;
   for (int kind = 0; kind < 2; kind++) begin
     bit pre = kind == 0;
     if (pre && kinds != "pre" && kinds != "pre,reacq") continue;
     if (!pre && kinds != "reacq" && kinds != "pre,reacq") continue;
     for (int offset = first; offset <= last; offset++)
-      review_sing_pass(pre, offset, request, beat_base, reacq_lat, bad);
+      review_sing_pass(pre, offset, singular, lead, reacq_lat, bad);
   end
   $display("review-sing: %0d of the offsets %0d to %0d failed (%s)", bad, first, last, kinds);
 endtask
