@@ -271,6 +271,59 @@ top-apb-mon            Reset value and access type of every new register,
                        committed block length and LLR gain
 ====================== ======================================================
 
+Commit and restart corner tests
+-------------------------------
+
+These top-level tests run in lockstep and check their outcome on their own,
+without the model: the tap register, the rung of zr_err, the FEC port and
+the counters read over APB. Each runs several passes from reset in one run
+of the 8-lane bench, or a sweep of restarts inside one run.
+
+========================= =====================================================
+Test                      What it covers
+========================= =====================================================
+top-review-sing-pre       The centre-spike start of ``sing`` drives both
+                          outputs onto one polarization. The filters are
+                          frozen there and the first singularity request is
+                          found. The frozen set is then preloaded again before
+                          every offset, with a committed hold-off of 512 beats
+                          and blocks of 64 beats, and a preload commit is
+                          placed with its beat on ``mimo_*`` at every cycle
+                          from 15 before to 20 after the request that follows.
+                          The tap register must hold the preload from its
+                          write to 150 cycles after the request, with one
+                          epoch step. Up to 6 cycles after the request (19
+                          after the last beat of the block) the request is
+                          dropped, with no SING interrupt and no count in
+                          CNT_SING. From 7 cycles on both come once
+top-review-sing-reacq     The same sweep with a host REACQ, after which the
+                          tap register must hold the centre-spike start set
+top-review-gain           ``MON_LLR.GAIN`` from 128 to 200 at a symbol in the
+                          middle of a beat, 3,000 cycles into ``conv``. Symbols
+                          ``S - 52`` to ``S + 52`` on the FEC port are
+                          bit-exact with a run that keeps 128 and a run that
+                          holds 200 from reset, both committing at the same
+                          symbol, and the two gains differ on at least half of
+                          the symbols on each side
+top-review-ladder         ``RUNG_BEATS`` from 2,048 to 1,024 at about beat
+                          1,500 of rung 0 starts rung 1 within 1,024 beats. A
+                          reacquisition starts rung 1 exactly 1,024 beats
+                          later. ``RUNG_BEATS`` = 0 shows rung 15, and turning
+                          the ladder on again after 1,000 beats resumes the
+                          rung where it was turned off and moves on within one
+                          rung. After a reacquisition while the ladder is off,
+                          turning it on starts at rung 0. The rung is
+                          ``err_rung`` of zr_err, read through the hierarchy
+top-review-slip           A scout pass finds a beat on ``cpr_*`` with one
+                          slipped group and no other slip within 40 cycles,
+                          then four passes from reset commit ``SLIP_THR`` =
+                          255 at the group's first symbol plus 1 and plus 3
+                          (the group starts before ``S`` and counts the slip
+                          at 40), and plus 0 and minus 1 (the group starts at
+                          or after ``S`` and does not count it). CNT_SLIP and
+                          SLIP_IDX must match the scout's count
+========================= =====================================================
+
 Random initial state
 --------------------
 

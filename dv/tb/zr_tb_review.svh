@@ -10,13 +10,25 @@ function automatic string review_sgn(longint value);
   return (value < 0) ? $sformatf("-%0d", -value) : $sformatf("+%0d", value);
 endfunction
 
+// One of two texts, as a string so that the shorter one is not padded
+function automatic string review_pick(bit first, string yes, string no);
+  return first ? yes : no;
+endfunction
+
 // Restart the channel and the block, so that every pass sees the same stream
 task automatic review_restart(output longint start);
+  host.gap_max = 0;
   @(posedge clk);
+  #(PERIOD / 4);
+  rst_n = 1'b0;
+
+  // open the channel afresh while the block and the synthesizer are in reset
   if (src_kind == SRC_CHAN && tb_chan_open(chan_lib, chan_set, chan_name, chan_over, L) != 0)
     fail($sformatf("review: channel %s could not be opened again", chan_name));
-  host.gap_max = 0;
-  apply_reset(4);
+  repeat (4) @(posedge clk);
+  #(PERIOD / 4);
+  rst_n = 1'b1;
+  @(posedge clk);
   start = now();
 endtask
 
@@ -216,7 +228,7 @@ endtask
 // One pass: the singular set preloaded, then a restart beat on mimo_* offset cycles after its request
 task automatic review_sing_pass(bit pre, int offset, bit [ZR_TAPBUS_W-1:0] singular,
                                 longint lead, int reacq_lat, inout int bad);
-  string tag = pre ? "review-sing-pre" : "review-sing-reacq";
+  string tag = review_pick(pre, "review-sing-pre", "review-sing-reacq");
   longint marker;
   longint beat;
   longint request;
@@ -269,7 +281,7 @@ task automatic review_sing_pass(bit pre, int offset, bit [ZR_TAPBUS_W-1:0] singu
   if (review_tap_bad != 0)
     fail($sformatf(
          "%s offset %0d: from request %s on, the tap register differs from the %s set in %0d of %0d cycles, first %s",
-         tag, offset, review_sgn(review_tap_first_bad - request), pre ? "preload" : "start",
+         tag, offset, review_sgn(review_tap_first_bad - request), review_pick(pre, "preload", "start"),
          review_tap_bad, review_tap_checked, review_tap_first_what));
   steps = mon_ep_steps_in(request - 40, request + REVIEW_SING_TAIL);
   if (steps != 1 || mon_ep_steps_in(on_mimo - 5, on_mimo - 5) != 1)
@@ -278,14 +290,14 @@ task automatic review_sing_pass(bit pre, int offset, bit [ZR_TAPBUS_W-1:0] singu
   rises = review_irq_in(request - 40, request + REVIEW_SING_TAIL);
   if (dropped ? rises != 0 : (rises != 1 || review_irq_in(request + 2, request + 2) != 1))
     fail($sformatf("%s offset %0d: %0d SING interrupts, expected %s", tag, offset, rises,
-                   dropped ? "none" : "one at request +2"));
+                   review_pick(dropped, "none", "one at request +2")));
   mon_read_cnt64(12'(ZR_CNT_SING_LO), count);
   if (count - count_before != (dropped ? 0 : 1))
     fail($sformatf("%s offset %0d: CNT_SING went up by %0d, expected %0d", tag, offset,
                    count - count_before, dropped ? 0 : 1));
   $display("%s: offset %s (mimo_* at c%s), request %s: %s", tag, review_sgn(offset),
-           review_sgn(offset + 13), dropped ? "dropped" : "counted",
-           (errors == errors_before) ? "ok" : "FAILED");
+           review_sgn(offset + 13), review_pick(dropped, "dropped", "counted"),
+           review_pick(errors == errors_before, "ok", "FAILED"));
   if (errors != errors_before) bad++;
 endtask
 
@@ -364,7 +376,7 @@ task automatic review_gain_run(int pass, inout longint symbol);
   run(2 * REVIEW_GAIN_SPAN / L + 8);
   review_gain_pass = -1;
   $display("review-gain: pass %0d (%s) done, gain commit at symbol %0d (lane %0d), %0d SNR estimates before it",
-           pass, (pass == 0) ? "mixed" : (pass == 1) ? "old only" : "new only", symbol, symbol % L,
+           pass, review_pick(pass == 0, "mixed", review_pick(pass == 1, "old only", "new only")), symbol, symbol % L,
            seq);
 endtask
 
@@ -389,8 +401,8 @@ task automatic test_review_gain();
         if (mixed <= 8)
           $display(
               "review-gain: symbol S%s (%0d, lane %0d) %s: hard/LLRs 0x%07h, the %s-only run gives 0x%07h",
-              review_sgn(rel), symbol + rel, (symbol + rel) % L, p ? "Y" : "X", review_gain_sym[0][i][p],
-              (rel < 0) ? "old" : "new", review_gain_sym[ref_pass][i][p]);
+              review_sgn(rel), symbol + rel, (symbol + rel) % L, review_pick(p == 1, "Y", "X"), review_gain_sym[0][i][p],
+              review_pick(rel < 0, "old", "new"), review_gain_sym[ref_pass][i][p]);
       end
     end
   end
@@ -470,7 +482,7 @@ endtask
 
 task automatic review_rung_reacq(output longint beat);
   host.write(12'(ZR_CMD), ZR_CMD_REACQ, 1'b0, 4'hf, 0);
-  run(ZR_LAT_FE + ZR_LAT_TR + ZR_LAT_WIN + ZR_LAT_MIMO + ZR_LAT_ERR + 4);
+  run(REVIEW_CSR_TO_MIMO + ZR_LAT_ERR + 16);
   beat = review_rung_marker(1'b1);
   $display("review-ladder: reacquisition on error beat %0d", beat);
 endtask
@@ -492,7 +504,7 @@ task automatic review_rung_next(string what, longint beat, int rung, int rung_be
     fail($sformatf(
          "review-ladder: %s, rung %0d at error beat %0d, expected within %0d beats of beat %0d, seen %s",
          what, rung + 1, beat, rung_beats, beat,
-         (change < 0) ? "no change" : $sformatf("rung %0d at beat %0d", next_rung, change)));
+         review_pick(change < 0, "no change", $sformatf("rung %0d at beat %0d", next_rung, change))));
   else
     $display("review-ladder: %s, rung %0d from error beat %0d, %0d beats after the commit", what,
              next_rung, change, change - beat);
@@ -658,8 +670,8 @@ task automatic review_slip_pass(string what, longint symbol, longint slip, longi
          counted ? slip : prev_slip, data, index));
   host.check(12'(ZR_CNT_SLIP), data, 32'hffffffff, $sformatf("review-slip %s: CNT_SLIP 500 cycles later", what));
   $display("review-slip %s: commit at symbol %0d (lane %0d), slip group at %0d %s: %s", what, symbol,
-           symbol % L, slip, counted ? "counted" : "not counted",
-           (errors == errors_before) ? "ok" : "FAILED");
+           symbol % L, slip, review_pick(counted, "counted", "not counted"),
+           review_pick(errors == errors_before, "ok", "FAILED"));
 endtask
 
 task automatic test_review_slip();
