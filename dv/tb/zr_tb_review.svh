@@ -268,9 +268,10 @@ task automatic review_sing_pass(bit pre, int offset, bit [ZR_TAPBUS_W-1:0] singu
     host.write(12'(ZR_CMD), ZR_CMD_REACQ, 1'b0, 4'hf, 0);
   end
 
-  // the tap register holds the event's set from its write to the end
-  review_tap_start(pre ? preload_taps : mon_spike_set(ZR_RST_SPIKE), on_mimo - 5,
-                   request + REVIEW_SING_TAIL);
+  // the tap register holds the event's set from its write to the end. A
+  // reacquisition loads the start set, which is the singular set that the
+  // pass preloaded.
+  review_tap_start(pre ? preload_taps : singular, on_mimo - 5, request + REVIEW_SING_TAIL);
   run_until(request + REVIEW_SING_TAIL + 1);
   review_tap_watch = 1'b0;
   if (pre ? (cmt_count != marks + 1 || cmt_cycle != on_csr || !cmt_pre) :
@@ -281,7 +282,7 @@ task automatic review_sing_pass(bit pre, int offset, bit [ZR_TAPBUS_W-1:0] singu
   if (review_tap_bad != 0)
     fail($sformatf(
          "%s offset %0d: from request %s on, the tap register differs from the %s set in %0d of %0d cycles, first %s",
-         tag, offset, review_sgn(review_tap_first_bad - request), review_pick(pre, "preload", "start"),
+         tag, offset, review_sgn(review_tap_first_bad - request), review_pick(pre, "preload", "singular start"),
          review_tap_bad, review_tap_checked, review_tap_first_what));
   steps = mon_ep_steps_in(request - 40, request + REVIEW_SING_TAIL);
   if (steps != 1 || mon_ep_steps_in(on_mimo - 5, on_mimo - 5) != 1)
