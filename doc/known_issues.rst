@@ -406,6 +406,17 @@ Reach of the dual-path checks               ``top-fe-mixed-wide`` and ``top-fe-m
                                             random ``tr_dual_*``, not from the unit before.
                                             Only ``fe-mixed-model`` runs at 52 lanes, on the
                                             model alone.
+Reach of the review tests                   ``top-review-slip`` runs at 8 lanes only. There a
+                                            beat-level load of ``SLIP_THR`` can only move
+                                            symbols before ``S`` to the new threshold, so the
+                                            symbols after ``S`` that a 52-lane beat keeps on
+                                            the old one are not exercised. The singularity
+                                            sweep takes its first request from the reset
+                                            hold-off of the centre-spike start, and every
+                                            offset after that from a preload of the frozen
+                                            singular set with a committed hold-off of 512
+                                            beats and blocks of 64 beats. It places the
+                                            preload at lane 3 of its beat only.
 =========================================== ==================================================
 
 Implementation
