@@ -297,7 +297,8 @@ top-review-sing-pre       The centre-spike start of ``sing`` drives both
                           dropped, with no SING interrupt and no count in
                           CNT_SING. From 7 cycles on both come once
 top-review-sing-reacq     The same sweep with a host REACQ, after which the
-                          tap register must hold the centre-spike start set
+                          tap register must hold the start set, which is the
+                          singular set of the last preload
 top-review-gain           ``MON_LLR.GAIN`` from 128 to 200 at a symbol in the
                           middle of a beat, 3,000 cycles into ``conv``. Symbols
                           ``S - 52`` to ``S + 52`` on the FEC port are
