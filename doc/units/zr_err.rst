@@ -203,7 +203,8 @@ Pipeline
 Stage Content of the register at its output
 ===== ================================================================
 1     Gathered slots, sideband and slot epochs
-2     ``P`` of each slot and polarization
+2     ``P`` of each slot and polarization, and the settings that apply to
+      each slot and to the beat
 3     ``D``, after the commit select, the mode, the radius select and
       the amplitude offset
 4     Partial products of ``ZI D`` and ``ZQ D``
@@ -286,8 +287,11 @@ below the offset therefore run CMA with the old format's radius and the
 others with the new one. The format comparison in the
 restart rule uses ``csr_fmt`` against the active format before the commit.
 Markers on a beat with ``vld`` low are ignored. The ``csr_*`` inputs are
-sampled two cycles after the commit beat is on ``mimo_*``, which the hold of
-the shadow bank covers.
+sampled one cycle after the commit beat is on ``mimo_*``, while it is in
+stage 1, which the hold of the shadow bank covers. The active copy is
+loaded in the same cycle. Each slot's format, radii and thresholds and the
+settings of the whole beat are selected in stage 1 and registered, so that
+the radius selection of stage 3 starts from registers.
 
 Reset
 -----

@@ -49,6 +49,7 @@ struct zr_err {
   int upd_lanes;
   int slot_lane[ZR_MAX_UPD];
   err_cfg active;
+  err_cfg sampled;
   int count;
   int rung;
   int rung_count;
@@ -119,6 +120,7 @@ void zr_err_reset(zr_err *u) {
   u->active.qam_r2c = ZR_RST_QAM_R2C;
   u->active.qam_thr_lo = ZR_RST_QAM_THR_LO;
   u->active.qam_thr_hi = ZR_RST_QAM_THR_HI;
+  u->sampled = u->active;
 }
 
 static void shadow(const zr_cfg *cfg, err_cfg *e) {
@@ -217,10 +219,11 @@ void zr_err_step(zr_err *u, const zr_sym_beat *port, const zr_cfg *cfg,
   res.sb = in->sb;
   res.beat = in->beat;
 
-  /* Take the commit and decide the mode */
+  /* Take the commit with the settings sampled a cycle earlier */
   int commit = in->sb.vld && in->sb.cmt;
   err_cfg next = u->active;
-  if (commit) shadow(cfg, &next);
+  if (commit) next = u->sampled;
+  shadow(cfg, &u->sampled);
   int preload = commit && in->sb.pre;
   int restart = in->sb.vld && (in->sb.reacq || u->reinit_done || preload ||
                                (commit && next.fmt != u->active.fmt));

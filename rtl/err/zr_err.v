@@ -59,6 +59,8 @@ module zr_err (
   localparam integer Q_W = 16;
   localparam integer Q_SQ_W = 2 * Q_W;
   localparam integer OFFSET_W = 18;
+  localparam RST_QAM = ZR_RST_FMT != ZR_FMT_QPSK;
+  localparam [ZR_R2_W-1:0] RST_R2_ONE = RST_QAM ? ZR_RST_CMA_R2 : ZR_RST_QPSK_R2;
 
   input wire clk;
   input wire rst_n;
@@ -198,28 +200,34 @@ module zr_err (
   reg [ZR_RUNG_W-1:0] rung;
   reg [ZR_RUNG_BEATS_W-1:0] rung_cnt;
 
-  wire s2_vld = s2_sb[ZR_SB_VLD];
-  wire s2_cmt = s2_vld & s2_sb[ZR_SB_CMT];
-  wire [ZR_OFF_W-1:0] s2_off = s2_sb[ZR_SB_OFF_LSB+:ZR_OFF_W];
-  wire fmt_change = s2_cmt & (csr_fmt != act_fmt);
-  wire preload = s2_cmt & s2_sb[ZR_SB_PRE];
-  wire restart = s2_vld & (s2_sb[ZR_SB_REACQ] | fmt_change | preload | upd_reinit_done);
-  wire [ZR_CMA_BEATS_W-1:0] cnt_beat = restart ? {ZR_CMA_BEATS_W{1'b0}} : cma_cnt;
-  wire [ZR_CMA_BEATS_W-1:0] cma_len = s2_cmt ? csr_cma_beats : act_cma_beats;
-  wire rde_beat = cnt_beat >= cma_len;
-  wire [ZR_RUNG_W-1:0] rung_beat = restart ? {ZR_RUNG_W{1'b0}} : rung;
-  wire [ZR_RUNG_BEATS_W-1:0] rung_cnt_beat = restart ? {ZR_RUNG_BEATS_W{1'b0}} : rung_cnt;
-  wire [ZR_RUNG_BEATS_W-1:0] rung_len = s2_cmt ? csr_rung_beats : act_rung_beats;
-  wire rung_end = {1'b0, rung_cnt_beat} + 1'b1 >= {1'b0, rung_len};
-  wire [ZR_RUNG_W-1:0] rung_out = (rung_len == {ZR_RUNG_BEATS_W{1'b0}}) ? RUNG_MAX : rung_beat;
+  // Settings of the beat in stage 2, selected in stage 1
+  reg s2_fmt_change;
+  reg [ZR_CMA_BEATS_W-1:0] s2_cma_len;
+  reg [ZR_RUNG_BEATS_W-1:0] s2_rung_len;
+  reg [ZR_AMP_SHIFT_W-1:0] s2_amp_shift;
+  reg [ZR_AMP_TGT_W-1:0] s2_amp_target;
 
-  // Take the amplitude settings of the whole beat
-  wire beat_fmt = s2_cmt ? csr_fmt : act_fmt;
-  wire [ZR_AMP_SHIFT_W-1:0] beat_amp_shift = s2_cmt ? csr_amp_shift : act_amp_shift;
-  wire [ZR_AMP_TGT_W-1:0] beat_amp_qam = s2_cmt ? csr_amp_qam : act_amp_qam;
-  wire [ZR_AMP_TGT_W-1:0] beat_amp_qpsk = s2_cmt ? csr_amp_qpsk : act_amp_qpsk;
+  // Select the beat's settings in stage 1
+  wire s1_cmt = s1_sb[ZR_SB_VLD] & s1_sb[ZR_SB_CMT];
+  wire [ZR_OFF_W-1:0] s1_off = s1_sb[ZR_SB_OFF_LSB+:ZR_OFF_W];
+  wire beat_fmt = s1_cmt ? csr_fmt : act_fmt;
+  wire [ZR_AMP_SHIFT_W-1:0] beat_amp_shift = s1_cmt ? csr_amp_shift : act_amp_shift;
+  wire [ZR_AMP_TGT_W-1:0] beat_amp_qam = s1_cmt ? csr_amp_qam : act_amp_qam;
+  wire [ZR_AMP_TGT_W-1:0] beat_amp_qpsk = s1_cmt ? csr_amp_qpsk : act_amp_qpsk;
   wire beat_qpsk = beat_fmt == ZR_FMT_QPSK[0];
   wire [ZR_AMP_TGT_W-1:0] beat_amp_target = beat_qpsk ? beat_amp_qpsk : beat_amp_qam;
+
+  // Decide the mode and the rung in stage 2
+  wire s2_vld = s2_sb[ZR_SB_VLD];
+  wire s2_cmt = s2_vld & s2_sb[ZR_SB_CMT];
+  wire preload = s2_cmt & s2_sb[ZR_SB_PRE];
+  wire restart = s2_vld & (s2_sb[ZR_SB_REACQ] | s2_fmt_change | preload | upd_reinit_done);
+  wire [ZR_CMA_BEATS_W-1:0] cnt_beat = restart ? {ZR_CMA_BEATS_W{1'b0}} : cma_cnt;
+  wire rde_beat = cnt_beat >= s2_cma_len;
+  wire [ZR_RUNG_W-1:0] rung_beat = restart ? {ZR_RUNG_W{1'b0}} : rung;
+  wire [ZR_RUNG_BEATS_W-1:0] rung_cnt_beat = restart ? {ZR_RUNG_BEATS_W{1'b0}} : rung_cnt;
+  wire rung_end = {1'b0, rung_cnt_beat} + 1'b1 >= {1'b0, s2_rung_len};
+  wire [ZR_RUNG_W-1:0] rung_out = (s2_rung_len == {ZR_RUNG_BEATS_W{1'b0}}) ? RUNG_MAX : rung_beat;
 
   genvar slot;
 
@@ -228,52 +236,75 @@ module zr_err (
       localparam integer LANE = slot_lane(slot);
       localparam [ZR_OFF_W-1:0] LANE_OFF = LANE[ZR_OFF_W-1:0];
 
-      reg signed  [ ZR_SMP_W-1:0] s1_zxi;
-      reg signed  [ ZR_SMP_W-1:0] s1_zxq;
-      reg signed  [ ZR_SMP_W-1:0] s1_zyi;
-      reg signed  [ ZR_SMP_W-1:0] s1_zyq;
-      reg signed  [ ZR_SMP_W-1:0] s2_zxi;
-      reg signed  [ ZR_SMP_W-1:0] s2_zxq;
-      reg signed  [ ZR_SMP_W-1:0] s2_zyi;
-      reg signed  [ ZR_SMP_W-1:0] s2_zyq;
-      reg         [    POW_W-1:0] s2_xpow;
-      reg         [    POW_W-1:0] s2_ypow;
-      reg signed  [ ZR_SMP_W-1:0] s3_zxi;
-      reg signed  [ ZR_SMP_W-1:0] s3_zxq;
-      reg signed  [ ZR_SMP_W-1:0] s3_zyi;
-      reg signed  [ ZR_SMP_W-1:0] s3_zyq;
-      reg signed  [   DIST_W-1:0] s3_xdist;
-      reg signed  [   DIST_W-1:0] s3_ydist;
-      reg signed  [  PP_LO_W-1:0] s4_xi_lo;
-      reg signed  [  PP_HI_W-1:0] s4_xi_hi;
-      reg signed  [  PP_LO_W-1:0] s4_xq_lo;
-      reg signed  [  PP_HI_W-1:0] s4_xq_hi;
-      reg signed  [  PP_LO_W-1:0] s4_yi_lo;
-      reg signed  [  PP_HI_W-1:0] s4_yi_hi;
-      reg signed  [  PP_LO_W-1:0] s4_yq_lo;
-      reg signed  [  PP_HI_W-1:0] s4_yq_hi;
-      reg         [ ZR_ERR_W-1:0] s5_exi;
-      reg         [ ZR_ERR_W-1:0] s5_exq;
-      reg         [ ZR_ERR_W-1:0] s5_eyi;
-      reg         [ ZR_ERR_W-1:0] s5_eyq;
+      reg signed [ZR_SMP_W-1:0] s1_zxi;
+      reg signed [ZR_SMP_W-1:0] s1_zxq;
+      reg signed [ZR_SMP_W-1:0] s1_zyi;
+      reg signed [ZR_SMP_W-1:0] s1_zyq;
+      reg signed [ZR_SMP_W-1:0] s2_zxi;
+      reg signed [ZR_SMP_W-1:0] s2_zxq;
+      reg signed [ZR_SMP_W-1:0] s2_zyi;
+      reg signed [ZR_SMP_W-1:0] s2_zyq;
+      reg        [   POW_W-1:0] s2_xpow;
+      reg        [   POW_W-1:0] s2_ypow;
+      reg signed [ZR_SMP_W-1:0] s3_zxi;
+      reg signed [ZR_SMP_W-1:0] s3_zxq;
+      reg signed [ZR_SMP_W-1:0] s3_zyi;
+      reg signed [ZR_SMP_W-1:0] s3_zyq;
+      reg signed [  DIST_W-1:0] s3_xdist;
+      reg signed [  DIST_W-1:0] s3_ydist;
+      reg signed [ PP_LO_W-1:0] s4_xi_lo;
+      reg signed [ PP_HI_W-1:0] s4_xi_hi;
+      reg signed [ PP_LO_W-1:0] s4_xq_lo;
+      reg signed [ PP_HI_W-1:0] s4_xq_hi;
+      reg signed [ PP_LO_W-1:0] s4_yi_lo;
+      reg signed [ PP_HI_W-1:0] s4_yi_hi;
+      reg signed [ PP_LO_W-1:0] s4_yq_lo;
+      reg signed [ PP_HI_W-1:0] s4_yq_hi;
+      reg        [ZR_ERR_W-1:0] s5_exi;
+      reg        [ZR_ERR_W-1:0] s5_exq;
+      reg        [ZR_ERR_W-1:0] s5_eyi;
+      reg        [ZR_ERR_W-1:0] s5_eyq;
 
       // Square and sum
-      wire        [    POW_W-1:0] xpow = s1_zxi * s1_zxi + s1_zxq * s1_zxq;
-      wire        [    POW_W-1:0] ypow = s1_zyi * s1_zyi + s1_zyq * s1_zyq;
+      wire       [   POW_W-1:0] xpow = s1_zxi * s1_zxi + s1_zxq * s1_zxq;
+      wire       [   POW_W-1:0] ypow = s1_zyi * s1_zyi + s1_zyq * s1_zyq;
 
-      // Pick the slot's settings on the commit beat
-      wire                        use_new = s2_cmt & (LANE_OFF >= s2_off);
-      wire                        fmt = use_new ? csr_fmt : act_fmt;
-      wire        [  ZR_R2_W-1:0] cma_r2 = use_new ? csr_cma_r2 : act_cma_r2;
-      wire        [  ZR_R2_W-1:0] qpsk_r2 = use_new ? csr_qpsk_r2 : act_qpsk_r2;
-      wire        [  ZR_R2_W-1:0] r2a = use_new ? csr_qam_r2a : act_qam_r2a;
-      wire        [  ZR_R2_W-1:0] r2b = use_new ? csr_qam_r2b : act_qam_r2b;
-      wire        [  ZR_R2_W-1:0] r2c = use_new ? csr_qam_r2c : act_qam_r2c;
-      wire        [  ZR_R2_W-1:0] thr_lo = use_new ? csr_qam_thr_lo : act_qam_thr_lo;
-      wire        [  ZR_R2_W-1:0] thr_hi = use_new ? csr_qam_thr_hi : act_qam_thr_hi;
-      wire                        qpsk = fmt == ZR_FMT_QPSK[0];
-      wire                        rings = !qpsk & rde_beat;
-      wire        [  ZR_R2_W-1:0] r2_one = qpsk ? qpsk_r2 : cma_r2;
+      // Pick the slot's settings in stage 1, a commit beat's new ones from its offset
+      wire                      use_new = s1_cmt & (LANE_OFF >= s1_off);
+      wire                      fmt = use_new ? csr_fmt : act_fmt;
+      wire                      qpsk = fmt == ZR_FMT_QPSK[0];
+      wire       [ ZR_R2_W-1:0] cma_r2 = use_new ? csr_cma_r2 : act_cma_r2;
+      wire       [ ZR_R2_W-1:0] qpsk_r2 = use_new ? csr_qpsk_r2 : act_qpsk_r2;
+      reg                       s2_qam;
+      reg        [ ZR_R2_W-1:0] s2_r2_one;
+      reg        [ ZR_R2_W-1:0] r2a;
+      reg        [ ZR_R2_W-1:0] r2b;
+      reg        [ ZR_R2_W-1:0] r2c;
+      reg        [ ZR_R2_W-1:0] thr_lo;
+      reg        [ ZR_R2_W-1:0] thr_hi;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          s2_qam    <= RST_QAM;
+          s2_r2_one <= RST_R2_ONE;
+          r2a       <= ZR_RST_QAM_R2A[ZR_R2_W-1:0];
+          r2b       <= ZR_RST_QAM_R2B[ZR_R2_W-1:0];
+          r2c       <= ZR_RST_QAM_R2C[ZR_R2_W-1:0];
+          thr_lo    <= ZR_RST_QAM_THR_LO[ZR_R2_W-1:0];
+          thr_hi    <= ZR_RST_QAM_THR_HI[ZR_R2_W-1:0];
+        end else begin
+          s2_qam    <= !qpsk;
+          s2_r2_one <= qpsk ? qpsk_r2 : cma_r2;
+          r2a       <= use_new ? csr_qam_r2a : act_qam_r2a;
+          r2b       <= use_new ? csr_qam_r2b : act_qam_r2b;
+          r2c       <= use_new ? csr_qam_r2c : act_qam_r2c;
+          thr_lo    <= use_new ? csr_qam_thr_lo : act_qam_thr_lo;
+          thr_hi    <= use_new ? csr_qam_thr_hi : act_qam_thr_hi;
+        end
+      end
+
+      wire                        rings = s2_qam & rde_beat;
+      wire        [  ZR_R2_W-1:0] r2_one = s2_r2_one;
 
       // Subtract every candidate radius in parallel so that the compare
       // and the subtract do not chain in one cycle.
@@ -397,6 +428,11 @@ module zr_err (
       s3_amp_restart <= 1'b0;
       s3_amp_shift <= {ZR_AMP_SHIFT_W{1'b0}};
       s3_amp_target <= {ZR_AMP_TGT_W{1'b0}};
+      s2_fmt_change <= 1'b0;
+      s2_cma_len <= ZR_RST_CMA_BEATS[ZR_CMA_BEATS_W-1:0];
+      s2_rung_len <= ZR_RST_RUNG_BEATS[ZR_RUNG_BEATS_W-1:0];
+      s2_amp_shift <= ZR_RST_AMP_SHIFT[ZR_AMP_SHIFT_W-1:0];
+      s2_amp_target <= ZR_RST_AMP_QAM[ZR_AMP_TGT_W-1:0];
     end else begin
       s1_sb <= mimo_sb;
       s2_sb <= s1_sb;
@@ -415,8 +451,13 @@ module zr_err (
       err_rung <= s4_rung;
       s3_amp_vld <= s2_vld;
       s3_amp_restart <= restart;
-      s3_amp_shift <= beat_amp_shift;
-      s3_amp_target <= beat_amp_target;
+      s3_amp_shift <= s2_amp_shift;
+      s3_amp_target <= s2_amp_target;
+      s2_fmt_change <= s1_cmt & (csr_fmt != act_fmt);
+      s2_cma_len <= s1_cmt ? csr_cma_beats : act_cma_beats;
+      s2_rung_len <= s1_cmt ? csr_rung_beats : act_rung_beats;
+      s2_amp_shift <= beat_amp_shift;
+      s2_amp_target <= beat_amp_target;
     end
   end
 
@@ -475,7 +516,7 @@ module zr_err (
     end
   end
 
-  // Load the active settings after the commit beat
+  // Load the active settings as the commit beat leaves stage 1
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act_fmt        <= ZR_RST_FMT[0];
@@ -491,7 +532,7 @@ module zr_err (
       act_amp_qam    <= ZR_RST_AMP_QAM[ZR_AMP_TGT_W-1:0];
       act_amp_qpsk   <= ZR_RST_AMP_QPSK[ZR_AMP_TGT_W-1:0];
       act_rung_beats <= ZR_RST_RUNG_BEATS[ZR_RUNG_BEATS_W-1:0];
-    end else if (s2_cmt) begin
+    end else if (s1_cmt) begin
       act_fmt        <= csr_fmt;
       act_cma_beats  <= csr_cma_beats;
       act_cma_r2     <= csr_cma_r2;

@@ -82,6 +82,9 @@ module tb_zr_err;
 
   cfg_t csr;
   cfg_t act;
+  // csr_* as zr_err samples them, with the beat in stage 1
+  cfg_t csr_s1;
+  int csr_moved = 0;
   beat_t drive;
   beat_t in_hist[HIST];
   exp_t exp_hist[HIST];
@@ -314,19 +317,19 @@ module tb_zr_err;
       vld = b.sb[ZR_SB_VLD];
       cmt = vld & b.sb[ZR_SB_CMT];
       off = int'(b.sb[ZR_SB_OFF_LSB+:ZR_OFF_W]);
-      restart = vld & (b.sb[ZR_SB_REACQ] | (cmt & b.sb[ZR_SB_PRE]) | (cmt & (csr.fmt != act.fmt)));
+      restart = vld & (b.sb[ZR_SB_REACQ] | (cmt & b.sb[ZR_SB_PRE]) | (cmt & (csr_s1.fmt != act.fmt)));
       if (cmt && b.sb[ZR_SB_PRE]) preload_restarts++;
       cnt_beat = restart ? 0 : cma_cnt;
-      len = cmt ? csr.cma_beats : act.cma_beats;
+      len = cmt ? csr_s1.cma_beats : act.cma_beats;
       x.rde = cnt_beat >= len;
-      next = cmt ? csr : act;
+      next = cmt ? csr_s1 : act;
       rung_beat = restart ? 0 : rung;
       rung_len = next.rung_beats;
       x.rung = (rung_len == 0) ? 15 : rung_beat;
       if (vld && x.rung > 0 && x.rung < 15) rung_seen++;
       for (int p = 0; p < 2; p++) if (amp_offset(p) != 0) offset_seen++;
       for (int i = 0; i < U; i++) begin
-        cfg = (cmt && slot_lane(i) >= off) ? csr : act;
+        cfg = (cmt && slot_lane(i) >= off) ? csr_s1 : act;
         for (int p = 0; p < 2; p++) begin
           longint radial;
           int zi;
@@ -355,9 +358,10 @@ module tb_zr_err;
       ctl.shift = next.amp_shift;
       ctl.target = (next.fmt == ZR_FMT_QPSK) ? next.amp_qpsk : next.amp_qam;
       amp_advance(ctl, q);
-      if (cmt) act = csr;
+      if (cmt) act = csr_s1;
       exp_hist[(edge_no-2)%HIST] = x;
     end
+    csr_s1 = csr;
     edge_no++;
   end
 
@@ -520,6 +524,14 @@ module tb_zr_err;
     apply_beat();
     for (int n = 0; n < 4; n++) begin
       random_beat(mode);
+
+      // Change csr_* for the cycle with the commit beat in stage 2, which
+      // zr_err must not sample, then put them back
+      if (n == 2) begin
+        csr = random_cfg(int'(rnd() & 1));
+        csr_moved++;
+      end
+      if (n == 3) csr = c;
       apply_beat();
     end
   endtask
