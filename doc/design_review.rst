@@ -147,3 +147,28 @@ Second review
        compensation delay.
      - tr-l8 (100 ppm at the 52-lane rate with a delay of 64 cycles). The
        longest supported delay is 64 cycles
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A commit that lowers ``RUNG_BEATS`` below the beat count of the
+       running rung (2,048 to 1,024 at beat 1,500 of rung 0), or turns the
+       ladder on again from 0, stalls the step ladder for about 65,000 beats
+       if the rung ends only when its count equals ``R``.
+     - medium
+     - The rung ends on the first valid beat whose count is at or above
+       ``R`` (zr_err chapter, Step ladder), so the lowered rung ends on the
+       next valid beat. With ``R`` = 0 the rung climbs to 15 within 15
+       beats, and a ladder turned on again stays on rung 15 until the next
+       restart.
+     - err-l4, err-l8, err-l52 (``R`` from 40 to 10 on beat 31 of rung 0,
+       ``R`` from 0 to 8, ``R`` = 3 after a preload, each checked on
+       ``err_rung``), err-model-l4, err-model-l8

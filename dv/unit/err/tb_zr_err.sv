@@ -439,6 +439,13 @@ module tb_zr_err;
 
   // Check the reset values on the outputs
   int release_edges = 0;
+  // Rung of the last valid beat on the outputs
+  int out_rung = 0;
+  int rung_cases = 0;
+  always @(negedge clk) begin
+    if (rst_n && err_sb[ZR_SB_VLD]) out_rung = int'(err_rung);
+  end
+
   int reset_checked = 0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -454,8 +461,13 @@ module tb_zr_err;
       if (err_sb !== '0 || err_ep !== '0 || err_rung !== '0) begin
         errors++;
         if (errors < 20)
-          $display("tb_zr_err: %0d edges after reset sb %h ep %h rung %0d, expected 0",
-                   release_edges, err_sb, err_ep, err_rung);
+          $display(
+              "tb_zr_err: %0d edges after reset sb %h ep %h rung %0d, expected 0",
+              release_edges,
+              err_sb,
+              err_ep,
+              err_rung
+          );
       end
     end
   end
@@ -510,6 +522,18 @@ module tb_zr_err;
     for (int n = 0; n < beats; n++) begin
       random_beat(mode);
       if ((rnd() % 7) == 0) drive.sb[ZR_SB_VLD] = 1'b0;
+      apply_beat();
+    end
+  endtask
+
+  task automatic drain();
+    clear_beat(1'b0);
+    repeat (LAT + 1) apply_beat();
+  endtask
+
+  task automatic run_valid(int beats);
+    for (int n = 0; n < beats; n++) begin
+      random_beat(1);
       apply_beat();
     end
   endtask
@@ -692,6 +716,44 @@ module tb_zr_err;
       run_random(20, 1);
     end
 
+    // Step ladder: R lowered below the beat count, and turned on again from 0
+    $display("tb_zr_err: step ladder after R changes");
+    begin
+      cfg_t c;
+      c = csr;
+      c.rung_beats = 40;
+      commit(c, 0, 1, 1'b1);
+      run_valid(26);
+      c.rung_beats = 10;
+      commit(c, 0, 1);
+      run_valid(8);
+      drain();
+      if (out_rung != 2) begin
+        errors++;
+        $display("tb_zr_err: rung %0d after R went from 40 to 10 on beat 31 of rung 0, expected 2",
+                 out_rung);
+      end else rung_cases++;
+      c.rung_beats = 0;
+      commit(c, 0, 1);
+      run_valid(20);
+      c.rung_beats = 8;
+      commit(c, 0, 1);
+      run_valid(12);
+      drain();
+      if (out_rung != 15) begin
+        errors++;
+        $display("tb_zr_err: rung %0d after the ladder was turned on again, expected 15", out_rung);
+      end else rung_cases++;
+      c.rung_beats = 3;
+      commit(c, 0, 1, 1'b1);
+      run_valid(3);
+      drain();
+      if (out_rung != 2) begin
+        errors++;
+        $display("tb_zr_err: rung %0d on beat 8 after a preload with R = 3, expected 2", out_rung);
+      end else rung_cases++;
+    end
+
     // Drain
     clear_beat(1'b0);
     repeat (10) apply_beat();
@@ -702,9 +764,12 @@ module tb_zr_err;
     $display("tb_zr_err: %0d nonzero offsets, %0d offset saturations, %0d beats on a middle rung",
              offset_seen, offset_sat, rung_seen);
     $display("tb_zr_err: %0d restarts by a preload commit", preload_restarts);
+    $display("tb_zr_err: %0d step ladder cases, csr_* moved after %0d commits", rung_cases,
+             csr_moved);
     if (ties == 0 || sat_hi == 0 || sat_lo == 0 || thr_equal == 0 || ring_hits[0] == 0
         || ring_hits[1] == 0 || ring_hits[2] == 0 || ladder_done != 4 || offset_seen == 0
-        || offset_sat == 0 || rung_seen == 0 || preload_restarts < 2) begin
+        || offset_sat == 0 || rung_seen == 0 || preload_restarts < 2 || rung_cases != 3
+        || csr_moved == 0) begin
       errors++;
       $display("tb_zr_err: a directed case was not reached");
     end
