@@ -166,9 +166,8 @@ Third review
      - medium
      - The rung ends on the first valid beat whose count is at or above
        ``R`` (zr_err chapter, Step ladder), so the lowered rung ends on the
-       next valid beat. With ``R`` = 0 the rung climbs to 15 within 15
-       beats, and a ladder turned on again stays on rung 15 until the next
-       restart.
+       next valid beat. While ``R`` is 0 both counts hold, so a ladder
+       turned on again resumes on the rung where it was turned off.
      - err-l4, err-l8, err-l52 (``R`` from 40 to 10 on beat 31 of rung 0,
-       ``R`` from 0 to 8, ``R`` = 3 after a preload, each checked on
-       ``err_rung``), err-model-l4, err-model-l8
+       ``R`` = 0, ``R`` from 0 to 8 on rung 2, ``R`` = 3 after a preload,
+       each checked on ``err_rung``), err-model-l4, err-model-l8

@@ -185,9 +185,10 @@ turns into its step size (see the zr_upd chapter). The rung counter and a
 1. A restart beat (as in Mode ladder) sees rung 0 and beat count 0.
 2. The beat's rung on ``err_rung`` is 15 when the beat's ``rung_beats``
    ``R`` is 0, and the rung count otherwise.
-3. After a valid beat whose rung count is below 15, the beat count is
-   incremented. When it is then at or above ``R``, the rung count is
-   incremented and the beat count cleared. At rung 15 both hold.
+3. After a valid beat whose rung count is below 15 and whose ``R`` is not
+   0, the beat count is incremented. When it is then at or above ``R``, the
+   rung count is incremented and the beat count cleared. At rung 15 and
+   while ``R`` is 0 both hold.
 
 After reset, a reacquisition, a preload commit and a format change you
 therefore get ``R`` beats on each of rungs 0 to 14, and rung 15 from then on. ``err_rung`` is
@@ -197,10 +198,10 @@ delayed with the data like ``err_rde``, so a beat on ``mimo_*`` in cycle
 The test is at or above ``R`` rather than equal to it, so that a commit
 that lowers ``R`` below the beat count of the running rung ends that rung
 on the next valid beat. With an equality test the count would run on to its
-16-bit wrap, about 65,000 beats. With ``R`` = 0 the rung climbs by one on
-every valid beat and reaches 15 after 15 beats, so a ladder turned on again
-by a later commit stays on rung 15 until the next restart. To run the ladder
-again from rung 0, commit the new ``R`` together with a preload.
+16-bit wrap, about 65,000 beats. Turning the ladder off with ``R`` = 0 holds
+both counts, so a later commit that turns it on again resumes on the rung
+where it was turned off, and on rung 0 if it has been off since the last
+restart. The beats shown as rung 15 while it is off do not count.
 
 Pipeline
 --------
@@ -396,8 +397,10 @@ test-err-l4         Slot map at 4 lanes, random beats over the full Q2.9
                     in stage 2, which must not reach the result. The step
                     ladder is checked on ``err_rung`` after ``R`` drops from
                     40 to 10 on beat 31 of rung 0 (rung 2 eight beats after
-                    the commit), after ``R`` goes from 0 to 8 (rung 15), and
-                    after a preload with ``R`` = 3
+                    the commit), while ``R`` is 0 (rung 15), after ``R`` goes
+                    from 0 to 8 on rung 2 (rung 3 two beats after the four
+                    that follow the commit), and after a preload with
+                    ``R`` = 3
 test-err-l8         The same at 8 lanes
 test-err-l52        The same at 52 lanes, and the slot map 0, 7, 15, 22, 29,
                     36, 44, 51

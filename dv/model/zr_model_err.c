@@ -257,7 +257,7 @@ void zr_err_step(zr_err *u, const zr_sym_beat *port, const zr_cfg *cfg,
   }
 
   if (in->sb.vld && u->count < LADDER_MAX) u->count++;
-  if (in->sb.vld && u->rung < RUNG_MAX) {
+  if (in->sb.vld && u->rung < RUNG_MAX && next.rung_beats) {
     if (u->rung_count + 1 >= next.rung_beats) {
       u->rung++;
       u->rung_count = 0;

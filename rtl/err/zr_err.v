@@ -467,7 +467,7 @@ module zr_err (
       rung     <= {ZR_RUNG_W{1'b0}};
       rung_cnt <= {ZR_RUNG_BEATS_W{1'b0}};
     end else if (s2_vld) begin
-      if (rung_beat == RUNG_MAX) begin
+      if (rung_beat == RUNG_MAX || s2_rung_len == {ZR_RUNG_BEATS_W{1'b0}}) begin
         rung     <= rung_beat;
         rung_cnt <= rung_cnt_beat;
       end else if (rung_end) begin

@@ -347,7 +347,7 @@ module tb_zr_err;
       if (vld) cma_cnt = (cnt_beat == 65535) ? cnt_beat : cnt_beat + 1;
       rung = rung_beat;
       if (restart) rung_cnt = 0;
-      if (vld && rung_beat < 15) begin
+      if (vld && rung_beat < 15 && rung_len != 0) begin
         if (rung_cnt + 1 >= rung_len) begin
           rung = rung_beat + 1;
           rung_cnt = 0;
@@ -736,13 +736,19 @@ module tb_zr_err;
       c.rung_beats = 0;
       commit(c, 0, 1);
       run_valid(20);
-      c.rung_beats = 8;
-      commit(c, 0, 1);
-      run_valid(12);
       drain();
       if (out_rung != 15) begin
         errors++;
-        $display("tb_zr_err: rung %0d after the ladder was turned on again, expected 15", out_rung);
+        $display("tb_zr_err: rung %0d with the ladder off, expected 15", out_rung);
+      end else rung_cases++;
+      c.rung_beats = 8;
+      commit(c, 0, 1);
+      run_valid(2);
+      drain();
+      if (out_rung != 3) begin
+        errors++;
+        $display("tb_zr_err: rung %0d after the ladder was turned on again on rung 2, expected 3",
+                 out_rung);
       end else rung_cases++;
       c.rung_beats = 3;
       commit(c, 0, 1, 1'b1);
@@ -768,7 +774,7 @@ module tb_zr_err;
              csr_moved);
     if (ties == 0 || sat_hi == 0 || sat_lo == 0 || thr_equal == 0 || ring_hits[0] == 0
         || ring_hits[1] == 0 || ring_hits[2] == 0 || ladder_done != 4 || offset_seen == 0
-        || offset_sat == 0 || rung_seen == 0 || preload_restarts < 2 || rung_cases != 3
+        || offset_sat == 0 || rung_seen == 0 || preload_restarts < 2 || rung_cases != 4
         || csr_moved == 0) begin
       errors++;
       $display("tb_zr_err: a directed case was not reached");
