@@ -181,3 +181,15 @@ Third review
        offset.
      - mon-l4, mon-l8, dmap-l4, dmap-l8 (scale per lane on commit beats).
        The top-level lockstep tests are planned
+   * - A commit that lowers ``RUNG_BEATS`` below the beat count of the
+       running rung (2,048 to 1,024 at beat 1,500 of rung 0), or turns the
+       ladder on again from 0, stalls the step ladder for about 65,000 beats
+       if the rung ends only when its count equals ``R``.
+     - medium
+     - The rung ends on the first valid beat whose count is at or above
+       ``R`` (zr_err chapter, Step ladder), so the lowered rung ends on the
+       next valid beat. While ``R`` is 0 both counts hold, so a ladder
+       turned on again resumes on the rung where it was turned off.
+     - err-l4, err-l8, err-l52 (``R`` from 40 to 10 on beat 31 of rung 0,
+       ``R`` = 0, ``R`` from 0 to 8 on rung 2, ``R`` = 3 after a preload,
+       each checked on ``err_rung``), err-model-l4, err-model-l8

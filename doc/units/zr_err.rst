@@ -104,12 +104,20 @@ rounding.
 3. Distance: ``D = 16 R2 + A_p - P``, signed, 25 bits, LSB ``2^-18``, where
    ``A_p`` is the radius offset of output ``p`` from the amplitude loop.
 4. Product: ``EI = ZI D`` and ``EQ = ZQ D``, signed, 37 bits, LSB ``2^-27``.
-5. Rounding: ``e = sat13((E + 2^16) >>> 17)``, which rounds half up to Q2.10.
-   ``sat13`` clamps to -4096 .. 4095.
+5. Rounding: ``e = sat13((E + 2^(s - 1)) >>> s)``, which rounds half up.
+   ``s`` is 18 when ``R2`` is ``qam_r2c`` (16QAM, RDE, outer ring) and 17
+   otherwise. ``sat13`` clamps to -4096 .. 4095.
 
-The result is ``e_p = z_p (R^2 + a_p - |z_p|^2)`` in Q2.10, and ``err_xi``,
+The result is ``e_p = w z_p (R^2 + a_p - |z_p|^2)`` in Q2.10, with the weight
+``w`` = 1/2 on the outer 16QAM ring and 1 everywhere else, and ``err_xi``,
 ``err_xq``, ``err_yi``, ``err_yq`` carry ``EI`` and ``EQ`` of X and Y after
 rounding.
+
+The error of a symbol grows with the square of its ring, so at low SNR the
+outer ring, whose noisy powers also cross the upper threshold most often,
+sets most of the gradient noise. Halving its weight narrows the loss of the
+equalizer against the MMSE bound at low SNR and leaves it at 18 dB (Measured
+results, Equalizer against the MMSE bound).
 
 Amplitude loop
 --------------
@@ -185,13 +193,23 @@ turns into its step size (see the zr_upd chapter). The rung counter and a
 1. A restart beat (as in Mode ladder) sees rung 0 and beat count 0.
 2. The beat's rung on ``err_rung`` is 15 when the beat's ``rung_beats``
    ``R`` is 0, and the rung count otherwise.
-3. After a valid beat whose rung count is below 15, the beat count is
-   incremented, and when it reaches ``R`` the rung count is incremented and
-   the beat count cleared. At rung 15 both hold.
+3. After a valid beat whose rung count is below 15 and whose ``R`` is not
+   0, the beat count is incremented. When it is then at or above ``R``, the
+   rung count is incremented and the beat count cleared. At rung 15 and
+   while ``R`` is 0 both hold.
 
 After reset, a reacquisition, a preload commit and a format change you
 therefore get ``R`` beats on each of rungs 0 to 14, and rung 15 from then on. ``err_rung`` is
-delayed with the data like ``err_rde``.
+delayed with the data like ``err_rde``, so a beat on ``mimo_*`` in cycle
+``t`` shows its rung on ``err_rung`` in cycle ``t + 5``.
+
+The test is at or above ``R`` rather than equal to it, so that a commit
+that lowers ``R`` below the beat count of the running rung ends that rung
+on the next valid beat. With an equality test the count would run on to its
+16-bit wrap, about 65,000 beats. Turning the ladder off with ``R`` = 0 holds
+both counts, so a later commit that turns it on again resumes on the rung
+where it was turned off, and on rung 0 if it has been off since the last
+restart. The beats shown as rung 15 while it is off do not count.
 
 Pipeline
 --------
@@ -203,9 +221,10 @@ Pipeline
 Stage Content of the register at its output
 ===== ================================================================
 1     Gathered slots, sideband and slot epochs
-2     ``P`` of each slot and polarization
+2     ``P`` of each slot and polarization, and the settings that apply to
+      each slot and to the beat
 3     ``D``, after the commit select, the mode, the radius select and
-      the amplitude offset
+      the amplitude offset, and the rounding shift ``s`` of the ring
 4     Partial products of ``ZI D`` and ``ZQ D``
 5     Rounded and saturated ``e`` on ``err_*``
 ===== ================================================================
@@ -286,8 +305,11 @@ below the offset therefore run CMA with the old format's radius and the
 others with the new one. The format comparison in the
 restart rule uses ``csr_fmt`` against the active format before the commit.
 Markers on a beat with ``vld`` low are ignored. The ``csr_*`` inputs are
-sampled two cycles after the commit beat is on ``mimo_*``, which the hold of
-the shadow bank covers.
+sampled one cycle after the commit beat is on ``mimo_*``, while it is in
+stage 1, which the hold of the shadow bank covers. The active copy is
+loaded in the same cycle. Each slot's format, radii and thresholds and the
+settings of the whole beat are selected in stage 1 and registered, so that
+the radius selection of stage 3 starts from registers.
 
 Reset
 -----
@@ -374,11 +396,20 @@ test-err-l4         Slot map at 4 lanes, random beats over the full Q2.9
                     range (rounding ties and saturation both ways), commits
                     of random radii and format at every lane offset, powers
                     exactly on both thresholds and one LSB of the threshold
-                    away, ladders of 5, 9, 1 and 7 CMA beats after a
+                    away, rounding ties in CMA and on the outer ring in
+                    RDE, ladders of 5, 9, 1 and 7 CMA beats after a
                     reacquisition, a format change and a preload commit,
                     with invalid beats in between, and random preload
                     markers on the random commits, which also draw the
-                    amplitude loop gain and targets and the rung length
+                    amplitude loop gain and targets and the rung length.
+                    Every commit changes ``csr_*`` in the cycle its beat is
+                    in stage 2, which must not reach the result. The step
+                    ladder is checked on ``err_rung`` after ``R`` drops from
+                    40 to 10 on beat 31 of rung 0 (rung 2 eight beats after
+                    the commit), while ``R`` is 0 (rung 15), after ``R`` goes
+                    from 0 to 8 on rung 2 (rung 3 two beats after the four
+                    that follow the commit), and after a preload with
+                    ``R`` = 3
 test-err-l8         The same at 8 lanes
 test-err-l52        The same at 52 lanes, and the slot map 0, 7, 15, 22, 29,
                     36, 44, 51

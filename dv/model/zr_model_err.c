@@ -9,6 +9,8 @@
 #define AMP_AVG 4
 #define AMP_FRAC 22
 #define AMP_LIMIT ((int64_t)1 << 39)
+#define ERR_SHIFT 17
+#define ERR_SHIFT_OUTER 18
 
 typedef struct {
   int fmt;
@@ -49,6 +51,7 @@ struct zr_err {
   int upd_lanes;
   int slot_lane[ZR_MAX_UPD];
   err_cfg active;
+  err_cfg sampled;
   int count;
   int rung;
   int rung_count;
@@ -119,6 +122,7 @@ void zr_err_reset(zr_err *u) {
   u->active.qam_r2c = ZR_RST_QAM_R2C;
   u->active.qam_thr_lo = ZR_RST_QAM_THR_LO;
   u->active.qam_thr_hi = ZR_RST_QAM_THR_HI;
+  u->sampled = u->active;
 }
 
 static void shadow(const zr_cfg *cfg, err_cfg *e) {
@@ -193,17 +197,20 @@ static void amp_advance(zr_err *u, const amp_beat *in, int64_t q[2][ZR_MAX_UPD],
   memcpy(u->q_sq, q_sq, sizeof(u->q_sq));
 }
 
-static int radius(const err_cfg *s, int rde, int64_t pow) {
+/* Radius of the power, and the rounding shift that halves the outer ring */
+static int radius(const err_cfg *s, int rde, int64_t pow, int *shift) {
+  *shift = ERR_SHIFT;
   if (s->fmt == ZR_FMT_QPSK) return s->qpsk_r2;
   if (!rde) return s->cma_r2;
   if (pow < 16 * (int64_t)s->qam_thr_lo) return s->qam_r2a;
   if (pow < 16 * (int64_t)s->qam_thr_hi) return s->qam_r2b;
+  *shift = ERR_SHIFT_OUTER;
   return s->qam_r2c;
 }
 
-static int16_t error(int zi, int64_t dist) {
+static int16_t error(int zi, int64_t dist, int shift) {
   int64_t e = (int64_t)zi * dist;
-  return (int16_t)zr_sat((e + ((int64_t)1 << 16)) >> 17, ZR_ERR_W, NULL);
+  return (int16_t)zr_sat((e + ((int64_t)1 << (shift - 1))) >> shift, ZR_ERR_W, NULL);
 }
 
 void zr_err_set_reinit_done(zr_err *u, int done) { u->reinit_done = done; }
@@ -217,10 +224,11 @@ void zr_err_step(zr_err *u, const zr_sym_beat *port, const zr_cfg *cfg,
   res.sb = in->sb;
   res.beat = in->beat;
 
-  /* Take the commit and decide the mode */
+  /* Take the commit with the settings sampled a cycle earlier */
   int commit = in->sb.vld && in->sb.cmt;
   err_cfg next = u->active;
-  if (commit) shadow(cfg, &next);
+  if (commit) next = u->sampled;
+  shadow(cfg, &u->sampled);
   int preload = commit && in->sb.pre;
   int restart = in->sb.vld && (in->sb.reacq || u->reinit_done || preload ||
                                (commit && next.fmt != u->active.fmt));
@@ -245,16 +253,17 @@ void zr_err_step(zr_err *u, const zr_sym_beat *port, const zr_cfg *cfg,
       int zi = in->v[2 * pol][lane];
       int zq = in->v[2 * pol + 1][lane];
       int64_t pow = (int64_t)zi * zi + (int64_t)zq * zq;
-      int64_t dist = 16 * (int64_t)radius(s, rde, pow) + offset[pol] - pow;
+      int shift;
+      int64_t dist = 16 * (int64_t)radius(s, rde, pow, &shift) + offset[pol] - pow;
       q[pol][i] = pow >> 8;
       q_sq[pol][i] = q[pol][i] * q[pol][i];
-      res.e[2 * pol][i] = error(zi, dist);
-      res.e[2 * pol + 1][i] = error(zq, dist);
+      res.e[2 * pol][i] = error(zi, dist, shift);
+      res.e[2 * pol + 1][i] = error(zq, dist, shift);
     }
   }
 
   if (in->sb.vld && u->count < LADDER_MAX) u->count++;
-  if (in->sb.vld && u->rung < RUNG_MAX) {
+  if (in->sb.vld && u->rung < RUNG_MAX && next.rung_beats) {
     if (u->rung_count + 1 >= next.rung_beats) {
       u->rung++;
       u->rung_count = 0;

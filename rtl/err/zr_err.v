@@ -50,15 +50,18 @@ module zr_err (
   localparam integer PP_HI_W = ZR_SMP_W + DIST_HI_W;
   localparam integer PROD_W = ZR_SMP_W + DIST_W;
   localparam integer RND_SHIFT = 3 * ZR_SMP_FRAC - ZR_ERR_FRAC;
-  localparam integer RND_W = PROD_W - RND_SHIFT;
   localparam signed [PROD_W-1:0] RND_HALF = 1 << (RND_SHIFT - 1);
-  localparam signed [RND_W-1:0] ERR_MAX = (1 << (ZR_ERR_W - 1)) - 1;
-  localparam signed [RND_W-1:0] ERR_MIN = -(1 << (ZR_ERR_W - 1));
+  localparam integer OUTER_SHIFT = RND_SHIFT + 1;
+  localparam signed [PROD_W-1:0] RND_HALF_OUTER = 1 << (OUTER_SHIFT - 1);
+  localparam signed [PROD_W-1:0] ERR_MAX = (1 << (ZR_ERR_W - 1)) - 1;
+  localparam signed [PROD_W-1:0] ERR_MIN = -(1 << (ZR_ERR_W - 1));
   localparam [ZR_CMA_BEATS_W-1:0] CMA_CNT_MAX = {ZR_CMA_BEATS_W{1'b1}};
   localparam [ZR_RUNG_W-1:0] RUNG_MAX = {ZR_RUNG_W{1'b1}};
   localparam integer Q_W = 16;
   localparam integer Q_SQ_W = 2 * Q_W;
   localparam integer OFFSET_W = 18;
+  localparam RST_QAM = ZR_RST_FMT != ZR_FMT_QPSK;
+  localparam [ZR_R2_W-1:0] RST_R2_ONE = RST_QAM ? ZR_RST_CMA_R2 : ZR_RST_QPSK_R2;
 
   input wire clk;
   input wire rst_n;
@@ -128,15 +131,17 @@ module zr_err (
     end
   endfunction
 
-  // Round half up to Q2.10 and saturate
-  // verilator lint_off UNUSEDSIGNAL
+  // Round half up to Q2.10, with the weight of the outer ring, and saturate
   function automatic [ZR_ERR_W-1:0] err_round;
     input signed [PROD_W-1:0] prod;
-    reg signed [PROD_W-1:0] biased;
-    reg signed [ RND_W-1:0] rounded;
+    input outer;
+    reg signed [PROD_W-1:0] rounded;
     begin
-      biased  = prod + RND_HALF;
-      rounded = biased[PROD_W-1:RND_SHIFT];
+      if (outer) begin
+        rounded = (prod + RND_HALF_OUTER) >>> OUTER_SHIFT;
+      end else begin
+        rounded = (prod + RND_HALF) >>> RND_SHIFT;
+      end
       if (rounded > ERR_MAX) begin
         err_round = ERR_MAX[ZR_ERR_W-1:0];
       end else if (rounded < ERR_MIN) begin
@@ -198,28 +203,34 @@ module zr_err (
   reg [ZR_RUNG_W-1:0] rung;
   reg [ZR_RUNG_BEATS_W-1:0] rung_cnt;
 
-  wire s2_vld = s2_sb[ZR_SB_VLD];
-  wire s2_cmt = s2_vld & s2_sb[ZR_SB_CMT];
-  wire [ZR_OFF_W-1:0] s2_off = s2_sb[ZR_SB_OFF_LSB+:ZR_OFF_W];
-  wire fmt_change = s2_cmt & (csr_fmt != act_fmt);
-  wire preload = s2_cmt & s2_sb[ZR_SB_PRE];
-  wire restart = s2_vld & (s2_sb[ZR_SB_REACQ] | fmt_change | preload | upd_reinit_done);
-  wire [ZR_CMA_BEATS_W-1:0] cnt_beat = restart ? {ZR_CMA_BEATS_W{1'b0}} : cma_cnt;
-  wire [ZR_CMA_BEATS_W-1:0] cma_len = s2_cmt ? csr_cma_beats : act_cma_beats;
-  wire rde_beat = cnt_beat >= cma_len;
-  wire [ZR_RUNG_W-1:0] rung_beat = restart ? {ZR_RUNG_W{1'b0}} : rung;
-  wire [ZR_RUNG_BEATS_W-1:0] rung_cnt_beat = restart ? {ZR_RUNG_BEATS_W{1'b0}} : rung_cnt;
-  wire [ZR_RUNG_BEATS_W-1:0] rung_len = s2_cmt ? csr_rung_beats : act_rung_beats;
-  wire rung_end = {1'b0, rung_cnt_beat} + 1'b1 >= {1'b0, rung_len};
-  wire [ZR_RUNG_W-1:0] rung_out = (rung_len == {ZR_RUNG_BEATS_W{1'b0}}) ? RUNG_MAX : rung_beat;
+  // Settings of the beat in stage 2, selected in stage 1
+  reg s2_fmt_change;
+  reg [ZR_CMA_BEATS_W-1:0] s2_cma_len;
+  reg [ZR_RUNG_BEATS_W-1:0] s2_rung_len;
+  reg [ZR_AMP_SHIFT_W-1:0] s2_amp_shift;
+  reg [ZR_AMP_TGT_W-1:0] s2_amp_target;
 
-  // Take the amplitude settings of the whole beat
-  wire beat_fmt = s2_cmt ? csr_fmt : act_fmt;
-  wire [ZR_AMP_SHIFT_W-1:0] beat_amp_shift = s2_cmt ? csr_amp_shift : act_amp_shift;
-  wire [ZR_AMP_TGT_W-1:0] beat_amp_qam = s2_cmt ? csr_amp_qam : act_amp_qam;
-  wire [ZR_AMP_TGT_W-1:0] beat_amp_qpsk = s2_cmt ? csr_amp_qpsk : act_amp_qpsk;
+  // Select the beat's settings in stage 1
+  wire s1_cmt = s1_sb[ZR_SB_VLD] & s1_sb[ZR_SB_CMT];
+  wire [ZR_OFF_W-1:0] s1_off = s1_sb[ZR_SB_OFF_LSB+:ZR_OFF_W];
+  wire beat_fmt = s1_cmt ? csr_fmt : act_fmt;
+  wire [ZR_AMP_SHIFT_W-1:0] beat_amp_shift = s1_cmt ? csr_amp_shift : act_amp_shift;
+  wire [ZR_AMP_TGT_W-1:0] beat_amp_qam = s1_cmt ? csr_amp_qam : act_amp_qam;
+  wire [ZR_AMP_TGT_W-1:0] beat_amp_qpsk = s1_cmt ? csr_amp_qpsk : act_amp_qpsk;
   wire beat_qpsk = beat_fmt == ZR_FMT_QPSK[0];
   wire [ZR_AMP_TGT_W-1:0] beat_amp_target = beat_qpsk ? beat_amp_qpsk : beat_amp_qam;
+
+  // Decide the mode and the rung in stage 2
+  wire s2_vld = s2_sb[ZR_SB_VLD];
+  wire s2_cmt = s2_vld & s2_sb[ZR_SB_CMT];
+  wire preload = s2_cmt & s2_sb[ZR_SB_PRE];
+  wire restart = s2_vld & (s2_sb[ZR_SB_REACQ] | s2_fmt_change | preload | upd_reinit_done);
+  wire [ZR_CMA_BEATS_W-1:0] cnt_beat = restart ? {ZR_CMA_BEATS_W{1'b0}} : cma_cnt;
+  wire rde_beat = cnt_beat >= s2_cma_len;
+  wire [ZR_RUNG_W-1:0] rung_beat = restart ? {ZR_RUNG_W{1'b0}} : rung;
+  wire [ZR_RUNG_BEATS_W-1:0] rung_cnt_beat = restart ? {ZR_RUNG_BEATS_W{1'b0}} : rung_cnt;
+  wire rung_end = {1'b0, rung_cnt_beat} + 1'b1 >= {1'b0, s2_rung_len};
+  wire [ZR_RUNG_W-1:0] rung_out = (s2_rung_len == {ZR_RUNG_BEATS_W{1'b0}}) ? RUNG_MAX : rung_beat;
 
   genvar slot;
 
@@ -228,52 +239,79 @@ module zr_err (
       localparam integer LANE = slot_lane(slot);
       localparam [ZR_OFF_W-1:0] LANE_OFF = LANE[ZR_OFF_W-1:0];
 
-      reg signed  [ ZR_SMP_W-1:0] s1_zxi;
-      reg signed  [ ZR_SMP_W-1:0] s1_zxq;
-      reg signed  [ ZR_SMP_W-1:0] s1_zyi;
-      reg signed  [ ZR_SMP_W-1:0] s1_zyq;
-      reg signed  [ ZR_SMP_W-1:0] s2_zxi;
-      reg signed  [ ZR_SMP_W-1:0] s2_zxq;
-      reg signed  [ ZR_SMP_W-1:0] s2_zyi;
-      reg signed  [ ZR_SMP_W-1:0] s2_zyq;
-      reg         [    POW_W-1:0] s2_xpow;
-      reg         [    POW_W-1:0] s2_ypow;
-      reg signed  [ ZR_SMP_W-1:0] s3_zxi;
-      reg signed  [ ZR_SMP_W-1:0] s3_zxq;
-      reg signed  [ ZR_SMP_W-1:0] s3_zyi;
-      reg signed  [ ZR_SMP_W-1:0] s3_zyq;
-      reg signed  [   DIST_W-1:0] s3_xdist;
-      reg signed  [   DIST_W-1:0] s3_ydist;
-      reg signed  [  PP_LO_W-1:0] s4_xi_lo;
-      reg signed  [  PP_HI_W-1:0] s4_xi_hi;
-      reg signed  [  PP_LO_W-1:0] s4_xq_lo;
-      reg signed  [  PP_HI_W-1:0] s4_xq_hi;
-      reg signed  [  PP_LO_W-1:0] s4_yi_lo;
-      reg signed  [  PP_HI_W-1:0] s4_yi_hi;
-      reg signed  [  PP_LO_W-1:0] s4_yq_lo;
-      reg signed  [  PP_HI_W-1:0] s4_yq_hi;
-      reg         [ ZR_ERR_W-1:0] s5_exi;
-      reg         [ ZR_ERR_W-1:0] s5_exq;
-      reg         [ ZR_ERR_W-1:0] s5_eyi;
-      reg         [ ZR_ERR_W-1:0] s5_eyq;
+      reg signed [ZR_SMP_W-1:0] s1_zxi;
+      reg signed [ZR_SMP_W-1:0] s1_zxq;
+      reg signed [ZR_SMP_W-1:0] s1_zyi;
+      reg signed [ZR_SMP_W-1:0] s1_zyq;
+      reg signed [ZR_SMP_W-1:0] s2_zxi;
+      reg signed [ZR_SMP_W-1:0] s2_zxq;
+      reg signed [ZR_SMP_W-1:0] s2_zyi;
+      reg signed [ZR_SMP_W-1:0] s2_zyq;
+      reg        [   POW_W-1:0] s2_xpow;
+      reg        [   POW_W-1:0] s2_ypow;
+      reg signed [ZR_SMP_W-1:0] s3_zxi;
+      reg signed [ZR_SMP_W-1:0] s3_zxq;
+      reg signed [ZR_SMP_W-1:0] s3_zyi;
+      reg signed [ZR_SMP_W-1:0] s3_zyq;
+      reg signed [  DIST_W-1:0] s3_xdist;
+      reg signed [  DIST_W-1:0] s3_ydist;
+      reg                       s3_xouter;
+      reg                       s3_youter;
+      reg                       s4_xouter;
+      reg                       s4_youter;
+      reg signed [ PP_LO_W-1:0] s4_xi_lo;
+      reg signed [ PP_HI_W-1:0] s4_xi_hi;
+      reg signed [ PP_LO_W-1:0] s4_xq_lo;
+      reg signed [ PP_HI_W-1:0] s4_xq_hi;
+      reg signed [ PP_LO_W-1:0] s4_yi_lo;
+      reg signed [ PP_HI_W-1:0] s4_yi_hi;
+      reg signed [ PP_LO_W-1:0] s4_yq_lo;
+      reg signed [ PP_HI_W-1:0] s4_yq_hi;
+      reg        [ZR_ERR_W-1:0] s5_exi;
+      reg        [ZR_ERR_W-1:0] s5_exq;
+      reg        [ZR_ERR_W-1:0] s5_eyi;
+      reg        [ZR_ERR_W-1:0] s5_eyq;
 
       // Square and sum
-      wire        [    POW_W-1:0] xpow = s1_zxi * s1_zxi + s1_zxq * s1_zxq;
-      wire        [    POW_W-1:0] ypow = s1_zyi * s1_zyi + s1_zyq * s1_zyq;
+      wire       [   POW_W-1:0] xpow = s1_zxi * s1_zxi + s1_zxq * s1_zxq;
+      wire       [   POW_W-1:0] ypow = s1_zyi * s1_zyi + s1_zyq * s1_zyq;
 
-      // Pick the slot's settings on the commit beat
-      wire                        use_new = s2_cmt & (LANE_OFF >= s2_off);
-      wire                        fmt = use_new ? csr_fmt : act_fmt;
-      wire        [  ZR_R2_W-1:0] cma_r2 = use_new ? csr_cma_r2 : act_cma_r2;
-      wire        [  ZR_R2_W-1:0] qpsk_r2 = use_new ? csr_qpsk_r2 : act_qpsk_r2;
-      wire        [  ZR_R2_W-1:0] r2a = use_new ? csr_qam_r2a : act_qam_r2a;
-      wire        [  ZR_R2_W-1:0] r2b = use_new ? csr_qam_r2b : act_qam_r2b;
-      wire        [  ZR_R2_W-1:0] r2c = use_new ? csr_qam_r2c : act_qam_r2c;
-      wire        [  ZR_R2_W-1:0] thr_lo = use_new ? csr_qam_thr_lo : act_qam_thr_lo;
-      wire        [  ZR_R2_W-1:0] thr_hi = use_new ? csr_qam_thr_hi : act_qam_thr_hi;
-      wire                        qpsk = fmt == ZR_FMT_QPSK[0];
-      wire                        rings = !qpsk & rde_beat;
-      wire        [  ZR_R2_W-1:0] r2_one = qpsk ? qpsk_r2 : cma_r2;
+      // Pick the slot's settings in stage 1, a commit beat's new ones from its offset
+      wire                      use_new = s1_cmt & (LANE_OFF >= s1_off);
+      wire                      fmt = use_new ? csr_fmt : act_fmt;
+      wire                      qpsk = fmt == ZR_FMT_QPSK[0];
+      wire       [ ZR_R2_W-1:0] cma_r2 = use_new ? csr_cma_r2 : act_cma_r2;
+      wire       [ ZR_R2_W-1:0] qpsk_r2 = use_new ? csr_qpsk_r2 : act_qpsk_r2;
+      reg                       s2_qam;
+      reg        [ ZR_R2_W-1:0] s2_r2_one;
+      reg        [ ZR_R2_W-1:0] r2a;
+      reg        [ ZR_R2_W-1:0] r2b;
+      reg        [ ZR_R2_W-1:0] r2c;
+      reg        [ ZR_R2_W-1:0] thr_lo;
+      reg        [ ZR_R2_W-1:0] thr_hi;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          s2_qam    <= RST_QAM;
+          s2_r2_one <= RST_R2_ONE;
+          r2a       <= ZR_RST_QAM_R2A[ZR_R2_W-1:0];
+          r2b       <= ZR_RST_QAM_R2B[ZR_R2_W-1:0];
+          r2c       <= ZR_RST_QAM_R2C[ZR_R2_W-1:0];
+          thr_lo    <= ZR_RST_QAM_THR_LO[ZR_R2_W-1:0];
+          thr_hi    <= ZR_RST_QAM_THR_HI[ZR_R2_W-1:0];
+        end else begin
+          s2_qam    <= !qpsk;
+          s2_r2_one <= qpsk ? qpsk_r2 : cma_r2;
+          r2a       <= use_new ? csr_qam_r2a : act_qam_r2a;
+          r2b       <= use_new ? csr_qam_r2b : act_qam_r2b;
+          r2c       <= use_new ? csr_qam_r2c : act_qam_r2c;
+          thr_lo    <= use_new ? csr_qam_thr_lo : act_qam_thr_lo;
+          thr_hi    <= use_new ? csr_qam_thr_hi : act_qam_thr_hi;
+        end
+      end
+
+      wire                        rings = s2_qam & rde_beat;
+      wire        [  ZR_R2_W-1:0] r2_one = s2_r2_one;
 
       // Subtract every candidate radius in parallel so that the compare
       // and the subtract do not chain in one cycle.
@@ -293,6 +331,8 @@ module zr_err (
       // Select the ring
       wire        [   DIST_W-1:0] xdist = !rings ? x_one : x_lo ? x_a : x_mid ? x_b : x_c;
       wire        [   DIST_W-1:0] ydist = !rings ? y_one : y_lo ? y_a : y_mid ? y_b : y_c;
+      wire                        xouter = rings & !x_lo & !x_mid;
+      wire                        youter = rings & !y_lo & !y_mid;
 
       // Split the distance for a two-cycle multiply
       wire signed [  DIST_LO_W:0] xd_lo = {1'b0, s3_xdist[DIST_LO_W-1:0]};
@@ -315,24 +355,26 @@ module zr_err (
       wire signed [   PROD_W-1:0] yq_prod = pp_sum(s4_yq_hi, s4_yq_lo);
 
       always @(posedge clk) begin
-        s1_zxi   <= mimo_xi[ZR_SMP_W*LANE+:ZR_SMP_W];
-        s1_zxq   <= mimo_xq[ZR_SMP_W*LANE+:ZR_SMP_W];
-        s1_zyi   <= mimo_yi[ZR_SMP_W*LANE+:ZR_SMP_W];
-        s1_zyq   <= mimo_yq[ZR_SMP_W*LANE+:ZR_SMP_W];
+        s1_zxi <= mimo_xi[ZR_SMP_W*LANE+:ZR_SMP_W];
+        s1_zxq <= mimo_xq[ZR_SMP_W*LANE+:ZR_SMP_W];
+        s1_zyi <= mimo_yi[ZR_SMP_W*LANE+:ZR_SMP_W];
+        s1_zyq <= mimo_yq[ZR_SMP_W*LANE+:ZR_SMP_W];
 
-        s2_zxi   <= s1_zxi;
-        s2_zxq   <= s1_zxq;
-        s2_zyi   <= s1_zyi;
-        s2_zyq   <= s1_zyq;
-        s2_xpow  <= xpow;
-        s2_ypow  <= ypow;
+        s2_zxi <= s1_zxi;
+        s2_zxq <= s1_zxq;
+        s2_zyi <= s1_zyi;
+        s2_zyq <= s1_zyq;
+        s2_xpow <= xpow;
+        s2_ypow <= ypow;
 
-        s3_zxi   <= s2_zxi;
-        s3_zxq   <= s2_zxq;
-        s3_zyi   <= s2_zyi;
-        s3_zyq   <= s2_zyq;
+        s3_zxi <= s2_zxi;
+        s3_zxq <= s2_zxq;
+        s3_zyi <= s2_zyi;
+        s3_zyq <= s2_zyq;
         s3_xdist <= xdist;
         s3_ydist <= ydist;
+        s3_xouter <= xouter;
+        s3_youter <= youter;
 
         s4_xi_lo <= xi_lo;
         s4_xi_hi <= xi_hi;
@@ -342,11 +384,13 @@ module zr_err (
         s4_yi_hi <= yi_hi;
         s4_yq_lo <= yq_lo;
         s4_yq_hi <= yq_hi;
+        s4_xouter <= s3_xouter;
+        s4_youter <= s3_youter;
 
-        s5_exi   <= err_round(xi_prod);
-        s5_exq   <= err_round(xq_prod);
-        s5_eyi   <= err_round(yi_prod);
-        s5_eyq   <= err_round(yq_prod);
+        s5_exi <= err_round(xi_prod, s4_xouter);
+        s5_exq <= err_round(xq_prod, s4_xouter);
+        s5_eyi <= err_round(yi_prod, s4_youter);
+        s5_eyq <= err_round(yq_prod, s4_youter);
       end
 
       always @(posedge clk or negedge rst_n) begin
@@ -397,6 +441,11 @@ module zr_err (
       s3_amp_restart <= 1'b0;
       s3_amp_shift <= {ZR_AMP_SHIFT_W{1'b0}};
       s3_amp_target <= {ZR_AMP_TGT_W{1'b0}};
+      s2_fmt_change <= 1'b0;
+      s2_cma_len <= ZR_RST_CMA_BEATS[ZR_CMA_BEATS_W-1:0];
+      s2_rung_len <= ZR_RST_RUNG_BEATS[ZR_RUNG_BEATS_W-1:0];
+      s2_amp_shift <= ZR_RST_AMP_SHIFT[ZR_AMP_SHIFT_W-1:0];
+      s2_amp_target <= ZR_RST_AMP_QAM[ZR_AMP_TGT_W-1:0];
     end else begin
       s1_sb <= mimo_sb;
       s2_sb <= s1_sb;
@@ -415,8 +464,13 @@ module zr_err (
       err_rung <= s4_rung;
       s3_amp_vld <= s2_vld;
       s3_amp_restart <= restart;
-      s3_amp_shift <= beat_amp_shift;
-      s3_amp_target <= beat_amp_target;
+      s3_amp_shift <= s2_amp_shift;
+      s3_amp_target <= s2_amp_target;
+      s2_fmt_change <= s1_cmt & (csr_fmt != act_fmt);
+      s2_cma_len <= s1_cmt ? csr_cma_beats : act_cma_beats;
+      s2_rung_len <= s1_cmt ? csr_rung_beats : act_rung_beats;
+      s2_amp_shift <= beat_amp_shift;
+      s2_amp_target <= beat_amp_target;
     end
   end
 
@@ -426,7 +480,7 @@ module zr_err (
       rung     <= {ZR_RUNG_W{1'b0}};
       rung_cnt <= {ZR_RUNG_BEATS_W{1'b0}};
     end else if (s2_vld) begin
-      if (rung_beat == RUNG_MAX) begin
+      if (rung_beat == RUNG_MAX || s2_rung_len == {ZR_RUNG_BEATS_W{1'b0}}) begin
         rung     <= rung_beat;
         rung_cnt <= rung_cnt_beat;
       end else if (rung_end) begin
@@ -475,7 +529,7 @@ module zr_err (
     end
   end
 
-  // Load the active settings after the commit beat
+  // Load the active settings as the commit beat leaves stage 1
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act_fmt        <= ZR_RST_FMT[0];
@@ -491,7 +545,7 @@ module zr_err (
       act_amp_qam    <= ZR_RST_AMP_QAM[ZR_AMP_TGT_W-1:0];
       act_amp_qpsk   <= ZR_RST_AMP_QPSK[ZR_AMP_TGT_W-1:0];
       act_rung_beats <= ZR_RST_RUNG_BEATS[ZR_RUNG_BEATS_W-1:0];
-    end else if (s2_cmt) begin
+    end else if (s1_cmt) begin
       act_fmt        <= csr_fmt;
       act_cma_beats  <= csr_cma_beats;
       act_cma_r2     <= csr_cma_r2;

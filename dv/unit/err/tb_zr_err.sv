@@ -82,6 +82,9 @@ module tb_zr_err;
 
   cfg_t csr;
   cfg_t act;
+  // csr_* as zr_err samples them, with the beat in stage 1
+  cfg_t csr_s1;
+  int csr_moved = 0;
   beat_t drive;
   beat_t in_hist[HIST];
   exp_t exp_hist[HIST];
@@ -101,6 +104,7 @@ module tb_zr_err;
   int checked = 0;
   int errors = 0;
   int ties = 0;
+  int ties_outer = 0;
   int sat_hi = 0;
   int sat_lo = 0;
   int ring_hits[3] = '{0, 0, 0};
@@ -236,12 +240,17 @@ module tb_zr_err;
   endtask
 
   // Reference error of one component, as the unit chapter gives it
-  function automatic int ref_err(int z, longint radial);
+  function automatic int ref_err(int z, longint radial, int shift);
     longint prod;
     longint rounded;
+    longint half;
+    half = 64'sd1 <<< (shift - 1);
     prod = longint'(z) * radial;
-    if ((prod & 64'h1ffff) == 64'h10000) ties++;
-    rounded = (prod + 65536) >>> 17;
+    if ((prod & (2 * half - 1)) == half) begin
+      ties++;
+      if (shift != 17) ties_outer++;
+    end
+    rounded = (prod + half) >>> shift;
     if (rounded > 4095) begin
       sat_hi++;
       return 4095;
@@ -253,10 +262,13 @@ module tb_zr_err;
     return int'(rounded);
   endfunction
 
-  function automatic longint ref_dist(int zi, int zq, cfg_t c, bit rde, longint offset);
+  // Distance to the radius, and the rounding shift that halves the outer ring
+  function automatic longint ref_dist(int zi, int zq, cfg_t c, bit rde, longint offset,
+                                      output int shift);
     longint pow;
     int r2;
-    pow = longint'(zi) * zi + longint'(zq) * zq;
+    pow   = longint'(zi) * zi + longint'(zq) * zq;
+    shift = 17;
     if (c.fmt == ZR_FMT_QPSK) r2 = c.qpsk_r2;
     else if (!rde) r2 = c.cma_r2;
     else begin
@@ -269,6 +281,7 @@ module tb_zr_err;
         ring_hits[1]++;
       end else begin
         r2 = c.r2c;
+        shift = 18;
         ring_hits[2]++;
       end
     end
@@ -314,29 +327,30 @@ module tb_zr_err;
       vld = b.sb[ZR_SB_VLD];
       cmt = vld & b.sb[ZR_SB_CMT];
       off = int'(b.sb[ZR_SB_OFF_LSB+:ZR_OFF_W]);
-      restart = vld & (b.sb[ZR_SB_REACQ] | (cmt & b.sb[ZR_SB_PRE]) | (cmt & (csr.fmt != act.fmt)));
+      restart = vld & (b.sb[ZR_SB_REACQ] | (cmt & b.sb[ZR_SB_PRE]) | (cmt & (csr_s1.fmt != act.fmt)));
       if (cmt && b.sb[ZR_SB_PRE]) preload_restarts++;
       cnt_beat = restart ? 0 : cma_cnt;
-      len = cmt ? csr.cma_beats : act.cma_beats;
+      len = cmt ? csr_s1.cma_beats : act.cma_beats;
       x.rde = cnt_beat >= len;
-      next = cmt ? csr : act;
+      next = cmt ? csr_s1 : act;
       rung_beat = restart ? 0 : rung;
       rung_len = next.rung_beats;
       x.rung = (rung_len == 0) ? 15 : rung_beat;
       if (vld && x.rung > 0 && x.rung < 15) rung_seen++;
       for (int p = 0; p < 2; p++) if (amp_offset(p) != 0) offset_seen++;
       for (int i = 0; i < U; i++) begin
-        cfg = (cmt && slot_lane(i) >= off) ? csr : act;
+        cfg = (cmt && slot_lane(i) >= off) ? csr_s1 : act;
         for (int p = 0; p < 2; p++) begin
           longint radial;
           int zi;
           int zq;
+          int shift;
           zi = b.z[2*p][slot_lane(i)];
           zq = b.z[2*p+1][slot_lane(i)];
           q[p][i] = (longint'(zi) * zi + longint'(zq) * zq) >>> 8;
-          radial = ref_dist(zi, zq, cfg, x.rde, amp_offset(p));
-          x.e[2*p][i] = ref_err(b.z[2*p][slot_lane(i)], radial);
-          x.e[2*p+1][i] = ref_err(b.z[2*p+1][slot_lane(i)], radial);
+          radial = ref_dist(zi, zq, cfg, x.rde, amp_offset(p), shift);
+          x.e[2*p][i] = ref_err(b.z[2*p][slot_lane(i)], radial, shift);
+          x.e[2*p+1][i] = ref_err(b.z[2*p+1][slot_lane(i)], radial, shift);
         end
         x.ep[i] = b.ep[slot_lane(i)];
       end
@@ -344,7 +358,7 @@ module tb_zr_err;
       if (vld) cma_cnt = (cnt_beat == 65535) ? cnt_beat : cnt_beat + 1;
       rung = rung_beat;
       if (restart) rung_cnt = 0;
-      if (vld && rung_beat < 15) begin
+      if (vld && rung_beat < 15 && rung_len != 0) begin
         if (rung_cnt + 1 >= rung_len) begin
           rung = rung_beat + 1;
           rung_cnt = 0;
@@ -355,9 +369,10 @@ module tb_zr_err;
       ctl.shift = next.amp_shift;
       ctl.target = (next.fmt == ZR_FMT_QPSK) ? next.amp_qpsk : next.amp_qam;
       amp_advance(ctl, q);
-      if (cmt) act = csr;
+      if (cmt) act = csr_s1;
       exp_hist[(edge_no-2)%HIST] = x;
     end
+    csr_s1 = csr;
     edge_no++;
   end
 
@@ -435,6 +450,13 @@ module tb_zr_err;
 
   // Check the reset values on the outputs
   int release_edges = 0;
+  // Rung of the last valid beat on the outputs
+  int out_rung = 0;
+  int rung_cases = 0;
+  always @(negedge clk) begin
+    if (rst_n && err_sb[ZR_SB_VLD]) out_rung = int'(err_rung);
+  end
+
   int reset_checked = 0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -450,8 +472,13 @@ module tb_zr_err;
       if (err_sb !== '0 || err_ep !== '0 || err_rung !== '0) begin
         errors++;
         if (errors < 20)
-          $display("tb_zr_err: %0d edges after reset sb %h ep %h rung %0d, expected 0",
-                   release_edges, err_sb, err_ep, err_rung);
+          $display(
+              "tb_zr_err: %0d edges after reset sb %h ep %h rung %0d, expected 0",
+              release_edges,
+              err_sb,
+              err_ep,
+              err_rung
+          );
       end
     end
   end
@@ -510,6 +537,18 @@ module tb_zr_err;
     end
   endtask
 
+  task automatic drain();
+    clear_beat(1'b0);
+    repeat (LAT + 1) apply_beat();
+  endtask
+
+  task automatic run_valid(int beats);
+    for (int n = 0; n < beats; n++) begin
+      random_beat(1);
+      apply_beat();
+    end
+  endtask
+
   // Commit on one beat at offset off, then let it pass stage 3
   task automatic commit(cfg_t c, int off, int mode, bit pre = 1'b0);
     random_beat(mode);
@@ -520,6 +559,14 @@ module tb_zr_err;
     apply_beat();
     for (int n = 0; n < 4; n++) begin
       random_beat(mode);
+
+      // Change csr_* for the cycle with the commit beat in stage 2, which
+      // zr_err must not sample, then put them back
+      if (n == 2) begin
+        csr = random_cfg(int'(rnd() & 1));
+        csr_moved++;
+      end
+      if (n == 3) csr = c;
       apply_beat();
     end
   endtask
@@ -666,6 +713,26 @@ module tb_zr_err;
       end
     end
 
+    // Rounding ties of the outer ring: 512 (16 x 16400 - 512^2) is half an
+    // LSB of its weighted rounding
+    $display("tb_zr_err: rounding ties on the outer ring");
+    begin
+      cfg_t c;
+      c = reset_cfg();
+      c.amp_shift = 0;
+      c.cma_beats = 0;
+      c.r2c = 16400;
+      commit(c, 0, 1);
+      for (int n = 0; n < 8; n++) begin
+        clear_beat(1'b1);
+        for (int j = 0; j < L; j++) begin
+          drive.z[0][j] = ((j + n) % 2 == 0) ? 512 : -512;
+          drive.z[3][j] = -drive.z[0][j];
+        end
+        apply_beat();
+      end
+    end
+
     // Mode ladder
     $display("tb_zr_err: mode ladder");
     ladder_case(5, BY_REACQ);
@@ -680,19 +747,67 @@ module tb_zr_err;
       run_random(20, 1);
     end
 
+    // Step ladder: R lowered below the beat count, and turned on again from 0
+    $display("tb_zr_err: step ladder after R changes");
+    begin
+      cfg_t c;
+      c = csr;
+      c.rung_beats = 40;
+      commit(c, 0, 1, 1'b1);
+      run_valid(26);
+      c.rung_beats = 10;
+      commit(c, 0, 1);
+      run_valid(8);
+      drain();
+      if (out_rung != 2) begin
+        errors++;
+        $display("tb_zr_err: rung %0d after R went from 40 to 10 on beat 31 of rung 0, expected 2",
+                 out_rung);
+      end else rung_cases++;
+      c.rung_beats = 0;
+      commit(c, 0, 1);
+      run_valid(20);
+      drain();
+      if (out_rung != 15) begin
+        errors++;
+        $display("tb_zr_err: rung %0d with the ladder off, expected 15", out_rung);
+      end else rung_cases++;
+      c.rung_beats = 8;
+      commit(c, 0, 1);
+      run_valid(2);
+      drain();
+      if (out_rung != 3) begin
+        errors++;
+        $display("tb_zr_err: rung %0d after the ladder was turned on again on rung 2, expected 3",
+                 out_rung);
+      end else rung_cases++;
+      c.rung_beats = 3;
+      commit(c, 0, 1, 1'b1);
+      run_valid(3);
+      drain();
+      if (out_rung != 2) begin
+        errors++;
+        $display("tb_zr_err: rung %0d on beat 8 after a preload with R = 3, expected 2", out_rung);
+      end else rung_cases++;
+    end
+
     // Drain
     clear_beat(1'b0);
     repeat (10) apply_beat();
 
     $display("tb_zr_err: %0d beats checked, %0d ties, %0d/%0d saturations, rings %0d/%0d/%0d",
              checked, ties, sat_hi, sat_lo, ring_hits[0], ring_hits[1], ring_hits[2]);
-    $display("tb_zr_err: %0d powers equal to a threshold", thr_equal);
+    $display("tb_zr_err: %0d powers equal to a threshold, %0d ties on the outer ring", thr_equal,
+             ties_outer);
     $display("tb_zr_err: %0d nonzero offsets, %0d offset saturations, %0d beats on a middle rung",
              offset_seen, offset_sat, rung_seen);
     $display("tb_zr_err: %0d restarts by a preload commit", preload_restarts);
-    if (ties == 0 || sat_hi == 0 || sat_lo == 0 || thr_equal == 0 || ring_hits[0] == 0
+    $display("tb_zr_err: %0d step ladder cases, csr_* moved after %0d commits", rung_cases,
+             csr_moved);
+    if (ties == 0 || ties_outer == 0 || sat_hi == 0 || sat_lo == 0 || thr_equal == 0 || ring_hits[0] == 0
         || ring_hits[1] == 0 || ring_hits[2] == 0 || ladder_done != 4 || offset_seen == 0
-        || offset_sat == 0 || rung_seen == 0 || preload_restarts < 2) begin
+        || offset_sat == 0 || rung_seen == 0 || preload_restarts < 2 || rung_cases != 4
+        || csr_moved == 0) begin
       errors++;
       $display("tb_zr_err: a directed case was not reached");
     end
