@@ -173,6 +173,7 @@ INT_STATUS  1     CMT_FAIL   0           an arm is refused or a cancel accepted
 INT_STATUS  2     TAP_SAT    0           ``upd_sat_cnt`` is not 0 in a cycle
 INT_STATUS  3     TR_SAT     0           ``tr_sat`` is high in a cycle
 INT_STATUS  4     SLIP       0           ``cpr_slip_cnt`` is not 0 in a cycle
+                                         with the carrier acquired
 INT_STATUS  5     LOCK       0           one of the three lock states rises
 INT_STATUS  6     UNLOCK     0           one of the three lock states falls
 INT_STATUS  7     LOS        0           ``mon_los`` rises
@@ -339,7 +340,8 @@ Address Register     Bits   Access Reset Content
 ======= ============ ====== ====== ===== ========================================
 0x200   CNT_TAP_SAT  31:0   RO     0     Sum of ``upd_sat_cnt`` over all cycles
 0x204   CNT_TR_SAT   31:0   RO     0     Cycles with ``tr_sat`` high
-0x208   CNT_SLIP     31:0   RO     0     Sum of ``cpr_slip_cnt`` over all cycles
+0x208   CNT_SLIP     31:0   RO     0     Sum of ``cpr_slip_cnt`` over the cycles
+                                         with the carrier acquired
 0x210   SLIP_IDX_LO  31:0   RO     \-    ``cpr_slip_idx[31:0]``
 0x214   SLIP_IDX_HI  31:0   RO     0     ``cpr_slip_idx[63:32]``, as latched
 0x218   FE_POW       23:0   RO     0     ``fe_pow`` of the last beat with
@@ -357,6 +359,19 @@ show the live value of another unit's output, and their reset value is that
 unit's reset value.
 A read of ``SLIP_IDX_LO`` latches the high word for ``SLIP_IDX_HI`` in the
 same way as the input index.
+
+``CNT_SLIP`` and INT_STATUS.SLIP take ``cpr_slip_cnt`` only while the
+carrier is acquired, so the quadrant changes of an acquisition are left out.
+zr_csr sets its carrier-acquired flag at the edge that ends a cycle in which
+``mon_car_lock`` is 1 after a cycle in which it was 0. It clears the flag at
+reset and at the edge that ends a cycle in which ``dmap_sb`` shows ``vld``
+and ``reacq``, so every reacquisition, loss of signal included, waits for
+the next rising carrier lock. A later loss of carrier lock does not clear
+the flag, so the slips that make zr_mon drop the lock are still counted. A
+count in the cycle in which the lock rises is not taken. CNT_CLR leaves the
+flag alone. ``cpr_slip_idx``, ``SLIP_IDX_LO`` and ``SLIP_IDX_HI`` still
+follow every slip, and zr_mon evaluates its carrier lock from the raw
+``cpr_slip_cnt``.
 
 Monitor estimates and event counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

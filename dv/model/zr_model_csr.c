@@ -193,6 +193,8 @@ struct zr_csr {
   uint32_t cnt_tap_sat;
   uint32_t cnt_tr_sat;
   uint32_t cnt_slip;
+  int car_last;
+  int car_acquired;
   uint32_t fe_pow;
   uint32_t cnt_fe_sat;
   uint64_t cnt64[4];
@@ -688,7 +690,7 @@ void zr_csr_step(zr_csr *u, const zr_csr_in *in, zr_csr_out *out) {
   } else {
     u->cnt_tap_sat = sat_add(u->cnt_tap_sat, (uint32_t)in->upd.sat_cnt);
     u->cnt_tr_sat = sat_add(u->cnt_tr_sat, in->tr_sat ? 1u : 0u);
-    u->cnt_slip = sat_add(u->cnt_slip, (uint32_t)in->slip_cnt);
+    u->cnt_slip = sat_add(u->cnt_slip, u->car_acquired ? (uint32_t)in->slip_cnt : 0u);
     u->cnt_fe_sat = sat_add(u->cnt_fe_sat, (uint32_t)in->fe_sat);
   }
   if (in->fe_sb.vld) u->fe_pow = (uint32_t)in->fe_pow & 0xFFFFFFu;
@@ -711,7 +713,14 @@ void zr_csr_step(zr_csr *u, const zr_csr_in *in, zr_csr_out *out) {
   /* Raise interrupts, events before clears */
   if (in->upd.sat_cnt) raise |= INT_TAP_SAT;
   if (in->tr_sat) raise |= INT_TR_SAT;
-  if (in->slip_cnt) raise |= INT_SLIP;
+  if (in->slip_cnt && u->car_acquired) raise |= INT_SLIP;
+
+  /* Hold the carrier acquired from a rising lock until a reacquisition reaches dmap_sb */
+  if (in->dmap_sb.vld && in->dmap_sb.reacq)
+    u->car_acquired = 0;
+  else if (in->mon.car_lock && !u->car_last)
+    u->car_acquired = 1;
+  u->car_last = in->mon.car_lock;
   if (in->fe_sat) raise |= INT_FE_SAT;
   u->int_status = (u->int_status & ~int_clear) | raise;
   out->irq = irq_cause != 0;

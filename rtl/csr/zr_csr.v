@@ -376,6 +376,9 @@ module zr_csr (
   wire [      HALF_W:0] tap_sat_sum;
   wire [      HALF_W:0] tr_sat_sum;
   wire [      HALF_W:0] slip_sum;
+  wire [  CNT_IN_W-1:0] locked_slips;
+  reg                   car_lock_q;
+  reg                   car_acquired_q;
   wire                  count_clear;
   reg  [    HALF_W-1:0] index_hi_latch_q;
   reg  [    HALF_W-1:0] slip_hi_latch_q;
@@ -715,12 +718,30 @@ module zr_csr (
     end
   end
 
+  // Take slips only once the carrier is acquired. The flag rises with the
+  // lock and falls only with a reacquisition, so a later unlock still counts.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      car_lock_q <= 1'b0;
+      car_acquired_q <= 1'b0;
+    end else begin
+      car_lock_q <= mon_car_lock;
+      if (dmap_sb[ZR_SB_VLD] && dmap_sb[ZR_SB_REACQ]) begin
+        car_acquired_q <= 1'b0;
+      end else if (mon_car_lock && !car_lock_q) begin
+        car_acquired_q <= 1'b1;
+      end
+    end
+  end
+
+  assign locked_slips = car_acquired_q ? cpr_slip_cnt : {CNT_IN_W{1'b0}};
+
   // Set and clear interrupts
   assign int_set[INT_CMT_DONE] = seq_done;
   assign int_set[INT_CMT_FAIL] = (arm_cmd && !arm_ok) || (cancel_cmd && cancel_ok);
   assign int_set[INT_TAP_SAT] = (upd_sat_cnt != {CNT_IN_W{1'b0}});
   assign int_set[INT_TR_SAT] = tr_sat;
-  assign int_set[INT_SLIP] = (cpr_slip_cnt != {CNT_IN_W{1'b0}});
+  assign int_set[INT_SLIP] = (locked_slips != {CNT_IN_W{1'b0}});
   assign int_set[INT_MON_LSB+:INT_MON_W] = mon_int_set;
   assign int_set[INT_FE_SAT-1:INT_MON_LSB+INT_MON_W] =
       {(INT_FE_SAT - INT_MON_LSB - INT_MON_W) {1'b0}};
@@ -748,7 +769,7 @@ module zr_csr (
   assign count_clear = cmd_write && pwdata[CMD_CNT_CLR];
   assign tap_sat_sum = {1'b0, tap_sat_count_q} + {{(HALF_W + 1 - CNT_IN_W) {1'b0}}, upd_sat_cnt};
   assign tr_sat_sum = {1'b0, tr_sat_count_q} + {{HALF_W{1'b0}}, tr_sat};
-  assign slip_sum = {1'b0, slip_count_q} + {{(HALF_W + 1 - CNT_IN_W) {1'b0}}, cpr_slip_cnt};
+  assign slip_sum = {1'b0, slip_count_q} + {{(HALF_W + 1 - CNT_IN_W) {1'b0}}, locked_slips};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

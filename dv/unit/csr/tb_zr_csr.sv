@@ -341,6 +341,8 @@ module tb_zr_csr;
   logic [63:0] sum_tap_sat = '0;
   logic [63:0] sum_tr_sat = '0;
   logic [63:0] sum_slip = '0;
+  bit car_last = 1'b0;
+  bit car_acquired = 1'b0;
   bit los_d1 = 1'b0;
   bit los_d2 = 1'b0;
   bit los_carry = 1'b0;
@@ -359,6 +361,8 @@ module tb_zr_csr;
       reacq_prev = 1'b0;
       sym_count = '0;
       reacq_runs = '0;
+      car_last = 1'b0;
+      car_acquired = 1'b0;
     end else begin
       cycle++;
       if (cycle > WATCHDOG) begin
@@ -385,7 +389,10 @@ module tb_zr_csr;
       end
       sum_tap_sat += 64'(upd_sat_cnt);
       sum_tr_sat += 64'(tr_sat);
-      sum_slip += 64'(cpr_slip_cnt);
+      if (car_acquired) sum_slip += 64'(cpr_slip_cnt);
+      if (dmap_sb[ZR_SB_VLD] && dmap_sb[ZR_SB_REACQ]) car_acquired = 1'b0;
+      else if (mon_car_lock && !car_last) car_acquired = 1'b1;
+      car_last = mon_car_lock;
       if (dmap_sb[ZR_SB_VLD]) sym_count += 64'(L);
       los_d2 = los_d1;
       los_d1 = mon_los;
@@ -1025,7 +1032,17 @@ module tb_zr_csr;
     cpr_slip_cnt = 8'd1;
     @(negedge clk);
     cpr_slip_cnt = 8'd0;
+    expect_read(ZR_INT_STATUS, ZR_INT_TAP_SAT);
+    mon_car_lock = 1'b1;
+    @(negedge clk);
+    mon_car_lock = 1'b0;
+    wait_cycles(2);
+    cpr_slip_cnt = 8'd1;
+    @(negedge clk);
+    cpr_slip_cnt = 8'd0;
+    write(ZR_INT_STATUS, ZR_INT_LOCK | ZR_INT_UNLOCK);
     expect_read(ZR_INT_STATUS, ZR_INT_TAP_SAT | ZR_INT_SLIP);
+    clear_carrier();
     wait_cycles(2);
     if (irq) fail("irq high with every source disabled");
     write(ZR_INT_ENABLE, ZR_INT_SLIP);
@@ -1074,6 +1091,16 @@ module tb_zr_csr;
     check_commit_status(ZR_INT_CMT_DONE);
   endtask
 
+  // Reacquire and wait for the marker on dmap_sb, which clears the carrier flag
+  task automatic clear_carrier();
+    write(ZR_CMD, ZR_CMD_REACQ);
+    reacq_idx = next_idx + 64'(L);
+    reacq_pending = 1'b1;
+    wait_cycles(PIPE_LAT + 3);
+    if (reacq_pending) fail("reacquisition not seen");
+    if (car_acquired) fail("carrier flag of the testbench still set after the reacquisition");
+  endtask
+
   task automatic test_counters();
     $display("csr: saturating counters");
     write(ZR_CMD, ZR_CMD_CNT_CLR);
@@ -1084,14 +1111,34 @@ module tb_zr_csr;
       upd_sat_cnt = 8'($urandom);
       tr_sat = 1'($urandom);
       cpr_slip_cnt = 8'($urandom_range(0, 3));
+      mon_car_lock = 1'($urandom);
       @(negedge clk);
     end
     upd_sat_cnt = '0;
     tr_sat = 1'b0;
     cpr_slip_cnt = '0;
+    mon_car_lock = 1'b1;
     expect_read(ZR_CNT_TAP_SAT, sum_tap_sat[31:0]);
     expect_read(ZR_CNT_TR_SAT, sum_tr_sat[31:0]);
     expect_read(ZR_CNT_SLIP, sum_slip[31:0]);
+    if (sum_slip == 0) fail("no slip counted with the carrier acquired");
+
+    // After a reacquisition the count waits for the next rising lock
+    clear_carrier();
+    write(ZR_CMD, ZR_CMD_CNT_CLR);
+    sum_slip = '0;
+    cpr_slip_cnt = 8'd3;
+    wait_cycles(5);
+    cpr_slip_cnt = 8'd0;
+    expect_read(ZR_CNT_SLIP, 0);
+    mon_car_lock = 1'b0;
+    @(negedge clk);
+    mon_car_lock = 1'b1;
+    @(negedge clk);
+    cpr_slip_cnt = 8'd2;
+    @(negedge clk);
+    cpr_slip_cnt = 8'd0;
+    expect_read(ZR_CNT_SLIP, 2);
     write(ZR_CMD, ZR_CMD_CNT_CLR);
     expect_read(ZR_CNT_TAP_SAT, 0);
     expect_read(ZR_CNT_TR_SAT, 0);
@@ -1117,6 +1164,8 @@ module tb_zr_csr;
     expect_read(ZR_CNT_SLIP, 32'hFFFF_FFFF);
     write(ZR_CMD, ZR_CMD_CNT_CLR);
     expect_read(ZR_CNT_TAP_SAT, 0);
+    mon_car_lock = 1'b0;
+    clear_carrier();
     write(ZR_INT_STATUS, ZR_INT_ALL);
   endtask
 
