@@ -32,6 +32,8 @@ mimo_xq        in     L x 12       Equalizer output X imaginary
 mimo_yi        in     L x 12       Equalizer output Y real
 mimo_yq        in     L x 12       Equalizer output Y imaginary
 mimo_sb        in     ZR_SB_W      Beat sideband
+err_sb         in     ZR_SB_W      Sideband of the beat on ``err_*``
+err_rde        in     1            Mode of the beat on ``err_*``, 1 for RDE
 csr_foe_en     in     1            Estimator enable
 csr_foe_avg    in     4            Block length, ``2^avg`` valid beats
 csr_foe_alpha  in     4            Smoothing factor, ``2^-alpha``
@@ -166,8 +168,9 @@ itself instead of saturating. With ``a`` = 0, ``F'`` is ``theta << 16``.
 ``alpha`` and ``foe_en`` are those of the block, that is, the active copy
 when its first beat arrived. ``foe_freq`` shows ``F >>> 16``.
 
-The gear ``g`` shortens the smoothing after a restart. It is 0 after reset
-and after a reacquisition, and it counts the updates that follow. Update
+The gear ``g`` shortens the smoothing after a restart. It is 0 after reset,
+after a reacquisition and after a regear beat (see below), and it counts the
+updates that follow. Update
 ``n`` (0, 1, 2, and so on) uses ``g = floor(log2(n + 1))``, up to 15, so the
 weights of the first updates are 1, 1/2, 1/2, 1/4 (four times), 1/8 (eight
 times), and so on until ``g`` reaches ``alpha``. Over those first updates
@@ -175,6 +178,52 @@ times), and so on until ``g`` reaches ``alpha``. Over those first updates
 ``2^alpha`` blocks instead of several time constants. A block with
 ``foe_en`` at 0 neither updates ``F`` nor advances the gear. A commit does
 not restart the gear.
+
+Regear at the switch to RDE
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While the equalizer acquires in CMA, its output is not yet a clean
+constellation, and the first blocks give angles far from the offset (a
+block of the first 256 cycles can be off by 20,000 LSB). zr_foe therefore
+restarts the gear when the mode ladder of zr_err first reaches RDE after a
+reset or a reacquisition. It watches ``err_sb`` and ``err_rde``, which
+belong to the beat on ``err_*``, and keeps an armed flag:
+
+* Reset sets the flag.
+* A beat on ``err_*`` with ``vld`` and ``reacq`` sets the flag when its
+  ``err_rde`` is 0 and clears it when it is 1.
+* Any other beat on ``err_*`` with ``vld`` and ``err_rde`` at 1 clears the
+  flag.
+
+The beat on ``mimo_*`` in a cycle in which the flag is set and ``err_*``
+shows ``vld`` and ``err_rde`` at 1 without ``reacq`` is a regear beat,
+unless a beat with ``reacq`` was on ``mimo_*`` in one of the 4 cycles
+before. Such a reacquisition has overtaken the RDE beat, which belongs to
+the acquisition before it. A regear beat does the following:
+
+* The block in progress is dropped, and the regear beat starts a new block.
+  When its ``vld`` is 0, the next valid beat is the first of that block.
+* Every block or CORDIC result still in flight is dropped, including one
+  that would change ``F`` at the end of this cycle.
+* The gear restarts at 0, so the first update after the regear beat sets
+  ``F`` to the angle of its block, and the updates after it form a plain
+  mean again.
+* ``F``, ``P`` and the settings are kept, so the NCO derotates with the held
+  step until that first update.
+
+A preload commit, a format change and a Y reinit also restart the mode
+ladder, but they leave the laser offset alone, so they do not arm the flag
+and ``F`` keeps its settled value. A commit that moves ``ERR_CMA_BEATS``
+across the ladder count switches the mode without a restart and does not
+regear either. With ``ERR_CMA_BEATS`` = 0 the reacquisition beat itself is
+RDE, it clears the flag, and the reacquisition alone restarts the gear.
+After reset with ``ERR_CMA_BEATS`` = 0, the first valid beat on ``err_*``
+regears, which drops the first beats of the first block.
+
+The regear beat is on ``mimo_*`` ``ZR_LAT_ERR`` (5) cycles after the first
+RDE beat, and zr_mimo filters with taps that RDE has updated about 10 cycles
+after that. The first block after the regear thus holds up to 10 beats from
+the end of the CMA period, when the equalizer is close to its RDE solution.
 
 NCO and derotation
 ------------------
@@ -246,9 +295,9 @@ arrives in every cycle.
 Reset and reacquisition
 -----------------------
 
-Reset clears ``F``, ``P`` and the gear, empties the estimator and CORDIC
-pipeline, starts a new block and loads the active settings with their reset
-values.
+Reset clears ``F``, ``P`` and the gear, sets the armed flag of the regear,
+empties the estimator and CORDIC pipeline, starts a new block and loads the
+active settings with their reset values.
 
 A beat on ``mimo_*`` that carries ``reacq`` does the same, except for the
 settings. That beat is derotated with phase 0 on every lane. ``F`` and ``P``
@@ -330,6 +379,11 @@ test-foe-l4/l8    Block estimates of QPSK and 16QAM against the  Within 1 LSB
 test-foe-l4/l8    Hold at ``foe_en`` = 0, resume, reacquisition  First new step one
                                                                  block + 28 cycles
                                                                  after reacq
-test-foe-l4/l8    6,000 beats with commits, reacquisitions and   Bit-exact
-                  gaps against a reference of this chapter
+test-foe-l4/l8    Regear: 120 beats of noise, then clean QPSK at Within 1 LSB after
+                  1 GHz, RDE after 300 beats, then a ladder      40 blocks, no move
+                  restart without reacquisition, then a          at the second RDE
+                  reacquisition                                  switch
+test-foe-l4/l8    6,000 beats with commits, reacquisitions,      Bit-exact
+                  gaps and a mode ladder on ``err_*`` against a
+                  reference of this chapter
 ================= ============================================== =====================

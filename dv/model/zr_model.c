@@ -147,7 +147,8 @@ int zr_model_apb(zr_model *m, int write, uint32_t addr, uint32_t wdata,
   return err;
 }
 
-static void back_cfg(const zr_cfg *cfg, const zr_mon_out *mon, zr_back_cfg *b) {
+static void back_cfg(const zr_cfg *cfg, const zr_mon_out *mon, const zr_err_beat *err,
+                     zr_back_cfg *b) {
   b->fmt = cfg->fmt;
   b->foe_en = cfg->foe_en;
   b->foe_avg = cfg->foe_avg;
@@ -157,6 +158,9 @@ static void back_cfg(const zr_cfg *cfg, const zr_mon_out *mon, zr_back_cfg *b) {
   b->llr_scale = cfg->llr_scale;
   b->llr_auto = cfg->llr_auto;
   b->mon_llr_scale = mon->llr_scale;
+  b->err_rde = err->rde;
+  b->err_vld = err->sb.vld;
+  b->err_reacq = err->sb.reacq;
 }
 
 static void fill_out(const zr_model *m, zr_model_out *out) {
@@ -271,7 +275,7 @@ void zr_model_step(zr_model *m, const int8_t adc[4][ZR_MAX_SMPS],
   for (int c = 0; c < ZR_NCOMP; c++)
     for (int j = 0; j < m->lanes; j++) z[c / 2][c % 2][j] = p->mimo.v[c][j];
   zr_back_cfg bcfg;
-  back_cfg(cfg, &p->mon, &bcfg);
+  back_cfg(cfg, &p->mon, &p->err, &bcfg);
   zr_back_step(m->back, (const int(*)[2][ZR_MAX_LANES])z, &p->mimo.sb, &bcfg, &n->back);
 
   /* Step the monitor beside the path */

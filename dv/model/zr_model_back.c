@@ -106,6 +106,8 @@ struct zr_back {
   int npend;
   int gear;
   int gear_count;
+  int foe_armed;
+  int foe_reacq_hist;
 
   /* zr_cpr */
   int cpr_fmt;
@@ -249,6 +251,7 @@ void zr_back_reset(zr_back *b) {
   b->foe_avg = ZR_RST_FOE_AVG;
   b->foe_alpha = ZR_RST_FOE_ALPHA;
   b->foe_fmt = ZR_RST_FMT;
+  b->foe_armed = 1;
 
   b->cpr_fmt = ZR_RST_FMT;
   b->cpr_en = ZR_RST_CPR_EN;
@@ -297,7 +300,7 @@ static int ring_kept(int a, int b, int fmt) {
 
 static void foe_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *sb,
                      const zr_back_cfg *cfg, bk_beat *out) {
-  int lanes = b->lanes, pol, j, i;
+  int lanes = b->lanes, pol, j, i, regear;
   int64_t step, sum_re = 0, sum_im = 0;
   int fmt[ZR_MAX_LANES];
 
@@ -316,8 +319,19 @@ static void foe_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *s
   }
   b->foe_load_next = sb->scmt && sb->soff != 0;
 
-  /* Reacquisition drops the estimate and everything in flight */
-  if (sb->reacq) {
+  /*
+   * Regear on the first valid RDE beat on err_* after a reset or reacquisition
+   * restart, unless a reacquisition on mimo_* has overtaken it
+   */
+  regear = b->foe_armed && cfg->err_vld && cfg->err_rde && !cfg->err_reacq && !b->foe_reacq_hist;
+  if (cfg->err_vld && cfg->err_reacq)
+    b->foe_armed = !cfg->err_rde;
+  else if (cfg->err_vld && cfg->err_rde)
+    b->foe_armed = 0;
+  b->foe_reacq_hist = ((b->foe_reacq_hist << 1) | sb->reacq) & ((1 << (ZR_LAT_ERR - 1)) - 1);
+
+  /* Reacquisition and regear drop everything in flight */
+  if (sb->reacq || regear) {
     b->npend = 0;
     b->blk_count = 0;
     b->blk_re = 0;
@@ -368,14 +382,16 @@ static void foe_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *s
     }
   }
 
-  /* Advance the NCO */
+  /* Advance the NCO and restart the gear */
   if (sb->reacq) {
     b->foe_f = 0;
     b->foe_p = 0;
-    b->gear = 0;
-    b->gear_count = 0;
   } else if (sb->vld) {
     b->foe_p = (b->foe_p + lanes * step) & 0xffffff;
+  }
+  if (sb->reacq || regear) {
+    b->gear = 0;
+    b->gear_count = 0;
   }
 }
 

@@ -21,6 +21,9 @@ typedef struct {
   int llr_scale;
   int llr_auto;      /* csr_llr_auto */
   int mon_llr_scale; /* mon_llr_scale port in this cycle */
+  int err_rde;       /* err_rde port in this cycle */
+  int err_vld;       /* vld and reacq of err_sb in this cycle */
+  int err_reacq;
 } zr_back_cfg;
 
 /* What the three units show on their output ports in one cycle */

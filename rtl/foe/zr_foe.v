@@ -8,6 +8,8 @@ module zr_foe (
     mimo_yi,
     mimo_yq,
     mimo_sb,
+    err_sb,
+    err_rde,
     csr_foe_en,
     csr_foe_avg,
     csr_foe_alpha,
@@ -29,6 +31,7 @@ module zr_foe (
   localparam integer FREQ_W = 32;
   localparam integer DATA_STAGES = 3;
   localparam integer POLS = 2;
+  localparam integer STALE_W = ZR_LAT_ERR - 1;
 
   input wire clk;
   input wire rst_n;
@@ -37,6 +40,8 @@ module zr_foe (
   input wire [SYM_BUS_W-1:0] mimo_yi;
   input wire [SYM_BUS_W-1:0] mimo_yq;
   input wire [ZR_SB_W-1:0] mimo_sb;
+  input wire [ZR_SB_W-1:0] err_sb;
+  input wire err_rde;
   input wire csr_foe_en;
   input wire [ZR_FOE_AVG_W-1:0] csr_foe_avg;
   input wire [ZR_FOE_ALPHA_W-1:0] csr_foe_alpha;
@@ -63,6 +68,11 @@ module zr_foe (
   wire beat_en;
   wire [ZR_FOE_AVG_W-1:0] beat_avg;
   wire [ZR_FOE_ALPHA_W-1:0] beat_alpha;
+  reg armed_q;
+  reg [STALE_W-1:0] reacq_seen_q;
+  wire err_vld;
+  wire err_reacq;
+  wire regear;
 
   wire [PAIR_SMPS*ZR_SMP_W-1:0] pair_re;
   wire [PAIR_SMPS*ZR_SMP_W-1:0] pair_im;
@@ -128,6 +138,26 @@ module zr_foe (
     end
   end
 
+  // Regear on the first valid RDE beat on err_* after a reset or reacquisition
+  // restart. A reacquisition on mimo_* in the last cycles overtakes that beat.
+  assign err_vld = err_sb[ZR_SB_VLD];
+  assign err_reacq = err_sb[ZR_SB_REACQ];
+  assign regear = armed_q && err_vld && err_rde && !err_reacq && (reacq_seen_q == {STALE_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b1;
+      reacq_seen_q <= {STALE_W{1'b0}};
+    end else begin
+      if (err_vld && err_reacq) begin
+        armed_q <= !err_rde;
+      end else if (err_vld && err_rde) begin
+        armed_q <= 1'b0;
+      end
+      reacq_seen_q <= {reacq_seen_q[STALE_W-2:0], in_reacq};
+    end
+  end
+
   // pair every lane with its neighbour, X lanes first
   assign pair_re = {mimo_yi, mimo_xi};
   assign pair_im = {mimo_yq, mimo_xq};
@@ -140,8 +170,9 @@ module zr_foe (
       .est_im     (pair_im),
       .est_fmt    ({lane_fmt, lane_fmt}),
       .est_vld    (in_vld),
-      .est_restart(load_now || in_reacq),
-      .est_flush  (in_reacq),
+      .est_restart(load_now || in_reacq || regear),
+      .est_flush  (in_reacq || regear),
+      .est_clear  (in_reacq),
       .est_avg    (beat_avg),
       .est_alpha  (beat_alpha),
       .est_en     (beat_en),

@@ -9,6 +9,7 @@ module zr_foe_est (
     est_vld,
     est_restart,
     est_flush,
+    est_clear,
     est_avg,
     est_alpha,
     est_en,
@@ -54,6 +55,7 @@ module zr_foe_est (
   input wire est_vld;
   input wire est_restart;
   input wire est_flush;
+  input wire est_clear;
   input wire [ZR_FOE_AVG_W-1:0] est_avg;
   input wire [ZR_FOE_ALPHA_W-1:0] est_alpha;
   input wire est_en;
@@ -462,9 +464,9 @@ module zr_foe_est (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freq_q <= {FREQ_W{1'b0}};
-    end else if (est_flush) begin
+    end else if (est_clear) begin
       freq_q <= {FREQ_W{1'b0}};
-    end else if (step_vld_q) begin
+    end else if (step_vld_q && !est_flush) begin
       freq_q <= freq_q + (freq_diff >>> smooth_alpha);
     end
   end

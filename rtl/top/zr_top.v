@@ -584,6 +584,8 @@ module zr_top (
       .mimo_yi      (mimo_yi),
       .mimo_yq      (mimo_yq),
       .mimo_sb      (mimo_sb),
+      .err_sb       (err_sb),
+      .err_rde      (err_rde),
       .csr_foe_en   (csr_foe_en),
       .csr_foe_avg  (csr_foe_avg),
       .csr_foe_alpha(csr_foe_alpha),

@@ -76,6 +76,8 @@ module zr_back_chain (
       .mimo_yi      (mimo_yi),
       .mimo_yq      (mimo_yq),
       .mimo_sb      (mimo_sb),
+      .err_sb       ({ZR_SB_W{1'b0}}),
+      .err_rde      (1'b0),
       .csr_foe_en   (csr_foe_en),
       .csr_foe_avg  (csr_foe_avg),
       .csr_foe_alpha(csr_foe_alpha),

@@ -94,6 +94,11 @@ struct Sideband {
   int vld = 0, cmt = 0, off = 0, scmt = 0, soff = 0, reacq = 0, pre = 0;
 };
 
+// what zr_foe sees of err_sb and err_rde in one cycle
+struct ErrPort {
+  int vld = 0, reacq = 0, rde = 0;
+};
+
 // one beat: z[pol][0 re, 1 im][lane]
 struct Beat {
   Sideband sb;
@@ -119,6 +124,8 @@ class FoeRef {
     freq_ = 0;
     gear_ = 0;
     gear_count_ = 0;
+    armed_ = true;
+    reacq_seen_ = 0;
     count_ = 0;
     acc_re_ = acc_im_ = 0;
     pending_.clear();
@@ -127,8 +134,17 @@ class FoeRef {
   }
 
   // one cycle; returns the beat visible on foe_* in the next cycle
-  const Beat &step(const Beat &in, int csr_en, int csr_avg, int csr_alpha, int csr_fmt = ZR_RST_FMT) {
+  const Beat &step(const Beat &in, int csr_en, int csr_avg, int csr_alpha, int csr_fmt = ZR_RST_FMT,
+                   const ErrPort &err = ErrPort()) {
     const Sideband &sb = in.sb;
+
+    // first valid RDE beat on err_* after a reset or reacquisition restart
+    const bool regear = armed_ && err.vld && err.rde && !err.reacq && reacq_seen_ == 0;
+    if (err.vld && err.reacq)
+      armed_ = !err.rde;
+    else if (err.vld && err.rde)
+      armed_ = false;
+    reacq_seen_ = ((reacq_seen_ << 1) | sb.reacq) & ((1 << (ZR_LAT_ERR - 1)) - 1);
 
     // format per lane, switched at the commit offset
     std::vector<int> fmt(lanes_);
@@ -158,7 +174,7 @@ class FoeRef {
     out_.pop_front();
 
     // estimator on the input beat
-    if (sb.reacq || load) count_ = 0;
+    if (sb.reacq || load || regear) count_ = 0;
     if (sb.vld) {
       int64_t sre, sim;
       beat_sum(in, fmt, sre, sim);
@@ -184,6 +200,14 @@ class FoeRef {
       gear_ = 0;
       gear_count_ = 0;
       // keep only the update of the reacquisition beat itself
+      std::deque<Update> keep;
+      for (auto &u : pending_)
+        if (u.edge == now_ + 28) keep.push_back(u);
+      pending_ = keep;
+    } else if (regear) {
+      if (sb.vld) base_ = uint32_t((base_ + s * lanes_) & mask);
+      gear_ = 0;
+      gear_count_ = 0;
       std::deque<Update> keep;
       for (auto &u : pending_)
         if (u.edge == now_ + 28) keep.push_back(u);
@@ -249,6 +273,8 @@ class FoeRef {
   uint32_t base_;
   int32_t freq_;
   int gear_, gear_count_;
+  bool armed_;
+  int reacq_seen_;
   int count_;
   int64_t acc_re_, acc_im_;
   std::deque<Update> pending_;

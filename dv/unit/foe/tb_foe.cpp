@@ -51,13 +51,18 @@ class Bench {
     top_->csr_foe_avg = csr.avg;
     top_->csr_foe_alpha = csr.alpha;
     top_->csr_fmt = csr.fmt;
+    top_->err_sb = uint32_t(err.vld) | (uint32_t(err.reacq) << 16);
+    top_->err_rde = err.rde;
     if (in.sb.vld) tx_.push_back(tx ? *tx : std::vector<std::complex<double>>());
-    const Beat &expect = ref_.step(in, csr.en, csr.avg, csr.alpha, csr.fmt);
+    const Beat &expect = ref_.step(in, csr.en, csr.avg, csr.alpha, csr.fmt, err);
     clock();
     compare(expect);
   }
 
   int freq() const { return sext(top_->foe_freq, 16); }
+
+  // err_sb and err_rde of the next beat
+  backref::ErrPort err;
   int errors() const { return errors_; }
 
   // residual phase of the latest valid output beat, per lane of X
@@ -318,6 +323,84 @@ static void test_hold_and_reacquire(int lanes) {
   verdict("reference match", bench.errors() == 0, std::to_string(bench.errors()) + " mismatches");
 }
 
+// err_* of a mode ladder that switches to RDE after cma valid beats since a reacquisition
+struct Ladder {
+  std::deque<backref::Sideband> pipe;
+  int count = 0, cma = 0;
+  backref::ErrPort next(const backref::Sideband &sb) {
+    pipe.push_back(sb);
+    backref::ErrPort err;
+    if (pipe.size() > ZR_LAT_ERR) {
+      const backref::Sideband old = pipe.front();
+      pipe.pop_front();
+      if (old.vld && old.reacq) count = 0;
+      err.vld = old.vld;
+      err.reacq = old.reacq;
+      err.rde = count >= cma;
+      if (old.vld && count < 65535) count++;
+    }
+    return err;
+  }
+};
+
+// the gear restarts at the first RDE beat after reset or reacquisition, and only there
+static void test_regear(int lanes) {
+  Bench bench(lanes);
+  tbutil::Source src(555);
+  src.fmt = 0;
+  src.freq = 1.0 / 25.0;
+  bench.reset();
+  Settings csr;
+  csr.fmt = 0;
+  Ladder ladder;
+  ladder.cma = 300;
+  std::vector<std::complex<double>> tx;
+  Beat start = make_beat(lanes, src, false, tx);
+  start.sb.cmt = 1;
+  bench.err = ladder.next(start.sb);
+  bench.beat(start, csr, nullptr);
+
+  // blocks of noise stand for the first CMA blocks, then clean QPSK
+  const double expect = 1.0 / 25.0 * 262144.0;
+  const int settle = 40 * (1 << ZR_RST_FOE_AVG);
+  for (int b = 0; b < 300 + settle; b++) {
+    src.noise = b < 120 ? 2.0 : 0.0;
+    Beat beat = make_beat(lanes, src, true, tx);
+    bench.err = ladder.next(beat.sb);
+    bench.beat(beat, csr, &tx);
+  }
+  const int settled = bench.freq();
+  verdict("regear at the RDE switch", std::fabs(settled - expect) <= 4.0,
+          "foe_freq " + std::to_string(settled) + " after 40 blocks, ideal " + std::to_string(expect));
+
+  // a ladder restart without reacquisition keeps the gear
+  ladder.count = 0;
+  int worst = 0;
+  for (int b = 0; b < 300 + settle; b++) {
+    Beat beat = make_beat(lanes, src, true, tx);
+    bench.err = ladder.next(beat.sb);
+    bench.beat(beat, csr, &tx);
+    worst = std::max(worst, std::abs(bench.freq() - settled));
+  }
+  verdict("no regear without reacquisition", worst <= 2,
+          "foe_freq moved by at most " + std::to_string(worst) + " LSB across a second RDE switch");
+
+  // a reacquisition arms it again
+  Beat reacq = make_beat(lanes, src, true, tx);
+  reacq.sb.reacq = 1;
+  bench.err = ladder.next(reacq.sb);
+  bench.beat(reacq, csr, &tx);
+  for (int b = 0; b < 300 + settle; b++) {
+    src.noise = b < 120 ? 2.0 : 0.0;
+    Beat beat = make_beat(lanes, src, true, tx);
+    bench.err = ladder.next(beat.sb);
+    bench.beat(beat, csr, &tx);
+  }
+  verdict("regear after reacquisition", std::fabs(bench.freq() - expect) <= 4.0,
+          "foe_freq " + std::to_string(bench.freq()) + " after 40 blocks, ideal " + std::to_string(expect));
+  verdict("reference match", bench.errors() == 0, std::to_string(bench.errors()) + " mismatches");
+}
+
 // random commits, reacquisitions and gaps against the reference
 static void test_random(int lanes) {
   Bench bench(lanes);
@@ -326,12 +409,15 @@ static void test_random(int lanes) {
   src.noise = 0.03;
   bench.reset();
   Settings csr;
+  Ladder ladder;
   std::vector<std::complex<double>> tx;
   for (int b = 0; b < 6000; b++) {
     if (b % 500 == 0) {
       src.fmt = rng() & 1;
       src.freq = (double(rng() % 2001) - 1000.0) / 1000.0 * 0.08;
+      ladder.cma = int(rng() % 3) * 40;
     }
+    if (rng() % 700 == 0) ladder.count = 0;
     const bool vld = b > 5 && (b > 40 || rng() % 3 != 0);
     Beat beat = make_beat(lanes, src, vld, tx);
     if (vld && rng() % 97 == 0) {
@@ -347,6 +433,8 @@ static void test_random(int lanes) {
       beat.sb.off = int(rng() % lanes);
     }
     if (vld && rng() % 401 == 0) beat.sb.reacq = 1;
+    if (!vld && rng() % 401 == 0) beat.sb.reacq = 1;
+    bench.err = ladder.next(beat.sb);
     bench.beat(beat, csr, &tx);
   }
   verdict("random lockstep", bench.errors() == 0, std::to_string(bench.errors()) + " mismatches in 6000 beats");
@@ -362,6 +450,7 @@ int main(int argc, char **argv) {
   for (int fmt = 0; fmt < 2; fmt++)
     for (double ghz : {2.0, -2.0, 0.0}) test_block(lanes, fmt, ghz, fmt ? 12 : 6);
   test_hold_and_reacquire(lanes);
+  test_regear(lanes);
   test_random(lanes);
   if (failures) {
     std::printf("TEST FAIL (%d checks failed)\n", failures);
