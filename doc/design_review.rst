@@ -147,3 +147,31 @@ Second review
        compensation delay.
      - tr-l8 (100 ppm at the 52-lane rate with a delay of 64 cycles). The
        longest supported delay is 64 cycles
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The slip threshold of zr_cpr switched at the first beat from the
+       sample-domain switch point, not at ``S``. With ``S`` at offset 30 of
+       a 52-lane beat, slips of symbols ``S+2`` to ``S+21`` were still
+       judged with the old threshold, and with offset 3, symbols ``S-3`` to
+       ``S-1`` with the new one.
+     - medium
+     - The threshold is taken from the ``cmt`` marker and carried per group
+       to the slip stage. Group ``n`` of the commit beat uses the new value
+       when ``4n >= off``, so a slip reported at ``cpr_slip_idx >= S`` is
+       judged with the new threshold and one reported below ``S`` with the
+       old one. A group that holds ``S`` but starts before it keeps the old
+       threshold, because the group is the unit of the count.
+     - cpr-l4, cpr-l8 (a threshold of 200 committed on the first lane, the
+       second lane and the last lane of the group that slips, and on the
+       next group). Planned: a top-level test with a slip just before and
+       one just after ``S``

@@ -35,7 +35,7 @@ $(eval $(call BACK_TEST,foe-cordic,zr_cordic,8,rtl/foe/zr_cordic.v $(BACK_CORDIC
 $(eval $(call BACK_TEST,foe-l4,zr_foe,4,$(BACK_FOE_RTL) $(BACK_FOE_TB)))
 $(eval $(call BACK_TEST,foe-l8,zr_foe,8,$(BACK_FOE_RTL) $(BACK_FOE_TB)))
 
-BACK_CPR_TB := dv/unit/cpr/zr_cpr_chk.sv $(CURDIR)/dv/unit/cpr/tb_cpr.cpp \
+BACK_CPR_TB := dv/unit/cpr/zr_cpr.vlt dv/unit/cpr/zr_cpr_chk.sv $(CURDIR)/dv/unit/cpr/tb_cpr.cpp \
   -CFLAGS -I$(CURDIR)/dv/unit/cpr $(BACK_FAST_BUILD)
 
 $(eval $(call BACK_TEST,cpr-l4,zr_cpr,4,$(BACK_FOE_RTL) $(BACK_CPR_RTL) $(BACK_CPR_TB)))

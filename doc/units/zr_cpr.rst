@@ -59,7 +59,7 @@ Setting       Reset value      Switches Effect
 ============= ================ ======== ==========================================
 csr_fmt       ZR_RST_FMT       lane     Slicer of the metric, per symbol
 csr_cpr_en    ZR_RST_CPR_EN    lane     0 rotates the symbol by phase 0
-csr_slip_thr  ZR_RST_SLIP_THR  beat     Smallest departure counted as a slip (40)
+csr_slip_thr  ZR_RST_SLIP_THR  group    Smallest departure counted as a slip (40)
 ============= ================ ======== ==========================================
 
 zr_cpr keeps its own active copy of each setting. ``csr_fmt`` and
@@ -67,10 +67,19 @@ zr_cpr keeps its own active copy of each setting. ``csr_fmt`` and
 Lanes ``j >= off`` of that beat use the values on ``csr_*``, and the active
 copy is loaded from them for every later beat. Both travel with each symbol
 through the pipeline, so a symbol is scored with its own format, even where
-the window spans the commit. ``csr_slip_thr`` is loaded at the first beat on
-``foe_*`` that begins at or after the sample-domain switch point. That is the
-beat that carries ``scmt`` when its ``soff`` is 0, and otherwise the beat in
-the following cycle. Every group of a beat uses the threshold of that beat.
+the window spans the commit.
+
+``csr_slip_thr`` switches per group on the same beat, because a slip is
+decided and reported per group. Group ``n`` of the beat that carries ``cmt``
+uses the value on ``csr_slip_thr`` when ``4n >= off``, and the active copy
+otherwise, which is then loaded for every later beat. The first group
+compared with the new threshold is therefore the first group that starts at
+or after the commit symbol ``S``, the group of symbols ``4 ceil(S/4)`` to
+``4 ceil(S/4) + 3``. A slip reported at ``cpr_slip_idx >= S`` was judged
+with the new threshold and one reported below ``S`` with the old one. When
+``S`` is not a multiple of 4, the group that holds ``S`` starts before it
+and is judged with the old threshold. The threshold travels with each group
+to the slip stage. It is taken from the ``cmt`` marker, not from ``scmt``.
 
 Groups and window
 -----------------
@@ -231,7 +240,7 @@ following, in this order, for the beat whose unwrap it runs:
      sum = 0
      for each other group, in order:
        dev = wrap_7(theta - Ri - 32 s)                     (-64 to 63)
-       if 2 |dev| >= csr_slip_thr:
+       if 2 |dev| >= thr of the group:
          count a slip
          s = s + 1 and dev = dev - 32 when dev >= 0
          s = s - 1 and dev = dev + 32 when dev < 0        (s modulo 4)
@@ -267,6 +276,14 @@ that slipped on either polarization, ``L B + 4n``, where ``B`` is the number
 of valid beats that reached ``foe_*`` before this one since reset. A
 reacquisition does not restart ``B``. ``cpr_slip_idx`` reads 0 until the
 first slip after reset.
+
+The count ``L B`` is kept as two 32-bit halves. The low half adds ``L`` for
+every valid beat, and its carry reaches the high half one cycle later
+through a register. The two index stages behind the unwrap first add that
+pending carry to a copy of the high half, and then add ``4n`` to the low
+half, whose carry the output register adds to the high half. No stage holds
+a carry chain longer than 33 bits, and ``cpr_slip_idx`` is the exact 64-bit
+value above.
 
 Phase correction
 ----------------
@@ -335,6 +352,12 @@ test-cpr-l4/l8      The same ramp with a QPSK to 16QAM commit on   Commit exact,
                                                                    one per polarization
 test-cpr-l4/l8      QPSK to 16QAM commit and ``cpr_en`` = 0 at a   Exact, bypassed
                     lane offset                                    lanes unchanged
+test-cpr-l4/l8      The slip ramp with a threshold of 200          Slip kept in the
+                    committed at ``S`` on the first, second and    last three cases,
+                    last lane of the group that slips and on the   dropped in the first
+                    next group
+test-cpr-l4/l8      Noisy slips with the count started 100 beats   Bit-exact on both
+                    below the carry into the high half             sides of 2^32
 test-cpr-l4/l8      4,000 beats with noise, phase noise, commits,  Bit-exact
                     reacquisitions and gaps against a reference
                     of this chapter

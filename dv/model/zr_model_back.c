@@ -64,7 +64,7 @@ typedef struct {
   bk_beat beat;
   int fmt[ZR_MAX_LANES];
   int en[ZR_MAX_LANES];
-  int thr;
+  int thr[BK_GROUPS];
   uint64_t count;
   int metric[2][BK_GROUPS][BK_PHASES];
 } bk_cpr_beat;
@@ -113,7 +113,6 @@ struct zr_back {
   int cpr_fmt;
   int cpr_en;
   int cpr_thr;
-  int cpr_load_next;
   bk_cpr_beat cpr_ring[BK_CPR_RING];
   bk_unwrap unwrap[2];
   uint64_t cpr_count;
@@ -438,7 +437,7 @@ static void cpr_metric(zr_back *b, bk_cpr_beat *cb) {
 
 /* zr_cpr: take a beat from foe_* with its settings and metric */
 static void cpr_accept(zr_back *b, const bk_beat *in, const zr_back_cfg *cfg, bk_cpr_beat *cb) {
-  int j;
+  int j, g;
   cb->beat = *in;
 
   /* Select format and enable per lane, then load the active copy */
@@ -447,15 +446,15 @@ static void cpr_accept(zr_back *b, const bk_beat *in, const zr_back_cfg *cfg, bk
     cb->fmt[j] = use_new ? cfg->fmt : b->cpr_fmt;
     cb->en[j] = use_new ? cfg->cpr_en : b->cpr_en;
   }
+
+  /* Select the slip threshold per group, new from the first group that starts at or after S */
+  for (g = 0; g < b->lanes / BK_GROUP; g++)
+    cb->thr[g] = in->sb.cmt && BK_GROUP * g >= in->sb.off ? cfg->slip_thr : b->cpr_thr;
   if (in->sb.cmt) {
     b->cpr_fmt = cfg->fmt;
     b->cpr_en = cfg->cpr_en;
+    b->cpr_thr = cfg->slip_thr;
   }
-
-  /* Load the slip threshold at the first beat after the switch point */
-  if (b->cpr_load_next || (in->sb.scmt && in->sb.soff == 0)) b->cpr_thr = cfg->slip_thr;
-  b->cpr_load_next = in->sb.scmt && in->sb.soff != 0;
-  cb->thr = b->cpr_thr;
 
   cb->count = b->cpr_count;
   if (in->sb.vld) b->cpr_count++;
@@ -539,7 +538,7 @@ static void cpr_finish(zr_back *b, uint64_t c, bk_cpr_port *out) {
 
         /* Compare with the slow reference, moved a quarter turn per slip */
         d = wrap7(theta[pol][g] - rint - 32 * shift);
-        if (2 * abs(d) >= cb->thr) {
+        if (2 * abs(d) >= cb->thr[g]) {
           int dir = d < 0 ? -1 : 1;
           shift = (shift + dir) & 3;
           d = wrap7(d - 32 * dir);

@@ -50,7 +50,8 @@ module zr_cpr (
   localparam integer ROTATE_STAGE = AHEAD + 8;
   localparam integer OFFSET_W = 8;
   localparam signed [COEF_W-1:0] COEF_ONE = 16384;
-  localparam [ZR_IDX_W-1:0] BEAT_SYMS = {{(ZR_IDX_W - 32) {1'b0}}, ZR_LANES};
+  localparam integer HALF_W = ZR_IDX_W / 2;
+  localparam [HALF_W:0] BEAT_SYMS = {1'b0, ZR_LANES[HALF_W-1:0]};
   localparam [OFFSET_W-1:0] GROUP_SYMS = CPR_GROUP[OFFSET_W-1:0];
 
   input wire clk;
@@ -74,15 +75,13 @@ module zr_cpr (
   reg active_fmt_q;
   reg active_en_q;
   reg [ZR_SLIP_THR_W-1:0] active_thr_q;
-  reg load_next_q;
   reg [ZR_LANES-1:0] lane_fmt;
   reg [ZR_LANES-1:0] lane_en;
-  wire load_thr;
-  wire [ZR_SLIP_THR_W-1:0] beat_thr;
+  reg [GROUPS*ZR_SLIP_THR_W-1:0] group_thr;
   wire [ZR_OFF_W-1:0] cmt_off;
 
   reg [ZR_SB_W-1:0] sb_q[0:ZR_LAT_CPR-1];
-  reg [ZR_SLIP_THR_W-1:0] thr_q[0:UNWRAP_STAGE-1];
+  reg [GROUPS*ZR_SLIP_THR_W-1:0] thr_q[0:UNWRAP_STAGE-1];
   reg [ZR_LANES-1:0] en_q[0:ROTATE_STAGE-1];
   reg [SYM_BUS_W-1:0] data_q[0:ROTATE_STAGE-1][0:2*POLS-1];
   wire [SYM_BUS_W-1:0] in_data[0:2*POLS-1];
@@ -96,14 +95,23 @@ module zr_cpr (
   reg signed [COEF_W-1:0] group_cos_q[0:POLS*GROUPS-1];
   reg signed [COEF_W-1:0] group_sin_q[0:POLS*GROUPS-1];
 
-  reg [ZR_IDX_W-1:0] base_q;
-  reg [ZR_IDX_W-1:0] slip_base_q;
-  reg [ZR_IDX_W-1:0] slip_idx2_q;
+  reg [HALF_W-1:0] base_lo_q;
+  reg [HALF_W-1:0] base_hi_q;
+  reg base_carry_q;
+  reg [HALF_W-1:0] slip_lo_q;
+  reg [HALF_W-1:0] slip_hi_q;
+  reg slip_carry_q;
+  reg [HALF_W-1:0] slip_lo2_q;
+  reg [HALF_W-1:0] slip_hi2_q;
+  reg [HALF_W-1:0] slip_lo3_q;
+  reg [HALF_W-1:0] slip_hi3_q;
+  reg slip_carry3_q;
   reg [COUNT_W-1:0] slip_cnt2_q;
-  reg [ZR_IDX_W-1:0] slip_base2_q;
   reg [COUNT_W-1:0] slip_cnt_out_q;
   reg [ZR_IDX_W-1:0] slip_idx_out_q;
   wire [OFFSET_W-1:0] group_offset;
+  wire [HALF_W:0] base_lo_next;
+  wire [HALF_W:0] slip_lo_sum;
 
   integer j;
   integer stage;
@@ -153,24 +161,26 @@ module zr_cpr (
     end
   end
 
-  // load the slip threshold at the first beat after the switch point
-  assign load_thr = (foe_sb[ZR_SB_SCMT] && (foe_sb[ZR_SB_SOFF_LSB+:ZR_SOFF_W] == {ZR_SOFF_W{1'b0}}))
-      || load_next_q;
-  assign beat_thr = load_thr ? csr_slip_thr : active_thr_q;
+  // select the slip threshold per group, new from the first group that starts at or after S
+  always @(*) begin
+    for (j = 0; j < GROUPS; j = j + 1) begin
+      if (foe_sb[ZR_SB_CMT] && (CPR_GROUP * j >= cmt_off)) begin
+        group_thr[j*ZR_SLIP_THR_W+:ZR_SLIP_THR_W] = csr_slip_thr;
+      end else begin
+        group_thr[j*ZR_SLIP_THR_W+:ZR_SLIP_THR_W] = active_thr_q;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_fmt_q <= ZR_RST_FMT[0];
       active_en_q  <= ZR_RST_CPR_EN[0];
       active_thr_q <= ZR_RST_SLIP_THR[ZR_SLIP_THR_W-1:0];
-      load_next_q  <= 1'b0;
-    end else begin
-      if (foe_sb[ZR_SB_CMT]) begin
-        active_fmt_q <= csr_fmt;
-        active_en_q  <= csr_cpr_en;
-      end
-      active_thr_q <= beat_thr;
-      load_next_q <= foe_sb[ZR_SB_SCMT] && (foe_sb[ZR_SB_SOFF_LSB+:ZR_SOFF_W] != {ZR_SOFF_W{1'b0}});
+    end else if (foe_sb[ZR_SB_CMT]) begin
+      active_fmt_q <= csr_fmt;
+      active_en_q  <= csr_cpr_en;
+      active_thr_q <= csr_slip_thr;
     end
   end
 
@@ -299,14 +309,14 @@ module zr_cpr (
         sb_q[stage] <= {ZR_SB_W{1'b0}};
       end
       for (stage = 0; stage < UNWRAP_STAGE; stage = stage + 1) begin
-        thr_q[stage] <= ZR_RST_SLIP_THR[ZR_SLIP_THR_W-1:0];
+        thr_q[stage] <= {GROUPS{ZR_RST_SLIP_THR[ZR_SLIP_THR_W-1:0]}};
       end
       for (stage = 0; stage < ROTATE_STAGE; stage = stage + 1) begin
         en_q[stage] <= {ZR_LANES{ZR_RST_CPR_EN[0]}};
       end
     end else begin
       sb_q[0]  <= foe_sb;
-      thr_q[0] <= beat_thr;
+      thr_q[0] <= group_thr;
       en_q[0]  <= lane_en;
       for (stage = 1; stage < ZR_LAT_CPR; stage = stage + 1) begin
         sb_q[stage] <= sb_q[stage-1];
@@ -322,29 +332,56 @@ module zr_cpr (
 
   assign cpr_sb = sb_q[ZR_LAT_CPR-1];
 
-  // index the last slip of the beat
-  assign group_offset = GROUP_SYMS * {{(OFFSET_W - GROUP_W) {1'b0}}, slip_group};
+  // Count the symbols of valid beats in two halves. The carry of the low
+  // half reaches the high half a cycle later, to keep the carry chains short.
+  assign base_lo_next = {1'b0, base_lo_q} + BEAT_SYMS;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_q <= {ZR_IDX_W{1'b0}};
-      slip_base_q <= {ZR_IDX_W{1'b0}};
-      slip_idx2_q <= {ZR_IDX_W{1'b0}};
+      base_lo_q <= {HALF_W{1'b0}};
+      base_hi_q <= {HALF_W{1'b0}};
+      base_carry_q <= 1'b0;
+    end else begin
+      base_hi_q <= base_hi_q + {{(HALF_W - 1) {1'b0}}, base_carry_q};
+      if (sb_q[UNWRAP_STAGE-1][ZR_SB_VLD]) begin
+        base_lo_q <= base_lo_next[HALF_W-1:0];
+        base_carry_q <= base_lo_next[HALF_W];
+      end else begin
+        base_carry_q <= 1'b0;
+      end
+    end
+  end
+
+  // index the last slip of the beat, one half at a time
+  assign group_offset = GROUP_SYMS * {{(OFFSET_W - GROUP_W) {1'b0}}, slip_group};
+  assign slip_lo_sum  = {1'b0, slip_lo2_q} + {{(HALF_W + 1 - OFFSET_W) {1'b0}}, group_offset};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_lo_q <= {HALF_W{1'b0}};
+      slip_hi_q <= {HALF_W{1'b0}};
+      slip_carry_q <= 1'b0;
+      slip_lo2_q <= {HALF_W{1'b0}};
+      slip_hi2_q <= {HALF_W{1'b0}};
+      slip_lo3_q <= {HALF_W{1'b0}};
+      slip_hi3_q <= {HALF_W{1'b0}};
+      slip_carry3_q <= 1'b0;
       slip_cnt2_q <= {COUNT_W{1'b0}};
-      slip_base2_q <= {ZR_IDX_W{1'b0}};
       slip_cnt_out_q <= {COUNT_W{1'b0}};
       slip_idx_out_q <= {ZR_IDX_W{1'b0}};
     end else begin
-      if (sb_q[UNWRAP_STAGE-1][ZR_SB_VLD]) begin
-        base_q <= base_q + BEAT_SYMS;
-      end
-      slip_base_q <= base_q;
-      slip_base2_q <= slip_base_q;
+      slip_lo_q <= base_lo_q;
+      slip_hi_q <= base_hi_q;
+      slip_carry_q <= base_carry_q;
+      slip_lo2_q <= slip_lo_q;
+      slip_hi2_q <= slip_hi_q + {{(HALF_W - 1) {1'b0}}, slip_carry_q};
       slip_cnt2_q <= slip_cnt;
-      slip_idx2_q <= slip_base2_q + {{(ZR_IDX_W - OFFSET_W) {1'b0}}, group_offset};
+      slip_lo3_q <= slip_lo_sum[HALF_W-1:0];
+      slip_hi3_q <= slip_hi2_q;
+      slip_carry3_q <= slip_lo_sum[HALF_W];
       slip_cnt_out_q <= slip_cnt2_q;
       if (slip_cnt2_q != {COUNT_W{1'b0}}) begin
-        slip_idx_out_q <= slip_idx2_q;
+        slip_idx_out_q <= {slip_hi3_q + {{(HALF_W - 1) {1'b0}}, slip_carry3_q}, slip_lo3_q};
       end
     end
   end

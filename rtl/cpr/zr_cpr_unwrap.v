@@ -45,7 +45,7 @@ module zr_cpr_unwrap #(
   input wire [POLS*GROUPS*TEST_W-1:0] unwrap_phase;
   input wire unwrap_vld;
   input wire unwrap_reacq;
-  input wire [ZR_SLIP_THR_W-1:0] unwrap_thr;
+  input wire [GROUPS*ZR_SLIP_THR_W-1:0] unwrap_thr;
   output wire [POLS*GROUPS*THETA_W-1:0] unwrap_theta;
   output reg [COUNT_W-1:0] unwrap_slip_cnt;
   output reg [GROUP_W-1:0] unwrap_slip_group;
@@ -62,7 +62,8 @@ module zr_cpr_unwrap #(
   reg [THETA_W-1:0] theta_q[0:POLS*GROUPS-1];
   reg head_q[0:POLS-1];
   reg vld_q;
-  reg [ZR_SLIP_THR_W-1:0] thr_q;
+  reg [GROUPS*ZR_SLIP_THR_W-1:0] thr_q;
+  reg [ZR_SLIP_THR_W-1:0] group_thr;
 
   reg head[0:POLS-1];
   reg [QUAD_W-1:0] quad_next[0:POLS-1];
@@ -126,18 +127,20 @@ module zr_cpr_unwrap #(
 
   // find, for each shift of the reference, whether a group leaves it
   always @(*) begin
-    size  = {SIZE_W{1'b0}};
+    size = {SIZE_W{1'b0}};
     value = {THETA_W{1'b0}};
+    group_thr = {ZR_SLIP_THR_W{1'b0}};
     for (p = 0; p < POLS; p = p + 1) begin
       ref_phase[p] = head_q[p] ? theta_q[p*GROUPS] : ref_round_q[p];
       for (n = 0; n < GROUPS; n = n + 1) begin
+        group_thr = thr_q[n*ZR_SLIP_THR_W+:ZR_SLIP_THR_W];
         base[p*GROUPS+n] = theta_q[p*GROUPS+n] - ref_phase[p];
         for (k = 0; k < SHIFTS; k = k + 1) begin
           value = base[p*GROUPS+n] - {k[QUAD_W-1:0], {TEST_W{1'b0}}};
           size = value[THETA_W-1] ? {-value, 1'b0} : {value, 1'b0};
           dev[p*GROUPS+n][k] = value;
-          far[p*GROUPS+n][k] = {1'b0, size} >= {{(SIZE_W + 1 - ZR_SLIP_THR_W) {1'b0}}, thr_q};
-          if ({1'b0, size} < {{(SIZE_W + 1 - ZR_SLIP_THR_W) {1'b0}}, thr_q}
+          far[p*GROUPS+n][k] = {1'b0, size} >= {{(SIZE_W + 1 - ZR_SLIP_THR_W) {1'b0}}, group_thr};
+          if ({1'b0, size} < {{(SIZE_W + 1 - ZR_SLIP_THR_W) {1'b0}}, group_thr}
               || (head_q[p] && n == 0)) begin
             step_to[(p*GROUPS+n)*SHIFTS+k] = k[QUAD_W-1:0];
           end else if (value[THETA_W-1]) begin
@@ -226,7 +229,7 @@ module zr_cpr_unwrap #(
     if (!rst_n) begin
       vld_q  <= 1'b0;
       pend_q <= 1'b0;
-      thr_q  <= ZR_RST_SLIP_THR[ZR_SLIP_THR_W-1:0];
+      thr_q  <= {GROUPS{ZR_RST_SLIP_THR[ZR_SLIP_THR_W-1:0]}};
       for (p = 0; p < POLS; p = p + 1) begin
         last_q[p]  <= {TEST_W{1'b0}};
         quad_q[p]  <= {QUAD_W{1'b0}};

@@ -40,7 +40,6 @@ class CprRef {
     fmt_ = ZR_RST_FMT;
     en_ = ZR_RST_CPR_EN;
     thr_ = ZR_RST_SLIP_THR;
-    load_next_ = false;
     for (int p = 0; p < 2; p++) {
       last_[p] = 0;
       quad_[p] = 0;
@@ -66,14 +65,13 @@ class CprRef {
       next.fmt[j] = fresh ? csr_fmt : fmt_;
       next.en[j] = fresh ? csr_en : en_;
     }
+    // the threshold switches at the first group that starts at or after the commit symbol
+    for (int g = 0; g < groups_; g++) next.thr[g] = in.sb.cmt && kGroup * g >= in.sb.off ? csr_thr : thr_;
     if (in.sb.cmt) {
       fmt_ = csr_fmt;
       en_ = csr_en;
+      thr_ = csr_thr;
     }
-    const bool load = (in.sb.scmt && in.sb.soff == 0) || load_next_;
-    load_next_ = in.sb.scmt && in.sb.soff != 0;
-    if (load) thr_ = csr_thr;
-    next.thr = thr_;
     sums(next);
     held_.pop_front();
     held_.push_back(next);
@@ -87,6 +85,9 @@ class CprRef {
   }
 
   uint64_t slip_idx() const { return slip_idx_; }
+
+  // start the count of valid beats elsewhere than 0, as a poke of the RTL does
+  void set_base(uint64_t base) { base_ = base; }
 
   // distance of one symbol at one test phase
   int distance(int a, int b, int fmt, int t) const {
@@ -116,9 +117,9 @@ class CprRef {
   struct Held {
     Beat beat;
     std::vector<int> fmt, en;
-    int thr = 40;
+    std::vector<int> thr;
     std::vector<int> sums[2];
-    Held(int lanes = 0, int groups = 0) : beat(lanes), fmt(lanes, 1), en(lanes, 1) {
+    Held(int lanes = 0, int groups = 0) : beat(lanes), fmt(lanes, 1), en(lanes, 1), thr(groups, 40) {
       for (auto &pol : sums) pol.assign(groups * kTests, 0);
     }
   };
@@ -189,7 +190,7 @@ class CprRef {
           last_[p] = best[g];
           theta[p][g] = 32 * quad_[p] + best[g];
           int dev = wrap7(theta[p][g] - rint - 32 * shift_[p]);
-          if (2 * std::abs(dev) >= mid.thr) {
+          if (2 * std::abs(dev) >= mid.thr[g]) {
             const int dir = dev < 0 ? -1 : 1;
             shift_[p] = (shift_[p] + dir) & 3;
             dev = wrap7(dev - 32 * dir);
@@ -221,7 +222,6 @@ class CprRef {
   int lanes_, groups_, ahead_;
   int coef_[kTests + 1];
   int fmt_, en_, thr_;
-  bool load_next_;
   int last_[2], quad_[2], ref_[2], rate_[2], shift_[2], pend_[2];
   bool pend_vld_[2];
   bool first_[2];

@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "Vzr_cpr.h"
+#include "Vzr_cpr___024root.h"
 #include "back_ref.h"
 #include "cpr_ref.h"
 #include "tb_util.h"
@@ -68,6 +69,12 @@ class Bench {
 
   int errors() const { return errors_; }
   std::vector<Seen> seen;
+
+  // start the symbol count of both at base, which must be below 2^32
+  void set_base(uint32_t base) {
+    top_->rootp->zr_cpr__DOT__base_lo_q = base;
+    ref_.set_base(base);
+  }
 
  private:
   static uint32_t pack(const backref::Sideband &sb) {
@@ -257,7 +264,7 @@ static const int kWindow = 4 * (2 * backref::CprRef::kWinHalf + 1);
 static const int kRampLen = kWindow + 12;
 static const int kRampThr = 34;
 
-static SlipRun run_slip(int lanes, int ramp_at, int fmt_at) {
+static SlipRun run_slip(int lanes, int ramp_at, int fmt_at, int thr_at = -1, int thr_new = 0) {
   Bench bench(lanes);
   tbutil::Source src(800);
   bench.reset();
@@ -290,6 +297,11 @@ static SlipRun run_slip(int lanes, int ramp_at, int fmt_at) {
       beat.sb.cmt = 1;
       beat.sb.off = fmt_at - b * lanes;
       csr.fmt = 1;
+    }
+    if (beat.sb.vld && thr_at >= b * lanes && thr_at < (b + 1) * lanes) {
+      beat.sb.cmt = 1;
+      beat.sb.off = thr_at - b * lanes;
+      csr.thr = thr_new;
     }
     bench.beat(beat, csr, tx);
   }
@@ -339,6 +351,38 @@ static void test_commit_on_slip(int lanes) {
   verdict("commit on the slip symbol", run.first_slip_idx == uint64_t(commit_at) && run.slips == 2 && run.worst <= 2,
           detail);
   verdict("reference match", run.errors == 0, std::to_string(run.errors) + " mismatches");
+}
+
+// A threshold commit that counts nothing from S on: the first group that
+// starts at or after S takes it, and a group that starts before S keeps the old one.
+static void test_thr_commit(int lanes) {
+  const int ramp_at = 30 * lanes;
+  const SlipRun scout = run_slip(lanes, ramp_at, 1 << 30);
+  if (scout.first_slip_beat < 0) {
+    verdict("slip threshold per group", false, "the scout run found no slip");
+    return;
+  }
+  const int slip = int(scout.first_slip_idx);
+  struct Case {
+    int at;
+    bool kept;
+    const char *what;
+  } cases[] = {{slip + 4, true, "S at the next group"},
+               {slip + 1, true, "S inside the slip group"},
+               {slip + 3, true, "S on the last lane of the slip group"},
+               {slip, false, "S on the first lane of the slip group"}};
+  for (const Case &c : cases) {
+    const SlipRun run = run_slip(lanes, ramp_at, 1 << 30, c.at, 200);
+    const bool kept = run.first_slip_beat >= 0 && run.first_slip_idx == uint64_t(slip);
+    const bool ok = kept == c.kept && (c.kept || run.first_slip_beat < 0 ||
+                                       run.first_slip_idx < uint64_t(c.at));
+    char detail[200];
+    std::snprintf(detail, sizeof detail, "%s, slip at symbol %d %s (first slip now at %lld, %d slips)", c.what,
+                  slip, kept ? "kept" : "dropped", run.first_slip_beat < 0 ? -1LL : (long long)run.first_slip_idx,
+                  run.slips);
+    verdict("slip threshold per group", ok, detail);
+    verdict("reference match", run.errors == 0, std::to_string(run.errors) + " mismatches");
+  }
 }
 
 // a 3/16 turn step: the search takes the short way round, so the output turns and no slip is seen
@@ -432,6 +476,42 @@ static void test_commit(int lanes) {
   verdict("reference match", bench.errors() == 0, std::to_string(bench.errors()) + " mismatches");
 }
 
+// slips on both sides of the carry of the symbol count into its high half
+static void test_index_carry(int lanes) {
+  Bench bench(lanes);
+  Stream stream(710);
+  std::mt19937 rng(5);
+  std::normal_distribution<double> walk(0.0, 0.004);
+  stream.src.noise = 0.05;
+  bench.reset();
+  const uint64_t wrap = uint64_t(1) << 32;
+  bench.set_base(uint32_t(wrap - 100 * uint64_t(lanes)));
+  Settings csr;
+  std::vector<std::complex<double>> tx;
+  for (int b = 0; b < 240; b++) {
+    const bool vld = b > 3 && (b == 4 || rng() % 5 != 0);
+    stream.ramp = walk(rng) / lanes;
+    Beat beat = stream.next(lanes, vld, tx);
+    // a low threshold makes the noise slip often
+    if (b == 4) {
+      beat.sb.cmt = 1;
+      csr.thr = 6;
+    }
+    bench.beat(beat, csr, tx);
+  }
+  int below = 0, above = 0;
+  for (auto &s : bench.seen) {
+    if (!s.slip_cnt) continue;
+    if (s.slip_idx < wrap)
+      below++;
+    else
+      above++;
+  }
+  verdict("index across 2^32", bench.errors() == 0 && below > 0 && above > 0,
+          std::to_string(bench.errors()) + " mismatches, " + std::to_string(below) + " slip beats below 2^32 and " +
+              std::to_string(above) + " above");
+}
+
 // noise, phase noise, commits, reacquisitions and gaps against the reference
 static void test_random(int lanes) {
   Bench bench(lanes);
@@ -476,8 +556,10 @@ int main(int argc, char **argv) {
   test_unwrap(lanes);
   test_slip(lanes);
   test_commit_on_slip(lanes);
+  test_thr_commit(lanes);
   note_spread_step(lanes);
   test_commit(lanes);
+  test_index_carry(lanes);
   test_random(lanes);
   if (failures) {
     std::printf("TEST FAIL (%d checks failed)\n", failures);
