@@ -64,7 +64,7 @@ typedef struct {
   bk_beat beat;
   int fmt[ZR_MAX_LANES];
   int en[ZR_MAX_LANES];
-  int thr;
+  int thr[BK_GROUPS];
   uint64_t count;
   int metric[2][BK_GROUPS][BK_PHASES];
 } bk_cpr_beat;
@@ -106,12 +106,13 @@ struct zr_back {
   int npend;
   int gear;
   int gear_count;
+  int foe_armed;
+  int foe_reacq_hist;
 
   /* zr_cpr */
   int cpr_fmt;
   int cpr_en;
   int cpr_thr;
-  int cpr_load_next;
   bk_cpr_beat cpr_ring[BK_CPR_RING];
   bk_unwrap unwrap[2];
   uint64_t cpr_count;
@@ -249,6 +250,7 @@ void zr_back_reset(zr_back *b) {
   b->foe_avg = ZR_RST_FOE_AVG;
   b->foe_alpha = ZR_RST_FOE_ALPHA;
   b->foe_fmt = ZR_RST_FMT;
+  b->foe_armed = 1;
 
   b->cpr_fmt = ZR_RST_FMT;
   b->cpr_en = ZR_RST_CPR_EN;
@@ -297,7 +299,7 @@ static int ring_kept(int a, int b, int fmt) {
 
 static void foe_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *sb,
                      const zr_back_cfg *cfg, bk_beat *out) {
-  int lanes = b->lanes, pol, j, i;
+  int lanes = b->lanes, pol, j, i, regear;
   int64_t step, sum_re = 0, sum_im = 0;
   int fmt[ZR_MAX_LANES];
 
@@ -316,8 +318,19 @@ static void foe_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *s
   }
   b->foe_load_next = sb->scmt && sb->soff != 0;
 
-  /* Reacquisition drops the estimate and everything in flight */
-  if (sb->reacq) {
+  /*
+   * Regear on the first valid RDE beat on err_* after a reset or reacquisition
+   * restart, unless a reacquisition on mimo_* has overtaken it
+   */
+  regear = b->foe_armed && cfg->err_vld && cfg->err_rde && !cfg->err_reacq && !b->foe_reacq_hist;
+  if (cfg->err_vld && cfg->err_reacq)
+    b->foe_armed = !cfg->err_rde;
+  else if (cfg->err_vld && cfg->err_rde)
+    b->foe_armed = 0;
+  b->foe_reacq_hist = ((b->foe_reacq_hist << 1) | sb->reacq) & ((1 << (ZR_LAT_ERR - 1)) - 1);
+
+  /* Reacquisition and regear drop everything in flight */
+  if (sb->reacq || regear) {
     b->npend = 0;
     b->blk_count = 0;
     b->blk_re = 0;
@@ -368,14 +381,16 @@ static void foe_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *s
     }
   }
 
-  /* Advance the NCO */
+  /* Advance the NCO and restart the gear */
   if (sb->reacq) {
     b->foe_f = 0;
     b->foe_p = 0;
-    b->gear = 0;
-    b->gear_count = 0;
   } else if (sb->vld) {
     b->foe_p = (b->foe_p + lanes * step) & 0xffffff;
+  }
+  if (sb->reacq || regear) {
+    b->gear = 0;
+    b->gear_count = 0;
   }
 }
 
@@ -422,7 +437,7 @@ static void cpr_metric(zr_back *b, bk_cpr_beat *cb) {
 
 /* zr_cpr: take a beat from foe_* with its settings and metric */
 static void cpr_accept(zr_back *b, const bk_beat *in, const zr_back_cfg *cfg, bk_cpr_beat *cb) {
-  int j;
+  int j, g;
   cb->beat = *in;
 
   /* Select format and enable per lane, then load the active copy */
@@ -431,15 +446,15 @@ static void cpr_accept(zr_back *b, const bk_beat *in, const zr_back_cfg *cfg, bk
     cb->fmt[j] = use_new ? cfg->fmt : b->cpr_fmt;
     cb->en[j] = use_new ? cfg->cpr_en : b->cpr_en;
   }
+
+  /* Select the slip threshold per group, new from the first group that starts at or after S */
+  for (g = 0; g < b->lanes / BK_GROUP; g++)
+    cb->thr[g] = in->sb.cmt && BK_GROUP * g >= in->sb.off ? cfg->slip_thr : b->cpr_thr;
   if (in->sb.cmt) {
     b->cpr_fmt = cfg->fmt;
     b->cpr_en = cfg->cpr_en;
+    b->cpr_thr = cfg->slip_thr;
   }
-
-  /* Load the slip threshold at the first beat after the switch point */
-  if (b->cpr_load_next || (in->sb.scmt && in->sb.soff == 0)) b->cpr_thr = cfg->slip_thr;
-  b->cpr_load_next = in->sb.scmt && in->sb.soff != 0;
-  cb->thr = b->cpr_thr;
 
   cb->count = b->cpr_count;
   if (in->sb.vld) b->cpr_count++;
@@ -523,7 +538,7 @@ static void cpr_finish(zr_back *b, uint64_t c, bk_cpr_port *out) {
 
         /* Compare with the slow reference, moved a quarter turn per slip */
         d = wrap7(theta[pol][g] - rint - 32 * shift);
-        if (2 * abs(d) >= cb->thr) {
+        if (2 * abs(d) >= cb->thr[g]) {
           int dir = d < 0 ? -1 : 1;
           shift = (shift + dir) & 3;
           d = wrap7(d - 32 * dir);
