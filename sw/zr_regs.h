@@ -108,7 +108,11 @@
 #define ZR_TR_CTRL_KP_MASK 0x00001F00u
 #define ZR_TR_CTRL_KI_SHIFT 16
 #define ZR_TR_CTRL_KI_MASK 0x001F0000u
-#define ZR_TR_CTRL_RESET 0x000E0701u
+#define ZR_TR_CTRL_GEAR_KP_SHIFT 24
+#define ZR_TR_CTRL_GEAR_KP_MASK 0x07000000u
+#define ZR_TR_CTRL_GEAR_KI_SHIFT 28
+#define ZR_TR_CTRL_GEAR_KI_MASK 0x70000000u
+#define ZR_TR_CTRL_RESET 0x630E0701u
 
 #define ZR_TR_SYN 0x124u
 #define ZR_TR_SYN_DLY_SHIFT 0
@@ -354,7 +358,7 @@
   X(FE_SKEW, ZR_FE_SKEW, ZR_ACC_RW,                                           \
     ZR_FLAG_SHADOW, ZR_FE_SKEW_RESET, 0x00007F7Fu)                            \
   X(TR_CTRL, ZR_TR_CTRL, ZR_ACC_RW,                                           \
-    ZR_FLAG_SHADOW, ZR_TR_CTRL_RESET, 0x001F1F01u)                            \
+    ZR_FLAG_SHADOW, ZR_TR_CTRL_RESET, 0x771F1F01u)                            \
   X(TR_SYN, ZR_TR_SYN, ZR_ACC_RW,                                             \
     ZR_FLAG_SHADOW, ZR_TR_SYN_RESET, 0x0000FFFFu)                             \
   X(ERR_CMA_BEATS, ZR_ERR_CMA_BEATS, ZR_ACC_RW,                               \

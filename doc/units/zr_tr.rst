@@ -33,6 +33,9 @@ csr_tr_kp     in   5              Shadow value of the proportional shift
 csr_tr_ki     in   5              Shadow value of the integral shift
 csr_tr_dly    in   8              Shadow value of the synthesizer delay
 csr_tr_ivl    in   8              Shadow value of the coarse update interval
+csr_tr_gkp    in   3              Shadow value of the gear offset of ``kp``
+csr_tr_gki    in   3              Shadow value of the gear offset of ``ki``
+mon_tim_lock  in   1              Timing lock of zr_mon
 tr_xi         out  2L x 12        Interpolated samples XI in Q2.9
 tr_xq         out  2L x 12        Interpolated samples XQ
 tr_yi         out  2L x 12        Interpolated samples YI
@@ -162,8 +165,8 @@ Loop filter
 For a beat ``m`` that reaches the loop stage with ``vld`` and its ``en``
 both 1, ``reacq`` 0 and a fine phase that did not saturate:
 
-* ``P = sat32(round(e * 2^(4 - kp)))``
-* ``D = round(e * 2^(13 - ki))``, exact
+* ``P = sat32(round(e * 2^(4 - kp')))``
+* ``D = round(e * 2^(13 - ki'))``, exact
 * ``tau`` takes ``(tau + P + (I >>> 8)) mod 2^32``, with the value of ``I``
   before this update
 * ``I`` takes ``sat32(I + D)``, with the sum formed exactly
@@ -174,6 +177,21 @@ positive power is an exact left shift. In samples, ``tau`` moves by
 and ``I`` are taken at their LSB weights above. ``tau`` and ``I`` hold for
 a beat whose ``vld`` or ``en`` is 0. A loop with ``en`` at 0 therefore holds its phase and its
 frequency, and the coarse word stops leading (see below).
+
+The shifts ``kp'`` and ``ki'`` are the beat's ``kp`` and ``ki``, narrowed by
+the gear while zr_mon holds timing lock:
+
+* ``kp' = min(kp + gkp, 31)`` and ``ki' = min(ki + gki, 31)`` when
+  ``mon_tim_lock`` is 1 in cycle ``m + 8``, in which the beat is at the loop
+  filter input and its ``kp`` and ``ki`` are read
+* ``kp' = kp`` and ``ki' = ki`` otherwise
+
+``gkp`` and ``gki`` are the beat's gear offsets, and 0 turns the gear off.
+The gear changes neither ``tau`` nor ``I``, so the phase and the rate stay
+continuous at the switch in either direction. A reacquisition clears the
+timing lock of zr_mon, so the loop acquires with the wide gains again. At
+the reset offsets of 2 the proportional and integral gains both drop by a
+factor of four while lock is held.
 
 A valid, enabled beat whose fine phase saturated was not interpolated at
 ``tau``, so its error is discarded. ``tau`` then takes
@@ -255,7 +273,8 @@ Cycle         Registers
               products
 ``n + 7``     Group sums of the products (16 a group)
 ``n + 8``     ``e``
-``n + 9``     ``P`` and ``D``, formed with the beat's ``kp`` and ``ki``
+``n + 9``     ``P`` and ``D``, formed with the beat's ``kp'`` and ``ki'``
+              and the ``mon_tim_lock`` of cycle ``n + 8``
 ``n + 10``    ``tau`` and ``I`` include beat ``n``
 ============= ==================================================================
 
@@ -275,7 +294,7 @@ Settings and commits
 --------------------
 
 zr_tr keeps its own active copy of each setting, reset to the values in
-``zr_cfg.vh``. All five are loop settings. The first beat with the new
+``zr_cfg.vh``. All seven are loop settings. The first beat with the new
 values is the first beat that begins at or after the sample
 ``Q = P + ZR_DUAL_SPAN`` of the commit: with ``soff`` the offset of ``P`` in
 the beat that carries ``scmt``, it is the beat ``ceil((soff + 26) / 2L)``
@@ -290,6 +309,8 @@ kp      5     7     Proportional shift of the beat's error
 ki      5     14    Integral shift of the beat's error
 dly     8     8     Synthesizer delay in cycles, delay line tap and lead
 ivl     8     4     Cycles between coarse decisions (0 acts as 1)
+gkp     3     2     Gear offset of the proportional shift
+gki     3     2     Gear offset of the integral shift
 ======= ===== ===== ===========================================================
 
 A loop setting changes only the updates from the switch beat ``m`` on, so it
@@ -297,8 +318,8 @@ reaches the sampling phase after the loop delay, later than every window
 that the dual path serves (see the interface specification under Commits).
 
 The settings are read when the switch beat ``m`` is at the loop filter input
-in cycle ``m + 8``. ``kp``, ``ki`` and ``en`` of beat ``m`` and of every
-later beat are the new values. The registers that the cycle-based parts use
+in cycle ``m + 8``. ``kp``, ``ki``, ``gkp``, ``gki`` and ``en`` of beat
+``m`` and of every later beat are the new values. The registers that the cycle-based parts use
 (``en`` in the lead, ``dly`` and ``ivl``) hold the new values from cycle
 ``m + 9``. The interval counter reloads with the ``ivl`` that is active when
 it reaches 0.

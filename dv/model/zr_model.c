@@ -252,6 +252,7 @@ void zr_model_step(zr_model *m, const int8_t adc[4][ZR_MAX_SMPS],
              &n->fe_sat);
   zr_fe_dual(m->fe, &n->fe_dual);
   zr_tr_set_dual(m->tr, &p->fe_dual);
+  zr_tr_set_lock(m->tr, p->mon.tim_lock);
   zr_tr_step(m->tr, &p->fe, cfg, &n->tr, &n->tr_sat, &n->tr_fine, &n->syn_phase,
              &n->syn_stb);
   zr_tr_dual(m->tr, &n->tr_dual);
@@ -301,6 +302,12 @@ int zr_model_probe_mimo(const zr_model *m, int z[4][ZR_MAX_LANES], int ep[ZR_MAX
     ep[j] = m->port.mimo.ep[j];
   }
   return m->port.mimo.sb.vld;
+}
+
+/* Symbols on cpr_*, the zr_dmap input, [pol][re, im][lane] */
+int zr_model_probe_cpr(const zr_model *m, int v[2][2][ZR_MAX_LANES]) {
+  memcpy(v, m->port.back.cpr_v, sizeof(m->port.back.cpr_v));
+  return m->port.back.cpr_sb.vld;
 }
 
 int zr_model_probe_tr(const zr_model *m, int *fine, int *sat) {

@@ -146,7 +146,7 @@ static const struct {
     {REG_MODE, 0x00000001u},      {REG_FE_CTRL, 0xFFFFFF07u},
     {REG_FE_GAIN_X, 0xFFFFFFFFu}, {REG_FE_GAIN_Y, 0xFFFFFFFFu},
     {REG_FE_SKEW, 0x00007F7Fu},
-    {REG_TR_CTRL, 0x001F1F01u},   {REG_TR_SYN, 0x0000FFFFu},
+    {REG_TR_CTRL, 0x771F1F01u},   {REG_TR_SYN, 0x0000FFFFu},
     {0x130, 0x0000FFFFu},         {0x134, 0x0000FFFFu},
     {0x138, 0x0000FFFFu},         {0x13C, 0x0000FFFFu},
     {0x140, 0x0000FFFFu},         {0x144, 0x0000FFFFu},
@@ -248,6 +248,8 @@ static void drive_cfg(const zr_csr *u, zr_cfg *cfg) {
   cfg->tr_ki = (int)field(s[SH_TR_CTRL], 16, ZR_TR_KI_W);
   cfg->tr_dly = (int)field(s[SH_TR_SYN], 0, ZR_TR_DLY_W);
   cfg->tr_ivl = (int)field(s[SH_TR_SYN], 8, ZR_TR_IVL_W);
+  cfg->tr_gear_kp = (int)field(s[SH_TR_CTRL], 24, ZR_TR_GEAR_W);
+  cfg->tr_gear_ki = (int)field(s[SH_TR_CTRL], 28, ZR_TR_GEAR_W);
   cfg->cma_beats = (int)field(s[SH_CMA_BEATS], 0, ZR_CMA_BEATS_W);
   cfg->cma_r2 = (int)field(s[SH_CMA_R2], 0, ZR_R2_W);
   cfg->qpsk_r2 = (int)field(s[SH_QPSK_R2], 0, ZR_R2_W);
@@ -305,7 +307,8 @@ void zr_csr_reset(zr_csr *u, zr_csr_out *out) {
   u->shadow[SH_FE_GAIN_X] = (uint32_t)ZR_RST_GAIN | (uint32_t)ZR_RST_GAIN << 16;
   u->shadow[SH_FE_GAIN_Y] = (uint32_t)ZR_RST_GAIN | (uint32_t)ZR_RST_GAIN << 16;
   u->shadow[SH_FE_SKEW] = (ZR_RST_SKEW & 0x7F) | (ZR_RST_SKEW & 0x7F) << 8;
-  u->shadow[SH_TR_CTRL] = ZR_RST_TR_EN | ZR_RST_TR_KP << 8 | ZR_RST_TR_KI << 16;
+  u->shadow[SH_TR_CTRL] = ZR_RST_TR_EN | ZR_RST_TR_KP << 8 | ZR_RST_TR_KI << 16 |
+                          (uint32_t)ZR_RST_TR_GEAR_KP << 24 | (uint32_t)ZR_RST_TR_GEAR_KI << 28;
   u->shadow[SH_TR_SYN] = ZR_RST_TR_DLY | ZR_RST_TR_IVL << 8;
   u->shadow[SH_CMA_BEATS] = ZR_RST_CMA_BEATS;
   u->shadow[SH_CMA_R2] = ZR_RST_CMA_R2;

@@ -33,6 +33,8 @@ typedef struct {
   int tr_ki;
   int tr_dly;
   int tr_ivl;
+  int tr_gear_kp;
+  int tr_gear_ki;
   int cma_beats;
   int cma_r2;
   int qpsk_r2;
@@ -208,6 +210,7 @@ void zr_tr_step(zr_tr *u, const zr_smp_beat *in, const zr_cfg *cfg,
                 zr_smp_beat *out, int *sat, int *fine, int *syn_phase,
                 int *syn_stb);
 void zr_tr_set_dual(zr_tr *u, const zr_dual *in);
+void zr_tr_set_lock(zr_tr *u, int lock);
 void zr_tr_dual(const zr_tr *u, zr_dual *out);
 uint32_t zr_tr_dual_defined(const zr_tr *u);
 uint32_t zr_tr_dual_written(const zr_tr *u);

@@ -23,6 +23,8 @@ typedef struct {
   int ki;
   int dly;
   int ivl;
+  int gear_kp;
+  int gear_ki;
 } tr_cfg;
 
 typedef struct {
@@ -57,6 +59,8 @@ struct zr_tr {
   int syn_stb;
   tr_decision stage[TR_DECIDE_STAGES];
   tr_cfg active;
+  int lock;
+  int lock_in;
 
   zr_smp_beat held;
   int held_mu;
@@ -120,6 +124,10 @@ void zr_tr_reset(zr_tr *u) {
   u->active.ki = ZR_RST_TR_KI;
   u->active.dly = ZR_RST_TR_DLY;
   u->active.ivl = ZR_RST_TR_IVL;
+  u->active.gear_kp = ZR_RST_TR_GEAR_KP;
+  u->active.gear_ki = ZR_RST_TR_GEAR_KI;
+  u->lock = 0;
+  u->lock_in = 0;
   u->track_rel = -1;
   u->track_soff = 0;
   u->held_rel = -1;
@@ -266,10 +274,19 @@ static tr_cfg shadow(const zr_cfg *cfg) {
   t.ki = cfg->tr_ki;
   t.dly = cfg->tr_dly;
   t.ivl = cfg->tr_ivl;
+  t.gear_kp = cfg->tr_gear_kp;
+  t.gear_ki = cfg->tr_gear_ki;
   return t;
 }
 
 static int interval(const tr_cfg *t) { return t->ivl > 1 ? t->ivl : 1; }
+
+/* Shift of the beat, narrowed by the gear while timing lock is held */
+static int gear_shift(int shift, int offset, int lock, int width) {
+  int narrow = shift + (lock ? offset : 0);
+  int most = (1 << width) - 1;
+  return narrow < most ? narrow : most;
+}
 
 /* Target word of a coarse decision launched now */
 static int target_word(const zr_tr *u) {
@@ -363,8 +380,10 @@ void zr_tr_step(zr_tr *u, const zr_smp_beat *in, const zr_cfg *cfg,
   } else if (at.vld && t->en && at.sat) {
     u->tau = (int32_t)((uint32_t)u->tau + (uint32_t)(u->integ >> 8));
   } else if (at.vld && t->en) {
-    int64_t prop = zr_sat(scale(at.err, 4 - t->kp), 32, NULL);
-    int64_t intg = scale(at.err, 13 - t->ki);
+    int kp = gear_shift(t->kp, t->gear_kp, u->lock, ZR_TR_KP_W);
+    int ki = gear_shift(t->ki, t->gear_ki, u->lock, ZR_TR_KI_W);
+    int64_t prop = zr_sat(scale(at.err, 4 - kp), 32, NULL);
+    int64_t intg = scale(at.err, 13 - ki);
     u->tau = (int32_t)((uint32_t)u->tau + (uint32_t)prop + (uint32_t)(u->integ >> 8));
     u->integ = (int32_t)zr_sat((int64_t)u->integ + intg, 32, NULL);
     u->dbg.prop = prop;
@@ -373,6 +392,7 @@ void zr_tr_step(zr_tr *u, const zr_smp_beat *in, const zr_cfg *cfg,
   u->coarse = coarse;
   u->coarse_applied = applied;
   u->syn_stb = stb;
+  u->lock = u->lock_in;
 
   u->dbg.tau = u->tau;
   u->dbg.integ = u->integ;
@@ -397,6 +417,8 @@ void zr_tr_step(zr_tr *u, const zr_smp_beat *in, const zr_cfg *cfg,
 const zr_tr_dbg *zr_tr_debug(const zr_tr *u) { return &u->dbg; }
 
 void zr_tr_set_dual(zr_tr *u, const zr_dual *in) { u->dual_in = *in; }
+
+void zr_tr_set_lock(zr_tr *u, int lock) { u->lock_in = lock != 0; }
 
 void zr_tr_dual(const zr_tr *u, zr_dual *out) { *out = u->dual_port; }
 

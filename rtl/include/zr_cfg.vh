@@ -35,11 +35,14 @@ localparam integer ZR_TR_KP_W = 5;
 localparam integer ZR_TR_KI_W = 5;
 localparam integer ZR_TR_DLY_W = 8;
 localparam integer ZR_TR_IVL_W = 8;
+localparam integer ZR_TR_GEAR_W = 3;
 localparam integer ZR_RST_TR_EN = 1;
 localparam integer ZR_RST_TR_KP = 7;
 localparam integer ZR_RST_TR_KI = 14;
 localparam integer ZR_RST_TR_DLY = 8;
 localparam integer ZR_RST_TR_IVL = 4;
+localparam integer ZR_RST_TR_GEAR_KP = 3;
+localparam integer ZR_RST_TR_GEAR_KI = 6;
 
 // zr_err: radii squared are unsigned Q2.14
 localparam integer ZR_R2_W = 16;
