@@ -2,14 +2,16 @@
 
 MEASURE_LANES ?= 8 52
 MEASURE_SET ?=
-MEASURE_CONV_SETS ?= reset UPD_CTRL=0x503
+MEASURE_CONV_SETS ?= reset
+MEASURE_TABLE ?= prod
 MEASURE_LIBS := $(BUILD)/model/libzr_model.so $(BUILD)/chan/libzr_chan.so
 MEASURE_ENV := ZR_MODEL_LIB=$(BUILD)/model/libzr_model.so ZR_CHAN_LIB=$(BUILD)/chan/libzr_chan.so
 MEASURE_PY := $(MEASURE_ENV) python3 -u dv/py
 
-.PHONY: measure-snr measure-ber measure-conv measure-all test-measure-smoke
+.PHONY: measure-snr measure-ber measure-conv measure-jitter measure-gmi measure-all \
+	test-measure-smoke
 
-measure-all: measure-snr measure-ber measure-conv
+measure-all: measure-snr measure-ber measure-conv measure-jitter measure-gmi
 
 measure-snr: $(MEASURE_LIBS)
 	@for lanes in $(MEASURE_LANES); do \
@@ -18,15 +20,26 @@ measure-snr: $(MEASURE_LIBS)
 
 measure-ber: $(MEASURE_LIBS)
 	@for lanes in $(MEASURE_LANES); do \
-	  $(MEASURE_PY)/measure_ber.py --lanes $$lanes --target $@ $(if $(MEASURE_SET),--set $(MEASURE_SET)) || exit 1; \
+	  $(MEASURE_PY)/measure_ber.py --lanes $$lanes --table $(MEASURE_TABLE) --target $@ \
+	    $(if $(MEASURE_SET),--set $(MEASURE_SET)) || exit 1; \
 	done
 
 # Convergence is judged at 52 lanes, the product's update rate per symbol
 measure-conv: $(MEASURE_LIBS)
 	@for set in $(MEASURE_CONV_SETS); do \
 	  args=$$([ "$$set" = reset ] || echo "--set $$set"); \
-	  $(MEASURE_PY)/measure_conv.py --lanes 52 --target $@ $$args || exit 1; \
+	  $(MEASURE_PY)/measure_conv.py --lanes 52 --table $(MEASURE_TABLE) --target $@ $$args || exit 1; \
 	done
+
+# Timing jitter against the ideal sampling phase, and the LLR information,
+# both on the AWGN points at 52 lanes
+measure-jitter: $(MEASURE_LIBS)
+	@$(MEASURE_PY)/measure_jitter.py --lanes 52 --table $(MEASURE_TABLE) --target $@ \
+	  $(if $(MEASURE_SET),--set $(MEASURE_SET))
+
+measure-gmi: $(MEASURE_LIBS)
+	@$(MEASURE_PY)/measure_gmi.py --lanes 52 --table $(MEASURE_TABLE) --target $@ \
+	  $(if $(MEASURE_SET),--set $(MEASURE_SET))
 
 # Quick SNR run that only checks a number comes out
 TESTS += measure-smoke

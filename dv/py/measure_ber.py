@@ -25,16 +25,18 @@ def main():
     parser.add_argument("--block", type=int, default=1024,
                         help="symbols per quadrant decision")
     parser.add_argument("--channels", nargs="+", default=list(POINTS))
+    parser.add_argument("--table", default="prod", help="tap table: prod, ref, test or a file")
     parser.add_argument("--set", nargs="*", help="register settings REGISTER=value")
     parser.add_argument("--target", default="measure-ber", help="make target named in the output")
     args = parser.parse_args()
 
     settings = zl.parse_settings(args.set)
     beats = zl.lanes_beats(args.lanes, args.symbols) if args.symbols else 40000
-    jobs = [{"lanes": args.lanes, "channel": name, "beats": beats, "settings": settings}
+    jobs = [{"lanes": args.lanes, "channel": name, "beats": beats, "settings": settings,
+             "table": args.table, "counters_at": int(beats * args.settle)}
             for name in args.channels]
-    zl.log("ber: %d runs of %d beats at %d lanes, %s"
-           % (len(jobs), beats, args.lanes, zl.describe(settings)))
+    zl.log("ber: %d runs of %d beats at %d lanes, %s table, %s"
+           % (len(jobs), beats, args.lanes, args.table, zl.describe(settings)))
     results = zl.run_all(jobs)
 
     # Count bit errors of the FEC hard bits over the settled part
@@ -66,19 +68,23 @@ def main():
             gap = snr - zc.snr_for_ber_16qam(ber)
         signal, error = zl.output_snr_blocks(result, 1024)
         start = int(len(signal) * args.settle)
-        eq_snr = zl.snr_db(signal[start:], error[start:])
-        rows.append((name, snr, bits // 8, errors, ber, curve, gap, eq_snr, turns,
-                     result["counters"]["CNT_SLIP"], short_errors / bits))
-        zl.log("ber: %-8s %d errors in %d bits, quadrant changes %d, CNT_SLIP %d"
-               % (name, errors, bits, turns, result["counters"]["CNT_SLIP"]))
+        out_snr = zl.snr_db(signal[start:], error[start:])
+        slips = result["counters"]["CNT_SLIP"]
+        settled_slips = slips - result["counters_mid"]["CNT_SLIP"]
+        rows.append((name, snr, bits // 8, errors, ber, curve, gap, out_snr, turns,
+                     settled_slips, slips, short_errors / bits))
+        zl.log("ber: %-8s %d errors in %d bits, quadrant changes %d, CNT_SLIP %d over the "
+               "second half and %d over the run"
+               % (name, errors, bits, turns, settled_slips, slips))
 
     # Report against the closed-form curve
-    zl.log("ber: results of make %s, %d lanes, %s" % (args.target, args.lanes, zl.describe(settings)))
-    zl.log("ber: %-8s %6s %10s %8s %10s %10s %7s %8s %7s %10s %s"
+    zl.log("ber: results of make %s, %d lanes, %s table, %s"
+           % (args.target, args.lanes, args.table, zl.describe(settings)))
+    zl.log("ber: %-8s %6s %10s %8s %10s %10s %7s %8s %7s %6s %6s %10s %s"
            % ("channel", "Es/N0", "symbols", "errors", "BER", "curve", "gap dB", "out SNR",
-              "turns", "BER 64", "verdict"))
+              "turns", "slips", "run", "BER 64", "verdict"))
     missed = 0
-    for name, snr, symbols, errors, ber, curve, gap, eq_snr, turns, slips, short in rows:
+    for name, snr, symbols, errors, ber, curve, gap, out_snr, turns, slips, run_slips, short in rows:
         if errors < MIN_ERRORS:
             verdict = "too few errors"
         elif gap <= TARGET_DB:
@@ -86,8 +92,9 @@ def main():
         else:
             verdict = "missed"
             missed += 1
-        zl.log("ber: %-8s %6.1f %10d %8d %10.3e %10.3e %7.2f %8.2f %7d %10.3e %s"
-               % (name, snr, symbols, errors, ber, curve, gap, eq_snr, turns, short, verdict))
+        zl.log("ber: %-8s %6.1f %10d %8d %10.3e %10.3e %7.2f %8.2f %7d %6d %6d %10.3e %s"
+               % (name, snr, symbols, errors, ber, curve, gap, out_snr, turns, slips, run_slips,
+                  short, verdict))
     zl.log("ber: target 4 (gap at most %.1f dB) %s" % (TARGET_DB, "missed" if missed else "met"))
     return 0
 

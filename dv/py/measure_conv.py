@@ -37,17 +37,19 @@ def main():
                         help="symbols per polarization to run")
     parser.add_argument("--window", type=int, default=16384,
                         help="sliding SNR window in symbols per polarization")
+    parser.add_argument("--table", default="prod", help="tap table: prod, ref, test or a file")
     parser.add_argument("--set", nargs="*", help="register settings REGISTER=value")
     parser.add_argument("--target", default="measure-conv", help="make target named in the output")
     args = parser.parse_args()
 
     settings = zl.parse_settings(args.set)
     beats = zl.lanes_beats(args.lanes, args.symbols)
-    jobs = [{"lanes": args.lanes, "channel": "conv", "beats": beats, "settings": settings},
+    jobs = [{"lanes": args.lanes, "channel": "conv", "beats": beats, "settings": settings,
+             "table": args.table},
             {"lanes": args.lanes, "channel": "conv-qpsk", "beats": beats,
-             "settings": dict(settings, MODE=0)}]
-    zl.log("conv: 2 runs of %d beats at %d lanes, %s"
-           % (beats, args.lanes, zl.describe(settings)))
+             "settings": dict(settings, MODE=0), "table": args.table}]
+    zl.log("conv: 2 runs of %d beats at %d lanes, %s table, %s"
+           % (beats, args.lanes, args.table, zl.describe(settings)))
     results = zl.run_all(jobs)
 
     rows = []
@@ -69,7 +71,8 @@ def main():
         zl.log("conv: %s %d quadrant changes, mapping %s, counters %s"
                % (name, turns, result["mapping"], result["counters"]))
 
-    zl.log("conv: results of make %s, %d lanes, %s" % (args.target, args.lanes, zl.describe(settings)))
+    zl.log("conv: results of make %s, %d lanes, %s table, %s"
+           % (args.target, args.lanes, args.table, zl.describe(settings)))
     zl.log("conv: %-10s %-10s %10s %8s %10s %10s %s"
            % ("channel", "SNR", "from", "steady", "reached", "stays", "verdict"))
     for name, kind, start, steady, reach, stay in rows:

@@ -15,6 +15,8 @@ import zr_model  # noqa: E402
 
 REGS_DOC = os.path.join(ROOT, "doc", "registers.rst")
 TAPS_TEST = os.path.join(ROOT, "rtl", "include", "zr_taps_test.vh")
+TAP_TABLES = {"prod": "zr_taps_prod.vh", "ref": "zr_taps_ref.vh", "test": "zr_taps_test.vh"}
+COUNTERS = ("CNT_SLIP", "CNT_TAP_SAT", "CNT_TR_SAT")
 
 # Hard bit positions on the FEC port
 SIGN_X, AMP_X, SIGN_Y, AMP_Y = 1, 2, 4, 8
@@ -60,6 +62,12 @@ class Link:
         self.z = []
         self.hard = []
         self.amp = []
+        self.llr = []
+        self.soft = []
+        self.soft_on = False
+        self.soft_buf = ((ctypes.c_int * zr_model.MAX_LANES) * 2 * 2)()
+        self.model.lib.zr_model_probe_cpr.restype = ctypes.c_int
+        self.model.lib.zr_model_probe_cpr.argtypes = [ctypes.c_void_p, ctypes.c_void_p]
         self.fec_first = None
         self.tx = [[], []]
         self.tx_fmt = []
@@ -87,12 +95,19 @@ class Link:
         if vld:
             self.z.append(np.array(z, dtype=np.int32))
             self.mimo_beats += 1
+
+        # Keep the symbols on cpr_*, the zr_dmap input
+        if self.model.lib.zr_model_probe_cpr(self.model.handle, self.soft_buf):
+            self.soft_on = True
+        if self.soft_on:
+            self.soft.append(np.ctypeslib.as_array(self.soft_buf)[:, :, :self.lanes].copy())
         if out.fec_vld:
             if self.fec_first is None:
                 self.fec_first = out.fec_idx
             self.hard.append(np.ctypeslib.as_array(out.hard)[:, :self.lanes].copy())
-            llr = np.ctypeslib.as_array(out.llr)[:, :self.lanes, 1::2]
-            self.amp.append(llr.astype(np.int8))
+            llr = np.ctypeslib.as_array(out.llr)[:, :self.lanes, :].astype(np.int8)
+            self.llr.append(llr)
+            self.amp.append(llr[:, :, 1::2].copy())
         return out
 
     def run(self, beats, report=0):
@@ -164,7 +179,11 @@ class Link:
         amp = np.stack(self.amp).transpose(1, 0, 2, 3).reshape(2, -1, 2)
         tx = [np.concatenate(t) for t in self.tx]
         fmt = np.concatenate(self.tx_fmt)
-        self.out_symbols = output_symbols(hard, amp)
+        self.rebuilt_symbols = output_symbols(hard, amp)
+        self.llrs = np.stack(self.llr).transpose(1, 0, 2, 3).reshape(2, -1, 4)
+        soft = np.stack(self.soft).astype(np.float64) / 512.0
+        soft = (soft[:, :, 0, :] + 1j * soft[:, :, 1, :]).transpose(1, 0, 2).reshape(2, -1)
+        self.out_symbols = soft[:, :hard.shape[1]]
         return [zx, zy], hard, tx, fmt
 
     def close(self):
@@ -173,7 +192,7 @@ class Link:
 
 
 def output_symbols(hard, amp):
-    """16QAM symbols at the FEC port from the hard signs and the amplitude LLRs.
+    """16QAM symbols rebuilt from the hard signs and the amplitude LLRs.
 
     At the reset LLR scale (LLR_SCALE = 32) the amplitude LLR of an axis is
     floor(|X| / 16 - 15.5) for the Q2.9 integer X on cpr_*, so |x| comes back
@@ -183,6 +202,12 @@ def output_symbols(hard, amp):
     re = np.where(hard & SIGN_X, -mag[..., 0], mag[..., 0])
     im = np.where(hard & SIGN_Y, -mag[..., 1], mag[..., 1])
     return re + 1j * im
+
+
+def tap_table(name):
+    """Tap widths (bw, d) of a named table of rtl/include, or of a file."""
+    path = os.path.join(ROOT, "rtl", "include", TAP_TABLES.get(name, name))
+    return zr_model.read_tap_table(path)
 
 
 # Alignment of the output with the transmitted symbols
@@ -321,10 +346,14 @@ def describe(settings):
 def run_channel(job):
     """Run one channel and return its aligned symbols.
 
-    job holds lanes, channel, beats, settings and optionally bw, d, overrides
-    and a format commit (commit_fmt, at the transmitter's switch symbol).
+    job holds lanes, channel, beats, settings and optionally bw, d (or a
+    table name), overrides and counters_at, the beat at which the counters
+    are read once more besides the end of the run.
     """
-    link = Link(job["lanes"], job["channel"], job.get("bw"), job.get("d"), job.get("overrides"))
+    bw, d = job.get("bw"), job.get("d")
+    if job.get("table"):
+        bw, d = tap_table(job["table"])
+    link = Link(job["lanes"], job["channel"], bw, d, job.get("overrides"))
     label = "%s at %d lanes" % (job["channel"], job["lanes"])
     if job.get("settings"):
         index = link.commit(job["settings"])
@@ -343,10 +372,17 @@ def run_channel(job):
         link.commit({"MODE": 1}, at=commit_at)
         log("link: %s, format commit at symbol %d (delay %d)" % (label, commit_at, delay))
     report = max(1, job["beats"] // 8)
+    counters_mid = None
+    if job.get("counters_at"):
+        link.run(max(0, job["counters_at"] - link.cycle), report=report)
+        counters_mid = {name: link.read(name) for name in COUNTERS}
+        counters_mid["STATUS"] = link.read("STATUS")
     link.run(job["beats"] - link.cycle, report=report)
-    counters = {name: link.read(name) for name in ("CNT_SLIP", "CNT_TAP_SAT", "CNT_TR_SAT")}
+    counters = {name: link.read(name) for name in COUNTERS}
+    counters["STATUS"] = link.read("STATUS")
     z, hard, tx, fmt = link.arrays()
     out = link.out_symbols
+    llr = link.llrs
     cfg = link.cfg
     link.close()
 
@@ -360,8 +396,8 @@ def run_channel(job):
     mapping = align(z, tx, n - count - 256, count)
     ref, ref_fmt = matched_tx(tx, fmt, mapping, n)
     return {"job": job, "cfg": cfg, "z": [zp[:n] for zp in z], "hard": hard[:, :n],
-            "out": out[:, :n],
-            "ref": ref, "ref_fmt": ref_fmt, "mapping": mapping, "counters": counters,
+            "out": out[:, :n], "llr": llr[:, :n],
+            "ref": ref, "ref_fmt": ref_fmt, "mapping": mapping, "counters": counters, "counters_mid": counters_mid,
             "commit_at": commit_at}
 
 
