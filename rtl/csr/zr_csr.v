@@ -32,6 +32,8 @@ module zr_csr (
     csr_tr_en,
     csr_tr_kp,
     csr_tr_ki,
+    csr_tr_gkp,
+    csr_tr_gki,
     csr_tr_dly,
     csr_tr_ivl,
     csr_cma_beats,
@@ -231,6 +233,8 @@ module zr_csr (
   output wire csr_tr_en;
   output wire [ZR_TR_KP_W-1:0] csr_tr_kp;
   output wire [ZR_TR_KI_W-1:0] csr_tr_ki;
+  output wire [ZR_TR_GEAR_W-1:0] csr_tr_gkp;
+  output wire [ZR_TR_GEAR_W-1:0] csr_tr_gki;
   output wire [ZR_TR_DLY_W-1:0] csr_tr_dly;
   output wire [ZR_TR_IVL_W-1:0] csr_tr_ivl;
   output wire [ZR_CMA_BEATS_W-1:0] csr_cma_beats;
@@ -597,6 +601,8 @@ module zr_csr (
       .csr_tr_en(csr_tr_en),
       .csr_tr_kp(csr_tr_kp),
       .csr_tr_ki(csr_tr_ki),
+      .csr_tr_gkp(csr_tr_gkp),
+      .csr_tr_gki(csr_tr_gki),
       .csr_tr_dly(csr_tr_dly),
       .csr_tr_ivl(csr_tr_ivl),
       .csr_cma_beats(csr_cma_beats),

@@ -27,6 +27,8 @@ module zr_csr_bank (
     csr_tr_en,
     csr_tr_kp,
     csr_tr_ki,
+    csr_tr_gkp,
+    csr_tr_gki,
     csr_tr_dly,
     csr_tr_ivl,
     csr_cma_beats,
@@ -100,6 +102,8 @@ module zr_csr_bank (
   localparam integer FE_SKEW_Y_LSB = 8;
   localparam integer TR_KP_LSB = 8;
   localparam integer TR_KI_LSB = 16;
+  localparam integer TR_GKP_LSB = 24;
+  localparam integer TR_GKI_LSB = 28;
   localparam integer TR_IVL_LSB = 8;
   localparam integer UPD_STEP_LSB = 8;
   localparam integer UPD_FREEZE_LSB = 16;
@@ -119,6 +123,8 @@ module zr_csr_bank (
   localparam [ZR_DC_SHIFT_W-1:0] RST_DC_SHIFT = ZR_RST_DC_SHIFT[ZR_DC_SHIFT_W-1:0];
   localparam [ZR_TR_KP_W-1:0] RST_TR_KP = ZR_RST_TR_KP[ZR_TR_KP_W-1:0];
   localparam [ZR_TR_KI_W-1:0] RST_TR_KI = ZR_RST_TR_KI[ZR_TR_KI_W-1:0];
+  localparam [ZR_TR_GEAR_W-1:0] RST_TR_GKP = ZR_RST_TR_GEAR_KP[ZR_TR_GEAR_W-1:0];
+  localparam [ZR_TR_GEAR_W-1:0] RST_TR_GKI = ZR_RST_TR_GEAR_KI[ZR_TR_GEAR_W-1:0];
   localparam [ZR_TR_DLY_W-1:0] RST_TR_DLY = ZR_RST_TR_DLY[ZR_TR_DLY_W-1:0];
   localparam [ZR_TR_IVL_W-1:0] RST_TR_IVL = ZR_RST_TR_IVL[ZR_TR_IVL_W-1:0];
   localparam [ZR_CMA_BEATS_W-1:0] RST_CMA_BEATS = ZR_RST_CMA_BEATS[ZR_CMA_BEATS_W-1:0];
@@ -175,6 +181,8 @@ module zr_csr_bank (
   output wire csr_tr_en;
   output wire [ZR_TR_KP_W-1:0] csr_tr_kp;
   output wire [ZR_TR_KI_W-1:0] csr_tr_ki;
+  output wire [ZR_TR_GEAR_W-1:0] csr_tr_gkp;
+  output wire [ZR_TR_GEAR_W-1:0] csr_tr_gki;
   output wire [ZR_TR_DLY_W-1:0] csr_tr_dly;
   output wire [ZR_TR_IVL_W-1:0] csr_tr_ivl;
   output wire [ZR_CMA_BEATS_W-1:0] csr_cma_beats;
@@ -203,55 +211,57 @@ module zr_csr_bank (
   output wire [ZR_LLR_SCALE_W-1:0] csr_llr_scale;
   output wire csr_llr_auto;
 
-  reg                       fmt_q;
-  reg                       dc_en_q;
-  reg  [ ZR_DC_SHIFT_W-1:0] dc_shift_q;
-  reg                       gs_en_q;
-  reg                       gs_frz_q;
-  reg  [   ZR_GS_BLK_W-1:0] gs_blk_q;
-  reg  [  ZR_GS_STEP_W-1:0] gs_step_q;
-  reg  [   ZR_GS_PWR_W-1:0] gs_pwr_q;
-  reg  [     ZR_GAIN_W-1:0] gain_xi_q;
-  reg  [     ZR_GAIN_W-1:0] gain_xq_q;
-  reg  [     ZR_GAIN_W-1:0] gain_yi_q;
-  reg  [     ZR_GAIN_W-1:0] gain_yq_q;
-  reg  [     ZR_SKEW_W-1:0] skew_x_q;
-  reg  [     ZR_SKEW_W-1:0] skew_y_q;
-  reg                       tr_en_q;
-  reg  [    ZR_TR_KP_W-1:0] tr_kp_q;
-  reg  [    ZR_TR_KI_W-1:0] tr_ki_q;
-  reg  [   ZR_TR_DLY_W-1:0] tr_dly_q;
-  reg  [   ZR_TR_IVL_W-1:0] tr_ivl_q;
-  reg  [ZR_CMA_BEATS_W-1:0] cma_beats_q;
-  reg  [       ZR_R2_W-1:0] cma_r2_q;
-  reg  [       ZR_R2_W-1:0] qpsk_r2_q;
-  reg  [       ZR_R2_W-1:0] qam_r2a_q;
-  reg  [       ZR_R2_W-1:0] qam_r2b_q;
-  reg  [       ZR_R2_W-1:0] qam_r2c_q;
-  reg  [       ZR_R2_W-1:0] qam_thr_lo_q;
-  reg  [       ZR_R2_W-1:0] qam_thr_hi_q;
-  reg  [     ZR_MSEL_W-1:0] msel_q;
-  reg  [     ZR_STEP_W-1:0] step_q;
-  reg  [      ZR_NFILT-1:0] freeze_q;
-  reg  [     ZR_LEAK_W-1:0] leak_q;
-  reg  [      ZR_TAP_W-1:0] spike_q;
-  reg  [ZR_AMP_SHIFT_W-1:0] amp_shift_q;
-  reg  [  ZR_AMP_TGT_W-1:0] amp_qam_q;
-  reg  [  ZR_AMP_TGT_W-1:0] amp_qpsk_q;
+  reg                        fmt_q;
+  reg                        dc_en_q;
+  reg  [  ZR_DC_SHIFT_W-1:0] dc_shift_q;
+  reg                        gs_en_q;
+  reg                        gs_frz_q;
+  reg  [    ZR_GS_BLK_W-1:0] gs_blk_q;
+  reg  [   ZR_GS_STEP_W-1:0] gs_step_q;
+  reg  [    ZR_GS_PWR_W-1:0] gs_pwr_q;
+  reg  [      ZR_GAIN_W-1:0] gain_xi_q;
+  reg  [      ZR_GAIN_W-1:0] gain_xq_q;
+  reg  [      ZR_GAIN_W-1:0] gain_yi_q;
+  reg  [      ZR_GAIN_W-1:0] gain_yq_q;
+  reg  [      ZR_SKEW_W-1:0] skew_x_q;
+  reg  [      ZR_SKEW_W-1:0] skew_y_q;
+  reg                        tr_en_q;
+  reg  [     ZR_TR_KP_W-1:0] tr_kp_q;
+  reg  [     ZR_TR_KI_W-1:0] tr_ki_q;
+  reg  [   ZR_TR_GEAR_W-1:0] tr_gkp_q;
+  reg  [   ZR_TR_GEAR_W-1:0] tr_gki_q;
+  reg  [    ZR_TR_DLY_W-1:0] tr_dly_q;
+  reg  [    ZR_TR_IVL_W-1:0] tr_ivl_q;
+  reg  [ ZR_CMA_BEATS_W-1:0] cma_beats_q;
+  reg  [        ZR_R2_W-1:0] cma_r2_q;
+  reg  [        ZR_R2_W-1:0] qpsk_r2_q;
+  reg  [        ZR_R2_W-1:0] qam_r2a_q;
+  reg  [        ZR_R2_W-1:0] qam_r2b_q;
+  reg  [        ZR_R2_W-1:0] qam_r2c_q;
+  reg  [        ZR_R2_W-1:0] qam_thr_lo_q;
+  reg  [        ZR_R2_W-1:0] qam_thr_hi_q;
+  reg  [      ZR_MSEL_W-1:0] msel_q;
+  reg  [      ZR_STEP_W-1:0] step_q;
+  reg  [       ZR_NFILT-1:0] freeze_q;
+  reg  [      ZR_LEAK_W-1:0] leak_q;
+  reg  [       ZR_TAP_W-1:0] spike_q;
+  reg  [ ZR_AMP_SHIFT_W-1:0] amp_shift_q;
+  reg  [   ZR_AMP_TGT_W-1:0] amp_qam_q;
+  reg  [   ZR_AMP_TGT_W-1:0] amp_qpsk_q;
   reg  [ZR_RUNG_BEATS_W-1:0] rung_beats_q;
-  reg  [     ZR_STEP_W-1:0] upd_start_q;
-  reg                       foe_en_q;
-  reg  [  ZR_FOE_AVG_W-1:0] foe_avg_q;
-  reg  [ZR_FOE_ALPHA_W-1:0] foe_alpha_q;
-  reg                       cpr_en_q;
-  reg  [ ZR_SLIP_THR_W-1:0] slip_thr_q;
-  reg  [ZR_LLR_SCALE_W-1:0] llr_scale_q;
-  reg                       llr_auto_q;
+  reg  [      ZR_STEP_W-1:0] upd_start_q;
+  reg                        foe_en_q;
+  reg  [   ZR_FOE_AVG_W-1:0] foe_avg_q;
+  reg  [ ZR_FOE_ALPHA_W-1:0] foe_alpha_q;
+  reg                        cpr_en_q;
+  reg  [  ZR_SLIP_THR_W-1:0] slip_thr_q;
+  reg  [ ZR_LLR_SCALE_W-1:0] llr_scale_q;
+  reg                        llr_auto_q;
 
 
   // Reserved bits of the merged word are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [        DATA_W-1:0] write_word;
+  wire [         DATA_W-1:0] write_word;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Select read data
@@ -284,9 +294,11 @@ module zr_csr_bank (
         bank_word[FE_SKEW_Y_LSB+:ZR_SKEW_W] = skew_y_q;
       end
       REG_TR_CTRL: begin
-        bank_word[0]                     = tr_en_q;
-        bank_word[TR_KP_LSB+:ZR_TR_KP_W] = tr_kp_q;
-        bank_word[TR_KI_LSB+:ZR_TR_KI_W] = tr_ki_q;
+        bank_word[0]                        = tr_en_q;
+        bank_word[TR_KP_LSB+:ZR_TR_KP_W]    = tr_kp_q;
+        bank_word[TR_KI_LSB+:ZR_TR_KI_W]    = tr_ki_q;
+        bank_word[TR_GKP_LSB+:ZR_TR_GEAR_W] = tr_gkp_q;
+        bank_word[TR_GKI_LSB+:ZR_TR_GEAR_W] = tr_gki_q;
       end
       REG_TR_SYN: begin
         bank_word[ZR_TR_DLY_W-1:0]         = tr_dly_q;
@@ -329,7 +341,7 @@ module zr_csr_bank (
         bank_word[ZR_AMP_SHIFT_W-1:0] = amp_shift_q;
       end
       REG_ERR_AMP_TGT: begin
-        bank_word[ZR_AMP_TGT_W-1:0]               = amp_qam_q;
+        bank_word[ZR_AMP_TGT_W-1:0]           = amp_qam_q;
         bank_word[AMP_QPSK_LSB+:ZR_AMP_TGT_W] = amp_qpsk_q;
       end
       REG_ERR_LADDER: begin
@@ -371,6 +383,8 @@ module zr_csr_bank (
       tr_en_q      <= RST_TR_EN;
       tr_kp_q      <= RST_TR_KP;
       tr_ki_q      <= RST_TR_KI;
+      tr_gkp_q     <= RST_TR_GKP;
+      tr_gki_q     <= RST_TR_GKI;
       tr_dly_q     <= RST_TR_DLY;
       tr_ivl_q     <= RST_TR_IVL;
       cma_beats_q  <= RST_CMA_BEATS;
@@ -408,9 +422,11 @@ module zr_csr_bank (
           dc_shift_q <= write_word[FE_DC_SHIFT_LSB+:ZR_DC_SHIFT_W];
         end
         REG_TR_CTRL: begin
-          tr_en_q <= write_word[0];
-          tr_kp_q <= write_word[TR_KP_LSB+:ZR_TR_KP_W];
-          tr_ki_q <= write_word[TR_KI_LSB+:ZR_TR_KI_W];
+          tr_en_q  <= write_word[0];
+          tr_kp_q  <= write_word[TR_KP_LSB+:ZR_TR_KP_W];
+          tr_ki_q  <= write_word[TR_KI_LSB+:ZR_TR_KI_W];
+          tr_gkp_q <= write_word[TR_GKP_LSB+:ZR_TR_GEAR_W];
+          tr_gki_q <= write_word[TR_GKI_LSB+:ZR_TR_GEAR_W];
         end
         REG_TR_SYN: begin
           tr_dly_q <= write_word[ZR_TR_DLY_W-1:0];
@@ -541,6 +557,8 @@ module zr_csr_bank (
   assign csr_tr_en = tr_en_q;
   assign csr_tr_kp = tr_kp_q;
   assign csr_tr_ki = tr_ki_q;
+  assign csr_tr_gkp = tr_gkp_q;
+  assign csr_tr_gki = tr_gki_q;
   assign csr_tr_dly = tr_dly_q;
   assign csr_tr_ivl = tr_ivl_q;
   assign csr_cma_beats = cma_beats_q;

@@ -93,6 +93,8 @@ module zr_top (
   wire [             ZR_TR_KI_W-1:0] csr_tr_ki;
   wire [            ZR_TR_DLY_W-1:0] csr_tr_dly;
   wire [            ZR_TR_IVL_W-1:0] csr_tr_ivl;
+  wire [           ZR_TR_GEAR_W-1:0] csr_tr_gkp;
+  wire [           ZR_TR_GEAR_W-1:0] csr_tr_gki;
   wire [         ZR_CMA_BEATS_W-1:0] csr_cma_beats;
   wire [                ZR_R2_W-1:0] csr_cma_r2;
   wire [                ZR_R2_W-1:0] csr_qpsk_r2;
@@ -300,6 +302,8 @@ module zr_top (
       .csr_tr_ki     (csr_tr_ki),
       .csr_tr_dly    (csr_tr_dly),
       .csr_tr_ivl    (csr_tr_ivl),
+      .csr_tr_gkp    (csr_tr_gkp),
+      .csr_tr_gki    (csr_tr_gki),
       .csr_cma_beats (csr_cma_beats),
       .csr_cma_r2    (csr_cma_r2),
       .csr_qpsk_r2   (csr_qpsk_r2),
@@ -416,35 +420,38 @@ module zr_top (
 
   // timing recovery
   zr_tr u_tr (
-      .clk       (clk),
-      .rst_n     (rst_sync_n),
-      .fe_xi     (fe_xi),
-      .fe_xq     (fe_xq),
-      .fe_yi     (fe_yi),
-      .fe_yq     (fe_yq),
-      .fe_sb     (fe_sb),
-      .csr_tr_en (csr_tr_en),
-      .csr_tr_kp (csr_tr_kp),
-      .csr_tr_ki (csr_tr_ki),
-      .csr_tr_dly(csr_tr_dly),
-      .csr_tr_ivl(csr_tr_ivl),
-      .tr_xi     (tr_xi),
-      .tr_xq     (tr_xq),
-      .tr_yi     (tr_yi),
-      .tr_yq     (tr_yq),
-      .tr_sb     (tr_sb),
-      .tr_sat    (tr_sat),
-      .tr_fine   (tr_fine),
-      .syn_phase (syn_phase),
-      .syn_stb   (syn_stb),
-      .fe_dual_xi(fe_dual_xi),
-      .fe_dual_xq(fe_dual_xq),
-      .fe_dual_yi(fe_dual_yi),
-      .fe_dual_yq(fe_dual_yq),
-      .tr_dual_xi(tr_dual_xi),
-      .tr_dual_xq(tr_dual_xq),
-      .tr_dual_yi(tr_dual_yi),
-      .tr_dual_yq(tr_dual_yq)
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .fe_xi       (fe_xi),
+      .fe_xq       (fe_xq),
+      .fe_yi       (fe_yi),
+      .fe_yq       (fe_yq),
+      .fe_sb       (fe_sb),
+      .csr_tr_en   (csr_tr_en),
+      .csr_tr_kp   (csr_tr_kp),
+      .csr_tr_ki   (csr_tr_ki),
+      .csr_tr_dly  (csr_tr_dly),
+      .csr_tr_ivl  (csr_tr_ivl),
+      .csr_tr_gkp  (csr_tr_gkp),
+      .csr_tr_gki  (csr_tr_gki),
+      .mon_tim_lock(mon_tim_lock),
+      .tr_xi       (tr_xi),
+      .tr_xq       (tr_xq),
+      .tr_yi       (tr_yi),
+      .tr_yq       (tr_yq),
+      .tr_sb       (tr_sb),
+      .tr_sat      (tr_sat),
+      .tr_fine     (tr_fine),
+      .syn_phase   (syn_phase),
+      .syn_stb     (syn_stb),
+      .fe_dual_xi  (fe_dual_xi),
+      .fe_dual_xq  (fe_dual_xq),
+      .fe_dual_yi  (fe_dual_yi),
+      .fe_dual_yq  (fe_dual_yq),
+      .tr_dual_xi  (tr_dual_xi),
+      .tr_dual_xq  (tr_dual_xq),
+      .tr_dual_yi  (tr_dual_yi),
+      .tr_dual_yq  (tr_dual_yq)
   );
 
   // overlapped window

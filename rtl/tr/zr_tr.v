@@ -13,6 +13,9 @@ module zr_tr (
     csr_tr_ki,
     csr_tr_dly,
     csr_tr_ivl,
+    csr_tr_gkp,
+    csr_tr_gki,
+    mon_tim_lock,
     tr_xi,
     tr_xq,
     tr_yi,
@@ -61,6 +64,9 @@ module zr_tr (
   input wire [ZR_TR_KI_W-1:0] csr_tr_ki;
   input wire [ZR_TR_DLY_W-1:0] csr_tr_dly;
   input wire [ZR_TR_IVL_W-1:0] csr_tr_ivl;
+  input wire [ZR_TR_GEAR_W-1:0] csr_tr_gkp;
+  input wire [ZR_TR_GEAR_W-1:0] csr_tr_gki;
+  input wire mon_tim_lock;
   output wire [SMP_BUS_W-1:0] tr_xi;
   output wire [SMP_BUS_W-1:0] tr_xq;
   output wire [SMP_BUS_W-1:0] tr_yi;
@@ -206,19 +212,22 @@ module zr_tr (
 
   // close the loop
   zr_tr_loop u_loop (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .loop_err_s8(tr_err_s8),
-      .loop_sb_s8 (tr_loop_sb_s8),
-      .csr_tr_en  (csr_tr_en),
-      .csr_tr_kp  (csr_tr_kp),
-      .csr_tr_ki  (csr_tr_ki),
-      .csr_tr_dly (csr_tr_dly),
-      .csr_tr_ivl (csr_tr_ivl),
-      .loop_mu_c1 (tr_mu_c1),
-      .loop_sat_c1(tr_sat_c1),
-      .syn_phase  (syn_phase),
-      .syn_stb    (syn_stb)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .loop_err_s8 (tr_err_s8),
+      .loop_sb_s8  (tr_loop_sb_s8),
+      .csr_tr_en   (csr_tr_en),
+      .csr_tr_kp   (csr_tr_kp),
+      .csr_tr_ki   (csr_tr_ki),
+      .csr_tr_dly  (csr_tr_dly),
+      .csr_tr_ivl  (csr_tr_ivl),
+      .csr_tr_gkp  (csr_tr_gkp),
+      .csr_tr_gki  (csr_tr_gki),
+      .mon_tim_lock(mon_tim_lock),
+      .loop_mu_c1  (tr_mu_c1),
+      .loop_sat_c1 (tr_sat_c1),
+      .syn_phase   (syn_phase),
+      .syn_stb     (syn_stb)
   );
 
   // compute the weights

@@ -10,6 +10,9 @@ module zr_tr_loop (
     csr_tr_ki,
     csr_tr_dly,
     csr_tr_ivl,
+    csr_tr_gkp,
+    csr_tr_gki,
+    mon_tim_lock,
     loop_mu_c1,
     loop_sat_c1,
     syn_phase,
@@ -52,6 +55,8 @@ module zr_tr_loop (
   localparam integer LINE_LEN = (1 << ZR_TR_DLY_W) + LINE_OFS;
   localparam integer LINE_IDX_W = $clog2(LINE_LEN);
   localparam integer SAT_DELAY = 11;
+  localparam integer KP_MAX = (1 << ZR_TR_KP_W) - 1;
+  localparam integer KI_MAX = (1 << ZR_TR_KI_W) - 1;
 
   input wire clk;
   input wire rst_n;
@@ -62,6 +67,9 @@ module zr_tr_loop (
   input wire [ZR_TR_KI_W-1:0] csr_tr_ki;
   input wire [ZR_TR_DLY_W-1:0] csr_tr_dly;
   input wire [ZR_TR_IVL_W-1:0] csr_tr_ivl;
+  input wire [ZR_TR_GEAR_W-1:0] csr_tr_gkp;
+  input wire [ZR_TR_GEAR_W-1:0] csr_tr_gki;
+  input wire mon_tim_lock;
   output reg [MU_W-1:0] loop_mu_c1;
   output reg loop_sat_c1;
   output wire [ZR_SYN_W-1:0] syn_phase;
@@ -73,6 +81,8 @@ module zr_tr_loop (
   reg [ZR_TR_KI_W-1:0] tr_ki_act;
   reg [ZR_TR_DLY_W-1:0] tr_dly_act;
   reg [ZR_TR_IVL_W-1:0] tr_ivl_act;
+  reg [ZR_TR_GEAR_W-1:0] tr_gkp_act;
+  reg [ZR_TR_GEAR_W-1:0] tr_gki_act;
   reg tr_switch_pend;
 
   // loop filter
@@ -102,6 +112,12 @@ module zr_tr_loop (
   reg [ZR_TR_KI_W-1:0] tr_ki_s8;
   reg [ZR_TR_DLY_W-1:0] tr_dly_s8;
   reg [ZR_TR_IVL_W-1:0] tr_ivl_s8;
+  reg [ZR_TR_GEAR_W-1:0] tr_gkp_s8;
+  reg [ZR_TR_GEAR_W-1:0] tr_gki_s8;
+  reg [ZR_TR_KP_W:0] tr_kp_sum;
+  reg [ZR_TR_KI_W:0] tr_ki_sum;
+  reg [ZR_TR_KP_W-1:0] tr_kp_gear;
+  reg [ZR_TR_KI_W-1:0] tr_ki_gear;
   reg signed [PROP_WIDE_W-1:0] tr_prop_half;
   reg signed [PROP_WIDE_W-1:0] tr_prop_wide;
   reg signed [TAU_W-1:0] tr_prop_next;
@@ -147,6 +163,20 @@ module zr_tr_loop (
     tr_ki_s8 = tr_switch_s8 ? csr_tr_ki : tr_ki_act;
     tr_dly_s8 = tr_switch_s8 ? csr_tr_dly : tr_dly_act;
     tr_ivl_s8 = tr_switch_s8 ? csr_tr_ivl : tr_ivl_act;
+    tr_gkp_s8 = tr_switch_s8 ? csr_tr_gkp : tr_gkp_act;
+    tr_gki_s8 = tr_switch_s8 ? csr_tr_gki : tr_gki_act;
+  end
+
+  // narrow the gains while timing lock is held
+  always @* begin
+    tr_kp_sum  = {1'b0, tr_kp_s8} + {{(ZR_TR_KP_W + 1 - ZR_TR_GEAR_W) {1'b0}}, tr_gkp_s8};
+    tr_ki_sum  = {1'b0, tr_ki_s8} + {{(ZR_TR_KI_W + 1 - ZR_TR_GEAR_W) {1'b0}}, tr_gki_s8};
+    tr_kp_gear = tr_kp_s8;
+    tr_ki_gear = tr_ki_s8;
+    if (mon_tim_lock) begin
+      tr_kp_gear = tr_kp_sum[ZR_TR_KP_W] ? KP_MAX[ZR_TR_KP_W-1:0] : tr_kp_sum[ZR_TR_KP_W-1:0];
+      tr_ki_gear = tr_ki_sum[ZR_TR_KI_W] ? KI_MAX[ZR_TR_KI_W-1:0] : tr_ki_sum[ZR_TR_KI_W-1:0];
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -156,6 +186,8 @@ module zr_tr_loop (
       tr_ki_act <= ZR_RST_TR_KI[ZR_TR_KI_W-1:0];
       tr_dly_act <= ZR_RST_TR_DLY[ZR_TR_DLY_W-1:0];
       tr_ivl_act <= ZR_RST_TR_IVL[ZR_TR_IVL_W-1:0];
+      tr_gkp_act <= ZR_RST_TR_GEAR_KP[ZR_TR_GEAR_W-1:0];
+      tr_gki_act <= ZR_RST_TR_GEAR_KI[ZR_TR_GEAR_W-1:0];
       tr_switch_pend <= 1'b0;
     end else begin
       tr_en_act <= tr_en_s8;
@@ -163,16 +195,18 @@ module zr_tr_loop (
       tr_ki_act <= tr_ki_s8;
       tr_dly_act <= tr_dly_s8;
       tr_ivl_act <= tr_ivl_s8;
+      tr_gkp_act <= tr_gkp_s8;
+      tr_gki_act <= tr_gki_s8;
       tr_switch_pend <= tr_scmt_s8 && !tr_soff_zero_s8;
     end
   end
 
   // scale the error by the loop gains
   always @* begin
-    tr_prop_half = (tr_kp_s8 == {ZR_TR_KP_W{1'b0}}) ? {PROP_WIDE_W{1'b0}} :
-        $signed({{(PROP_WIDE_W - 1) {1'b0}}, 1'b1}) <<< (tr_kp_s8 - 1'b1);
+    tr_prop_half = (tr_kp_gear == {ZR_TR_KP_W{1'b0}}) ? {PROP_WIDE_W{1'b0}} :
+        $signed({{(PROP_WIDE_W - 1) {1'b0}}, 1'b1}) <<< (tr_kp_gear - 1'b1);
     tr_prop_wide = ($signed({loop_err_s8[ERR_W-1], loop_err_s8, {PROP_SHIFT{1'b0}}}) +
-                    tr_prop_half) >>> tr_kp_s8;
+                    tr_prop_half) >>> tr_kp_gear;
     if (tr_prop_wide > $signed({{(PROP_WIDE_W - TAU_W + 1) {1'b0}}, {(TAU_W - 1) {1'b1}}})) begin
       tr_prop_next = {1'b0, {(TAU_W - 1) {1'b1}}};
     end else if (tr_prop_wide < $signed(
@@ -183,10 +217,10 @@ module zr_tr_loop (
       tr_prop_next = tr_prop_wide[TAU_W-1:0];
     end
 
-    tr_int_half = (tr_ki_s8 == {ZR_TR_KI_W{1'b0}}) ? {INT_WIDE_W{1'b0}} :
-        $signed({{(INT_WIDE_W - 1) {1'b0}}, 1'b1}) <<< (tr_ki_s8 - 1'b1);
+    tr_int_half = (tr_ki_gear == {ZR_TR_KI_W{1'b0}}) ? {INT_WIDE_W{1'b0}} :
+        $signed({{(INT_WIDE_W - 1) {1'b0}}, 1'b1}) <<< (tr_ki_gear - 1'b1);
     tr_int_wide = ($signed({loop_err_s8[ERR_W-1], loop_err_s8, {INT_SHIFT{1'b0}}}) +
-                   tr_int_half) >>> tr_ki_s8;
+                   tr_int_half) >>> tr_ki_gear;
     if (tr_int_wide > INT_STEP_HI) begin
       tr_int_step_next = {1'b0, {(INT_STEP_W - 1) {1'b1}}};
     end else if (tr_int_wide < INT_STEP_LO) begin

@@ -29,6 +29,9 @@ module tb_zr_tr;
   logic [ZR_TR_KI_W-1:0] csr_tr_ki;
   logic [ZR_TR_DLY_W-1:0] csr_tr_dly;
   logic [ZR_TR_IVL_W-1:0] csr_tr_ivl;
+  logic [ZR_TR_GEAR_W-1:0] csr_tr_gkp;
+  logic [ZR_TR_GEAR_W-1:0] csr_tr_gki;
+  logic mon_tim_lock;
   wire [SmpBusW-1:0] tr_bus[AdcLanes];
   wire [ZR_SB_W-1:0] tr_sb;
   wire tr_sat;
@@ -39,35 +42,38 @@ module tb_zr_tr;
   wire [ZR_DUAL_SLOTS*ZR_SMP_W-1:0] tr_dual[AdcLanes];
 
   zr_tr dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .fe_xi     (fe_bus[0]),
-      .fe_xq     (fe_bus[1]),
-      .fe_yi     (fe_bus[2]),
-      .fe_yq     (fe_bus[3]),
-      .fe_sb     (fe_sb),
-      .csr_tr_en (csr_tr_en),
-      .csr_tr_kp (csr_tr_kp),
-      .csr_tr_ki (csr_tr_ki),
-      .csr_tr_dly(csr_tr_dly),
-      .csr_tr_ivl(csr_tr_ivl),
-      .tr_xi     (tr_bus[0]),
-      .tr_xq     (tr_bus[1]),
-      .tr_yi     (tr_bus[2]),
-      .tr_yq     (tr_bus[3]),
-      .tr_sb     (tr_sb),
-      .tr_sat    (tr_sat),
-      .tr_fine   (tr_fine),
-      .syn_phase (syn_phase),
-      .syn_stb   (syn_stb),
-      .fe_dual_xi(fe_dual[0]),
-      .fe_dual_xq(fe_dual[1]),
-      .fe_dual_yi(fe_dual[2]),
-      .fe_dual_yq(fe_dual[3]),
-      .tr_dual_xi(tr_dual[0]),
-      .tr_dual_xq(tr_dual[1]),
-      .tr_dual_yi(tr_dual[2]),
-      .tr_dual_yq(tr_dual[3])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fe_xi       (fe_bus[0]),
+      .fe_xq       (fe_bus[1]),
+      .fe_yi       (fe_bus[2]),
+      .fe_yq       (fe_bus[3]),
+      .fe_sb       (fe_sb),
+      .csr_tr_en   (csr_tr_en),
+      .csr_tr_kp   (csr_tr_kp),
+      .csr_tr_ki   (csr_tr_ki),
+      .csr_tr_dly  (csr_tr_dly),
+      .csr_tr_ivl  (csr_tr_ivl),
+      .csr_tr_gkp  (csr_tr_gkp),
+      .csr_tr_gki  (csr_tr_gki),
+      .mon_tim_lock(mon_tim_lock),
+      .tr_xi       (tr_bus[0]),
+      .tr_xq       (tr_bus[1]),
+      .tr_yi       (tr_bus[2]),
+      .tr_yq       (tr_bus[3]),
+      .tr_sb       (tr_sb),
+      .tr_sat      (tr_sat),
+      .tr_fine     (tr_fine),
+      .syn_phase   (syn_phase),
+      .syn_stb     (syn_stb),
+      .fe_dual_xi  (fe_dual[0]),
+      .fe_dual_xq  (fe_dual[1]),
+      .fe_dual_yi  (fe_dual[2]),
+      .fe_dual_yq  (fe_dual[3]),
+      .tr_dual_xi  (tr_dual[0]),
+      .tr_dual_xq  (tr_dual[1]),
+      .tr_dual_yi  (tr_dual[2]),
+      .tr_dual_yq  (tr_dual[3])
   );
 
   // clock and watchdog
@@ -122,6 +128,8 @@ module tb_zr_tr;
   int m_ki_act;
   int m_dly_act;
   int m_ivl_act;
+  int m_gkp_act;
+  int m_gki_act;
   bit m_pend;
   bit m_qpend;
   int m_qrem;
@@ -154,6 +162,12 @@ module tb_zr_tr;
     return (x + (longint'(1) <<< (right - 1))) >>> right;
   endfunction
 
+  // shift of the beat, narrowed while the timing lock is held
+  function automatic int gear(int shift, int offset, int width);
+    int narrow = shift + (mon_tim_lock ? offset : 0);
+    return (narrow > (1 << width) - 1) ? (1 << width) - 1 : narrow;
+  endfunction
+
   function automatic int ring(int n);
     return ((n % Ring) + Ring) % Ring;
   endfunction
@@ -176,6 +190,8 @@ module tb_zr_tr;
     m_ki_act = ZR_RST_TR_KI;
     m_dly_act = ZR_RST_TR_DLY;
     m_ivl_act = ZR_RST_TR_IVL;
+    m_gkp_act = ZR_RST_TR_GEAR_KP;
+    m_gki_act = ZR_RST_TR_GEAR_KI;
     m_pend = 0;
     m_qpend = 0;
     m_qrem = 0;
@@ -273,6 +289,8 @@ module tb_zr_tr;
     int ki_b;
     int dly_b;
     int ivl_b;
+    int gkp_b;
+    int gki_b;
     int ivl_eff;
     longint rate;
     longint span;
@@ -311,8 +329,12 @@ module tb_zr_tr;
     ki_b = load ? int'(csr_tr_ki) : m_ki_act;
     dly_b = load ? int'(csr_tr_dly) : m_dly_act;
     ivl_b = load ? int'(csr_tr_ivl) : m_ivl_act;
-    m_prop[ring(mb)] = sat_w(scale_round(m_err[ring(mb)], 4, kp_b), 32);
-    m_step[ring(mb)] = scale_round(m_err[ring(mb)], 13, ki_b);
+    gkp_b = load ? int'(csr_tr_gkp) : m_gkp_act;
+    gki_b = load ? int'(csr_tr_gki) : m_gki_act;
+    m_prop[ring(mb)] = sat_w(scale_round(m_err[ring(mb)], 4, gear(kp_b, gkp_b, ZR_TR_KP_W)), 32);
+    m_step[ring(mb)] = scale_round(m_err[ring(mb)], 13, gear(ki_b, gki_b, ZR_TR_KI_W));
+    if (mon_tim_lock && m_vld[ring(mb)]) gear_beats++;
+    else if (m_vld[ring(mb)]) wide_beats++;
     m_upd[ring(mb)] = m_vld[ring(mb)] && en_b && !m_reacq[ring(mb)];
 
     // coarse decisions with this cycle's registers
@@ -369,6 +391,8 @@ module tb_zr_tr;
     m_ki_act = ki_b;
     m_dly_act = dly_b;
     m_ivl_act = ivl_b;
+    m_gkp_act = gkp_b;
+    m_gki_act = gki_b;
     m_pend = qhit && qrem != 0;
   endtask
 
@@ -654,6 +678,82 @@ module tb_zr_tr;
     have_total = 1;
   endtask
 
+  // Timing lock stand-in: the activity rule of zr_mon over blocks of 256
+  // beats, or random toggles that exercise every cycle of the gear
+  localparam int LockBlock = 256;
+  localparam int LockThr = 2048;
+  localparam int LockRun = 3;
+  int lock_mode;
+  int gear_beats;
+  int wide_beats;
+  int lock_rises;
+  longint act_sum;
+  int act_beats;
+  int act_hist;
+  int act_mu1;
+  int act_mu2;
+  bit act_sat;
+  int good_run;
+  int bad_run;
+  int toggle_wait;
+
+  task automatic lock_clear();
+    act_sum = 0;
+    act_beats = 0;
+    act_hist = 0;
+    act_sat = 0;
+    good_run = 0;
+    bad_run = 0;
+    mon_tim_lock = 1'b0;
+  endtask
+
+  task automatic lock_stand_in(int t);
+    int n = t - 6;
+    int term;
+    bit was = mon_tim_lock;
+    if (in_reset) begin
+      lock_clear();
+      return;
+    end
+    if (lock_mode == 1) begin
+      if (toggle_wait <= 0) begin
+        mon_tim_lock = rnd() % 2;
+        toggle_wait  = 1 + int'(rnd() % 40);
+      end
+      toggle_wait--;
+    end else if (lock_mode == 2) begin
+      mon_tim_lock = 1'b0;
+    end else if (m_vld[ring(n)] && m_reacq[ring(n)]) begin
+      lock_clear();
+      act_beats = 1;
+      act_hist  = 1;
+      act_mu1   = m_mu[ring(n)];
+    end else if (m_vld[ring(n)]) begin
+      term = m_mu[ring(n)] - 2 * act_mu1 + act_mu2;
+      act_sum += (act_hist >= 2) ? ((term < 0) ? -term : term) : 0;
+      act_hist = (act_hist < 2) ? act_hist + 1 : 2;
+      act_mu2  = act_mu1;
+      act_mu1  = m_mu[ring(n)];
+      act_sat |= m_sat[ring(n)];
+      act_beats++;
+      if (act_beats == LockBlock) begin
+        if ((act_sum >>> 8) <= LockThr && !act_sat) begin
+          good_run++;
+          bad_run = 0;
+          if (good_run >= LockRun) mon_tim_lock = 1'b1;
+        end else begin
+          bad_run++;
+          good_run = 0;
+          if (bad_run >= LockRun) mon_tim_lock = 1'b0;
+        end
+        act_sum   = 0;
+        act_beats = 0;
+        act_sat   = 0;
+      end
+    end
+    if (mon_tim_lock && !was) lock_rises++;
+  endtask
+
   // one cycle: check, drive, advance the model
   bit running;
   bit debug = $test$plusargs("debug");
@@ -676,6 +776,7 @@ module tb_zr_tr;
       pend_step.delete();
     end
     track_beat(t);
+    lock_stand_in(t);
     drive_beat(t);
     if (in_reset) begin
       model_reset();
@@ -696,6 +797,8 @@ module tb_zr_tr;
     csr_tr_ki  = ki[ZR_TR_KI_W-1:0];
     csr_tr_dly = dly[ZR_TR_DLY_W-1:0];
     csr_tr_ivl = ivl[ZR_TR_IVL_W-1:0];
+    csr_tr_gkp = gkp_test[ZR_TR_GEAR_W-1:0];
+    csr_tr_gki = gki_test[ZR_TR_GEAR_W-1:0];
     next_scmt  = 1;
     next_soff  = soff;
     run_cycles(13);
@@ -734,7 +837,18 @@ module tb_zr_tr;
     err_n = 0;
     track = 1;
     drive_vld_gap = 0;
+    gear_beats = 0;
+    wide_beats = 0;
+    lock_rises = 0;
     apply_reset();
+  endtask
+
+  // the loop must have locked and spent most beats in the narrow gear
+  task automatic gear_check(string name);
+    if (lock_rises == 0 || gear_beats < wide_beats) begin
+      errors++;
+      $display("tb_zr_tr:   %s did not run on the narrow gains once locked", name);
+    end
   endtask
 
   task automatic report_scenario(string name, int settle_limit, real jump_limit, real fine_limit,
@@ -748,6 +862,9 @@ module tb_zr_tr;
     $display(
         "tb_zr_tr:   %s strobes %0d, word wraps %0d, saturated beats %0d, mean error %0.1f of rms %0.1f",
         name, stb_count, wraps, sat_count, mean, rms);
+    $display(
+        "tb_zr_tr:   %s beats with the narrow gains %0d, with the wide gains %0d, lock rises %0d",
+        name, gear_beats, wide_beats, lock_rises);
     if (settle_beat < 0 || settle_beat > settle_limit) begin
       errors++;
       $display("tb_zr_tr:   %s did not settle within %0d beats", name, settle_limit);
@@ -785,6 +902,8 @@ module tb_zr_tr;
   int longest_dly;
   int kp_test;
   int ki_test;
+  int gkp_test;
+  int gki_test;
   int settle_limit;
   int wrap_beats;
   real rate52_ppm;
@@ -801,6 +920,16 @@ module tb_zr_tr;
     csr_tr_ki = ZR_RST_TR_KI[ZR_TR_KI_W-1:0];
     csr_tr_dly = ZR_RST_TR_DLY[ZR_TR_DLY_W-1:0];
     csr_tr_ivl = ZR_RST_TR_IVL[ZR_TR_IVL_W-1:0];
+    csr_tr_gkp = ZR_RST_TR_GEAR_KP[ZR_TR_GEAR_W-1:0];
+    csr_tr_gki = ZR_RST_TR_GEAR_KI[ZR_TR_GEAR_W-1:0];
+    gkp_test = ZR_RST_TR_GEAR_KP;
+    gki_test = ZR_RST_TR_GEAR_KI;
+    lock_mode = 0;
+    toggle_wait = 0;
+    gear_beats = 0;
+    wide_beats = 0;
+    lock_rises = 0;
+    lock_clear();
     errors = 0;
     checks = 0;
     dual_checks = 0;
@@ -821,6 +950,8 @@ module tb_zr_tr;
     rate52_ppm = 100.0 * 52.0 / ZR_LANES;
 
     if (!$value$plusargs("only=%s", only)) only = "";
+    void'($value$plusargs("gear_kp=%d", gkp_test));
+    void'($value$plusargs("gear_ki=%d", gki_test));
     if (!$value$plusargs("delay=%d", longest_dly)) longest_dly = LongestDelay;
 
     // acquisition from a random phase
@@ -837,6 +968,7 @@ module tb_zr_tr;
       commit_settings(1, kp_test, ki_test, 8, 4, 3);
       run_cycles(wrap_beats);
       report_scenario("100ppm", settle_limit, 0.05, 0.1, 10);
+      gear_check("100ppm");
     end
 
     // long strobe interval, switched in after acquisition
@@ -859,6 +991,7 @@ module tb_zr_tr;
       restart_lock();
       run_cycles(wrap_beats);
       report_scenario("longest-delay", 3000, 0.05, 0.3, 10);
+      gear_check("longest-delay");
     end
 
     // longest delay at the per-beat rate of 100 ppm at 52 lanes
@@ -870,6 +1003,7 @@ module tb_zr_tr;
       restart_lock();
       run_cycles(5000);
       report_scenario("delay-52", 3000, 0.05, 0.3, 10);
+      gear_check("delay-52");
     end
 
     // gain switch at a marked beat
@@ -901,6 +1035,20 @@ module tb_zr_tr;
       end
       run_cycles(3000);
       report_scenario("reacquisition", settle_limit, 0.05, 0.1, 0);
+    end
+
+    // timing lock toggled at random cycles, gear changing in mid-traffic
+    if (only == "" || only == "gear-toggle") begin
+      start_scenario("gear-toggle", 100.0, 5000);
+      lock_mode = 1;
+      commit_settings(1, kp_test, ki_test, 8, 4, 0);
+      run_cycles(5000);
+      report_scenario("gear-toggle", settle_limit, 0.05, 0.1, 0);
+      if (gear_beats < 1000 || wide_beats < 1000) begin
+        errors++;
+        $display("tb_zr_tr:   gear-toggle did not use both gains");
+      end
+      lock_mode = 0;
     end
 
     // valid gaps and a reset in mid-traffic
