@@ -189,9 +189,11 @@ the gear while zr_mon holds timing lock:
 ``gkp`` and ``gki`` are the beat's gear offsets, and 0 turns the gear off.
 The gear changes neither ``tau`` nor ``I``, so the phase and the rate stay
 continuous at the switch in either direction. A reacquisition clears the
-timing lock of zr_mon, so the loop acquires with the wide gains again. At
-the reset offsets of 2 the proportional and integral gains both drop by a
-factor of four while lock is held.
+timing lock of zr_mon, so the loop acquires with the wide gains again. The
+reset offsets of 3 and 6 divide the proportional gain by 8 and the integral
+gain by 64 while lock is held. The integral offset is twice the proportional
+one, so the damping of the loop is kept and its noise bandwidth drops by a
+factor of 8.
 
 A valid, enabled beat whose fine phase saturated was not interpolated at
 ``tau``, so its error is discarded. ``tau`` then takes
@@ -382,9 +384,10 @@ reached 0.44 of a sample in some runs, and at 192 and 255 cycles it
 saturated. Longer delays of the register range are accepted but are not
 supported.
 
-With a long delay, the loop should acquire with wide gains and then switch
-to a narrower integrator (``ki`` larger by two) by a commit, so that ``I``
-changes little over ``G / 2`` beats. The unit tests use this sequence.
+With a long delay, ``I`` should change little over ``G / 2`` beats. The gear
+narrows the integrator once timing lock is held, and you can narrow it further
+by committing a larger ``ki`` after the acquisition. The unit tests commit
+``ki`` larger by two with the gear at its reset offsets.
 
 Checks
 ------
@@ -410,6 +413,13 @@ slots of each commit and compares every defined slot of ``tr_dual_*`` of a
 valid beat from the cycle in which its beat leaves. It also measures the
 timing error of the symbol samples against the true symbol centres.
 
+``mon_tim_lock`` comes from a stand-in of the zr_mon timing lock at its reset
+settings. It sums the activity ``|mu - 2 mu1 + mu2|`` of the valid beats on
+``tr_*`` over blocks of 256 beats, calls a block good when the sum shifted
+right by 8 is at most 2048 and no beat saturated, and sets the lock after 3
+good blocks and clears it after 3 bad ones. Reset and a reacquisition beat
+clear it. Every scenario commits the gear at its reset offsets.
+
 =================== ===========================================================
 Make target         What it runs
 =================== ===========================================================
@@ -427,14 +437,21 @@ acquisition    Random initial phase, no offset. Settles within 1500 beats,
 long-interval  100 ppm, interval committed from 4 to 160 after 1500 beats.
                No saturation, fine phase within 0.25
 longest-delay  100 ppm with a delay of 64, ``ki`` raised by two after
-               2000 beats. No saturation, fine phase within 0.3
+               2000 beats. No saturation, fine phase within 0.3, timing
+               lock reached and most beats on the narrow gear
 delay-52       The same at 1300 ppm (4 lanes) or 650 ppm (8 lanes), the
                per-beat rate of 100 ppm at 52 lanes
 gain-switch    Gains, delay and interval committed at a random sample offset
                and back at offset 0
 reacquisition  ``reacq`` clears the loop, which settles again
+gear-toggle    100 ppm with ``mon_tim_lock`` toggled at random cycles, 1 to
+               40 cycles apart. At least 1000 beats on each gear
 gaps-reset     10 % of the beats not valid, and a reset in mid-traffic
 ============== ============================================================
+
+In ``100ppm``, ``longest-delay`` and ``delay-52`` the timing lock must rise
+and more beats must reach the loop filter on the narrow gear than on the wide
+one.
 
 The tests use ``kp`` = 4 and ``ki`` = 11 at 4 lanes and ``kp`` = 5 and
 ``ki`` = 12 at 8 lanes. Phases below are in samples and settling is counted
@@ -444,13 +461,15 @@ from the last commit or reset.
 Scenario       Settling   Max fine   Max fine   Max timing
                (4 / 8)    (4 lanes)  (8 lanes)  error (8)
 ============== ========== ========== ========== ==========
-acquisition    166 / 29   0.043      0.021      0.013
-100ppm         177 / 137  0.058      0.022      0.012
-long-interval  0 / 0      0.125      0.163      0.046
-longest-delay  0 / 0      0.160      0.093      0.028
-delay-52       0 / 0      0.173      0.087      0.028
+acquisition    170 / 30   0.039      0.015      0.012
+100ppm         183 / 165  0.033      0.019      0.010
+long-interval  0 / 0      0.068      0.132      0.013
+longest-delay  0 / 0      0.122      0.101      0.049
+delay-52       0 / 0      0.139      0.101      0.029
+gear-toggle    615 / 542  0.057      0.030      0.030
 ============== ========== ========== ========== ==========
 
-The figures were taken with ``ZR_LAT_FE`` = 9 (``make test-tr-l4`` and
-``make test-tr-l8``). At 8 lanes the ``delay-52`` scenario turned the word
-66 times without a saturated beat. No unit test covers the 52-lane build.
+The figures were taken with ``ZR_LAT_FE`` = 9 and the gear at its reset
+offsets (``make test-tr-l4`` and ``make test-tr-l8``). At 8 lanes the
+``delay-52`` scenario turned the word 64 times without a saturated beat. No
+unit test covers the 52-lane build.

@@ -242,6 +242,8 @@ struct Stimulus {
       cfg.tr_ki = (kLanes < 8 ? 11 : 12) + uniform(-1, 2);
       cfg.tr_dly = uniform(0, 16);
       cfg.tr_ivl = uniform(0, 4);
+      cfg.tr_gear_kp = uniform(0, 3);
+      cfg.tr_gear_ki = 2 * cfg.tr_gear_kp;
       return;
     }
     bool wide = chance(30);
@@ -250,6 +252,8 @@ struct Stimulus {
     cfg.tr_ki = wide ? uniform(0, 31) : uniform(9, 15);
     cfg.tr_dly = wide ? uniform(0, 255) : uniform(0, 64);
     cfg.tr_ivl = wide ? uniform(0, 255) : uniform(0, 8);
+    cfg.tr_gear_kp = uniform(0, 7);
+    cfg.tr_gear_ki = uniform(0, 7);
   }
 };
 
@@ -284,6 +288,10 @@ int main(int argc, char **argv) {
   cfg.tr_ki = ZR_RST_TR_KI;
   cfg.tr_dly = ZR_RST_TR_DLY;
   cfg.tr_ivl = ZR_RST_TR_IVL;
+  cfg.tr_gear_kp = ZR_RST_TR_GEAR_KP;
+  cfg.tr_gear_ki = ZR_RST_TR_GEAR_KI;
+  int lock = 0;
+  int lock_left = 0;
   int active_dly = ZR_RST_TR_DLY;
   bool switch_next = false;
 
@@ -478,6 +486,16 @@ int main(int argc, char **argv) {
     dut->csr_tr_ki = cfg.tr_ki;
     dut->csr_tr_dly = cfg.tr_dly;
     dut->csr_tr_ivl = cfg.tr_ivl;
+    dut->csr_tr_gkp = cfg.tr_gear_kp;
+    dut->csr_tr_gki = cfg.tr_gear_ki;
+
+    // Hold the timing lock for random stretches
+    if (--lock_left <= 0) {
+      lock = stim.chance(60) ? 1 : 0;
+      lock_left = stim.uniform(1, 300);
+    }
+    dut->mon_tim_lock = lock;
+    zr_tr_set_lock(model, lock);
 
     // Step both across one rising edge
     dut->clk = 1;
