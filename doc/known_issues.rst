@@ -44,40 +44,39 @@ Commits closer than the dual path           The dual path and the alternate-wind
                                             carried two ``scmt`` beats within 32 samples would
                                             overwrite the slots of the first.
 BER target missed on AWGN                   The decided-symbol BER misses target 4 at every
-                                            point at 52 lanes (``make measure-ber``), after
-                                            three rounds. The gaps are 0.77, 0.56, 0.46, 0.42
-                                            and 0.44 dB from 10 to 18 dB, against 0.3 dB.
-                                            Cycle slips no longer set them: 23 blocks of 1,024
-                                            symbols changed quadrant at 10 dB and none above.
-                                            The rest is the SNR that the receiver loses. The
-                                            blind equalizer sits 0.28 to 0.35 dB below the
-                                            channel, the timing loop adds 0.12 to 0.15 dB of
-                                            gap, and the phase search costs 0.23 dB of output
-                                            SNR at 10 dB and 0.01 to 0.05 dB above (``make
-                                            measure-float``).
-Convergence measured with a fixed           Target 3 is met from cold start (226,304 symbols)
-LLR scale                                   and after the format commit (135,168 symbols) with
-                                            ``DMAP_CTRL`` = 0x20 (``make measure-conv
-                                            MEASURE_CONV_SETS="DMAP_CTRL=0x20"``), because the
-                                            output SNR is rebuilt from the LLRs at a scale of
-                                            32. With the scale that zr_mon sets, the same
-                                            rebuild gives 379,904 symbols from cold start, and
-                                            how fast that scale itself settles is not
-                                            measured. ``make measure-conv`` drops
-                                            ``MEASURE_SET`` for the ``reset`` entry of
-                                            ``MEASURE_CONV_SETS``. zr_cpr still changes the
-                                            quadrant 629 times on ``conv`` while the equalizer
-                                            acquires.
-Output SNR rebuilt at the zr_mon scale      With the reset settings, where zr_mon sets the LLR
-                                            scale, ``make measure-cpr`` rebuilt an output SNR
-                                            of 13.36 dB on ``awgn-16`` at 52 lanes, against
-                                            15.60 dB with the scale fixed at 32. The hard
-                                            decisions do not depend on the scale, so the
-                                            difference lies in the LLRs, which the rebuild
-                                            assumes at a scale of 32. Whether the LLRs that
-                                            zr_mon scales lose information at 16 dB
-                                            (saturation at plus or minus 31) was not looked
-                                            into.
+                                            point at 52 lanes with the reset settings and the
+                                            product table (``make measure-ber
+                                            MEASURE_LANES=52``). The gaps are 0.91, 0.60,
+                                            0.60, 0.66 and 0.53 dB from 10 to 18 dB, against
+                                            0.3 dB. Cycle slips do not set them: 37 blocks of
+                                            1,024 symbols changed quadrant at 10 dB and none
+                                            above. The rest is the SNR that the receiver
+                                            loses. The blind equalizer sits 0.28 to 0.35 dB
+                                            below the channel, the product table costs about
+                                            0.2 dB, and the phase search 0.23 dB of output SNR
+                                            at 10 dB and 0.01 to 0.05 dB above (``make
+                                            measure-float``). The timing gear brings the
+                                            jitter of the timing loop to 0.03 dB or less
+                                            (``make measure-jitter``).
+Convergence against a falling steady        With the product table the equalizer SNR on
+state                                       ``conv`` at 52 lanes reaches about 17.1 dB between
+                                            symbols 260,000 and 900,000 and falls to 16.1 to
+                                            16.4 dB in the second half of the run, with about
+                                            10,000 saturated tap updates (``make
+                                            measure-conv``). Target 3 is met at 131,072 symbols
+                                            against that lower steady state, so the figure
+                                            says little about the time to the level reached
+                                            first. The fall is the same with the timing gear
+                                            off. Its cause was not found.
+LLR scale at low SNR                        The bit-wise GMI of the LLRs at the weight that
+                                            zr_mon aims at (3.2 nats per LSB at the reset
+                                            gain) lies 0.194 and 0.036 bit per symbol under
+                                            the GMI at the best weight at 10 and 12 dB, and
+                                            within 0.004 bit at 14 dB and above (``make
+                                            measure-gmi``). The best weight falls to 1.8 nats
+                                            at 10 dB, so the scale runs high at low SNR. The
+                                            interface specification gives no LSB weight for
+                                            the LLRs.
 BER target missed in double precision       At 52 lanes the double-precision model now meets
                                             target 4 at 16 and 18 dB (gaps of 0.30 and 0.29
                                             dB) and misses it by 0.36, 0.12 and 0.04 dB at 10,
@@ -153,6 +152,17 @@ Slip count during acquisition               The slip reference starts on the fir
                                             blocks of 1,024 symbols (``make measure-ber``).
 Timing loop delay                           The longest supported synthesizer delay is 64
                                             cycles.
+Timing lock before the phase settles        The timing lock of zr_mon looks at the activity of
+                                            the fine phase, which stays low while the phase
+                                            still drifts smoothly toward its target. With a
+                                            short monitor block the lock can therefore rise
+                                            before the loop has settled, and the gear then
+                                            finishes the acquisition on the narrow gains, 8
+                                            times slower. In the zr_tr unit test a stand-in
+                                            with blocks of 64 beats and the gear offsets 2 and
+                                            2 let the gaps-reset scenario settle after 2,231
+                                            beats instead of about 300. With the reset block
+                                            of 256 beats it settled after 330 beats.
 Y reinit from the DC gains                  The Y reinit in zr_upd builds the Y filters from
                                             the DC gains of the X filters. This is exact only
                                             for a polarization rotation that is flat over the

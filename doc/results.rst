@@ -98,12 +98,11 @@ Equalizer SNR          Error-vector SNR of ``mimo_*``. The carrier phase is
                        window of 21 symbols (1,001 on channels without phase
                        noise or frequency offset), and a real gain is fitted
                        per block of 1,024 symbols.
-Output SNR             Error-vector SNR of the symbols at the FEC port. Each
-                       axis is rebuilt from its hard sign bit and amplitude
-                       LLR, which at ``LLR_SCALE`` = 32 gives ``|x|`` to
-                       within 1/64 up to 1.45. The quadrant is chosen per 64
-                       symbols and a real gain per 1,024 symbols. No phase is
-                       corrected. Symbols in QPSK are left out.
+Output SNR             Error-vector SNR of the soft symbols on ``cpr_*``, the
+                       zr_dmap input, which the model shows with every beat.
+                       The quadrant is chosen per 64 symbols and a real gain
+                       per 1,024 symbols. No phase is corrected. Symbols in
+                       QPSK are left out.
 BER                    Bit errors of the FEC hard bits against the Gray bits
                        of the transmitted symbols, with the quadrant chosen per
                        block of 1,024 symbols.
@@ -121,8 +120,12 @@ Quadrant changes       Changes of the chosen quadrant between neighbouring
                        low SNR a block too noisy to decide.
 ====================== =========================================================
 
-The output SNR carries the quantization of the LLR, which is 1/32 of the
-axis. At 18 dB this lowers the figure by about 0.07 dB.
+The tables of earlier rounds that name ``DMAP_CTRL`` = 0x20 took the output
+SNR from symbols rebuilt from the hard sign bit and the amplitude LLR at
+``LLR_SCALE`` = 32, which gives ``|x|`` to within 1/64 up to 1.45 and lowers
+the figure by about 0.07 dB at 18 dB. At any other LLR scale that rebuild
+does not hold, so the output SNR is now taken before zr_dmap, whatever scale
+zr_mon sets.
 
 Steady-state figures are taken over the second half of the run, which is
 1,039,360 symbols per polarization at 52 lanes and 159,744 at 8 lanes.
@@ -245,14 +248,40 @@ Decided-symbol BER on AWGN
 --------------------------
 
 Target 4 asks for a decided-symbol BER within 0.3 dB of the closed-form Gray
-16QAM curve on an AWGN-only channel. The reference tap table and the reset
-settings are used. Every point counted well over 100 errors.
+16QAM curve on an AWGN-only channel. Every point counted well over 100
+errors.
 
-52 lanes, 1,038,336 symbols per polarization, measured on the complete
-block with the carrier recovery of this release (``make measure-ber
-MEASURE_LANES=52 MEASURE_SET="DMAP_CTRL=0x20"``). ``DMAP_CTRL`` = 0x20 fixes
-the LLR scale at 32, so that the output SNR can be rebuilt from the LLRs. It
-changes no hard decision.
+52 lanes, reset settings (timing gear on, LLR scale from zr_mon), product
+tap table, 1,038,336 symbols per polarization over the second half of
+40,000 beats (``make measure-ber MEASURE_LANES=52``). The slips are the
+increase of ``CNT_SLIP`` as the model shows it, over the second half and over
+the whole run. The quadrant changes are counted between blocks of 1,024
+symbols in the second half.
+
+========= ========= ========= ========= ========= ========= ======== ====== ====== ========
+Channel   BER       Curve     Gap       BER 64    Output    Quadrant Slips  Slips, Target
+                                                  SNR       changes         whole  0.3 dB
+                                                                            run
+========= ========= ========= ========= ========= ========= ======== ====== ====== ========
+awgn-10   7.61e-2   5.90e-2   0.91 dB   7.45e-2   9.19 dB   37       47     1,699  missed
+awgn-12   3.63e-2   2.81e-2   0.60 dB   3.63e-2   11.44 dB  0        0      878    missed
+awgn-14   1.37e-2   9.38e-3   0.60 dB   1.37e-2   13.44 dB  0        0      454    missed
+awgn-16   3.33e-3   1.79e-3   0.66 dB   3.33e-3   15.39 dB  0        0      382    missed
+awgn-18   3.13e-4   1.43e-4   0.53 dB   3.13e-4   17.52 dB  0        0      308    missed
+========= ========= ========= ========= ========= ========= ======== ====== ====== ========
+
+Target 4 is missed at every point, by 0.23 to 0.61 dB. Against the
+reference-table run below, the product table costs 0.04 to 0.24 dB of gap,
+in line with its 0.21 dB of output SNR in target 1. At 12 dB and above no
+block changed its quadrant and ``CNT_SLIP`` did not move in the second half,
+so every counted slip fell into the acquisition. At 10 dB the 47 counted
+slips of the second half stand beside 37 quadrant changes.
+
+The runs below were taken with the reference tap table, the timing loop
+without its gear and ``DMAP_CTRL`` = 0x20 (``make measure-ber
+MEASURE_LANES=52 MEASURE_SET="DMAP_CTRL=0x20"`` of that round).
+``DMAP_CTRL`` = 0x20 fixes the LLR scale at 32, so that the output SNR could
+be rebuilt from the LLRs. It changes no hard decision.
 
 ========= ========= ========= ========= ========= ========= ======== ========
 Channel   BER       Curve     Gap       BER 64    Output    Quadrant Target
@@ -339,6 +368,51 @@ The thresholds 4604 and 13697 (0.281 and 0.836) lie where the noisy rings
 are equally many standard deviations away at 18 dB. They did not narrow the
 gap. The amplitude stayed nominal with every threshold tried, because the
 loop does not depend on the ring decisions.
+
+Soft information of the LLRs
+----------------------------
+
+zr_mon sets the LLR scale from its SNR estimate so that one LLR step stands
+for a fixed log-likelihood ratio. zr_dmap sends ``S`` times the max-log
+distance difference of an axis, with ``S = G * SNR`` (``G`` is
+``MON_LLR.GAIN / 256``), while the true LLR is that difference times
+``SNR / Es`` with ``Es`` = 0.625. One LSB is therefore ``1 / (G Es)`` nats,
+3.2 nats at the reset gain of 0.5. The interface specification gives the
+format of the LLRs but no LSB weight, so this weight, which follows from the
+zr_mon and zr_dmap chapters, is the one checked.
+
+The figure is the bit-wise GMI of the four LLRs of a symbol,
+``sum over bits of 1 - E log2(1 + exp(-(1 - 2c) w L))``, with ``c`` the
+transmitted bit turned by the quadrant that the output shows per 64 symbols,
+``L`` the LLR and ``w`` the weight in nats per LSB. It is taken once at the
+weight above and once at the weight that maximizes it. The share at full
+scale counts LLRs of plus or minus 31.
+
+52 lanes, reset settings, product tap table, both polarizations over the
+second half of 40,000 beats (``make measure-gmi``):
+
+========= ========= ========== ========= ========== ========= ========= ===========
+Channel   Output    GMI at     Best      GMI at     Loss      LLRs at   Within 0.01
+          SNR       3.2 nats   weight    the best   (bit per  full      bit
+                    (bit per   (nats)    weight     symbol)   scale
+                    symbol)
+========= ========= ========== ========= ========== ========= ========= ===========
+awgn-10   9.19 dB   2.7169     1.796     2.9109     0.1940    0.00 %    no
+awgn-12   11.44 dB  3.3912     2.324     3.4267     0.0355    0.00 %    no
+awgn-14   13.44 dB  3.7631     2.765     3.7666     0.0035    0.00 %    yes
+awgn-16   15.39 dB  3.9397     2.954     3.9400     0.0003    0.00 %    yes
+awgn-18   17.52 dB  3.9941     3.027     3.9941     0.0000    7.34 %    yes
+========= ========= ========== ========= ========== ========= ========= ===========
+
+The scale that zr_mon sets keeps the soft information within 0.01 bit at 14
+dB and above, and it does not at 10 and 12 dB, where it loses 0.194 and
+0.036 bit per symbol (0.049 and 0.009 bit per coded bit). The best weight
+falls from 3.03 nats at 18 dB to 1.80 nats at 10 dB, so at low SNR the LLRs
+are too large for their weight. That is what an SNR estimate that runs high
+gives: zr_mon measures the error against the hard decisions, which hide part
+of the noise at low SNR. The max-log approximation also departs from the true
+LLR there. The two causes were not separated. Only at 18 dB do LLRs reach
+full scale (7.34 %), and the clipping costs nothing measurable there.
 
 Double-precision model
 ----------------------
@@ -581,9 +655,36 @@ The reset settings run the step ladder from ``2^-5`` to ``2^-7``: 2,048 beats
 (106,496 symbols per polarization at 52 lanes) at each of ``2^-5`` and
 ``2^-6``, then ``2^-7``. The first rung coincides with the CMA phase.
 
-52 lanes, reset settings except for the fixed LLR scale, on the complete
-block with the carrier recovery of this release (``make measure-conv
-MEASURE_CONV_SETS="DMAP_CTRL=0x20"``):
+52 lanes, reset settings (timing gear on, LLR scale from zr_mon), product
+tap table, output SNR at the zr_dmap input (``make measure-conv``):
+
+=========== ========= ========== ========= =========== ========
+Channel     SNR       Steady     Reached   Last        Target
+                      state                outside
+=========== ========= ========== ========= =========== ========
+conv        output    16.08 dB   131,072   131,072     met
+conv        equalizer 16.36 dB   131,072   131,072     met
+conv-qpsk   output    16.20 dB   126,976   126,976     met
+conv-qpsk   equalizer 16.48 dB   128,000   128,000     met
+=========== ========= ========== ========= =========== ========
+
+Target 3 is met as the script defines it, but the figure flatters the
+block. With the product table the equalizer SNR on ``conv`` reaches about
+17.1 dB between symbols 260,000 and 900,000 and then falls to 16.1 to 16.4
+dB for the second half of the run, and ``CNT_TAP_SAT`` counts 10,140
+saturated tap updates. The steady state of the second half is therefore
+about 0.7 dB under the level reached earlier, and every window after symbol
+131,072 lies within 0.5 dB of it. The same run with the timing gear off
+(``TR_CTRL`` = 0x000E0701, a one-off run of the convergence function at 52
+lanes) fell in the same way, from 17.1 dB to 16.35 dB of equalizer SNR in the
+second half with 10,367 saturated updates, so the fall does not come from
+the gear. With the reference table the previous round held 17.62 dB (table
+below). zr_cpr changed the quadrant 600 times over the run on
+``conv`` (``CNT_SLIP`` 495), and none on ``conv-qpsk`` after the commit.
+
+The table of the previous round, with the reference tap table, no timing
+gear and the fixed LLR scale (``make measure-conv
+MEASURE_CONV_SETS="DMAP_CTRL=0x20"`` of that round):
 
 =========== ========= ========== ========= =========== ========
 Channel     SNR       Steady     Reached   Last        Target
