@@ -67,7 +67,10 @@ state                                       ``conv`` at 52 lanes reaches about 1
                                             against that lower steady state, so the figure
                                             says little about the time to the level reached
                                             first. The fall is the same with the timing gear
-                                            off. Its cause was not found.
+                                            off, and with the reference table the run holds
+                                            17.80 dB without a saturated update, so the
+                                            narrow taps of the product table saturate on
+                                            ``conv`` at 52 lanes.
 LLR scale at low SNR                        The bit-wise GMI of the LLRs at the weight that
                                             zr_mon aims at (3.2 nats per LSB at the reset
                                             gain) lies 0.194 and 0.036 bit per symbol under

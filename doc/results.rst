@@ -22,10 +22,15 @@ Running the measurements
 Make target              Runs
 ======================== ===================================================
 ``measure-snr``          Five AWGN points, reference and test tap tables
-``measure-ber``          Five AWGN points, reference tap table
+``measure-ber``          Five AWGN points, tap table ``MEASURE_TABLE``
+                         (``prod`` unless given)
 ``measure-conv``         ``conv`` and ``conv-qpsk`` at 52 lanes, once for
-                         each entry of ``MEASURE_CONV_SETS``
-``measure-all``          The three above
+                         each entry of ``MEASURE_CONV_SETS`` (``reset``
+                         unless given), tap table ``MEASURE_TABLE``
+``measure-jitter``       Five AWGN points at 52 lanes, two noise seeds each,
+                         with the timing loop at its reset settings and off
+``measure-gmi``          Five AWGN points at 52 lanes, GMI of the LLRs
+``measure-all``          The five above
 ``measure-float``        Five AWGN points, the double-precision model beside
                          the bit-accurate model, at ``FLOAT_LANES`` (52).
                          ``FLOAT_SET`` adds settings to the bit-accurate run
@@ -678,8 +683,12 @@ about 0.7 dB under the level reached earlier, and every window after symbol
 (``TR_CTRL`` = 0x000E0701, a one-off run of the convergence function at 52
 lanes) fell in the same way, from 17.1 dB to 16.35 dB of equalizer SNR in the
 second half with 10,367 saturated updates, so the fall does not come from
-the gear. With the reference table the previous round held 17.62 dB (table
-below). zr_cpr changed the quadrant 600 times over the run on
+the gear. The same run with the reference table and the gear on, also a
+one-off run over ``dv/py/zr_link.py``, held 17.80 dB of equalizer SNR and
+17.46 dB of output SNR over the second half with no saturated update, 0.18
+dB of equalizer SNR above the previous round (table below). The fall is
+therefore the saturation of the product table's narrow taps on ``conv``
+at 52 lanes. zr_cpr changed the quadrant 600 times over the run on
 ``conv`` (``CNT_SLIP`` 495), and none on ``conv-qpsk`` after the commit.
 
 The table of the previous round, with the reference tap table, no timing

@@ -124,6 +124,10 @@ test-top-lock-phase: $(TB8) $(LOCK_LIBS)
 test-top-lock-trgain: $(TB8) $(LOCK_LIBS)
 	@$(TB_LOCK) +test=lock-trgain +seed=22 +source=chan +chan=conv +cycles=6000 +watchdog=40000
 
+TESTS += top-lock-gear
+test-top-lock-gear: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=lock-gear +seed=24 +source=chan +chan=ppm-p100 +watchdog=60000
+
 test-top-lock-los: $(TB8) $(LOCK_LIBS)
 	@$(TB_LOCK) +test=lock-los +seed=23 +source=chan +chan=conv +cycles=6000 +los_beats=300 \
 	  +watchdog=40000

@@ -568,7 +568,8 @@ task automatic tr_gain_commit(int kp, int ki, int beats_ahead, int off, string w
 
   // stage the gains in the shadow bank
   value = (32'(ZR_RST_TR_EN) << ZR_TR_CTRL_TR_EN_SHIFT) | (32'(kp) << ZR_TR_CTRL_KP_SHIFT) |
-      (32'(ki) << ZR_TR_CTRL_KI_SHIFT);
+      (32'(ki) << ZR_TR_CTRL_KI_SHIFT) | (32'(ZR_RST_TR_GEAR_KP) << ZR_TR_CTRL_GEAR_KP_SHIFT) |
+      (32'(ZR_RST_TR_GEAR_KI) << ZR_TR_CTRL_GEAR_KI_SHIFT);
   host.write(12'(ZR_TR_CTRL), value);
   host.check(12'(ZR_TR_CTRL), value, 32'hffffffff, $sformatf("TR_CTRL shadow for %s", what));
 
@@ -620,6 +621,124 @@ task automatic test_lock_trgain();
   fine_report(run_cycles / 4, "lock-trgain reset gains again");
   report_snr("lock-trgain final", 1024);
   check_outcome("lock-trgain", done_cycle);
+endtask
+
+// Gear of the timing loop: beats at the loop filter input by the gains
+// they were given, and the edges of the timing lock
+longint gear_narrow = 0;
+longint gear_wide = 0;
+int gear_rises = 0;
+int gear_falls = 0;
+longint gear_rise_cycle = -1;
+longint gear_first_narrow = -1;
+bit gear_last_lock = 1'b0;
+
+always @(negedge clk) begin
+  if (!rst_n) begin
+    gear_last_lock = 1'b0;
+  end else begin
+    if (dut.mon_tim_lock && !gear_last_lock) begin
+      gear_rises++;
+      gear_rise_cycle   = now();
+      gear_first_narrow = -1;
+    end
+    if (!dut.mon_tim_lock && gear_last_lock) gear_falls++;
+    gear_last_lock = dut.mon_tim_lock;
+    if (dut.u_tr.u_loop.loop_sb_s8[ZR_SB_VLD]) begin
+      if (dut.u_tr.u_loop.tr_kp_gear != dut.u_tr.u_loop.tr_kp_s8) begin
+        gear_narrow++;
+        if (gear_first_narrow < 0) gear_first_narrow = now();
+      end else begin
+        gear_wide++;
+      end
+    end
+  end
+end
+
+task automatic gear_reset_counts();
+  gear_narrow = 0;
+  gear_wide   = 0;
+endtask
+
+// Commit the gear offsets with the reset gains at the next allowed beat
+task automatic tr_gear_commit(int gkp, int gki, string what);
+  host.write(12'(ZR_TR_CTRL),
+             (32'(ZR_RST_TR_EN) << ZR_TR_CTRL_TR_EN_SHIFT) |
+             (32'(ZR_RST_TR_KP) << ZR_TR_CTRL_KP_SHIFT) | (32'(ZR_RST_TR_KI) << ZR_TR_CTRL_KI_SHIFT) |
+             (32'(gkp) << ZR_TR_CTRL_GEAR_KP_SHIFT) | (32'(gki) << ZR_TR_CTRL_GEAR_KI_SHIFT));
+  arm_next_and_wait(what);
+  $display("%s: gear offsets %0d and %0d committed at cycle %0d", what, gkp, gki, now());
+endtask
+
+// Run a window and report the gains used, the timing activity and the fine phase
+task automatic gear_window(int cycles, string tag, output longint narrow, output longint wide,
+                           output int activity);
+  bit [31:0] data;
+  gear_reset_counts();
+  fine_report(cycles, tag);
+  narrow = gear_narrow;
+  wide   = gear_wide;
+  host.read(12'(ZR_MON_ACT), data);
+  activity = int'(data[15:0]);
+  $display("%s: %0d beats on the narrow gains, %0d on the wide gains, MON_ACT %0d", tag, narrow,
+           wide, activity);
+endtask
+
+// Timing lock narrows the loop, a reacquisition widens it until lock
+// returns, and a commit turns the gear off and on again at 100 ppm
+localparam int GEAR_LOCK_CYCLES = 3000;
+
+task automatic test_lock_gear();
+  bit [31:0] status;
+  longint narrow;
+  longint wide;
+  int act_narrow;
+  int act_wide;
+  longint reacq_at;
+  int rises;
+
+  lock_start();
+  run_report(GEAR_LOCK_CYCLES, "lock-gear");
+  host.read(12'(ZR_STATUS), status);
+  if ((status & ZR_STATUS_TIM_LOCK) == 0) fail("lock-gear: no timing lock after the acquisition");
+  if (gear_rises == 0 || gear_first_narrow < 0)
+    fail("lock-gear: the loop never ran on the narrow gains");
+  else
+    $display(
+        "lock-gear: timing lock at cycle %0d, first narrow beat at the loop filter at cycle %0d",
+        gear_rise_cycle,
+        gear_first_narrow
+    );
+  gear_window(1000, "lock-gear narrow", narrow, wide, act_narrow);
+  if (wide != 0 || narrow == 0) fail("lock-gear: wide gains while timing lock was held");
+  if (fine_peak > FINE_BOUND || fine_sat_beats != 0)
+    fail("lock-gear: the fine phase left its bound on the narrow gains");
+
+  // reacquire, which clears the timing lock
+  rises = gear_rises;
+  gear_reset_counts();
+  host.write(12'(ZR_CMD), ZR_CMD_REACQ, 1'b0, 4'hf, 0);
+  reacq_at = now();
+  run_report(GEAR_LOCK_CYCLES, "lock-gear after the reacquisition");
+  $display(
+      "lock-gear: after the reacquisition %0d beats on the wide gains, %0d on the narrow, %0d lock falls",
+      gear_wide, gear_narrow, gear_falls);
+  if (gear_falls == 0 || gear_wide == 0) fail("lock-gear: the reacquisition kept the narrow gains");
+  if (gear_rises == rises) fail("lock-gear: no timing lock after the reacquisition");
+
+  // turn the gear off and on by commits
+  tr_gear_commit(0, 0, "lock-gear off");
+  gear_window(1000, "lock-gear off", narrow, wide, act_wide);
+  if (narrow != 0) fail("lock-gear: narrow gains with the gear offsets at 0");
+  tr_gear_commit(ZR_RST_TR_GEAR_KP, ZR_RST_TR_GEAR_KI, "lock-gear on");
+  gear_window(1000, "lock-gear on", narrow, wide, act_narrow);
+  if (narrow == 0) fail("lock-gear: the gear did not return with its offsets");
+  $display("lock-gear: timing activity %0d with the gear, %0d without", act_narrow, act_wide);
+  if (act_narrow >= act_wide) fail("lock-gear: the narrow gains did not lower the timing activity");
+  if (fine_peak > FINE_BOUND || fine_sat_beats != 0)
+    fail("lock-gear: the fine phase left its bound on the narrow gains");
+  report_snr("lock-gear final", 1024);
+  check_outcome("lock-gear", reacq_at);
 endtask
 
 // Loss of the optical input and its return, then a host reacquisition

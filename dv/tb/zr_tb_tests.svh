@@ -233,6 +233,7 @@ task automatic run_test(string name);
     "lock-ppm": test_lock_ppm();
     "lock-phase": test_lock_phase();
     "lock-trgain": test_lock_trgain();
+    "lock-gear": test_lock_gear();
     "lock-los": test_lock_los();
     "lock-mrot": test_lock_mrot();
     "lock-slip-scout": test_lock_slip_scout();
