@@ -28,7 +28,7 @@ def main():
                         help="fraction of the run left out as convergence")
     parser.add_argument("--channels", nargs="+", default=list(POINTS))
     parser.add_argument("--runs", nargs="+", default=["gear", "ideal"], choices=list(RUNS))
-    parser.add_argument("--seeds", type=int, default=2,
+    parser.add_argument("--seeds", type=int, default=1,
                         help="noise seeds per channel, the channel's own and the next ones")
     parser.add_argument("--table", default="prod", help="tap table: prod, ref, test or a file")
     parser.add_argument("--set", nargs="*", help="settings REGISTER=value added to every run")
