@@ -5,7 +5,9 @@ GA_LIBS := $(BUILD)/model/libzr_model.so $(BUILD)/chan/libzr_chan.so
 GA_PY := ZR_MODEL_LIB=$(BUILD)/model/libzr_model.so ZR_CHAN_LIB=$(BUILD)/chan/libzr_chan.so python3 -u dv/py
 GA_WORKERS ?= 3
 GA_ARGS ?=
-GA_SMOKE_FAST := lanes=8 awgn_beats=600 awgn_from=300 conv_beats=800 conv_from=400 \
+GA_STATE ?= dv/ga/ga_state.json
+GA_SMOKE_FAST := lanes=8 awgn_beats=600 awgn_from=300 awgn_group=1 awgn_stride=2 \
+  conv_beats=800 conv_from=400 \
   qpsk_warm=1000 qpsk_lead=300 qpsk_after=400
 TARGET1_TABLE ?= rtl/include/zr_taps_prod.vh
 TARGET1_ARGS ?=
@@ -24,7 +26,8 @@ endef
 # Full search, then the product table into the build folder
 ga: $(GA_LIBS)
 	@mkdir -p $(GA_DIR)
-	@set -o pipefail; $(GA_PY)/ga_search.py --workers $(GA_WORKERS) --out $(GA_DIR) $(GA_ARGS) 2>&1 | tee $(GA_DIR)/ga.log
+	@set -o pipefail; $(GA_PY)/ga_search.py --workers $(GA_WORKERS) --out $(GA_DIR) \
+	  --state $(GA_STATE) $(GA_ARGS) 2>&1 | tee $(GA_DIR)/ga.log
 	$(call GA_TABLE,$(GA_DIR))
 
 # A few generations, to check the path from search to table
@@ -40,7 +43,8 @@ ga-install:
 	@cp $(GA_DIR)/ga_best.json rtl/include/zr_taps_prod.json
 	@python3 rtl/include/gen_tap_tables.py rtl/include --product rtl/include/zr_taps_prod.json
 
-# Two generations of four tables on short 8-lane records, twice with one seed
+# Replay checks, then two generations of four tables on short 8-lane records, run
+# through and again stopped and resumed
 TESTS += ga-smoke
 ga-smoke: test-ga-smoke
 
@@ -52,7 +56,7 @@ test-ga-smoke: $(GA_LIBS)
 measure-target1: $(GA_LIBS)
 	@$(GA_PY)/ga_target1.py --table $(TARGET1_TABLE) --workers $(GA_WORKERS) $(TARGET1_ARGS)
 
-# Rank agreement of the fast score with whole-model runs, on the records of make ga
+# Rank agreement of the fast score with the runs of measure-target1, on the records of make ga
 measure-ga-rank: $(GA_LIBS)
 	@$(GA_PY)/ga_rank.py --records $(GA_DIR)/ga_records.pkl --workers $(GA_WORKERS) \
-	  --out $(GA_DIR)-rank
+	  --out $(GA_DIR)-rank $(GA_RANK_ARGS)

@@ -17,13 +17,16 @@ int zr_eval_sing_count(const zr_eval_rec *rec, int count) {
 
 /* Replay zr_win, zr_mimo, zr_err and zr_upd over a recorded stream, exactly
  * as zr_model_step steps them. rec[0] is what the ports show before the
- * first edge, so count records give count - 1 edges. Every valid beat on
- * mimo_* is stored in z[beat][component][lane] with its beat number. The
- * tap range and the saturation count are kept when asked for. Returns the
- * number of beats stored. */
+ * first edge, so count records give count - 1 edges. A beat whose number b
+ * has full[b] set, or every beat when full is null, is filtered on all lanes
+ * and stored in z[beat][component][lane] with its beat number. Every other
+ * beat is filtered on the update lanes alone, because only they feed zr_err
+ * and zr_upd, so the loop runs exactly as with all lanes. The tap range and
+ * the saturation count are kept when asked for. Returns the number of beats
+ * stored. */
 int zr_eval_run(int lanes, const int *bw, const int *d, const zr_eval_rec *rec, int count,
-                int16_t *z, int64_t *beats, int max_beats, int32_t *tap_min,
-                int32_t *tap_max, int64_t *sat) {
+                const uint8_t *full, int full_len, int16_t *z, int64_t *beats, int max_beats,
+                int32_t *tap_min, int32_t *tap_max, int64_t *sat) {
   if (lanes < 4 || lanes > ZR_MAX_LANES || lanes % 4) return -1;
   for (int c = 0; c < ZR_NCOEF; c++)
     if (bw[c] < 0 || bw[c] > ZR_TAP_FRAC || d[c] < 0 || d[c] > bw[c]) return -1;
@@ -32,6 +35,11 @@ int zr_eval_run(int lanes, const int *bw, const int *d, const zr_eval_rec *rec, 
   zr_mimo *mimo = zr_mimo_new(lanes, bw, d);
   zr_err *err = zr_err_new(lanes);
   zr_upd *upd = zr_upd_new(lanes, bw, d);
+
+  /* Mark the lanes that feed the error and the update */
+  uint8_t slots[ZR_MAX_LANES];
+  memset(slots, 0, sizeof(slots));
+  for (int i = 0; i < ZR_UPD_LANES_L(lanes); i++) slots[zr_upd_slot_lane(lanes, i)] = 1;
 
   /* Reset the units and their ports */
   zr_win_beat p_win, n_win;
@@ -59,7 +67,8 @@ int zr_eval_run(int lanes, const int *bw, const int *d, const zr_eval_rec *rec, 
 
     /* Step the equalizer loop */
     zr_win_step(win, &p->tr, &rec[k].tr, &n_win);
-    zr_mimo_step(mimo, &p_win, &p_taps, &n_mimo);
+    int all = !full || (p_win.beat >= 0 && p_win.beat < full_len && full[p_win.beat]);
+    zr_mimo_step_lanes(mimo, &p_win, &p_taps, all ? NULL : slots, &n_mimo);
     zr_err_set_reinit_done(err, p_reinit.done);
     zr_err_step(err, &p_mimo, &p->cfg, &n_err);
     zr_upd_set_sing_req(upd, p->sing_req);
@@ -74,7 +83,8 @@ int zr_eval_run(int lanes, const int *bw, const int *d, const zr_eval_rec *rec, 
     p_reinit = n_reinit;
 
     /* Keep the output, the saturations and the tap range */
-    if (p_mimo.sb.vld && stored < max_beats) {
+    int keep = !full || (p_mimo.beat >= 0 && p_mimo.beat < full_len && full[p_mimo.beat]);
+    if (p_mimo.sb.vld && keep && stored < max_beats) {
       for (int c = 0; c < ZR_NCOMP; c++)
         memcpy(&z[((size_t)stored * ZR_NCOMP + c) * lanes], p_mimo.v[c],
                sizeof(int16_t) * lanes);

@@ -2,7 +2,7 @@
 #include <stdlib.h>
 #include <string.h>
 
-#include "zr_model_int.h"
+#include "zr_model_eval.h"
 
 struct zr_mimo {
   int lanes;
@@ -82,15 +82,17 @@ static void filter_lane(const zr_mimo *u, const zr_win_beat *in, int k,
 }
 
 /* taps is what upd_taps shows before this edge. The beat is filtered with the
- * lane registers, which then load from the shared register. */
-void zr_mimo_step(zr_mimo *u, const zr_win_beat *in, const zr_tap_bus *taps,
-                  zr_sym_beat *out) {
+ * lane registers, which then load from the shared register. Only the lanes
+ * set in active are filtered, the others read 0, and a null active filters
+ * every lane. The registers load on every lane either way. */
+void zr_mimo_step_lanes(zr_mimo *u, const zr_win_beat *in, const zr_tap_bus *taps,
+                        const uint8_t *active, zr_sym_beat *out) {
   zr_sym_beat res;
   res.sb = in->sb;
   res.beat = in->beat;
   for (int k = 0; k < u->lanes; k++) {
-    int16_t z[ZR_NCOMP];
-    filter_lane(u, in, k, z);
+    int16_t z[ZR_NCOMP] = {0, 0, 0, 0};
+    if (!active || active[k]) filter_lane(u, in, k, z);
     for (int c = 0; c < ZR_NCOMP; c++) res.v[c][k] = z[c];
     res.ep[k] = u->lane_ep[k];
   }
@@ -113,4 +115,9 @@ void zr_mimo_step(zr_mimo *u, const zr_win_beat *in, const zr_tap_bus *taps,
       u->shared[c][i] = (int32_t)zr_wrap(taps->h[c][i], u->width[c]);
   u->shared_ep = taps->ep;
   for (int k = 0; k < u->lanes; k++) u->hold[k] = taps->pre && k < taps->off;
+}
+
+void zr_mimo_step(zr_mimo *u, const zr_win_beat *in, const zr_tap_bus *taps,
+                  zr_sym_beat *out) {
+  zr_mimo_step_lanes(u, in, taps, NULL, out);
 }

@@ -214,12 +214,13 @@ class Evaluator:
         return self.reference
 
     def losses(self, results):
-        """SNR loss per channel and the average over the five AWGN points."""
+        """SNR loss per channel and the average over the five AWGN points, rounded to
+        1e-4 dB, so that a checkpoint holds them exactly."""
         loss = {r["channel"]: self.reference[r["channel"]]["snr"] - r["snr"] for r in results}
         if not all(np.isfinite(value) for value in loss.values()):
             raise RuntimeError("an SNR loss is not finite: %s" % loss)
-        mean = sum(loss[name] for name in AWGN_POINTS) / len(AWGN_POINTS)
-        return loss, mean
+        loss = {name: round(value, 4) for name, value in loss.items()}
+        return loss, mean_awgn(loss)
 
     def evaluate(self, population):
         """Losses of every table in the population, running only unseen ones."""
@@ -234,6 +235,10 @@ class Evaluator:
         for i, key in enumerate(todo):
             self.cache[key] = self.losses(results[i * per:(i + 1) * per])
         return [self.cache[tuple(bw)] for bw in population], len(todo)
+
+
+def mean_awgn(loss):
+    return round(sum(loss[name] for name in AWGN_POINTS) / len(AWGN_POINTS), 4)
 
 
 def redundant_bits(bw, tap_min, tap_max, guard=0):
@@ -356,19 +361,27 @@ def load_records(path):
     return _records[path]
 
 
-def replay(lib, record, bw, d, peaks=False):
-    """Equalizer output of one table over one recorded stream."""
+def replay(lib, record, bw, d, peaks=False, full=None):
+    """Equalizer output of one table over one recorded stream.
+
+    full marks by beat number the beats that are filtered on every lane and
+    returned, None marks them all.
+    """
     lanes = record["lanes"]
     count = record["count"]
-    z = np.zeros((count, 4, lanes), dtype=np.int16)
-    beats = np.zeros(count, dtype=np.int64)
+    rows = count if full is None else int(np.count_nonzero(full))
+    z = np.zeros((rows, 4, lanes), dtype=np.int16)
+    beats = np.zeros(rows, dtype=np.int64)
     tap_min = np.full(2 * NCOEF, 1 << 16, dtype=np.int32)
     tap_max = np.full(2 * NCOEF, -(1 << 16), dtype=np.int32)
     sat = ctypes.c_int64()
     int84 = ctypes.c_int * NCOEF
     rec = record["rec"]
+    mask = None if full is None else np.ascontiguousarray(full, dtype=np.uint8)
     stored = lib.zr_eval_run(lanes, int84(*bw), int84(*d), rec.ctypes.data, count,
-                             z.ctypes.data, beats.ctypes.data, count,
+                             None if mask is None else mask.ctypes.data,
+                             0 if mask is None else len(mask),
+                             z.ctypes.data, beats.ctypes.data, rows,
                              tap_min.ctypes.data if peaks else None,
                              tap_max.ctypes.data if peaks else None, ctypes.byref(sat))
     if stored < 0:
@@ -380,65 +393,190 @@ def eval_lib():
     lib = ctypes.CDLL(os.environ.get("ZR_MODEL_LIB") or zl.zr_model.default_lib())
     lib.zr_eval_run.restype = ctypes.c_int
     lib.zr_eval_run.argtypes = [ctypes.c_int, ctypes.c_void_p, ctypes.c_void_p, ctypes.c_void_p,
-                                ctypes.c_int, ctypes.c_void_p, ctypes.c_void_p, ctypes.c_int,
-                                ctypes.c_void_p, ctypes.c_void_p, ctypes.c_void_p]
+                                ctypes.c_int, ctypes.c_void_p, ctypes.c_int, ctypes.c_void_p,
+                                ctypes.c_void_p, ctypes.c_int, ctypes.c_void_p, ctypes.c_void_p,
+                                ctypes.c_void_p]
     return lib
 
 
-def score(record, z, beats, mapping=None):
-    """Equalizer SNR of a replay over its scored window, both polarizations."""
+def score_plan(record, beats, group, stride):
+    """Scored blocks of a channel, from the valid beats of a replay on every lane.
+
+    The window runs from the record's first scored symbol to the end of the
+    output, in blocks of BLOCK symbols. With stride 1 every block is scored.
+    Otherwise the blocks are taken in groups of group blocks, one group in
+    stride, the last group of the window always among them. Symbols count
+    from the first valid beat. Each group keeps the span of the phase window
+    around it, clipped to the window as the whole-window score clips it.
+    """
     lanes = record["lanes"]
     if len(beats) == 0:
         raise RuntimeError("no valid beat on mimo_*")
     if np.any(np.diff(beats) != 1):
         raise RuntimeError("the valid beats on mimo_* are not consecutive")
-    s0 = int(beats[0]) * lanes
-    zf = z.astype(np.float64) / 512.0
-    zs = [(zf[:, 0, :] + 1j * zf[:, 1, :]).reshape(-1),
-          (zf[:, 2, :] + 1j * zf[:, 3, :]).reshape(-1)]
+    b0 = int(beats[0])
+    n = min(len(beats) * lanes, len(record["tx"][0]) - b0 * lanes - 256)
+    first = max(0, record["first"] - b0 * lanes)
+    half = zl.phase_half_window(record["cfg"])
+    nblk = (n - first) // BLOCK
+    count = min(8192, n // 4)
+    if stride <= 1:
+        groups = [(first, first + nblk * BLOCK, first, n)]
+        align = (n - count - 256, count)
+    else:
+        span = group * BLOCK
+        ngroups = nblk // group
+        if ngroups == 0:
+            raise RuntimeError("the window of %s holds no group of %d blocks"
+                               % (record["channel"], group))
+        groups = []
+        for g in range(ngroups):
+            if (ngroups - 1 - g) % stride:
+                continue
+            lo = first + g * span
+            hi = lo + span
+            groups.append((lo, hi, max(first, lo - half), min(n, hi + half)))
+        count = min(count, span)
+        align = (groups[-1][1] - count, count)
+    return {"b0": b0, "beats": len(beats), "n": n, "first": first, "groups": groups,
+            "align": align}
+
+
+def plan_mask(plan, lanes):
+    """Beats, by number, that the score of a plan reads."""
+    b0 = plan["b0"]
+    full = np.zeros(b0 + plan["beats"], dtype=np.uint8)
+    spans = [(lo, hi) for _, _, lo, hi in plan["groups"]]
+    spans.append((plan["align"][0], plan["align"][0] + plan["align"][1]))
+    for lo, hi in spans:
+        full[b0 + lo // lanes:b0 + (hi - 1) // lanes + 1] = 1
+    return full
+
+
+def block_sums(z, ref, half, first, last, block):
+    """Signal and error power of the blocks from first to last, as zl.block_snr
+    gives them for a segment that starts at first, with the phase of the whole span."""
+    rot = z * np.conj(zl.phase_track(z, ref, half))
+    rot = rot[first:last].reshape(-1, block)
+    ref = ref[first:last].reshape(-1, block)
+    power = np.sum(np.abs(ref) ** 2, axis=1)
+    gain = np.real(np.sum(rot * np.conj(ref), axis=1)) / power
+    err = np.sum(np.abs(rot / gain[:, None] - ref) ** 2, axis=1)
+    return np.sum(power), np.sum(err)
+
+
+def segment(z, beats, plan, lanes, lo, hi):
+    """Output symbols lo to hi of both polarizations, from the returned beats."""
+    head = plan["b0"] + lo // lanes
+    tail = plan["b0"] + (hi - 1) // lanes
+    row = int(np.searchsorted(beats, head))
+    rows = tail - head + 1
+    if row + rows > len(beats) or beats[row] != head or beats[row + rows - 1] != tail:
+        raise RuntimeError("the replay did not return beats %d to %d" % (head, tail))
+    part = z[row:row + rows].astype(np.float64) / 512.0
+    skip = lo - (head - plan["b0"]) * lanes
+    return [(part[:, 2 * p, :] + 1j * part[:, 2 * p + 1, :]).reshape(-1)[skip:skip + hi - lo]
+            for p in range(2)]
+
+
+def matched_range(tx, fmt, mapping, lo, hi):
+    """zl.matched_tx for output symbols lo to hi only."""
+    out = []
+    fmts = []
+    for q, delay in mapping:
+        index = np.arange(lo, hi) - delay
+        inside = (index >= 0) & (index < len(tx[q]))
+        index = np.where(inside, index, 0)
+        out.append(np.where(inside, tx[q][index], 0))
+        fmts.append(np.where(inside, fmt[index], -1))
+    return out, fmts
+
+
+def score(record, plan, z, beats, mapping=None):
+    """Equalizer SNR of a replay over the scored blocks of its plan, both polarizations.
+
+    With a plan of stride 1 this is the whole-window score of zl.block_snr.
+    """
+    lanes = record["lanes"]
+    s0 = plan["b0"] * lanes
     tx = [t[s0:] for t in record["tx"]]
     fmt = record["fmt"][s0:]
 
     # Line up with the transmitted symbols near the known mapping
-    n = min(len(zs[0]), len(tx[0]) - 256)
-    count = min(8192, n // 4)
-    if mapping is None:
-        mapping = zl.align(zs, tx, n - count - 256, count)
-    else:
-        near = zl.align(zs, tx, n - count - 256, count, max_delay=8)
-        mapping = [tuple(m) for m in near]
-    ref, ref_fmt = zl.matched_tx(tx, fmt, mapping, n)
+    start, count = plan["align"]
+    reach = 200 if mapping is None else 8
+    seg = segment(z, beats, plan, lanes, start, start + count)
+    lead = min(reach, start)
+    pad = [np.concatenate((np.zeros(lead, dtype=np.complex128), part)) for part in seg]
+    shifted = [t[start - lead:] for t in tx]
+    found = zl.align(pad, shifted, lead, count, max_delay=reach)
+    if mapping is not None:
+        found = [tuple(m) for m in found]
+    mapping = found
 
-    first = max(0, record["first"] - s0)
+    # Score the groups, both polarizations together
+    half = zl.phase_half_window(record["cfg"])
     signal = error = 0.0
-    for p in range(2):
-        zp = zs[p][first:n]
-        fp = ref_fmt[p][first:n]
-        rp = zl.zc.normalize(ref[p][first:n], np.maximum(fp, 0))
-        s, e = zl.block_snr(zp, rp, zl.phase_half_window(record["cfg"]), BLOCK)
-        signal = signal + np.sum(s)
-        error = error + np.sum(e)
+    symbols = 0
+    for first, last, lo, hi in plan["groups"]:
+        zs = segment(z, beats, plan, lanes, lo, hi)
+        ref, ref_fmt = matched_range(tx, fmt, mapping, lo, hi)
+        for p in range(2):
+            rp = zl.zc.normalize(ref[p], np.maximum(ref_fmt[p], 0))
+            s, e = block_sums(zs[p], rp, half, first - lo, last - lo, BLOCK)
+            signal += s
+            error += e
+        symbols += last - first
     snr = 10.0 * np.log10(signal / max(error, 1e-30))
-    return float(snr), mapping, n - first
+    return float(snr), mapping, symbols
 
 
 _lib = None
 
 
-def fast_job(job):
-    """Replay one table over one channel's record and score it."""
+def replay_channel(record, bw, d, peaks=False, plan=None, mapping=None, group=1, stride=1):
+    """Replay and score one table over one channel. Without a plan, every beat
+    is filtered on every lane and the plan is made from the replay."""
     global _lib
     if _lib is None:
         _lib = eval_lib()
+    full = None if plan is None else plan_mask(plan, record["lanes"])
+    z, beats, tap_min, tap_max, sat = replay(_lib, record, bw, d, peaks, full)
+    if plan is None:
+        plan = score_plan(record, beats, group, stride)
+    snr, mapping, symbols = score(record, plan, z, beats, mapping)
+    peaks_out = None
+    if peaks:
+        peaks_out = (tap_min.reshape(NCOEF, 2).tolist(), tap_max.reshape(NCOEF, 2).tolist())
+    return {"channel": record["channel"], "snr": snr, "mapping": mapping, "symbols": symbols,
+            "counters": {"CNT_TAP_SAT": sat}, "peaks": peaks_out, "plan": plan}, z, beats
+
+
+def reference_job(job):
+    """Replay the reference table of one channel on every lane, score the whole
+    window, and make the plan of the sampled score from it."""
     record = load_records(job["records"])[job["channel"]]
-    z, beats, tap_min, tap_max, sat = replay(_lib, record, job["bw"], job["d"],
-                                                      job.get("peaks", False))
-    snr, mapping, symbols = score(record, z, beats, job.get("mapping"))
-    peaks = None
-    if job.get("peaks"):
-        peaks = (tap_min.reshape(NCOEF, 2).tolist(), tap_max.reshape(NCOEF, 2).tolist())
-    return {"channel": job["channel"], "snr": snr, "mapping": mapping, "symbols": symbols,
-            "counters": {"CNT_TAP_SAT": sat}, "peaks": peaks}
+    whole, z, beats = replay_channel(record, REFERENCE_BW, [0] * NCOEF)
+    plan = score_plan(record, beats, job["group"], job["stride"])
+    snr, mapping, symbols = score(record, plan, z, beats, whole["mapping"])
+    return dict(whole, snr=snr, symbols=symbols, plan=plan, snr_window=whole["snr"],
+                mapping=mapping)
+
+
+def fast_table(job):
+    """Replay one table over every channel of the fast score, in one process."""
+    records = load_records(job["records"])
+    out = []
+    for channel, reference in job["reference"].items():
+        plan = reference["plan"] if job.get("sampled", True) else None
+        result, _, _ = replay_channel(records[channel], job["bw"], job["d"], job.get("peaks"),
+                                      plan, reference["mapping"])
+        del result["plan"]
+        out.append(result)
+    return out
+
+
+SCORE_DEFAULTS = {"awgn_group": 16, "awgn_stride": 8}
 
 
 class FastEvaluator(Evaluator):
@@ -446,14 +584,18 @@ class FastEvaluator(Evaluator):
 
     def __init__(self, fast, workers, out, pool=None):
         super().__init__(fast["lanes"], 0, workers, None, pool)
-        self.fast = dict(fast)
+        self.fast = dict(SCORE_DEFAULTS, **fast)
         self.specs = fast_plan(self.fast)
         self.jobs = [{"channel": spec["channel"]} for spec in self.specs]
         self.path = os.path.join(out, "ga_records.pkl")
+        self.sampled = True
+
+    def record_key(self):
+        return sorted(item for item in self.fast.items() if item[0] not in SCORE_DEFAULTS)
 
     def capture_all(self):
         """Record every channel once, in parallel, unless a record of these settings exists."""
-        key = sorted(self.fast.items())
+        key = self.record_key()
         if os.path.exists(self.path):
             with open(self.path, "rb") as handle:
                 old = pickle.load(handle)
@@ -468,34 +610,77 @@ class FastEvaluator(Evaluator):
         os.replace(self.path + ".tmp", self.path)
         return True
 
-    def map(self, jobs):
+    def stride(self, channel):
+        if channel in AWGN_POINTS:
+            return self.fast["awgn_group"], self.fast["awgn_stride"]
+        return 1, 1
+
+    def start(self):
+        """Replay the reference table on every lane, and keep its SNR, mapping and plan."""
+        jobs = [dict(zip(("group", "stride"), self.stride(job["channel"])),
+                     channel=job["channel"], records=self.path) for job in self.jobs]
         self.runs += len(jobs)
+        results = self.pool.map(reference_job, jobs, chunksize=1) if self.pool else \
+            [reference_job(job) for job in jobs]
+        self.reference = {r["channel"]: r for r in results}
+        return self.reference
+
+    def map(self, jobs):
+        self.runs += len(jobs) * len(self.jobs)
         if self.pool is None:
-            return [fast_job(job) for job in jobs]
-        return self.pool.map(fast_job, jobs, chunksize=1)
+            tables = [fast_table(job) for job in jobs]
+        else:
+            tables = self.pool.map(fast_table, jobs, chunksize=1)
+        return [result for table in tables for result in table]
 
     def expand(self, bw, d=None, peaks=False):
         d = d if d is not None else [0] * NCOEF
-        out = []
-        for job in self.jobs:
-            full = {"channel": job["channel"], "records": self.path, "bw": list(bw),
-                    "d": list(d), "peaks": peaks}
-            if self.reference is not None:
-                full["mapping"] = self.reference[job["channel"]]["mapping"]
-            out.append(full)
-        return out
+        reference = {job["channel"]: {"plan": self.reference[job["channel"]]["plan"],
+                                      "mapping": self.reference[job["channel"]]["mapping"]}
+                     for job in self.jobs}
+        return [{"records": self.path, "bw": list(bw), "d": list(d), "peaks": peaks,
+                 "reference": reference, "sampled": self.sampled}]
+
+    def losses(self, results):
+        """Losses against the reference's whole window when the sampling is off."""
+        if self.sampled:
+            return super().losses(results)
+        reference = self.reference
+        self.reference = {k: dict(v, snr=v["snr_window"]) for k, v in reference.items()}
+        try:
+            return super().losses(results)
+        finally:
+            self.reference = reference
+
+    def evaluate(self, population):
+        """Losses of every table in the population, one job per unseen table."""
+        todo = []
+        for bw in population:
+            key = tuple(bw)
+            if key not in self.cache and key not in todo:
+                todo.append(key)
+        jobs = [job for key in todo for job in self.expand(key)]
+        results = self.map(jobs)
+        per = len(self.jobs)
+        for i, key in enumerate(todo):
+            self.cache[key] = self.losses(results[i * per:(i + 1) * per])
+        return [self.cache[tuple(bw)] for bw in population], len(todo)
 
 
 def replay_check(lanes, beats, bw, d, channel="conv"):
     """Replay a table over a cold record and compare with the whole model run with it.
 
-    Returns the number of beats compared, the number that differ and the
-    tap saturations of both runs.
+    A second replay filters every lane only on alternate runs of 16 beats and
+    must return exactly those beats of the first, with the same tap range and
+    saturations. Returns the number of beats compared, the number that differ
+    in either comparison, the tap saturations of the replay and of the whole
+    model, and whether the sampled replay agreed.
     """
     spec = {"channel": channel, "kind": "cold", "beats": beats, "score_from": 0,
             "lanes": lanes, "settle": 0}
     record = capture(spec)
-    z, _, _, _, sat = replay(eval_lib(), record, bw, d)
+    lib = eval_lib()
+    z, beat_numbers, tap_min, tap_max, sat = replay(lib, record, bw, d, peaks=True)
     link = EvalLink(lanes, channel, bw, d)
     link.run(beats + 2)
     full = np.stack(link.z).astype(np.int16)
@@ -503,4 +688,13 @@ def replay_check(lanes, beats, bw, d, channel="conv"):
     link.close()
     count = min(len(full), len(z))
     differ = int(np.count_nonzero(np.any(full[:count] != z[:count], axis=(1, 2))))
-    return count, differ, sat, full_sat
+
+    # Replay again on the update lanes outside the marked beats
+    mask = np.zeros(int(beat_numbers[-1]) + 1, dtype=np.uint8)
+    mask[(np.arange(len(mask)) // 16) % 2 == 0] = 1
+    part, part_beats, part_min, part_max, part_sat = replay(lib, record, bw, d, True, mask)
+    keep = mask[beat_numbers] == 1
+    same = (np.array_equal(part_beats, beat_numbers[keep]) and np.array_equal(part, z[keep])
+            and np.array_equal(part_min, tap_min) and np.array_equal(part_max, tap_max)
+            and part_sat == sat and len(part) > 0)
+    return count, differ, sat, full_sat, same

@@ -2,11 +2,13 @@
 """Genetic search of the per-tap fractional widths"""
 
 import argparse
+import base64
+import hashlib
 import json
+import lzma
 import math
 import multiprocessing
 import os
-import pickle
 import random
 import sys
 import time
@@ -15,6 +17,16 @@ import ga_eval as ge
 import zr_link as zl
 
 UPPER = 15
+CHANNELS = ge.AWGN_POINTS + ge.TRACKING
+STATE_FORMAT = "zr-ga-state 1"
+
+# Sources whose arithmetic a score depends on
+FINGERPRINT_GLOBS = ("dv/model/*.c", "dv/model/*.h", "dv/model/*.py",
+                     "dv/tests/cases/channels.txt", "rtl/include/zr_params.vh",
+                     "rtl/include/zr_cfg.vh", "rtl/include/gen_tap_tables.py")
+# Settings that a resumed search must share with the checkpoint
+SEARCH_KEYS = ("population", "crossover", "elite", "mutation", "threshold", "penalty", "seed",
+               "score", "lanes", "beats")
 
 
 def log(text):
@@ -30,6 +42,8 @@ class Search:
         self.rng = random.Random(args.seed)
         self.elites = math.ceil(args.elite * args.population)
         self.history = []
+        self.finished = False
+        self.generation = 0
 
     def cost(self, bw):
         return sum(bw)
@@ -83,41 +97,56 @@ class Search:
                     population.append(self.mutate(child))
         return population
 
-    def save(self, path, gen, population, best, stall):
-        """Write the state after a generation, so that a long search can resume."""
-        state = {"generation": gen, "population": population, "best": best, "stall": stall,
-                 "rng": self.rng.getstate(), "cache": self.ev.cache, "history": self.history,
-                 "args": vars(self.args)}
-        with open(path + ".tmp", "wb") as handle:
-            pickle.dump(state, handle)
+    def save(self, path, gen, population, best):
+        """Write the checkpoint after a generation, so that a long search can resume."""
+        state = {"format": STATE_FORMAT,
+                 "generator": "dv/py/ga_search.py, rewritten after every generation",
+                 "fingerprint": fingerprint(self.args),
+                 "settings": {key: getattr(self.args, key) for key in SEARCH_KEYS},
+                 "fast": self.args.fast_settings if self.args.score == "fast" else None,
+                 "generations": self.args.generations,
+                 "generation": gen,
+                 "finished": self.finished,
+                 "population": [genes(bw) for bw in population],
+                 "best": None if best is None else {"bw": genes(best[1]),
+                                                    "loss": losses_json(best[2])},
+                 "rng": [self.rng.getstate()[0], list(self.rng.getstate()[1]),
+                         self.rng.getstate()[2]],
+                 "history": self.history,
+                 "cache": pack_cache(self.ev.cache)}
+        os.makedirs(os.path.dirname(os.path.abspath(path)), exist_ok=True)
+        with open(path + ".tmp", "w") as handle:
+            json.dump(state, handle, separators=(",", ":"))
+            handle.write("\n")
         os.replace(path + ".tmp", path)
+
+    def load(self, path):
+        """Take up a checkpoint that check_state accepts."""
+        state = check_state(self.args, path)
+        self.rng.setstate((state["rng"][0], tuple(state["rng"][1]), state["rng"][2]))
+        self.ev.cache.update(unpack_cache(state["cache"]))
+        self.history = state["history"]
+        population = [from_genes(text) for text in state["population"]]
+        best = None
+        if state["best"] is not None:
+            bw = from_genes(state["best"]["bw"])
+            losses = losses_from_json(state["best"]["loss"])
+            best = (self.fitness(bw, losses), bw, losses)
+        return state["generation"], population, best
 
     def run(self, state_path=None, resume=False):
         population = self.initial()
         best = None
-        stall = 0
         first = 0
         started = time.time()
 
         # Pick up a saved search where it stopped
-        if resume and state_path and os.path.exists(state_path):
-            with open(state_path, "rb") as handle:
-                state = pickle.load(handle)
-            first = state["generation"]
-            population = state["population"]
-            best = state["best"]
-            stall = state["stall"]
-            self.rng.setstate(state["rng"])
-            self.ev.cache.update(state["cache"])
-            self.history = state["history"]
-            log("ga: resuming at generation %d from %s" % (first, state_path))
-            if self.args.rescore:
-                self.rescored_from = first
-                self.ev.cache.clear()
-                best = None
-                stall = 0
-                log("ga: the saved scores are dropped, and the population is scored afresh")
+        if resume:
+            first, population, best = self.load(state_path)
+            log("ga: resuming at generation %d from %s, %d tables in the cache"
+                % (first, state_path, len(self.ev.cache)))
 
+        self.generation = first
         for gen in range(first, self.args.generations):
             tic = time.time()
             losses, fresh = self.ev.evaluate(population)
@@ -125,31 +154,129 @@ class Search:
                 ((self.fitness(bw, ls), bw, ls) for bw, ls in zip(population, losses)),
                 key=lambda item: (item[0], item[1]))
             fit, bw, ls = scored[0]
-            if best is None or fit < best[0] - self.args.tolerance:
+            if best is None or fit < best[0]:
                 best = (fit, list(bw), ls)
-                stall = 0
-            else:
-                stall += 1
             elapsed = time.time() - tic
-            self.history.append({"generation": gen, "best_fitness": fit, "best_bw": list(bw),
-                                 "mean_loss": ls[1], "evaluated": fresh, "seconds": elapsed})
+            self.history.append({"generation": gen, "best_fitness": round(fit, 4),
+                                 "cost": self.cost(bw), "mean_loss": ls[1],
+                                 "conv": ls[0]["conv"], "conv_qpsk": ls[0]["conv-qpsk"],
+                                 "evaluated": fresh, "seconds": round(elapsed, 1)})
             log("ga: generation %d, best fitness %.2f (%d bits, AWGN loss %.3f dB, conv %.3f dB, "
                 "conv-qpsk %.3f dB), %d new tables, %.1f s"
                 % (gen, fit, self.cost(bw), ls[1], ls[0]["conv"], ls[0]["conv-qpsk"],
                    fresh, elapsed))
-            if stall >= self.args.stall:
-                log("ga: no improvement for %d generations, stopping" % stall)
-                break
-            if gen + 1 < self.args.generations:
+            self.generation = gen + 1
+            self.finished = self.generation >= self.args.generations
+            if not self.finished:
                 population = self.next_generation([item[1] for item in scored])
-                if state_path:
-                    self.save(state_path, gen + 1, population, best, stall)
+            if state_path:
+                self.save(state_path, self.generation, population, best)
 
-            # Save before a clock stop, so that --resume can go on from here
+            # Stop after a saved generation, so that --resume goes on from here
+            if self.finished:
+                continue
             if self.args.stop_at and time.time() >= self.args.stop_at:
-                log("ga: stop time reached after %d generations, stopping" % (gen + 1))
+                log("ga: stop time reached after %d of %d generations, the search is not "
+                    "finished" % (self.generation, self.args.generations))
+                break
+            if self.args.stop_after and self.generation >= self.args.stop_after:
+                log("ga: stopping after %d of %d generations as asked, the search is not "
+                    "finished" % (self.generation, self.args.generations))
                 break
         return best, time.time() - started
+
+
+def check_state(args, path):
+    """Read a checkpoint and refuse one of other arithmetic or other settings."""
+    if not os.path.exists(path):
+        raise SystemExit("ga: no checkpoint %s to resume from" % path)
+    with open(path) as handle:
+        state = json.load(handle)
+    if state.get("format") != STATE_FORMAT:
+        raise SystemExit("ga: %s is not a checkpoint of this search" % path)
+    mine = fingerprint(args)
+    theirs = state["fingerprint"]
+    if theirs["sha256"] != mine["sha256"]:
+        changed = sorted(name for name in set(mine["files"]) | set(theirs["files"])
+                         if mine["files"].get(name) != theirs["files"].get(name))
+        if theirs["records"] != mine["records"]:
+            changed.append("the record and score settings")
+        raise SystemExit("ga: refusing to resume from %s, it was scored on other arithmetic "
+                         "(changed: %s). Start a new search without --resume."
+                         % (path, ", ".join(changed)))
+    settings = {key: getattr(args, key) for key in SEARCH_KEYS}
+    if state["settings"] != settings:
+        raise SystemExit("ga: refusing to resume from %s, its settings %s differ from %s"
+                         % (path, state["settings"], settings))
+    return state
+
+
+def genes(bw):
+    """A table as one hexadecimal digit per coefficient."""
+    return "".join("%x" % b for b in bw)
+
+
+def from_genes(text):
+    return [int(c, 16) for c in text]
+
+
+def losses_json(losses):
+    return {name: losses[0][name] for name in CHANNELS}
+
+
+def losses_from_json(loss):
+    loss = {name: loss[name] for name in CHANNELS}
+    return loss, ge.mean_awgn(loss)
+
+
+def pack_cache(cache):
+    """Every scored table and its losses in 1e-4 dB, packed by column and compressed."""
+    tables = list(cache)
+    gene_bytes = bytes(b for bw in tables for b in bw)
+    loss_bytes = b"".join(round(cache[bw][0][name] * 10000).to_bytes(4, "little", signed=True)
+                          for name in CHANNELS for bw in tables)
+    blob = lzma.compress(gene_bytes + loss_bytes, preset=9)
+    return {"tables": len(tables), "channels": list(CHANNELS),
+            "encoding": "xz of one byte per gene for every table, then for every channel "
+                        "the loss of every table in 1e-4 dB as 32-bit little-endian integers, "
+                        "in base64",
+            "data": base64.b64encode(blob).decode("ascii")}
+
+
+def unpack_cache(packed):
+    if packed["channels"] != list(CHANNELS):
+        raise SystemExit("ga: the checkpoint's cache holds other channels")
+    count = packed["tables"]
+    blob = lzma.decompress(base64.b64decode(packed["data"]))
+    gene_bytes = blob[:count * ge.NCOEF]
+    loss_bytes = blob[count * ge.NCOEF:]
+    if len(loss_bytes) != 4 * count * len(CHANNELS):
+        raise SystemExit("ga: the checkpoint's cache is cut short")
+    cache = {}
+    for t in range(count):
+        bw = tuple(gene_bytes[t * ge.NCOEF:(t + 1) * ge.NCOEF])
+        loss = {}
+        for c, name in enumerate(CHANNELS):
+            at = 4 * (c * count + t)
+            loss[name] = int.from_bytes(loss_bytes[at:at + 4], "little", signed=True) / 10000
+        cache[bw] = (loss, ge.mean_awgn(loss))
+    return cache
+
+
+def fingerprint(args):
+    """Hash of the model sources, the parameter headers, the tap-table generator and
+    the settings of the records and the score."""
+    import glob
+    files = {}
+    for pattern in FINGERPRINT_GLOBS:
+        for path in sorted(glob.glob(os.path.join(zl.ROOT, pattern))):
+            with open(path, "rb") as handle:
+                files[os.path.relpath(path, zl.ROOT)] = hashlib.sha256(handle.read()).hexdigest()
+    records = {"score": args.score, "lanes": args.lanes, "beats": args.beats,
+               "fast": args.fast_settings if args.score == "fast" else None}
+    text = json.dumps({"files": files, "records": records}, sort_keys=True)
+    return {"sha256": hashlib.sha256(text.encode()).hexdigest(), "files": files,
+            "records": records}
 
 
 def arguments(argv=None):
@@ -162,9 +289,6 @@ def arguments(argv=None):
                         help="probability that a child gets one random gene")
     parser.add_argument("--threshold", type=float, default=0.4, help="SNR loss threshold in dB")
     parser.add_argument("--penalty", type=float, default=1000.0, help="penalty factor, bits per dB")
-    parser.add_argument("--stall", type=int, default=50,
-                        help="generations without improvement that end the search")
-    parser.add_argument("--tolerance", type=float, default=1e-6)
     parser.add_argument("--guard", type=int, default=0,
                         help="sign bits kept above the measured tap range")
     parser.add_argument("--range-lanes", type=int, default=52,
@@ -175,6 +299,8 @@ def arguments(argv=None):
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--stop-at", metavar="HH:MM",
                         help="end the search after the generation that passes this UTC time")
+    parser.add_argument("--stop-after", type=int, metavar="GENERATION",
+                        help="end the search after this generation, to resume it later")
     parser.add_argument("--score", choices=("fast", "full"), default="fast",
                         help="replay of the equalizer over recorded streams, or whole-model runs")
     parser.add_argument("--fast", nargs="*", metavar="NAME=BEATS",
@@ -184,12 +310,12 @@ def arguments(argv=None):
     parser.add_argument("--workers", type=int, default=ge.default_workers())
     parser.add_argument("--set", nargs="*", help="register settings REGISTER=value")
     parser.add_argument("--out", default="build/ga", help="folder of the result")
-    parser.add_argument("--resume", action="store_true",
-                        help="continue from ga_state.pkl in the output folder")
-    parser.add_argument("--rescore", action="store_true",
-                        help="on --resume, drop the saved scores and the best table")
+    parser.add_argument("--state", help="checkpoint, ga_state.json in the output folder by default")
+    parser.add_argument("--resume", action="store_true", help="continue from the checkpoint")
     parser.add_argument("--smoke", action="store_true",
-                        help="run twice, compare, and score the reference against itself")
+                        help="replay checks, a stopped and resumed search, a refused checkpoint")
+    parser.add_argument("--subset-beats", type=int, default=1200,
+                        help="beats of the 52-lane replay check of the smoke test")
     args = parser.parse_args(argv)
     if args.stop_at:
         hour, minute = (int(v) for v in args.stop_at.split(":"))
@@ -200,7 +326,8 @@ def arguments(argv=None):
         # Take a stop time earlier in the day as the same time tomorrow
         if args.stop_at <= now:
             args.stop_at += 86400
-    args.fast_settings = dict(ge.FAST_DEFAULTS)
+    args.state = args.state or os.path.join(args.out, "ga_state.json")
+    args.fast_settings = dict(ge.FAST_DEFAULTS, **ge.SCORE_DEFAULTS)
     for item in args.fast or []:
         name, value = item.split("=")
         if name not in args.fast_settings:
@@ -285,30 +412,64 @@ def finish(args, ev, best, seconds):
 
 
 def smoke(args, pool):
-    """Two runs with one seed must agree, and the reference must lose nothing."""
+    """Replay checks, then a search that is stopped and resumed must equal one that
+    runs through, a changed model must be refused, and the reference must lose nothing."""
     ok = True
     if args.score == "fast":
         bw, d = zl.zr_model.read_tap_table(zl.TAPS_TEST)
-        count, differ, sat, full_sat = ge.replay_check(args.lanes, args.beats, bw, d)
-        log("ga-smoke: replay of the test table against the whole model, %d beats on mimo_*, "
-            "%d differ, tap saturations %d and %d" % (count, differ, sat, full_sat))
-        if count == 0 or differ or sat != full_sat:
-            log("ga-smoke: FAIL the equalizer replay does not match the whole model")
-            ok = False
+        for lanes, beats in ((args.lanes, args.beats), (52, args.subset_beats)):
+            count, differ, sat, full_sat, same = ge.replay_check(lanes, beats, bw, d)
+            log("ga-smoke: replay of the test table at %d lanes against the whole model, "
+                "%d beats on mimo_*, %d differ, tap saturations %d and %d, replay on the "
+                "update lanes between marked beats %s"
+                % (lanes, count, differ, sat, full_sat, "equal" if same else "DIFFERENT"))
+            if count == 0 or differ or sat != full_sat or not same:
+                log("ga-smoke: FAIL the equalizer replay does not match the whole model")
+                ok = False
+
+    # Run through, then stop after one generation and resume
     runs = []
-    for attempt in range(2):
-        ev = make_evaluator(args, pool)
-        ev.start()
-        search = Search(args, ev)
-        best, seconds = search.run()
-        runs.append((best, search.history, ev))
-        log("ga-smoke: run %d took %.1f s, %d channel runs" % (attempt + 1, seconds, ev.runs))
+    generations = args.generations
+    for attempt, stops in enumerate(([generations], [1, generations])):
+        state = os.path.join(args.out, "ga_state_%d.json" % attempt)
+        for index, stop in enumerate(stops):
+            args.stop_after = stop
+            ev = make_evaluator(args, pool)
+            ev.start()
+            search = Search(args, ev)
+            best, seconds = search.run(state, resume=index > 0)
+            log("ga-smoke: run %d to generation %d took %.1f s, %d channel runs, finished %s"
+                % (attempt + 1, stop, seconds, ev.runs, search.finished))
+            with open(state) as handle:
+                saved = json.load(handle)
+            if saved["finished"] != (stop == generations) or saved["generation"] != stop:
+                log("ga-smoke: FAIL the checkpoint after generation %d reads finished %s"
+                    % (stop, saved["finished"]))
+                ok = False
+        runs.append((best, search.history, ev, state))
+    args.stop_after = None
     first, second = ([dict(h, seconds=0) for h in run[1]] for run in runs)
     if first != second or runs[0][0][:2] != runs[1][0][:2]:
-        log("ga-smoke: FAIL the two runs with seed %d differ" % args.seed)
+        log("ga-smoke: FAIL the resumed search differs from the one that ran through")
         ok = False
     else:
-        log("ga-smoke: both runs with seed %d gave the same generations" % args.seed)
+        log("ga-smoke: the resumed search gave the same generations as the one that ran through")
+
+    # Refuse a checkpoint of other arithmetic
+    with open(runs[1][3]) as handle:
+        saved = json.load(handle)
+    saved["fingerprint"]["sha256"] = "0" * 64
+    saved["fingerprint"]["files"]["dv/model/zr_model_err.c"] = "0" * 64
+    changed = os.path.join(args.out, "ga_state_changed.json")
+    with open(changed, "w") as handle:
+        json.dump(saved, handle)
+    try:
+        check_state(args, changed)
+        log("ga-smoke: FAIL a checkpoint of another zr_err was taken up")
+        ok = False
+    except SystemExit as refusal:
+        log("ga-smoke: a checkpoint of another zr_err is refused: %s" % refusal)
+
     ev = runs[0][2]
     ev.cache.clear()
     (losses,), _ = ev.evaluate([[UPPER] * ge.NCOEF])
@@ -338,6 +499,8 @@ def main(argv=None):
     try:
         if args.smoke:
             return smoke(args, pool)
+        if args.resume:
+            check_state(args, args.state)
         ev = make_evaluator(args, pool)
         tic = time.time()
         reference = ev.start()
@@ -349,21 +512,29 @@ def main(argv=None):
         log("ga: reference runs took %.1f s" % (time.time() - tic))
         os.makedirs(args.out, exist_ok=True)
         search = Search(args, ev)
-        best, seconds = search.run(os.path.join(args.out, "ga_state.pkl"), args.resume)
+        best, seconds = search.run(args.state, args.resume)
         runs = ev.runs
+        if search.finished:
+            log("ga: the search finished all %d generations" % args.generations)
+        else:
+            log("ga: the search stopped after %d of %d generations and is NOT finished, "
+                "the table below is the best so far" % (search.generation, args.generations))
         result = finish(args, ev, best, seconds)
-        result["settings"] = vars(args)
-        result["generations_run"] = len(search.history)
-        result["rescored_from"] = getattr(search, "rescored_from", None)
+        result["settings"] = {key: value for key, value in vars(args).items()
+                              if key != "stop_at"}
+        result["finished"] = search.finished
+        result["generations"] = args.generations
+        result["generations_run"] = search.generation
         result["tables_scored"] = len(ev.cache)
         result["channel_runs"] = runs
-        log("ga: %d generations, %d tables scored, %d channel runs in the search"
-            % (result["generations_run"], result["tables_scored"], runs))
+        result["search_seconds_all_runs"] = round(sum(h["seconds"] for h in search.history), 1)
+        log("ga: %d of %d generations, %d tables scored, %d channel runs in this run"
+            % (search.generation, args.generations, result["tables_scored"], runs))
         os.makedirs(args.out, exist_ok=True)
         path = os.path.join(args.out, "ga_best.json")
         with open(path, "w") as handle:
             json.dump(result, handle, indent=1)
-        log("ga: search took %.1f s, %d channel runs, result in %s" % (seconds, ev.runs, path))
+        log("ga: this run took %.1f s, %d channel runs, result in %s" % (seconds, ev.runs, path))
     finally:
         if pool is not None:
             pool.close()
