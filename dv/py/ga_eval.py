@@ -576,7 +576,7 @@ def fast_table(job):
     return out
 
 
-SCORE_DEFAULTS = {"awgn_group": 16, "awgn_stride": 8}
+SCORE_DEFAULTS = {"awgn_group": 16, "awgn_stride": 4}
 
 
 class FastEvaluator(Evaluator):
