@@ -3,6 +3,7 @@
 import ctypes
 import os
 import pickle
+import time
 
 import numpy as np
 
@@ -361,6 +362,10 @@ def load_records(path):
     return _records[path]
 
 
+def drop_records(path):
+    _records.pop(path, None)
+
+
 def replay(lib, record, bw, d, peaks=False, full=None):
     """Equalizer output of one table over one recorded stream.
 
@@ -568,10 +573,12 @@ def fast_table(job):
     records = load_records(job["records"])
     out = []
     for channel, reference in job["reference"].items():
+        tic = time.process_time()
         plan = reference["plan"] if job.get("sampled", True) else None
         result, _, _ = replay_channel(records[channel], job["bw"], job["d"], job.get("peaks"),
                                       plan, reference["mapping"])
         del result["plan"]
+        result["cpu"] = time.process_time() - tic
         out.append(result)
     return out
 
@@ -589,6 +596,7 @@ class FastEvaluator(Evaluator):
         self.jobs = [{"channel": spec["channel"]} for spec in self.specs]
         self.path = os.path.join(out, "ga_records.pkl")
         self.sampled = True
+        self.cpu = 0.0
 
     def record_key(self):
         return sorted(item for item in self.fast.items() if item[0] not in SCORE_DEFAULTS)
@@ -661,6 +669,7 @@ class FastEvaluator(Evaluator):
                 todo.append(key)
         jobs = [job for key in todo for job in self.expand(key)]
         results = self.map(jobs)
+        self.cpu += sum(r["cpu"] for r in results)
         per = len(self.jobs)
         for i, key in enumerate(todo):
             self.cache[key] = self.losses(results[i * per:(i + 1) * per])

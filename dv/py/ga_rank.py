@@ -128,8 +128,19 @@ def main():
         ev.start()
         tic = time.time()
         fast_losses, _ = ev.evaluate(candidates)
-        zl.log("ga-rank: fast score of %d tables took %.1f s"
-               % (len(candidates), time.time() - tic))
+        cpu = {"sampled": ev.cpu / len(candidates)}
+        zl.log("ga-rank: fast score of %d tables took %.1f s, %.2f s of CPU time per table"
+               % (len(candidates), time.time() - tic, cpu["sampled"]))
+
+        # Score again on the whole AWGN window, to see what the sample changes
+        ev.cache.clear()
+        ev.sampled = False
+        tic = time.time()
+        ev.cpu = 0.0
+        window_losses, _ = ev.evaluate(candidates)
+        cpu["window"] = ev.cpu / len(candidates)
+        zl.log("ga-rank: the same on every lane of every beat and the whole window took %.1f s, "
+               "%.2f s of CPU time per table" % (time.time() - tic, cpu["window"]))
     finally:
         if pool is not None:
             pool.close()
@@ -144,15 +155,17 @@ def main():
     for index, bw in enumerate(candidates, start=1):
         loss, awgn = fast_losses[index - 1]
         row = {"table": index, "cost": sum(bw), "fast_awgn": awgn, "fast_conv": loss["conv"],
-               "fast_conv_qpsk": loss["conv-qpsk"],
+               "fast_conv_qpsk": loss["conv-qpsk"], "window_awgn": window_losses[index - 1][1],
+               "window_channels": window_losses[index - 1][0], "fast_channels": loss,
                "full_equalizer": reference["equalizer"] - mean(bw, "equalizer"),
                "full_output": reference["output"] - mean(bw, "output"),
                "tap_sat": sum(done[tuple(bw), c]["CNT_TAP_SAT"] for c in ge.AWGN_POINTS)}
         rows.append(row)
-        zl.log("ga-rank: table %2d, %4d bits, AWGN loss fast %6.3f dB, whole model equalizer "
-               "%6.3f dB, output %6.3f dB, conv %6.3f dB, conv-qpsk %6.3f dB"
-               % (index, row["cost"], awgn, row["full_equalizer"], row["full_output"],
-                  loss["conv"], loss["conv-qpsk"]))
+        zl.log("ga-rank: table %2d, %4d bits, AWGN loss fast %6.3f dB (whole window %6.3f dB), "
+               "whole model equalizer %6.3f dB, output %6.3f dB, conv %6.3f dB, "
+               "conv-qpsk %6.3f dB"
+               % (index, row["cost"], awgn, row["window_awgn"], row["full_equalizer"],
+                  row["full_output"], loss["conv"], loss["conv-qpsk"]))
 
     # Compare the fast loss with both losses of the whole model
     fast = [r["fast_awgn"] for r in rows]
@@ -169,8 +182,14 @@ def main():
                "(%s dB on tables under 1 dB), %d of %d tables on the same side of 0.4 dB"
                % (kind, summary[kind]["spearman"], summary[kind]["max_error"],
                   "%.3f" % max(near) if near else "none", summary[kind]["same_side"], len(rows)))
+    sample = max(abs(r["fast_awgn"] - r["window_awgn"]) for r in rows)
+    channel = max(abs(r["fast_channels"][c] - r["window_channels"][c])
+                  for r in rows for c in ge.AWGN_POINTS)
+    summary["sample"] = {"max_awgn_change": sample, "max_channel_change": channel}
+    zl.log("ga-rank: the sample of the AWGN window changes the average AWGN loss by at most "
+           "%.4f dB, and one point's loss by at most %.4f dB" % (sample, channel))
     with open(os.path.join(args.out, "ga_rank.json"), "w") as handle:
-        json.dump({"rows": rows, "summary": summary, "beats": args.beats,
+        json.dump({"rows": rows, "summary": summary, "beats": args.beats, "cpu": cpu,
                    "fast": ge.FAST_DEFAULTS, "reference_full": reference,
                    "tables": candidates}, handle, indent=1)
     return 0

@@ -149,7 +149,9 @@ class Search:
         self.generation = first
         for gen in range(first, self.args.generations):
             tic = time.time()
+            cpu = getattr(self.ev, "cpu", 0.0)
             losses, fresh = self.ev.evaluate(population)
+            cpu = (getattr(self.ev, "cpu", 0.0) - cpu) / max(fresh, 1)
             scored = sorted(
                 ((self.fitness(bw, ls), bw, ls) for bw, ls in zip(population, losses)),
                 key=lambda item: (item[0], item[1]))
@@ -162,9 +164,9 @@ class Search:
                                  "conv": ls[0]["conv"], "conv_qpsk": ls[0]["conv-qpsk"],
                                  "evaluated": fresh, "seconds": round(elapsed, 1)})
             log("ga: generation %d, best fitness %.2f (%d bits, AWGN loss %.3f dB, conv %.3f dB, "
-                "conv-qpsk %.3f dB), %d new tables, %.1f s"
+                "conv-qpsk %.3f dB), %d new tables, %.1f s, %.2f s of CPU time per table"
                 % (gen, fit, self.cost(bw), ls[1], ls[0]["conv"], ls[0]["conv-qpsk"],
-                   fresh, elapsed))
+                   fresh, elapsed, cpu))
             self.generation = gen + 1
             self.finished = self.generation >= self.args.generations
             if not self.finished:
@@ -356,6 +358,9 @@ def make_evaluator(args, pool):
         record = records[spec["channel"]]
         log("ga: record %-9s %d cycles from cycle %d, %d singularity requests"
             % (spec["channel"], record["count"], record["rec_cycle"], record["sing"]))
+
+    # Drop the records here, only the workers replay them
+    ge.drop_records(ev.path)
     return ev
 
 
