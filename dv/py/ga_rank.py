@@ -113,8 +113,8 @@ def main():
     candidates = tables(args.count, args.seed)
     zl.log("ga-rank: %d tables from %d to %d bits, whole-model runs as make measure-target1"
            % (len(candidates), min(map(sum, candidates)), max(map(sum, candidates))))
-    done = run_full(args, candidates)
     if args.full_only:
+        run_full(args, candidates)
         return 0
 
     # Score the same tables with the fast score of the search
@@ -145,6 +145,8 @@ def main():
         if pool is not None:
             pool.close()
             pool.join()
+
+    done = run_full(args, candidates)
 
     # Average the five points of every table, as measure-target1 does
     def mean(bw, kind):
