@@ -1,0 +1,83 @@
+# Unit layout on ASAP7, outside the regression
+
+PNR_BUILD := $(BUILD)/pnr
+PNR_LANES ?= 4
+PNR_CORES ?= 2
+PNR_TIMEOUT ?= 14400
+PNR_MEMORY ?= 12288
+PNR_UTILIZATION ?= 40
+PNR_DENSITY ?= 0.60
+
+# Runs, each the unit or tile of a synthesis run of mk/syn.mk
+PNR_RUNS := csr win dmap upd-coef cpr-metric
+PNR_SYN_csr := csr
+PNR_SYN_win := win
+PNR_SYN_dmap := dmap
+PNR_SYN_upd-coef := upd
+PNR_SYN_cpr-metric := cpr-metric
+
+# Tiles left as black boxes in a run, none so far
+$(foreach run,$(PNR_RUNS),$(eval PNR_BLACKBOX_$(run) :=))
+
+.PHONY: pnr pnr-summary $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-reset-,$(PNR_RUNS))
+
+# Lay out every run, carry on past a failure, then tabulate
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_RUNS)) || status=1; \
+	python3 syn/pnr/summary.py $(PNR_BUILD) $(PNR_RUNS) || status=1; \
+	exit $$status
+
+# Tabulate runs that are already laid out
+PNR_SUMMARY_RUNS ?= $(PNR_RUNS)
+pnr-summary:
+	@python3 syn/pnr/summary.py $(PNR_BUILD) $(PNR_SUMMARY_RUNS)
+
+# layout of one run: name, synthesis entry
+define PNR_RUN
+pnr-$(1): syn-check
+	@rm -rf $(PNR_BUILD)/$(1) && mkdir -p $(PNR_BUILD)/$(1)
+	@echo "pnr-$(1): $(SYN_TOP_$(2)) at $(PNR_LANES) lanes, $(SYN_TAPS) tap table, commit $$$$(git rev-parse --short HEAD)$$$$(git diff --quiet HEAD -- rtl || echo ' with local RTL changes')" \
+	  | tee $(PNR_BUILD)/$(1)/config.txt
+	@params="$$$$($(SYN_PARAMS_$(2)))" || exit 1; \
+	  echo "pnr-$(1): parameters: $$$${params:-none}"; \
+	  echo "pnr-$(1): flow log in $(PNR_BUILD)/$(1)/flow.log"; \
+	  export PNR_ROOT=$(CURDIR) PNR_RUN=$(1) PNR_TOP=$(SYN_TOP_$(2)) PNR_LANES=$(PNR_LANES); \
+	  export PNR_PARAMS="$$$$params" PNR_BLACKBOXES="$(PNR_BLACKBOX_$(1))" TMPDIR=/tmp; \
+	  export PNR_DEFINES="$(strip $(SYN_TAPS_DEFINE_$(SYN_TAPS)) $(SYN_DEFINES))"; \
+	  export PNR_ROM_BITS=$(or $(SYN_ROM_BITS_$(2)),4096); \
+	  export PNR_UTILIZATION=$(PNR_UTILIZATION) PNR_DENSITY=$(PNR_DENSITY); \
+	  export PNR_FILES="$$$$(sed -e '/^\s*$$$$/d' -e 's|^|$(CURDIR)/|' $(SYN_LIST_$(2)) | tr '\n' ' ') \
+	    $(addprefix $(CURDIR)/,$(SYN_SRC_$(2)))"; \
+	  start=$$$$(date +%s); \
+	  if ! python3 syn/watch.py --limit-s $(PNR_TIMEOUT) --limit-mb $(PNR_MEMORY) --period-s 60 \
+	      --log $(PNR_BUILD)/$(1)/flow.log --samples $(PNR_BUILD)/$(1)/memory.txt -- \
+	      $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=$(PNR_CORES) \
+	      DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(abspath $(PNR_BUILD)/$(1)) finish \
+	      > $(PNR_BUILD)/$(1)/watch.log; then \
+	    tail -30 $(PNR_BUILD)/$(1)/flow.log; cat $(PNR_BUILD)/$(1)/watch.log; \
+	    echo "pnr-$(1): layout failed or stopped after $$$$(( $$$$(date +%s) - start )) s"; \
+	    exit 1; \
+	  fi; \
+	  sed 's/^watch/pnr-$(1)/' $(PNR_BUILD)/$(1)/watch.log; \
+	  echo "pnr-$(1): layout took $$$$(( $$$$(date +%s) - start )) s"
+	@$(MAKE) --no-print-directory pnr-check-$(1)
+	@python3 syn/pnr/summary.py $(PNR_BUILD) $(1)
+
+# Time the routed design at both corners and count unrouted nets
+pnr-check-$(1):
+	@echo "pnr-$(1): checking the routed design at both corners"
+	@cd $(PNR_BUILD)/$(1) && PNR_RUN=$(1) PNR_ROOT=$(CURDIR) \
+	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	  WORK_HOME=$(abspath $(PNR_BUILD)/$(1)) PNR_TOP=$(SYN_TOP_$(2)) \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr/check.tcl run > $(abspath $(PNR_BUILD)/$(1))/check.log 2>&1 \
+	  || { tail -20 $(PNR_BUILD)/$(1)/check.log; echo "pnr-$(1): check failed"; exit 1; }
+
+# Simulate the routed netlist out of reset from X
+pnr-reset-$(1):
+	@python3 syn/pnr/reset_sim.py --run $(1) --top $(SYN_TOP_$(2)) \
+	  --netlist $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.v \
+	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --out $(PNR_BUILD)/$(1)/reset
+endef
+
+$(foreach run,$(PNR_RUNS),$(eval $(call PNR_RUN,$(run),$(PNR_SYN_$(run)))))

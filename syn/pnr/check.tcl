@@ -1,0 +1,1 @@
+# Check a routed run at both corners

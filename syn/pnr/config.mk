@@ -1,0 +1,37 @@
+# ORFS design configuration for unit layout
+
+# Take the run from the environment set by mk/pnr.mk
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_RUN)
+export VERILOG_FILES = $(PNR_FILES)
+export VERILOG_INCLUDE_DIRS = $(PNR_ROOT)/rtl/include
+export VERILOG_DEFINES = -DZR_CFG_LANES=$(PNR_LANES) $(PNR_DEFINES)
+export VERILOG_TOP_PARAMS = $(PNR_PARAMS)
+export SDC_FILE = $(PNR_ROOT)/syn/pnr/constraints.sdc
+
+# Read with slang and map with the flow's own ABC pass
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_MEMORY_MAX_BITS = $(PNR_ROM_BITS)
+export ADDER_MAP_FILE =
+
+# Slow corner for optimization, fast corner for hold, RVT only
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Tiles of the unit left as black boxes, placed as macros from their own runs
+ifneq ($(strip $(PNR_BLACKBOXES)),)
+export SYNTH_BLACKBOXES = $(PNR_BLACKBOXES)
+export ADDITIONAL_LEFS = $(PNR_MACRO_LEFS)
+export ADDITIONAL_LIBS = $(PNR_MACRO_LIBS)
+endif
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION = $(PNR_UTILIZATION)
+export PLACE_DENSITY = $(PNR_DENSITY)
+export TNS_END_PERCENT = 100
