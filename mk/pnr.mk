@@ -37,18 +37,18 @@ pnr-summary:
 define PNR_RUN
 pnr-$(1): syn-check
 	@rm -rf $(PNR_BUILD)/$(1) && mkdir -p $(PNR_BUILD)/$(1)
-	@echo "pnr-$(1): $(SYN_TOP_$(2)) at $(PNR_LANES) lanes, $(SYN_TAPS) tap table, commit $$$$(git rev-parse --short HEAD)$$$$(git diff --quiet HEAD -- rtl || echo ' with local RTL changes')" \
+	@echo "pnr-$(1): $$(SYN_TOP_$(2)) at $(PNR_LANES) lanes, $$(SYN_TAPS) tap table, commit $$$$(git rev-parse --short HEAD)$$$$(git diff --quiet HEAD -- rtl || echo ' with local RTL changes')" \
 	  | tee $(PNR_BUILD)/$(1)/config.txt
-	@params="$$$$($(SYN_PARAMS_$(2)))" || exit 1; \
+	@params="$$$$($$(SYN_PARAMS_$(2)))" || exit 1; \
 	  echo "pnr-$(1): parameters: $$$${params:-none}"; \
 	  echo "pnr-$(1): flow log in $(PNR_BUILD)/$(1)/flow.log"; \
-	  export PNR_ROOT=$(CURDIR) PNR_RUN=$(1) PNR_TOP=$(SYN_TOP_$(2)) PNR_LANES=$(PNR_LANES); \
+	  export PNR_ROOT=$(CURDIR) PNR_RUN=$(1) PNR_TOP=$$(SYN_TOP_$(2)) PNR_LANES=$(PNR_LANES); \
 	  export PNR_PARAMS="$$$$params" PNR_BLACKBOXES="$(PNR_BLACKBOX_$(1))" TMPDIR=/tmp; \
-	  export PNR_DEFINES="$(strip $(SYN_TAPS_DEFINE_$(SYN_TAPS)) $(SYN_DEFINES))"; \
-	  export PNR_ROM_BITS=$(or $(SYN_ROM_BITS_$(2)),4096); \
+	  export PNR_DEFINES="$$(strip $$(SYN_TAPS_DEFINE_$$(SYN_TAPS)) $$(SYN_DEFINES))"; \
+	  export PNR_ROM_BITS=$$(or $$(SYN_ROM_BITS_$(2)),4096); \
 	  export PNR_UTILIZATION=$(PNR_UTILIZATION) PNR_DENSITY=$(PNR_DENSITY); \
-	  export PNR_FILES="$$$$(sed -e '/^\s*$$$$/d' -e 's|^|$(CURDIR)/|' $(SYN_LIST_$(2)) | tr '\n' ' ') \
-	    $(addprefix $(CURDIR)/,$(SYN_SRC_$(2)))"; \
+	  export PNR_FILES="$$$$(sed -e '/^\s*$$$$/d' -e 's|^|$(CURDIR)/|' $$(SYN_LIST_$(2)) | tr '\n' ' ') \
+	    $$(addprefix $(CURDIR)/,$$(SYN_SRC_$(2)))"; \
 	  start=$$$$(date +%s); \
 	  if ! python3 syn/watch.py --limit-s $(PNR_TIMEOUT) --limit-mb $(PNR_MEMORY) --period-s 60 \
 	      --log $(PNR_BUILD)/$(1)/flow.log --samples $(PNR_BUILD)/$(1)/memory.txt -- \
@@ -69,13 +69,13 @@ pnr-check-$(1):
 	@echo "pnr-$(1): checking the routed design at both corners"
 	@cd $(PNR_BUILD)/$(1) && PNR_RUN=$(1) PNR_ROOT=$(CURDIR) \
 	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
-	  WORK_HOME=$(abspath $(PNR_BUILD)/$(1)) PNR_TOP=$(SYN_TOP_$(2)) \
+	  WORK_HOME=$(abspath $(PNR_BUILD)/$(1)) PNR_TOP=$$(SYN_TOP_$(2)) \
 	  RUN_SCRIPT=$(CURDIR)/syn/pnr/check.tcl run > $(abspath $(PNR_BUILD)/$(1))/check.log 2>&1 \
 	  || { tail -20 $(PNR_BUILD)/$(1)/check.log; echo "pnr-$(1): check failed"; exit 1; }
 
 # Simulate the routed netlist out of reset from X
 pnr-reset-$(1):
-	@python3 syn/pnr/reset_sim.py --run $(1) --top $(SYN_TOP_$(2)) \
+	@python3 syn/pnr/reset_sim.py --run $(1) --top $$(SYN_TOP_$(2)) \
 	  --netlist $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.v \
 	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --out $(PNR_BUILD)/$(1)/reset
 endef
