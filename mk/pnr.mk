@@ -16,10 +16,19 @@ PNR_SYN_dmap := dmap
 PNR_SYN_upd-coef := upd
 PNR_SYN_cpr-metric := cpr-metric
 
+# Control outputs that must be known after reset, all of them in zr_csr.
+# The metric tile has none, so it has no reset check.
+PNR_RESET_RUNS := csr win dmap upd-coef
+PNR_CONTROL_csr := all
+PNR_CONTROL_win := win_sb
+PNR_CONTROL_dmap := fec_vld fec_idx dmap_sb
+PNR_CONTROL_upd-coef := tap_re tap_im sat
+
 # Tiles left as black boxes in a run, none so far
 $(foreach run,$(PNR_RUNS),$(eval PNR_BLACKBOX_$(run) :=))
 
-.PHONY: pnr pnr-summary $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-reset-,$(PNR_RUNS))
+.PHONY: pnr pnr-summary pnr-reset $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-check-,$(PNR_RUNS))
+.PHONY: $(addprefix pnr-reset-,$(PNR_RESET_RUNS))
 
 # Lay out every run, carry on past a failure, then tabulate
 pnr:
@@ -32,6 +41,10 @@ pnr:
 PNR_SUMMARY_RUNS ?= $(PNR_RUNS)
 pnr-summary:
 	@python3 syn/pnr/summary.py $(PNR_BUILD) $(PNR_SUMMARY_RUNS)
+
+# Simulate every routed netlist out of reset, carry on past a failure
+pnr-reset:
+	@$(MAKE) --no-print-directory -k $(addprefix pnr-reset-,$(PNR_RESET_RUNS))
 
 # layout of one run: name, synthesis entry
 define PNR_RUN
@@ -70,14 +83,15 @@ pnr-check-$(1):
 	@cd $(PNR_BUILD)/$(1) && PNR_RUN=$(1) PNR_ROOT=$(CURDIR) \
 	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  WORK_HOME=$(abspath $(PNR_BUILD)/$(1)) PNR_TOP=$$(SYN_TOP_$(2)) \
-	  RUN_SCRIPT=$(CURDIR)/syn/pnr/check.tcl run > $(abspath $(PNR_BUILD)/$(1))/check.log 2>&1 \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr/check.tcl RUN_LOG_NAME_STEM=6_check run > $(abspath $(PNR_BUILD)/$(1))/check.log 2>&1 \
 	  || { tail -20 $(PNR_BUILD)/$(1)/check.log; echo "pnr-$(1): check failed"; exit 1; }
 
 # Simulate the routed netlist out of reset from X
 pnr-reset-$(1):
 	@python3 syn/pnr/reset_sim.py --run $(1) --top $$(SYN_TOP_$(2)) \
 	  --netlist $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.v \
-	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --out $(PNR_BUILD)/$(1)/reset
+	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --out $(PNR_BUILD)/$(1)/reset \
+	  --control $(PNR_CONTROL_$(1))
 endef
 
 $(foreach run,$(PNR_RUNS),$(eval $(call PNR_RUN,$(run),$(PNR_SYN_$(run)))))
