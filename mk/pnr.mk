@@ -8,16 +8,36 @@ PNR_MEMORY ?= 12288
 PNR_UTILIZATION ?= 40
 PNR_DENSITY ?= 0.60
 
-# Runs, each the unit or tile of a synthesis run of mk/syn.mk
-PNR_RUNS := csr win dmap upd-coef cpr-metric
-PNR_SYN_csr := csr
-PNR_SYN_win := win
-PNR_SYN_dmap := dmap
-PNR_SYN_upd-coef := upd
-PNR_SYN_cpr-metric := cpr-metric
+# Runs: units laid out whole at 4 lanes, then tiles of the larger units
+PNR_RUNS := csr win dmap upd-coef cpr-metric fe-smp fe-tap fe-gs tr-slot tr-farrow
+
+# Top module, file list, single extra sources, parameters and memory limit
+# of each run, taken from the synthesis run of the same unit or tile
+define PNR_FROM_SYN
+PNR_TOP_$(1) = $$(SYN_TOP_$(2))
+PNR_LIST_$(1) = $$(SYN_LIST_$(2))
+PNR_SRC_$(1) = $$(SYN_SRC_$(2))
+PNR_PARAMS_$(1) = $$(SYN_PARAMS_$(2))
+PNR_ROM_BITS_$(1) = $$(SYN_ROM_BITS_$(2))
+endef
+$(eval $(call PNR_FROM_SYN,csr,csr))
+$(eval $(call PNR_FROM_SYN,win,win))
+$(eval $(call PNR_FROM_SYN,dmap,dmap))
+$(eval $(call PNR_FROM_SYN,upd-coef,upd))
+$(eval $(call PNR_FROM_SYN,cpr-metric,cpr-metric))
+
+# Slot tiles of the dual paths and the Farrow filter, which take no parameters
+PNR_TOP_fe-smp := zr_fe_dual_smp
+PNR_TOP_fe-tap := zr_fe_dual_tap
+PNR_TOP_fe-gs := zr_fe_dual_gs
+PNR_TOP_tr-slot := zr_tr_dual_slot
+PNR_TOP_tr-farrow := zr_tr_farrow
+$(foreach run,fe-smp fe-tap fe-gs,$(eval PNR_LIST_$(run) := rtl/fe/zr_fe.f))
+$(foreach run,tr-slot tr-farrow,$(eval PNR_LIST_$(run) := rtl/tr/zr_tr.f))
+$(foreach run,fe-smp fe-tap fe-gs tr-slot tr-farrow,$(eval PNR_PARAMS_$(run) := true))
 
 # Control outputs that must be known after reset, all of them in zr_csr.
-# The metric tile has none, so it has no reset check.
+# The metric, slot and Farrow tiles have data outputs only.
 PNR_RESET_RUNS := csr win dmap upd-coef
 PNR_CONTROL_csr := all
 PNR_CONTROL_win := win_sb
@@ -46,22 +66,22 @@ pnr-summary:
 pnr-reset:
 	@$(MAKE) --no-print-directory -k $(addprefix pnr-reset-,$(PNR_RESET_RUNS))
 
-# layout of one run: name, synthesis entry
+# layout of one run: name
 define PNR_RUN
 pnr-$(1): syn-check
 	@rm -rf $(PNR_BUILD)/$(1) && mkdir -p $(PNR_BUILD)/$(1)
-	@echo "pnr-$(1): $$(SYN_TOP_$(2)) at $(PNR_LANES) lanes, $$(SYN_TAPS) tap table, commit $$$$(git rev-parse --short HEAD)$$$$(git diff --quiet HEAD -- rtl || echo ' with local RTL changes')" \
+	@echo "pnr-$(1): $$(PNR_TOP_$(1)) at $(PNR_LANES) lanes, $$(SYN_TAPS) tap table, commit $$$$(git rev-parse --short HEAD)$$$$(git diff --quiet HEAD -- rtl || echo ' with local RTL changes')" \
 	  | tee $(PNR_BUILD)/$(1)/config.txt
-	@params="$$$$($$(SYN_PARAMS_$(2)))" || exit 1; \
+	@params="$$$$($$(PNR_PARAMS_$(1)))" || exit 1; \
 	  echo "pnr-$(1): parameters: $$$${params:-none}"; \
 	  echo "pnr-$(1): flow log in $(PNR_BUILD)/$(1)/flow.log"; \
-	  export PNR_ROOT=$(CURDIR) PNR_RUN=$(1) PNR_TOP=$$(SYN_TOP_$(2)) PNR_LANES=$(PNR_LANES); \
+	  export PNR_ROOT=$(CURDIR) PNR_RUN=$(1) PNR_TOP=$$(PNR_TOP_$(1)) PNR_LANES=$(PNR_LANES); \
 	  export PNR_PARAMS="$$$$params" PNR_BLACKBOXES="$(PNR_BLACKBOX_$(1))" TMPDIR=/tmp; \
 	  export PNR_DEFINES="$$(strip $$(SYN_TAPS_DEFINE_$$(SYN_TAPS)) $$(SYN_DEFINES))"; \
-	  export PNR_ROM_BITS=$$(or $$(SYN_ROM_BITS_$(2)),4096); \
+	  export PNR_ROM_BITS=$$(or $$(PNR_ROM_BITS_$(1)),4096); \
 	  export PNR_UTILIZATION=$(PNR_UTILIZATION) PNR_DENSITY=$(PNR_DENSITY); \
-	  export PNR_FILES="$$$$(sed -e '/^\s*$$$$/d' -e 's|^|$(CURDIR)/|' $$(SYN_LIST_$(2)) | tr '\n' ' ') \
-	    $$(addprefix $(CURDIR)/,$$(SYN_SRC_$(2)))"; \
+	  export PNR_FILES="$$$$(sed -e '/^\s*$$$$/d' -e 's|^|$(CURDIR)/|' $$(PNR_LIST_$(1)) | tr '\n' ' ') \
+	    $$(addprefix $(CURDIR)/,$$(PNR_SRC_$(1)))"; \
 	  start=$$$$(date +%s); \
 	  if ! python3 syn/watch.py --limit-s $(PNR_TIMEOUT) --limit-mb $(PNR_MEMORY) --period-s 60 \
 	      --log $(PNR_BUILD)/$(1)/flow.log --samples $(PNR_BUILD)/$(1)/memory.txt -- \
@@ -82,16 +102,20 @@ pnr-check-$(1):
 	@echo "pnr-$(1): checking the routed design at both corners"
 	@cd $(PNR_BUILD)/$(1) && PNR_RUN=$(1) PNR_ROOT=$(CURDIR) \
 	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
-	  WORK_HOME=$(abspath $(PNR_BUILD)/$(1)) PNR_TOP=$$(SYN_TOP_$(2)) \
+	  WORK_HOME=$(abspath $(PNR_BUILD)/$(1)) PNR_TOP=$$(PNR_TOP_$(1)) \
 	  RUN_SCRIPT=$(CURDIR)/syn/pnr/check.tcl RUN_LOG_NAME_STEM=6_check run > $(abspath $(PNR_BUILD)/$(1))/check.log 2>&1 \
 	  || { tail -20 $(PNR_BUILD)/$(1)/check.log; echo "pnr-$(1): check failed"; exit 1; }
 
-# Simulate the routed netlist out of reset from X
+endef
+
+# reset simulation of one run: name
+define PNR_RESET
 pnr-reset-$(1):
-	@python3 syn/pnr/reset_sim.py --run $(1) --top $$(SYN_TOP_$(2)) \
+	@python3 syn/pnr/reset_sim.py --run $(1) --top $$(PNR_TOP_$(1)) \
 	  --netlist $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.v \
 	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell --out $(PNR_BUILD)/$(1)/reset \
 	  --control $(PNR_CONTROL_$(1))
 endef
 
-$(foreach run,$(PNR_RUNS),$(eval $(call PNR_RUN,$(run),$(PNR_SYN_$(run)))))
+$(foreach run,$(PNR_RUNS),$(eval $(call PNR_RUN,$(run))))
+$(foreach run,$(PNR_RESET_RUNS),$(eval $(call PNR_RESET,$(run))))
