@@ -26,6 +26,10 @@ $(eval $(call PNR_FROM_SYN,dmap,dmap))
 $(eval $(call PNR_FROM_SYN,upd-coef,upd))
 $(eval $(call PNR_FROM_SYN,cpr-metric,cpr-metric))
 
+# zr_win passes one window element from its input to its output without a
+# register at 4 lanes, so it is laid out at 8 lanes, as its chapter requires
+PNR_LANES_win := 8
+
 # Slot tiles of the dual paths and the Farrow filter, which take no parameters
 PNR_TOP_fe-smp := zr_fe_dual_smp
 PNR_TOP_fe-tap := zr_fe_dual_tap
@@ -68,14 +72,15 @@ pnr-reset:
 
 # layout of one run: name
 define PNR_RUN
+RUN_LANES_$(1) = $$(or $$(PNR_LANES_$(1)),$$(PNR_LANES))
 pnr-$(1): syn-check
 	@rm -rf $(PNR_BUILD)/$(1) && mkdir -p $(PNR_BUILD)/$(1)
-	@echo "pnr-$(1): $$(PNR_TOP_$(1)) at $(PNR_LANES) lanes, $$(SYN_TAPS) tap table, commit $$$$(git rev-parse --short HEAD)$$$$(git diff --quiet HEAD -- rtl || echo ' with local RTL changes')" \
+	@echo "pnr-$(1): $$(PNR_TOP_$(1)) at $$(RUN_LANES_$(1)) lanes, $$(SYN_TAPS) tap table, commit $$$$(git rev-parse --short HEAD)$$$$(git diff --quiet HEAD -- rtl || echo ' with local RTL changes')" \
 	  | tee $(PNR_BUILD)/$(1)/config.txt
 	@params="$$$$($$(PNR_PARAMS_$(1)))" || exit 1; \
 	  echo "pnr-$(1): parameters: $$$${params:-none}"; \
 	  echo "pnr-$(1): flow log in $(PNR_BUILD)/$(1)/flow.log"; \
-	  export PNR_ROOT=$(CURDIR) PNR_RUN=$(1) PNR_TOP=$$(PNR_TOP_$(1)) PNR_LANES=$(PNR_LANES); \
+	  export PNR_ROOT=$(CURDIR) PNR_RUN=$(1) PNR_TOP=$$(PNR_TOP_$(1)) PNR_LANES=$$(RUN_LANES_$(1)); \
 	  export PNR_PARAMS="$$$$params" PNR_BLACKBOXES="$(PNR_BLACKBOX_$(1))" TMPDIR=/tmp; \
 	  export PNR_DEFINES="$$(strip $$(SYN_TAPS_DEFINE_$$(SYN_TAPS)) $$(SYN_DEFINES))"; \
 	  export PNR_ROM_BITS=$$(or $$(PNR_ROM_BITS_$(1)),4096); \
