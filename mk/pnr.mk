@@ -7,7 +7,6 @@ PNR_TIMEOUT ?= 14400
 PNR_MEMORY ?= 12288
 PNR_UTILIZATION ?= 40
 PNR_DENSITY ?= 0.60
-PNR_RESUME ?= 0
 
 # Runs: units laid out whole at 4 lanes, then tiles of the larger units
 PNR_RUNS := csr win dmap upd-coef cpr-metric fe-smp fe-tap fe-gs tr-slot tr-farrow
@@ -75,8 +74,7 @@ pnr-reset:
 define PNR_RUN
 RUN_LANES_$(1) = $$(or $$(PNR_LANES_$(1)),$$(PNR_LANES))
 pnr-$(1): syn-check
-	@if [ "$(PNR_RESUME)" = 1 ]; then echo "pnr-$(1): resuming after the last finished step"; \
-	  else rm -rf $(PNR_BUILD)/$(1); fi; mkdir -p $(PNR_BUILD)/$(1)
+	@rm -rf $(PNR_BUILD)/$(1) && mkdir -p $(PNR_BUILD)/$(1)
 	@echo "pnr-$(1): $$(PNR_TOP_$(1)) at $$(RUN_LANES_$(1)) lanes, $$(SYN_TAPS) tap table, commit $$$$(git rev-parse --short HEAD)$$$$(git diff --quiet HEAD -- rtl || echo ' with local RTL changes')" \
 	  | tee $(PNR_BUILD)/$(1)/config.txt
 	@params="$$$$($$(PNR_PARAMS_$(1)))" || exit 1; \
