@@ -916,3 +916,101 @@ slack above. A tile contains none of the logic its parent shares between
 tiles, and its inputs are driven by a single buffer, where in the parent a
 bus can fan out to every tile. In the zr_cpr run the metric and the search
 keep their own hierarchy, so no logic is restructured across their ports.
+
+Layout
+======
+
+``make pnr`` places and routes each unit, or each repeated tile of a larger
+unit, with the OpenROAD flow scripts on ASAP7. Every run uses the same
+design configuration (``syn/pnr/config.mk``) and the same constraints
+(``syn/pnr/constraints.sdc``). The run fills in the top module, the file
+list, the lane count, the parameters and the defines, which it takes from
+the synthesis run of the same unit or tile. A run is sized to stay under
+about 40,000 cells, so that it routes in about an hour on two cores.
+
+Synthesis in these runs is the flow's own (slang front end, ``-noabc``),
+followed by floorplan at 40 % utilization, placement at a density of 0.60,
+clock tree synthesis with hold repair, global and detailed routing, and
+extraction. The flow optimizes at the slow corner (SS, 0.63 V, 100 C) and
+repairs hold across both corners. The fast corner is FF, 0.77 V, 25 C.
+
+Running the layout
+------------------
+
+The targets are not part of the regression and need the same tools as
+synthesis. A run of 30,000 cells takes about an hour and up to a few
+gigabytes, so run at most two at once.
+
+======================= =====================================================
+Target                  Action
+======================= =====================================================
+``pnr-<run>``           Lay out one run into ``build/pnr/<run>``, check it
+                        and print its line
+``pnr``                 Lay out every run, carry on past a failure, and
+                        print one line per run
+``pnr-summary``         Print the lines of runs that are already laid out
+``pnr-check-<run>``     Time a routed run again at both corners
+``pnr-reset-<run>``     Simulate the routed netlist out of reset
+``pnr-reset``           Simulate every routed netlist out of reset
+======================= =====================================================
+
+``PNR_CORES`` sets the threads of one run (2 by default), ``PNR_TIMEOUT``
+the limit in seconds (14,400) and ``PNR_MEMORY`` the memory limit in MB
+(12,288). ``syn/watch.py`` enforces both limits, as in synthesis.
+``SYN_TAPS`` selects the tap table as in synthesis and is ``ref`` by default.
+
+After the flow, ``pnr-<run>`` runs ``syn/pnr/check.tcl`` on the routed
+database. It reads the extracted parasitics, prints the worst setup and hold
+slack at each corner, counts the cells without fill and tap cells, and
+counts the signal nets that have no wire, into
+``reports/asap7/<run>/base/6_check.rpt``. ``syn/pnr/summary.py`` then reads
+that report and the detailed routing log and prints one line per run. A run
+passes when:
+
+- every signal net is routed,
+- the last iteration of the detailed router reports no violation,
+- the worst setup and hold slack are zero or more at both corners.
+
+A missing report, a line of ``6_check.rpt`` that it cannot read, or a corner
+without a constrained path fails the run.
+
+Constraints
+-----------
+
+============================== ======================= ==================================================
+Constraint                     Value                   Reason
+============================== ======================= ==================================================
+Clock ``clk``                  2080 ps                 Product clock of 480.77 MHz, propagated after
+                                                       clock tree synthesis
+Input delay, maximum           416 ps                  A fifth of the period for the logic of the unit
+                                                       in front, as in synthesis
+Input delay, minimum           20 ps                   The unit in front can drive a port straight from
+                                                       a flop, about its clock-to-output delay at the
+                                                       fast corner
+Output delay, maximum          416 ps                  A fifth of the period for the logic of the next
+                                                       unit
+Output delay, minimum          -10 ps                  The next unit can register a port directly, so
+                                                       its hold time at the fast corner is required
+Input drive                    ``BUFx2_ASAP7_75t_R``   A small buffer of the unit in front
+Output load                    1 fF                    About one input of the next unit
+============================== ======================= ==================================================
+
+There are no false or multicycle paths. The reset is timed like any other
+input, because the flow buffers it after placement.
+
+Reset check
+-----------
+
+``pnr-reset-<run>`` builds the routed netlist (``6_final.v``) with the
+PDK's RVT cell models in Icarus. Every flop starts at X. The testbench holds
+every input but the clock at zero with the reset asserted for 8 cycles,
+releases it and runs 8 more cycles, and from the last reset cycle on it
+fails on any X in the control outputs of the run. The control outputs are
+listed in ``PNR_CONTROL_<run>`` in ``mk/pnr.mk``: every output of zr_csr,
+``win_sb`` of zr_win, ``fec_vld``, ``fec_idx`` and ``dmap_sb`` of
+zr_dmap, and the tap and ``sat`` of the zr_upd tile. The zr_cpr metric, the
+dual-path slot tiles and the Farrow filter have data outputs only and no
+reset check.
+
+The top-level smoke test with the routed netlists of the units in place of
+their RTL was not built.
