@@ -600,11 +600,23 @@ function automatic void review_slip_clear();
   review_slip_cycle.delete();
 endfunction
 
-// Scout with the reset threshold: a beat with one slipped group and none near it
+// Scout with the reset threshold: a beat with one slipped group and none
+// near it, whose slip CNT_SLIP counted. CNT_SLIP and SLIP_IDX are polled back
+// to back, because a slip before the carrier is acquired can show on
+// cpr_slip_cnt without a count.
 task automatic review_slip_scout(output longint slip, output longint prev_slip,
                                  output longint count, output longint slip_cycle);
   longint start;
+  longint cand;
+  longint read_cycle[$];
+  longint read_count[$];
+  longint read_index[$];
+  longint before_count;
+  longint before_index;
+  longint after_count;
   bit [31:0] data;
+  bit [31:0] index_lo;
+  int judged = 0;
   int n;
   slip = -1;
   prev_slip = 0;
@@ -613,33 +625,46 @@ task automatic review_slip_scout(output longint slip, output longint prev_slip,
   review_slip_on = 1'b1;
   host.write(12'(ZR_INT_ENABLE), 0, 1'b0, 4'hf, 0);
   while (slip < 0 && now() - start < REVIEW_SLIP_LIMIT) begin
-    run(1);
-    if ((now() - start) % 2000 == 0)
-      $display("review-slip scout: cycle %0d, %0d beats with slips, %0d lockstep cycles",
-               now() - start, review_slip_sym.size(), lock_cycles);
-    n = review_slip_sym.size();
-    if (n == 0 || review_slip_cycle[n-1] - start < REVIEW_SLIP_FROM ||
-        now() - review_slip_cycle[n-1] != REVIEW_SLIP_QUIET / 2)
-      continue;
-    if (review_slip_cnt[n-1] != 1) continue;
-    if (n > 1 && review_slip_cycle[n-1] - review_slip_cycle[n-2] < REVIEW_SLIP_QUIET) continue;
-
-    // read the count before any later slip, and keep it only if none follows soon
     host.read(12'(ZR_CNT_SLIP), data, 1'b0, 0);
-    run_until(review_slip_cycle[n-1] + REVIEW_SLIP_QUIET);
-    if (review_slip_sym.size() != n) continue;
+    host.read(12'(ZR_SLIP_IDX_LO), index_lo, 1'b0, 0);
+    read_cycle.push_back(now());
+    read_count.push_back(longint'(data));
+    read_index.push_back(longint'(index_lo));
+    if (read_cycle.size() % 400 == 0)
+      $display("review-slip scout: cycle %0d, %0d beats with slips, CNT_SLIP %0d", now() - start,
+               review_slip_sym.size(), data);
+
+    // judge the last slip once it has been alone for the quiet time
+    n = review_slip_sym.size();
+    if (n == 0 || judged == n) continue;
+    cand = review_slip_cycle[n-1];
+    if (now() < cand + REVIEW_SLIP_QUIET) continue;
+    judged = n;
+    if (cand - start < REVIEW_SLIP_FROM || review_slip_cnt[n-1] != 1) continue;
+    if (n > 1 && cand - review_slip_cycle[n-2] < REVIEW_SLIP_QUIET) continue;
+    before_count = -1;
+    after_count = -1;
+    foreach (read_cycle[i]) begin
+      if (read_cycle[i] <= cand - 4) begin
+        before_count = read_count[i];
+        before_index = read_index[i];
+      end
+      if (read_cycle[i] >= cand + REVIEW_SLIP_QUIET / 2 && after_count < 0)
+        after_count = read_count[i];
+    end
+    if (before_count < 0 || after_count != before_count + 1) continue;
     slip = review_slip_idx[n-1];
-    slip_cycle = review_slip_cycle[n-1] - start;
-    prev_slip = (n > 1) ? review_slip_idx[n-2] : 0;
-    count = longint'(data);
+    slip_cycle = cand - start;
+    prev_slip = before_index;
+    count = after_count;
   end
   review_slip_on = 1'b0;
   if (slip < 0) begin
-    fail($sformatf("review-slip scout: no isolated single slip within %0d cycles", REVIEW_SLIP_LIMIT));
+    fail($sformatf("review-slip scout: no isolated counted slip within %0d cycles", REVIEW_SLIP_LIMIT));
     return;
   end
   $display(
-      "review-slip scout: %0d slips counted up to the one at symbol %0d (beat %0d, lane %0d) on cpr_* in cycle %0d, the one before at %0d",
+      "review-slip scout: CNT_SLIP %0d with the slip at symbol %0d (beat %0d, lane %0d) on cpr_* in cycle %0d, SLIP_IDX %0d before it",
       count, slip, slip / L, slip % L, slip_cycle, prev_slip);
 endtask
 
