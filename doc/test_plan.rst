@@ -315,9 +315,10 @@ top-review-ladder         ``RUNG_BEATS`` from 2,048 to 1,024 at about beat
                           rung. After a reacquisition while the ladder is off,
                           turning it on starts at rung 0. The rung is
                           ``err_rung`` of zr_err, read through the hierarchy
-top-review-slip           A scout pass finds a beat on ``cpr_*`` with one
-                          slipped group and no other slip within 40 cycles,
-                          then four passes from reset commit ``SLIP_THR`` =
+top-review-slip           A scout pass polls CNT_SLIP and SLIP_IDX and finds a
+                          beat on ``cpr_*`` with one slipped group, no other
+                          slip within 40 cycles and a count of one in
+                          CNT_SLIP. Four passes from reset commit ``SLIP_THR`` =
                           255 at the group's first symbol plus 1 and plus 3
                           (the group starts before ``S`` and counts the slip
                           at 40), and plus 0 and minus 1 (the group starts at
