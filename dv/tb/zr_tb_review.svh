@@ -66,22 +66,25 @@ longint review_tap_first_bad;
 string review_tap_first_what;
 
 always @(negedge clk) begin : review_tap_monitor
+  bit [ZR_TAPBUS_W-1:0] taps;
+  logic signed [15:0] part[4];
   if (review_tap_watch && rst_n && now() >= review_tap_from && now() <= review_tap_to) begin
     review_tap_checked++;
-    if (dut.upd_taps != review_tap_set) begin
+    taps = dut.upd_taps;
+    if (taps != review_tap_set) begin
       review_tap_bad++;
       if (review_tap_first_bad < 0) begin
         review_tap_first_bad = now();
-        for (int c = ZR_NCOEF - 1; c >= 0; c--)
-          if (dut.upd_taps[32*c+:32] != review_tap_set[32*c+:32])
-            review_tap_first_what = $sformatf(
-                "%s expected %0d%sj, seen %0d%sj",
-                filter_name(c),
-                $signed(review_tap_set[32*c+:16]),
-                review_sgn($signed(review_tap_set[32*c+16+:16])),
-                $signed(dut.upd_taps[32*c+:16]),
-                review_sgn($signed(dut.upd_taps[32*c+16+:16]))
-            );
+        for (int c = ZR_NCOEF - 1; c >= 0; c--) begin
+          if (taps[32*c+:32] == review_tap_set[32*c+:32]) continue;
+          part[0] = review_tap_set[32*c+:16];
+          part[1] = review_tap_set[32*c+16+:16];
+          part[2] = taps[32*c+:16];
+          part[3] = taps[32*c+16+:16];
+          review_tap_first_what = $sformatf("%s expected %0d%sj, seen %0d%sj", filter_name(c),
+                                            part[0], review_sgn(part[1]), part[2],
+                                            review_sgn(part[3]));
+        end
       end
     end
   end
