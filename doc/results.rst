@@ -374,6 +374,50 @@ are equally many standard deviations away at 18 dB. They did not narrow the
 gap. The amplitude stayed nominal with every threshold tried, because the
 loop does not depend on the ring decisions.
 
+Timing jitter
+-------------
+
+The timing loop narrows its gains while zr_mon holds timing lock (zr_tr
+chapter, Loop filter). The jitter that remains is measured against the same
+model with the loop off (``TR_CTRL`` = 0x000E0700). The AWGN channels have
+no clock offset, so a loop that is off samples at the ideal phase of 0 for
+the whole run. Both runs take the same channel and noise seed, and the
+output SNR is that of the zr_dmap input over the second half. The target is
+at most 0.03 dB of output SNR.
+
+52 lanes, reset settings, product tap table, 40,000 beats (``make
+measure-jitter``):
+
+========= =========== =========== ========= ========= ======== ========
+Channel   Output,     Output,     Loss      Equalizer Timing   Target
+          gear        ideal                 loss      lock     0.03 dB
+========= =========== =========== ========= ========= ======== ========
+awgn-10   9.19 dB     9.26 dB     0.067 dB  0.050 dB  held     missed
+awgn-12   11.44 dB    11.42 dB    -0.024 dB -0.022 dB held     met
+awgn-14   13.44 dB    13.45 dB    0.008 dB  0.008 dB  held     met
+awgn-16   15.39 dB    15.44 dB    0.056 dB  0.056 dB  held     missed
+awgn-18   17.52 dB    17.53 dB    0.010 dB  0.011 dB  held     met
+========= =========== =========== ========= ========= ======== ========
+
+The timing lock held at the middle and at the end of every run, and no beat
+saturated in the second half. The loss averages 0.023 dB over the five
+points. Without the gear (``--runs wide`` of the script) the same comparison
+lost 0.100 dB on ``awgn-14`` and 0.143 dB on ``awgn-18``. A single run does not resolve 0.03 dB, because the
+equalizer's own gradient noise differs from run to run: on ``awgn-18`` at 52
+lanes, runs with gear offsets of 2 and 2, 2 and 4, 4 and 4 and the reset 3
+and 6 gave 17.57, 17.50, 17.54 and 17.52 dB against 17.53 dB with the loop
+off, and the loop without the gear gave 17.39 dB. Those runs were made with
+``measure_jitter.py --set TR_CTRL=...``, the script of the make target, and
+the run without the gear is its ``--runs wide``.
+
+SECOND_SEED_PLACEHOLDER
+
+The gear offsets 3 and 6 keep the damping of the loop, because the integral
+gain falls with the square of the proportional gain, and cut the noise
+bandwidth by a factor of 8. Offsets of 2 and 2, tried first, halve the
+damping and cut the noise bandwidth by less than 4, and they lost 0.034 dB
+on ``awgn-14``.
+
 Soft information of the LLRs
 ----------------------------
 

@@ -30,6 +30,8 @@ def main():
     parser.add_argument("--runs", nargs="+", default=["gear", "ideal"], choices=list(RUNS))
     parser.add_argument("--seeds", type=int, default=1,
                         help="noise seeds per channel, the channel's own and the next ones")
+    parser.add_argument("--first-seed", type=int, default=0,
+                        help="index of the first seed, 0 for the channel's own")
     parser.add_argument("--table", default="prod", help="tap table: prod, ref, test or a file")
     parser.add_argument("--set", nargs="*", help="settings REGISTER=value added to every run")
     parser.add_argument("--target", default="measure-jitter", help="make target named in the output")
@@ -40,7 +42,7 @@ def main():
     for name in args.channels:
         seed = zl.zc.find(name)["seed"]
         for run in args.runs:
-            for k in range(args.seeds):
+            for k in range(args.first_seed, args.first_seed + args.seeds):
                 jobs.append({"lanes": args.lanes, "channel": name, "beats": args.beats,
                              "table": args.table, "settings": dict(extra, **RUNS[run]),
                              "run": run, "overrides": {"seed": seed + 1000 * k},
