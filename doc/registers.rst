@@ -312,6 +312,11 @@ that polarization, a negative one delays I. GS_PWR is the target power of
 each output component in units of 2^-10. The zr_fe chapter gives the
 arithmetic and when each field takes effect.
 
+GEAR_KP and GEAR_KI are added to KP and KI, saturated at 31, for every beat
+that reaches the timing loop filter while ``mon_tim_lock`` is 1. Both at 0
+turn the gear off. The zr_tr chapter gives the cycle at which the lock is
+taken.
+
 MSEL selects ``m = 2^MSEL`` update lanes. Its reset value is the largest
 ``m`` that the build supports (3 with 8 or more lanes, 2 with 4 lanes). A
 write to ``UPD_CTRL`` whose resulting MSEL gives an ``m`` above
