@@ -410,7 +410,13 @@ off, and the loop without the gear gave 17.39 dB. Those runs were made with
 ``measure_jitter.py --set TR_CTRL=...``, the script of the make target, and
 the run without the gear is its ``--runs wide``.
 
-SECOND_SEED_PLACEHOLDER
+The two points that missed were run again on a second noise seed
+(``measure_jitter.py --channels awgn-10 awgn-16 --first-seed 1``, the script
+of the make target). ``awgn-16`` lost -0.044 dB, so its first figure is the
+spread of a single run, and the two runs average 0.006 dB. ``awgn-10`` lost
+0.038 dB, so it misses on both seeds (0.053 dB on average). The target is
+therefore met at 12 to 18 dB and missed at 10 dB, where the Gardner error is
+noisiest and the lock still narrows the loop only to the reset offsets.
 
 The gear offsets 3 and 6 keep the damping of the loop, because the integral
 gain falls with the square of the proportional gain, and cut the noise
