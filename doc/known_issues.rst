@@ -57,6 +57,7 @@ BER target missed on AWGN                   The decided-symbol BER misses target
                                             at 10 dB and 0.01 to 0.05 dB above (``make
                                             measure-float``). The timing gear brings the
                                             jitter of the timing loop to 0.03 dB or less
+                                            from 12 to 18 dB and to about 0.05 dB at 10 dB
                                             (``make measure-jitter``).
 Convergence against a falling steady        With the product table the equalizer SNR on
 state                                       ``conv`` at 52 lanes reaches about 17.1 dB between

@@ -416,7 +416,7 @@ of the make target). ``awgn-16`` lost -0.044 dB, so its first figure is the
 spread of a single run, and the two runs average 0.006 dB. ``awgn-10`` lost
 0.038 dB, so it misses on both seeds (0.053 dB on average). The target is
 therefore met at 12 to 18 dB and missed at 10 dB, where the Gardner error is
-noisiest and the lock still narrows the loop only to the reset offsets.
+noisiest.
 
 The gear offsets 3 and 6 keep the damping of the loop, because the integral
 gain falls with the square of the proportional gain, and cut the noise
