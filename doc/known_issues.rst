@@ -156,6 +156,12 @@ Slip count during acquisition               The slip reference starts on the fir
                                             blocks of 1,024 symbols (``make measure-ber``).
 Timing loop delay                           The longest supported synthesizer delay is 64
                                             cycles.
+Timing jitter at 10 dB                      With the gear the timing loop costs 0.038 and
+                                            0.067 dB of output SNR on ``awgn-10`` at 52 lanes
+                                            on two noise seeds, against the target of 0.03 dB,
+                                            which it meets from 12 to 18 dB (``make
+                                            measure-jitter``). A larger gear offset or a
+                                            longer run to resolve the figure was not tried.
 Timing lock before the phase settles        The timing lock of zr_mon looks at the activity of
                                             the fine phase, which stays low while the phase
                                             still drifts smoothly toward its target. With a
