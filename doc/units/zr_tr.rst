@@ -473,3 +473,26 @@ The figures were taken with ``ZR_LAT_FE`` = 9 and the gear at its reset
 offsets (``make test-tr-l4`` and ``make test-tr-l8``). At 8 lanes the
 ``delay-52`` scenario turned the word 64 times without a saturated beat. No
 unit test covers the 52-lane build.
+
+Top-level test
+--------------
+
+``make test-top-lock-gear`` runs the 8-lane block in lockstep with the model
+on ``ppm-p100`` (100 ppm). It checks that the loop runs on the narrow gains
+from the cycle in which ``mon_tim_lock`` rises, that a host reacquisition
+returns it to the wide gains until the lock is back, and that offsets of 0
+committed in ``TR_CTRL`` turn the gear off and the reset offsets turn it on
+again. With the gear the timing activity (``MON_ACT``) must be lower than
+without it, the fine phase must stay within 0.1 sample without saturating,
+and the output after the reacquisition must meet the outcome floor.
+
+================================= ===============================
+Window (1,000 cycles)             Peak fine phase, ``MON_ACT``
+================================= ===============================
+Narrow gains after the first lock 0.0074 sample, 113
+Gear off by a commit              0.0320 sample, 178
+Gear on again                     0.0066 sample, 111
+================================= ===============================
+
+The output ended at 16.78 dB (X) and 16.87 dB (Y) over the last 8,192
+symbols, against the floor of 16.5 dB, with no quadrant change.
