@@ -203,8 +203,10 @@ Target 1 met with a short search            The product table (zr_taps_prod.vh, 
                                             fails (16.41 / 16.51 dB), and ``top-lock-preload``
                                             and ``rand-top-lock-preload-s3`` now fail at 16.38
                                             / 16.61 dB against the floor of 16.5 dB, where they
-                                            passed with the reference table. All three are
-                                            listed. ``lockstep-52`` stays bit-exact for 4,287
+                                            passed with the reference table. With the timing
+                                            gear ``top-lock-preload`` passes (16.57 / 16.81
+                                            dB) and left the list, and ``top-lock-los`` ends
+                                            at 16.46 / 16.68 dB. ``lockstep-52`` stays bit-exact for 4,287
                                             cycles but ends at 16.55 / 16.46 dB, Y under its
                                             floor of 16.5 dB (16.71 / 16.69 dB with the
                                             reference table, ``make lockstep-52-ref``).
