@@ -822,7 +822,10 @@ Register             Value        Where
 ``ERR_AMP``          0            The 18 dB attempt with the loop off
 ``ERR_QAM_THR_LO``   4604         The ring-threshold attempt at 18 dB
 ``ERR_QAM_THR_HI``   see table    The ring-threshold attempts at 18 dB
-``TR_CTRL``          0x000E0700   The equalizer SNR with the timing loop off
+``TR_CTRL``          0x000E0700   The equalizer SNR with the timing loop off,
+                                  and the ideal phase of ``measure-jitter``
+``TR_CTRL``          0x000E0701   The timing loop without its gear, in the
+                                  jitter and convergence sections
 ==================== ============ =============================================
 
 Settings that were tried before the amplitude loop and did not help, with
