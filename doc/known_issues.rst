@@ -57,6 +57,7 @@ BER target missed on AWGN                   The decided-symbol BER misses target
                                             at 10 dB and 0.01 to 0.05 dB above (``make
                                             measure-float``). The timing gear brings the
                                             jitter of the timing loop to 0.03 dB or less
+                                            from 12 to 18 dB and to about 0.05 dB at 10 dB
                                             (``make measure-jitter``).
 Convergence against a falling steady        With the product table the equalizer SNR on
 state                                       ``conv`` at 52 lanes reaches about 17.1 dB between
@@ -155,6 +156,12 @@ Slip count during acquisition               The slip reference starts on the fir
                                             blocks of 1,024 symbols (``make measure-ber``).
 Timing loop delay                           The longest supported synthesizer delay is 64
                                             cycles.
+Timing jitter at 10 dB                      With the gear the timing loop costs 0.038 and
+                                            0.067 dB of output SNR on ``awgn-10`` at 52 lanes
+                                            on two noise seeds, against the target of 0.03 dB,
+                                            which it meets from 12 to 18 dB (``make
+                                            measure-jitter``). A larger gear offset or a
+                                            longer run to resolve the figure was not tried.
 Timing lock before the phase settles        The timing lock of zr_mon looks at the activity of
                                             the fine phase, which stays low while the phase
                                             still drifts smoothly toward its target. With a
@@ -196,8 +203,10 @@ Target 1 met with a short search            The product table (zr_taps_prod.vh, 
                                             fails (16.41 / 16.51 dB), and ``top-lock-preload``
                                             and ``rand-top-lock-preload-s3`` now fail at 16.38
                                             / 16.61 dB against the floor of 16.5 dB, where they
-                                            passed with the reference table. All three are
-                                            listed. ``lockstep-52`` stays bit-exact for 4,287
+                                            passed with the reference table. With the timing
+                                            gear ``top-lock-preload`` passes (16.57 / 16.81
+                                            dB) and left the list, and ``top-lock-los`` ends
+                                            at 16.46 / 16.68 dB. ``lockstep-52`` stays bit-exact for 4,287
                                             cycles but ends at 16.55 / 16.46 dB, Y under its
                                             floor of 16.5 dB (16.71 / 16.69 dB with the
                                             reference table, ``make lockstep-52-ref``).
