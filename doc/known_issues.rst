@@ -238,6 +238,31 @@ Estimated LLR scale is on after reset       ``DMAP_CTRL.LLR_AUTO`` resets to 1, 
                                             reset block length). A host that scores the output
                                             from the LLRs must use the scale in
                                             ``MON_LLR_SCALE``.
+Slips that return are counted               ``CNT_SLIP`` now counts only once the carrier is
+                                            acquired (doc/registers.rst), which leaves out the
+                                            quadrant changes of acquisition. A departure from
+                                            the slip reference that returns still counts
+                                            twice. Counting only a change of the shift that
+                                            still stands a fixed number of groups later would
+                                            need a delayed count in zr_cpr, and it was not
+                                            made in this release.
+Regear only after reset and reacquisition   zr_foe restarts its mean at the first RDE beat
+                                            after a reset or reacquisition. A preload, a
+                                            format commit or a Y reinit restarts the mode
+                                            ladder as well, but zr_foe keeps its settled step
+                                            there, because one block angle is 10 to 30 times
+                                            noisier than the settled step and the laser offset
+                                            has not changed. The blocks of the CMA period that
+                                            follows such a restart therefore enter the smoothed
+                                            step with the weight ``2^-alpha`` each.
+Frequency residual with front-end skew      At 8 lanes ``fe-skew-p`` and ``fe-skew-m`` settle
+                                            14.4 and 13.9 MHz high, against the target of 5
+                                            MHz that the other 21 channels meet (``make
+                                            measure-foe``). At 52 lanes they read 2.5 and 1.6
+                                            MHz. The offset was already there before the
+                                            regear, so it is a bias of the fourth-power
+                                            estimator on these channels. Its cause was not
+                                            looked into.
 =========================================== ==================================================
 
 Verification
@@ -503,7 +528,13 @@ Symbol index carries                        The 64-bit symbol indexes of zr_cpr 
                                             and zr_dmap (``count_q``) are the worst paths of
                                             both units, with 213.0 and 287.0 ps (``make
                                             sta-cpr``, ``make sta-dmap``). ABC maps their
-                                            carries as chains of 24 to 30 OR gates.
+                                            carries as chains of 24 to 30 OR gates. The
+                                            index of zr_cpr is now kept in two 32-bit
+                                            halves with a registered carry (zr_cpr
+                                            chapter, Slips), so no stage holds a chain
+                                            longer than 33 bits. zr_cpr was not
+                                            synthesized again, and the slack of the new
+                                            index is not measured.
 Size of zr_csr.v                            zr_csr.v passes 600 lines with the monitor ports,
                                             most of them port declarations. The monitor
                                             registers themselves are in zr_csr_mon.v.

@@ -35,6 +35,10 @@ Make target              Runs
                          signal amplitude against the nominal levels
 ``measure-cpr``          Carrier recovery on six channels, 40,000 beats each,
                          aligned on the FEC port (``dv/py/measure_cpr.py``)
+``measure-foe``          Settled residual of ``FOE_FREQ`` on every channel
+                         of the set, 70,000 beats each
+                         (``dv/py/measure_foe.py``). Fails when a mean
+                         residual exceeds 5 MHz
 ``test-measure-smoke``   8 lanes, ``awgn-18``, 16,000 symbols, reference
                          table. Passes when an SNR comes out, whatever it is
 ``test-float-smoke``     Double-precision model alone, 52 lanes, ``awgn-18``,
@@ -55,7 +59,8 @@ commit other settings before the measurement with ``MEASURE_SET``, a list of
    make measure-ber MEASURE_LANES=52 MEASURE_SET="UPD_CTRL=0x703"
 
 Only the two smoke tests are in the regression. The other targets report and never
-fail on a missed target.
+fail on a missed target, except ``measure-foe``, which fails on a residual above
+5 MHz.
 
 What is measured
 ----------------
@@ -852,6 +857,65 @@ constant-modulus error leaves more gradient noise on 16QAM, and ``awgn-16``,
 ``foe-m2g`` and ``rot-fast`` turn a few times in the second half. Each of
 those turns was counted as a slip. At 8 lanes the CMA runs slip more than
 the reset runs, most on ``awgn-16`` and ``rot-fast``.
+
+Frequency residual of zr_foe
+----------------------------
+
+``make measure-foe`` runs every channel of the set for 70,000 beats with the
+reset settings and reads ``FOE_FREQ`` every 32 cycles over the second half
+of the run. The residual is ``FOE_FREQ`` (95.367 kHz per LSB) less the
+frequency offset of the channel. The table gives its mean over that window,
+which is the settled error of the estimate, and its rms about the mean,
+which is the wander of the smoothed step, both in MHz. The gear reaches
+``alpha`` 1,024 blocks (32,768 beats) after the regear, which comes 2,048
+beats after reset, so the window sees the settled loop. A channel that
+starts in QPSK gets ``MODE`` = 0 committed after reset, and ``conv-qpsk``
+gets ``MODE`` = 1 at its switch symbol, because zr_foe selects its rings by
+the committed format.
+
+============ ============ =========== ============= ============
+Channel      8 lanes mean 8 lanes rms 52 lanes mean 52 lanes rms
+============ ============ =========== ============= ============
+ideal        -0.21        0.07        -0.04         0.05
+ideal-qpsk   -0.10        0.00        0.00          0.00
+cd-20km      0.09         0.07        -0.09         0.03
+awgn-10      1.38         5.46        4.83          2.56
+awgn-12      -1.38        5.72        -2.34         1.47
+awgn-14      -0.45        2.18        1.00          1.66
+awgn-16      0.41         1.24        0.63          0.47
+awgn-18      0.48         0.49        -0.28         0.21
+conv         4.81         1.42        0.33          0.40
+conv-qpsk    -1.13        0.70        0.12          0.31
+foe-p2g      -0.53        0.86        0.48          0.27
+foe-m2g      3.71         0.79        0.57          0.31
+ppm-p100     1.09         2.03        -1.42         0.73
+ppm-m100     -1.34        2.12        -1.51         0.65
+rot-fast     2.48         0.66        -1.00         0.46
+pol-mix      -1.94        0.90        -0.05         0.37
+skew-5ps     -3.12        1.19        0.29          0.69
+full         -0.24        0.50        -0.42         0.30
+fe-iq        -2.39        1.59        0.23          1.11
+fe-skew-p    14.44        3.05        2.53          0.61
+fe-skew-m    13.91        1.22        1.57          0.75
+sing         -1.14        0.66        0.08          0.54
+sing-cd      1.70         0.49        0.13          0.36
+============ ============ =========== ============= ============
+
+The target of at most 5 MHz is met on every channel at 52 lanes and on 21 of
+the 23 channels at 8 lanes. ``fe-skew-p`` and ``fe-skew-m`` settle 14.4 and
+13.9 MHz high at 8 lanes and 2.5 and 1.6 MHz high at 52 lanes. The wander
+at 8 lanes reaches 5.5 to 5.7 MHz rms at 10 and 12 dB, so a shorter window
+there can read more than 5 MHz by itself. ``awgn-10`` at 52 lanes is 4.83
+MHz, close to the limit.
+
+Before the regear, the gear restarted only at reset and reacquisition. A
+40,000-beat run of the same script at 8 lanes (second half, without the
+format commits) gave means of 6.4, 10.4 and 9.1 MHz on ``conv``,
+``fe-skew-p`` and ``fe-skew-m``, against 6.5, 15.5 and 15.4 MHz with the
+regear, so the settled residual of these channels does not come from the
+blocks of the CMA period. Within the first 10,000 beats, where the 8-lane
+top-level tests score their output, those blocks still dominate (see Known
+issues).
 
 Known limits
 ------------
