@@ -467,8 +467,9 @@ Model size of zr_mimo                       The four partial products per produc
                                             nodes of the compressor tree, and the Verilator
                                             model of zr_mimo at 8 lanes grew from 22 MB to
                                             50 MB of C++, which takes several minutes to
-                                            compile at -O0 on a loaded machine. Linting
-                                            zr_mimo alone at 52 lanes (``make lint-mimo``)
+                                            compile at -O0 on a loaded machine. The lint
+                                            of zr_mimo at 52 lanes with the reference
+                                            table, one of the runs of ``make lint-mimo``,
                                             took 18 minutes and 3.9 GB.
 Timing abstracts                            A parent is timed against one figure per port bus
                                             of its tile, the worst bit, and every parameter
