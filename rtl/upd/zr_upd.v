@@ -148,10 +148,14 @@ module zr_upd (
   end
 
   // Delay the window to one cycle before its errors
-  reg [WIN_BUS_W-1:0] dly_xi[0:SMP_DLY-2];
-  reg [WIN_BUS_W-1:0] dly_xq[0:SMP_DLY-2];
-  reg [WIN_BUS_W-1:0] dly_yi[0:SMP_DLY-2];
-  reg [WIN_BUS_W-1:0] dly_yq[0:SMP_DLY-2];
+  // The line is one wide register rather than an array, because synthesis
+  // would take an array for a memory, which it refuses at 52 lanes.
+  localparam integer LINE_W = WIN_BUS_W * (SMP_DLY - 1);
+  localparam integer LAST_POS = WIN_BUS_W * (SMP_DLY - 2);
+  reg [LINE_W-1:0] dly_xi;
+  reg [LINE_W-1:0] dly_xq;
+  reg [LINE_W-1:0] dly_yi;
+  reg [LINE_W-1:0] dly_yq;
 
   // Hold the alternate window of the commit beat
   // One register is enough because commits are further apart than the
@@ -173,16 +177,10 @@ module zr_upd (
   integer stage;
 
   always @(posedge clk) begin
-    dly_xi[0] <= win_xi;
-    dly_xq[0] <= win_xq;
-    dly_yi[0] <= win_yi;
-    dly_yq[0] <= win_yq;
-    for (stage = 1; stage < SMP_DLY - 1; stage = stage + 1) begin
-      dly_xi[stage] <= dly_xi[stage-1];
-      dly_xq[stage] <= dly_xq[stage-1];
-      dly_yi[stage] <= dly_yi[stage-1];
-      dly_yq[stage] <= dly_yq[stage-1];
-    end
+    dly_xi <= {dly_xi[LAST_POS-1:0], win_xi};
+    dly_xq <= {dly_xq[LAST_POS-1:0], win_xq};
+    dly_yi <= {dly_yi[LAST_POS-1:0], win_yi};
+    dly_yq <= {dly_yq[LAST_POS-1:0], win_yq};
   end
 
   // Delay the commit marker of the window with it
@@ -225,13 +223,13 @@ module zr_upd (
 
       always @(posedge clk) begin
         slot_xi_q[SLOT_W*slot+:SLOT_W] <= pick ? alt_xi_q[FIRST+:SLOT_W]
-            : dly_xi[SMP_DLY-2][FIRST+:SLOT_W];
+            : dly_xi[LAST_POS+FIRST+:SLOT_W];
         slot_xq_q[SLOT_W*slot+:SLOT_W] <= pick ? alt_xq_q[FIRST+:SLOT_W]
-            : dly_xq[SMP_DLY-2][FIRST+:SLOT_W];
+            : dly_xq[LAST_POS+FIRST+:SLOT_W];
         slot_yi_q[SLOT_W*slot+:SLOT_W] <= pick ? alt_yi_q[FIRST+:SLOT_W]
-            : dly_yi[SMP_DLY-2][FIRST+:SLOT_W];
+            : dly_yi[LAST_POS+FIRST+:SLOT_W];
         slot_yq_q[SLOT_W*slot+:SLOT_W] <= pick ? alt_yq_q[FIRST+:SLOT_W]
-            : dly_yq[SMP_DLY-2][FIRST+:SLOT_W];
+            : dly_yq[LAST_POS+FIRST+:SLOT_W];
       end
     end
   endgenerate
