@@ -57,9 +57,7 @@ Setting            Value
 ================== ==========================================================
 Genes              ``bw`` of coefficients 0 to 83, integers 0 to 15
 Population         50
-Generations        At most 500
-Stall              The search stops after 50 generations without an
-                   improvement of the best fitness by more than 1e-6
+Generations        500. No stall rule ends the search early.
 Elites             3 (5 % of 50, rounded up), copied unchanged
 Selection          Roulette wheel over the rank, weight ``1 / sqrt(rank)``
 Crossover          Probability 0.8 per pair of parents. Each gene is swapped
@@ -75,8 +73,11 @@ Seed               1 (``--seed``). The channels have their own fixed seeds.
 
 The best table of all generations is the result. A table that has been
 scored is kept in a cache, so elites and repeated children are not run
-again. The model and the channels are deterministic, so two searches with
-the same seed give the same generations.
+again, and the cache is saved in the checkpoint (see Checkpoint), so a
+resumed search does not run them again either. The model and the channels
+are deterministic, and the losses are rounded to 1e-4 dB, so two searches
+with the same seed give the same generations, whether they run through or
+are stopped and resumed.
 
 Evaluation
 ----------
@@ -103,6 +104,15 @@ candidate:
    units' own step functions, so it follows any change to their
    arithmetic.
 
+Only the ``m`` = 8 update lanes of ``mimo_*`` feed zr_err and zr_upd, so
+the replay filters all 52 lanes only on the beats that the score reads, and
+only the update lanes on every other beat (``zr_mimo_step_lanes``, which
+``zr_mimo_step`` calls with every lane). The loop therefore runs exactly as
+with all lanes, and the tap register, the tap range and the saturation count
+are the same. A beat filtered on every lane gives the same ``mimo_*`` as in
+a replay of every lane, and the replay is bit-exact with the whole model on
+every beat. ``test-ga-smoke`` checks both (see Running the search).
+
 Every channel but ``conv-qpsk`` runs cold from reset, so a table is scored
 on the taps it reaches itself, through the mode and step ladders, as in the
 target 1 runs. ``conv-qpsk`` is warm in QPSK and restarts the mode ladder
@@ -126,8 +136,18 @@ conv-qpsk   400 beats in QPSK from the preload,      From 64 beats after the
             (beat 6,000, ``switch_sym`` overridden)
 =========== ======================================== ============================
 
-The AWGN points are scored on the window of ``make measure-target1``, the
-second half of a cold run of 40,000 beats at 52 lanes. The first product
+The AWGN points are scored on a sample of the window of ``make
+measure-target1``, the second half of a cold run of 40,000 beats at 52
+lanes. The window is cut into groups of 16 blocks of 512 symbols (8,192
+symbols, about 158 beats), and one group in four is scored, the last group
+of the window always among them. That is 32 groups, 262,144 symbols per
+polarization. Each group is filtered with the 500 symbols of the phase
+window on both sides, so every scored block gets the same carrier phase,
+gain and error as in the whole window. The candidates are lined up with the
+transmitted symbols on the last group. Only about 14 % of the AWGN beats are
+then filtered on every lane. ``conv`` and ``conv-qpsk`` are scored on their
+whole windows. The group size and the stride are options (``--fast
+awgn_group=16 awgn_stride=4``), and stride 1 scores the whole window. The first product
 table was searched on beats 6,000 to 8,000 of 8,000 beats, where it lost
 0.36 dB. The same table lost 0.62 dB over beats 10,000 to 20,000 and 0.81 dB
 over beats 20,000 to 40,000, because a tap that is too coarse for the final
@@ -149,66 +169,98 @@ The score is the equalizer SNR of ``mimo_*`` as doc/results.rst defines it,
 with the carrier phase taken from the transmitted symbols and a real gain
 per block of 512 symbols, over both polarizations of the scored window. The
 equalizer SNR is used rather than the output SNR because the output SNR at
-the low points is dominated by the quadrant changes of zr_cpr. Each channel
-replay of each candidate is one job for a pool of worker processes (3 by
-default, ``GA_WORKERS``).
+the low points is dominated by the quadrant changes of zr_cpr. Each
+candidate is one job for a pool of worker processes (3 by default,
+``GA_WORKERS``), which replays its seven channels in turn, so a job carries
+one table and the records are read once per worker.
 
-The reference table is replayed once at the start, and its scores are the
-reference of every loss. The reference replays line up the output with the
-transmitted symbols over delays of up to 200 symbols, and the candidates
-over delays of up to 8 symbols around the reference's mapping.
+The reference table is replayed once at the start on every lane of every
+beat, and its scores on the same sample are the reference of every loss.
+The reference replays line up the output with the transmitted symbols over
+delays of up to 200 symbols, and the candidates over delays of up to 8
+symbols around the reference's mapping.
 
 The replay is checked against the whole model by ``test-ga-smoke``: the test
-table is replayed over a cold 8-lane record of ``conv`` and must give the
-same ``mimo_*`` beats and the same number of tap saturations as a
-whole-model run with that table. Beyond that, the replay holds only as long
+table is replayed over cold records of ``conv`` at 8 lanes (980 beats) and at
+52 lanes (1,180 beats) and must give the same ``mimo_*`` beats and the same
+number of tap saturations as a whole-model run with that table. A second
+replay of each record filters every lane only on alternate runs of 16 beats
+and must return exactly those beats of the first, with the same tap range
+and saturations. At 8 lanes every lane is an update lane, so the 52-lane
+record is the one that checks the lane subset. Beyond that, the replay holds only as long
 as the singularity request of zr_mon stays as recorded. The request is
 replayed from the reference run, and no request was raised in any record.
 
 Rank agreement
 ~~~~~~~~~~~~~~
 
-``make measure-ga-rank`` scores eight tables with the fast score and with
-whole-model runs of the five AWGN points at 52 lanes, and compares the
-average AWGN loss of both. The tables are drawn as in the initial
-population, with floors spread from 5 to 12 (seed 7). The whole-model runs
-start cold and last 40,000 beats (``--beats``), and the equalizer SNR is
-taken over their second half, which is the window of the AWGN score.
+``make measure-ga-rank`` scores 12 tables with the fast score of the search
+and with whole-model runs of the five AWGN points that are the runs of
+``make measure-target1``: 52 lanes, 40,000 beats from cold, ``DMAP_CTRL`` =
+0x20, and the output and equalizer SNR over the second half. Ten tables are
+drawn as in the initial population with floors spread from 4 to 13 (seed
+7). The other two are the product table and the product table with every
+``bw`` one lower. All tables run with ``d`` = 0. The whole-model runs are
+appended to ``ga_rank_full.jsonl`` in the output folder as they finish, and
+a later run of the target reuses them. The fast score is also taken on every
+lane of every beat over the whole AWGN window, to measure what the sample
+changes.
 
-The table below was measured before the AWGN score moved to that window,
-with whole-model runs of 12,000 beats, and was not run again. The same
-whole-model runs were compared with three versions of the AWGN score
-(``--full-from`` reuses them):
+===== ====== ========== ========== ========== ========== ==============
+Table Bits   Fast,      Fast,      Whole      Whole      ``CNT_TAP_SAT``
+             sampled    whole      model,     model,     of the five
+                        window     equalizer  output     runs
+===== ====== ========== ========== ========== ========== ==============
+1     777    4.661 dB   4.655 dB   4.649 dB   5.359 dB   6,996
+2     826    6.817 dB   6.740 dB   6.762 dB   7.822 dB   8,424
+3     897    3.928 dB   3.928 dB   3.927 dB   4.349 dB   0
+4     928    3.499 dB   3.501 dB   3.500 dB   3.874 dB   80
+5     962    2.168 dB   2.167 dB   2.165 dB   2.669 dB   1,114
+6     976    3.046 dB   3.046 dB   3.044 dB   3.437 dB   705
+7     1030   0.161 dB   0.161 dB   0.160 dB   0.159 dB   0
+8     1095   0.026 dB   0.026 dB   0.026 dB   0.023 dB   0
+9     1140   0.015 dB   0.015 dB   0.015 dB   0.013 dB   0
+10    1172   0.010 dB   0.011 dB   0.011 dB   0.008 dB   0
+11    956    0.202 dB   0.204 dB   0.203 dB   0.211 dB   0
+12    872    0.645 dB   0.644 dB   0.644 dB   0.659 dB   0
+===== ====== ========== ========== ========== ========== ==============
 
-===== ====== ============ ============ ============ ============
-Table Bits   Whole model  Cold, beats  Cold, beats  Warm start,
-                          6,000 to     4,500 to     1,100 beats
-                          8,000        6,000
-===== ====== ============ ============ ============ ============
-1     842    9.57 dB      8.83 dB      6.53 dB      0.02 dB
-2     887    9.21 dB      6.47 dB      4.71 dB      0.05 dB
-3     936    2.83 dB      2.51 dB      2.38 dB      0.00 dB
-4     949    1.05 dB      0.77 dB      0.55 dB      0.00 dB
-5     992    0.20 dB      0.15 dB      0.13 dB      0.00 dB
-6     1011   0.12 dB      0.10 dB      0.08 dB      0.01 dB
-7     1080   0.02 dB      0.02 dB      0.03 dB      0.04 dB
-8     1128   0.01 dB      0.01 dB      0.01 dB      0.02 dB
-===== ====== ============ ============ ============ ============
+Every column is the average loss over the five points against the
+reference table (13.60 dB of equalizer SNR and 13.50 dB of output SNR in
+the whole-model runs). Table 11 is the product table, whose whole-model
+output SNR loss of 0.21 dB is the target 1 figure of Target 1 measurement.
 
-Both cold scores rank the eight tables exactly as the whole-model runs do
-(Spearman rank correlation 1.000) and put all eight on the same side of
-0.4 dB. The first search used beats 6,000 to 8,000, which is closer in size,
-but it still read about a quarter less loss than the later window of the
-whole-model runs, because a tap that is too coarse for the final step falls
-further behind as the run goes on. This is why the AWGN score now reads the
-window of ``measure-target1`` itself.
+================================== =========== ============
+Fast score against                 Equalizer   Output SNR
+                                   SNR loss    loss
+================================== =========== ============
+Spearman rank correlation          1.000       1.000
+Largest error, all 12 tables       0.055 dB    1.005 dB
+Largest error, tables under 1 dB   0.002 dB    0.014 dB
+Tables on the same side of 0.4 dB  12 of 12    12 of 12
+================================== =========== ============
 
-The warm start, in which each AWGN point began from the reference table's
-converged taps, rounded to the candidate's formats, with RDE and the final
-step at once, ranked the tables no better than chance (Spearman 0.024). It
-never lets a narrow tap fail to converge, which is what costs those tables
-their SNR, so it was dropped (see Product table). It is still available as
-``--fast awgn_warm=1``.
+The fast score ranks the 12 tables exactly as the target 1 runs do, on
+both SNR figures. Its loss is an equalizer SNR loss, so it reads up to
+1 dB less than the output SNR loss on the tables that lose several dB,
+where zr_cpr adds quadrant changes. Near the threshold the two agree
+within 0.014 dB.
+
+The sample of the AWGN window changes the average AWGN loss by at most
+0.002 dB on the five tables under 1 dB, and by at most 0.006 dB on every
+table but table 2. Table 2 loses 6.8 dB, its taps saturate over 8,000
+times and never settle, and the sample reads its loss 0.077 dB higher than
+the whole window does (0.34 dB on one point). The check of 0.01 dB therefore
+holds on 11 of the 12 tables, and on every table that the penalty does not
+already rule out. The penalty of table 2 is over 6,000 bits, so the
+difference cannot change the ranking of the search near its best tables.
+
+The earlier rank check, with whole-model runs of 12,000 beats on eight
+tables, found that a warm start of the AWGN points from the reference
+table's converged taps, rounded to the candidate's formats, ranked the
+tables no better than chance (Spearman 0.024). It never lets a narrow tap
+fail to converge, which is what costs those tables their SNR, so it is not
+used. It is still available as ``--fast awgn_warm=1``.
 
 Redundant bits
 --------------
@@ -249,14 +301,17 @@ Make target                Runs
 ``ga-install``             Copies ``build/ga/ga_best.json`` to
                            ``rtl/include/zr_taps_prod.json`` and generates
                            ``rtl/include/zr_taps_prod.vh`` from it
-``test-ga-smoke``          The replay check of Evaluation, then population 4
+``test-ga-smoke``          The replay checks of Evaluation, then population 4
                            and two generations on short 8-lane records. The
-                           search runs twice with one seed and must give the
-                           same generations, and the reference table must
-                           score a loss of exactly 0 dB on every channel
-                           against itself.
-``measure-ga-rank``        The rank agreement of the fast score, on the
-                           records of ``make ga``
+                           search runs through, and again is stopped after
+                           generation 1 and resumed from its checkpoint, and
+                           both must give the same generations. A checkpoint
+                           with another ``zr_model_err.c`` must be refused,
+                           and the reference table must score a loss of
+                           exactly 0 dB on every channel against itself.
+``measure-ga-rank``        The rank agreement of the fast score with the runs
+                           of ``measure-target1``, on the records of ``make
+                           ga`` (see Rank agreement)
 ``measure-target1``        Target 1 at 52 lanes for ``TARGET1_TABLE``
                            (default ``rtl/include/zr_taps_prod.vh``).
                            ``TARGET1_ARGS="--replay build/ga/ga_records.pkl"``
@@ -267,12 +322,51 @@ Make target                Runs
 ``GA_ARGS`` passes options to ``dv/py/ga_search.py``, for example
 ``GA_ARGS="--stop-at 21:00"`` to end the search after the generation that
 passes 21:00 UTC (a time that has already passed today is taken as
-tomorrow's). The search saves its state after every generation in
-``ga_state.pkl`` in its output folder, and ``GA_ARGS=--resume`` continues a
-search that was stopped. To end a search early and keep its best table, you
-can stop it after a generation and run ``GA_ARGS="--resume --generations
-N"`` with ``N`` the number of generations that ran. The result ``ga_best.json`` holds ``bw``, ``d``,
-the losses, the tap ranges, the settings and the number of generations.
+tomorrow's), or ``--stop-after N`` to end it after generation ``N``.
+``GA_ARGS=--resume`` continues a search from its checkpoint. A search that
+ends before generation 500 prints that it is not finished, still writes the
+best table so far with its redundant bits to ``ga_best.json``, and marks it
+there with ``"finished": false`` and the number of generations run. The
+result ``ga_best.json`` also holds ``bw``, ``d``, the losses, the tap
+ranges and the settings.
+
+Checkpoint
+~~~~~~~~~~
+
+The search rewrites its checkpoint after every generation. ``make ga``
+keeps it in ``dv/ga/ga_state.json`` (``GA_STATE``), which is committed, so a
+search can be resumed on any machine. It is a JSON file written by
+``dv/py/ga_search.py`` and holds:
+
+================ ============================================================
+Field            Contents
+================ ============================================================
+``fingerprint``  SHA-256 of every source of ``dv/model``, of
+                 ``dv/tests/cases/channels.txt``, ``zr_params.vh``,
+                 ``zr_cfg.vh`` and ``gen_tap_tables.py``, and of the record
+                 and score settings, with the hash of each file
+``settings``     Population, crossover, elites, mutation, threshold, penalty,
+                 seed and score
+``generation``   The next generation to score, and ``finished`` (true only
+                 after generation 500)
+``population``   The 50 tables of that generation, one hexadecimal digit per
+                 coefficient
+``best``         The best table so far and its losses
+``rng``          The state of the random generator of the search
+``history``      Best fitness, cost, losses, new tables and time of every
+                 generation
+``cache``        Every table scored so far with its seven losses in 1e-4 dB,
+                 packed by column, compressed with xz and in base64
+================ ============================================================
+
+``--resume`` refuses a checkpoint whose fingerprint differs from the
+sources in the work tree, and names the files that changed. A change to the
+equalizer arithmetic, the channels, the parameters or the record settings
+therefore starts a new search, which is needed because the cached scores
+and the population were judged on the old arithmetic. It refuses other
+search settings in the same way. The Python scoring code is not in the
+fingerprint, so a change to ``dv/py/ga_eval.py`` that changes the score
+needs a new search without ``--resume``.
 
 The generator writes only ``zr_taps_prod.vh`` when ``--product`` is given,
 and names the result file, the seed, the number of generations and the
@@ -287,33 +381,41 @@ table otherwise.
 Runtimes
 --------
 
-The times below were taken with 4 worker processes on an 8-core machine that
-was running other builds and searches at the same time (load average 19 to
-33), so every worker had about a quarter of a core.
+A table costs 208,400 replayed beats at 52 lanes in both scores. The
+CPU time per table below is load-independent enough to compare the two
+scores, and was taken by ``make measure-ga-rank`` on the same 12 tables
+with 3 workers on an 8-core machine that ran other builds, layouts and
+searches at the same time (load average 34 to 38):
+
+============================================== ============== ==================
+Score                                          CPU time per   Make target
+                                               table
+============================================== ============== ==================
+Every lane of every beat, whole AWGN window    @WINDOW@ s     ``measure-ga-rank``
+(the score of the earlier product table)
+Update lanes outside the scored beats, a       @SAMPLED@ s    ``measure-ga-rank``
+quarter of the AWGN window (the search)
+============================================== ============== ==================
+
+Under that load every worker got about a tenth of a core, so the wall time
+was about ten times the CPU time:
 
 ================================================ ============= =======================
 Run                                              Time          Make target
 ================================================ ============= =======================
-Records of the seven channels, whole model,      266 s         ``ga``
-52 lanes, 4 workers
-Reference replays, seven channels                18 to 29 s    ``ga``
-One table, 208,400 replayed beats at 52 lanes    18.7 s of 4   ``ga``, average
-                                                 workers
-Generation 0, 50 new tables                      1,063 s       ``ga``
-Generations 1 and 2, 36 and 41 new tables        718 and 593 s ``ga``
-Range and check replays, 14 replays              under 1 min   ``ga`` with
-                                                               ``--range-beats 0``
+Reference replays, seven channels, every lane    35 to 41 s    ``ga``
+Generation 0, 50 new tables, 3 workers           756 s         ``ga``
+Generation 1, 36 new tables, 3 workers           705 s         ``ga``
+@GENS@
 Target 1, ten whole-model runs of 40,000 beats   about 14 min  ``measure-target1``
-at 52 lanes, 3 workers
+at 52 lanes, 3 workers, load average 19 to 33
 ================================================ ============= =======================
 
-A table now costs about four times as many replayed beats as with the first
-score (48,400), and the three generations took 2,374 s. At 790 s a
-generation, the 500 generations would take about 110 hours on this machine.
-On idle cores the replay costs about 30 us per beat at 52 lanes, which
-gives about 6 s per table on one core, 2 s on 4 workers and about 12 hours
-for 500 generations of 45 new tables. Cached children and the stall rule
-shorten both figures.
+A population of 50 brings about 47 new tables a generation at first, and
+fewer as it converges and children repeat cached tables. At @SAMPLED@ s a
+table, 500 generations of at most 47 new tables take at most about
+@EIGHT@ hours on 8 idle cores, and @THREE@ hours on 3. At the load above the
+search runs about one generation in @RATE@ minutes.
 
 Product table
 -------------
@@ -326,8 +428,8 @@ settings of Genetic operators (population 50, crossover 0.8, 3 elites, seed
 available, and finished with ``GA_ARGS="--resume --generations 3
 --range-beats 0"``. It scored 127 tables, which is 889 channel replays, in
 2,374 s. The best fitness fell from 1,011 to 1,006 and 956 bits over the
-three generations, and the stall rule did not end the search. The result
-file counts only the runs and the time of the resumed part.
+three generations. The result file counts only the runs and the time of
+the resumed part.
 
 ================================= ============== ==============
 Table                             Fractional     Stored bits
@@ -364,6 +466,36 @@ in one bit at their ``bw``.
 
 The earlier product table (709 fractional bits) came from 36 generations
 of the first score and lost 0.81 dB of equalizer SNR in target 1.
+
+Full search
+~~~~~~~~~~~
+
+The search of all 500 generations runs with the sampled score of
+Evaluation, started with ``make ga GA_WORKERS=3`` on the model of this
+release at the settings of Genetic operators. Its checkpoint
+``dv/ga/ga_state.json`` holds generation @GEN@ of 500, so the search has not
+reached generation 500 and its table is not the product table. Generations
+0 and 1 gave the same best fitness as the search of the product table
+(1,011 and 1,006 bits), because the seed and the operators are the same and
+the sampled score ranked the best tables alike.
+
+=============================== ==============================================
+Item                            Value
+=============================== ==============================================
+Population                      50
+Generations run                 @GEN@ of 500, not finished
+Tables scored                   @TABLES@ (@RUNS@ channel replays)
+Run time                        @TIME@ s
+Best table so far               @BEST@ fractional bits, @BESTPCT@ of the
+                                reference table's 1,260
+Its average AWGN loss           @BESTLOSS@ dB in the sampled score
+=============================== ==============================================
+
+You continue it with ``make ga GA_ARGS=--resume``, which refuses the
+checkpoint once the model has changed (see Checkpoint). A change to the
+equalizer arithmetic, for example to the decision rule of zr_err or the gear
+of zr_tr, therefore restarts the search from generation 0 on the new
+arithmetic.
 
 Target 1 measurement
 --------------------
@@ -495,9 +627,15 @@ with the product table but ends at 16.55 / 16.46 dB, Y under its floor of
 Limits
 ------
 
-* The search ran 3 of its 500 generations, so the product table is not the
-  end point of the search that the requirements describe, and a longer
-  search would most likely find a cheaper table (see Product table).
+* The product table comes from 3 of the 500 generations, so it is not the
+  end point of the search that the requirements describe. The full search
+  has not reached generation 500 either (see Full search).
+* The AWGN points are scored on a quarter of the target 1 window. The
+  sample changed the average AWGN loss of the tables of Rank agreement by
+  at most 0.002 dB against the whole window on the tables under 1 dB, but by
+  0.077 dB on a table that loses 6.8 dB (see Rank agreement).
+* The checkpoint's fingerprint does not cover the Python scoring code, so a
+  change to the score itself is not refused by ``--resume``.
 * Only the AWGN points are scored on the target 1 window. ``conv`` and
   ``conv-qpsk`` keep their short runs, so a table that falls behind late on
   those channels is not seen.

@@ -126,21 +126,29 @@ def main():
         if ev.capture_all():
             zl.log("ga-rank: wrote the records in %s" % args.records)
         ev.start()
-        tic = time.time()
-        fast_losses, _ = ev.evaluate(candidates)
-        cpu = {"sampled": ev.cpu / len(candidates)}
-        zl.log("ga-rank: fast score of %d tables took %.1f s, %.2f s of CPU time per table"
-               % (len(candidates), time.time() - tic, cpu["sampled"]))
 
-        # Score again on the whole AWGN window, to see what the sample changes
-        ev.cache.clear()
-        ev.sampled = False
+        # Score every table sampled and on the whole window in turn, so that both
+        # see the same load
         tic = time.time()
-        ev.cpu = 0.0
-        window_losses, _ = ev.evaluate(candidates)
-        cpu["window"] = ev.cpu / len(candidates)
-        zl.log("ga-rank: the same on every lane of every beat and the whole window took %.1f s, "
-               "%.2f s of CPU time per table" % (time.time() - tic, cpu["window"]))
+        jobs = []
+        for bw in candidates:
+            for sampled in (True, False):
+                jobs.append(dict(ev.expand(bw)[0], sampled=sampled))
+        results = pool.map(ge.fast_table, jobs, chunksize=1) if pool else \
+            [ge.fast_table(job) for job in jobs]
+        fast_losses = []
+        window_losses = []
+        cpu = {"sampled": 0.0, "window": 0.0}
+        for index in range(len(candidates)):
+            for sampled, kind, out in ((True, "sampled", fast_losses),
+                                       (False, "window", window_losses)):
+                channels = results[2 * index + (0 if sampled else 1)]
+                ev.sampled = sampled
+                out.append(ev.losses(channels))
+                cpu[kind] += sum(r["cpu"] for r in channels) / len(candidates)
+        zl.log("ga-rank: %d tables scored sampled and on the whole window in %.1f s, CPU time "
+               "per table %.2f s sampled, %.2f s on every lane of every beat and the whole window"
+               % (len(candidates), time.time() - tic, cpu["sampled"], cpu["window"]))
     finally:
         if pool is not None:
             pool.close()
@@ -187,9 +195,12 @@ def main():
     sample = max(abs(r["fast_awgn"] - r["window_awgn"]) for r in rows)
     channel = max(abs(r["fast_channels"][c] - r["window_channels"][c])
                   for r in rows for c in ge.AWGN_POINTS)
-    summary["sample"] = {"max_awgn_change": sample, "max_channel_change": channel}
+    near = max(abs(r["fast_awgn"] - r["window_awgn"]) for r in rows if r["window_awgn"] <= 1.0)
+    summary["sample"] = {"max_awgn_change": sample, "max_channel_change": channel,
+                         "max_awgn_change_under_1db": near}
     zl.log("ga-rank: the sample of the AWGN window changes the average AWGN loss by at most "
-           "%.4f dB, and one point's loss by at most %.4f dB" % (sample, channel))
+           "%.4f dB (%.4f dB on tables under 1 dB), and one point's loss by at most %.4f dB"
+           % (sample, near, channel))
     with open(os.path.join(args.out, "ga_rank.json"), "w") as handle:
         json.dump({"rows": rows, "summary": summary, "beats": args.beats, "cpu": cpu,
                    "fast": ge.FAST_DEFAULTS, "reference_full": reference,
