@@ -173,9 +173,10 @@ Target 1 met with a short search            The product table (zr_taps_prod.vh, 
                                             TARGET1_ARGS="--set DMAP_CTRL=0x20"`` at 52 lanes,
                                             a margin of 0.19 dB. It comes from 3 of the 500
                                             generations of the search, stopped to leave time
-                                            for the measurement and the tests. At about 790 s
-                                            a generation on the shared machine, 500
-                                            generations would take about 110 hours. With it as
+                                            for the measurement and the tests. The search of
+                                            all 500 generations resumes from its committed
+                                            checkpoint but has not reached generation 500
+                                            (tap-search chapter, Full search). With it as
                                             the default, ``top-lock-phase`` (16.55 / 16.75 dB)
                                             and ``top-lock-sing-cd`` (12.59 / 12.59 dB one CMA
                                             period after the reinit) pass and left
@@ -192,6 +193,19 @@ Tap score of the tracking channels          The search scores the AWGN points on
                                             window, but ``conv`` and ``conv-qpsk`` only over
                                             5,500 and 2,900 beats. A table that falls behind
                                             late on those channels is not seen by the search.
+Sampled score of a diverging table          The search scores a quarter of the AWGN window.
+                                            On a table whose taps saturate and never settle
+                                            (6.8 dB of loss in ``make measure-ga-rank``) the
+                                            sample reads the average AWGN loss 0.077 dB above
+                                            the whole window, against at most 0.002 dB on the
+                                            tables under 1 dB. Such a table is far past the
+                                            threshold, so the ranking near the best tables is
+                                            not affected.
+Checkpoint without the score code           The fingerprint of ``dv/ga/ga_state.json`` covers
+                                            the model sources, the channels, the parameters,
+                                            the tap-table generator and the record and score
+                                            settings, but not ``dv/py/ga_eval.py``. A change
+                                            to the score code is not refused by ``--resume``.
 Product table searched on this release      The table was searched on the zr_err and zr_upd
                                             arithmetic, the ladders and the reset settings of
                                             this release. A change to them needs a new ``make

@@ -157,7 +157,11 @@ The product table loses 0.21 dB of average output SNR and 0.20 dB of average
 equalizer SNR, so target 1 is met with a margin of 0.19 dB. The table costs
 956 fractional bits against the reference's 1,260 (76 %) and stores 804
 bits per part against 1,344 (60 %). It comes from 3 of the 500 generations
-of the search (doc/units/tap_search.rst, Product table). The measurement was
+of the search (doc/units/tap_search.rst, Product table). The search of all
+500 generations has been started but has not reached generation 500 (same
+chapter, Full search). Its score ranks tables exactly as ``make
+measure-target1`` does on 12 tables from 777 to 1,172 bits (Spearman 1.000,
+``make measure-ga-rank``). The measurement was
 taken on the model of the same commit as the search, so a later change to
 the equalizer loop needs it again.
 

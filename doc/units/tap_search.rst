@@ -110,8 +110,8 @@ only the update lanes on every other beat (``zr_mimo_step_lanes``, which
 ``zr_mimo_step`` calls with every lane). The loop therefore runs exactly as
 with all lanes, and the tap register, the tap range and the saturation count
 are the same. A beat filtered on every lane gives the same ``mimo_*`` as in
-a replay of every lane, and the replay is bit-exact with the whole model on
-every beat. ``test-ga-smoke`` checks both (see Running the search).
+a replay of every lane, and that replay is bit-exact with the whole model.
+``test-ga-smoke`` checks both on short records (see Running the search).
 
 Every channel but ``conv-qpsk`` runs cold from reset, so a table is scored
 on the taps it reaches itself, through the mode and step ladders, as in the
@@ -126,9 +126,9 @@ preload.
 =========== ======================================== ============================
 Channel     Replayed run                             Scored window
 =========== ======================================== ============================
-awgn-10 to  40,000 beats from reset                  Beats 20,000 to 40,000
-awgn-18                                              (1,040,000 symbols per
-                                                     polarization)
+awgn-10 to  40,000 beats from reset                  A quarter of beats 20,000 to
+awgn-18                                              40,000 (262,144 of 1,040,000
+                                                     symbols per polarization)
 conv        5,500 beats from reset                   Beats 3,000 to 5,500
 conv-qpsk   400 beats in QPSK from the preload,      From 64 beats after the
             then 2,500 beats after the commit of     commit to the end
@@ -147,8 +147,10 @@ gain and error as in the whole window. The candidates are lined up with the
 transmitted symbols on the last group. Only about 14 % of the AWGN beats are
 then filtered on every lane. ``conv`` and ``conv-qpsk`` are scored on their
 whole windows. The group size and the stride are options (``--fast
-awgn_group=16 awgn_stride=4``), and stride 1 scores the whole window. The first product
-table was searched on beats 6,000 to 8,000 of 8,000 beats, where it lost
+awgn_group=16 awgn_stride=4``), and stride 1 scores the whole window.
+
+The window itself must be the one of target 1. The first product table was
+searched on beats 6,000 to 8,000 of 8,000 beats, where it lost
 0.36 dB. The same table lost 0.62 dB over beats 10,000 to 20,000 and 0.81 dB
 over beats 20,000 to 40,000, because a tap that is too coarse for the final
 step falls further behind the reference taps as the run goes on. A shorter
@@ -187,8 +189,8 @@ number of tap saturations as a whole-model run with that table. A second
 replay of each record filters every lane only on alternate runs of 16 beats
 and must return exactly those beats of the first, with the same tap range
 and saturations. At 8 lanes every lane is an update lane, so the 52-lane
-record is the one that checks the lane subset. Beyond that, the replay holds only as long
-as the singularity request of zr_mon stays as recorded. The request is
+record is the one that checks the lane subset. Beyond that, the replay
+holds only as long as the singularity request of zr_mon stays as recorded. The request is
 replayed from the reference run, and no request was raised in any record.
 
 Rank agreement
