@@ -477,9 +477,11 @@ Evaluation, started with ``make ga GA_WORKERS=3`` on the model of this
 release at the settings of Genetic operators. Its checkpoint
 ``dv/ga/ga_state.json`` holds generation @GEN@ of 500, so the search has not
 reached generation 500 and its table is not the product table. Generations
-0 and 1 gave the same best fitness as the search of the product table
-(1,011 and 1,006 bits), because the seed and the operators are the same and
-the sampled score ranked the best tables alike.
+0 and 1 gave the same best tables as the search of the product table (1,011
+and 1,006 bits), because the seed and the operators are the same. From
+generation 2 on the two searches part, because the sampled score orders
+some of the penalized tables a little differently and the roulette wheel
+then draws other parents.
 
 =============================== ==============================================
 Item                            Value
@@ -533,6 +535,9 @@ margin of 0.19 dB, and the average equalizer SNR loss 0.20 dB. The replay of
 the same table over the search's records reads an equalizer SNR loss of
 0.203 dB, and every replayed equalizer SNR equals the whole-model figure
 within 0.01 dB, so the search's score and the target agree on this table.
+The sampled score of the full search reads 0.202 dB for it (``make
+measure-target1 TARGET1_ARGS="--replay build/ga/ga_records.pkl
+--replay-only"``).
 The earlier product table lost 0.81 dB of equalizer SNR when it was
 measured the same way. Its replay (``TARGET1_TABLE`` set to that table and
 ``TARGET1_ARGS="--replay build/ga/ga_records.pkl --replay-only"``) reads

@@ -23,8 +23,10 @@ def replay_losses(args, name, bw, d):
     try:
         ev = ge.FastEvaluator(fast, args.workers, os.path.dirname(args.replay), pool)
         ev.path = args.replay
-        zl.log("target1: replay of %s at %d lanes, beats %d to %d of the AWGN points"
-               % (args.replay, fast["lanes"], fast["awgn_from"], fast["awgn_beats"]))
+        zl.log("target1: replay of %s at %d lanes, one group of %d blocks in %d over beats "
+               "%d to %d of the AWGN points"
+               % (args.replay, fast["lanes"], ev.fast["awgn_group"], ev.fast["awgn_stride"],
+                  fast["awgn_from"], fast["awgn_beats"]))
         reference = ev.start()
         results = ev.map(ev.expand(bw, d))
     finally:
