@@ -383,41 +383,42 @@ table otherwise.
 Runtimes
 --------
 
-A table costs 208,400 replayed beats at 52 lanes in both scores. The
-CPU time per table below is load-independent enough to compare the two
-scores, and was taken by ``make measure-ga-rank`` on the same 12 tables
-with 3 workers on an 8-core machine that ran other builds, layouts and
-searches at the same time (load average 34 to 38):
+A table costs 208,400 replayed beats at 52 lanes in both scores. ``make
+measure-ga-rank`` scores each of its 12 tables both ways, in turn on the
+same 3 workers, and reports the CPU time per table. The machine had 8 cores
+and ran other builds, layouts and searches at the same time (load average 19
+to 28):
 
 ============================================== ============== ==================
 Score                                          CPU time per   Make target
                                                table
 ============================================== ============== ==================
-Every lane of every beat, whole AWGN window    @WINDOW@ s     ``measure-ga-rank``
-(the score of the earlier product table)
-Update lanes outside the scored beats, a       @SAMPLED@ s    ``measure-ga-rank``
-quarter of the AWGN window (the search)
+Every lane of every beat, whole AWGN window    7.41 s         ``measure-ga-rank``
+(the score of the product table's search)
+Update lanes outside the scored beats, a       3.53 s         ``measure-ga-rank``
+quarter of the AWGN window (the full search)
 ============================================== ============== ==================
 
-Under that load every worker got about a tenth of a core, so the wall time
-was about ten times the CPU time:
+The full search ran on 3 workers while the machine was loaded further (load
+average 19 to 38), so every worker got a tenth to a half of a core:
 
 ================================================ ============= =======================
 Run                                              Time          Make target
 ================================================ ============= =======================
 Reference replays, seven channels, every lane    35 to 41 s    ``ga``
-Generation 0, 50 new tables, 3 workers           756 s         ``ga``
-Generation 1, 36 new tables, 3 workers           705 s         ``ga``
-@GENS@
+Generation 0, 50 new tables                      756 s         ``ga``
+Generations 1 to 5, 35 to 41 new tables each     303 to 1,207  ``ga``
+                                                 s, 708 s on
+                                                 average
 Target 1, ten whole-model runs of 40,000 beats   about 14 min  ``measure-target1``
 at 52 lanes, 3 workers, load average 19 to 33
 ================================================ ============= =======================
 
 A population of 50 brings about 47 new tables a generation at first, and
-fewer as it converges and children repeat cached tables. At @SAMPLED@ s a
-table, 500 generations of at most 47 new tables take at most about
-@EIGHT@ hours on 8 idle cores, and @THREE@ hours on 3. At the load above the
-search runs about one generation in @RATE@ minutes.
+fewer as it converges and children repeat cached tables. At 3.53 s of CPU
+time a table, 500 generations of at most 47 new tables take at most about
+2.9 hours on 8 idle cores and 7.7 hours on 3. On the loaded machine the
+search ran one generation in about 12 minutes.
 
 Product table
 -------------
