@@ -179,8 +179,11 @@ top-taps-sat        One-bit taps of the cross filters in the test table,
 top-taps-sat-prod   The same on the one-bit taps of the product table, on
                     the 8-lane bench of the other top-level tests
 ga-smoke            Tap-width search: the equalizer replay of the test table
-                    equal to a whole-model run, two generations, repeatable
-                    with its seed, zero loss of the reference table against
+                    equal to a whole-model run at 8 and 52 lanes, also when
+                    only the update lanes are filtered between marked beats,
+                    two generations run through and again stopped and
+                    resumed with equal results, a checkpoint of another
+                    model refused, zero loss of the reference table against
                     itself
 =================== =========================================================
 
