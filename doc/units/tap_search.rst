@@ -204,7 +204,8 @@ drawn as in the initial population with floors spread from 4 to 13 (seed
 7). The other two are the product table and the product table with every
 ``bw`` one lower. All tables run with ``d`` = 0. The whole-model runs are
 appended to ``ga_rank_full.jsonl`` in the output folder as they finish, and
-a later run of the target reuses them. The fast score is also taken on every
+a later run of the target reuses them. ``GA_RANK_ARGS=--full-only`` runs
+only those, so that they can start before the records of the search exist. The fast score is also taken on every
 lane of every beat over the whole AWGN window, to measure what the sample
 changes.
 
