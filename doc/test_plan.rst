@@ -183,7 +183,8 @@ ga-smoke            Tap-width search: the equalizer replay of the test table
                     only the update lanes are filtered between marked beats,
                     two generations run through and again stopped and
                     resumed with equal results, a checkpoint of another
-                    model refused, zero loss of the reference table against
+                    model refused, a new search refused on an unfinished
+                    checkpoint, zero loss of the reference table against
                     itself
 =================== =========================================================
 

@@ -310,8 +310,9 @@ Make target                Runs
                            generation 1 and resumed from its checkpoint, and
                            both must give the same generations. A checkpoint
                            with another ``zr_model_err.c`` must be refused,
-                           and the reference table must score a loss of
-                           exactly 0 dB on every channel against itself.
+                           and so must a new search on an unfinished
+                           checkpoint. The reference table must score a loss
+                           of exactly 0 dB on every channel against itself.
 ``measure-ga-rank``        The rank agreement of the fast score with the runs
                            of ``measure-target1``, on the records of ``make
                            ga`` (see Rank agreement)
@@ -367,7 +368,9 @@ sources in the work tree, and names the files that changed. A change to the
 equalizer arithmetic, the channels, the parameters or the record settings
 therefore starts a new search, which is needed because the cached scores
 and the population were judged on the old arithmetic. It refuses other
-search settings in the same way. The Python scoring code is not in the
+search settings in the same way. A new search without ``--resume`` refuses
+to overwrite an unfinished checkpoint of the same arithmetic unless you give
+``--restart``. The Python scoring code is not in the
 fingerprint, so a change to ``dv/py/ga_eval.py`` that changes the score
 needs a new search without ``--resume``.
 

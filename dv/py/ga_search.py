@@ -213,6 +213,19 @@ def check_state(args, path):
     return state
 
 
+def check_fresh(args):
+    """Refuse to start over on an unfinished checkpoint of the same arithmetic."""
+    if args.restart or not os.path.exists(args.state):
+        return
+    with open(args.state) as handle:
+        state = json.load(handle)
+    same = state.get("fingerprint", {}).get("sha256") == fingerprint(args)["sha256"]
+    if same and not state.get("finished"):
+        raise SystemExit("ga: %s holds an unfinished search at generation %d on this arithmetic, "
+                         "give --resume to continue it or --restart to start over"
+                         % (args.state, state["generation"]))
+
+
 def genes(bw):
     """A table as one hexadecimal digit per coefficient."""
     return "".join("%x" % b for b in bw)
@@ -314,6 +327,8 @@ def arguments(argv=None):
     parser.add_argument("--out", default="build/ga", help="folder of the result")
     parser.add_argument("--state", help="checkpoint, ga_state.json in the output folder by default")
     parser.add_argument("--resume", action="store_true", help="continue from the checkpoint")
+    parser.add_argument("--restart", action="store_true",
+                        help="start over on an unfinished checkpoint of the same arithmetic")
     parser.add_argument("--smoke", action="store_true",
                         help="replay checks, a stopped and resumed search, a refused checkpoint")
     parser.add_argument("--subset-beats", type=int, default=1200,
@@ -437,6 +452,8 @@ def smoke(args, pool):
     generations = args.generations
     for attempt, stops in enumerate(([generations], [1, generations])):
         state = os.path.join(args.out, "ga_state_%d.json" % attempt)
+        if os.path.exists(state):
+            os.remove(state)
         for index, stop in enumerate(stops):
             args.stop_after = stop
             ev = make_evaluator(args, pool)
@@ -475,6 +492,21 @@ def smoke(args, pool):
     except SystemExit as refusal:
         log("ga-smoke: a checkpoint of another zr_err is refused: %s" % refusal)
 
+    # Refuse to start over on an unfinished search
+    with open(runs[1][3]) as handle:
+        saved = json.load(handle)
+    saved["finished"] = False
+    unfinished = os.path.join(args.out, "ga_state_unfinished.json")
+    with open(unfinished, "w") as handle:
+        json.dump(saved, handle)
+    fresh = argparse.Namespace(**dict(vars(args), state=unfinished, restart=False))
+    try:
+        check_fresh(fresh)
+        log("ga-smoke: FAIL a new search would overwrite an unfinished checkpoint")
+        ok = False
+    except SystemExit as refusal:
+        log("ga-smoke: a new search on an unfinished checkpoint is refused: %s" % refusal)
+
     ev = runs[0][2]
     ev.cache.clear()
     (losses,), _ = ev.evaluate([[UPPER] * ge.NCOEF])
@@ -506,6 +538,8 @@ def main(argv=None):
             return smoke(args, pool)
         if args.resume:
             check_state(args, args.state)
+        else:
+            check_fresh(args)
         ev = make_evaluator(args, pool)
         tic = time.time()
         reference = ev.start()
