@@ -480,25 +480,29 @@ Full search
 The search of all 500 generations runs with the sampled score of
 Evaluation, started with ``make ga GA_WORKERS=3`` on the model of this
 release at the settings of Genetic operators. Its checkpoint
-``dv/ga/ga_state.json`` holds generation @GEN@ of 500, so the search has not
-reached generation 500 and its table is not the product table. Generations
-0 and 1 gave the same best tables as the search of the product table (1,011
-and 1,006 bits), because the seed and the operators are the same. From
-generation 2 on the two searches part, because the sampled score orders
-some of the penalized tables a little differently and the roulette wheel
-then draws other parents.
+``dv/ga/ga_state.json`` holds the search after 8 of its 500 generations,
+so the search has not reached generation 500 and its table is not the
+product table. Generations 0 and 1 gave the same best tables as the search
+of the product table (1,011 and 1,006 bits), because the seed and the
+operators are the same. From generation 2 on the two searches part, because
+the sampled score orders some of the penalized tables a little differently
+and the roulette wheel then draws other parents.
 
 =============================== ==============================================
 Item                            Value
 =============================== ==============================================
 Population                      50
-Generations run                 @GEN@ of 500, not finished
-Tables scored                   @TABLES@ (@RUNS@ channel replays)
-Run time                        @TIME@ s
-Best table so far               @BEST@ fractional bits, @BESTPCT@ of the
+Generations run                 8 of 500, not finished
+Tables scored                   314 (2,198 channel replays)
+Run time of the generations     4,816 s
+Best table so far               949 fractional bits, 75 % of the
                                 reference table's 1,260
-Its average AWGN loss           @BESTLOSS@ dB in the sampled score
+Its average AWGN loss           0.121 dB in the sampled score
+Its ``conv`` and ``conv-qpsk``  0.245 dB and -0.247 dB
+losses
 =============================== ==============================================
+
+The best table so far has not been measured with ``make measure-target1``.
 
 You continue it with ``make ga GA_ARGS=--resume``, which refuses the
 checkpoint once the model has changed (see Checkpoint). A change to the
