@@ -403,16 +403,16 @@ Update lanes outside the scored beats, a       3.53 s         ``measure-ga-rank`
 quarter of the AWGN window (the full search)
 ============================================== ============== ==================
 
-The full search ran on 3 workers while the machine was loaded further (load
-average 19 to 38), so every worker got a tenth to a half of a core:
+The full search ran on 3 workers while the load average of the machine
+went from 38 down to 17, so every worker got a tenth to a half of a core:
 
 ================================================ ============= =======================
 Run                                              Time          Make target
 ================================================ ============= =======================
 Reference replays, seven channels, every lane    35 to 41 s    ``ga``
 Generation 0, 50 new tables                      756 s         ``ga``
-Generations 1 to 5, 35 to 41 new tables each     303 to 1,207  ``ga``
-                                                 s, 708 s on
+Generations 1 to 7, 35 to 41 new tables          194 to 1,206  ``ga``
+each                                             s, 580 s on
                                                  average
 Target 1, ten whole-model runs of 40,000 beats   about 14 min  ``measure-target1``
 at 52 lanes, 3 workers, load average 19 to 33
@@ -422,7 +422,8 @@ A population of 50 brings about 47 new tables a generation at first, and
 fewer as it converges and children repeat cached tables. At 3.53 s of CPU
 time a table, 500 generations of at most 47 new tables take at most about
 2.9 hours on 8 idle cores and 7.7 hours on 3. On the loaded machine the
-search ran one generation in about 12 minutes.
+search ran 6.0 generations an hour on average, and 7 an hour over
+its last five generations.
 
 Product table
 -------------
