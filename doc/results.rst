@@ -33,6 +33,9 @@ Make target              Runs
                          both models side by side at 8 lanes
 ``measure-amp``          Five AWGN points at 52 lanes (``MEASURE_AMP_LANES``),
                          signal amplitude against the nominal levels
+``measure-bound``        Five AWGN points at 52 lanes: the MMSE bound, RDE with
+                         the sent ring, RDE, and the bit-accurate model
+                         (``BOUND_BEATS``, 24,000)
 ``measure-cpr``          Carrier recovery on six channels, 40,000 beats each,
                          aligned on the FEC port (``dv/py/measure_cpr.py``)
 ``test-measure-smoke``   8 lanes, ``awgn-18``, 16,000 symbols, reference
@@ -552,6 +555,103 @@ beats 9216 to 10240 after the preloads, while the equalizer stays above
 linewidth of ``conv`` at 8 lanes. The
 preload case before and after the ladder restart on a preload commit is
 given in the zr_err chapter.
+
+Equalizer against the MMSE bound
+--------------------------------
+
+``make measure-bound`` (``dv/py/measure_bound.py``) takes the loss of the
+equalizer on the AWGN points apart. It runs at 52 lanes with the reset
+settings:
+
+* MMSE bound: the 2x2 21-tap T/2 equalizer with the Wiener taps for the
+  known channel, solved from the samples and the sent symbols of the first
+  half of a run of 10,000 beats and applied to all of it. The better of the
+  sampling phases 0 and 1/2 sample is given (they differ by 0.01 dB).
+* RDE with the ring of the sent symbol in the error, in double precision.
+* RDE as designed, in double precision, scored also with the quadrant of
+  every group of 4 symbols taken from the sent symbols in place of the
+  unwrap of zr_cpr (sent quadrant).
+* The bit-accurate model with ``DMAP_CTRL`` = 0x20.
+
+Every equalizer output goes through the double-precision zr_foe, zr_cpr and
+slicer, or through the block for the bit-accurate model, and is scored as in
+``make measure-float``. The RDE and bit-accurate runs take 24,000 beats and
+the second half is scored. The rows with weight 1 are the error of the
+previous release, which weighs every ring alike, and the rows without it
+carry the outer-ring weight of 1/2 (zr_err chapter, Error arithmetic).
+
+========= ============================ ========= ========= ========= ======= ========
+Channel   Equalizer                    Equalizer Output    BER       Gap     Quadrant
+                                       SNR (dB)  SNR (dB)            (dB)    changes
+========= ============================ ========= ========= ========= ======= ========
+awgn-10   MMSE bound                   9.99      9.84      6.33e-2   0.24    2
+awgn-10   RDE, weight 1, sent ring     9.82      9.62      6.80e-2   0.49    13
+awgn-10   RDE, weight 1                9.66      9.43      7.11e-2   0.65    11
+awgn-10   RDE, weight 1, sent quadrant 9.66      9.44      6.99e-2   0.59    0
+awgn-10   RDE                          9.80      9.60      6.76e-2   0.47    7
+awgn-10   RDE, sent quadrant           9.80      9.61      6.68e-2   0.42    0
+awgn-10   Bit-accurate                 9.71      9.42      7.19e-2   0.69    21
+awgn-12   MMSE bound                   11.98     11.94     2.95e-2   0.11    0
+awgn-12   RDE, weight 1, sent ring     11.83     11.79     3.15e-2   0.26    0
+awgn-12   RDE, weight 1                11.68     11.63     3.36e-2   0.41    0
+awgn-12   RDE                          11.81     11.76     3.18e-2   0.28    0
+awgn-12   Bit-accurate                 11.72     11.65     3.32e-2   0.38    0
+awgn-14   MMSE bound                   13.98     13.96     9.89e-3   0.08    0
+awgn-14   RDE, weight 1, sent ring     13.83     13.81     1.09e-2   0.23    0
+awgn-14   RDE, weight 1                13.70     13.68     1.18e-2   0.36    0
+awgn-14   RDE                          13.80     13.79     1.11e-2   0.25    0
+awgn-14   Bit-accurate                 13.70     13.66     1.18e-2   0.36    0
+awgn-16   MMSE bound                   15.97     15.95     1.96e-3   0.09    0
+awgn-16   RDE, weight 1, sent ring     15.84     15.82     2.24e-3   0.22    0
+awgn-16   RDE, weight 1                15.75     15.73     2.43e-3   0.31    0
+awgn-16   RDE                          15.80     15.78     2.31e-3   0.26    0
+awgn-16   Bit-accurate                 15.68     15.63     2.59e-3   0.38    0
+awgn-18   MMSE bound                   17.95     17.92     1.75e-4   0.13    0
+awgn-18   RDE, weight 1, sent ring     17.81     17.78     2.15e-4   0.27    0
+awgn-18   RDE, weight 1                17.73     17.70     2.43e-4   0.35    0
+awgn-18   RDE                          17.74     17.71     2.35e-4   0.33    0
+awgn-18   Bit-accurate                 17.59     17.50     3.07e-4   0.52    0
+========= ============================ ========= ========= ========= ======= ========
+
+With the sent quadrant the figures at 12 dB and above equal those of the row
+above it, because no block changed its quadrant, and these rows are left out.
+Every point counted at least 363 bit errors.
+
+The table reads as follows.
+
+* The filter is not the limit. The MMSE bound lies within 0.05 dB of the
+  channel's Es/N0 at every point, at either sampling phase.
+* The carrier recovery alone costs the bound a gap of 0.24 dB at 10 dB and
+  0.08 to 0.13 dB at 12 dB and above. At 10 dB that leaves 0.06 dB of the
+  0.3 dB of target 4 to the equalizer.
+* With weight 1 the blind equalizer lay 0.33, 0.30, 0.28, 0.22 and 0.22 dB
+  below the bound from 10 to 18 dB. The ring of the sent symbol recovered
+  0.16, 0.15, 0.13, 0.09 and 0.08 dB of it, so wrong ring decisions were
+  about half of the loss at 14 dB and below and a third above. The rest is
+  the RDE criterion and its gradient noise with the ring known.
+* Halving the weight of the outer ring recovered 0.14, 0.13, 0.10, 0.05 and
+  0.01 dB of equalizer SNR, as much as the sent ring at 10 and 12 dB, and
+  narrowed the gap of the double-precision model by 0.18, 0.13, 0.11, 0.05
+  and 0.02 dB. Thresholds moved by the amplitude offset, a dead zone around
+  the thresholds and a linear ramp of the radius across them gave less in
+  one-off runs of ``zr_float.py`` on ``awgn-12`` (20,000 beats), and no make
+  target reproduces those runs.
+* The quadrant changes of zr_cpr at 10 dB cost 0.05 dB of gap with the new
+  weight and 0.06 dB with weight 1 (sent quadrant against the unwrap), about
+  a tenth of the gap of 0.47 and 0.65 dB. In the bit-accurate
+  ``measure-ber`` run of the previous release, the BER with the quadrant
+  chosen per 64 symbols gives a gap of 0.71 dB against 0.77 dB, the same
+  share.
+* The bit-accurate model lies 0.09 to 0.15 dB below double precision in
+  equalizer SNR, the jitter of its timing loop (Double-precision model,
+  above).
+
+The runs of 24,000 beats leave the equalizer about 0.06 dB short of its
+state after 40,000 beats at 18 dB (17.73 dB here against 17.79 dB in
+``make measure-float`` with weight 1), so the bit-accurate rows are compared
+with the runs of 40,000 beats below. In double precision target 4 is now met
+at 12 to 16 dB in these runs and missed at 10 and 18 dB. In the bit-accurate
+model it is missed at every point.
 
 Convergence
 -----------

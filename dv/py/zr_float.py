@@ -15,6 +15,9 @@ NTAPS = 21
 CENTRE = 10
 INCLUDE = os.path.join(zl.ROOT, "rtl", "include")
 
+# Weight of the outer 16QAM ring in the RDE error
+OUTER_WEIGHT = 0.5
+
 # Axis levels of 16QAM and the QPSK level at the equalizer output
 QAM_LEVEL = 0.25
 QPSK_LEVEL = 0.559
@@ -39,6 +42,7 @@ def reset_settings(lanes):
     return {
         "cma_beats": p["ZR_RST_CMA_BEATS"],
         "cma_r2": p["ZR_RST_CMA_R2"] / 16384.0,
+        "outer_weight": OUTER_WEIGHT,
         "r2": [p["ZR_RST_QAM_R2A"] / 16384.0, p["ZR_RST_QAM_R2B"] / 16384.0,
                p["ZR_RST_QAM_R2C"] / 16384.0],
         "thr": [p["ZR_RST_QAM_THR_LO"] / 16384.0, p["ZR_RST_QAM_THR_HI"] / 16384.0],
@@ -102,7 +106,7 @@ class FloatRx:
         self.slots = np.array(slot_lanes(lanes))
 
     # 2x2 T/2 FIR with CMA, then RDE, amplitude loop, step ladder and SGD update
-    def equalize(self, rx, beats):
+    def equalize(self, rx, beats, sent=None):
         lanes = self.lanes
         s = self.set
         updates = len(self.slots)
@@ -165,13 +169,19 @@ class FloatRx:
             power_history.append(power_mean)
             offset_history.append(offset)
 
-            # pick the radius and form the blind error
+            # pick the radius and form the blind error, the outer ring at its weight
+            weight = np.ones(power.shape)
             if b - restart_beat < s["cma_beats"]:
                 r2 = np.full(power.shape, s["cma_r2"])
+            elif sent is not None:
+                ring = np.abs(sent[:, b * lanes + self.slots]) ** 2
+                r2 = np.where(ring < 4, s["r2"][0], np.where(ring < 12, s["r2"][1], s["r2"][2]))
+                weight = np.where(ring < 12, 1.0, s["outer_weight"])
             else:
                 r2 = np.where(power < s["thr"][0], s["r2"][0],
                               np.where(power < s["thr"][1], s["r2"][1], s["r2"][2]))
-            error = v * (r2 + radius_offset[:, None] - power)
+                weight = np.where(power < s["thr"][1], 1.0, s["outer_weight"])
+            error = v * (r2 + radius_offset[:, None] - power) * weight
 
             # set the step from the ladder rung, scaled by 1/U whatever m is
             rung = min((b - restart_beat) // s["rung_beats"], 15) if s["rung_beats"] else 15
@@ -217,7 +227,7 @@ class FloatRx:
         return z[:, :beats * lanes] * rot[None, :]
 
     # Blind phase search over groups of four, window in symbols across beats
-    def phase(self, y, fmt=zc.QAM16):
+    def phase(self, y, fmt=zc.QAM16, reference=None):
         lanes = self.lanes
         per_beat = lanes // 4
         count = (y.shape[1] // lanes) * per_beat
@@ -243,6 +253,10 @@ class FloatRx:
             delta = np.diff(best)
             carry = np.where(delta >= 16, -1, np.where(delta <= -17, 1, 0))
             quadrant = np.concatenate(([0], np.cumsum(carry))) % 4
+            if reference is not None:
+                # take the quadrant nearest the sent phase in place of the unwrap
+                sent = reference[p, :count * 4:4]
+                quadrant = np.round((sent - best) / 32.0).astype(np.int64) % 4
             theta = 32 * quadrant + best
             slips += self.count_slips(theta.reshape(-1, per_beat))
             out[p] = (groups * np.exp(-2j * math.pi * theta / 128.0)[:, None]).reshape(-1)
@@ -293,16 +307,10 @@ class FloatRx:
         return hard
 
 
-def run_float(job):
-    """Run the double-precision model on one channel, sampled at phase 0.
-
-    Returns the same fields as zr_link.run_channel, so the same scoring
-    applies. The ADC samples are taken to Q2.9 as zr_fe does (8 a / 512).
-    """
+def channel_samples(cfg, lanes, beats, phase=0.0):
+    """ADC samples of a channel at a fixed sampling phase (in samples), taken
+    to Q2.9 as zr_fe does (8 a / 512), with the transmitted levels and formats."""
     zc.library(os.environ.get("ZR_CHAN_LIB"))
-    lanes = job["lanes"]
-    beats = job["beats"]
-    cfg = dict(zc.find(job["channel"]), **(job.get("overrides") or {}))
     chan = zc.Channel(cfg, lanes)
     width = 2 * lanes
     samples = np.empty((4, (beats + 1) * width))
@@ -310,7 +318,7 @@ def run_float(job):
     fmts = []
     fetched = 0
     for b in range(beats + 1):
-        samples[:, b * width:(b + 1) * width] = chan.beat(0.0)
+        samples[:, b * width:(b + 1) * width] = chan.beat(phase)
         if b % 256 == 255 or b == beats:
             last = int(chan.tx_pos()) - 64
             if last > fetched:
@@ -321,18 +329,97 @@ def run_float(job):
                 fetched = last
     chan.close()
     rx = np.stack([samples[0] + 1j * samples[1], samples[2] + 1j * samples[3]]) / 64.0
+    return rx, [np.concatenate(t) for t in tx], np.concatenate(fmts)
+
+
+def filter_windows(pad, first, count):
+    """T/2 windows of both inputs for output symbols first to first + count,
+    as the FIR reads them from the samples padded by CENTRE."""
+    rows = 2 * np.arange(first, first + count)[:, None] + 2 * CENTRE - np.arange(NTAPS)[None, :]
+    return np.concatenate([pad[0][rows], pad[1][rows]], axis=1)
+
+
+def sent_levels(tx, total):
+    """Sent levels of both polarizations by output index, zero past the end."""
+    sent = np.zeros((2, total), dtype=np.complex128)
+    for p in range(2):
+        count = min(total, len(tx[p]))
+        sent[p, :count] = tx[p][:count]
+    return sent
+
+
+def wiener(rx, tx, lanes, beats, train, chunk=65536):
+    """Output of the MMSE 21-tap T/2 equalizer with the channel known.
+
+    The taps are solved from the samples and the sent symbols of the first
+    train symbols (their sample statistics), and applied to the whole run.
+    The symbols are scaled to the 16QAM levels of the equalizer output.
+    """
+    total = beats * lanes
+    gram = np.zeros((2 * NTAPS, 2 * NTAPS), dtype=np.complex128)
+    cross = np.zeros((2 * NTAPS, 2), dtype=np.complex128)
+    want = sent_levels(tx, total).T * QAM_LEVEL
+    pad = np.concatenate([np.zeros((2, CENTRE), dtype=np.complex128), rx], axis=1)
+
+    # accumulate the statistics past the start of the run
+    for first in range(CENTRE, train, chunk):
+        count = min(chunk, train - first)
+        window = filter_windows(pad, first, count)
+        gram += window.conj().T @ window
+        cross += window.conj().T @ want[first:first + count]
+    taps = np.linalg.solve(gram, cross)
+
+    z = np.zeros((2, total), dtype=np.complex128)
+    for first in range(0, total, chunk):
+        count = min(chunk, total - first)
+        z[:, first:first + count] = (filter_windows(pad, first, count) @ taps).T
+
+    # scale to unit gain, so that the decisions see the nominal levels
+    part = want[CENTRE:train].T
+    gain = np.real(np.sum(z[:, CENTRE:train] * np.conj(part), axis=1)) / np.sum(np.abs(part) ** 2, axis=1)
+    return z / gain[:, None]
+
+
+def run_float(job):
+    """Run the double-precision model on one channel, at sampling phase 0
+    unless the job gives one.
+
+    Returns the same fields as zr_link.run_channel, so the same scoring
+    applies. The job can ask for the ring of the sent symbol in the RDE error
+    (ring "genie") or for the MMSE equalizer in place of the blind one
+    (equalizer "wiener"). With quadrant "genie" it also returns, under
+    sent_quadrant, the decisions with the quadrant of the phase search taken
+    from the sent symbols.
+    """
+    lanes = job["lanes"]
+    beats = job["beats"]
+    cfg = dict(zc.find(job["channel"]), **(job.get("overrides") or {}))
+    rx, tx, fmt = channel_samples(cfg, lanes, beats, job.get("phase", 0.0))
 
     model = FloatRx(lanes, job.get("float_settings"))
-    zl.log("float: %s at %d lanes, %d beats" % (cfg["name"], lanes, beats))
-    z = model.equalize(rx, beats)
-    y = model.phase(model.frequency(z))
-    tx = [np.concatenate(t) for t in tx]
-    fmt = np.concatenate(fmts)
+    zl.log("float: %s at %d lanes, %d beats, %s" % (cfg["name"], lanes, beats, job.get("label", "blind")))
+    if job.get("equalizer") == "wiener":
+        z = wiener(rx, tx, lanes, beats, beats * lanes // 2)
+    elif job.get("ring") == "genie":
+        z = model.equalize(rx, beats, sent=sent_levels(tx, beats * lanes))
+    else:
+        z = model.equalize(rx, beats)
+    derotated = model.frequency(z)
 
-    n = min(y.shape[1], len(tx[0]) - 256)
+    n = min(derotated.shape[1], len(tx[0]) - 256)
     count = min(16384, n // 4)
     mapping = zl.align(z, tx, n - count - 256, count)
     ref, ref_fmt = zl.matched_tx(tx, fmt, mapping, n)
-    return {"job": job, "cfg": cfg, "z": [zp[:n] for zp in z], "hard": model.decide(y[:, :n]),
-            "out": y[:, :n], "ref": ref, "ref_fmt": ref_fmt, "mapping": mapping,
-            "counters": {"slips": model.slips}, "commit_at": None}
+    y = model.phase(derotated)
+    result = {"job": job, "cfg": cfg, "z": [zp[:n] for zp in z], "hard": model.decide(y[:, :n]),
+              "out": y[:, :n], "ref": ref, "ref_fmt": ref_fmt, "mapping": mapping,
+              "counters": {"slips": model.slips}, "commit_at": None}
+
+    # score again with the quadrant of every group taken from the sent symbols
+    if job.get("quadrant") == "genie":
+        track = [zl.phase_track(derotated[p, :n], ref[p], 500) for p in range(2)]
+        reference = np.zeros(derotated.shape)
+        reference[:, :n] = np.stack([np.angle(t) for t in track]) * 64.0 / math.pi
+        y = model.phase(derotated, reference=reference)
+        result["sent_quadrant"] = dict(result, hard=model.decide(y[:, :n]), out=y[:, :n])
+    return result
