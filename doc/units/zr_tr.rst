@@ -173,7 +173,7 @@ both 1, ``reacq`` 0 and a fine phase that did not saturate:
 
 Here ``round(v * 2^-r)`` for ``r > 0`` is ``(v + 2^(r-1)) >>> r``, and a
 positive power is an exact left shift. In samples, ``tau`` moves by
-``2^-(kp + 2) e + I`` per beat and ``I`` by ``2^-(ki + 1) e``, where ``e``
+``2^-(kp' + 2) e + I`` per beat and ``I`` by ``2^-(ki' + 1) e``, where ``e``
 and ``I`` are taken at their LSB weights above. ``tau`` and ``I`` hold for
 a beat whose ``vld`` or ``en`` is 0. A loop with ``en`` at 0 therefore holds its phase and its
 frequency, and the coarse word stops leading (see below).
