@@ -44,17 +44,39 @@ Commits closer than the dual path           The dual path and the alternate-wind
                                             carried two ``scmt`` beats within 32 samples would
                                             overwrite the slots of the first.
 BER target missed on AWGN                   The decided-symbol BER misses target 4 at every
-                                            point at 52 lanes (``make measure-ber``), after
-                                            three rounds. The gaps are 0.77, 0.56, 0.46, 0.42
-                                            and 0.44 dB from 10 to 18 dB, against 0.3 dB.
-                                            Cycle slips no longer set them: 23 blocks of 1,024
-                                            symbols changed quadrant at 10 dB and none above.
-                                            The rest is the SNR that the receiver loses. The
-                                            blind equalizer sits 0.28 to 0.35 dB below the
-                                            channel, the timing loop adds 0.12 to 0.15 dB of
-                                            gap, and the phase search costs 0.23 dB of output
-                                            SNR at 10 dB and 0.01 to 0.05 dB above (``make
-                                            measure-float``).
+                                            point at 52 lanes (``make measure-ber``). With
+                                            the outer 16QAM ring at half weight in the error
+                                            of zr_err the gaps are 0.59, 0.41, 0.34, 0.35
+                                            and 0.41 dB from 10 to 18 dB (0.77, 0.56, 0.46,
+                                            0.42 and 0.44 dB before), against 0.3 dB. The
+                                            MMSE bound of the 21-tap equalizer lies within
+                                            0.05 dB of the channel, but with zr_cpr after it
+                                            its gap is already 0.24 dB at 10 dB. RDE stays
+                                            0.19, 0.17, 0.18, 0.17 and 0.21 dB below the
+                                            bound in double precision, and the timing loop
+                                            adds 0.09 to 0.15 dB of equalizer SNR (``make
+                                            measure-bound``). The quadrant changes at 10 dB
+                                            cost about 0.05 dB of gap.
+Cold start at 8 lanes with the ring weight  ``top-lock-cold`` ends at 16.31 / 16.59 dB at the
+                                            FEC port, X under its floor of 16.5 dB, since the
+                                            outer 16QAM ring has half weight in the error of
+                                            zr_err (16.61 / 16.65 dB before). The run is
+                                            clean in lockstep. Whether the halved step of the
+                                            outer ring slows the 8-lane cold start on
+                                            ``conv`` or the 8,192 scored symbols fall on a
+                                            weak stretch was not looked into. The test is
+                                            listed in ``dv/known_issues.txt``.
+Slip count at 16 dB                         With the ring weight, ``make measure-ber`` read
+                                            ``CNT_SLIP`` = 20,237 on ``awgn-16`` at 52 lanes
+                                            (722 before) while no block of 1,024 symbols
+                                            changed its quadrant. The departures were not
+                                            looked into.
+Ring weight from short runs                 The weight of 1/2 on the outer ring was chosen
+                                            from one-off runs of ``zr_float.py`` of 20,000
+                                            beats on ``awgn-10``, ``awgn-12`` and
+                                            ``awgn-18`` against weights of 1/4 and of 2, 1/2
+                                            and 1/4 per ring. It is fixed in the RTL and has
+                                            no register.
 Convergence measured with a fixed           Target 3 is met from cold start (226,304 symbols)
 LLR scale                                   and after the format commit (135,168 symbols) with
                                             ``DMAP_CTRL`` = 0x20 (``make measure-conv
@@ -78,17 +100,18 @@ Output SNR rebuilt at the zr_mon scale      With the reset settings, where zr_mo
                                             zr_mon scales lose information at 16 dB
                                             (saturation at plus or minus 31) was not looked
                                             into.
-BER target missed in double precision       At 52 lanes the double-precision model now meets
-                                            target 4 at 16 and 18 dB (gaps of 0.30 and 0.29
-                                            dB) and misses it by 0.36, 0.12 and 0.04 dB at 10,
-                                            12 and 14 dB (``make measure-float``). Its
-                                            equalizer SNR is 0.21 to 0.34 dB below the channel
-                                            at every point, and neither a smaller final step
-                                            nor a longer filter recovered it. The bit-accurate
-                                            model adds 0.12 to 0.15 dB, the jitter of its
-                                            timing loop. ``test-float-smoke`` scores a
-                                            shorter run of 12,000 beats, in which the
-                                            equalizer has not settled, and fails at 0.53 dB.
+BER target missed in double precision       With the outer-ring weight the double-precision
+                                            model meets target 4 at 12, 14 and 16 dB (gaps of
+                                            0.28, 0.25 and 0.26 dB) and misses it at 10 and
+                                            18 dB (0.47 and 0.33 dB) in runs of 24,000 beats
+                                            (``make measure-bound``), which leave the
+                                            equalizer about 0.06 dB short of its state after
+                                            40,000 beats at 18 dB. ``make measure-float`` was
+                                            not run again after the change (before it: 0.66,
+                                            0.42, 0.34, 0.30 and 0.29 dB).
+                                            ``test-float-smoke`` scores a shorter run of
+                                            12,000 beats, in which the equalizer has not
+                                            settled, and was not run again.
 Amplitude loop model                        The loop assumes circular Gaussian noise and the
                                             kurtosis of the committed format. Residual
                                             intersymbol interference counts as signal, so the
@@ -464,13 +487,11 @@ Timing not closed                           The zr_upd tile meets 2,080 ps befor
                                             tile was not timed again (4.2 ps before). ``make
                                             syn-all`` was not run as a whole. No layout was
                                             run. See doc/timing.rst.
-Small margin in zr_err                      At 4 lanes before placement zr_err meets 2,080 ps
-                                            by only 51.8 ps (``make sta-err``, 22.9 ps in an
-                                            earlier run of the same RTL). The path runs
-                                            from ``csr_fmt`` through the selection of the
-                                            slot's settings on the commit beat and the
-                                            three-operand radius subtraction into
-                                            ``s3_ydist``, and placement will not keep it.
+Margin of zr_err                            At 4 lanes before placement zr_err meets 2,080 ps
+                                            with 194.8 ps (``make sta-err``), up from 51.8 ps
+                                            once the settings were registered in stage 1. The
+                                            worst path starts at ``upd_reinit_done`` from
+                                            zr_upd. No layout was run.
 Alternate-window selection of zr_mimo       With the reference table zr_mimo misses 2,080 ps
                                             by 86.5 ps at 4 lanes before placement, at all
                                             4,032 lane sample inputs (``make

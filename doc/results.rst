@@ -271,6 +271,25 @@ awgn-18   2.75e-4   1.43e-4   0.44 dB   2.75e-4   17.56 dB  0        missed
 The counted slips (``CNT_SLIP``) were 1,440, 1,265, 556, 722 and 377 from 10
 to 18 dB. They include the acquisition (doc/known_issues.rst).
 
+With the outer 16QAM ring at half weight in the error of zr_err (zr_err
+chapter, Error arithmetic), the same target gave:
+
+========= ========= ========= ========= ========= ========= ======== ========
+Channel   BER       Curve     Gap       BER 64    Output    Quadrant Target
+                                                  SNR       changes  0.3 dB
+========= ========= ========= ========= ========= ========= ======== ========
+awgn-10   6.99e-2   5.90e-2   0.59 dB   6.90e-2   9.48 dB   21       missed
+awgn-12   3.35e-2   2.81e-2   0.41 dB   3.36e-2   11.63 dB  0        missed
+awgn-14   1.17e-2   9.38e-3   0.34 dB   1.17e-2   13.68 dB  0        missed
+awgn-16   2.51e-3   1.79e-3   0.35 dB   2.51e-3   15.67 dB  0        missed
+awgn-18   2.63e-4   1.43e-4   0.41 dB   2.63e-4   17.60 dB  0        missed
+========= ========= ========= ========= ========= ========= ======== ========
+
+The gaps narrowed by 0.18, 0.15, 0.12, 0.07 and 0.03 dB, and target 4 is
+still missed at every point. ``CNT_SLIP`` read 1,481, 1,168, 614, 20,237 and
+304. The count of 20,237 at 16 dB came with no quadrant change of the output
+and was not looked into (doc/known_issues.rst).
+
 The same target was run again on the merged block, with the update loop of
 15 cycles and the dual path of zr_fe. The gaps were 0.79, 0.56, 0.46, 0.42
 and 0.44 dB from 10 to 18 dB, with 30 quadrant changes at 10 dB and none
@@ -627,10 +646,10 @@ The table reads as follows.
 * With weight 1 the blind equalizer lay 0.33, 0.30, 0.28, 0.22 and 0.22 dB
   below the bound from 10 to 18 dB. The ring of the sent symbol recovered
   0.16, 0.15, 0.13, 0.09 and 0.08 dB of it, so wrong ring decisions were
-  about half of the loss at 14 dB and below and a third above. The rest is
+  about half of the loss at 14 dB and below and two fifths above. The rest is
   the RDE criterion and its gradient noise with the ring known.
 * Halving the weight of the outer ring recovered 0.14, 0.13, 0.10, 0.05 and
-  0.01 dB of equalizer SNR, as much as the sent ring at 10 and 12 dB, and
+  0.01 dB of equalizer SNR, nearly as much as the sent ring at 10 and 12 dB, and
   narrowed the gap of the double-precision model by 0.18, 0.13, 0.11, 0.05
   and 0.02 dB. Thresholds moved by the amplitude offset, a dead zone around
   the thresholds and a linear ramp of the radius across them gave less in
@@ -640,7 +659,7 @@ The table reads as follows.
   weight and 0.06 dB with weight 1 (sent quadrant against the unwrap), about
   a tenth of the gap of 0.47 and 0.65 dB. In the bit-accurate
   ``measure-ber`` run of the previous release, the BER with the quadrant
-  chosen per 64 symbols gives a gap of 0.71 dB against 0.77 dB, the same
+  chosen per 64 symbols gives a gap of 0.71 dB against 0.77 dB, a similar
   share.
 * The bit-accurate model lies 0.09 to 0.15 dB below double precision in
   equalizer SNR, the jitter of its timing loop (Double-precision model,
@@ -648,8 +667,8 @@ The table reads as follows.
 
 The runs of 24,000 beats leave the equalizer about 0.06 dB short of its
 state after 40,000 beats at 18 dB (17.73 dB here against 17.79 dB in
-``make measure-float`` with weight 1), so the bit-accurate rows are compared
-with the runs of 40,000 beats below. In double precision target 4 is now met
+``make measure-float`` with weight 1), so the bit-accurate rows are to be
+compared with the runs of 40,000 beats in Decided-symbol BER on AWGN. In double precision target 4 is now met
 at 12 to 16 dB in these runs and missed at 10 and 18 dB. In the bit-accurate
 model it is missed at every point.
 
@@ -699,6 +718,11 @@ The same target was run again on the merged block, with the update loop of
 15 cycles and the dual path of zr_fe. It gave 226,304 symbols (output,
 17.23 dB) and 228,352 (equalizer) from cold start, and 136,192 for both
 after the format commit, so target 3 stays met.
+
+With the outer 16QAM ring at half weight in the error of zr_err, the same
+target gave 226,304 symbols (output, 17.28 dB) and 228,352 (equalizer,
+17.67 dB) from cold start, and 138,240 for both after the format commit
+(17.31 and 17.71 dB), so target 3 stays met.
 
 Target 3 is met from cold start and after the format commit. The output
 SNR now follows the equalizer SNR within about 0.4 dB from symbol 131,072

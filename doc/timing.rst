@@ -493,36 +493,36 @@ The reference-table tile took 20 minutes of synthesis with a peak of
 zr_err
 ~~~~~~
 
-The figures are from the RTL of commit 5186b09, in which a preload commit
-also restarts the mode ladder, the step ladder and the amplitude loop.
+The figures are from the RTL in which each slot's settings are selected in
+stage 1 and registered, and the outer 16QAM ring is weighted in the rounding
+of stage 5.
 
 ============================== ====================================
 Configuration                  zr_err, 4 lanes
 Target                         ``sta-err``
-Cells                          67,148
-Area                           8369.3 um2
-Flip-flops                     2,959
-Worst setup slack              51.8 ps (met)
+Cells                          69,425
+Area                           8725.2 um2
+Flip-flops                     3,382
+Worst setup slack              194.8 ps (met)
 Failing endpoints              0
-Start point                    ``csr_fmt``
-End point                      ``g_slot[2].s3_ydist[22]``
-Worst slack between registers  300.9 ps
+Start point                    ``upd_reinit_done``
+End point                      ``g_slot[1].s3_ydist[23]``
+Worst slack between registers  436.7 ps
 ============================== ====================================
 
-The amplitude offset is a third operand of the radius subtraction in stage
-3, which brought the worst slack down from 278.6 ps before the amplitude
-loop. The worst path runs from the format setting through the selection of
-the slot's settings on the commit beat, the choice between the QPSK and the
-CMA radius, and the three-operand subtraction into ``s3_ydist``. It is the
-same path as in the previous run, which left 22.9 ps. A change of this size
-is within what the mapping alone moves between runs (see zr_upd). The path
-leaves 2.5 % of the period, which placement will not keep. The settings cannot
-change while a commit is in flight, so the selection can move one stage
-earlier and be registered per slot, with the active copy forwarded from a
-commit that is in stage 2. That takes the settings off this path without
-changing a result. Between registers the worst path is in the Y amplitude
-loop, from ``u_amp_y.s5_shift`` into ``u_amp_y.alpha``. The synthesis took
-17 minutes with a peak of 636 MB on a loaded machine.
+The settings no longer reach stage 3 from the ``csr_*`` inputs, so the path
+from ``csr_fmt`` that left 51.8 ps is gone. The registers added 423
+flip-flops at 4 lanes. The worst path now starts at the Y reinit input from
+zr_upd, which makes a restart beat and so sets the mode of the beat, the
+ring select and the radius of ``s3_ydist``. Between registers the worst path
+gained 135.8 ps. The synthesis took 431 s with a peak of 678 MB on a loaded
+machine.
+
+Before this change the worst slack was 51.8 ps, on the path from the format
+setting through the selection of the slot's settings on the commit beat,
+the choice between the QPSK and the CMA radius, and the three-operand
+subtraction into ``s3_ydist`` (22.9 ps in an earlier run of the same RTL),
+with 300.9 ps between registers, 67,148 cells and 2,959 flip-flops.
 
 zr_upd
 ~~~~~~
