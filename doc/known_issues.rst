@@ -92,6 +92,74 @@ BER target missed in double precision       At 52 lanes the double-precision mod
                                             timing loop. ``test-float-smoke`` scores a
                                             shorter run of 12,000 beats, in which the
                                             equalizer has not settled, and fails at 0.53 dB.
+                                            point at 52 lanes (``make measure-ber``). With
+                                            the outer 16QAM ring at half weight in the error
+                                            of zr_err the gaps are 0.59, 0.41, 0.34, 0.35
+                                            and 0.41 dB from 10 to 18 dB (0.77, 0.56, 0.46,
+                                            0.42 and 0.44 dB before), against 0.3 dB. The
+                                            MMSE bound of the 21-tap equalizer lies within
+                                            0.05 dB of the channel, but with zr_cpr after it
+                                            its gap is already 0.24 dB at 10 dB. RDE stays
+                                            0.19, 0.17, 0.18, 0.17 and 0.21 dB below the
+                                            bound in double precision, and the timing loop
+                                            adds 0.09 to 0.15 dB of equalizer SNR (``make
+                                            measure-bound``). The quadrant changes at 10 dB
+                                            cost about 0.05 dB of gap.
+Cold start at 8 lanes with the ring weight  ``top-lock-cold`` ends at 16.31 / 16.59 dB at the
+                                            FEC port, X under its floor of 16.5 dB, since the
+                                            outer 16QAM ring has half weight in the error of
+                                            zr_err (16.61 / 16.65 dB before). The run is
+                                            clean in lockstep. Whether the halved step of the
+                                            outer ring slows the 8-lane cold start on
+                                            ``conv`` or the 8,192 scored symbols fall on a
+                                            weak stretch was not looked into. The test is
+                                            listed in ``dv/known_issues.txt``.
+Slip count at 16 dB                         With the ring weight, ``make measure-ber`` read
+                                            ``CNT_SLIP`` = 20,237 on ``awgn-16`` at 52 lanes
+                                            (722 before) while no block of 1,024 symbols
+                                            changed its quadrant. The departures were not
+                                            looked into.
+Ring weight from short runs                 The weight of 1/2 on the outer ring was chosen
+                                            from one-off runs of ``zr_float.py`` of 20,000
+                                            beats on ``awgn-10``, ``awgn-12`` and
+                                            ``awgn-18`` against weights of 1/4 and of 2, 1/2
+                                            and 1/4 per ring. It is fixed in the RTL and has
+                                            no register.
+Convergence measured with a fixed           Target 3 is met from cold start (226,304 symbols)
+LLR scale                                   and after the format commit (135,168 symbols) with
+                                            ``DMAP_CTRL`` = 0x20 (``make measure-conv
+                                            MEASURE_CONV_SETS="DMAP_CTRL=0x20"``), because the
+                                            output SNR is rebuilt from the LLRs at a scale of
+                                            32. With the scale that zr_mon sets, the same
+                                            rebuild gives 379,904 symbols from cold start, and
+                                            how fast that scale itself settles is not
+                                            measured. ``make measure-conv`` drops
+                                            ``MEASURE_SET`` for the ``reset`` entry of
+                                            ``MEASURE_CONV_SETS``. zr_cpr still changes the
+                                            quadrant 629 times on ``conv`` while the equalizer
+                                            acquires.
+Output SNR rebuilt at the zr_mon scale      With the reset settings, where zr_mon sets the LLR
+                                            scale, ``make measure-cpr`` rebuilt an output SNR
+                                            of 13.36 dB on ``awgn-16`` at 52 lanes, against
+                                            15.60 dB with the scale fixed at 32. The hard
+                                            decisions do not depend on the scale, so the
+                                            difference lies in the LLRs, which the rebuild
+                                            assumes at a scale of 32. Whether the LLRs that
+                                            zr_mon scales lose information at 16 dB
+                                            (saturation at plus or minus 31) was not looked
+                                            into.
+BER target missed in double precision       With the outer-ring weight the double-precision
+                                            model meets target 4 at 12, 14 and 16 dB (gaps of
+                                            0.28, 0.25 and 0.26 dB) and misses it at 10 and
+                                            18 dB (0.47 and 0.33 dB) in runs of 24,000 beats
+                                            (``make measure-bound``), which leave the
+                                            equalizer about 0.06 dB short of its state after
+                                            40,000 beats at 18 dB. ``make measure-float`` was
+                                            not run again after the change (before it: 0.66,
+                                            0.42, 0.34, 0.30 and 0.29 dB).
+                                            ``test-float-smoke`` scores a shorter run of
+                                            12,000 beats, in which the equalizer has not
+                                            settled, and was not run again.
 Amplitude loop model                        The loop assumes circular Gaussian noise and the
                                             kurtosis of the committed format. Residual
                                             intersymbol interference counts as signal, so the
@@ -556,6 +624,28 @@ Timing abstracts                            A parent is timed against one figure
                                             zr_upd_coef, one scored symbol of zr_cpr_metric).
                                             ABC does not see the load of a black box, so it
                                             leaves nets into the tiles unbuffered.
+Margin of zr_err                            At 4 lanes before placement zr_err meets 2,080 ps
+                                            with 194.8 ps (``make sta-err``), up from 51.8 ps
+                                            once the settings were registered in stage 1. The
+                                            worst path starts at ``upd_reinit_done`` from
+                                            zr_upd. No layout was run.
+Alternate-window selection of zr_mimo       With the reference table zr_mimo misses 2,080 ps
+                                            by 86.5 ps at 4 lanes before placement, at all
+                                            4,032 lane sample inputs (``make
+                                            sta-mimo-select``). Each lane decodes its select
+                                            from ``win_sb`` and switches its 1,008 sample
+                                            bits in front of the first tile stage, which
+                                            costs that stage about 395 ps. With the product
+                                            table it leaves 137.6 ps, and 114.3 ps with the
+                                            table of the second search. The run gives the
+                                            select the 416 ps input budget although zr_win
+                                            drives ``win_sb`` from a flip-flop, and ABC
+                                            leaves the last multiplexer unsized. Deciding the
+                                            selection in zr_win, before its output register,
+                                            would take it off this path.
+Alternate-window selection of zr_upd        The 2-to-1 sample selection of zr_upd_slice,
+                                            decoded from ``err_sb`` in front of the input
+                                            copies of every tap, is not timed.
 Mapping noise in tile figures               ABC downsizes every path up to the longest one
                                             it sees in the unit, so slack above zero moves
                                             between runs of the same logic. The four-term

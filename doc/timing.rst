@@ -182,7 +182,7 @@ zr_fe   ``sta-fe``              1,502,590  143.7        143.7       a18293b
 zr_tr   ``sta-tr``              884,215    124.7        140.7       a18293b
 zr_win  ``sta-win``             40,668     485.0        1235.0      this
 zr_mimo ``sta-mimo-top``        see below  619.4        963.4       this
-zr_err  ``sta-err``             67,148     51.8         300.9       5186b09
+zr_err  ``sta-err``             69,425     194.8        436.7       acc
 zr_upd  ``sta-upd-top``         see below  631.1        857.0       this
 zr_foe  ``sta-foe``             169,433    318.6        352.7       3206ee3
 zr_cpr  ``sta-cpr``             see below  176.0        176.0       this
