@@ -315,8 +315,8 @@ Reset
 -----
 
 ``rst_n`` clears the ladder counters, the amplitude loop (``M2``, ``M2SQ``,
-``E``, ``ACC`` and its stage registers), the active settings (to their reset
-values), the sideband, the rungs and the slot epochs in every stage. The data
+``E``, ``ACC`` and its stage registers), the active settings and the
+settings selected for stage 2 (to their reset values), the sideband, the rungs and the slot epochs in every stage. The data
 registers of the error path are not reset.
 
 Checks
