@@ -61,7 +61,8 @@ module zr_err (
   localparam integer Q_SQ_W = 2 * Q_W;
   localparam integer OFFSET_W = 18;
   localparam RST_QAM = ZR_RST_FMT != ZR_FMT_QPSK;
-  localparam [ZR_R2_W-1:0] RST_R2_ONE = RST_QAM ? ZR_RST_CMA_R2 : ZR_RST_QPSK_R2;
+  localparam [ZR_R2_W-1:0] RST_R2_ONE =
+      RST_QAM ? ZR_RST_CMA_R2[ZR_R2_W-1:0] : ZR_RST_QPSK_R2[ZR_R2_W-1:0];
 
   input wire clk;
   input wire rst_n;
