@@ -111,7 +111,8 @@ BER target missed in double precision       With the outer-ring weight the doubl
                                             0.42, 0.34, 0.30 and 0.29 dB).
                                             ``test-float-smoke`` scores a shorter run of
                                             12,000 beats, in which the equalizer has not
-                                            settled, and was not run again.
+                                            settled, and fails at 0.54 dB with the weight
+                                            (0.53 dB before).
 Amplitude loop model                        The loop assumes circular Gaussian noise and the
                                             kurtosis of the committed format. Residual
                                             intersymbol interference counts as signal, so the
