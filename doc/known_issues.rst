@@ -450,6 +450,14 @@ Timing not closed                           At 4 lanes before placement every un
                                             commits. The 52-lane unwrap tile of zr_cpr keeps
                                             4.2 ps (``make sta-cpr-unwrap``). No layout was
                                             run. See doc/timing.rst.
+Full-size synthesis incomplete              ``make synth`` gave no complete table on this
+                                            release, so the 52-lane block has no cell count
+                                            and the lane-count logic of zr_win, zr_fe, zr_tr,
+                                            zr_err, zr_foe, zr_cpr and zr_mon was not timed at
+                                            52 lanes. Runs were stopped by the 60-minute limit
+                                            or killed by the machine when its memory was
+                                            full, and the flat runs of zr_foe, zr_mon and
+                                            zr_err were not started. See doc/timing.rst.
 Small margin in zr_err                      At 4 lanes before placement zr_err meets 2,080 ps
                                             by only 51.8 ps (``make sta-err``, 22.9 ps in an
                                             earlier run of the same RTL). The path runs

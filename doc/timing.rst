@@ -374,7 +374,8 @@ Readout of a tap                         ``csr_tap_addr``         631.1 ps
 
 Each error bit drives the copies of 42 taps, and each bit of a slot window
 the copies of the 42 taps of two filters. Synthesis took 12 minutes with a
-peak of 1.6 GB.
+peak of 1.6 GB. The run was made on commit ada3ac7, whose window delay was
+still written as arrays. The registers and their logic are the same.
 
 zr_err
 ~~~~~~
@@ -505,7 +506,56 @@ tile (the 52 scored symbols of a metric instance against the one of the
 tile). The slack of a unit is the worst of its parent run and its tiles. A
 unit without a figure fails the table, and the block then has no cell count.
 
-SYNTHRESULT
+``make synth SYNTH_JOBS=2`` was run once on this release, on a machine
+shared with other builds whose memory was full for most of the run, and it
+gave no complete table. These runs finished at 52 lanes with the reference
+table:
+
+=============== =================== ========== ============ ===========
+Run             Top                 Cells      Worst slack  Between
+                                               (ps)         registers
+                                                            (ps)
+=============== =================== ========== ============ ===========
+``csr``         zr_csr              9,028      660.6        957.6
+``mimo``        zr_mimo_dot         115,786    664.4        923.2
+``upd``         zr_upd_coef, 8      43,181     473.1        473.1
+                update lanes
+``upd-reinit``  zr_upd_reinit       71,990     422.6        422.6
+``cpr-metric``  zr_cpr_metric       31,588     471.8        815.3
+``upd-top``     zr_upd, 84 taps     128,536    607.8        874.6
+                and the Y reinit    of its own
+                engine as
+                abstracts
+SYNTHROWS=============== =================== ========== ============ ===========
+
+The other runs gave no figure:
+
+* ``win`` was stopped by its 60-minute limit in ABC.
+* ``cpr-search`` and ``mimo-top`` were killed by the out-of-memory killer of
+  the machine while Yosys elaborated them, at 4.5 GB each, so ``cpr`` was
+  not run either.
+* ``dmap`` was killed the same way in its first attempt and was run again
+  on its own.
+* ``upd-top`` was first refused by synthesis, because the window delay of
+  zr_upd was written as arrays, which Yosys took for memories above the
+  4,096-bit limit (the largest reported at 11,808 bits). The delay is now one
+  wide register per component, and the run was repeated on its own.
+* ``err`` was stopped by hand after 3 minutes, to leave its place to the
+  parent runs of zr_mimo and zr_upd, and ``mon``, ``foe`` and every run of
+  zr_fe and zr_tr were not started.
+
+``make synth-table`` therefore fails, and the block has no cell count from
+this release. Its row of zr_upd reads 3,827,645 cells (the parent, 84 taps
+of 43,181 cells and the Y reinit engine) with a worst slack of 422.6 ps in
+the Y reinit engine. The zr_upd_coef tile at 52 lanes holds eight update
+lanes against four at 4 lanes, which takes its slot terms down to 473.1 ps.
+
+In the 52-lane zr_upd the update-lane gather meets with wide margins: the
+errors reach the input copies of the taps with 1570.9 ps, the sum enables
+from ``err_sb`` with 1317.7 ps, the commit marker the slot windows with
+1563.1 ps, and the slot windows the tap copies with 1958.9 ps. The worst
+path is the readout of a tap from ``csr_tap_addr`` (607.8 ps). Synthesis of
+the parent took 8 minutes with a peak of 3.0 GB.
 
 Limits
 ------
