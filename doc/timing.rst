@@ -526,14 +526,16 @@ Run             Top                 Cells      Worst slack  Between
                 and the Y reinit    of its own
                 engine as
                 abstracts
-SYNTHROWS=============== =================== ========== ============ ===========
+=============== =================== ========== ============ ===========
 
 The other runs gave no figure:
 
 * ``win`` was stopped by its 60-minute limit in ABC.
 * ``cpr-search`` and ``mimo-top`` were killed by the out-of-memory killer of
   the machine while Yosys elaborated them, at 4.5 GB each, so ``cpr`` was
-  not run either.
+  not run either. ``mimo-top`` was killed again at 4.5 GB when it was run
+  on its own, still in the slang front end, although its tiles are black
+  boxes.
 * ``dmap`` was killed the same way in its first attempt and was run again
   on its own.
 * ``upd-top`` was first refused by synthesis, because the window delay of
