@@ -534,8 +534,8 @@ The other runs gave no figure:
 * ``cpr-search`` and ``mimo-top`` were killed by the out-of-memory killer of
   the machine while Yosys elaborated them, at 4.5 GB each, so ``cpr`` was
   not run either. ``mimo-top`` was killed again at 4.5 GB when it was run
-  on its own, still in the slang front end, although its tiles are black
-  boxes.
+  on its own, still in the slang front end, which took 479 MB for the same
+  run at 4 lanes.
 * ``dmap`` was killed the same way in its first attempt and was run again
   on its own.
 * ``upd-top`` was first refused by synthesis, because the window delay of
