@@ -522,6 +522,7 @@ Run             Top                 Cells      Worst slack  Between
                 update lanes
 ``upd-reinit``  zr_upd_reinit       71,990     422.6        422.6
 ``cpr-metric``  zr_cpr_metric       31,588     471.8        815.3
+``dmap``        zr_dmap             379,702    291.5        291.5
 ``upd-top``     zr_upd, 84 taps     128,536    607.8        874.6
                 and the Y reinit    of its own
                 engine as
@@ -536,8 +537,9 @@ The other runs gave no figure:
   not run either. ``mimo-top`` was killed again at 4.5 GB when it was run
   on its own, still in the slang front end, which took 479 MB for the same
   run at 4 lanes.
-* ``dmap`` was killed the same way in its first attempt and was run again
-  on its own.
+* ``dmap`` was killed the same way in its first attempt. Run again on its
+  own, it took 45 minutes with a peak of 2.8 GB, and its worst path is the
+  carry of the 64-bit symbol index (``count_q``), as at 4 lanes.
 * ``upd-top`` was first refused by synthesis, because the window delay of
   zr_upd was written as arrays, which Yosys took for memories above the
   4,096-bit limit (the largest reported at 11,808 bits). The delay is now one

@@ -98,7 +98,7 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Run time of `make test` on 2 cores (limit 60 minutes) | 3,977 s, missed, with synthesis running on the other six cores of the machine (doc/known_issues.rst) | `.ci/run` under `taskset -c 0,1` |
 | Commit atomicity of zr_csr and snapshot coherence of zr_upd, 4 and 8 lanes | proved by k-induction | `make test-formal-csr-commit`, `make test-formal-upd-snap` |
 | Worst setup slack at 2,080 ps, ASAP7 slow corner, before placement, 4 lanes, reference table | met by every unit: zr_csr (667.5 ps), zr_fe (143.7 ps), zr_tr (124.7 ps), zr_win (485.0 ps), zr_mimo with its tiles as abstracts (619.4 ps, first tile stage 664.4 ps), zr_err (51.8 ps), zr_upd with its tiles as abstracts (631.1 ps), zr_foe (318.6 ps), zr_cpr with its tiles as abstracts (176.0 ps), zr_dmap (287.0 ps), zr_mon (240.7 ps); zr_fe, zr_tr, zr_err, zr_cpr and the 52-lane unwrap tile of zr_cpr (4.2 ps) keep less than the floor of 208 ps | `make sta-<unit>`, `make sta-mimo-top`, `make sta-upd-top`, `make sta-cpr-unwrap` (doc/timing.rst) |
-| Full-size synthesis at 52 lanes, tiles as abstracts, ASAP7 slow corner, before placement | incomplete, so the block has no cell count: zr_csr (660.6 ps), zr_upd with its taps and Y reinit engine as abstracts (3,827,645 cells, 607.8 ps in the parent and 422.6 ps in the Y reinit engine), the zr_mimo_dot tile (664.4 ps) and the zr_cpr_metric tile (471.8 ps) meet 2,080 ps; zr_win stopped at its 60-minute limit, the zr_cpr search and the zr_mimo parent were killed for lack of machine memory, and the other units were not run (doc/known_issues.rst) | `make synth` (doc/timing.rst) |
+| Full-size synthesis at 52 lanes, tiles as abstracts, ASAP7 slow corner, before placement | incomplete, so the block has no cell count: zr_csr (660.6 ps), zr_upd with its taps and Y reinit engine as abstracts (3,827,645 cells, 607.8 ps in the parent and 422.6 ps in the Y reinit engine), zr_dmap (379,702 cells, 291.5 ps), the zr_mimo_dot tile (664.4 ps) and the zr_cpr_metric tile (471.8 ps) meet 2,080 ps; zr_win stopped at its 60-minute limit, the zr_cpr search and the zr_mimo parent were killed for lack of machine memory, and the other units were not run (doc/known_issues.rst) | `make synth` (doc/timing.rst) |
 
 The accuracy targets are measured on the C model and beside it on the
 double-precision model (doc/results.rst). In this release the convergence
