@@ -209,3 +209,110 @@ Third review
        second lane and the last lane of the group that slips, and on the
        next group). Planned: a top-level test with a slip just before and
        one just after ``S``
+
+Review of the closure changes
+-----------------------------
+
+The regear of zr_foe, the gear of the timing loop, the slip count behind
+carrier lock, the fixes of the third review and a change of the RDE error
+weighting were reviewed as a proposal, from the unit chapters and without
+the RTL, before their RTL was written. The table gives each finding and
+what was done with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A regear of zr_foe at every switch of the mode ladder to RDE also
+       fires after a preload, a format commit and a Y reinit, none of which
+       changes the frequency. The settled step is then replaced by one
+       block's angle (about 27 MHz off at 52 lanes and 18 dB), and on
+       ``conv-qpsk`` inside the convergence window of target 3.
+     - medium
+     - zr_foe regears only at the first RDE beat after a reset or a
+       reacquisition, from ``err_rde`` and ``err_sb`` of zr_err.
+     - foe-l4, foe-l8 (regear case), top-lock-format, ``make measure-foe``
+   * - ``mon_eq_lock`` as the regear source rises in the middle of CMA
+       (after about 768 beats at ``EQ_THR`` 26), so later CMA blocks stay in
+       the estimate, and the lock itself is measured behind zr_foe.
+     - medium
+     - Not used as the source.
+     - Not applicable
+   * - A CMA block already in the CORDIC at the regear lands 29 cycles
+       later and sets the step at full weight.
+     - medium
+     - Every block and CORDIC result in flight is dropped at the regear, as
+       at a reacquisition.
+     - foe-l4, foe-l8
+   * - The regear beat is undefined without a CMA phase, after commits
+       that move the CMA length, on invalid beats and when a late flag meets
+       a reacquisition.
+     - low
+     - The flag is made per beat by zr_err, and a reacquisition in the 4
+       cycles before cancels a stale flag.
+     - foe-l4, foe-l8
+   * - At 8 lanes and 10 dB the settled step wanders by about 10 MHz rms
+       with ``alpha`` 10, whatever the gear does, so a short window can
+       miss 5 MHz on noise alone.
+     - medium
+     - The residual is defined as the mean over the second half of a
+       70,000-beat run. It is met on every channel at 52 lanes and on 21 of
+       23 at 8 lanes (doc/results.rst).
+     - ``make measure-foe``
+   * - Raising both timing-loop shifts by 2 halves the loop damping and
+       leaves the integral part of the noise bandwidth, so the jitter target
+       of 0.03 dB is missed.
+     - medium
+     - The gear raises ``ki`` by twice the raise of ``kp`` (reset offsets 3
+       and 6).
+     - tr-l4, tr-l8, top-lock-gear, ``make measure-jitter``
+   * - The timing lock and the gear offsets need a defined sampling point.
+     - low
+     - ``mon_tim_lock`` is sampled with ``kp`` and ``ki`` of the beat, and
+       the offsets are loop settings that switch with them.
+     - tr-l4, tr-l8, top-lock-gear
+   * - Slips counted only while the live carrier lock is held read about 0
+       on ``awgn-10`` against 23 quadrant changes, and a burst of true slips
+       silences the count.
+     - medium
+     - ``CNT_SLIP`` and the SLIP cause count from the first rising carrier
+       lock after a reset or reacquisition, whatever the lock does later.
+       The count of net quadrant changes was not made and is listed.
+     - csr-regs, top-lock-slip, ``make measure-ber``
+   * - The backward window of the singularity request must cover a
+       restart written from cycle ``r - 14`` to ``r - 1``, and dropping the
+       request in zr_upd alone still counts ``CNT_SING`` and raises SING.
+     - medium
+     - zr_mon takes the restart from the input sideband (third review,
+       first row).
+     - mon-l4, mon-l8, top-review-sing-pre, top-review-sing-reacq
+   * - The new gain reaches a scale only at ``t + 2`` for a commit in cycle
+       ``t``, and one scale port cannot carry the old and the new gain on
+       one beat.
+     - high
+     - zr_mon outputs the scale at the old and at the new gain (third
+       review, second row).
+     - mon-l4, mon-l8, dmap-l4, dmap-l8, top-review-gain
+   * - With ``RUNG_BEATS`` at 0 the rung count runs to 15, so a ladder
+       turned on again has no effect until the next restart.
+     - medium
+     - Both counts hold while ``RUNG_BEATS`` is 0.
+     - err-l4, err-l8, err-l52, top-review-ladder
+   * - A threshold that switches at the group that holds ``S`` still judges
+       symbols ``S - 3`` to ``S - 1`` with the new value.
+     - medium
+     - A group takes the new threshold only when its first symbol is at or
+       after ``S``.
+     - cpr-l4, cpr-l8, top-review-slip
+   * - A weight of the RDE error by ring must fit the one spare cycle of the
+       update loop, keep the margin of target 3, and must not feed measured
+       ring statistics back into the thresholds.
+     - medium
+     - The outer 16QAM ring takes half weight in RDE through the rounding
+       shift of stage 5, with no multiplier, setting or statistic. The loop
+       stays at 15 cycles and target 3 was measured again.
+     - err-l4, err-l8, err-l52, top-latency, ``make measure-conv``
