@@ -8,6 +8,10 @@ PNR_MEMORY ?= 12288
 PNR_UTILIZATION ?= 40
 PNR_DENSITY ?= 0.60
 
+# Keep a run's folder, so that the flow starts after its last finished step.
+# Touch no source or constraint file before a resume, or the flow starts over.
+PNR_RESUME ?= 0
+
 # Runs: units laid out whole at 4 lanes, then tiles of the larger units
 PNR_RUNS := csr win dmap upd-coef cpr-metric fe-smp fe-tap fe-gs tr-slot tr-farrow
 
@@ -74,7 +78,8 @@ pnr-reset:
 define PNR_RUN
 RUN_LANES_$(1) = $$(or $$(PNR_LANES_$(1)),$$(PNR_LANES))
 pnr-$(1): syn-check
-	@rm -rf $(PNR_BUILD)/$(1) && mkdir -p $(PNR_BUILD)/$(1)
+	@if [ "$(PNR_RESUME)" = 1 ]; then echo "pnr-$(1): resuming after the last finished step"; \
+	  else rm -rf $(PNR_BUILD)/$(1); fi; mkdir -p $(PNR_BUILD)/$(1)
 	@echo "pnr-$(1): $$(PNR_TOP_$(1)) at $$(RUN_LANES_$(1)) lanes, $$(SYN_TAPS) tap table, commit $$$$(git rev-parse --short HEAD)$$$$(git diff --quiet HEAD -- rtl || echo ' with local RTL changes')" \
 	  | tee $(PNR_BUILD)/$(1)/config.txt
 	@params="$$$$($$(PNR_PARAMS_$(1)))" || exit 1; \

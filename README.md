@@ -47,7 +47,7 @@ reference tap table (Q0.15 everywhere), and a non-uniform test table
 | doc/interface.rst | Ports, numbering, formats, commits, reset and the register map |
 | doc/units/*.rst | Bit-exact arithmetic and timing of each unit, and the reference model |
 | doc/design_review.rst | Findings of the plan reviews, their fixes and the tests that cover them |
-| doc/timing.rst | Synthesis and static timing of the units at a reduced lane count |
+| doc/timing.rst | Synthesis and static timing of the units at a reduced lane count, and their layout |
 | doc/formal.rst | Formal proofs |
 | doc/test_plan.rst | Tests and planned cases |
 | doc/known_issues.rst | Open points of this release |
@@ -73,6 +73,7 @@ NumPy and SciPy, and SymbiYosys with Yosys and Yices for the formal proofs,
 which run inside `make test`. Synthesis and static timing (`make syn-all`),
 the measurements (`make measure-*`) and the 52-lane lockstep
 (`make lockstep-52`, `make lockstep-52-ref`) are separate targets outside `make test`.
+Layout (`make pnr`, below) is outside `make test` as well.
 The genetic search of the tap widths (`make ga`, doc/units/tap_search.rst)
 runs outside `make test` too, and only its smoke test runs inside.
 
@@ -105,3 +106,20 @@ target is met from cold start and after the format commit, the BER target
 is missed at every AWGN point by 0.12 to 0.49 dB, and the product tap table
 meets the SNR target with a loss of 0.21 dB. The BER, convergence, amplitude
 and carrier figures were measured with the reference table. doc/known_issues.rst lists these and every other open point.
+
+## Layout
+
+`make pnr` places and routes the units on ASAP7 with the OpenROAD flow
+scripts, outside `make test`, from one configuration (`syn/pnr/config.mk`)
+and one constraint file (`syn/pnr/constraints.sdc`). Each run stays under
+about 40,000 cells. A unit that fits is laid out whole, and a larger unit is
+represented by its repeated tiles. doc/timing.rst describes the flow, the
+constraints, the pass rule and the reset check.
+
+| Run | Laid out | Left out | Make target | Result |
+|---|---|---|---|---|
+RUNS_TABLE
+
+The whole block, the rest of each tiled unit with its tiles as black boxes,
+and the top-level smoke test with routed netlists in place of the RTL were
+not laid out or run.
