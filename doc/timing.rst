@@ -998,6 +998,93 @@ Output load                    1 fF                    About one input of the ne
 There are no false or multicycle paths. The reset is timed like any other
 input, because the flow buffers it after placement.
 
+Runs
+----
+
+A unit that stays under the budget at 4 lanes is laid out whole. zr_win is
+laid out at 8 lanes, because at 4 lanes one window element passes from its
+input to its output without a register, and its chapter allows a layout only
+from 8 lanes on. Every other unit is too large, and only its repeated tiles
+are laid out, with the parameters that the parent sets. Each tile is
+synthesized from the unit's own file list with the tile module as the top.
+
+=============== ======================================== ========================================
+Run             Laid out                                 Left out of the run
+=============== ======================================== ========================================
+``csr``         zr_csr whole, 4 lanes                    Nothing
+``win``         zr_win whole, 8 lanes                    Nothing
+``dmap``        zr_dmap whole, 4 lanes                   Nothing
+``upd-coef``    zr_upd_coef, one tap of a coefficient    The rest of zr_upd: the other taps, the
+                slice, ``BW`` 15, ``D`` 0, ``SPIKE`` 0   window delay, the alternate-window
+                (widest tap of the reference table),     selection, the update-lane gather and the
+                4 lanes                                  Y reinit engine
+``cpr-metric``  zr_cpr_metric with ``MSYMS`` 1, the      The other scored symbols, the search, the
+                metric of one symbol                     unwrap, the derotation and the data delay
+``fe-smp``      zr_fe_dual_smp, one sample slot of the   The main path of zr_fe (DC, gain, skew
+                dual path                                and Gram-Schmidt), the other slots and
+                                                         the rest of the dual path
+``fe-tap``      zr_fe_dual_tap, one skew-filter slot     As for ``fe-smp``
+``fe-gs``       zr_fe_dual_gs, one Gram-Schmidt slot     As for ``fe-smp``
+``tr-slot``     zr_tr_dual_slot, one interpolator slot   The Farrow filters, the Gardner detector,
+                of the dual path                         the coefficients, the PI loop and the
+                                                         other slots
+``tr-farrow``   zr_tr_farrow, the Farrow filter of one   The other three filters and the rest of
+                of the four sample components, 4 lanes   zr_tr as for ``tr-slot``
+=============== ======================================== ========================================
+
+The following parts have no run, because no part of them fits the budget
+with the tiles the synthesis flow defines. The cell counts are those of
+unit synthesis above.
+
+============================ ================================================
+Part                         Reason
+============================ ================================================
+zr_mimo                      Its smallest tile, zr_mimo_dot, has 117,820 cells
+                             with the reference table and 51,910 to 79,555
+                             with the product tables
+zr_err                       67,148 cells, and no repeated tile is defined
+zr_mon                       85,168 cells, and no repeated tile is defined
+zr_foe                       169,433 cells, and no repeated tile is defined
+zr_cpr search                79,140 cells at 4 lanes
+Rest of each tiled unit      Needs an abstract of each routed tile to place
+                             the tiles as black boxes, which was not built
+============================ ================================================
+
+Layout results
+--------------
+
+The runs below were made on the RTL of commit 68a24aa with the reference
+table, two at a time with two threads each, on a machine shared with other
+builds. Each figure comes from the ``pnr-<run>`` target in its row. Cells
+exclude fill and tap cells, and slacks are in picoseconds.
+
+=============== ======== ========== ======== ======== ======== ======== ===== ============
+Run             Cells    Area (um2) Setup WC Setup BC Hold WC  Hold BC  DRC   Result
+=============== ======== ========== ======== ======== ======== ======== ===== ============
+``fe-smp``      1,644    195.6      899.0    1383.8   5.3      9.5      0     Pass
+``fe-tap``      6,001    744.4      498.2    1135.9   23.1     11.9     0     Pass
+FE_GS_ROW
+=============== ======== ========== ======== ======== ======== ======== ===== ============
+
+Every net of both passing runs is routed. ``fe-smp`` took 24 minutes and
+``fe-tap`` 27 minutes, at most 2.2 GB.
+
+The other runs have no figures:
+
+- ``csr`` reached detailed routing three times, and each time the kernel
+  stopped the router for lack of memory, at about 3 GB, when the machine as a
+  whole ran out. After global routing the flow's repair found no setup or
+  hold violation.
+- ``upd-coef`` was stopped the same way in detailed routing, at 4.9 GB.
+- ``win`` was started and stopped during synthesis to leave memory to the
+  other runs.
+- ``dmap``, ``cpr-metric``, ``tr-slot`` and ``tr-farrow`` were not run.
+
+With about 3 GB for 9,000 cells, detailed routing needs far more memory per
+cell than the budget of 40,000 cells per run assumes, so a run of that size
+needs most of the machine to itself. ``make pnr-<run> PNR_RESUME=1`` starts
+a stopped run again after its last finished step.
+
 Reset check
 -----------
 
@@ -1011,6 +1098,11 @@ listed in ``PNR_CONTROL_<run>`` in ``mk/pnr.mk``: every output of zr_csr,
 zr_dmap, and the tap and ``sat`` of the zr_upd tile. The zr_cpr metric, the
 dual-path slot tiles and the Farrow filter have data outputs only and no
 reset check.
+
+No run with control outputs has finished, so ``pnr-reset`` has not yet run
+on a routed netlist. The same testbench was run once by hand on the
+synthesized netlist of zr_csr (``1_2_yosys.v``), where every output was
+known from the last reset cycle on.
 
 The top-level smoke test with the routed netlists of the units in place of
 their RTL was not built.
