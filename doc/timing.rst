@@ -1063,11 +1063,11 @@ Run             Cells    Area (um2) Setup WC Setup BC Hold WC  Hold BC  DRC   Re
 =============== ======== ========== ======== ======== ======== ======== ===== ============
 ``fe-smp``      1,644    195.6      899.0    1383.8   5.3      9.5      0     Pass
 ``fe-tap``      6,001    744.4      498.2    1135.9   23.1     11.9     0     Pass
-FE_GS_ROW
+``fe-gs``       4,389    531.0      539.3    1137.7   6.9      13.2     0     Pass
 =============== ======== ========== ======== ======== ======== ======== ===== ============
 
-Every net of both passing runs is routed. ``fe-smp`` took 24 minutes and
-``fe-tap`` 27 minutes, at most 2.2 GB.
+Every net of the three passing runs is routed. ``fe-smp`` took 24 minutes,
+``fe-tap`` 27 minutes and ``fe-gs`` 24 minutes, with at most 2.5 GB.
 
 The other runs have no figures:
 
@@ -1078,7 +1078,8 @@ The other runs have no figures:
 - ``upd-coef`` was stopped the same way in detailed routing, at 4.9 GB.
 - ``win`` was started and stopped during synthesis to leave memory to the
   other runs.
-- ``dmap``, ``cpr-metric``, ``tr-slot`` and ``tr-farrow`` were not run.
+- ``dmap`` and ``cpr-metric`` were not run. ``tr-slot`` and ``tr-farrow``
+  were still running when these figures were written.
 
 With about 3 GB for 9,000 cells, detailed routing needs far more memory per
 cell than the budget of 40,000 cells per run assumes, so a run of that size

@@ -125,9 +125,9 @@ constraints, the pass rule and the reset check.
 | cpr-metric | zr_cpr_metric, one scored symbol | the other symbols, search, unwrap, derotation and data delay of zr_cpr | `make pnr-cpr-metric` | not run |
 | fe-smp | zr_fe_dual_smp, one sample slot of the dual path | the zr_fe main path, the other slots and the rest of the dual path | `make pnr-fe-smp` | pass: 1,644 cells, 195.6 um2, setup 899.0 ps (WC) and 1383.8 ps (BC), hold 5.3 ps (WC) and 9.5 ps (BC), 0 DRC |
 | fe-tap | zr_fe_dual_tap, one skew-filter slot | as fe-smp | `make pnr-fe-tap` | pass: 6,001 cells, 744.4 um2, setup 498.2 ps (WC) and 1135.9 ps (BC), hold 23.1 ps (WC) and 11.9 ps (BC), 0 DRC |
-| fe-gs | zr_fe_dual_gs, one Gram-Schmidt slot | as fe-smp | `make pnr-fe-gs` | FE_GS_README |
-| tr-slot | zr_tr_dual_slot, one interpolator slot of the dual path | the Farrow filters, detector, coefficients, loop and other slots of zr_tr | `make pnr-tr-slot` | not run |
-| tr-farrow | zr_tr_farrow, the Farrow filter of one sample component, 4 lanes | the other three filters and the rest of zr_tr | `make pnr-tr-farrow` | not run |
+| fe-gs | zr_fe_dual_gs, one Gram-Schmidt slot | as fe-smp | `make pnr-fe-gs` | pass: 4,389 cells, 531.0 um2, setup 539.3 ps (WC) and 1137.7 ps (BC), hold 6.9 ps (WC) and 13.2 ps (BC), 0 DRC |
+| tr-slot | zr_tr_dual_slot, one interpolator slot of the dual path | the Farrow filters, detector, coefficients, loop and other slots of zr_tr | `make pnr-tr-slot` | not finished |
+| tr-farrow | zr_tr_farrow, the Farrow filter of one sample component, 4 lanes | the other three filters and the rest of zr_tr | `make pnr-tr-farrow` | not finished |
 | (none) | zr_mimo, zr_err, zr_mon, zr_foe, zr_cpr search | over the budget with the tiles defined so far (doc/timing.rst) | | not laid out |
 
 The whole block, the rest of each tiled unit with its tiles as black boxes,
