@@ -1074,14 +1074,15 @@ The other runs have no figures:
 - ``csr`` reached detailed routing three times, and each time the kernel
   stopped the router for lack of memory, at about 3 GB, when the machine as a
   whole ran out. After global routing the flow's repair found no setup or
-  hold violation.
+  hold violation. A fourth attempt, resumed at detailed routing, was running
+  when these figures were written.
 - ``upd-coef`` was stopped the same way in detailed routing, at 4.9 GB.
 - ``win`` was started and stopped during synthesis to leave memory to the
   other runs.
 - ``dmap`` and ``cpr-metric`` were not run. ``tr-slot`` and ``tr-farrow``
   were still running when these figures were written.
 
-With about 3 GB for 9,000 cells, detailed routing needs far more memory per
+With about 3 GB for a unit of 9,000 synthesized cells, detailed routing needs far more memory per
 cell than the budget of 40,000 cells per run assumes, so a run of that size
 needs most of the machine to itself. ``make pnr-<run> PNR_RESUME=1`` starts
 a stopped run again after its last finished step.
