@@ -47,7 +47,7 @@ reference tap table (Q0.15 everywhere), and a non-uniform test table
 | doc/interface.rst | Ports, numbering, formats, commits, reset and the register map |
 | doc/units/*.rst | Bit-exact arithmetic and timing of each unit, and the reference model |
 | doc/design_review.rst | Findings of the plan reviews, their fixes and the tests that cover them |
-| doc/timing.rst | Synthesis and static timing of the units at a reduced lane count |
+| doc/timing.rst | Synthesis and static timing of the units at a reduced lane count, and their layout |
 | doc/formal.rst | Formal proofs |
 | doc/test_plan.rst | Tests and planned cases |
 | doc/known_issues.rst | Open points of this release |
@@ -73,6 +73,7 @@ NumPy and SciPy, and SymbiYosys with Yosys and Yices for the formal proofs,
 which run inside `make test`. Synthesis and static timing (`make syn-all`, and `make synth` at 52 lanes),
 the measurements (`make measure-*`) and the 52-lane lockstep
 (`make lockstep-52`, `make lockstep-52-ref`) are separate targets outside `make test`.
+Layout (`make pnr`, below) is outside `make test` as well.
 The genetic search of the tap widths (`make ga`, doc/units/tap_search.rst)
 runs outside `make test` too, and only its smoke test runs inside.
 
@@ -108,3 +109,30 @@ target is met from cold start and after the format commit, the BER target
 is missed at every AWGN point by 0.12 to 0.49 dB, and the product tap table
 meets the SNR target with a loss of 0.21 dB. The BER, convergence, amplitude
 and carrier figures were measured with the reference table. doc/known_issues.rst lists these and every other open point.
+
+## Layout
+
+`make pnr` places and routes the units on ASAP7 with the OpenROAD flow
+scripts, outside `make test`, from one configuration (`syn/pnr/config.mk`)
+and one constraint file (`syn/pnr/constraints.sdc`). Each run stays under
+about 40,000 cells. A unit that fits is laid out whole, and a larger unit is
+represented by its repeated tiles. doc/timing.rst describes the flow, the
+constraints, the pass rule and the reset check.
+
+| Run | Laid out | Left out | Make target | Result |
+|---|---|---|---|---|
+| csr | zr_csr whole, 4 lanes | nothing | `make pnr-csr` | no figure, detailed routing stopped three times when the machine ran out of memory |
+| win | zr_win whole, 8 lanes (every output registered) | nothing | `make pnr-win` | not run (stopped in synthesis) |
+| dmap | zr_dmap whole, 4 lanes | nothing | `make pnr-dmap` | not run |
+| upd-coef | zr_upd_coef, one tap of a coefficient slice (widest tap of the reference table), 4 lanes | the other taps, window delay, alternate-window selection, update-lane gather and Y reinit of zr_upd | `make pnr-upd-coef` | no figure, detailed routing stopped when the machine ran out of memory |
+| cpr-metric | zr_cpr_metric, one scored symbol | the other symbols, search, unwrap, derotation and data delay of zr_cpr | `make pnr-cpr-metric` | not run |
+| fe-smp | zr_fe_dual_smp, one sample slot of the dual path | the zr_fe main path, the other slots and the rest of the dual path | `make pnr-fe-smp` | pass: 1,644 cells, 195.6 um2, setup 899.0 ps (WC) and 1383.8 ps (BC), hold 5.3 ps (WC) and 9.5 ps (BC), 0 DRC |
+| fe-tap | zr_fe_dual_tap, one skew-filter slot | as fe-smp | `make pnr-fe-tap` | pass: 6,001 cells, 744.4 um2, setup 498.2 ps (WC) and 1135.9 ps (BC), hold 23.1 ps (WC) and 11.9 ps (BC), 0 DRC |
+| fe-gs | zr_fe_dual_gs, one Gram-Schmidt slot | as fe-smp | `make pnr-fe-gs` | pass: 4,389 cells, 531.0 um2, setup 539.3 ps (WC) and 1137.7 ps (BC), hold 6.9 ps (WC) and 13.2 ps (BC), 0 DRC |
+| tr-slot | zr_tr_dual_slot, one interpolator slot of the dual path | the Farrow filters, detector, coefficients, loop and other slots of zr_tr | `make pnr-tr-slot` | not finished |
+| tr-farrow | zr_tr_farrow, the Farrow filter of one sample component, 4 lanes | the other three filters and the rest of zr_tr | `make pnr-tr-farrow` | not finished |
+| (none) | zr_mimo, zr_err, zr_mon, zr_foe, zr_cpr search | over the budget with the tiles defined so far (doc/timing.rst) | | not laid out |
+
+The whole block, the rest of each tiled unit with its tiles as black boxes,
+and the top-level smoke test with routed netlists in place of the RTL were
+not laid out or run.
