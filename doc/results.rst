@@ -103,8 +103,7 @@ Equalizer SNR          Error-vector SNR of ``mimo_*``, with the carrier phase
                        1,024 symbols
 Output SNR             Error-vector SNR of the symbols at the zr_dmap input,
                        quadrant chosen per 64 symbols, real gain per 1,024
-                       symbols, QPSK symbols left out. Runs with ``DMAP_CTRL``
-                       = 0x20 rebuild them from the LLRs at ``LLR_SCALE`` = 32
+                       symbols, QPSK symbols left out
 BER                    Bit errors of the FEC hard bits against the Gray bits
                        sent, quadrant chosen per block of 1,024 symbols
 BER 64                 The same with the quadrant chosen per 64 symbols
@@ -116,7 +115,13 @@ Slips                  Increase of ``CNT_SLIP``
 ====================== =========================================================
 
 ``DMAP_CTRL`` = 0x20 fixes the LLR scale at 32 (``LLR_AUTO`` = 0). It changes
-no hard decision and no symbol before zr_dmap.
+no hard decision and no symbol before zr_dmap. The tables taken with it
+rebuilt the output symbols from the hard sign bit and the amplitude LLR,
+which lowers the output SNR by about 0.07 dB at 18 dB. The measurement
+scripts of this release take the symbols before zr_dmap, whatever the scale.
+
+Some tables were taken on earlier states of the design and were not run
+again. doc/known_issues.rst lists them.
 
 Output SNR and tap formats
 --------------------------
