@@ -189,9 +189,10 @@ Long runs                            The top-level lockstep runs are 2,000 to 20
 52-lane lockstep                     ``make lockstep-52`` ran bit-exact for 4,287 cycles of the
                                      cold start on ``conv`` and ended at 16.55 / 16.46 dB with the
                                      product table, Y under the floor of 16.5 dB (16.71 / 16.69 dB
-                                     with ``make lockstep-52-ref``). Both targets stay outside
-                                     ``make test`` because the build takes about 40 minutes and 2
-                                     to 3 GB per compile job.
+                                     with ``make lockstep-52-ref``), before the timing gear and the
+                                     outer-ring weight. Both targets stay outside ``make test``
+                                     because the build takes about 40 minutes and 2 to 3 GB per
+                                     compile job.
 Testbench exit status                The testbench exits with status 0 after ``TEST FAIL``, so the
                                      regression and the targets outside it look for the ``TEST
                                      PASS`` line.

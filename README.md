@@ -51,7 +51,7 @@ the RTL matches in lockstep (doc/results.rst).
 | Target 3, convergence from cold start and after a QPSK-to-16QAM commit | at most 262,144 symbols | FIGURE_CONV | `make measure-conv` |
 | Target 4, decided-symbol BER against the Gray 16QAM curve on AWGN | at most 0.3 dB | FIGURE_BER | `make measure-ber` |
 | Lockstep of the RTL with the C model, 8 lanes | bit-exact | bit-exact in every compared cycle of every top-level scenario | `make test-top-*` |
-| Lockstep at 52 lanes, cold start on `conv`, product table | bit-exact, output floor 16.5 dB | bit-exact for 4,287 cycles, 16.55 dB (X) and 16.46 dB (Y), Y under the floor | `make lockstep-52` |
+| Lockstep at 52 lanes, cold start on `conv`, product table | bit-exact, output floor 16.5 dB | bit-exact for 4,287 cycles, 16.55 dB (X) and 16.46 dB (Y), Y under the floor, run before the timing gear and the outer-ring weight | `make lockstep-52` |
 | Formal proofs: tap snapshot, commit atomicity, host port, FEC port order | proved | proved by k-induction at 4 lanes (commit also at 8) | `make test-formal-*` |
 | Static timing, 4 lanes, ASAP7 slow corner, before placement | 2,080 ps with a floor of 208 ps | every unit meets 2,080 ps, zr_fe, zr_tr, zr_err and zr_cpr keep less than 208 ps | `make sta-<unit>` |
 | Synthesis at 52 lanes | complete table | incomplete, no cell count for the block | `make synth` |
