@@ -418,8 +418,9 @@ Target 1, ten whole-model runs of 40,000 beats   about 14 min  ``measure-target1
 at 52 lanes, 3 workers, load average 19 to 33
 ================================================ ============= =======================
 
-A population of 50 brings about 47 new tables a generation at first, and
-fewer as it converges and children repeat cached tables. At 3.53 s of CPU
+A generation brings at most 47 new tables (50 less the 3 elites), and fewer
+when children repeat cached tables (34 to 43 in generations 1 to
+13). At 3.53 s of CPU
 time a table, 500 generations of at most 47 new tables take at most about
 2.9 hours on 8 idle cores and 7.7 hours on 3. On the loaded machine the
 search ran 8.1 generations an hour on average, and 14 an hour over
