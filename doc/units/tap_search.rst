@@ -294,13 +294,15 @@ Running the search
 ========================== ====================================================
 Make target                Runs
 ========================== ====================================================
-``ga``                     The full search with the fast score, then
+``ga``                     The full search with the fast score and its
+                           checkpoint in ``dv/ga/ga_state.json``, then
                            ``build/ga/include/zr_taps_prod.vh`` and an
                            elaboration of the block with it at 52 lanes.
                            Not in ``make test``.
-``ga-short``               Four generations with the AWGN points scored on
-                           beats 6,000 to 8,000, and the range runs at 8 lanes
-                           and 3,000 beats, into ``build/ga-short``
+``ga-short``               Four generations with the AWGN points scored on a
+                           quarter of beats 6,000 to 8,000, and the range
+                           runs at 8 lanes and 3,000 beats, into
+                           ``build/ga-short``
 ``ga-install``             Copies ``build/ga/ga_best.json`` to
                            ``rtl/include/zr_taps_prod.json`` and generates
                            ``rtl/include/zr_taps_prod.vh`` from it
@@ -326,7 +328,8 @@ Make target                Runs
 ``GA_ARGS`` passes options to ``dv/py/ga_search.py``, for example
 ``GA_ARGS="--stop-at 21:00"`` to end the search after the generation that
 passes 21:00 UTC (a time that has already passed today is taken as
-tomorrow's), or ``--stop-after N`` to end it after generation ``N``.
+tomorrow's), or ``--stop-after N`` to end it once ``N`` generations have
+run.
 ``GA_ARGS=--resume`` continues a search from its checkpoint. A search that
 ends before generation 500 prints that it is not finished, still writes the
 best table so far with its redundant bits to ``ga_best.json``, and marks it
