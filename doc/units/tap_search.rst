@@ -414,19 +414,19 @@ Run                                              Time          Make target
 ================================================ ============= =======================
 Reference replays, seven channels, every lane    35 to 41 s    ``ga``
 Generation 0, 50 new tables                      756 s         ``ga``
-Generations 1 to 13, 34 to 43 new tables         117 to 1,206  ``ga``
-each                                             s, 423 s on
+Generations 1 to 28, 15 to 43 new tables         40 to 1,206   ``ga``
+each                                             s, 233 s on
                                                  average
 Target 1, ten whole-model runs of 40,000 beats   about 14 min  ``measure-target1``
 at 52 lanes, 3 workers, load average 19 to 33
 ================================================ ============= =======================
 
 A generation brings at most 47 new tables (50 less the 3 elites), and fewer
-when children repeat cached tables (34 to 43 in generations 1 to
-13). At 3.53 s of CPU
+when children repeat cached tables (15 to 43 in generations 1 to
+28). At 3.53 s of CPU
 time a table, 500 generations of at most 47 new tables take at most about
 2.9 hours on 8 idle cores and 7.7 hours on 3. On the loaded machine the
-search ran 8.1 generations an hour on average, and 14 an hour over
+search ran 14.3 generations an hour on average, and 54 an hour over
 its last five generations.
 
 Product table
@@ -485,7 +485,7 @@ Full search
 The search of all 500 generations runs with the sampled score of
 Evaluation, started with ``make ga GA_WORKERS=3`` on the model of this
 release at the settings of Genetic operators. Its checkpoint
-``dv/ga/ga_state.json`` holds the search after 14 of its 500 generations,
+``dv/ga/ga_state.json`` holds the search after 29 of its 500 generations,
 so the search has not reached generation 500 and its table is not the
 product table. Generations 0 and 1 gave the same best tables as the search
 of the product table (1,011 and 1,006 bits), because the seed and the
@@ -497,13 +497,13 @@ and the roulette wheel then draws other parents.
 Item                            Value
 =============================== ==============================================
 Population                      50
-Generations run                 14 of 500, not finished
-Tables scored                   542 (3,794 channel replays)
-Run time of the generations     6,250 s
-Best table so far               885 fractional bits, 70 % of the
+Generations run                 29 of 500, not finished
+Tables scored                   1,016 (7,112 channel replays)
+Run time of the generations     7,285 s
+Best table so far               790 fractional bits, 63 % of the
                                 reference table's 1,260
-Its average AWGN loss           0.224 dB in the sampled score
-Its ``conv`` and ``conv-qpsk``  0.322 dB and -0.483 dB
+Its average AWGN loss           0.327 dB in the sampled score
+Its ``conv`` and ``conv-qpsk``  0.363 dB and -0.685 dB
 losses
 =============================== ==============================================
 

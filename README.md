@@ -87,7 +87,7 @@ runs outside `make test` too, and only its smoke test runs inside.
 | Decided-symbol BER on AWGN, gap to the Gray 16QAM curve, 52-lane model (target 0.3 dB) | 0.79, 0.56, 0.46, 0.42 and 0.44 dB from 10 to 18 dB, missed at every point, no quadrant change at 12 dB and above | `make measure-ber` (doc/results.rst) |
 | Target 1, average output SNR loss of the searched tap table against the reference formats over the five AWGN points, 52 lanes (target at most 0.4 dB) | 0.21 dB, met (equalizer SNR loss 0.20 dB) | `make measure-target1 TARGET1_ARGS="--set DMAP_CTRL=0x20"` |
 | Tap-width cost of the searched table against the reference table (1,260 fractional bits, 1,344 stored bits per part) | 956 fractional bits, 804 stored bits per part | `make ga`, stopped after 3 of 500 generations |
-| Full tap-width search of 500 generations, best table so far (not finished) | 885 fractional bits after 14 of 500 generations, average AWGN loss 0.224 dB in the sampled score | `make ga`, checkpoint `dv/ga/ga_state.json` |
+| Full tap-width search of 500 generations, best table so far (not finished) | 790 fractional bits after 29 of 500 generations, average AWGN loss 0.327 dB in the sampled score | `make ga`, checkpoint `dv/ga/ga_state.json` |
 | Rank agreement of the tap-search score with the target 1 runs, 12 tables from 777 to 1,172 bits | Spearman 1.000 on equalizer and output SNR loss, largest equalizer loss error 0.002 dB on the tables under 1 dB | `make measure-ga-rank` |
 | Equalizer output amplitude against nominal, 10 to 18 dB, 52-lane model | within 0.12 % | `make measure-amp` |
 | Carrier recovery on six channels (AWGN, convergence, plus and minus 2 GHz, fast rotation), 52-lane model | 15.6 dB on `awgn-16`, 17.2 to 17.6 dB on the others, no quadrant change or slip in the second half | `make measure-cpr MEASURE_LANES=52 MEASURE_SET="DMAP_CTRL=0x20"` |
