@@ -294,13 +294,15 @@ Running the search
 ========================== ====================================================
 Make target                Runs
 ========================== ====================================================
-``ga``                     The full search with the fast score, then
+``ga``                     The full search with the fast score and its
+                           checkpoint in ``dv/ga/ga_state.json``, then
                            ``build/ga/include/zr_taps_prod.vh`` and an
                            elaboration of the block with it at 52 lanes.
                            Not in ``make test``.
-``ga-short``               Four generations with the AWGN points scored on
-                           beats 6,000 to 8,000, and the range runs at 8 lanes
-                           and 3,000 beats, into ``build/ga-short``
+``ga-short``               Four generations with the AWGN points scored on a
+                           quarter of beats 6,000 to 8,000, and the range
+                           runs at 8 lanes and 3,000 beats, into
+                           ``build/ga-short``
 ``ga-install``             Copies ``build/ga/ga_best.json`` to
                            ``rtl/include/zr_taps_prod.json`` and generates
                            ``rtl/include/zr_taps_prod.vh`` from it
@@ -326,7 +328,8 @@ Make target                Runs
 ``GA_ARGS`` passes options to ``dv/py/ga_search.py``, for example
 ``GA_ARGS="--stop-at 21:00"`` to end the search after the generation that
 passes 21:00 UTC (a time that has already passed today is taken as
-tomorrow's), or ``--stop-after N`` to end it after generation ``N``.
+tomorrow's), or ``--stop-after N`` to end it once ``N`` generations have
+run.
 ``GA_ARGS=--resume`` continues a search from its checkpoint. A search that
 ends before generation 500 prints that it is not finished, still writes the
 best table so far with its redundant bits to ``ga_best.json``, and marks it
@@ -411,18 +414,19 @@ Run                                              Time          Make target
 ================================================ ============= =======================
 Reference replays, seven channels, every lane    35 to 41 s    ``ga``
 Generation 0, 50 new tables                      756 s         ``ga``
-Generations 1 to 7, 35 to 41 new tables          194 to 1,206  ``ga``
-each                                             s, 580 s on
+Generations 1 to 28, 15 to 43 new tables         40 to 1,206   ``ga``
+each                                             s, 233 s on
                                                  average
 Target 1, ten whole-model runs of 40,000 beats   about 14 min  ``measure-target1``
 at 52 lanes, 3 workers, load average 19 to 33
 ================================================ ============= =======================
 
-A population of 50 brings about 47 new tables a generation at first, and
-fewer as it converges and children repeat cached tables. At 3.53 s of CPU
+A generation brings at most 47 new tables (50 less the 3 elites), and fewer
+when children repeat cached tables (15 to 43 in generations 1 to
+28). At 3.53 s of CPU
 time a table, 500 generations of at most 47 new tables take at most about
 2.9 hours on 8 idle cores and 7.7 hours on 3. On the loaded machine the
-search ran 6.0 generations an hour on average, and 7 an hour over
+search ran 14.3 generations an hour on average, and 54 an hour over
 its last five generations.
 
 Product table
@@ -481,7 +485,7 @@ Full search
 The search of all 500 generations runs with the sampled score of
 Evaluation, started with ``make ga GA_WORKERS=3`` on the model of this
 release at the settings of Genetic operators. Its checkpoint
-``dv/ga/ga_state.json`` holds the search after 8 of its 500 generations,
+``dv/ga/ga_state.json`` holds the search after 29 of its 500 generations,
 so the search has not reached generation 500 and its table is not the
 product table. Generations 0 and 1 gave the same best tables as the search
 of the product table (1,011 and 1,006 bits), because the seed and the
@@ -493,13 +497,13 @@ and the roulette wheel then draws other parents.
 Item                            Value
 =============================== ==============================================
 Population                      50
-Generations run                 8 of 500, not finished
-Tables scored                   314 (2,198 channel replays)
-Run time of the generations     4,816 s
-Best table so far               949 fractional bits, 75 % of the
+Generations run                 29 of 500, not finished
+Tables scored                   1,016 (7,112 channel replays)
+Run time of the generations     7,285 s
+Best table so far               790 fractional bits, 63 % of the
                                 reference table's 1,260
-Its average AWGN loss           0.121 dB in the sampled score
-Its ``conv`` and ``conv-qpsk``  0.245 dB and -0.247 dB
+Its average AWGN loss           0.327 dB in the sampled score
+Its ``conv`` and ``conv-qpsk``  0.363 dB and -0.685 dB
 losses
 =============================== ==============================================
 
