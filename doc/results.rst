@@ -23,9 +23,11 @@ Target                       Requirement     Measured         Make target
                                                               TARGET1_ARGS="--set DMAP_CTRL=0x20"``
 2. Feedback latency          at most 16      15 cycles, met   ``make test-top-latency``
                              cycles
-3. Convergence               at most         FIGURE_CONV      ``make measure-conv``
-                             262,144 symbols
-4. BER gap                   at most 0.3 dB  FIGURE_BER       ``make measure-ber``
+3. Convergence               at most         137,216 and      ``make measure-conv``
+                             262,144 symbols 126,976 symbols,
+                                             met (see below)
+4. BER gap                   at most 0.3 dB  0.49 to 0.76 dB, ``make measure-ber``
+                                             missed
 ============================ =============== ================ ==========================================
 
 Target 1 is the average output SNR loss of the product tap table against the
@@ -190,6 +192,28 @@ for part of the block.
 Decided-symbol BER on AWGN
 --------------------------
 
+52 lanes, reset settings, product table, 1,038,336 symbols per polarization
+over the second half of 40,000 beats (``make measure-ber
+MEASURE_LANES=52``). The LLR scale is the one that zr_mon sets, and the
+output SNR is taken from the symbols at the zr_dmap input. The slips are
+``CNT_SLIP`` over the second half and over the whole run.
+
+========= ========= ========= ========= ========= ======== ============ ========
+Channel   BER       Curve     Gap       Output    Quadrant Slips, half  Target
+                                        SNR       changes  and run      0.3 dB
+========= ========= ========= ========= ========= ======== ============ ========
+awgn-10   7.33e-2   5.90e-2   0.76 dB   9.34 dB   28       38 and 41    missed
+awgn-12   3.47e-2   2.81e-2   0.49 dB   11.55 dB  0        0 and 4      missed
+awgn-14   1.29e-2   9.38e-3   0.50 dB   13.55 dB  0        0 and 212    missed
+awgn-16   3.13e-3   1.79e-3   0.58 dB   15.45 dB  0        0 and 0      missed
+awgn-18   3.24e-4   1.43e-4   0.56 dB   17.48 dB  0        0 and 39     missed
+========= ========= ========= ========= ========= ======== ============ ========
+
+The run below was taken before the timing gear of zr_tr and the slip count
+behind carrier lock, with ``DMAP_CTRL`` = 0x20 and the reference table. The
+difference between the two tables is mostly the loss of the product table
+(target 1).
+
 52 lanes, ``DMAP_CTRL`` = 0x20, reference table, 1,038,336 symbols per
 polarization over the second half of 40,000 beats (``make measure-ber``).
 Every point counted well over 100 errors. Quadrant changes are counted
@@ -334,7 +358,28 @@ symbol, to the end of the first window within 0.5 dB of the steady state.
 where the channel switches to 16QAM. The commit restarts the mode ladder,
 the step ladder and the amplitude loop.
 
-52 lanes, ``DMAP_CTRL`` = 0x20, reference table (``make measure-conv``):
+52 lanes, reset settings, product table (``make measure-conv``), output
+SNR from the symbols at the zr_dmap input:
+
+=========== ========= ========== ========== ========
+Channel     SNR       Steady     Reached    Target
+                      state
+=========== ========= ========== ========== ========
+conv        output    15.65 dB   137,216    met
+conv        equalizer 15.91 dB   128,000    met
+conv-qpsk   output    15.69 dB   126,976    met
+conv-qpsk   equalizer 15.96 dB   126,976    met
+=========== ========= ========== ========== ========
+
+With the product table the output of ``conv`` reaches 16.7 dB and then falls,
+while 10,541 tap updates saturate, so the steady state of the second half
+lies about 1 dB below the level first reached, and the figures above are
+measured against that lower level (doc/known_issues.rst). The run below,
+taken before the timing gear with ``DMAP_CTRL`` = 0x20 and the reference
+table, shows no such fall.
+
+52 lanes, ``DMAP_CTRL`` = 0x20, reference table (``make measure-conv
+MEASURE_CONV_SETS="DMAP_CTRL=0x20" MEASURE_TABLE=ref``):
 
 =========== ========= ========== ========== ========
 Channel     SNR       Steady     Reached    Target
@@ -345,9 +390,6 @@ conv        equalizer 17.67 dB   228,352    met
 conv-qpsk   output    17.31 dB   138,240    met
 conv-qpsk   equalizer 17.71 dB   138,240    met
 =========== ========= ========== ========== ========
-
-With the product table the steady state of ``conv`` falls below the level
-reached first (doc/known_issues.rst).
 
 Carrier recovery and slips
 --------------------------
