@@ -12,9 +12,10 @@ Function and performance
 ==================================== ==============================================================
 Issue                                Detail
 ==================================== ==============================================================
-Target 4 missed                      Every recorded run of ``make measure-ber`` at 52 lanes, with
-                                     either tap table, misses the BER gap of 0.3 dB at every AWGN
-                                     point (doc/results.rst). The MMSE bound lies within 0.05 dB of
+Target 4 missed                      ``make measure-ber`` at 52 lanes misses the BER gap of 0.3 dB
+                                     at every AWGN point, by 0.49 to 0.76 dB at the reset settings
+                                     with the product table and by 0.34 to 0.59 dB with the
+                                     reference table (doc/results.rst). The MMSE bound lies within 0.05 dB of
                                      the channel, so the gap comes from the blind RDE error (0.19
                                      to 0.21 dB under the bound), the timing jitter (0.09 to 0.15
                                      dB) and, at 10 dB, zr_cpr (``make measure-bound``).
@@ -23,14 +24,12 @@ Target 4 in double precision         The double-precision model with the outer-r
                                      beats (``make measure-bound``), and ``make measure-float`` was
                                      not run on this design. ``test-float-smoke`` fails at 0.54 dB,
                                      because its 12,000 beats end before the equalizer settles.
-Steady state of the product table    With the reset settings and the product table, before the
-                                     outer-ring weight, the equalizer SNR on ``conv`` at 52 lanes
-                                     reached about 17.1 dB and fell to 16.1 to 16.4 dB in the
-                                     second half with about 10,000 saturated tap updates, so target
-                                     3 was met at 131,072 symbols against that lower steady state
-                                     (``make measure-conv``). The reference table held 17.80 dB
-                                     without a saturated update, so the narrow taps of the product
-                                     table saturate on ``conv``.
+Steady state of the product table    With the reset settings and the product table the output on
+                                     ``conv`` at 52 lanes reaches 16.7 dB and falls to a second-half
+                                     mean of 15.65 dB while 10,541 tap updates saturate, so target 3
+                                     is met only against that lower level (``make measure-conv``).
+                                     The reference table shows no such fall, so the narrow taps of
+                                     the product table saturate on ``conv``.
 Settling of the LLR scale            Target 3 is taken before zr_dmap or with the LLR scale fixed
                                      at 32 (``DMAP_CTRL`` = 0x20), so the time the zr_mon scale
                                      takes to settle is not measured. With the reset settings
