@@ -33,7 +33,7 @@ module zr_csr_fv (
   localparam int DMAP_DELAY = 4;
   localparam int INDEX_LIMIT_W = 62;
   localparam int SETTINGS_W = 1 + 1 + ZR_DC_SHIFT_W + 1 + ZR_TR_KP_W + ZR_TR_KI_W + ZR_TR_DLY_W
-      + ZR_TR_IVL_W + ZR_CMA_BEATS_W + ZR_R2_W + ZR_R2_W + ZR_R2_W + ZR_R2_W + ZR_R2_W + ZR_R2_W
+      + ZR_TR_IVL_W + ZR_TR_GEAR_W + ZR_TR_GEAR_W + ZR_CMA_BEATS_W + ZR_R2_W + ZR_R2_W + ZR_R2_W + ZR_R2_W + ZR_R2_W + ZR_R2_W
       + ZR_R2_W + ZR_MSEL_W + ZR_STEP_W + ZR_NFILT + ZR_LEAK_W + ZR_TAP_W + 1 + ZR_FOE_AVG_W
       + ZR_FOE_ALPHA_W + 1 + ZR_SLIP_THR_W + ZR_LLR_SCALE_W;
 
@@ -90,6 +90,8 @@ module zr_csr_fv (
   wire [ZR_TR_KI_W-1:0] csr_tr_ki;
   wire [ZR_TR_DLY_W-1:0] csr_tr_dly;
   wire [ZR_TR_IVL_W-1:0] csr_tr_ivl;
+  wire [ZR_TR_GEAR_W-1:0] csr_tr_gkp;
+  wire [ZR_TR_GEAR_W-1:0] csr_tr_gki;
   wire [ZR_CMA_BEATS_W-1:0] csr_cma_beats;
   wire [ZR_R2_W-1:0] csr_cma_r2;
   wire [ZR_R2_W-1:0] csr_qpsk_r2;
@@ -138,6 +140,8 @@ module zr_csr_fv (
       .csr_tr_ki     (csr_tr_ki),
       .csr_tr_dly    (csr_tr_dly),
       .csr_tr_ivl    (csr_tr_ivl),
+      .csr_tr_gkp    (csr_tr_gkp),
+      .csr_tr_gki    (csr_tr_gki),
       .csr_cma_beats (csr_cma_beats),
       .csr_cma_r2    (csr_cma_r2),
       .csr_qpsk_r2   (csr_qpsk_r2),
@@ -185,6 +189,8 @@ module zr_csr_fv (
     csr_tr_ki,
     csr_tr_dly,
     csr_tr_ivl,
+    csr_tr_gkp,
+    csr_tr_gki,
     csr_cma_beats,
     csr_cma_r2,
     csr_qpsk_r2,
