@@ -306,6 +306,60 @@ Sixty deliberate faults, in three labelled draws from the unit RTL, check
 that the unit tests catch what they should. doc/mutants.rst describes them
 and gives the results.
 
+Coverage
+--------
+
+The top-level bench of ``make test`` is built with ``--coverage-line``, and
+every run of it writes its own data file to ``build/cov`` (``COV=0`` builds
+the bench plain). The ``coverage`` row of the regression runs after every
+other test. It merges the files with ``verilator_coverage``, folds the
+instances of each point together and prints the totals of every unit under
+``rtl/``. It fails when a unit is below 90 % of its lines or its branches, when
+a run of the bench left no data file, or when an exclusion below matches no
+point. ``make coverage`` runs the regression and then lists every missed
+point, and ``make coverage-report`` reads the data of the last run again.
+
+A line is one line-coverage point of Verilator, a block of statements that
+runs together. A branch is a line point that Verilator places on an arm of an
+``if``, ``else`` or ``case`` item, so an arm counts once however many lines it
+holds. Toggle and expression coverage are not collected. The benches of the
+unit tests and of the mutant rows are not instrumented, so the totals come
+from the top-level tests alone.
+
+Coverage exclusions
+~~~~~~~~~~~~~~~~~~~
+
+No point is excluded. A row of this table names a point as ``file:line``
+followed by its reason, and the report drops every point on that line.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are covergroups in ``dv/tb/zr_tb_cov.svh``, which the
+top-level bench includes when it is built for coverage. They sample the DUT
+once per cycle. Verilator writes their bins to the same data files, and the
+coverage row prints every bin with its count, because ``get_coverage()``
+returns 0 in Verilator 5.052. A bin that no test hits is listed below and
+stays in the covergroup.
+
+======================= ======================================================
+Covergroup              Bins
+======================= ======================================================
+zr_cg_commit            Commit marker on the first, a middle and the last
+                        symbol of the beat, with and without preload, and on
+                        the slip symbol of ``top-lock-slip``
+zr_cg_setting           A commit that changes the sample-domain settings, the
+                        symbol-domain settings, the format, ``m``, the step,
+                        the freeze mask and the LLR scale
+zr_cg_m                 Every change of ``m`` between 1, 2, 4 and 8 (12 bins)
+zr_cg_apb               Every PSLVERR cause by the first that applies, an
+                        accepted and a refused cancel, an APB wait state
+zr_cg_event             Loss of the input shorter than the LOS threshold and
+                        long enough to raise LOS, a Y reinit started, done,
+                        cancelled by a preload commit and by a reacquisition,
+                        saturation on an edge tap of ``top-taps-sat``
+======================= ======================================================
+
 Run time
 --------
 

@@ -3,8 +3,8 @@
 set -u
 cd "$(dirname "$0")/.."
 results=build/results
-rm -rf "$results"
-mkdir -p "$results"
+rm -rf "$results" build/cov
+mkdir -p "$results" build/cov
 jobs=${REGRESS_JOBS:-$(nproc)}
 known=$(grep -v '^#' dv/known_issues.txt 2>/dev/null | awk '{print $1}')
 
@@ -20,7 +20,7 @@ for name in $first; do
   [ -n "${given[$name]:-}" ] && { order+=("$name"); early[$name]=1; }
 done
 for name in "$@"; do
-  [ -n "${early[$name]:-}" ] || order+=("$name")
+  [ -n "${early[$name]:-}" ] || [ "$name" = coverage ] || order+=("$name")
 done
 
 echo "regress: ${#order[@]} tests, $jobs at a time, longest first"
@@ -34,6 +34,18 @@ printf '%s\n' "${order[@]}" | xargs -P "$jobs" -I{} bash -c '
   else
     touch build/results/$t.fail; echo "regress: $t FAILED in $(( $(date +%s) - start )) s (see $log)"
   fi'
+
+# Merge the coverage of the runs once they have all ended
+if [ -n "${given[coverage]:-}" ]; then
+  echo "regress: merging coverage"
+  if make --no-print-directory test-coverage >"$results/coverage.log" 2>&1 \
+     && grep -q "^TEST PASS" "$results/coverage.log"; then
+    touch "$results/coverage.pass"; echo "regress: coverage passed"
+  else
+    touch "$results/coverage.fail"; echo "regress: coverage FAILED (see $results/coverage.log)"
+  fi
+  grep '^coverage: ' "$results/coverage.log" | grep -v -e '^coverage: missed' -e '^coverage: bin .* [0-9]*$'
+fi
 
 passed=0; failed=0; xfail=0
 for t in "$@"; do

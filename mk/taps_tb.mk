@@ -17,7 +17,7 @@ endef
 $(eval $(call TAPS_BENCH,taps8,ZR_CFG_TAPS_TEST))
 
 TAPS_RUN = +model_lib=$(BUILD)/model/libzr_model.so +chan_lib=$(BUILD)/chan/libzr_chan.so \
-	+lockstep +test=taps-sat +source=chan +chan=conv +cycles=3000 +watchdog=60000
+	+lockstep +test=taps-sat +source=chan +chan=conv +cycles=3000 +watchdog=60000 $(COV_RUN)
 
 .PHONY: test-top-taps-sat test-top-taps-sat-prod
 

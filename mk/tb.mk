@@ -6,7 +6,8 @@ TB_CHAN := $(BUILD)/chan/libzr_chan.so
 TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp dv/tb/*.f dv/checkers/zr_top_chk.sv) \
 	$(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f' 2>/dev/null)
 TB_VFLAGS = --binary --timing --timescale 1ps/1ps --assert -Wno-fatal --x-assign unique --x-initial unique \
-	-j $(NPROC) --top-module zr_tb_top +incdir+$(TB_DIR) -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw" -LDFLAGS -ldl
+	-j $(NPROC) --top-module zr_tb_top +incdir+$(TB_DIR) -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw" -LDFLAGS -ldl \
+	$(COV_VFLAGS)
 
 # Capture the alternate window of the dual path where the top has one
 TB_VFLAGS += $(if $(shell grep -ls win_alt_xi rtl/top/zr_top.v),-DZR_TB_WIN_ALT)
@@ -48,8 +49,8 @@ $(TB_DIR)/opt8/Vzr_tb_top: $(TB_DEPS) $(TB_DIR)/zr_regs.svh
 
 TB8 := $(TB_DIR)/l8/Vzr_tb_top
 TB52 := $(TB_DIR)/l52/Vzr_tb_top
-TB_RUN = cd $(CURDIR) && $(TB8) +model_lib=$(TB_MODEL) +chan_lib=$(TB_CHAN)
-TB_RUN52 = cd $(CURDIR) && $(TB52) +model_lib=$(TB_MODEL) +chan_lib=$(TB_CHAN)
+TB_RUN = cd $(CURDIR) && $(TB8) +model_lib=$(TB_MODEL) +chan_lib=$(TB_CHAN) $(COV_RUN)
+TB_RUN52 = cd $(CURDIR) && $(TB52) +model_lib=$(TB_MODEL) +chan_lib=$(TB_CHAN) $(COV_RUN)
 
 .PHONY: tb-build lockstep-52 tb-opt
 

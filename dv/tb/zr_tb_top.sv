@@ -570,6 +570,9 @@ module zr_tb_top;
   `include "zr_tb_taps.svh"
   `include "zr_tb_mon.svh"
   `include "zr_tb_tests.svh"
+`ifdef ZR_TB_COV
+  `include "zr_tb_cov.svh"
+`endif
 
   initial begin
     string text;

@@ -1,0 +1,164 @@
+#!/usr/bin/env python3
+"""Coverage report"""
+
+import argparse
+import collections
+import pathlib
+import re
+import subprocess
+import sys
+
+FLOOR = 90.0
+BRANCH_KINDS = ("if", "else", "elsif", "case")
+EXCLUDE_SECTION = "Coverage exclusions"
+
+
+def parse_point(text):
+    fields = {}
+    for item in text.split("\x01"):
+        if "\x02" in item:
+            key, value = item.split("\x02", 1)
+            fields[key] = value
+    return fields
+
+
+def read_dat(path):
+    points = []
+    with open(path, encoding="latin-1") as dat:
+        for line in dat:
+            match = re.match(r"^C '(.*)' (\d+)$", line.rstrip("\n"))
+            if match:
+                points.append((parse_point(match.group(1)), int(match.group(2))))
+            elif line.strip() and not line.startswith("#"):
+                raise ValueError(f"{path}: unparsed line {line[:60]!r}")
+    return points
+
+
+def read_exclusions(plan):
+    # rows of the exclusion table name a point as file:line and give a reason
+    excluded = {}
+    lines = plan.read_text().splitlines()
+    if EXCLUDE_SECTION not in lines:
+        raise ValueError(f"{plan}: no section {EXCLUDE_SECTION}")
+    start = lines.index(EXCLUDE_SECTION) + 2
+    for number in range(start, len(lines)):
+        following = lines[number + 1] if number + 1 < len(lines) else ""
+        if following and set(following) <= set("=-~^") and len(following) >= len(lines[number]) > 0:
+            break
+        match = re.search(r"(rtl/\S+\.v):(\d+)\s+(.*\S)", lines[number])
+        if match:
+            excluded[(match.group(1), int(match.group(2)))] = match.group(3)
+    return excluded
+
+
+def tb_tests(results):
+    # every test whose log shows a top-level bench run must have left a data file
+    names = []
+    for log in sorted(results.glob("*.log")):
+        if log.stem.startswith("mutant-"):
+            continue
+        with open(log, errors="replace") as text:
+            if any(line.startswith("tb: test ") for line in text):
+                names.append(log.stem)
+    return names
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--plan", default="doc/test_plan.rst")
+    parser.add_argument("--gaps", action="store_true", help="list every missed point")
+    args = parser.parse_args()
+    build = pathlib.Path(args.build)
+    cov_dir = build / "cov"
+    ok = True
+
+    # check that every bench run left its data
+    expected = tb_tests(build / "results")
+    if not expected:
+        print("coverage: FAIL no top-level bench run found in", build / "results")
+        return 1
+    missing = [name for name in expected if not (cov_dir / f"{name}.dat").is_file()]
+    for name in missing:
+        print(f"coverage: FAIL missing data file of {name}")
+    ok &= not missing
+    files = sorted(cov_dir.glob("*.dat"))
+    files = [path for path in files if path.name != "merged.dat"]
+    print(f"coverage: merging {len(files)} data files of {len(expected)} bench runs")
+
+    # merge with verilator_coverage
+    merged = cov_dir / "merged.dat"
+    run = subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(f) for f in files],
+                         capture_output=True, text=True)
+    if run.returncode != 0 or not merged.is_file():
+        print("coverage: FAIL verilator_coverage could not merge:", run.stderr.strip()[-400:])
+        return 1
+
+    # fold the instances of each point together
+    hits = collections.defaultdict(int)
+    bins = collections.defaultdict(int)
+    for fields, count in read_dat(merged):
+        if fields.get("t") == "covergroup":
+            bins[fields.get("h", "?")] += count
+            continue
+        if fields.get("t") != "line" or not fields.get("f", "").startswith("rtl/"):
+            continue
+        key = (fields["f"], int(fields["l"]), fields.get("n", "0"), fields.get("o", ""))
+        hits[key] += count
+    if not hits:
+        print("coverage: FAIL no RTL line point in the data")
+        return 1
+    excluded = read_exclusions(pathlib.Path(args.plan))
+    used = set()
+
+    # count lines and branches per unit
+    totals = collections.defaultdict(lambda: [0, 0, 0, 0])
+    gaps = collections.defaultdict(list)
+    for (path, line, column, kind), count in sorted(hits.items()):
+        if (path, line) in excluded:
+            used.add((path, line))
+            continue
+        unit = path.split("/")[1]
+        branch = kind.split("_")[0] in BRANCH_KINDS
+        for name in (unit, "all"):
+            totals[name][0] += 1
+            totals[name][1] += count > 0
+            if branch:
+                totals[name][2] += 1
+                totals[name][3] += count > 0
+        if count == 0:
+            gaps[path].append(f"{line}{'(' + kind + ')' if branch else ''}")
+    for key in sorted(set(excluded) - used):
+        print(f"coverage: FAIL exclusion {key[0]}:{key[1]} matches no point")
+        ok = False
+
+    print(f"coverage: {'unit':8} {'lines':>15} {'branches':>15}")
+    for unit in sorted(totals, key=lambda name: (name == "all", name)):
+        lines, lines_hit, branches, branches_hit = totals[unit]
+        line_pct = 100.0 * lines_hit / lines
+        branch_pct = 100.0 * branches_hit / branches if branches else 100.0
+        low = line_pct < FLOOR or branch_pct < FLOOR
+        print(f"coverage: {unit:8} {lines_hit:5}/{lines:<5} {line_pct:5.1f}% "
+              f"{branches_hit:5}/{branches:<5} {branch_pct:5.1f}%{'  below ' + str(FLOOR) + '%' if low else ''}")
+        ok &= not low
+    print(f"coverage: {len(used)} points excluded in the test plan")
+
+    # list what was missed, file by file
+    for path in sorted(gaps):
+        points = gaps[path]
+        shown = " ".join(points if args.gaps else points[:12])
+        more = "" if args.gaps or len(points) <= 12 else f" and {len(points) - 12} more"
+        print(f"coverage: missed {path}: {shown}{more}")
+    # cover points of the test plan, a bin never hit is listed and does not fail
+    if not bins:
+        print("coverage: FAIL no covergroup bin in the data")
+        ok = False
+    for name in sorted(bins):
+        print(f"coverage: bin {name:40} {bins[name]}{'' if bins[name] else '  never hit'}")
+    print(f"coverage: {sum(1 for count in bins.values() if count)} of {len(bins)} bins hit")
+    print(f"coverage: {'PASS' if ok else 'FAIL'}")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
