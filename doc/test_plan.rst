@@ -306,6 +306,60 @@ Sixty deliberate faults, in three labelled draws from the unit RTL, check
 that the unit tests catch what they should. doc/mutants.rst describes them
 and gives the results.
 
+Requirements map
+----------------
+
+The table maps every invariant, target and corner case of the requirements
+to the tests that check it. The findings of the design review carry their
+tests in their own column of doc/design_review.rst, and each test named
+there is a target of ``make test`` or is marked as planned there. A target
+that is measured outside ``make test`` is named with its make target.
+
+================================= ===========================================
+Requirement                       Tests
+================================= ===========================================
+52 symbols per polarization every Bound checker of the top-level bench in
+cycle, in order, no bubble        every ``top-*`` test, dmap-chain-l8,
+                                  formal-csr-commit
+Commit on the named symbol, no    csr-commit, csr-commit-l4, csr-cancel,
+mix of old and new settings       csr-cancel-l4, formal-csr-commit,
+                                  formal-csr-commit-l8, top-commit,
+                                  top-lock-format, top-lock-preload,
+                                  top-lock-trgain, ``top-fe-mixed-*``
+Coherent tap snapshot             formal-upd-snap, formal-upd-snap-host,
+                                  upd-l8-test, top-lock-snap
+Tap saturation counted, never     mimo-l4-test, upd-l4-test,
+wrapped                           upd-reinit-l4-test, top-taps-sat,
+                                  top-taps-sat-prod
+RTL bit-exact with the model      Every ``top-lock-*`` test, the unit tests
+                                  against the model (``*-model-l*``,
+                                  ``fe-dual-l*``, ``tr-dual-l*``), ``rand-top-*``
+Target 1, SNR within 0.4 dB of    ``make measure-snr`` (measure-smoke in
+the reference formats             ``make test`` checks only that a figure
+                                  comes out)
+Target 2, feedback latency at     top-latency
+most 16 cycles
+Target 3, convergence inside      ``make measure-conv``, and top-lock-cold
+262,144 symbols                   and top-lock-format for the outcome at 8
+                                  lanes
+Target 4, BER within 0.3 dB of    ``make measure-ber``, float-smoke
+the 16QAM curve
+Both outputs on one               top-lock-sing, top-lock-sing-cd
+polarization
+Commit on a cycle-slip symbol     top-lock-slip
+Edge tap with zero fractional     top-taps-sat, mimo-l4-test
+bits saturating
+``m`` change during fast          top-lock-mrot, top-lock-mkf
+polarization rotation
+Loss of signal and                top-lock-los, top-lock-los-long,
+reacquisition                     top-lock-los-short, top-lock-reacq
+Each reset alone, in traffic, and top-reset, csr-reset,
+                                  ``rand-top-reset-*``,
+the first access after it         top-fe-mixed-cut
+APB host with wait states,        top-apb, csr-regs, csr-pslverr
+PSLVERR
+================================= ===========================================
+
 Coverage
 --------
 

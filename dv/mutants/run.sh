@@ -40,10 +40,11 @@ EOF
 fi
 echo "mutant-$id: applied, running make test-$test in a copy"
 
-# Run the test, which must fail in simulation
+# Run the test, which must fail in simulation. Coverage of a mutant is of no
+# use, so its benches are built plain.
 log="$work/test.log"
 start=$(date +%s)
-timeout "$limit" make -C "$work" --no-print-directory "test-$test" NPROC="$jobs" >"$log" 2>&1
+timeout "$limit" make -C "$work" --no-print-directory "test-$test" NPROC="$jobs" COV=0 >"$log" 2>&1
 status=$?
 took=$(($(date +%s) - start))
 mkdir -p build/mutants

@@ -23,19 +23,21 @@ covergroup zr_cg_setting with function sample (bit sample_domain, bit symbol_dom
   llr: coverpoint llr {bins changed = {1};}
 endgroup
 
-// m changes from one value to another, with msel = log2(m)
-covergroup zr_cg_m with function sample (int from_msel, int to_msel);
-  from_m: coverpoint from_msel {
-    bins m1 = {0}; bins m2 = {1}; bins m4 = {2}; bins m8 = {3};
-  }
-  to_m: coverpoint to_msel {
-    bins m1 = {0}; bins m2 = {1}; bins m4 = {2}; bins m8 = {3};
-  }
-  change: cross from_m, to_m {
-    ignore_bins same = binsof (from_m) intersect {0} && binsof (to_m) intersect {0} ||
-                       binsof (from_m) intersect {1} && binsof (to_m) intersect {1} ||
-                       binsof (from_m) intersect {2} && binsof (to_m) intersect {2} ||
-                       binsof (from_m) intersect {3} && binsof (to_m) intersect {3};
+// m changes from one value to another, as 4 * from + to with msel = log2(m)
+covergroup zr_cg_m with function sample (int change);
+  change: coverpoint change {
+    bins m1_to_m2 = {1};
+    bins m1_to_m4 = {2};
+    bins m1_to_m8 = {3};
+    bins m2_to_m1 = {4};
+    bins m2_to_m4 = {6};
+    bins m2_to_m8 = {7};
+    bins m4_to_m1 = {8};
+    bins m4_to_m2 = {9};
+    bins m4_to_m8 = {11};
+    bins m8_to_m1 = {12};
+    bins m8_to_m2 = {13};
+    bins m8_to_m4 = {14};
   }
 endgroup
 
@@ -143,7 +145,7 @@ always @(negedge clk) begin : cov_monitor
                          dut.csr_fmt != last_fmt, int'(dut.csr_upd_msel) != last_msel,
                          dut.csr_upd_step != last_step, dut.csr_upd_freeze != last_freeze,
                          dut.csr_llr_scale != last_llr);
-    if (settled && int'(dut.csr_upd_msel) != last_msel) cov_m.sample(last_msel, dut.csr_upd_msel);
+    if (settled && int'(dut.csr_upd_msel) != last_msel) cov_m.sample(4 * last_msel + int'(dut.csr_upd_msel));
     last_sample = now_sample;
     last_symbol = now_symbol;
     last_fmt = dut.csr_fmt;
