@@ -373,12 +373,14 @@ a run of the bench left no data file, or when an exclusion below matches no
 point. ``make coverage`` runs the regression and then lists every missed
 point, and ``make coverage-report`` reads the data of the last run again.
 
-A line is one line-coverage point of Verilator, a block of statements that
-runs together. A branch is a line point that Verilator places on an arm of an
-``if``, ``else`` or ``case`` item, so an arm counts once however many lines it
-holds. Toggle and expression coverage are not collected. The benches of the
-unit tests and of the mutant rows are not instrumented, so the totals come
-from the top-level tests alone.
+A line is one line point of Verilator (type ``line``), a block of statements
+that runs together, an ``if`` or ``else`` arm or a ``case`` item. A branch is
+one arm of an ``if`` or of a ``?:`` operator (Verilator's ``branch`` points
+``if``, ``else``, ``cond_then`` and ``cond_else``) or one ``case`` item. Both
+are counted once per source point, hit when any instance ran it. Toggle and
+expression coverage are not collected. The benches of the unit tests and of
+the mutant rows are not instrumented, so the totals come from the top-level
+tests alone.
 
 Coverage exclusions
 ~~~~~~~~~~~~~~~~~~~

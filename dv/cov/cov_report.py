@@ -9,7 +9,6 @@ import subprocess
 import sys
 
 FLOOR = 90.0
-BRANCH_KINDS = ("if", "else", "elsif", "case")
 EXCLUDE_SECTION = "Coverage exclusions"
 
 
@@ -101,9 +100,9 @@ def main():
         if fields.get("t") == "covergroup":
             bins[fields.get("h", "?")] += count
             continue
-        if fields.get("t") != "line" or not fields.get("f", "").startswith("rtl/"):
+        if fields.get("t") not in ("line", "branch") or not fields.get("f", "").startswith("rtl/"):
             continue
-        key = (fields["f"], int(fields["l"]), fields.get("n", "0"), fields.get("o", ""))
+        key = (fields["f"], int(fields["l"]), fields.get("n", "0"), fields["t"], fields.get("o", ""))
         hits[key] += count
     if not hits:
         print("coverage: FAIL no RTL line point in the data")
@@ -114,15 +113,17 @@ def main():
     # count lines and branches per unit
     totals = collections.defaultdict(lambda: [0, 0, 0, 0])
     gaps = collections.defaultdict(list)
-    for (path, line, column, kind), count in sorted(hits.items()):
+    for (path, line, column, type_, kind), count in sorted(hits.items()):
         if (path, line) in excluded:
             used.add((path, line))
             continue
         unit = path.split("/")[1]
-        branch = kind.split("_")[0] in BRANCH_KINDS
+        # a branch is an arm of an if or ?: (branch points) or a case item (line points)
+        branch = type_ == "branch" or kind == "case"
         for name in (unit, "all"):
-            totals[name][0] += 1
-            totals[name][1] += count > 0
+            if type_ == "line":
+                totals[name][0] += 1
+                totals[name][1] += count > 0
             if branch:
                 totals[name][2] += 1
                 totals[name][3] += count > 0
@@ -135,7 +136,7 @@ def main():
     print(f"coverage: {'unit':8} {'lines':>15} {'branches':>15}")
     for unit in sorted(totals, key=lambda name: (name == "all", name)):
         lines, lines_hit, branches, branches_hit = totals[unit]
-        line_pct = 100.0 * lines_hit / lines
+        line_pct = 100.0 * lines_hit / lines if lines else 100.0
         branch_pct = 100.0 * branches_hit / branches if branches else 100.0
         low = line_pct < FLOOR or branch_pct < FLOOR
         print(f"coverage: {unit:8} {lines_hit:5}/{lines:<5} {line_pct:5.1f}% "
