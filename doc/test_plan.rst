@@ -382,6 +382,59 @@ expression coverage are not collected. The benches of the unit tests and of
 the mutant rows are not instrumented, so the totals come from the top-level
 tests alone.
 
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below come from the coverage row of the 50 top-level runs of
+``make test`` on the 8-lane bench (``top-taps-sat``, which has a bench of its
+own, was not run). Three of the runs failed as listed known issues and still
+wrote their data. Every unit reaches 90 % except zr_fe and zr_mimo, so the
+``coverage`` row fails and is listed in ``dv/known_issues.txt``.
+
+======== ====================== ======================
+Unit     Lines                  Branches
+======== ====================== ======================
+common   11 of 11 (100 %)       4 of 4 (100 %)
+cpr      89 of 91 (97.8 %)      61 of 66 (92.4 %)
+csr      148 of 148 (100 %)     192 of 196 (98.0 %)
+dmap     22 of 22 (100 %)       16 of 16 (100 %)
+err      23 of 25 (92.0 %)      76 of 78 (97.4 %)
+fe       252 of 468 (53.8 %)    185 of 402 (46.0 %)
+foe      623 of 625 (99.7 %)    583 of 586 (99.5 %)
+mimo     10 of 29 (34.5 %)      22 of 36 (61.1 %)
+mon      82 of 82 (100 %)       135 of 138 (97.8 %)
+tr       110 of 114 (96.5 %)    65 of 66 (98.5 %)
+upd      61 of 65 (93.8 %)      136 of 150 (90.7 %)
+win      8 of 8 (100 %)         20 of 20 (100 %)
+all      1439 of 1688 (85.2 %)  1495 of 1758 (85.0 %)
+======== ====================== ======================
+
+The gaps are these:
+
+* ``rtl/fe/zr_fe_skew_table.v`` holds most of the misses of zr_fe. It is the
+  generated constant table of the skew filter, indexed by the fractional
+  skew, and each ``case`` item is one table row, of which the top-level tests
+  use a few.
+* The misses in ``rtl/mimo/zr_mimo_dot.v``, ``rtl/mimo/zr_mimo.v`` and
+  ``rtl/upd/zr_upd_coef.v`` lie in functions that read the tap table or
+  round the reset spike. They are evaluated while the design is elaborated
+  and never run in simulation, so they are candidates for the exclusion
+  table once each is checked.
+* ``rtl/tr/zr_tr_loop.v`` misses the four clamp arms of the proportional and
+  integral terms, which no top-level test drives into saturation.
+
+``make coverage`` lists every missed point by file and line.
+
+The instrumented bench costs little to build and a good deal to run. Built
+side by side with ``NPROC=2`` on the loaded machine, the 8-lane bench took
+1,325 s with coverage and 1,290 s without, and ``top-fe-iq`` run side by
+side took 71.4 s of processor time with coverage against 48.9 s without
+(46 % more). The 50 top-level runs took 1,938 s of test time at two at a
+time. From that share, coverage adds an estimated 10 minutes of processor
+time to ``make test``, about 5 minutes of wall time on 2 cores. Neither
+``make test`` on 8 cores nor ``.ci/run`` on 2 cores was run with coverage,
+so the added wall time is an estimate.
+
 Coverage exclusions
 ~~~~~~~~~~~~~~~~~~~
 

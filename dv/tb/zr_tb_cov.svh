@@ -115,7 +115,6 @@ always @(negedge clk) begin : cov_monitor
   static bit [ZR_NFILT-1:0] last_freeze = '0;
   static bit [ZR_LLR_SCALE_W-1:0] last_llr = '0;
   static bit settled = 1'b0;
-  static bit in_transfer = 1'b0;
   static int loss_beats = 0;
   static bit loss_los = 1'b0;
   static bit reinit_busy = 1'b0;
@@ -123,12 +122,10 @@ always @(negedge clk) begin : cov_monitor
   static bit reinit_reacq = 1'b0;
   bit [511:0] now_sample;
   bit [511:0] now_symbol;
-  bit lost;
   int cause;
 
   if (!rst_n) begin
     settled = 1'b0;
-    in_transfer = 1'b0;
     loss_beats = 0;
     reinit_busy = 1'b0;
   end else begin
@@ -167,15 +164,13 @@ always @(negedge clk) begin : cov_monitor
     end
     cov_apb.sample(cause, dut.u_csr.ctrl_write && dut.u_csr.pwdata[1]
                    && !dut.u_csr.pwdata[0], dut.u_csr.cancel_ok,
-                   in_transfer && apb.penable && !apb.pready);
-    in_transfer = apb.psel && apb.penable && !apb.pready;
+                   apb.psel && apb.penable && !apb.pready);
 
-    // loss of signal: a run of all-zero input beats from the channel, long once LOS rose
-    lost = src_kind == SRC_CHAN && adc_xi == '0 && adc_xq == '0 && adc_yi == '0 && adc_yq == '0;
-    if (lost) begin
+    // loss of signal: input power under the low threshold of zr_mon, long once LOS rose
+    if (dut.u_mon.u_los.low) begin
       loss_beats++;
       loss_los |= dut.mon_los;
-    end else if (loss_beats > 0) begin
+    end else if (loss_beats > 0 && !dut.mon_los) begin
       cov_event.sample(loss_los ? 2 : 1, 0, 1'b0);
       loss_beats = 0;
       loss_los = 1'b0;
