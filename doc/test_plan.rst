@@ -469,6 +469,20 @@ zr_cg_event             Loss of the input shorter than the LOS threshold and
                         saturation on an edge tap of ``top-taps-sat``
 ======================= ======================================================
 
+The covergroups were run on a copy of the bench built for them, in two
+groups of top-level tests (``top-apb``, ``top-commit``, ``top-lock-mrot``,
+``top-lock-mkf``, ``top-lock-format``, ``top-lock-preload``,
+``top-lock-los-long``, ``top-lock-los-short``, ``top-lock-sing``,
+``top-lock-reinit-pre``, ``top-lock-reinit-reacq``, ``top-taps-sat-prod`` and
+``top-fe-mixed-wide``). Together they hit 35 of the 41 bins. These were never
+hit:
+
+* ``zr_cg_m``: ``m`` from 1 to 2, 2 to 1, 2 to 4, 4 to 1, 4 to 8 and 8 to 2.
+  ``top-lock-mrot`` runs 8, 1, 4, 2, 8 and no test runs the others.
+* ``zr_cg_apb.pslverr.msel_bad``: no top-level test writes an ``m`` above 8
+  (csr-pslverr does so on the zr_csr bench).
+* ``zr_cg_commit.slip.on_slip``: ``top-lock-slip`` was not among the runs.
+
 Run time
 --------
 
