@@ -470,11 +470,12 @@ zr_cg_event             Loss of the input shorter than the LOS threshold and
 ======================= ======================================================
 
 The covergroups were run on a copy of the bench built for them, in two
-groups of top-level tests (``top-apb``, ``top-commit``, ``top-lock-mrot``,
+groups of top-level tests (the wait-state and loss-of-signal bins only in the
+second, after their sampling was corrected): ``top-apb``, ``top-commit``, ``top-lock-mrot``,
 ``top-lock-mkf``, ``top-lock-format``, ``top-lock-preload``,
 ``top-lock-los-long``, ``top-lock-los-short``, ``top-lock-sing``,
 ``top-lock-reinit-pre``, ``top-lock-reinit-reacq``, ``top-taps-sat-prod`` and
-``top-fe-mixed-wide``). Together they hit 35 of the 41 bins. These were never
+``top-fe-mixed-wide``. Together they hit 33 of the 41 bins. These were never
 hit:
 
 * ``zr_cg_m``: ``m`` from 1 to 2, 2 to 1, 2 to 4, 4 to 1, 4 to 8 and 8 to 2.
