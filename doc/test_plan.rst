@@ -365,6 +365,184 @@ Sixty deliberate faults, in three labelled draws from the unit RTL, check
 that the unit tests catch what they should. doc/mutants.rst describes them
 and gives the results.
 
+Requirements map
+----------------
+
+The table maps every invariant, target and corner case of the requirements
+to the tests that check it. The findings of the design review carry their
+tests in their own column of doc/design_review.rst, and each test named
+there is a target of ``make test`` or is marked as planned there. A target
+that is measured outside ``make test`` is named with its make target.
+
+================================= ===========================================
+Requirement                       Tests
+================================= ===========================================
+52 symbols per polarization every Bound checker of the top-level bench in
+cycle, in order, no bubble        every ``top-*`` test, dmap-chain-l8,
+                                  formal-csr-commit
+Commit on the named symbol, no    csr-commit, csr-commit-l4, csr-cancel,
+mix of old and new settings       csr-cancel-l4, formal-csr-commit,
+                                  formal-csr-commit-l8, top-commit,
+                                  top-lock-format, top-lock-preload,
+                                  top-lock-trgain, ``top-fe-mixed-*``
+Coherent tap snapshot             formal-upd-snap, formal-upd-snap-host,
+                                  upd-l8-test, top-lock-snap
+Tap saturation counted, never     mimo-l4-test, upd-l4-test,
+wrapped                           upd-reinit-l4-test, top-taps-sat,
+                                  top-taps-sat-prod
+RTL bit-exact with the model      Every ``top-lock-*`` test, the unit tests
+                                  against the model (``*-model-l*``,
+                                  ``fe-dual-l*``, ``tr-dual-l*``), ``rand-top-*``
+Target 1, SNR within 0.4 dB of    ``make measure-snr`` (measure-smoke in
+the reference formats             ``make test`` checks only that a figure
+                                  comes out)
+Target 2, feedback latency at     top-latency
+most 16 cycles
+Target 3, convergence inside      ``make measure-conv``, and top-lock-cold
+262,144 symbols                   and top-lock-format for the outcome at 8
+                                  lanes
+Target 4, BER within 0.3 dB of    ``make measure-ber``, float-smoke
+the 16QAM curve
+Both outputs on one               top-lock-sing, top-lock-sing-cd
+polarization
+Commit on a cycle-slip symbol     top-lock-slip
+Edge tap with zero fractional     top-taps-sat, mimo-l4-test
+bits saturating
+``m`` change during fast          top-lock-mrot, top-lock-mkf
+polarization rotation
+Loss of signal and                top-lock-los, top-lock-los-long,
+reacquisition                     top-lock-los-short, top-lock-reacq
+Each reset alone, in traffic, and top-reset, csr-reset,
+                                  ``rand-top-reset-*``,
+the first access after it         top-fe-mixed-cut
+APB host with wait states,        top-apb, csr-regs, csr-pslverr
+PSLVERR
+================================= ===========================================
+
+Coverage
+--------
+
+The top-level bench of ``make test`` is built with ``--coverage-line``, and
+every run of it writes its own data file to ``build/cov`` (``COV=0`` builds
+the bench plain). The ``coverage`` row of the regression runs after every
+other test. It merges the files with ``verilator_coverage``, folds the
+instances of each point together and prints the totals of every unit under
+``rtl/``. It fails when a unit is below 90 % of its lines or its branches, when
+a run of the bench left no data file, or when an exclusion below matches no
+point. ``make coverage`` runs the regression and then lists every missed
+point, and ``make coverage-report`` reads the data of the last run again.
+
+A line is one line point of Verilator (type ``line``), a block of statements
+that runs together, an ``if`` or ``else`` arm or a ``case`` item. A branch is
+one arm of an ``if`` or of a ``?:`` operator (Verilator's ``branch`` points
+``if``, ``else``, ``cond_then`` and ``cond_else``) or one ``case`` item. Both
+are counted once per source point, hit when any instance ran it. Toggle and
+expression coverage are not collected. The benches of the unit tests and of
+the mutant rows are not instrumented, so the totals come from the top-level
+tests alone.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below come from the coverage row of the 50 top-level runs of
+``make test`` on the 8-lane bench (``top-taps-sat``, which has a bench of its
+own, was not run). Three of the runs failed as listed known issues and still
+wrote their data. Every unit reaches 90 % except zr_fe and zr_mimo, so the
+``coverage`` row fails and is listed in ``dv/known_issues.txt``.
+
+======== ====================== ======================
+Unit     Lines                  Branches
+======== ====================== ======================
+common   11 of 11 (100 %)       4 of 4 (100 %)
+cpr      89 of 91 (97.8 %)      61 of 66 (92.4 %)
+csr      148 of 148 (100 %)     192 of 196 (98.0 %)
+dmap     22 of 22 (100 %)       16 of 16 (100 %)
+err      23 of 25 (92.0 %)      76 of 78 (97.4 %)
+fe       252 of 468 (53.8 %)    185 of 402 (46.0 %)
+foe      623 of 625 (99.7 %)    583 of 586 (99.5 %)
+mimo     10 of 29 (34.5 %)      22 of 36 (61.1 %)
+mon      82 of 82 (100 %)       135 of 138 (97.8 %)
+tr       110 of 114 (96.5 %)    65 of 66 (98.5 %)
+upd      61 of 65 (93.8 %)      136 of 150 (90.7 %)
+win      8 of 8 (100 %)         20 of 20 (100 %)
+all      1439 of 1688 (85.2 %)  1495 of 1758 (85.0 %)
+======== ====================== ======================
+
+The gaps are these:
+
+* ``rtl/fe/zr_fe_skew_table.v`` holds most of the misses of zr_fe. It is the
+  generated constant table of the skew filter, indexed by the fractional
+  skew, and each ``case`` item is one table row, of which the top-level tests
+  use a few.
+* The misses in ``rtl/mimo/zr_mimo_dot.v``, ``rtl/mimo/zr_mimo.v`` and
+  ``rtl/upd/zr_upd_coef.v`` lie in functions that read the tap table or
+  round the reset spike. They are evaluated while the design is elaborated
+  and never run in simulation, so they are candidates for the exclusion
+  table once each is checked.
+* ``rtl/tr/zr_tr_loop.v`` misses the four clamp arms of the proportional and
+  integral terms, which no top-level test drives into saturation.
+
+``make coverage`` lists every missed point by file and line.
+
+The instrumented bench costs little to build and a good deal to run. Built
+side by side with ``NPROC=2`` on the loaded machine, the 8-lane bench took
+1,325 s with coverage and 1,290 s without, and ``top-fe-iq`` run side by
+side took 71.4 s of processor time with coverage against 48.9 s without
+(46 % more). The 50 top-level runs took 1,938 s of test time at two at a
+time. From that share, coverage adds an estimated 10 minutes of processor
+time to ``make test``, about 5 minutes of wall time on 2 cores. Neither
+``make test`` on 8 cores nor ``.ci/run`` on 2 cores was run with coverage,
+so the added wall time is an estimate.
+
+Coverage exclusions
+~~~~~~~~~~~~~~~~~~~
+
+No point is excluded. A row of this table names a point as ``file:line``
+followed by its reason, and the report drops every point on that line.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are covergroups in ``dv/tb/zr_tb_cov.svh``, which the
+top-level bench includes when it is built for coverage. They sample the DUT
+once per cycle. Verilator writes their bins to the same data files, and the
+coverage row prints every bin with its count, because ``get_coverage()``
+returns 0 in Verilator 5.052. A bin that no test hits is listed below and
+stays in the covergroup.
+
+======================= ======================================================
+Covergroup              Bins
+======================= ======================================================
+zr_cg_commit            Commit marker on the first, a middle and the last
+                        symbol of the beat, with and without preload, and on
+                        the slip symbol of ``top-lock-slip``
+zr_cg_setting           A commit that changes the sample-domain settings, the
+                        symbol-domain settings, the format, ``m``, the step,
+                        the freeze mask and the LLR scale
+zr_cg_m                 Every change of ``m`` between 1, 2, 4 and 8 (12 bins)
+zr_cg_apb               Every PSLVERR cause by the first that applies, an
+                        accepted and a refused cancel, an APB wait state
+zr_cg_event             Loss of the input shorter than the LOS threshold and
+                        long enough to raise LOS, a Y reinit started, done,
+                        cancelled by a preload commit and by a reacquisition,
+                        saturation on an edge tap of ``top-taps-sat``
+======================= ======================================================
+
+The covergroups were run on a copy of the bench built for them, in two
+groups of top-level tests (the wait-state and loss-of-signal bins only in the
+second, after their sampling was corrected): ``top-apb``, ``top-commit``, ``top-lock-mrot``,
+``top-lock-mkf``, ``top-lock-format``, ``top-lock-preload``,
+``top-lock-los-long``, ``top-lock-los-short``, ``top-lock-sing``,
+``top-lock-reinit-pre``, ``top-lock-reinit-reacq``, ``top-taps-sat-prod`` and
+``top-fe-mixed-wide``. Together they hit 33 of the 41 bins. These were never
+hit:
+
+* ``zr_cg_m``: ``m`` from 1 to 2, 2 to 1, 2 to 4, 4 to 1, 4 to 8 and 8 to 2.
+  ``top-lock-mrot`` runs 8, 1, 4, 2, 8 and no test runs the others.
+* ``zr_cg_apb.pslverr.msel_bad``: no top-level test writes an ``m`` above 8
+  (csr-pslverr does so on the zr_csr bench).
+* ``zr_cg_commit.slip.on_slip``: ``top-lock-slip`` was not among the runs.
+
 Run time
 --------
 

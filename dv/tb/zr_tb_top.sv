@@ -571,6 +571,9 @@ module zr_tb_top;
   `include "zr_tb_mon.svh"
   `include "zr_tb_review.svh"
   `include "zr_tb_tests.svh"
+`ifdef ZR_TB_COV
+  `include "zr_tb_cov.svh"
+`endif
 
   initial begin
     string text;
