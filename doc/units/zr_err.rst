@@ -104,20 +104,12 @@ rounding.
 3. Distance: ``D = 16 R2 + A_p - P``, signed, 25 bits, LSB ``2^-18``, where
    ``A_p`` is the radius offset of output ``p`` from the amplitude loop.
 4. Product: ``EI = ZI D`` and ``EQ = ZQ D``, signed, 37 bits, LSB ``2^-27``.
-5. Rounding: ``e = sat13((E + 2^(s - 1)) >>> s)``, which rounds half up.
-   ``s`` is 18 when ``R2`` is ``qam_r2c`` (16QAM, RDE, outer ring) and 17
-   otherwise. ``sat13`` clamps to -4096 .. 4095.
+5. Rounding: ``e = sat13((E + 2^16) >>> 17)``, which rounds half up to Q2.10.
+   ``sat13`` clamps to -4096 .. 4095.
 
-The result is ``e_p = w z_p (R^2 + a_p - |z_p|^2)`` in Q2.10, with the weight
-``w`` = 1/2 on the outer 16QAM ring and 1 everywhere else, and ``err_xi``,
+The result is ``e_p = z_p (R^2 + a_p - |z_p|^2)`` in Q2.10, and ``err_xi``,
 ``err_xq``, ``err_yi``, ``err_yq`` carry ``EI`` and ``EQ`` of X and Y after
 rounding.
-
-The error of a symbol grows with the square of its ring, so at low SNR the
-outer ring, whose noisy powers also cross the upper threshold most often,
-sets most of the gradient noise. Halving its weight narrows the loss of the
-equalizer against the MMSE bound at low SNR and leaves it at 18 dB (Measured
-results, Equalizer against the MMSE bound).
 
 Amplitude loop
 --------------
@@ -224,7 +216,7 @@ Stage Content of the register at its output
 2     ``P`` of each slot and polarization, and the settings that apply to
       each slot and to the beat
 3     ``D``, after the commit select, the mode, the radius select and
-      the amplitude offset, and the rounding shift ``s`` of the ring
+      the amplitude offset
 4     Partial products of ``ZI D`` and ``ZQ D``
 5     Rounded and saturated ``e`` on ``err_*``
 ===== ================================================================
@@ -396,8 +388,7 @@ test-err-l4         Slot map at 4 lanes, random beats over the full Q2.9
                     range (rounding ties and saturation both ways), commits
                     of random radii and format at every lane offset, powers
                     exactly on both thresholds and one LSB of the threshold
-                    away, rounding ties in CMA and on the outer ring in
-                    RDE, ladders of 5, 9, 1 and 7 CMA beats after a
+                    away, ladders of 5, 9, 1 and 7 CMA beats after a
                     reacquisition, a format change and a preload commit,
                     with invalid beats in between, and random preload
                     markers on the random commits, which also draw the

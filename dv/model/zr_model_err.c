@@ -9,8 +9,6 @@
 #define AMP_AVG 4
 #define AMP_FRAC 22
 #define AMP_LIMIT ((int64_t)1 << 39)
-#define ERR_SHIFT 17
-#define ERR_SHIFT_OUTER 18
 
 typedef struct {
   int fmt;
@@ -197,20 +195,17 @@ static void amp_advance(zr_err *u, const amp_beat *in, int64_t q[2][ZR_MAX_UPD],
   memcpy(u->q_sq, q_sq, sizeof(u->q_sq));
 }
 
-/* Radius of the power, and the rounding shift that halves the outer ring */
-static int radius(const err_cfg *s, int rde, int64_t pow, int *shift) {
-  *shift = ERR_SHIFT;
+static int radius(const err_cfg *s, int rde, int64_t pow) {
   if (s->fmt == ZR_FMT_QPSK) return s->qpsk_r2;
   if (!rde) return s->cma_r2;
   if (pow < 16 * (int64_t)s->qam_thr_lo) return s->qam_r2a;
   if (pow < 16 * (int64_t)s->qam_thr_hi) return s->qam_r2b;
-  *shift = ERR_SHIFT_OUTER;
   return s->qam_r2c;
 }
 
-static int16_t error(int zi, int64_t dist, int shift) {
+static int16_t error(int zi, int64_t dist) {
   int64_t e = (int64_t)zi * dist;
-  return (int16_t)zr_sat((e + ((int64_t)1 << (shift - 1))) >> shift, ZR_ERR_W, NULL);
+  return (int16_t)zr_sat((e + ((int64_t)1 << 16)) >> 17, ZR_ERR_W, NULL);
 }
 
 void zr_err_set_reinit_done(zr_err *u, int done) { u->reinit_done = done; }
@@ -253,12 +248,11 @@ void zr_err_step(zr_err *u, const zr_sym_beat *port, const zr_cfg *cfg,
       int zi = in->v[2 * pol][lane];
       int zq = in->v[2 * pol + 1][lane];
       int64_t pow = (int64_t)zi * zi + (int64_t)zq * zq;
-      int shift;
-      int64_t dist = 16 * (int64_t)radius(s, rde, pow, &shift) + offset[pol] - pow;
+      int64_t dist = 16 * (int64_t)radius(s, rde, pow) + offset[pol] - pow;
       q[pol][i] = pow >> 8;
       q_sq[pol][i] = q[pol][i] * q[pol][i];
-      res.e[2 * pol][i] = error(zi, dist, shift);
-      res.e[2 * pol + 1][i] = error(zq, dist, shift);
+      res.e[2 * pol][i] = error(zi, dist);
+      res.e[2 * pol + 1][i] = error(zq, dist);
     }
   }
 

@@ -50,11 +50,10 @@ module zr_err (
   localparam integer PP_HI_W = ZR_SMP_W + DIST_HI_W;
   localparam integer PROD_W = ZR_SMP_W + DIST_W;
   localparam integer RND_SHIFT = 3 * ZR_SMP_FRAC - ZR_ERR_FRAC;
+  localparam integer RND_W = PROD_W - RND_SHIFT;
   localparam signed [PROD_W-1:0] RND_HALF = 1 << (RND_SHIFT - 1);
-  localparam integer OUTER_SHIFT = RND_SHIFT + 1;
-  localparam signed [PROD_W-1:0] RND_HALF_OUTER = 1 << (OUTER_SHIFT - 1);
-  localparam signed [PROD_W-1:0] ERR_MAX = (1 << (ZR_ERR_W - 1)) - 1;
-  localparam signed [PROD_W-1:0] ERR_MIN = -(1 << (ZR_ERR_W - 1));
+  localparam signed [RND_W-1:0] ERR_MAX = (1 << (ZR_ERR_W - 1)) - 1;
+  localparam signed [RND_W-1:0] ERR_MIN = -(1 << (ZR_ERR_W - 1));
   localparam [ZR_CMA_BEATS_W-1:0] CMA_CNT_MAX = {ZR_CMA_BEATS_W{1'b1}};
   localparam [ZR_RUNG_W-1:0] RUNG_MAX = {ZR_RUNG_W{1'b1}};
   localparam integer Q_W = 16;
@@ -132,17 +131,15 @@ module zr_err (
     end
   endfunction
 
-  // Round half up to Q2.10, with the weight of the outer ring, and saturate
+  // Round half up to Q2.10 and saturate
+  // verilator lint_off UNUSEDSIGNAL
   function automatic [ZR_ERR_W-1:0] err_round;
     input signed [PROD_W-1:0] prod;
-    input outer;
-    reg signed [PROD_W-1:0] rounded;
+    reg signed [PROD_W-1:0] biased;
+    reg signed [ RND_W-1:0] rounded;
     begin
-      if (outer) begin
-        rounded = (prod + RND_HALF_OUTER) >>> OUTER_SHIFT;
-      end else begin
-        rounded = (prod + RND_HALF) >>> RND_SHIFT;
-      end
+      biased  = prod + RND_HALF;
+      rounded = biased[PROD_W-1:RND_SHIFT];
       if (rounded > ERR_MAX) begin
         err_round = ERR_MAX[ZR_ERR_W-1:0];
       end else if (rounded < ERR_MIN) begin
@@ -256,10 +253,6 @@ module zr_err (
       reg signed [ZR_SMP_W-1:0] s3_zyq;
       reg signed [  DIST_W-1:0] s3_xdist;
       reg signed [  DIST_W-1:0] s3_ydist;
-      reg                       s3_xouter;
-      reg                       s3_youter;
-      reg                       s4_xouter;
-      reg                       s4_youter;
       reg signed [ PP_LO_W-1:0] s4_xi_lo;
       reg signed [ PP_HI_W-1:0] s4_xi_hi;
       reg signed [ PP_LO_W-1:0] s4_xq_lo;
@@ -332,8 +325,6 @@ module zr_err (
       // Select the ring
       wire        [   DIST_W-1:0] xdist = !rings ? x_one : x_lo ? x_a : x_mid ? x_b : x_c;
       wire        [   DIST_W-1:0] ydist = !rings ? y_one : y_lo ? y_a : y_mid ? y_b : y_c;
-      wire                        xouter = rings & !x_lo & !x_mid;
-      wire                        youter = rings & !y_lo & !y_mid;
 
       // Split the distance for a two-cycle multiply
       wire signed [  DIST_LO_W:0] xd_lo = {1'b0, s3_xdist[DIST_LO_W-1:0]};
@@ -356,26 +347,24 @@ module zr_err (
       wire signed [   PROD_W-1:0] yq_prod = pp_sum(s4_yq_hi, s4_yq_lo);
 
       always @(posedge clk) begin
-        s1_zxi <= mimo_xi[ZR_SMP_W*LANE+:ZR_SMP_W];
-        s1_zxq <= mimo_xq[ZR_SMP_W*LANE+:ZR_SMP_W];
-        s1_zyi <= mimo_yi[ZR_SMP_W*LANE+:ZR_SMP_W];
-        s1_zyq <= mimo_yq[ZR_SMP_W*LANE+:ZR_SMP_W];
+        s1_zxi   <= mimo_xi[ZR_SMP_W*LANE+:ZR_SMP_W];
+        s1_zxq   <= mimo_xq[ZR_SMP_W*LANE+:ZR_SMP_W];
+        s1_zyi   <= mimo_yi[ZR_SMP_W*LANE+:ZR_SMP_W];
+        s1_zyq   <= mimo_yq[ZR_SMP_W*LANE+:ZR_SMP_W];
 
-        s2_zxi <= s1_zxi;
-        s2_zxq <= s1_zxq;
-        s2_zyi <= s1_zyi;
-        s2_zyq <= s1_zyq;
-        s2_xpow <= xpow;
-        s2_ypow <= ypow;
+        s2_zxi   <= s1_zxi;
+        s2_zxq   <= s1_zxq;
+        s2_zyi   <= s1_zyi;
+        s2_zyq   <= s1_zyq;
+        s2_xpow  <= xpow;
+        s2_ypow  <= ypow;
 
-        s3_zxi <= s2_zxi;
-        s3_zxq <= s2_zxq;
-        s3_zyi <= s2_zyi;
-        s3_zyq <= s2_zyq;
+        s3_zxi   <= s2_zxi;
+        s3_zxq   <= s2_zxq;
+        s3_zyi   <= s2_zyi;
+        s3_zyq   <= s2_zyq;
         s3_xdist <= xdist;
         s3_ydist <= ydist;
-        s3_xouter <= xouter;
-        s3_youter <= youter;
 
         s4_xi_lo <= xi_lo;
         s4_xi_hi <= xi_hi;
@@ -385,13 +374,11 @@ module zr_err (
         s4_yi_hi <= yi_hi;
         s4_yq_lo <= yq_lo;
         s4_yq_hi <= yq_hi;
-        s4_xouter <= s3_xouter;
-        s4_youter <= s3_youter;
 
-        s5_exi <= err_round(xi_prod, s4_xouter);
-        s5_exq <= err_round(xq_prod, s4_xouter);
-        s5_eyi <= err_round(yi_prod, s4_youter);
-        s5_eyq <= err_round(yq_prod, s4_youter);
+        s5_exi   <= err_round(xi_prod);
+        s5_exq   <= err_round(xq_prod);
+        s5_eyi   <= err_round(yi_prod);
+        s5_eyq   <= err_round(yq_prod);
       end
 
       always @(posedge clk or negedge rst_n) begin

@@ -104,7 +104,6 @@ module tb_zr_err;
   int checked = 0;
   int errors = 0;
   int ties = 0;
-  int ties_outer = 0;
   int sat_hi = 0;
   int sat_lo = 0;
   int ring_hits[3] = '{0, 0, 0};
@@ -240,17 +239,12 @@ module tb_zr_err;
   endtask
 
   // Reference error of one component, as the unit chapter gives it
-  function automatic int ref_err(int z, longint radial, int shift);
+  function automatic int ref_err(int z, longint radial);
     longint prod;
     longint rounded;
-    longint half;
-    half = 64'sd1 <<< (shift - 1);
     prod = longint'(z) * radial;
-    if ((prod & (2 * half - 1)) == half) begin
-      ties++;
-      if (shift != 17) ties_outer++;
-    end
-    rounded = (prod + half) >>> shift;
+    if ((prod & 64'h1ffff) == 64'h10000) ties++;
+    rounded = (prod + 65536) >>> 17;
     if (rounded > 4095) begin
       sat_hi++;
       return 4095;
@@ -262,13 +256,10 @@ module tb_zr_err;
     return int'(rounded);
   endfunction
 
-  // Distance to the radius, and the rounding shift that halves the outer ring
-  function automatic longint ref_dist(int zi, int zq, cfg_t c, bit rde, longint offset,
-                                      output int shift);
+  function automatic longint ref_dist(int zi, int zq, cfg_t c, bit rde, longint offset);
     longint pow;
     int r2;
-    pow   = longint'(zi) * zi + longint'(zq) * zq;
-    shift = 17;
+    pow = longint'(zi) * zi + longint'(zq) * zq;
     if (c.fmt == ZR_FMT_QPSK) r2 = c.qpsk_r2;
     else if (!rde) r2 = c.cma_r2;
     else begin
@@ -281,7 +272,6 @@ module tb_zr_err;
         ring_hits[1]++;
       end else begin
         r2 = c.r2c;
-        shift = 18;
         ring_hits[2]++;
       end
     end
@@ -344,13 +334,12 @@ module tb_zr_err;
           longint radial;
           int zi;
           int zq;
-          int shift;
           zi = b.z[2*p][slot_lane(i)];
           zq = b.z[2*p+1][slot_lane(i)];
           q[p][i] = (longint'(zi) * zi + longint'(zq) * zq) >>> 8;
-          radial = ref_dist(zi, zq, cfg, x.rde, amp_offset(p), shift);
-          x.e[2*p][i] = ref_err(b.z[2*p][slot_lane(i)], radial, shift);
-          x.e[2*p+1][i] = ref_err(b.z[2*p+1][slot_lane(i)], radial, shift);
+          radial = ref_dist(zi, zq, cfg, x.rde, amp_offset(p));
+          x.e[2*p][i] = ref_err(b.z[2*p][slot_lane(i)], radial);
+          x.e[2*p+1][i] = ref_err(b.z[2*p+1][slot_lane(i)], radial);
         end
         x.ep[i] = b.ep[slot_lane(i)];
       end
@@ -713,26 +702,6 @@ module tb_zr_err;
       end
     end
 
-    // Rounding ties of the outer ring: 512 (16 x 16400 - 512^2) is half an
-    // LSB of its weighted rounding
-    $display("tb_zr_err: rounding ties on the outer ring");
-    begin
-      cfg_t c;
-      c = reset_cfg();
-      c.amp_shift = 0;
-      c.cma_beats = 0;
-      c.r2c = 16400;
-      commit(c, 0, 1);
-      for (int n = 0; n < 8; n++) begin
-        clear_beat(1'b1);
-        for (int j = 0; j < L; j++) begin
-          drive.z[0][j] = ((j + n) % 2 == 0) ? 512 : -512;
-          drive.z[3][j] = -drive.z[0][j];
-        end
-        apply_beat();
-      end
-    end
-
     // Mode ladder
     $display("tb_zr_err: mode ladder");
     ladder_case(5, BY_REACQ);
@@ -797,14 +766,13 @@ module tb_zr_err;
 
     $display("tb_zr_err: %0d beats checked, %0d ties, %0d/%0d saturations, rings %0d/%0d/%0d",
              checked, ties, sat_hi, sat_lo, ring_hits[0], ring_hits[1], ring_hits[2]);
-    $display("tb_zr_err: %0d powers equal to a threshold, %0d ties on the outer ring", thr_equal,
-             ties_outer);
+    $display("tb_zr_err: %0d powers equal to a threshold", thr_equal);
     $display("tb_zr_err: %0d nonzero offsets, %0d offset saturations, %0d beats on a middle rung",
              offset_seen, offset_sat, rung_seen);
     $display("tb_zr_err: %0d restarts by a preload commit", preload_restarts);
     $display("tb_zr_err: %0d step ladder cases, csr_* moved after %0d commits", rung_cases,
              csr_moved);
-    if (ties == 0 || ties_outer == 0 || sat_hi == 0 || sat_lo == 0 || thr_equal == 0 || ring_hits[0] == 0
+    if (ties == 0 || sat_hi == 0 || sat_lo == 0 || thr_equal == 0 || ring_hits[0] == 0
         || ring_hits[1] == 0 || ring_hits[2] == 0 || ladder_done != 4 || offset_seen == 0
         || offset_sat == 0 || rung_seen == 0 || preload_restarts < 2 || rung_cases != 4
         || csr_moved == 0) begin
