@@ -312,7 +312,9 @@ what was done with it.
        update loop, keep the margin of target 3, and must not feed measured
        ring statistics back into the thresholds.
      - medium
-     - The outer 16QAM ring takes half weight in RDE through the rounding
-       shift of stage 5, with no multiplier, setting or statistic. The loop
-       stays at 15 cycles and target 3 was measured again.
-     - err-l4, err-l8, err-l52, top-latency, ``make measure-conv``
+     - Half weight on the outer 16QAM ring in RDE, through the rounding
+       shift of stage 5 with no multiplier, setting or statistic, kept the
+       loop at 15 cycles and target 3, and closed 0.1 to 0.2 dB of the BER
+       gap. It cost three 8-lane outcome tests 0.1 to 0.3 dB of output SNR,
+       so it was taken out again and the design keeps weight 1.
+     - ``make measure-bound``, top-lock-mkf, top-lock-mrot, top-lock-phase

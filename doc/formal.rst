@@ -197,24 +197,24 @@ decodes every access from the address map alone (the listed registers, the
 84 tap words, and every other word as unmapped) and keeps the commit state
 as above.
 
-================= ============================================================
-Property          Statement
-================= ============================================================
-a_refuse_table    An access ends with ``pslverr`` exactly when the table
-                  gives a cause: an unmapped word, a write to a RO register,
-                  a write to a shadowed register or the commit index while a
-                  commit is open, a tap-window write while a commit is open
-                  or without all four strobes, a tap word above 83, an
-                  ``UPD_CTRL`` write whose new MSEL gives ``m`` above
-                  ``ZR_UPD_LANES``, ARM and CANCEL together, a refused arm,
-                  and a cancel with no commit open or after a marker. A
-                  cancel in time is left to ``a_cancel_clean`` and
-                  ``a_cancel_taken``, because a marker set at its access
-                  edge still refuses it.
-a_refuse_idle     ``pslverr`` is low outside an access phase.
-a_refuse_read_zero A refused read returns 0.
-a_refuse_keeps    No ``csr_*`` setting output changes at a refused write.
-================= ============================================================
+=================== ============================================================
+Property            Statement
+=================== ============================================================
+a_refuse_table      An access ends with ``pslverr`` exactly when the table
+                    gives a cause: an unmapped word, a write to a RO register,
+                    a write to a shadowed register or the commit index while a
+                    commit is open, a tap-window write while a commit is open
+                    or without all four strobes, a tap word above 83, an
+                    ``UPD_CTRL`` write whose new MSEL gives ``m`` above
+                    ``ZR_UPD_LANES``, ARM and CANCEL together, a refused arm,
+                    and a cancel with no commit open or after a marker. A
+                    cancel in time is left to ``a_cancel_clean`` and
+                    ``a_cancel_taken``, because a marker set at its access
+                    edge still refuses it.
+a_refuse_idle       ``pslverr`` is low outside an access phase.
+a_refuse_read_zero  A refused read returns 0.
+a_refuse_keeps      No ``csr_*`` setting output changes at a refused write.
+=================== ============================================================
 
 The same rules run in simulation as the concurrent assertions
 ``a_refuse_table`` and ``a_cancel_edge`` of ``zr_csr_chk``, which is bound

@@ -13,15 +13,16 @@ Function and performance
 Issue                                Detail
 ==================================== ==============================================================
 Target 4 missed                      ``make measure-ber`` at 52 lanes misses the BER gap of 0.3 dB
-                                     at every AWGN point, by 0.49 to 0.76 dB at the reset settings
-                                     with the product table and by 0.34 to 0.59 dB with the
-                                     reference table (doc/results.rst). The MMSE bound lies within 0.05 dB of
+                                     at every AWGN point, by 0.52 to 0.89 dB at the reset settings
+                                     with the product table (doc/results.rst). Half weight on the
+                                     outer ring closed it to 0.34 to 0.59 dB with the reference
+                                     table but cost three 8-lane outcome tests, so it is not used. The MMSE bound lies within 0.05 dB of
                                      the channel, so the gap comes from the blind RDE error (0.19
                                      to 0.21 dB under the bound), the timing jitter (0.09 to 0.15
                                      dB) and, at 10 dB, zr_cpr (``make measure-bound``).
-Target 4 in double precision         The double-precision model with the outer-ring weight misses
-                                     target 4 at 10 and 18 dB (0.47 and 0.33 dB) in runs of 24,000
-                                     beats (``make measure-bound``), and ``make measure-float`` was
+Target 4 in double precision         The double-precision model misses target 4 at every point,
+                                     by 0.31 to 0.65 dB in runs of 24,000 beats
+                                     (``make measure-bound``), and ``make measure-float`` was
                                      not run on this design. ``test-float-smoke`` fails at 0.54 dB,
                                      because its 12,000 beats end before the equalizer settles.
 Steady state of the product table    With the reset settings and the product table the output on
@@ -52,11 +53,6 @@ Output floor at 8 lanes              ``top-lock-los``, ``top-lock-preload`` and
                                      testbench copy with zr_foe off passed ``top-lock-los`` with
                                      the reference table, and the restart of the zr_foe mean at the
                                      first RDE beat did not lift the three tests.
-Cold start at 8 lanes                ``top-lock-cold`` ends at 16.31 / 16.59 dB at 8 lanes, X under
-                                     its floor of 16.5 dB, since the outer 16QAM ring has half
-                                     weight in the error of zr_err. Whether the halved step slows
-                                     the cold start or the scored symbols fall on a weak stretch
-                                     was not looked into.
 Small margins at 8 lanes             ``top-lock-mkf``, ``top-lock-foe-p2g`` and
                                      ``top-lock-foe-m2g`` passed only 0.3 to 0.5 dB over the floor
                                      of 16.5 dB, because at 8 lanes the equalizer adapts on every
@@ -118,9 +114,6 @@ Amplitude loop                       The loop assumes circular Gaussian noise an
                                      must change with the radii. Only a restart of the mode ladder
                                      clears it, so it winds up to plus or minus 0.5 on an input
                                      without signal.
-Outer-ring weight                    The weight of 1/2 on the outer 16QAM ring was chosen from
-                                     one-off runs of ``zr_float.py`` of 20,000 beats on three AWGN
-                                     points. It is fixed in the RTL and has no register.
 Monitor thresholds not tuned         The reset values of ``MON_LOS_THR``, ``MON_LOCK``,
                                      ``MON_SING`` and ``MON_LLR.GAIN`` come from the nominal signal
                                      levels, not from a measurement on the channel set. No BER or
@@ -135,7 +128,7 @@ LLR scale on after reset             ``DMAP_CTRL.LLR_AUTO`` resets to 1, so the 
 Short tap search                     The product table comes from 3 of the 500 generations of the
                                      search, and the full search has not reached generation 500.
                                      The table was searched and target 1 measured before the timing
-                                     gear and the outer-ring weight, and a change of the zr_err or
+                                     gear, and a change of the zr_err or
                                      zr_upd arithmetic, the ladders or the reset settings needs a
                                      new ``make ga``.
 Tap score of tracking channels       The AWGN points carry no dispersion, so the search adds
@@ -173,10 +166,10 @@ Verification
 ==================================== ==============================================================
 Issue                                Detail
 ==================================== ==============================================================
-Figures from earlier designs         ``measure-gmi`` and ``measure-jitter`` were taken before the
-                                     outer-ring weight of zr_err, and ``measure-target1``,
+Figures from earlier designs         ``measure-gmi`` and ``measure-jitter`` were taken on this
+                                     design before the regear of zr_foe, and ``measure-target1``,
                                      ``measure-amp``, ``measure-cpr`` and ``measure-foe`` before
-                                     the timing gear of zr_tr as well, and none was run again.
+                                     the timing gear of zr_tr, and none was run again.
                                      ``measure-snr`` and ``measure-float`` have no figure of this
                                      design, and the amplitude table may have been taken with
                                      ``ZR_LAT_FE`` = 6.
@@ -188,8 +181,8 @@ Long runs                            The top-level lockstep runs are 2,000 to 20
 52-lane lockstep                     ``make lockstep-52`` ran bit-exact for 4,287 cycles of the
                                      cold start on ``conv`` and ended at 16.55 / 16.46 dB with the
                                      product table, Y under the floor of 16.5 dB (16.71 / 16.69 dB
-                                     with ``make lockstep-52-ref``), before the timing gear and the
-                                     outer-ring weight. Both targets stay outside ``make test``
+                                     with ``make lockstep-52-ref``), before the timing gear. Both
+                                     targets stay outside ``make test``
                                      because the build takes about 40 minutes and 2 to 3 GB per
                                      compile job.
 Testbench exit status                The testbench exits with status 0 after ``TEST FAIL``, so the

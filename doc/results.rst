@@ -26,7 +26,7 @@ Target                       Requirement     Measured         Make target
 3. Convergence               at most         137,216 and      ``make measure-conv``
                              262,144 symbols 126,976 symbols,
                                              met (see below)
-4. BER gap                   at most 0.3 dB  0.49 to 0.76 dB, ``make measure-ber``
+4. BER gap                   at most 0.3 dB  0.52 to 0.89 dB, ``make measure-ber``
                                              missed
 ============================ =============== ================ ==========================================
 
@@ -202,17 +202,17 @@ output SNR is taken from the symbols at the zr_dmap input. The slips are
 Channel   BER       Curve     Gap       Output    Quadrant Slips, half  Target
                                         SNR       changes  and run      0.3 dB
 ========= ========= ========= ========= ========= ======== ============ ========
-awgn-10   7.33e-2   5.90e-2   0.76 dB   9.34 dB   28       38 and 41    missed
-awgn-12   3.47e-2   2.81e-2   0.49 dB   11.55 dB  0        0 and 4      missed
-awgn-14   1.29e-2   9.38e-3   0.50 dB   13.55 dB  0        0 and 212    missed
-awgn-16   3.13e-3   1.79e-3   0.58 dB   15.45 dB  0        0 and 0      missed
-awgn-18   3.24e-4   1.43e-4   0.56 dB   17.48 dB  0        0 and 39     missed
+awgn-10   7.58e-2   5.90e-2   0.89 dB   9.19 dB   33       52 and 57    missed
+awgn-12   3.63e-2   2.81e-2   0.61 dB   11.44 dB  0        0 and 5      missed
+awgn-14   1.37e-2   9.38e-3   0.60 dB   13.44 dB  0        0 and 263    missed
+awgn-16   3.34e-3   1.79e-3   0.66 dB   15.39 dB  0        0 and 0      missed
+awgn-18   3.08e-4   1.43e-4   0.52 dB   17.52 dB  0        0 and 45     missed
 ========= ========= ========= ========= ========= ======== ============ ========
 
 The run below was taken before the timing gear of zr_tr and the slip count
-behind carrier lock, with ``DMAP_CTRL`` = 0x20 and the reference table. The
-difference between the two tables is mostly the loss of the product table
-(target 1).
+behind carrier lock, with ``DMAP_CTRL`` = 0x20, the reference table and the
+outer 16QAM ring at half weight in the RDE error, which is not in the design
+(see Equalizer against the MMSE bound).
 
 52 lanes, ``DMAP_CTRL`` = 0x20, reference table, 1,038,336 symbols per
 polarization over the second half of 40,000 beats (``make measure-ber``).
@@ -240,50 +240,50 @@ Equalizer against the MMSE bound
 
 ``make measure-bound`` takes the gap on the AWGN points apart at 52 lanes
 with the reset settings. Every equalizer output goes through the
-double-precision zr_foe, zr_cpr and slicer (the block itself for the
-bit-accurate rows) and is scored as above.
+double-precision zr_foe, zr_cpr and slicer and is scored as above. The
+table gives the equalizer SNR and the BER gap in dB, from runs of 24,000
+beats (10,000 for the bound), taken before the timing gear.
 
 ====================== ===========================================================
 Row                    Equalizer
 ====================== ===========================================================
 MMSE bound             The 2x2 21-tap T/2 equalizer with the Wiener taps of the
-                       known channel, solved on the first half of 10,000 beats
-RDE                    The blind equalizer in double precision, 24,000 beats
-RDE, sent quadrant     The same, with the quadrant of every group of 4 symbols
-                       taken from the sent symbols in place of the unwrap
-Bit-accurate           The C model with ``DMAP_CTRL`` = 0x20, 24,000 beats
+                       known channel, solved on the first half of 10,000 beats,
+                       best of sampling phases 0 and 1/2
+RDE, sent ring         The blind equalizer in double precision, with the ring
+                       of the sent symbol in place of the ring decision
+RDE                    The blind equalizer in double precision, as designed
+RDE, outer ring 1/2    The same with the RDE error of the outer 16QAM ring at
+                       half weight, which was tried and is not in the design
+Bit-accurate, 1/2      The C model with that weight and ``DMAP_CTRL`` = 0x20
 ====================== ===========================================================
 
-========= ================== ========= ========= ========= ======= ========
-Channel   Equalizer          Equalizer Output    BER       Gap     Quadrant
-                             SNR (dB)  SNR (dB)            (dB)    changes
-========= ================== ========= ========= ========= ======= ========
-awgn-10   MMSE bound         9.99      9.84      6.33e-2   0.24    2
-awgn-10   RDE                9.80      9.60      6.76e-2   0.47    7
-awgn-10   RDE, sent quadrant 9.80      9.61      6.68e-2   0.42    0
-awgn-10   Bit-accurate       9.71      9.42      7.19e-2   0.69    21
-awgn-12   MMSE bound         11.98     11.94     2.95e-2   0.11    0
-awgn-12   RDE                11.81     11.76     3.18e-2   0.28    0
-awgn-12   Bit-accurate       11.72     11.65     3.32e-2   0.38    0
-awgn-14   MMSE bound         13.98     13.96     9.89e-3   0.08    0
-awgn-14   RDE                13.80     13.79     1.11e-2   0.25    0
-awgn-14   Bit-accurate       13.70     13.66     1.18e-2   0.36    0
-awgn-16   MMSE bound         15.97     15.95     1.96e-3   0.09    0
-awgn-16   RDE                15.80     15.78     2.31e-3   0.26    0
-awgn-16   Bit-accurate       15.68     15.63     2.59e-3   0.38    0
-awgn-18   MMSE bound         17.95     17.92     1.75e-4   0.13    0
-awgn-18   RDE                17.74     17.71     2.35e-4   0.33    0
-awgn-18   Bit-accurate       17.59     17.50     3.07e-4   0.52    0
-========= ================== ========= ========= ========= ======= ========
+========= ============ ============ ============ ============ ============
+Channel   MMSE bound   RDE, sent    RDE          RDE, outer   Bit-accurate,
+                       ring                      ring 1/2     1/2
+========= ============ ============ ============ ============ ============
+awgn-10   9.99 / 0.24  9.82 / 0.49  9.66 / 0.65  9.80 / 0.47  9.71 / 0.69
+awgn-12   11.98 / 0.11 11.83 / 0.26 11.68 / 0.41 11.81 / 0.28 11.72 / 0.38
+awgn-14   13.98 / 0.08 13.83 / 0.23 13.70 / 0.36 13.80 / 0.25 13.70 / 0.36
+awgn-16   15.97 / 0.09 15.84 / 0.22 15.75 / 0.31 15.80 / 0.26 15.68 / 0.38
+awgn-18   17.95 / 0.13 17.81 / 0.27 17.73 / 0.35 17.74 / 0.33 17.59 / 0.52
+========= ============ ============ ============ ============ ============
 
 The filter is not the limit, because the MMSE bound lies within 0.05 dB of
 the channel at every point. The carrier recovery costs the bound a gap of
-0.24 dB at 10 dB and 0.08 to 0.13 dB above. The blind equalizer lies 0.19 to
-0.21 dB below the bound, and the bit-accurate model a further 0.09 to 0.15
-dB, the jitter of its timing loop. The quadrant changes at 10 dB cost about
-0.05 dB of gap. Runs of 24,000 beats leave the equalizer about 0.06 dB short
-of its state after 40,000 beats at 18 dB, so compare the bit-accurate rows
-with the BER table above.
+0.24 dB at 10 dB and 0.08 to 0.13 dB above. Ring decisions that differ from
+the sent ring cause about half of the loss of the blind equalizer at 14 dB
+and below, and two fifths above. The rest is the RDE criterion and its
+gradient noise with the ring known. The quadrant changes at 10 dB cost about
+0.05 dB of gap.
+
+The outer ring at half weight recovered 0.01 to 0.14 dB of equalizer SNR
+and closed the BER gap of the bit-accurate model to 0.59, 0.41, 0.34, 0.35
+and 0.41 dB with the reference table (table above). It was taken out again
+because it cost the 8-lane outcome tests with fast polarization rotation
+and an ``m`` change (``top-lock-mkf``, ``top-lock-mrot``) and
+``top-lock-phase`` 0.1 to 0.3 dB of output SNR on X, below their floor of
+16.5 dB, while target 4 stayed missed.
 
 The double-precision model (``dv/py/zr_float.py``) keeps the structure of the
 equalizer, the carrier recovery and the slicer and drops only the number

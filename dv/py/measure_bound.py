@@ -13,9 +13,10 @@ PHASES = (0.0, 0.5)
 # Rows of the table: label, model and the job fields that make them
 ROWS = (
     ("MMSE bound", "float", {"equalizer": "wiener"}),
-    ("RDE, weight 1, sent ring", "float", {"ring": "genie", "float_settings": {"outer_weight": 1.0}}),
-    ("RDE, weight 1", "float", {"quadrant": "genie", "float_settings": {"outer_weight": 1.0}}),
+    ("RDE, sent ring", "float", {"ring": "genie"}),
     ("RDE", "float", {"quadrant": "genie"}),
+    ("RDE, outer ring at half weight", "float",
+     {"quadrant": "genie", "float_settings": {"outer_weight": 0.5}}),
     ("Bit-accurate", "fixed", {}),
 )
 
