@@ -170,8 +170,9 @@ Third review
        request, so it is neither output nor counted. From 20 cycles on, the
        event is written after the request and cancels the reinit.
      - mon-l4, mon-l8 (restarts on ``csr_sb`` at every cycle from 30
-       before to 2 after a request). The top-level lockstep tests are
-       planned
+       before to 2 after a request), top-review-sing-pre and
+       top-review-sing-reacq (a preload and a REACQ at every offset from 2
+       cycles before to 33 after the block)
    * - A commit of ``MON_LLR.GAIN`` reached the LLRs one to two SNR blocks
        after ``S``, because each block copied the gain at its first beat.
      - high
@@ -179,8 +180,9 @@ Third review
        SNR. zr_mon outputs the scale at the old and at the new gain, and
        zr_dmap takes the new one for the lanes of the commit beat from its
        offset.
-     - mon-l4, mon-l8, dmap-l4, dmap-l8 (scale per lane on commit beats).
-       The top-level lockstep tests are planned
+     - mon-l4, mon-l8, dmap-l4, dmap-l8 (scale per lane on commit beats),
+       top-review-gain (symbols ``S - 52`` to ``S + 52`` against old-only and
+       new-only runs)
    * - A commit that lowers ``RUNG_BEATS`` below the beat count of the
        running rung (2,048 to 1,024 at beat 1,500 of rung 0), or turns the
        ladder on again from 0, stalls the step ladder for about 65,000 beats
@@ -192,7 +194,8 @@ Third review
        turned on again resumes on the rung where it was turned off.
      - err-l4, err-l8, err-l52 (``R`` from 40 to 10 on beat 31 of rung 0,
        ``R`` = 0, ``R`` from 0 to 8 on rung 2, ``R`` = 3 after a preload,
-       each checked on ``err_rung``), err-model-l4, err-model-l8
+       each checked on ``err_rung``), err-model-l4, err-model-l8,
+       top-review-ladder
    * - The slip threshold of zr_cpr switched at the first beat from the
        sample-domain switch point, not at ``S``. With ``S`` at offset 30 of
        a 52-lane beat, slips of symbols ``S+2`` to ``S+21`` were still
@@ -207,8 +210,8 @@ Third review
        threshold, because the group is the unit of the count.
      - cpr-l4, cpr-l8 (a threshold of 200 committed on the first lane, the
        second lane and the last lane of the group that slips, and on the
-       next group). Planned: a top-level test with a slip just before and
-       one just after ``S``
+       next group), top-review-slip (a slip just before and just after
+       ``S``)
 
 Review of the closure changes
 -----------------------------

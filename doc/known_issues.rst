@@ -26,8 +26,8 @@ Target 4 in double precision         The double-precision model misses target 4 
                                      not run on this design. ``test-float-smoke`` fails at 0.54 dB,
                                      because its 12,000 beats end before the equalizer settles.
 Steady state of the product table    With the reset settings and the product table the output on
-                                     ``conv`` at 52 lanes reaches 16.7 dB and falls to a second-half
-                                     mean of 15.65 dB while 10,541 tap updates saturate, so target 3
+                                     ``conv`` at 52 lanes reaches about 16.7 dB and falls to a
+                                     second-half mean of 16.08 dB while tap updates saturate, so target 3
                                      is met only against that lower level (``make measure-conv``).
                                      The reference table shows no such fall, so the narrow taps of
                                      the product table saturate on ``conv``.

@@ -23,7 +23,7 @@ Target                       Requirement     Measured         Make target
                                                               TARGET1_ARGS="--set DMAP_CTRL=0x20"``
 2. Feedback latency          at most 16      15 cycles, met   ``make test-top-latency``
                              cycles
-3. Convergence               at most         137,216 and      ``make measure-conv``
+3. Convergence               at most         138,240 and      ``make measure-conv``
                              262,144 symbols 126,976 symbols,
                                              met (see below)
 4. BER gap                   at most 0.3 dB  0.52 to 0.89 dB, ``make measure-ber``
@@ -365,16 +365,16 @@ SNR from the symbols at the zr_dmap input:
 Channel     SNR       Steady     Reached    Target
                       state
 =========== ========= ========== ========== ========
-conv        output    15.65 dB   137,216    met
-conv        equalizer 15.91 dB   128,000    met
-conv-qpsk   output    15.69 dB   126,976    met
-conv-qpsk   equalizer 15.96 dB   126,976    met
+conv        output    16.08 dB   138,240    met
+conv        equalizer 16.36 dB   131,072    met
+conv-qpsk   output    16.20 dB   126,976    met
+conv-qpsk   equalizer 16.48 dB   128,000    met
 =========== ========= ========== ========== ========
 
-With the product table the output of ``conv`` reaches 16.7 dB and then falls,
-while 10,541 tap updates saturate, so the steady state of the second half
-lies about 1 dB below the level first reached, and the figures above are
-measured against that lower level (doc/known_issues.rst). The run below,
+With the product table the output of ``conv`` reaches about 16.7 dB and
+then falls, while about 10,000 tap updates saturate, so the steady state of
+the second half lies below the level first reached, and the figures above
+are measured against that lower level (doc/known_issues.rst). The run below,
 taken before the timing gear with ``DMAP_CTRL`` = 0x20 and the reference
 table, shows no such fall.
 

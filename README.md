@@ -48,7 +48,7 @@ the RTL matches in lockstep (doc/results.rst).
 |---|---|---|---|
 | Target 1, average output SNR loss of the product tap table against the reference formats | at most 0.4 dB | 0.21 dB, met | `make measure-target1 TARGET1_ARGS="--set DMAP_CTRL=0x20"` |
 | Target 2, feedback latency at 8 lanes | at most 16 cycles | 15 cycles, met | `make test-top-latency` |
-| Target 3, convergence from cold start and after a QPSK-to-16QAM commit | at most 262,144 symbols | 137,216 symbols from cold start and 126,976 after the commit, met against the second-half level, which the product table lets fall from 16.7 dB to 15.65 dB on `conv` | `make measure-conv` |
+| Target 3, convergence from cold start and after a QPSK-to-16QAM commit | at most 262,144 symbols | 138,240 symbols from cold start and 126,976 after the commit, met against the second-half level, which the product table lets fall from about 16.7 dB to 16.08 dB on `conv` | `make measure-conv` |
 | Target 4, decided-symbol BER against the Gray 16QAM curve on AWGN | at most 0.3 dB | 0.89, 0.61, 0.60, 0.66 and 0.52 dB from 10 to 18 dB at the reset settings with the product table, missed at every point | `make measure-ber` |
 | Lockstep of the RTL with the C model, 8 lanes | bit-exact | bit-exact in every compared cycle of every top-level scenario | `make test-top-*` |
 | Lockstep at 52 lanes, cold start on `conv`, product table | bit-exact, output floor 16.5 dB | bit-exact for 4,287 cycles, 16.55 dB (X) and 16.46 dB (Y), Y under the floor, run before the timing gear and the outer-ring weight | `make lockstep-52` |
