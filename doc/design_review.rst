@@ -75,8 +75,8 @@ First review
      - high
      - The layout takes a unit's repeated tile where the unit is too large,
        and the lane-count paths are budgeted by fixed register stages.
-     - planned. No layout was run. Synthesis and timing of the units are
-       in doc/timing.rst
+     - ``make pnr`` (doc/timing.rst, Layout): zr_csr and five tiles of the
+       dual path are laid out and pass. The other runs have not finished
    * - The shifted update path drifted upwards and froze low-width taps.
      - medium
      - Symmetric rounding of the update term and of the leakage.
@@ -88,8 +88,8 @@ First review
        keeps the common dispersion (zr_upd chapter, Y reinit).
      - upd-reinit-l8-ref (on a chirped pulse the Y to X response ratio is
        flat within 0.0005 rad, the time-reversed conjugate spreads 2.4 rad),
-       upd-reinit-l8-test, upd-reinit-l4-test. Planned with the monitor:
-       top-lock-sing, top-lock-sing-cd
+       upd-reinit-l8-test, upd-reinit-l4-test, top-lock-sing,
+       top-lock-sing-cd
 
 Second review
 -------------
