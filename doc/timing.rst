@@ -720,23 +720,24 @@ Run             Cells    Area (um2) Setup WC Setup BC Hold WC  Hold BC  DRC   Re
 ``fe-smp``      1,644    195.6      899.0    1383.8   5.3      9.5      0     Pass
 ``fe-tap``      6,001    744.4      498.2    1135.9   23.1     11.9     0     Pass
 ``fe-gs``       4,389    531.0      539.3    1137.7   6.9      13.2     0     Pass
+``tr-slot``     6,734    827.0      506.7    1146.5   20.5     11.4     0     Pass
+``csr``         10,920   1484.5     389.2    932.1    41.3     14.7     0     Pass
 =============== ======== ========== ======== ======== ======== ======== ===== ============
 
-Every net of the three passing runs is routed. ``fe-smp`` took 24 minutes,
+Every net of the passing runs is routed. ``fe-smp`` took 24 minutes,
 ``fe-tap`` 27 minutes and ``fe-gs`` 24 minutes, with at most 2.5 GB.
 
 The other runs have no figures:
 
-- ``csr`` reached detailed routing three times, and each time the kernel
-  stopped the router for lack of memory, at about 3 GB, when the machine as a
-  whole ran out. After global routing the flow's repair found no setup or
-  hold violation. A fourth attempt, resumed at detailed routing, was running
-  when these figures were written.
-- ``upd-coef`` was stopped the same way in detailed routing, at 4.9 GB.
+- ``csr`` passed on its fourth attempt, resumed at detailed routing. The
+  first three were stopped by the kernel for lack of memory, at about 3 GB,
+  when the machine as a whole ran out.
+- ``upd-coef`` was stopped the same way in detailed routing, at 4.9 GB, and
+  was queued again.
 - ``win`` was started and stopped during synthesis to leave memory to the
   other runs.
-- ``dmap`` and ``cpr-metric`` were not run. ``tr-slot`` and ``tr-farrow``
-  were still running when these figures were written.
+- ``dmap``, ``cpr-metric`` and ``tr-farrow`` were queued and had not
+  finished when these figures were written.
 
 With about 3 GB for a unit of 9,000 synthesized cells, detailed routing needs far more memory per
 cell than the budget of 40,000 cells per run assumes, so a run of that size
@@ -757,7 +758,9 @@ zr_dmap, and the tap and ``sat`` of the zr_upd tile. The zr_cpr metric, the
 dual-path slot tiles and the Farrow filter have data outputs only and no
 reset check.
 
-No run with control outputs has finished, so ``pnr-reset`` has not yet run
+``make pnr-reset-csr`` passed on the routed zr_csr: all 68 control outputs
+are known from the last reset cycle on. No other run with control outputs
+has finished, so ``pnr-reset`` has not yet run
 on a routed netlist. The same testbench was run once by hand on the
 synthesized netlist of zr_csr (``1_2_yosys.v``), where every output was
 known from the last reset cycle on.

@@ -120,7 +120,7 @@ constraints, the pass rule and the reset check.
 
 | Run | Laid out | Left out | Make target | Result |
 |---|---|---|---|---|
-| csr | zr_csr whole, 4 lanes | nothing | `make pnr-csr` | no figure, detailed routing stopped three times when the machine ran out of memory |
+| csr | zr_csr whole, 4 lanes | nothing | `make pnr-csr` | pass: 10,920 cells, 1484.5 um2, setup 389.2 ps (WC) and 932.1 ps (BC), hold 41.3 ps (WC) and 14.7 ps (BC), 0 DRC; reset check of the routed netlist passes (`make pnr-reset-csr`) |
 | win | zr_win whole, 8 lanes (every output registered) | nothing | `make pnr-win` | not run (stopped in synthesis) |
 | dmap | zr_dmap whole, 4 lanes | nothing | `make pnr-dmap` | not run |
 | upd-coef | zr_upd_coef, one tap of a coefficient slice (widest tap of the reference table), 4 lanes | the other taps, window delay, alternate-window selection, update-lane gather and Y reinit of zr_upd | `make pnr-upd-coef` | no figure, detailed routing stopped when the machine ran out of memory |
@@ -128,7 +128,7 @@ constraints, the pass rule and the reset check.
 | fe-smp | zr_fe_dual_smp, one sample slot of the dual path | the zr_fe main path, the other slots and the rest of the dual path | `make pnr-fe-smp` | pass: 1,644 cells, 195.6 um2, setup 899.0 ps (WC) and 1383.8 ps (BC), hold 5.3 ps (WC) and 9.5 ps (BC), 0 DRC |
 | fe-tap | zr_fe_dual_tap, one skew-filter slot | as fe-smp | `make pnr-fe-tap` | pass: 6,001 cells, 744.4 um2, setup 498.2 ps (WC) and 1135.9 ps (BC), hold 23.1 ps (WC) and 11.9 ps (BC), 0 DRC |
 | fe-gs | zr_fe_dual_gs, one Gram-Schmidt slot | as fe-smp | `make pnr-fe-gs` | pass: 4,389 cells, 531.0 um2, setup 539.3 ps (WC) and 1137.7 ps (BC), hold 6.9 ps (WC) and 13.2 ps (BC), 0 DRC |
-| tr-slot | zr_tr_dual_slot, one interpolator slot of the dual path | the Farrow filters, detector, coefficients, loop and other slots of zr_tr | `make pnr-tr-slot` | not finished |
+| tr-slot | zr_tr_dual_slot, one interpolator slot of the dual path | the Farrow filters, detector, coefficients, loop and other slots of zr_tr | `make pnr-tr-slot` | pass: 6,734 cells, 827.0 um2, setup 506.7 ps (WC) and 1146.5 ps (BC), hold 20.5 ps (WC) and 11.4 ps (BC), 0 DRC |
 | tr-farrow | zr_tr_farrow, the Farrow filter of one sample component, 4 lanes | the other three filters and the rest of zr_tr | `make pnr-tr-farrow` | not finished |
 | (none) | zr_mimo, zr_err, zr_mon, zr_foe, zr_cpr search | over the budget with the tiles defined so far (doc/timing.rst) | | not laid out |
 
