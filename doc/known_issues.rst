@@ -300,10 +300,6 @@ Mapping noise                        ABC downsizes every path up to the longest 
                                      positive slack moves between runs of the same logic (426.4 and
                                      185.4 ps for the sum of the Y reinit engine, ``make
                                      sta-upd-reinit``). The flow cannot be asked for a 15 % margin.
-Symbol index of zr_cpr               The carry of the 64-bit symbol index (``base_q``) is the worst
-                                     path of zr_cpr at 176.0 ps (``make sta-cpr``). The RTL now
-                                     keeps the index in two halves with a registered carry, as
-                                     zr_dmap does, and zr_cpr was not synthesized again.
 Cost of the dual path                At 4 lanes the dual path of sample-domain commits grew zr_fe
                                      from 339,180 to 1,502,590 cells and zr_tr from 224,836 to
                                      884,215, including 16,858 flip-flops of per-slot setting

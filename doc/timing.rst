@@ -179,19 +179,22 @@ Unit    Target                  Cells      Worst slack  Between     RTL
 ======= ======================= ========== ============ =========== ==========
 zr_csr  ``sta-csr``             8,994      667.5        920.4       5186b09
 zr_fe   ``sta-fe``              1,502,590  143.7        143.7       a18293b
-zr_tr   ``sta-tr``              884,215    124.7        140.7       a18293b
+zr_tr   ``sta-tr``              884,215    120.5        120.5       937c436
 zr_win  ``sta-win``             40,668     485.0        1235.0      this
 zr_mimo ``sta-mimo-top``        see below  619.4        963.4       this
-zr_err  ``sta-err``             69,425     194.8        436.7       acc
+zr_err  ``sta-err``             69,425     194.8        436.7       a7d04d6
 zr_upd  ``sta-upd-top``         see below  631.1        857.0       this
 zr_foe  ``sta-foe``             169,433    318.6        352.7       3206ee3
-zr_cpr  ``sta-cpr``             see below  176.0        176.0       this
+zr_cpr  ``sta-cpr``             see below  454.8        583.2       937c436
 zr_dmap ``sta-dmap``            28,753     785.3        785.3       13fe1e8
 zr_mon  ``sta-mon``             85,670     282.6        397.4       a4502ca
 ======= ======================= ========== ============ =========== ==========
 
-Every unit meets 2,080 ps. zr_fe, zr_tr, zr_err and zr_cpr keep less than
-the 208 ps floor. The cell counts of zr_fe and zr_tr count every slot
+Every unit meets 2,080 ps. zr_fe, zr_tr and zr_err keep less than the 208 ps
+floor. The zr_err figure was taken with a weight of the outer ring in stage 5
+that was later taken out, and its worst path does not pass stage 5. The
+zr_tr figure includes the gear adders, and its cell count is that of the
+earlier run. The cell counts of zr_fe and zr_tr count every slot
 instance of their dual path.
 
 zr_csr
@@ -407,15 +410,15 @@ polarization by port name.
 ============================== =====================================
 Configuration                  zr_cpr, 4 lanes, tiles as abstracts
 Target                         ``sta-cpr``
-Cells                          58,481 of its own, 2 metrics and 2
+Cells                          58,112 of its own, 2 metrics and 2
                                searches
-Area of its own                7951.6 um2
-Flip-flops of its own          6,063
-Worst setup slack              176.0 ps (met)
+Area of its own                7920.1 um2
+Flip-flops of its own          6,072
+Worst setup slack              454.8 ps (met)
 Failing endpoints              0
-Start point                    ``sb_q[72]``
-End point                      ``base_q[63]``
-Worst slack between registers  176.0 ps
+Start point                    ``foe_xi[0]``
+End point                      ``g_pol[0].u_metric/metric_re[0]``
+Worst slack between registers  583.2 ps
 ============================== =====================================
 
 ================================ ============================ ===========
@@ -424,13 +427,12 @@ Path                             Start point                  Worst slack
 Into the metric                  ``foe_xi[0]``                454.8 ps
 Metric into the search           ``u_metric/metric_dist``     1011.1 ps
 Out of the search                ``u_search/search_phase``    1562.1 ps
-Symbol index ``base_q``          ``sb_q[72]``                 176.0 ps
 ================================ ============================ ===========
 
-The worst path is the carry of the 64-bit symbol index that dates the slips,
-which ABC maps as a long chain of OR gates. It meets 2,080 ps but keeps less
-than the 208 ps floor. Synthesis of the top took 7 minutes with a peak of
-429 MB, against the 60-minute limit.
+The symbol index that dates the slips is kept in two 32-bit halves with a
+registered carry, so it left the worst path. The worst path now runs from
+the ``foe_*`` port into the metric tile, whose abstract gives every bit its
+worst figure. Synthesis of the top took 7 minutes.
 
 The tiles were run on the same RTL.
 
@@ -760,8 +762,7 @@ reset check.
 
 ``make pnr-reset-csr`` passed on the routed zr_csr: all 68 control outputs
 are known from the last reset cycle on. No other run with control outputs
-has finished, so ``pnr-reset`` has not yet run
-on a routed netlist. The same testbench was run once by hand on the
+has finished, so ``pnr-reset`` has not run on the others. The same testbench was run once by hand on the
 synthesized netlist of zr_csr (``1_2_yosys.v``), where every output was
 known from the last reset cycle on.
 
