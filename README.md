@@ -51,18 +51,20 @@ the RTL matches in lockstep (doc/results.rst).
 | Target 3, convergence from cold start and after a QPSK-to-16QAM commit | at most 262,144 symbols | 138,240 symbols from cold start and 126,976 after the commit, met against the second-half level, which the product table lets fall from about 16.7 dB to 16.08 dB on `conv` | `make measure-conv` |
 | Target 4, decided-symbol BER against the Gray 16QAM curve on AWGN | at most 0.3 dB | 0.89, 0.61, 0.60, 0.66 and 0.52 dB from 10 to 18 dB at the reset settings with the product table, missed at every point | `make measure-ber` |
 | Lockstep of the RTL with the C model, 8 lanes | bit-exact | bit-exact in every compared cycle of every top-level scenario | `make test-top-*` |
-| Lockstep at 52 lanes, cold start on `conv`, product table | bit-exact, output floor 16.5 dB | bit-exact for 4,287 cycles, 16.55 dB (X) and 16.46 dB (Y), Y under the floor, run before the timing gear and the outer-ring weight | `make lockstep-52` |
-| Formal proofs: tap snapshot, commit atomicity, host port, FEC port order | proved | proved by k-induction at 4 lanes (commit also at 8) | `make test-formal-*` |
-| Static timing, 4 lanes, ASAP7 slow corner, before placement | 2,080 ps with a floor of 208 ps | every unit meets 2,080 ps, zr_fe, zr_tr, zr_err and zr_cpr keep less than 208 ps | `make sta-<unit>` |
+| Lockstep at 52 lanes, cold start on `conv`, product table | bit-exact, output floor 16.5 dB | bit-exact for 4,287 cycles, 16.55 dB (X) and 16.46 dB (Y), Y under the floor, run before the timing gear and the other changes of this release | `make lockstep-52` |
+| Formal proofs: tap snapshot, commit atomicity, host port refusals, FEC port order and continuity | proved | proved by k-induction at 4 lanes (commit also at 8) | `make test-formal-*` |
+| Line and branch coverage of the RTL by the top-level tests | 90 % | 85.2 % and 85.0 %, missed in zr_fe and zr_mimo | `make coverage` |
+| Static timing, 4 lanes, ASAP7 slow corner, before placement | 2,080 ps with a floor of 208 ps | every unit meets 2,080 ps, zr_fe, zr_tr and zr_err keep less than 208 ps | `make sta-<unit>` |
 | Synthesis at 52 lanes | complete table | incomplete, no cell count for the block | `make synth` |
 | Tap search of 500 generations | 500 generations | product table from 3 generations (956 fractional bits against 1,260), full search at generation 8 of 500, not finished | `make ga` |
 
-Every recorded run of `make measure-ber` missed target 4 at every AWGN
-point. Also missed in this release: the 52-lane lockstep output floor, the
-jitter limit of 0.03 dB of output SNR at 10 dB, the 5 MHz zr_foe residual on two skew
-channels at 8 lanes, the 208 ps floor of four units, the 60-minute run time
-of `make test` (3,977 s on two cores), and the output floor of four 8-lane
-top-level tests. doc/known_issues.rst gives the reasons.
+Target 4 is missed at every AWGN point. Also missed in this release: the
+52-lane lockstep output floor, the jitter limit of 0.03 dB of output SNR at
+10 dB, the 5 MHz zr_foe residual on two skew channels at 8 lanes, the 208 ps
+floor of three units, the output floor of `top-lock-los` and
+`top-lock-los-long`, line and branch coverage of 90 % (85.2 % and 85.0 %),
+the full tap search and the layout of every unit. doc/known_issues.rst gives
+the reasons.
 
 ## Documents
 
