@@ -466,7 +466,13 @@ def block_sums(z, ref, half, first, last, block):
     ref = ref[first:last].reshape(-1, block)
     power = np.sum(np.abs(ref) ** 2, axis=1)
     gain = np.real(np.sum(rot * np.conj(ref), axis=1)) / power
-    err = np.sum(np.abs(rot / gain[:, None] - ref) ** 2, axis=1)
+
+    # Score a block without signal at 0 dB, because a table whose taps pass
+    # nothing gives a gain of 0 and would otherwise divide by it
+    live = gain != 0.0
+    safe = np.where(live, gain, 1.0)
+    err = np.sum(np.abs(rot / safe[:, None] - ref) ** 2, axis=1)
+    err = np.where(live, err, power)
     return np.sum(power), np.sum(err)
 
 
