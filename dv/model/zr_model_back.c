@@ -1113,7 +1113,7 @@ static void test_slips(int lanes) {
   for (c = 1; c < 200; c++) {
     if (c == 100) {
       t->cfg.slip_thr = 0;
-      bench_commit_loop(t, 1);
+      bench_commit_sym(t, 0);
     } else {
       bench_beat(t, 1, NULL);
     }

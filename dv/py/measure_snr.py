@@ -26,17 +26,16 @@ def main():
 
     settings = zl.parse_settings(args.set)
     beats = zl.lanes_beats(args.lanes, args.symbols) if args.symbols else 40000
-    tables = [("reference", None, None)]
+    tables = [("reference", "ref")]
     if not args.no_test_table:
-        bw, d = zl.zr_model.read_tap_table(zl.TAPS_TEST)
-        tables.append(("zr_taps_test", bw, d))
+        tables.append(("zr_taps_test", "test"))
 
     # Run every channel with every table
     jobs = []
-    for table, bw, d in tables:
+    for label, table in tables:
         for name in args.channels:
             jobs.append({"lanes": args.lanes, "channel": name, "beats": beats,
-                         "settings": settings, "bw": bw, "d": d, "table": table})
+                         "settings": settings, "table": table, "label": label})
     zl.log("snr: %d runs of %d beats at %d lanes, %s"
            % (len(jobs), beats, args.lanes, zl.describe(settings)))
     results = zl.run_all(jobs)
@@ -52,15 +51,15 @@ def main():
             values.append(zl.snr_db(signal[first:], error[first:]))
         symbols = (len(signal) - first) * 1024
         turns = int(zl.output_blocks(result, 1024)[2][first:].sum())
-        snr[job["table"], job["channel"]] = values
+        snr[job["label"], job["channel"]] = values
         zl.log("snr: %-8s %-12s equalizer %6.2f dB, output %6.2f dB over %d symbols per "
                "polarization, %d quadrant changes, mapping %s, counters %s"
-               % (job["channel"], job["table"], values[0], values[1], symbols, turns,
+               % (job["channel"], job["label"], values[0], values[1], symbols, turns,
                   result["mapping"], result["counters"]))
 
     # Report the table and the average difference
     zl.log("snr: results of make %s, %d lanes, %s" % (args.target, args.lanes, zl.describe(settings)))
-    names = [table for table, _, _ in tables]
+    names = [label for label, _ in tables]
     zl.log("snr: %-8s " % "channel" + " ".join("%14s %14s" % (t[:9] + " eq", t[:9] + " out")
                                                for t in names))
     for name in args.channels:

@@ -217,7 +217,8 @@ module zr_mimo_dot #(
         end
 
         assign prod = tap * smp_piece;
-        assign term = {{(ACC_W - TERM_W) {1'b0}}, prod[TERM_W-1:0] ^ FLIP} << (SHIFT + PIECE_W * piece);
+        assign term = {{(ACC_W - TERM_W) {1'b0}}, prod[TERM_W-1:0] ^ FLIP}
+            << (SHIFT + PIECE_W * piece);
       end
     end
   endgenerate
