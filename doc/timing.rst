@@ -724,6 +724,7 @@ Run             Cells    Area (um2) Setup WC Setup BC Hold WC  Hold BC  DRC   Re
 ``fe-gs``       4,389    531.0      539.3    1137.7   6.9      13.2     0     Pass
 ``tr-slot``     6,734    827.0      506.7    1146.5   20.5     11.4     0     Pass
 ``csr``         10,920   1484.5     389.2    932.1    41.3     14.7     0     Pass
+``upd-coef``    25,396   3027.5     278.7    1246.2   69.1     33.5     0     Pass
 =============== ======== ========== ======== ======== ======== ======== ===== ============
 
 Every net of the passing runs is routed. ``fe-smp`` took 24 minutes,
@@ -735,11 +736,11 @@ The other runs have no figures:
   first three were stopped by the kernel for lack of memory, at about 3 GB,
   when the machine as a whole ran out.
 - ``upd-coef`` was stopped the same way in detailed routing, at 4.9 GB, and
-  was queued again.
+  passed when it was run again.
 - ``win`` was started and stopped during synthesis to leave memory to the
   other runs.
-- ``dmap``, ``cpr-metric`` and ``tr-farrow`` were queued and had not
-  finished when these figures were written.
+- ``dmap`` was stopped in placement to leave the machine to the regression,
+  and ``cpr-metric`` and ``tr-farrow`` were not run.
 
 With about 3 GB for a unit of 9,000 synthesized cells, detailed routing needs far more memory per
 cell than the budget of 40,000 cells per run assumes, so a run of that size
@@ -760,9 +761,10 @@ zr_dmap, and the tap and ``sat`` of the zr_upd tile. The zr_cpr metric, the
 dual-path slot tiles and the Farrow filter have data outputs only and no
 reset check.
 
-``make pnr-reset-csr`` passed on the routed zr_csr: all 68 control outputs
-are known from the last reset cycle on. No other run with control outputs
-has finished, so ``pnr-reset`` has not run on the others. The same testbench was run once by hand on the
+``make pnr-reset-csr`` and ``make pnr-reset-upd-coef`` passed on the routed
+netlists: all 68 control outputs of zr_csr and the 3 of the zr_upd tile are
+known from the last reset cycle on. No other run with control outputs has
+finished. The same testbench was run once by hand on the
 synthesized netlist of zr_csr (``1_2_yosys.v``), where every output was
 known from the last reset cycle on.
 

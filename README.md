@@ -125,7 +125,7 @@ constraints, the pass rule and the reset check.
 | csr | zr_csr whole, 4 lanes | nothing | `make pnr-csr` | pass: 10,920 cells, 1484.5 um2, setup 389.2 ps (WC) and 932.1 ps (BC), hold 41.3 ps (WC) and 14.7 ps (BC), 0 DRC; reset check of the routed netlist passes (`make pnr-reset-csr`) |
 | win | zr_win whole, 8 lanes (every output registered) | nothing | `make pnr-win` | not run (stopped in synthesis) |
 | dmap | zr_dmap whole, 4 lanes | nothing | `make pnr-dmap` | not run |
-| upd-coef | zr_upd_coef, one tap of a coefficient slice (widest tap of the reference table), 4 lanes | the other taps, window delay, alternate-window selection, update-lane gather and Y reinit of zr_upd | `make pnr-upd-coef` | no figure, detailed routing stopped when the machine ran out of memory |
+| upd-coef | zr_upd_coef, one tap of a coefficient slice (widest tap of the reference table), 4 lanes | the other taps, window delay, alternate-window selection, update-lane gather and Y reinit of zr_upd | `make pnr-upd-coef` | pass: 25,396 cells, 3027.5 um2, setup 278.7 ps (WC) and 1246.2 ps (BC), hold 69.1 ps (WC) and 33.5 ps (BC), 0 DRC; reset check of the routed netlist passes (`make pnr-reset-upd-coef`) |
 | cpr-metric | zr_cpr_metric, one scored symbol | the other symbols, search, unwrap, derotation and data delay of zr_cpr | `make pnr-cpr-metric` | not run |
 | fe-smp | zr_fe_dual_smp, one sample slot of the dual path | the zr_fe main path, the other slots and the rest of the dual path | `make pnr-fe-smp` | pass: 1,644 cells, 195.6 um2, setup 899.0 ps (WC) and 1383.8 ps (BC), hold 5.3 ps (WC) and 9.5 ps (BC), 0 DRC |
 | fe-tap | zr_fe_dual_tap, one skew-filter slot | as fe-smp | `make pnr-fe-tap` | pass: 6,001 cells, 744.4 um2, setup 498.2 ps (WC) and 1135.9 ps (BC), hold 23.1 ps (WC) and 11.9 ps (BC), 0 DRC |
