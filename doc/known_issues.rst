@@ -188,10 +188,10 @@ Long runs                            The top-level lockstep runs are 2,000 to 20
 Testbench exit status                The testbench exits with status 0 after ``TEST FAIL``, so the
                                      regression and the targets outside it look for the ``TEST
                                      PASS`` line.
-Run time of make test                ``.ci/run`` on two cores (``taskset -c 0,1``), with synthesis
-                                     on the other six, took 3,977 s against the limit of 60
-                                     minutes. The 44 mutant rows build a bench each and take about
-                                     a third of it, and bench builds are not shared.
+Run time of make test                ``.ci/run`` on a fresh clone with 8 cores took 2,175 s, over the
+                                     limit of 30 minutes, with the tap search and a layout running
+                                     beside it. It was not measured on 2 cores. The 52-lane lint
+                                     alone takes about 600 s, and mutant bench builds are not shared.
 Mutants                              Row 01 survived the first draw and is waived, and rows 55 and
                                      57 of the third draw are equivalent (``draw.py`` misses a
                                      replication width on a line of its own). Rows 01, 07, 09, 10,

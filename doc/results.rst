@@ -155,10 +155,10 @@ Tap search figure     Value                              Make target
 Product table         956 fractional bits and 804 stored ``make ga``, stopped after
                       bits per part, against 1,260 and   3 of 500 generations
                       1,344 for the reference table
-Full search           949 fractional bits after 8 of 500 ``make ga``, checkpoint
-                      generations, 0.121 dB average AWGN ``dv/ga/ga_state.json``
-                      loss in the sampled score, not
-                      finished
+Full search           812 fractional bits after 31       ``make ga``, checkpoint
+                      of 500 generations, 0.386 dB       ``dv/ga/ga_state.json``
+                      average AWGN loss in the sampled
+                      score, not finished
 Rank agreement        Spearman 1.000 between the search  ``make measure-ga-rank``
                       score and ``measure-target1`` on
                       12 tables from 777 to 1,172 bits

@@ -483,37 +483,34 @@ Full search
 ~~~~~~~~~~~
 
 The search of all 500 generations runs with the sampled score of
-Evaluation, started with ``make ga GA_WORKERS=3`` on the model of this
-release at the settings of Genetic operators. Its checkpoint
-``dv/ga/ga_state.json`` holds the search after 29 of its 500 generations,
-so the search has not reached generation 500 and its table is not the
-product table. Generations 0 and 1 gave the same best tables as the search
-of the product table (1,011 and 1,006 bits), because the seed and the
-operators are the same. From generation 2 on the two searches part, because
-the sampled score orders some of the penalized tables a little differently
-and the roulette wheel then draws other parents.
+Evaluation, with ``make ga`` at the settings of Genetic operators. It was
+started three times in this release, because the arithmetic changed under it
+twice (the gear of zr_tr, and a weight of the outer ring in zr_err that was
+taken out again), and the fingerprint refuses a checkpoint of other
+arithmetic. A second start stopped at generation 43, when a table whose taps
+passed no signal divided by a zero gain; such a block now scores 0 dB. The
+checkpoint ``dv/ga/ga_state.json`` holds the last start, on the arithmetic
+of this release, after 31 of its 500 generations, so the search has not
+reached generation 500 and its table is not the product table.
 
 =============================== ==============================================
 Item                            Value
 =============================== ==============================================
 Population                      50
-Generations run                 29 of 500, not finished
-Tables scored                   1,016 (7,112 channel replays)
-Run time of the generations     7,285 s
-Best table so far               790 fractional bits, 63 % of the
+Generations run                 31 of 500, not finished
+Tables scored                   1,114
+Run time of the generations     2,019 s with 2 workers on a shared machine
+Best table so far               812 fractional bits, against the
                                 reference table's 1,260
-Its average AWGN loss           0.327 dB in the sampled score
-Its ``conv`` and ``conv-qpsk``  0.363 dB and -0.685 dB
-losses
+Its average AWGN loss           0.386 dB in the sampled score
 =============================== ==============================================
 
 The best table so far has not been measured with ``make measure-target1``.
 
 You continue it with ``make ga GA_ARGS=--resume``, which refuses the
 checkpoint once the model has changed (see Checkpoint). A change to the
-equalizer arithmetic, for example to the decision rule of zr_err or the gear
-of zr_tr, therefore restarts the search from generation 0 on the new
-arithmetic.
+equalizer arithmetic therefore restarts the search from generation 0 on the
+new arithmetic.
 
 Target 1 measurement
 --------------------

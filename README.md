@@ -56,7 +56,7 @@ the RTL matches in lockstep (doc/results.rst).
 | Line and branch coverage of the RTL by the top-level tests | 90 % | 85.2 % and 85.0 %, missed in zr_fe and zr_mimo | `make coverage` |
 | Static timing, 4 lanes, ASAP7 slow corner, before placement | 2,080 ps with a floor of 208 ps | every unit meets 2,080 ps, zr_fe, zr_tr and zr_err keep less than 208 ps | `make sta-<unit>` |
 | Synthesis at 52 lanes | complete table | incomplete, no cell count for the block | `make synth` |
-| Tap search of 500 generations | 500 generations | product table from 3 generations (956 fractional bits against 1,260), full search at generation 8 of 500, not finished | `make ga` |
+| Tap search of 500 generations | 500 generations | product table from 3 generations (956 fractional bits against 1,260), full search restarted on the arithmetic of this release, at generation 31 of 500, not finished | `make ga` |
 
 Target 4 is missed at every AWGN point. Also missed in this release: the
 52-lane lockstep output floor, the jitter limit of 0.03 dB of output SNR at
