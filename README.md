@@ -63,8 +63,9 @@ Target 4 is missed at every AWGN point. Also missed in this release: the
 10 dB, the 5 MHz zr_foe residual on two skew channels at 8 lanes, the 208 ps
 floor of three units, the output floor of `top-lock-los` and
 `top-lock-los-long`, line and branch coverage of 90 % (85.2 % and 85.0 %),
-the full tap search and the layout of every unit. doc/known_issues.rst gives
-the reasons.
+the full tap search, the layout of every unit, and the CI run time of 30
+minutes on 8 cores (2,175 s with other runs beside it). doc/known_issues.rst
+gives the reasons.
 
 ## Documents
 
