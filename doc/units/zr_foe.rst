@@ -78,10 +78,26 @@ happens on every commit, whether or not the three values change.
 Estimator
 ---------
 
-The estimator pairs every lane with its neighbour, ``(i, i + 1)`` for
-``i = 0`` to ``L - 2``, on both polarizations. That is ``2 (L - 1)`` pairs per
-beat (102 at 52 lanes, 14 at 8 lanes). The pair that straddles two beats is
-not used, so the estimator keeps no history from one beat to the next.
+The estimator has two pair sets. The coarse set pairs every lane with its
+neighbour, ``(i, i + 1)`` for ``i = 0`` to ``L - 2``, on both polarizations.
+That is ``2 (L - 1)`` pairs per beat (102 at 52 lanes, 14 at 8 lanes), and it
+captures the full range. The fine set pairs lanes ``K`` apart,
+``(i, i + K)`` for ``i = 0`` to ``L - K - 1``, with ``K`` = 4 (``K`` = 2 in a
+4-lane build). That is ``2 (L - K)`` pairs per beat (96 at 52 lanes, 8 at 8
+lanes). The angle of a fine pair is ``K`` times the step while its noise stays
+that of a coarse pair, so a fine block has about a third of the spread of a
+coarse block at 8 lanes. The fine angle is ambiguous modulo ``1 / (4K)`` turn
+per symbol (plus or minus 781 MHz at ``K`` = 4), and the smoothing resolves it
+against ``F``. No pair straddles two beats, so the estimator keeps no history
+from one beat to the next.
+
+The coarse set is active after reset, a reacquisition and a regear beat, and
+these beats themselves use it. The update that raises the gear ``g`` to 3 (the
+seventh update after the restart) makes the fine set active. The first beat
+that uses it is the beat on ``mimo_*`` in the cycle in which ``F`` first shows
+that update. A block takes the set of its first beat. A valid beat of the other
+set drops the partial block and starts a new one, so the switch costs at most
+one partial block.
 
 A 16QAM symbol whose power ``a*a + b*b`` lies from 98,304 up to but not
 including 229,376 (0.375 to 0.875, the middle ring) is left out, together
@@ -107,8 +123,8 @@ S      sum of ``w`` over the pairs that are kept        27 bits, exact
 G      sum of ``S`` over the block                      42 bits, exact
 ====== ================================================ ===================
 
-``w`` is ``z^4[i + 1] * conj(z^4[i])``, whose angle is four times the phase
-step per symbol.
+``w`` is ``z^4[i + 1] * conj(z^4[i])`` (``z^4[i + K] * conj(z^4[i])`` in the
+fine set), whose angle is four times the phase step per symbol (``4K`` times).
 
 A block is ``2^avg`` valid beats. The block counter starts at reset, at a
 reacquisition and at every settings load, and a beat whose ``vld`` bit is 0
@@ -150,11 +166,11 @@ test checks this bound over the full circle.
 Smoothing
 ---------
 
-The angle ``theta`` in units of 2^-16 turn is four times the step per symbol,
-so the same integer is the step in units of 2^-18 turn. The smoothed step
-``F`` is a 32-bit two's complement register in units of 2^-34 turn per
-symbol, so its full range is the same half turn either way as ``theta``. At
-the end of each block whose ``foe_en`` is 1:
+The angle ``theta`` of a coarse block in units of 2^-16 turn is four times
+the step per symbol, so the same integer is the step in units of 2^-18 turn.
+The smoothed step ``F`` is a 32-bit two's complement register in units of
+2^-34 turn per symbol, so its full range is the same half turn either way as
+``theta``. At the end of each coarse block whose ``foe_en`` is 1:
 
 .. code-block:: text
 
@@ -168,6 +184,18 @@ itself instead of saturating. With ``a`` = 0, ``F'`` is ``theta << 16``.
 ``alpha`` and ``foe_en`` are those of the block, that is, the active copy
 when its first beat arrived. ``foe_freq`` shows ``F >>> 16``.
 
+A fine block measures ``K`` times the step, so its angle is compared with
+``K F`` and the difference is divided by ``K``. With ``k = log2(K)``:
+
+.. code-block:: text
+
+   D  = ((theta << 16) - (F << k)) mod 2^32, read as two's complement
+   F' = (F + (D >>> (a + k))) mod 2^32, read as two's complement
+
+A fine block thus pulls ``F`` by at most ``1 / (8K)`` turn per symbol (781
+MHz at ``K`` = 4). The seven coarse updates before the switch bring ``F`` to
+within about 30 MHz at 8 lanes and 18 dB, well inside that range.
+
 The gear ``g`` shortens the smoothing after a restart. It is 0 after reset,
 after a reacquisition and after a regear beat (see below), and it counts the
 updates that follow. Update
@@ -177,23 +205,26 @@ times), and so on until ``g`` reaches ``alpha``. Over those first updates
 ``F`` is close to the plain mean of the block angles, and it settles in about
 ``2^alpha`` blocks instead of several time constants. A block with
 ``foe_en`` at 0 neither updates ``F`` nor advances the gear. A commit does
-not restart the gear.
+not restart the gear, except one that turns ``foe_en`` from 0 to 1. Its load
+beat acts as a regear beat (see below), because the offset may have moved by
+more than the 781 MHz that the fine pairs can resolve during the hold.
 
 Regear at the switch to RDE
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 While the equalizer acquires in CMA, its output is not yet a clean
 constellation, and the first blocks give angles far from the offset (a
-block of the first 256 cycles can be off by 20,000 LSB). zr_foe therefore
-restarts the gear when the mode ladder of zr_err first reaches RDE after a
-reset or a reacquisition. It watches ``err_sb`` and ``err_rde``, which
-belong to the beat on ``err_*``, and keeps an armed flag:
+block of the first 256 cycles can be off by 20,000 LSB). Once the fine set
+is active, such blocks can also pull ``F`` onto an alias of the fine angle.
+zr_foe therefore restarts the gear whenever the mode ladder of zr_err
+reaches RDE after a CMA beat: after reset, a reacquisition, a preload
+commit, a format change or a Y reinit. It watches ``err_sb`` and
+``err_rde``, which belong to the beat on ``err_*``, and keeps an armed
+flag:
 
 * Reset sets the flag.
-* A beat on ``err_*`` with ``vld`` and ``reacq`` sets the flag when its
+* Every beat on ``err_*`` with ``vld`` at 1 sets the flag when its
   ``err_rde`` is 0 and clears it when it is 1.
-* Any other beat on ``err_*`` with ``vld`` and ``err_rde`` at 1 clears the
-  flag.
 
 The beat on ``mimo_*`` in a cycle in which the flag is set and ``err_*``
 shows ``vld`` and ``err_rde`` at 1 without ``reacq`` is a regear beat,
@@ -205,17 +236,15 @@ the acquisition before it. A regear beat does the following:
   When its ``vld`` is 0, the next valid beat is the first of that block.
 * Every block or CORDIC result still in flight is dropped, including one
   that would change ``F`` at the end of this cycle.
-* The gear restarts at 0, so the first update after the regear beat sets
-  ``F`` to the angle of its block, and the updates after it form a plain
-  mean again.
+* The gear restarts at 0 and the coarse set is active again, so the first
+  update after the regear beat sets ``F`` to the angle of its block, and the
+  updates after it form a plain mean again.
 * ``F``, ``P`` and the settings are kept, so the NCO derotates with the held
   step until that first update.
 
-A preload commit, a format change and a Y reinit also restart the mode
-ladder, but they leave the laser offset alone, so they do not arm the flag
-and ``F`` keeps its settled value. A commit that moves ``ERR_CMA_BEATS``
-across the ladder count switches the mode without a restart and does not
-regear either. With ``ERR_CMA_BEATS`` = 0 the reacquisition beat itself is
+A commit that moves ``ERR_CMA_BEATS`` across the ladder count switches the
+mode without a ladder restart, and the first RDE beat after it regears like
+any other. With ``ERR_CMA_BEATS`` = 0 the reacquisition beat itself is
 RDE, it clears the flag, and the reacquisition alone restarts the gear.
 After reset with ``ERR_CMA_BEATS`` = 0, the first valid beat on ``err_*``
 regears, which drops the first beats of the first block.
@@ -295,16 +324,16 @@ arrives in every cycle.
 Reset and reacquisition
 -----------------------
 
-Reset clears ``F``, ``P`` and the gear, sets the armed flag of the regear,
-empties the estimator and CORDIC pipeline, starts a new block and loads the
-active settings with their reset values.
+Reset clears ``F``, ``P`` and the gear, selects the coarse pairs, sets the
+armed flag of the regear, empties the estimator and CORDIC pipeline, starts a
+new block and loads the active settings with their reset values.
 
 A beat on ``mimo_*`` that carries ``reacq`` does the same, except for the
 settings. That beat is derotated with phase 0 on every lane. ``F`` and ``P``
 read 0 from the next cycle, every block or CORDIC result still in flight is
-dropped, the gear restarts at 0, and the reacquisition beat, when valid, is
-the first beat of a new block. Until that block completes, the NCO runs with
-step 0.
+dropped, the gear restarts at 0 with the coarse pairs, and the reacquisition
+beat, when valid, is the first beat of a new block. Until that block
+completes, the NCO runs with step 0.
 
 With ``foe_en`` at 0, completed blocks leave ``F`` unchanged and the NCO keeps
 derotating with the held step. If you want no derotation at all, clear
@@ -331,17 +360,19 @@ settings) gives:
 Lanes   Offset    Within 20 MHz  ``foe_freq``   Output SNR   Quadrant changes
                   from beat      rms (LSB)      (dB)
 ======= ========= ============== ============== ============ =================
-52      +2 GHz    59             13.7           17.70        0
-52      -2 GHz    251            12.4           17.70        0
-8       +2 GHz    1,435          24.0           17.68        0
-8       -2 GHz    539            27.0           17.69        0
+52      +2 GHz    59             2.4            17.70        0
+52      -2 GHz    251            7.5            17.70        0
+8       +2 GHz    983            18.8           17.68        0
+8       -2 GHz    855            4.8            17.69        0
 ======= ========= ============== ============== ============ =================
 
 The rms is taken over the last two thirds of a run of 8,000 beats at 52
-lanes and 30,000 beats at 8 lanes. Before the middle ring was left out and
-with ``alpha`` = 6, the same runs gave an rms of 56 and 30 LSB at 52 lanes
-and about 150 LSB at 8 lanes, where the estimate came within 20 MHz only
-after about 29,000 beats.
+lanes and 30,000 beats at 8 lanes. With the coarse pairs alone the rms was
+13.7 and 12.4 LSB at 52 lanes and 24.0 and 27.0 LSB at 8 lanes, and the 8-lane
+runs came within 20 MHz from beat 1,435 and 539. Before the middle ring was
+left out and with ``alpha`` = 6, the same runs gave an rms of 56 and 30 LSB
+at 52 lanes and about 150 LSB at 8 lanes, where the estimate came within 20
+MHz only after about 29,000 beats.
 
 The spread grows quickly as the SNR falls. At 10 dB and 52 lanes a block
 angle of 16QAM over every pair has a standard deviation of about 190 MHz in
@@ -360,6 +391,24 @@ mean. It only lengthens the time constant of the settled loop to 1,024
 blocks (about 68 microseconds at the reset ``avg``), which a laser drift of
 a few MHz per millisecond does not approach. If you need a steadier
 estimate still, raise ``csr_foe_avg`` or ``csr_foe_alpha``.
+
+The fine pairs cut the spread of a block angle at 8 lanes to about a third.
+On the equalizer output of the bit-accurate model (second half of 70,000
+beats, blocks of 32 beats, double-precision estimator in a one-off script, no
+make target) the standard deviation of a block was:
+
+============ ============= ===========
+Channel      Coarse pairs  Fine pairs
+============ ============= ===========
+awgn-18      84.0 MHz      30.8 MHz
+conv         80.9 MHz      31.3 MHz
+fe-skew-p    248.2 MHz     81.3 MHz
+============ ============= ===========
+
+Lags from 3 to 6 gave 30 to 35 MHz on ``awgn-18``, and ``K`` = 4 is the
+shortest lag within that range. On ``fe-skew-p`` without its skew
+correction the equalizer output is poor, and both sets are three times as
+noisy as on ``conv``.
 
 Unit tests
 ----------

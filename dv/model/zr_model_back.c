@@ -15,6 +15,8 @@
 #define BK_FOE_TO_FREQ 29
 #define BK_MAX_PEND 64
 #define BK_FOE_GEAR_MAX 15
+#define BK_FOE_FINE_GEAR 3
+#define BK_FOE_LAG_SHIFT(lanes) ((lanes) >= 8 ? 2 : 1)
 #define BK_FOE_RING_INNER 98304
 #define BK_FOE_RING_OUTER 229376
 
@@ -57,6 +59,7 @@ typedef struct {
   uint64_t due;
   int theta;
   int alpha;
+  int fine;
 } bk_pend;
 
 /* A beat held by zr_cpr until the beats after it complete its windows */
@@ -102,6 +105,8 @@ struct zr_back {
   int blk_count;
   int blk_en;
   int blk_alpha;
+  int blk_fine;
+  int foe_fine;
   bk_pend pend[BK_MAX_PEND];
   int npend;
   int gear;
@@ -270,11 +275,13 @@ static void foe_apply_due(zr_back *b, uint64_t cyc) {
     if (b->pend[i].due <= cyc) {
       /* Gear shift: the first updates after a restart weigh 1, 1/2, 1/2, 1/4 ... */
       int alpha = b->pend[i].alpha < b->gear ? b->pend[i].alpha : b->gear;
-      int64_t diff = wrap((int64_t)b->pend[i].theta * 65536 - b->foe_f, 32);
-      b->foe_f = wrap(b->foe_f + asr(diff, alpha), 32);
+      int lag = b->pend[i].fine ? BK_FOE_LAG_SHIFT(b->lanes) : 0;
+      int64_t diff = wrap((int64_t)b->pend[i].theta * 65536 - b->foe_f * (1 << lag), 32);
+      b->foe_f = wrap(b->foe_f + asr(diff, alpha + lag), 32);
       if (b->gear < BK_FOE_GEAR_MAX && ++b->gear_count == (1 << b->gear)) {
         b->gear++;
         b->gear_count = 0;
+        if (b->gear == BK_FOE_FINE_GEAR) b->foe_fine = 1;
       }
       b->pend[i] = b->pend[--b->npend];
     } else {
@@ -299,7 +306,7 @@ static int ring_kept(int a, int b, int fmt) {
 
 static void foe_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *sb,
                      const zr_back_cfg *cfg, bk_beat *out) {
-  int lanes = b->lanes, pol, j, i, regear;
+  int lanes = b->lanes, pol, j, i, regear, resume = 0;
   int64_t step, sum_re = 0, sum_im = 0;
   int fmt[ZR_MAX_LANES];
 
@@ -309,6 +316,7 @@ static void foe_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *s
 
   /* Load the estimator settings at the first beat after the switch point */
   if (b->foe_load_next || (sb->scmt && sb->soff == 0)) {
+    resume = cfg->foe_en && !b->foe_en;
     b->foe_en = cfg->foe_en;
     b->foe_avg = cfg->foe_avg;
     b->foe_alpha = cfg->foe_alpha;
@@ -319,22 +327,21 @@ static void foe_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *s
   b->foe_load_next = sb->scmt && sb->soff != 0;
 
   /*
-   * Regear on the first valid RDE beat on err_* after a reset or reacquisition
-   * restart, unless a reacquisition on mimo_* has overtaken it
+   * Regear on the first valid RDE beat on err_* after a CMA beat, unless a
+   * reacquisition on mimo_* has overtaken it
    */
   regear = b->foe_armed && cfg->err_vld && cfg->err_rde && !cfg->err_reacq && !b->foe_reacq_hist;
-  if (cfg->err_vld && cfg->err_reacq)
-    b->foe_armed = !cfg->err_rde;
-  else if (cfg->err_vld && cfg->err_rde)
-    b->foe_armed = 0;
+  regear = regear || resume;
+  if (cfg->err_vld) b->foe_armed = !cfg->err_rde;
   b->foe_reacq_hist = ((b->foe_reacq_hist << 1) | sb->reacq) & ((1 << (ZR_LAT_ERR - 1)) - 1);
 
-  /* Reacquisition and regear drop everything in flight */
+  /* Reacquisition and regear drop everything in flight and go back to coarse pairs */
   if (sb->reacq || regear) {
     b->npend = 0;
     b->blk_count = 0;
     b->blk_re = 0;
     b->blk_im = 0;
+    b->foe_fine = 0;
   }
 
   /* Derotate with the NCO of this cycle */
@@ -349,21 +356,30 @@ static void foe_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *s
 
   /* Accumulate the block and send a finished one to the CORDIC */
   if (sb->vld) {
+    int lag = b->foe_fine ? 1 << BK_FOE_LAG_SHIFT(lanes) : 1;
     for (pol = 0; pol < 2; pol++) {
-      for (i = 0; i + 1 < lanes; i++) {
+      for (i = 0; i + lag < lanes; i++) {
         int64_t ar, ai, cr, ci;
         if (!ring_kept(z[pol][0][i], z[pol][1][i], fmt[i]) ||
-            !ring_kept(z[pol][0][i + 1], z[pol][1][i + 1], fmt[i + 1]))
+            !ring_kept(z[pol][0][i + lag], z[pol][1][i + lag], fmt[i + lag]))
           continue;
-        fourth_power(z[pol][0][i + 1], z[pol][1][i + 1], &ar, &ai);
+        fourth_power(z[pol][0][i + lag], z[pol][1][i + lag], &ar, &ai);
         fourth_power(z[pol][0][i], z[pol][1][i], &cr, &ci);
         sum_re += sat(asr(ar * cr + ai * ci + 512, 10), 20);
         sum_im += sat(asr(ai * cr - ar * ci + 512, 10), 20);
       }
     }
+
+    /* A beat of the other pair set drops the partial block and starts a new one */
+    if (b->blk_count != 0 && b->blk_fine != b->foe_fine) {
+      b->blk_count = 0;
+      b->blk_re = 0;
+      b->blk_im = 0;
+    }
     if (b->blk_count == 0) {
       b->blk_en = b->foe_en;
       b->blk_alpha = b->foe_alpha;
+      b->blk_fine = b->foe_fine;
     }
     b->blk_re += sum_re;
     b->blk_im += sum_im;
@@ -373,6 +389,7 @@ static void foe_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *s
         b->pend[b->npend].due = b->cyc + BK_FOE_TO_FREQ;
         b->pend[b->npend].theta = theta;
         b->pend[b->npend].alpha = b->blk_alpha;
+        b->pend[b->npend].fine = b->blk_fine;
         b->npend++;
       }
       b->blk_count = 0;

@@ -87,6 +87,10 @@ CPR_SCORED = (0, 1, 2, 3)
 CPR_CLAMP = 31 / 64.0
 # Power limits of the middle 16QAM ring that zr_foe leaves out
 FOE_RING = (0.375, 0.875)
+
+# Lag of the fine pairs of zr_foe, and the coarse updates before it switches
+FOE_LAG = 4
+FOE_FINE_AFTER = 7
 AMP_AVERAGE = 1.0 / 16.0
 AMP_LIMIT = 0.5
 AMP_DELAY = 4
@@ -208,15 +212,22 @@ class FloatRx:
         power = np.abs(zb) ** 2
         kept = (power < FOE_RING[0]) | (power >= FOE_RING[1])
         fourth = np.where(kept, fourth, 0.0)
-        w = fourth[:, :, 1:] * np.conj(fourth[:, :, :-1])
-        per_beat = w.sum(axis=(0, 2))
+
+        # coarse pairs of neighbours, then fine pairs FOE_LAG apart
+        lag = FOE_LAG if lanes >= 8 else 2
+        coarse = (fourth[:, :, 1:] * np.conj(fourth[:, :, :-1])).sum(axis=(0, 2))
+        fine = (fourth[:, :, lag:] * np.conj(fourth[:, :, :-lag])).sum(axis=(0, 2))
         step = np.zeros(beats)
         freq = 0.0
         for n, first in enumerate(range(0, beats - block + 1, block)):
-            estimate = np.angle(per_beat[first:first + block].sum()) / (2.0 * math.pi) / 4.0
             gear = min(int(math.log2(n + 1)), 15)
             weight = 2.0 ** -min(s["foe_alpha"], gear)
-            freq = wrap(freq + wrap(estimate - freq, 0.25) * weight, 0.25)
+            if n < FOE_FINE_AFTER:
+                estimate = np.angle(coarse[first:first + block].sum()) / (2.0 * math.pi) / 4.0
+                freq = wrap(freq + wrap(estimate - freq, 0.25) * weight, 0.25)
+            else:
+                estimate = np.angle(fine[first:first + block].sum()) / (2.0 * math.pi) / 4.0
+                freq = wrap(freq + wrap(estimate - lag * freq, 0.25) / lag * weight, 0.25)
             start = first + block - 1 + s["foe_delay"]
             if start < beats:
                 step[start:] = freq

@@ -73,6 +73,8 @@ module zr_foe (
   wire err_vld;
   wire err_reacq;
   wire regear;
+  wire resume;
+  wire restart_gear;
 
   wire [PAIR_SMPS*ZR_SMP_W-1:0] pair_re;
   wire [PAIR_SMPS*ZR_SMP_W-1:0] pair_im;
@@ -102,6 +104,10 @@ module zr_foe (
   assign beat_en = load_now ? csr_foe_en : active_en_q;
   assign beat_avg = load_now ? csr_foe_avg : active_avg_q;
   assign beat_alpha = load_now ? csr_foe_alpha : active_alpha_q;
+
+  // Restart the gear when a load turns the estimator on again, because the
+  // offset may have moved by more than the fine range during the hold.
+  assign resume = load_now && csr_foe_en && !active_en_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,16 +149,15 @@ module zr_foe (
   assign err_vld = err_sb[ZR_SB_VLD];
   assign err_reacq = err_sb[ZR_SB_REACQ];
   assign regear = armed_q && err_vld && err_rde && !err_reacq && (reacq_seen_q == {STALE_W{1'b0}});
+  assign restart_gear = regear || resume;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       armed_q <= 1'b1;
       reacq_seen_q <= {STALE_W{1'b0}};
     end else begin
-      if (err_vld && err_reacq) begin
+      if (err_vld) begin
         armed_q <= !err_rde;
-      end else if (err_vld && err_rde) begin
-        armed_q <= 1'b0;
       end
       reacq_seen_q <= {reacq_seen_q[STALE_W-2:0], in_reacq};
     end
@@ -170,8 +175,8 @@ module zr_foe (
       .est_im     (pair_im),
       .est_fmt    ({lane_fmt, lane_fmt}),
       .est_vld    (in_vld),
-      .est_restart(load_now || in_reacq || regear),
-      .est_flush  (in_reacq || regear),
+      .est_restart(load_now || in_reacq || restart_gear),
+      .est_flush  (in_reacq || restart_gear),
       .est_clear  (in_reacq),
       .est_avg    (beat_avg),
       .est_alpha  (beat_alpha),

@@ -22,9 +22,7 @@ module zr_foe_est (
   localparam integer SMPS = 2 * ZR_LANES;
   localparam integer POL_PAIRS = ZR_LANES - 1;
   localparam integer PAIRS = 2 * POL_PAIRS;
-  localparam integer PROD_W = 2 * ZR_SMP_W;
   localparam integer POW_W = 16;
-  localparam integer POW_PROD_W = 2 * POW_W;
   localparam integer TERM_W = 20;
   localparam integer SUM_W = 27;
   localparam integer GROUP = 4;
@@ -35,17 +33,15 @@ module zr_foe_est (
   localparam integer CNT_W = AVG_MAX + 1;
   localparam integer ANGLE_W = 16;
   localparam integer FREQ_W = 32;
-  localparam integer TAG_W = ZR_FOE_ALPHA_W + 1;
+  localparam integer TAG_W = ZR_FOE_ALPHA_W + 2;
   localparam integer CTL_STAGES = 9;
   localparam integer SET_W = ZR_FOE_AVG_W + ZR_FOE_ALPHA_W + 1;
   localparam integer GEAR_MAX = (1 << ZR_FOE_ALPHA_W) - 1;
   localparam integer GEAR_CNT_W = GEAR_MAX;
-  localparam signed [POW_PROD_W:0] SQ_HALF = 32;
-  localparam signed [POW_PROD_W:0] POW_HALF = 2048;
-  localparam signed [POW_PROD_W:0] TERM_HALF = 512;
-  localparam integer RING_W = PROD_W + 1;
-  localparam signed [RING_W-1:0] RING_INNER_MAX = 98304;
-  localparam signed [RING_W-1:0] RING_OUTER_MIN = 229376;
+  localparam integer SHIFT_W = ZR_FOE_ALPHA_W + 1;
+  localparam integer LAG_SHIFT = (ZR_LANES >= 8) ? 2 : 1;
+  localparam integer LAG = 1 << LAG_SHIFT;
+  localparam integer FINE_GEAR = 3;
 
   input wire clk;
   input wire rst_n;
@@ -61,20 +57,6 @@ module zr_foe_est (
   input wire est_en;
   output wire [FREQ_W-1:0] est_freq;
 
-  // saturate a rounded power to 16 bits
-  function automatic signed [POW_W-1:0] sat_pow;
-    input signed [POW_PROD_W:0] value;
-    begin
-      if (value > 33'sd32767) begin
-        sat_pow = 16'sh7fff;
-      end else if (value < -33'sd32768) begin
-        sat_pow = 16'sh8000;
-      end else begin
-        sat_pow = value[POW_W-1:0];
-      end
-    end
-  endfunction
-
   // first sample of pair r, which takes neighbouring lanes of one polarization
   function automatic integer pair_first;
     input integer pair;
@@ -83,42 +65,29 @@ module zr_foe_est (
     end
   endfunction
 
-  // saturate a rounded pair term to 20 bits
-  function automatic signed [TERM_W-1:0] sat_term;
-    input signed [POW_PROD_W:0] value;
+  // second sample of pair r in the fine set, lag LAG, or of the coarse set where no fine pair fits
+  function automatic integer pair_far;
+    input integer pair;
     begin
-      if (value > 33'sd524287) begin
-        sat_term = 20'sh7ffff;
-      end else if (value < -33'sd524288) begin
-        sat_term = 20'sh80000;
+      if (pair % POL_PAIRS + LAG < ZR_LANES) begin
+        pair_far = pair_first(pair) + LAG;
       end else begin
-        sat_term = value[TERM_W-1:0];
+        pair_far = pair_first(pair) + 1;
       end
     end
   endfunction
 
-  reg signed [PROD_W-1:0] aa_q[0:SMPS-1];
-  reg signed [PROD_W-1:0] bb_q[0:SMPS-1];
-  reg signed [PROD_W-1:0] ab_q[0:SMPS-1];
-  reg [SMPS-1:0] fmt_q;
-  reg [SMPS-1:0] keep_sq_q;
-  reg [SMPS-1:0] keep_pow_q;
-  reg [SMPS-1:0] keep_quad_q;
-  reg [PAIRS-1:0] keep_pair_q;
-  wire [SMPS-1:0] keep;
-  reg signed [POW_W-1:0] sq_re_q[0:SMPS-1];
-  reg signed [POW_W-1:0] sq_im_q[0:SMPS-1];
-  reg signed [POW_PROD_W-1:0] pp_q[0:SMPS-1];
-  reg signed [POW_PROD_W-1:0] qq_q[0:SMPS-1];
-  reg signed [POW_PROD_W-1:0] pq_q[0:SMPS-1];
-  reg signed [POW_W-1:0] quad_re_q[0:SMPS-1];
-  reg signed [POW_W-1:0] quad_im_q[0:SMPS-1];
-  reg signed [POW_PROD_W-1:0] ac_q[0:PAIRS-1];
-  reg signed [POW_PROD_W-1:0] bd_q[0:PAIRS-1];
-  reg signed [POW_PROD_W-1:0] bc_q[0:PAIRS-1];
-  reg signed [POW_PROD_W-1:0] ad_q[0:PAIRS-1];
-  reg signed [TERM_W-1:0] term_re_q[0:PAIRS-1];
-  reg signed [TERM_W-1:0] term_im_q[0:PAIRS-1];
+  wire signed [POW_W-1:0] quad_next_re[0:SMPS-1];
+  wire signed [POW_W-1:0] quad_next_im[0:SMPS-1];
+  wire signed [POW_W-1:0] quad_re[0:SMPS-1];
+  wire signed [POW_W-1:0] quad_im[0:SMPS-1];
+  wire [SMPS-1:0] keep_pow;
+  wire [SMPS-1:0] keep_quad;
+  reg signed [POW_W-1:0] far_re_q[0:PAIRS-1];
+  reg signed [POW_W-1:0] far_im_q[0:PAIRS-1];
+  reg [PAIRS-1:0] keep_far_q;
+  wire signed [TERM_W-1:0] term_re[0:PAIRS-1];
+  wire signed [TERM_W-1:0] term_im[0:PAIRS-1];
   reg signed [SUM_W-1:0] part1_re_q[0:GROUPS_1-1];
   reg signed [SUM_W-1:0] part1_im_q[0:GROUPS_1-1];
   reg signed [SUM_W-1:0] part2_re_q[0:GROUPS_2-1];
@@ -134,11 +103,14 @@ module zr_foe_est (
 
   reg [CTL_STAGES-1:0] vld_q;
   reg [CTL_STAGES-1:0] restart_q;
+  reg [CTL_STAGES-1:0] fine_pipe_q;
+  wire in_fine;
   reg [SET_W-1:0] set_q[0:CTL_STAGES-1];
 
   reg signed [ACC_W-1:0] acc_re_q;
   reg signed [ACC_W-1:0] acc_im_q;
   reg [CNT_W-1:0] count_q;
+  reg block_fine_q;
   reg done_q;
   reg [ZR_FOE_AVG_W-1:0] done_avg_q;
   reg [TAG_W-1:0] done_tag_q;
@@ -146,6 +118,7 @@ module zr_foe_est (
   wire [ZR_FOE_AVG_W-1:0] beat_avg;
   wire [ZR_FOE_ALPHA_W-1:0] beat_alpha;
   wire beat_en;
+  wire beat_fine;
   wire block_new;
   wire [CNT_W-1:0] count_next;
   wire [CNT_W-1:0] block_len;
@@ -163,128 +136,80 @@ module zr_foe_est (
   wire [ANGLE_W-1:0] cordic_angle;
   reg step_vld_q;
   reg [ZR_FOE_ALPHA_W-1:0] step_alpha_q;
+  reg step_fine_q;
   reg signed [FREQ_W-1:0] step_q;
   reg signed [FREQ_W-1:0] freq_q;
   wire [ZR_FOE_ALPHA_W-1:0] cordic_alpha;
   wire cordic_en;
+  wire cordic_fine;
+  reg fine_q;
   reg [ZR_FOE_ALPHA_W-1:0] gear_q;
   reg [GEAR_CNT_W-1:0] gear_count_q;
   wire [ZR_FOE_ALPHA_W-1:0] smooth_alpha;
+  wire [SHIFT_W-1:0] lag_shift;
+  wire [SHIFT_W-1:0] smooth_shift;
+  wire signed [FREQ_W-1:0] freq_ref;
   wire signed [FREQ_W-1:0] freq_diff;
   wire gear_last;
 
-  integer s;
   genvar gs;
-  integer r;
   integer g;
   integer k;
 
-  // square each sample
-  always @(posedge clk) begin
-    for (s = 0; s < SMPS; s = s + 1) begin
-      aa_q[s] <= $signed(est_re[s*ZR_SMP_W+:ZR_SMP_W]) * $signed(est_re[s*ZR_SMP_W+:ZR_SMP_W]);
-      bb_q[s] <= $signed(est_im[s*ZR_SMP_W+:ZR_SMP_W]) * $signed(est_im[s*ZR_SMP_W+:ZR_SMP_W]);
-      ab_q[s] <= $signed(est_re[s*ZR_SMP_W+:ZR_SMP_W]) * $signed(est_im[s*ZR_SMP_W+:ZR_SMP_W]);
-    end
-  end
-
+  // raise each sample to the fourth power
   generate
-    for (gs = 0; gs < SMPS; gs = gs + 1) begin : g_square
-      wire signed [POW_PROD_W:0] sum_re;
-      wire signed [POW_PROD_W:0] sum_im;
-      assign sum_re = $signed(
-          {{(POW_PROD_W - PROD_W + 1) {aa_q[gs][PROD_W-1]}}, aa_q[gs]}
-      ) - $signed(
-          {{(POW_PROD_W - PROD_W + 1) {bb_q[gs][PROD_W-1]}}, bb_q[gs]}
-      ) + SQ_HALF;
-      assign sum_im = $signed(
-          {{(POW_PROD_W - PROD_W) {ab_q[gs][PROD_W-1]}}, ab_q[gs], 1'b0}
-      ) + SQ_HALF;
-      always @(posedge clk) begin
-        sq_re_q[gs] <= sat_pow(sum_re >>> 6);
-        sq_im_q[gs] <= sat_pow(sum_im >>> 6);
-      end
+    for (gs = 0; gs < SMPS; gs = gs + 1) begin : g_smp
+      zr_foe_est_smp u_smp (
+          .clk             (clk),
+          .smp_re          (est_re[gs*ZR_SMP_W+:ZR_SMP_W]),
+          .smp_im          (est_im[gs*ZR_SMP_W+:ZR_SMP_W]),
+          .smp_fmt         (est_fmt[gs]),
+          .smp_quad_next_re(quad_next_re[gs]),
+          .smp_quad_next_im(quad_next_im[gs]),
+          .smp_quad_re     (quad_re[gs]),
+          .smp_quad_im     (quad_im[gs]),
+          .smp_keep_pow    (keep_pow[gs]),
+          .smp_keep_quad   (keep_quad[gs])
+      );
     end
   endgenerate
 
-  // Leave the middle ring of 16QAM out of the pairs. Its points sit off the
-  // diagonals, so their fourth power carries most of the self-noise.
+  // Select the second symbol of each pair ahead of the multipliers, so that
+  // the pair set costs no logic in the multiplier stage.
   generate
-    for (gs = 0; gs < SMPS; gs = gs + 1) begin : g_ring
-      wire signed [RING_W-1:0] power;
-      assign power = {aa_q[gs][PROD_W-1], aa_q[gs]} + {bb_q[gs][PROD_W-1], bb_q[gs]};
-      assign keep[gs] = (fmt_q[gs] != ZR_FMT_16QAM[0]) || (power < RING_INNER_MAX)
-          || (power >= RING_OUTER_MIN);
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    fmt_q <= est_fmt;
-    keep_sq_q <= keep;
-    keep_pow_q <= keep_sq_q;
-    keep_quad_q <= keep_pow_q;
-  end
-
-  // square again for the fourth power
-  always @(posedge clk) begin
-    for (s = 0; s < SMPS; s = s + 1) begin
-      pp_q[s] <= sq_re_q[s] * sq_re_q[s];
-      qq_q[s] <= sq_im_q[s] * sq_im_q[s];
-      pq_q[s] <= sq_re_q[s] * sq_im_q[s];
-    end
-  end
-
-  generate
-    for (gs = 0; gs < SMPS; gs = gs + 1) begin : g_quad
-      wire signed [POW_PROD_W:0] sum_re;
-      wire signed [POW_PROD_W:0] sum_im;
-      assign sum_re = $signed(
-          {pp_q[gs][POW_PROD_W-1], pp_q[gs]}
-      ) - $signed(
-          {qq_q[gs][POW_PROD_W-1], qq_q[gs]}
-      ) + POW_HALF;
-      assign sum_im = $signed({pq_q[gs], 1'b0}) + POW_HALF;
+    for (gs = 0; gs < PAIRS; gs = gs + 1) begin : g_far
+      localparam integer NEAR = pair_first(gs) + 1;
+      localparam integer FAR = pair_far(gs);
+      localparam FAR_USED = (gs % POL_PAIRS + LAG < ZR_LANES) ? 1'b1 : 1'b0;
       always @(posedge clk) begin
-        quad_re_q[gs] <= sat_pow(sum_re >>> 12);
-        quad_im_q[gs] <= sat_pow(sum_im >>> 12);
+        if (fine_pipe_q[2]) begin
+          far_re_q[gs]   <= quad_next_re[FAR];
+          far_im_q[gs]   <= quad_next_im[FAR];
+          keep_far_q[gs] <= FAR_USED && keep_pow[FAR];
+        end else begin
+          far_re_q[gs]   <= quad_next_re[NEAR];
+          far_im_q[gs]   <= quad_next_im[NEAR];
+          keep_far_q[gs] <= keep_pow[NEAR];
+        end
       end
     end
   endgenerate
 
   // multiply each pair by the conjugate of its first symbol
-  always @(posedge clk) begin
-    for (r = 0; r < PAIRS; r = r + 1) begin
-      ac_q[r] <= quad_re_q[pair_first(r)+1] * quad_re_q[pair_first(r)];
-      bd_q[r] <= quad_im_q[pair_first(r)+1] * quad_im_q[pair_first(r)];
-      bc_q[r] <= quad_im_q[pair_first(r)+1] * quad_re_q[pair_first(r)];
-      ad_q[r] <= quad_re_q[pair_first(r)+1] * quad_im_q[pair_first(r)];
-      keep_pair_q[r] <= keep_quad_q[pair_first(r)+1] && keep_quad_q[pair_first(r)];
-    end
-  end
-
   generate
-    for (gs = 0; gs < PAIRS; gs = gs + 1) begin : g_term
-      wire signed [POW_PROD_W:0] sum_re;
-      wire signed [POW_PROD_W:0] sum_im;
-      assign sum_re = $signed(
-          {ac_q[gs][POW_PROD_W-1], ac_q[gs]}
-      ) + $signed(
-          {bd_q[gs][POW_PROD_W-1], bd_q[gs]}
-      ) + TERM_HALF;
-      assign sum_im = $signed(
-          {bc_q[gs][POW_PROD_W-1], bc_q[gs]}
-      ) - $signed(
-          {ad_q[gs][POW_PROD_W-1], ad_q[gs]}
-      ) + TERM_HALF;
-      always @(posedge clk) begin
-        if (keep_pair_q[gs]) begin
-          term_re_q[gs] <= sat_term(sum_re >>> 10);
-          term_im_q[gs] <= sat_term(sum_im >>> 10);
-        end else begin
-          term_re_q[gs] <= {TERM_W{1'b0}};
-          term_im_q[gs] <= {TERM_W{1'b0}};
-        end
-      end
+    for (gs = 0; gs < PAIRS; gs = gs + 1) begin : g_pair
+      localparam integer FIRST = pair_first(gs);
+      zr_foe_est_pair u_pair (
+          .clk            (clk),
+          .pair_far_re    (far_re_q[gs]),
+          .pair_far_im    (far_im_q[gs]),
+          .pair_keep_far  (keep_far_q[gs]),
+          .pair_first_re  (quad_re[FIRST]),
+          .pair_first_im  (quad_im[FIRST]),
+          .pair_keep_first(keep_quad[FIRST]),
+          .pair_term_re   (term_re[gs]),
+          .pair_term_im   (term_im[gs])
+      );
     end
   endgenerate
 
@@ -294,8 +219,8 @@ module zr_foe_est (
       part1_re[g] = {SUM_W{1'b0}};
       part1_im[g] = {SUM_W{1'b0}};
       for (k = g * GROUP; k < (g + 1) * GROUP && k < PAIRS; k = k + 1) begin
-        part1_re[g] = part1_re[g] + {{(SUM_W - TERM_W) {term_re_q[k][TERM_W-1]}}, term_re_q[k]};
-        part1_im[g] = part1_im[g] + {{(SUM_W - TERM_W) {term_im_q[k][TERM_W-1]}}, term_im_q[k]};
+        part1_re[g] = part1_re[g] + {{(SUM_W - TERM_W) {term_re[k][TERM_W-1]}}, term_re[k]};
+        part1_im[g] = part1_im[g] + {{(SUM_W - TERM_W) {term_im[k][TERM_W-1]}}, term_im[k]};
       end
     end
   end
@@ -333,11 +258,14 @@ module zr_foe_est (
     beat_im_q <= part3_im;
   end
 
-  // carry valid, restart and settings with the beat
+  // carry valid, restart, pair set and settings with the beat
+  assign in_fine = fine_q && !est_flush;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vld_q <= {CTL_STAGES{1'b0}};
       restart_q <= {CTL_STAGES{1'b1}};
+      fine_pipe_q <= {CTL_STAGES{1'b0}};
       for (k = 0; k < CTL_STAGES; k = k + 1) begin
         set_q[k] <= {
           ZR_RST_FOE_AVG[ZR_FOE_AVG_W-1:0], ZR_RST_FOE_ALPHA[ZR_FOE_ALPHA_W-1:0], ZR_RST_FOE_EN[0]
@@ -350,7 +278,8 @@ module zr_foe_est (
         vld_q <= {vld_q[CTL_STAGES-2:0], est_vld};
       end
       restart_q <= {restart_q[CTL_STAGES-2:0], est_restart};
-      set_q[0]  <= {est_avg, est_alpha, est_en};
+      fine_pipe_q <= {fine_pipe_q[CTL_STAGES-2:0], in_fine};
+      set_q[0] <= {est_avg, est_alpha, est_en};
       for (k = 1; k < CTL_STAGES; k = k + 1) begin
         set_q[k] <= set_q[k-1];
       end
@@ -361,7 +290,9 @@ module zr_foe_est (
   assign beat_avg = set_q[CTL_STAGES-1][SET_W-1-:ZR_FOE_AVG_W];
   assign beat_alpha = set_q[CTL_STAGES-1][ZR_FOE_ALPHA_W:1];
   assign beat_en = set_q[CTL_STAGES-1][0];
-  assign block_new = restart_q[CTL_STAGES-1] || (count_q == {CNT_W{1'b0}});
+  assign beat_fine = fine_pipe_q[CTL_STAGES-1];
+  assign block_new = restart_q[CTL_STAGES-1] || (count_q == {CNT_W{1'b0}})
+      || (beat_fine != block_fine_q);
   assign block_len = {{(CNT_W - 1) {1'b0}}, 1'b1} << beat_avg;
   assign count_next = (block_new ? {CNT_W{1'b0}} : count_q) + {{(CNT_W - 1) {1'b0}}, 1'b1};
   assign acc_base_re = block_new ? {ACC_W{1'b0}} : acc_re_q;
@@ -372,17 +303,19 @@ module zr_foe_est (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= {CNT_W{1'b0}};
+      block_fine_q <= 1'b0;
       done_q <= 1'b0;
       done_avg_q <= ZR_RST_FOE_AVG[ZR_FOE_AVG_W-1:0];
-      done_tag_q <= {ZR_RST_FOE_ALPHA[ZR_FOE_ALPHA_W-1:0], ZR_RST_FOE_EN[0]};
+      done_tag_q <= {1'b0, ZR_RST_FOE_ALPHA[ZR_FOE_ALPHA_W-1:0], ZR_RST_FOE_EN[0]};
     end else if (est_flush) begin
       count_q <= {CNT_W{1'b0}};
       done_q  <= 1'b0;
     end else begin
       done_q <= 1'b0;
       if (vld_q[CTL_STAGES-1]) begin
-        done_avg_q <= beat_avg;
-        done_tag_q <= {beat_alpha, beat_en};
+        block_fine_q <= beat_fine;
+        done_avg_q   <= beat_avg;
+        done_tag_q   <= {beat_fine, beat_alpha, beat_en};
         if (count_next == block_len) begin
           count_q <= {CNT_W{1'b0}};
           done_q  <= 1'b1;
@@ -420,16 +353,19 @@ module zr_foe_est (
   );
 
   // place the new step on the scale of the smoothed one
-  assign cordic_alpha = cordic_tag[TAG_W-1:1];
+  assign cordic_fine = cordic_tag[TAG_W-1];
+  assign cordic_alpha = cordic_tag[ZR_FOE_ALPHA_W:1];
   assign cordic_en = cordic_tag[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_vld_q   <= 1'b0;
       step_alpha_q <= {ZR_FOE_ALPHA_W{1'b0}};
+      step_fine_q  <= 1'b0;
     end else begin
       step_vld_q   <= cordic_vld && cordic_en && !est_flush;
       step_alpha_q <= cordic_alpha;
+      step_fine_q  <= cordic_fine;
     end
   end
 
@@ -441,25 +377,37 @@ module zr_foe_est (
   assign smooth_alpha = (step_alpha_q < gear_q) ? step_alpha_q : gear_q;
   assign gear_last = gear_count_q == ({{(GEAR_CNT_W - 1) {1'b0}}, 1'b1} << gear_q) - 1'b1;
 
+  // Switch to the fine pairs with the update that raises the gear to FINE_GEAR,
+  // when the smoothed step is close enough to unwrap the fine angle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gear_q <= {ZR_FOE_ALPHA_W{1'b0}};
       gear_count_q <= {GEAR_CNT_W{1'b0}};
+      fine_q <= 1'b0;
     end else if (est_flush) begin
       gear_q <= {ZR_FOE_ALPHA_W{1'b0}};
       gear_count_q <= {GEAR_CNT_W{1'b0}};
+      fine_q <= 1'b0;
     end else if (step_vld_q && gear_q != GEAR_MAX[ZR_FOE_ALPHA_W-1:0]) begin
       if (gear_last) begin
         gear_q <= gear_q + 1'b1;
         gear_count_q <= {GEAR_CNT_W{1'b0}};
+        if (gear_q == FINE_GEAR[ZR_FOE_ALPHA_W-1:0] - 1'b1) begin
+          fine_q <= 1'b1;
+        end
       end else begin
         gear_count_q <= gear_count_q + 1'b1;
       end
     end
   end
 
-  // smooth the step around the circle, so that the estimate wraps like the angle
-  assign freq_diff = step_q - freq_q;
+  // Smooth the step around the circle, so that the estimate wraps like the angle.
+  // A fine angle is LAG times the step, so it is compared with LAG F and its
+  // difference is divided by LAG.
+  assign freq_ref = step_fine_q ? (freq_q <<< LAG_SHIFT) : freq_q;
+  assign freq_diff = step_q - freq_ref;
+  assign lag_shift = step_fine_q ? LAG_SHIFT[SHIFT_W-1:0] : {SHIFT_W{1'b0}};
+  assign smooth_shift = {1'b0, smooth_alpha} + lag_shift;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -467,7 +415,7 @@ module zr_foe_est (
     end else if (est_clear) begin
       freq_q <= {FREQ_W{1'b0}};
     end else if (step_vld_q && !est_flush) begin
-      freq_q <= freq_q + (freq_diff >>> smooth_alpha);
+      freq_q <= freq_q + (freq_diff >>> smooth_shift);
     end
   end
 

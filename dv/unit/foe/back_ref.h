@@ -124,6 +124,8 @@ class FoeRef {
     freq_ = 0;
     gear_ = 0;
     gear_count_ = 0;
+    fine_ = false;
+    blk_fine_ = false;
     armed_ = true;
     reacq_seen_ = 0;
     count_ = 0;
@@ -138,12 +140,9 @@ class FoeRef {
                    const ErrPort &err = ErrPort()) {
     const Sideband &sb = in.sb;
 
-    // first valid RDE beat on err_* after a reset or reacquisition restart
-    const bool regear = armed_ && err.vld && err.rde && !err.reacq && reacq_seen_ == 0;
-    if (err.vld && err.reacq)
-      armed_ = !err.rde;
-    else if (err.vld && err.rde)
-      armed_ = false;
+    // first valid RDE beat on err_* after a CMA beat
+    bool regear = armed_ && err.vld && err.rde && !err.reacq && reacq_seen_ == 0;
+    if (err.vld) armed_ = !err.rde;
     reacq_seen_ = ((reacq_seen_ << 1) | sb.reacq) & ((1 << (ZR_LAT_ERR - 1)) - 1);
 
     // format per lane, switched at the commit offset
@@ -154,6 +153,8 @@ class FoeRef {
     const bool load = (sb.scmt && sb.soff == 0) || load_next_;
     load_next_ = sb.scmt && sb.soff != 0;
     if (load) {
+      // turning the estimator on again restarts the gear as a regear does
+      if (csr_en && !en_) regear = true;
       en_ = csr_en;
       avg_ = csr_avg;
       alpha_ = csr_alpha;
@@ -175,9 +176,12 @@ class FoeRef {
 
     // estimator on the input beat
     if (sb.reacq || load || regear) count_ = 0;
+    if (sb.reacq || regear) fine_ = false;
     if (sb.vld) {
       int64_t sre, sim;
-      beat_sum(in, fmt, sre, sim);
+      beat_sum(in, fmt, fine_ ? lag() : 1, sre, sim);
+      if (count_ != 0 && blk_fine_ != fine_) count_ = 0;
+      if (count_ == 0) blk_fine_ = fine_;
       if (count_ == 0) acc_re_ = acc_im_ = 0;
       acc_re_ += sre;
       acc_im_ += sim;
@@ -189,6 +193,7 @@ class FoeRef {
         u.theta = int(sext(cordic(acc_re_ >> avg_, acc_im_ >> avg_), 16));
         u.alpha = alpha_;
         u.en = en_;
+        u.fine = blk_fine_;
         pending_.push_back(u);
       }
     }
@@ -219,11 +224,14 @@ class FoeRef {
         pending_.pop_front();
         if (u.en) {
           const int alpha = std::min(u.alpha, gear_);
-          const int32_t diff = int32_t(uint32_t(u.theta) * 65536u - uint32_t(freq_));
-          freq_ = int32_t(uint32_t(freq_) + uint32_t(diff >> alpha));
+          const int shift = u.fine ? lag_shift() : 0;
+          const int32_t diff =
+              int32_t(uint32_t(u.theta) * 65536u - (uint32_t(freq_) << shift));
+          freq_ = int32_t(uint32_t(freq_) + uint32_t(diff >> (alpha + shift)));
           if (gear_ < 15 && ++gear_count_ == (1 << gear_)) {
             gear_++;
             gear_count_ = 0;
+            if (gear_ == 3) fine_ = true;
           }
         }
       }
@@ -234,6 +242,9 @@ class FoeRef {
 
   int freq_port() const { return (freq_ >> 16) & 0xffff; }
   int32_t freq() const { return freq_; }
+  bool fine() const { return fine_; }
+  int lag_shift() const { return lanes_ >= 8 ? 2 : 1; }
+  int lag() const { return 1 << lag_shift(); }
 
   // a 16QAM symbol of the middle ring leaves its pairs out
   static bool ring_kept(int64_t a, int64_t b, int fmt) {
@@ -241,16 +252,18 @@ class FoeRef {
     return fmt != ZR_FMT_16QAM || power < 98304 || power >= 229376;
   }
 
-  void beat_sum(const Beat &in, const std::vector<int> &fmt, int64_t &sre, int64_t &sim) const {
+  // pairs (i, i + lag) of both polarizations
+  void beat_sum(const Beat &in, const std::vector<int> &fmt, int lag, int64_t &sre,
+                int64_t &sim) const {
     sre = sim = 0;
     for (int p = 0; p < 2; p++) {
-      for (int i = 0; i + 1 < lanes_; i++) {
+      for (int i = 0; i + lag < lanes_; i++) {
         int64_t qa[2], qb[2];
         if (!ring_kept(in.z[p][0][i], in.z[p][1][i], fmt[i]) ||
-            !ring_kept(in.z[p][0][i + 1], in.z[p][1][i + 1], fmt[i + 1]))
+            !ring_kept(in.z[p][0][i + lag], in.z[p][1][i + lag], fmt[i + lag]))
           continue;
         for (int m = 0; m < 2; m++) {
-          const int64_t a = in.z[p][0][i + m], b = in.z[p][1][i + m];
+          const int64_t a = in.z[p][0][i + m * lag], b = in.z[p][1][i + m * lag];
           const int64_t sq_re = sat((a * a - b * b + 32) >> 6, 16);
           const int64_t sq_im = sat((2 * a * b + 32) >> 6, 16);
           qa[m] = sat((sq_re * sq_re - sq_im * sq_im + 2048) >> 12, 16);
@@ -266,6 +279,7 @@ class FoeRef {
   struct Update {
     int64_t edge;
     int theta, alpha, en;
+    bool fine;
   };
   int lanes_;
   int en_, avg_, alpha_, fmt_;
@@ -273,6 +287,7 @@ class FoeRef {
   uint32_t base_;
   int32_t freq_;
   int gear_, gear_count_;
+  bool fine_, blk_fine_;
   bool armed_;
   int reacq_seen_;
   int count_;
