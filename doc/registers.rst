@@ -225,8 +225,8 @@ Address Register       Bits   Field         Reset     Port
 0x120   TR_CTRL        0      TR_EN         1         ``csr_tr_en``
 0x120   TR_CTRL        12:8   KP            7         ``csr_tr_kp``
 0x120   TR_CTRL        20:16  KI            14        ``csr_tr_ki``
-0x120   TR_CTRL        26:24  GEAR_KP       3         ``csr_tr_gkp``
-0x120   TR_CTRL        30:28  GEAR_KI       6         ``csr_tr_gki``
+0x120   TR_CTRL        26:24  GEAR_KP       4         ``csr_tr_gkp``
+0x120   TR_CTRL        30:28  GEAR_KI       7         ``csr_tr_gki``
 0x124   TR_SYN         7:0    DLY           8         ``csr_tr_dly``
 0x124   TR_SYN         15:8   IVL           4         ``csr_tr_ivl``
 0x130   ERR_CMA_BEATS  15:0   CMA_BEATS     2048      ``csr_cma_beats``
@@ -281,7 +281,7 @@ FE_CTRL        0x190E4A01
 FE_GAIN_X      0x40004000
 FE_GAIN_Y      0x40004000
 FE_SKEW        0x00000000
-TR_CTRL        0x630E0701
+TR_CTRL        0x740E0701
 TR_SYN         0x00000408
 ERR_CMA_BEATS  0x00000800
 ERR_CMA_R2     0x000034CC

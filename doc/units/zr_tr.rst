@@ -265,18 +265,19 @@ Cycle         Registers
 ============= ==================================================================
 ``n - 4``     ``tau`` and ``Ca`` read for the beat's fine phase
 ``n - 3``     ``mu``
-``n + 1``     Beat ``n`` in the input register
-``n + 2``     Beat ``n`` in the current register, beat ``n + 1`` in the
-              input register, weights ``H`` of beat ``n``
+``n + 1``     Beat ``n`` in the input register, weights ``H`` of beat ``n``
+``n + 2``     Window of beat ``n`` and a copy of its weights in each sample
+              pair of the interpolator, beat ``n + 1`` in the input register
 ``n + 3``     Interpolator products
 ``n + 4``     ``Y`` of beat ``n``
 ``n + 5``     Detector midpoints and differences
 ``n + 6``     Beat on ``tr_*`` with ``tr_fine`` and ``tr_sat``, detector
               products
 ``n + 7``     Group sums of the products (16 a group)
-``n + 8``     ``e``
-``n + 9``     ``P`` and ``D``, formed with the beat's ``kp'`` and ``ki'``
-              and the ``mon_tim_lock`` of cycle ``n + 8``
+``n + 8``     ``e``, settings of the beat with the gear sums
+``n + 9``     ``P`` and ``D`` formed with both the plain and the geared
+              shifts, and the ``mon_tim_lock`` of cycle ``n + 8`` that
+              selects between them
 ``n + 10``    ``tau`` and ``I`` include beat ``n``
 ============= ==================================================================
 
@@ -319,8 +320,11 @@ A loop setting changes only the updates from the switch beat ``m`` on, so it
 reaches the sampling phase after the loop delay, later than every window
 that the dual path serves (see the interface specification under Commits).
 
-The settings are read when the switch beat ``m`` is at the loop filter input
-in cycle ``m + 8``. ``kp``, ``ki``, ``gkp``, ``gki`` and ``en`` of beat
+The settings of a beat are selected in cycle ``m + 7``, a cycle before the
+beat reaches the loop filter input, and registered with the gear sums
+``kp + gkp`` and ``ki + gki``, so the ``csr_tr_*`` inputs are sampled in cycle
+``m + 7`` of the switch beat. The lock of the shadow bank holds them from
+the arm of the commit on. ``kp``, ``ki``, ``gkp``, ``gki`` and ``en`` of beat
 ``m`` and of every later beat are the new values. The registers that the cycle-based parts use
 (``en`` in the lead, ``dly`` and ``ivl``) hold the new values from cycle
 ``m + 9``. The interval counter reloads with the ``ivl`` that is active when
@@ -469,8 +473,10 @@ delay-52       0 / 0      0.139      0.101      0.029
 gear-toggle    615 / 542  0.057      0.030      0.030
 ============== ========== ========== ========== ==========
 
-The figures were taken with ``ZR_LAT_FE`` = 9 and the gear at its reset
-offsets (``make test-tr-l4`` and ``make test-tr-l8``). At 8 lanes the
+The figures were taken with ``ZR_LAT_FE`` = 9 and the gear at the offsets
+3 and 6 that were its reset values before this release (``make test-tr-l4``
+and ``make test-tr-l8``). The tests pass with the reset offsets 4 and 7,
+and the table was not taken again with them. At 8 lanes the
 ``delay-52`` scenario turned the word 64 times without a saturated beat. No
 unit test covers the 52-lane build.
 

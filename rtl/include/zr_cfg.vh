@@ -41,8 +41,8 @@ localparam integer ZR_RST_TR_KP = 7;
 localparam integer ZR_RST_TR_KI = 14;
 localparam integer ZR_RST_TR_DLY = 8;
 localparam integer ZR_RST_TR_IVL = 4;
-localparam integer ZR_RST_TR_GEAR_KP = 3;
-localparam integer ZR_RST_TR_GEAR_KI = 6;
+localparam integer ZR_RST_TR_GEAR_KP = 4;
+localparam integer ZR_RST_TR_GEAR_KI = 7;
 
 // zr_err: radii squared are unsigned Q2.14
 localparam integer ZR_R2_W = 16;

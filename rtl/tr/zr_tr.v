@@ -94,7 +94,7 @@ module zr_tr (
   wire [SMP_BUS_W-1:0] tr_y_xq_s4;
   wire [SMP_BUS_W-1:0] tr_y_yi_s4;
   wire [SMP_BUS_W-1:0] tr_y_yq_s4;
-  wire [COEF_BUS_W-1:0] tr_coef_s2;
+  wire [COEF_BUS_W-1:0] tr_coef_s1;
   wire [ERR_W-1:0] tr_err_s8;
   wire [MU_W-1:0] tr_mu_c1;
   wire tr_sat_c1;
@@ -106,6 +106,7 @@ module zr_tr (
   reg tr_q_pend_now;
   reg tr_qhit_q[1:SB_STAGES];
   reg [ZR_SOFF_W-1:0] tr_qoff_q[1:SB_STAGES];
+  reg [ZR_SB_W-1:0] tr_loop_sb_s7;
   reg [ZR_SB_W-1:0] tr_loop_sb_s8;
 
   integer stage;
@@ -156,6 +157,9 @@ module zr_tr (
 
   // hand the loop the switch point Q in place of P
   always @* begin
+    tr_loop_sb_s7 = tr_sb_q[7];
+    tr_loop_sb_s7[ZR_SB_SCMT] = tr_qhit_q[7];
+    tr_loop_sb_s7[ZR_SB_SOFF_LSB+:ZR_SOFF_W] = tr_qoff_q[7];
     tr_loop_sb_s8 = tr_sb_q[8];
     tr_loop_sb_s8[ZR_SB_SCMT] = tr_qhit_q[8];
     tr_loop_sb_s8[ZR_SB_SOFF_LSB+:ZR_SOFF_W] = tr_qoff_q[8];
@@ -167,7 +171,7 @@ module zr_tr (
       .rst_n      (rst_n),
       .farrow_in  (fe_xi),
       .vld_in     (fe_sb[ZR_SB_VLD]),
-      .coef_s2    (tr_coef_s2),
+      .coef_s1    (tr_coef_s1),
       .farrow_y_s4(tr_y_xi_s4)
   );
 
@@ -176,7 +180,7 @@ module zr_tr (
       .rst_n      (rst_n),
       .farrow_in  (fe_xq),
       .vld_in     (fe_sb[ZR_SB_VLD]),
-      .coef_s2    (tr_coef_s2),
+      .coef_s1    (tr_coef_s1),
       .farrow_y_s4(tr_y_xq_s4)
   );
 
@@ -185,7 +189,7 @@ module zr_tr (
       .rst_n      (rst_n),
       .farrow_in  (fe_yi),
       .vld_in     (fe_sb[ZR_SB_VLD]),
-      .coef_s2    (tr_coef_s2),
+      .coef_s1    (tr_coef_s1),
       .farrow_y_s4(tr_y_yi_s4)
   );
 
@@ -194,7 +198,7 @@ module zr_tr (
       .rst_n      (rst_n),
       .farrow_in  (fe_yq),
       .vld_in     (fe_sb[ZR_SB_VLD]),
-      .coef_s2    (tr_coef_s2),
+      .coef_s1    (tr_coef_s1),
       .farrow_y_s4(tr_y_yq_s4)
   );
 
@@ -215,6 +219,7 @@ module zr_tr (
       .clk         (clk),
       .rst_n       (rst_n),
       .loop_err_s8 (tr_err_s8),
+      .loop_sb_s7  (tr_loop_sb_s7),
       .loop_sb_s8  (tr_loop_sb_s8),
       .csr_tr_en   (csr_tr_en),
       .csr_tr_kp   (csr_tr_kp),
@@ -235,7 +240,7 @@ module zr_tr (
       .clk       (clk),
       .rst_n     (rst_n),
       .coef_mu_c1(tr_mu_c1),
-      .coef_c6   (tr_coef_s2)
+      .coef_c5   (tr_coef_s1)
   );
 
   // interpolate the dual-path samples
@@ -247,7 +252,7 @@ module zr_tr (
       .fe_dual_xq(fe_dual_xq),
       .fe_dual_yi(fe_dual_yi),
       .fe_dual_yq(fe_dual_yq),
-      .coef_s2   (tr_coef_s2),
+      .coef_s1   (tr_coef_s1),
       .tr_dual_xi(tr_dual_xi),
       .tr_dual_xq(tr_dual_xq),
       .tr_dual_yi(tr_dual_yi),

@@ -4,6 +4,7 @@ module zr_tr_loop (
     clk,
     rst_n,
     loop_err_s8,
+    loop_sb_s7,
     loop_sb_s8,
     csr_tr_en,
     csr_tr_kp,
@@ -57,10 +58,15 @@ module zr_tr_loop (
   localparam integer SAT_DELAY = 11;
   localparam integer KP_MAX = (1 << ZR_TR_KP_W) - 1;
   localparam integer KI_MAX = (1 << ZR_TR_KI_W) - 1;
+  localparam integer RST_KP_SUM = ZR_RST_TR_KP + ZR_RST_TR_GEAR_KP;
+  localparam integer RST_KI_SUM = ZR_RST_TR_KI + ZR_RST_TR_GEAR_KI;
+  localparam integer RST_KP_GEARED = (RST_KP_SUM > KP_MAX) ? KP_MAX : RST_KP_SUM;
+  localparam integer RST_KI_GEARED = (RST_KI_SUM > KI_MAX) ? KI_MAX : RST_KI_SUM;
 
   input wire clk;
   input wire rst_n;
   input wire [ERR_W-1:0] loop_err_s8;
+  input wire [ZR_SB_W-1:0] loop_sb_s7;
   input wire [ZR_SB_W-1:0] loop_sb_s8;
   input wire csr_tr_en;
   input wire [ZR_TR_KP_W-1:0] csr_tr_kp;
@@ -75,19 +81,26 @@ module zr_tr_loop (
   output wire [ZR_SYN_W-1:0] syn_phase;
   output reg syn_stb;
 
-  // active settings
+  // settings of the beat at the loop input, and the active copy behind it
+  reg tr_en_s8;
+  reg [ZR_TR_KP_W-1:0] tr_kp_s8;
+  reg [ZR_TR_KI_W-1:0] tr_ki_s8;
+  reg [ZR_TR_DLY_W-1:0] tr_dly_s8;
+  reg [ZR_TR_IVL_W-1:0] tr_ivl_s8;
+  reg [ZR_TR_KP_W-1:0] tr_kp_geared_s8;
+  reg [ZR_TR_KI_W-1:0] tr_ki_geared_s8;
   reg tr_en_act;
-  reg [ZR_TR_KP_W-1:0] tr_kp_act;
-  reg [ZR_TR_KI_W-1:0] tr_ki_act;
   reg [ZR_TR_DLY_W-1:0] tr_dly_act;
   reg [ZR_TR_IVL_W-1:0] tr_ivl_act;
-  reg [ZR_TR_GEAR_W-1:0] tr_gkp_act;
-  reg [ZR_TR_GEAR_W-1:0] tr_gki_act;
-  reg tr_switch_pend;
+  reg [ZR_TR_GEAR_W-1:0] tr_gkp_s8;
+  reg [ZR_TR_GEAR_W-1:0] tr_gki_s8;
 
   // loop filter
-  reg signed [TAU_W-1:0] tr_prop_s9;
-  reg signed [INT_STEP_W-1:0] tr_int_step_s9;
+  reg signed [TAU_W-1:0] tr_prop_base_s9;
+  reg signed [TAU_W-1:0] tr_prop_geared_s9;
+  reg signed [INT_STEP_W-1:0] tr_int_step_base_s9;
+  reg signed [INT_STEP_W-1:0] tr_int_step_geared_s9;
+  reg tr_lock_s9;
   reg tr_upd_s9;
   reg tr_hold_s9;
   reg tr_reacq_s9;
@@ -106,24 +119,25 @@ module zr_tr_loop (
   reg [COARSE_W-1:0] tr_line[0:LINE_LEN-1];
   reg [COARSE_W-1:0] tr_applied;
 
-  reg tr_switch_s8;
-  reg tr_en_s8;
-  reg [ZR_TR_KP_W-1:0] tr_kp_s8;
-  reg [ZR_TR_KI_W-1:0] tr_ki_s8;
-  reg [ZR_TR_DLY_W-1:0] tr_dly_s8;
-  reg [ZR_TR_IVL_W-1:0] tr_ivl_s8;
-  reg [ZR_TR_GEAR_W-1:0] tr_gkp_s8;
-  reg [ZR_TR_GEAR_W-1:0] tr_gki_s8;
+  reg tr_switch_s7;
+  reg tr_en_s7;
+  reg [ZR_TR_KP_W-1:0] tr_kp_s7;
+  reg [ZR_TR_KI_W-1:0] tr_ki_s7;
+  reg [ZR_TR_DLY_W-1:0] tr_dly_s7;
+  reg [ZR_TR_IVL_W-1:0] tr_ivl_s7;
+  reg [ZR_TR_GEAR_W-1:0] tr_gkp_s7;
+  reg [ZR_TR_GEAR_W-1:0] tr_gki_s7;
   reg [ZR_TR_KP_W:0] tr_kp_sum;
   reg [ZR_TR_KI_W:0] tr_ki_sum;
+  // verilator lint_off UNUSEDSIGNAL
   reg [ZR_TR_KP_W-1:0] tr_kp_gear;
-  reg [ZR_TR_KI_W-1:0] tr_ki_gear;
-  reg signed [PROP_WIDE_W-1:0] tr_prop_half;
-  reg signed [PROP_WIDE_W-1:0] tr_prop_wide;
-  reg signed [TAU_W-1:0] tr_prop_next;
-  reg signed [INT_WIDE_W-1:0] tr_int_half;
-  reg signed [INT_WIDE_W-1:0] tr_int_wide;
-  reg signed [INT_STEP_W-1:0] tr_int_step_next;
+  // verilator lint_on UNUSEDSIGNAL
+  reg signed [TAU_W-1:0] tr_prop_base_next;
+  reg signed [TAU_W-1:0] tr_prop_geared_next;
+  reg signed [INT_STEP_W-1:0] tr_int_step_base_next;
+  reg signed [INT_STEP_W-1:0] tr_int_step_geared_next;
+  reg signed [TAU_W-1:0] tr_prop_s9;
+  reg signed [INT_STEP_W-1:0] tr_int_step_s9;
   reg signed [INT_SUM_W-1:0] tr_int_sum;
   reg signed [INT_W-1:0] tr_int_next;
   reg signed [TAU_W-1:0] tr_tau_next;
@@ -145,105 +159,142 @@ module zr_tr_loop (
   wire tr_reacq_s8 = loop_sb_s8[ZR_SB_REACQ];
   wire tr_scmt_s8 = loop_sb_s8[ZR_SB_SCMT];
   wire tr_soff_zero_s8 = (loop_sb_s8[ZR_SB_SOFF_LSB+:ZR_SOFF_W] == {ZR_SOFF_W{1'b0}});
-
-  wire signed [INT_WIDE_W-1:0] INT_STEP_HI = {
-    {(INT_WIDE_W - INT_STEP_W + 1) {1'b0}}, {(INT_STEP_W - 1) {1'b1}}
-  };
-  wire signed [INT_WIDE_W-1:0] INT_STEP_LO = {
-    {(INT_WIDE_W - INT_STEP_W + 1) {1'b1}}, {(INT_STEP_W - 1) {1'b0}}
-  };
+  wire tr_scmt_s7 = loop_sb_s7[ZR_SB_SCMT];
+  wire tr_soff_zero_s7 = (loop_sb_s7[ZR_SB_SOFF_LSB+:ZR_SOFF_W] == {ZR_SOFF_W{1'b0}});
 
   integer i;
 
-  // pick the beat's settings
-  always @* begin
-    tr_switch_s8 = tr_switch_pend || (tr_scmt_s8 && tr_soff_zero_s8);
-    tr_en_s8 = tr_switch_s8 ? csr_tr_en : tr_en_act;
-    tr_kp_s8 = tr_switch_s8 ? csr_tr_kp : tr_kp_act;
-    tr_ki_s8 = tr_switch_s8 ? csr_tr_ki : tr_ki_act;
-    tr_dly_s8 = tr_switch_s8 ? csr_tr_dly : tr_dly_act;
-    tr_ivl_s8 = tr_switch_s8 ? csr_tr_ivl : tr_ivl_act;
-    tr_gkp_s8 = tr_switch_s8 ? csr_tr_gkp : tr_gkp_act;
-    tr_gki_s8 = tr_switch_s8 ? csr_tr_gki : tr_gki_act;
-  end
-
-  // narrow the gains while timing lock is held
-  always @* begin
-    tr_kp_sum  = {1'b0, tr_kp_s8} + {{(ZR_TR_KP_W + 1 - ZR_TR_GEAR_W) {1'b0}}, tr_gkp_s8};
-    tr_ki_sum  = {1'b0, tr_ki_s8} + {{(ZR_TR_KI_W + 1 - ZR_TR_GEAR_W) {1'b0}}, tr_gki_s8};
-    tr_kp_gear = tr_kp_s8;
-    tr_ki_gear = tr_ki_s8;
-    if (mon_tim_lock) begin
-      tr_kp_gear = tr_kp_sum[ZR_TR_KP_W] ? KP_MAX[ZR_TR_KP_W-1:0] : tr_kp_sum[ZR_TR_KP_W-1:0];
-      tr_ki_gear = tr_ki_sum[ZR_TR_KI_W] ? KI_MAX[ZR_TR_KI_W-1:0] : tr_ki_sum[ZR_TR_KI_W-1:0];
+  // Scale the error by a proportional shift, round and saturate
+  function automatic signed [TAU_W-1:0] prop_scale;
+    input [ERR_W-1:0] err;
+    input [ZR_TR_KP_W-1:0] kp;
+    reg signed [PROP_WIDE_W-1:0] half;
+    reg signed [PROP_WIDE_W-1:0] wide;
+    begin
+      half = (kp == {ZR_TR_KP_W{1'b0}}) ? {PROP_WIDE_W{1'b0}} :
+          $signed({{(PROP_WIDE_W - 1) {1'b0}}, 1'b1}) <<< (kp - 1'b1);
+      wide = ($signed({err[ERR_W-1], err, {PROP_SHIFT{1'b0}}}) + half) >>> kp;
+      if (wide > $signed({{(PROP_WIDE_W - TAU_W + 1) {1'b0}}, {(TAU_W - 1) {1'b1}}})) begin
+        prop_scale = {1'b0, {(TAU_W - 1) {1'b1}}};
+      end else if (wide < $signed({{(PROP_WIDE_W - TAU_W + 1) {1'b1}}, {(TAU_W - 1) {1'b0}}})) begin
+        prop_scale = {1'b1, {(TAU_W - 1) {1'b0}}};
+      end else begin
+        prop_scale = wide[TAU_W-1:0];
+      end
     end
+  endfunction
+
+  // Scale the error by an integral shift, round and saturate
+  function automatic signed [INT_STEP_W-1:0] int_scale;
+    input [ERR_W-1:0] err;
+    input [ZR_TR_KI_W-1:0] ki;
+    reg signed [INT_WIDE_W-1:0] half;
+    reg signed [INT_WIDE_W-1:0] wide;
+    begin
+      half = (ki == {ZR_TR_KI_W{1'b0}}) ? {INT_WIDE_W{1'b0}} :
+          $signed({{(INT_WIDE_W - 1) {1'b0}}, 1'b1}) <<< (ki - 1'b1);
+      wide = ($signed({err[ERR_W-1], err, {INT_SHIFT{1'b0}}}) + half) >>> ki;
+      if (wide > $signed({{(INT_WIDE_W - INT_STEP_W + 1) {1'b0}}, {(INT_STEP_W - 1) {1'b1}}})) begin
+        int_scale = {1'b0, {(INT_STEP_W - 1) {1'b1}}};
+      end else if (wide < $signed(
+              {{(INT_WIDE_W - INT_STEP_W + 1) {1'b1}}, {(INT_STEP_W - 1) {1'b0}}}
+          )) begin
+        int_scale = {1'b1, {(INT_STEP_W - 1) {1'b0}}};
+      end else begin
+        int_scale = wide[INT_STEP_W-1:0];
+      end
+    end
+  endfunction
+
+  // Pick the settings of the beat a cycle before it reaches the loop, with
+  // the gear sums, so that the gain shifts start from registers. The csr_tr_*
+  // inputs are sampled a cycle early, which the lock of the shadow bank covers.
+  always @* begin
+    tr_switch_s7 = (tr_scmt_s8 && !tr_soff_zero_s8) || (tr_scmt_s7 && tr_soff_zero_s7);
+    tr_en_s7 = tr_switch_s7 ? csr_tr_en : tr_en_s8;
+    tr_kp_s7 = tr_switch_s7 ? csr_tr_kp : tr_kp_s8;
+    tr_ki_s7 = tr_switch_s7 ? csr_tr_ki : tr_ki_s8;
+    tr_dly_s7 = tr_switch_s7 ? csr_tr_dly : tr_dly_s8;
+    tr_ivl_s7 = tr_switch_s7 ? csr_tr_ivl : tr_ivl_s8;
+    tr_gkp_s7 = tr_switch_s7 ? csr_tr_gkp : tr_gkp_s8;
+    tr_gki_s7 = tr_switch_s7 ? csr_tr_gki : tr_gki_s8;
+    tr_kp_sum = {1'b0, tr_kp_s7} + {{(ZR_TR_KP_W + 1 - ZR_TR_GEAR_W) {1'b0}}, tr_gkp_s7};
+    tr_ki_sum = {1'b0, tr_ki_s7} + {{(ZR_TR_KI_W + 1 - ZR_TR_GEAR_W) {1'b0}}, tr_gki_s7};
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      tr_en_s8 <= ZR_RST_TR_EN[0];
+      tr_kp_s8 <= ZR_RST_TR_KP[ZR_TR_KP_W-1:0];
+      tr_ki_s8 <= ZR_RST_TR_KI[ZR_TR_KI_W-1:0];
+      tr_dly_s8 <= ZR_RST_TR_DLY[ZR_TR_DLY_W-1:0];
+      tr_ivl_s8 <= ZR_RST_TR_IVL[ZR_TR_IVL_W-1:0];
+      tr_gkp_s8 <= ZR_RST_TR_GEAR_KP[ZR_TR_GEAR_W-1:0];
+      tr_gki_s8 <= ZR_RST_TR_GEAR_KI[ZR_TR_GEAR_W-1:0];
+      tr_kp_geared_s8 <= RST_KP_GEARED[ZR_TR_KP_W-1:0];
+      tr_ki_geared_s8 <= RST_KI_GEARED[ZR_TR_KI_W-1:0];
       tr_en_act <= ZR_RST_TR_EN[0];
-      tr_kp_act <= ZR_RST_TR_KP[ZR_TR_KP_W-1:0];
-      tr_ki_act <= ZR_RST_TR_KI[ZR_TR_KI_W-1:0];
       tr_dly_act <= ZR_RST_TR_DLY[ZR_TR_DLY_W-1:0];
       tr_ivl_act <= ZR_RST_TR_IVL[ZR_TR_IVL_W-1:0];
-      tr_gkp_act <= ZR_RST_TR_GEAR_KP[ZR_TR_GEAR_W-1:0];
-      tr_gki_act <= ZR_RST_TR_GEAR_KI[ZR_TR_GEAR_W-1:0];
-      tr_switch_pend <= 1'b0;
     end else begin
+      tr_en_s8 <= tr_en_s7;
+      tr_kp_s8 <= tr_kp_s7;
+      tr_ki_s8 <= tr_ki_s7;
+      tr_dly_s8 <= tr_dly_s7;
+      tr_ivl_s8 <= tr_ivl_s7;
+      tr_gkp_s8 <= tr_gkp_s7;
+      tr_gki_s8 <= tr_gki_s7;
+      tr_kp_geared_s8 <= tr_kp_sum[ZR_TR_KP_W] ? KP_MAX[ZR_TR_KP_W-1:0] : tr_kp_sum[ZR_TR_KP_W-1:0];
+      tr_ki_geared_s8 <= tr_ki_sum[ZR_TR_KI_W] ? KI_MAX[ZR_TR_KI_W-1:0] : tr_ki_sum[ZR_TR_KI_W-1:0];
       tr_en_act <= tr_en_s8;
-      tr_kp_act <= tr_kp_s8;
-      tr_ki_act <= tr_ki_s8;
       tr_dly_act <= tr_dly_s8;
       tr_ivl_act <= tr_ivl_s8;
-      tr_gkp_act <= tr_gkp_s8;
-      tr_gki_act <= tr_gki_s8;
-      tr_switch_pend <= tr_scmt_s8 && !tr_soff_zero_s8;
     end
   end
 
-  // scale the error by the loop gains
+  // Keep the geared kp of the beat for the lock bench only. The loop selects
+  // between both registered terms at s9.
   always @* begin
-    tr_prop_half = (tr_kp_gear == {ZR_TR_KP_W{1'b0}}) ? {PROP_WIDE_W{1'b0}} :
-        $signed({{(PROP_WIDE_W - 1) {1'b0}}, 1'b1}) <<< (tr_kp_gear - 1'b1);
-    tr_prop_wide = ($signed({loop_err_s8[ERR_W-1], loop_err_s8, {PROP_SHIFT{1'b0}}}) +
-                    tr_prop_half) >>> tr_kp_gear;
-    if (tr_prop_wide > $signed({{(PROP_WIDE_W - TAU_W + 1) {1'b0}}, {(TAU_W - 1) {1'b1}}})) begin
-      tr_prop_next = {1'b0, {(TAU_W - 1) {1'b1}}};
-    end else if (tr_prop_wide < $signed(
-            {{(PROP_WIDE_W - TAU_W + 1) {1'b1}}, {(TAU_W - 1) {1'b0}}}
-        )) begin
-      tr_prop_next = {1'b1, {(TAU_W - 1) {1'b0}}};
-    end else begin
-      tr_prop_next = tr_prop_wide[TAU_W-1:0];
-    end
-
-    tr_int_half = (tr_ki_gear == {ZR_TR_KI_W{1'b0}}) ? {INT_WIDE_W{1'b0}} :
-        $signed({{(INT_WIDE_W - 1) {1'b0}}, 1'b1}) <<< (tr_ki_gear - 1'b1);
-    tr_int_wide = ($signed({loop_err_s8[ERR_W-1], loop_err_s8, {INT_SHIFT{1'b0}}}) +
-                   tr_int_half) >>> tr_ki_gear;
-    if (tr_int_wide > INT_STEP_HI) begin
-      tr_int_step_next = {1'b0, {(INT_STEP_W - 1) {1'b1}}};
-    end else if (tr_int_wide < INT_STEP_LO) begin
-      tr_int_step_next = {1'b1, {(INT_STEP_W - 1) {1'b0}}};
-    end else begin
-      tr_int_step_next = tr_int_wide[INT_STEP_W-1:0];
-    end
+    tr_kp_gear = mon_tim_lock ? tr_kp_geared_s8 : tr_kp_s8;
   end
 
+  // scale the error by both gears' gains
+  always @* begin
+    tr_prop_base_next = prop_scale(loop_err_s8, tr_kp_s8);
+    tr_prop_geared_next = prop_scale(loop_err_s8, tr_kp_geared_s8);
+    tr_int_step_base_next = int_scale(loop_err_s8, tr_ki_s8);
+    tr_int_step_geared_next = int_scale(loop_err_s8, tr_ki_geared_s8);
+  end
+
+  // Register the timing lock and both terms, and select only after the
+  // registers. The lock arrives late from zr_mon and otherwise sets the
+  // shifters' critical path.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tr_prop_s9 <= {TAU_W{1'b0}};
-      tr_int_step_s9 <= {INT_STEP_W{1'b0}};
+      tr_prop_base_s9 <= {TAU_W{1'b0}};
+      tr_prop_geared_s9 <= {TAU_W{1'b0}};
+      tr_int_step_base_s9 <= {INT_STEP_W{1'b0}};
+      tr_int_step_geared_s9 <= {INT_STEP_W{1'b0}};
+      tr_lock_s9 <= 1'b0;
       tr_upd_s9 <= 1'b0;
       tr_hold_s9 <= 1'b0;
       tr_reacq_s9 <= 1'b0;
     end else begin
-      tr_prop_s9 <= tr_prop_next;
-      tr_int_step_s9 <= tr_int_step_next;
+      tr_prop_base_s9 <= tr_prop_base_next;
+      tr_prop_geared_s9 <= tr_prop_geared_next;
+      tr_int_step_base_s9 <= tr_int_step_base_next;
+      tr_int_step_geared_s9 <= tr_int_step_geared_next;
+      tr_lock_s9 <= mon_tim_lock;
       tr_upd_s9 <= tr_vld_s8 && tr_en_s8 && !tr_reacq_s8;
       tr_hold_s9 <= tr_sat_line[SAT_DELAY-1];
       tr_reacq_s9 <= tr_reacq_s8;
     end
+  end
+
+  // select the gear of the beat
+  always @* begin
+    tr_prop_s9 = tr_lock_s9 ? tr_prop_geared_s9 : tr_prop_base_s9;
+    tr_int_step_s9 = tr_lock_s9 ? tr_int_step_geared_s9 : tr_int_step_base_s9;
   end
 
   // A beat interpolated at a saturated fine phase says nothing about tau, so
