@@ -344,7 +344,7 @@ Cycle        Registers
 ``n + 3``    Gain products, group sums of ``d``, squares of ``y``
 ``n + 4``    ``g`` and its saturation flags, ``E`` per lane
 ``n + 5``    ``g`` held for its look-ahead, ``inc``, saturation group counts,
-             skew coefficients of the old and the new setting
+             skew coefficients of each sample, of the old or the new setting
 ``n + 6``    Skew filter products, beat power and saturation count
 ``n + 7``    ``k``
 ``n + 8``    Gram-Schmidt products
@@ -364,9 +364,9 @@ that holds or follows its switch point, and that no ``scmt`` beat arrives
 while the slots of the previous commit are still being written. It also
 asserts that a slot of ``fe_dual_*`` changes only in the cycle in which its
 beat appears on ``fe_*``, and that ``csr_skew_x`` and ``csr_skew_y`` hold
-their value in the cycle before the skew switch. The coefficients of both
-skew settings are read from the table a cycle before the filter uses them,
-which is exact only because the shadow bank is locked during a commit.
+their value in the cycle before the skew switch. The coefficients of each
+sample are read from the table and selected a cycle before the filter uses
+them, which is exact only because the shadow bank is locked during a commit.
 
 Unit tests
 ----------

@@ -89,7 +89,6 @@ module zr_cpr (
 
   wire [POLS*GROUPS*TEST_W-1:0] phase;
   wire [POLS*GROUPS*THETA_W-1:0] theta;
-  reg [THETA_W-1:0] theta_q[0:POLS*GROUPS-1];
   wire [COUNT_W-1:0] slip_cnt;
   wire [GROUP_W-1:0] slip_group;
   reg signed [COEF_W-1:0] group_cos_q[0:POLS*GROUPS-1];
@@ -247,12 +246,8 @@ module zr_cpr (
       wire signed [COEF_W-1:0] table_cos;
       wire signed [COEF_W-1:0] table_sin;
 
-      always @(posedge clk) begin
-        theta_q[gk] <= theta[gk*THETA_W+:THETA_W];
-      end
-
       zr_sincos u_sincos (
-          .sincos_phase({theta_q[gk], {(ADDR_W - THETA_W) {1'b0}}}),
+          .sincos_phase({theta[gk*THETA_W+:THETA_W], {(ADDR_W - THETA_W) {1'b0}}}),
           .sincos_cos  (table_cos),
           .sincos_sin  (table_sin)
       );

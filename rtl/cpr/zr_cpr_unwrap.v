@@ -59,6 +59,7 @@ module zr_cpr_unwrap #(
   reg first_q[0:POLS-1];
   reg pend_q;
   reg [THETA_W-1:0] resid_q[0:POLS*GROUPS-1];
+  reg [POLS*GROUPS-1:0] slip_q;
   reg [THETA_W-1:0] theta_q[0:POLS*GROUPS-1];
   reg head_q[0:POLS-1];
   reg vld_q;
@@ -200,28 +201,32 @@ module zr_cpr_unwrap #(
     end
   end
 
+  // Register the slip flags and count them behind the register, so that the
+  // count and the search for the last group leave the compare cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slip_q <= {(POLS * GROUPS) {1'b0}};
+    end else begin
+      for (k = 0; k < POLS * GROUPS; k = k + 1) begin
+        slip_q[k] <= slip[k];
+      end
+    end
+  end
+
   // count the slips and find the last group that slipped
   always @(*) begin
     slip_count = {COUNT_W{1'b0}};
     slip_last  = {GROUP_W{1'b0}};
     for (n = 0; n < GROUPS; n = n + 1) begin
       for (p = 0; p < POLS; p = p + 1) begin
-        if (slip[p*GROUPS+n]) begin
+        if (slip_q[p*GROUPS+n]) begin
           slip_count = slip_count + 1'b1;
           slip_last  = n[GROUP_W-1:0];
         end
       end
     end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unwrap_slip_cnt   <= {COUNT_W{1'b0}};
-      unwrap_slip_group <= {GROUP_W{1'b0}};
-    end else begin
-      unwrap_slip_cnt   <= slip_count;
-      unwrap_slip_group <= slip_last;
-    end
+    unwrap_slip_cnt   = slip_count;
+    unwrap_slip_group = slip_last;
   end
 
   // keep the unwrap state of valid beats
@@ -306,7 +311,7 @@ module zr_cpr_unwrap #(
 
   generate
     for (gk = 0; gk < POLS * GROUPS; gk = gk + 1) begin : g_theta
-      assign unwrap_theta[gk*THETA_W+:THETA_W] = theta[gk];
+      assign unwrap_theta[gk*THETA_W+:THETA_W] = theta_q[gk];
     end
   endgenerate
 

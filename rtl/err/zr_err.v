@@ -304,47 +304,59 @@ module zr_err (
         end
       end
 
-      wire                        rings = s2_qam & rde_beat;
-      wire        [  ZR_R2_W-1:0] r2_one = s2_r2_one;
+      wire rings = s2_qam & rde_beat;
+      wire [ZR_R2_W-1:0] r2_one = s2_r2_one;
 
       // Subtract every candidate radius in parallel so that the compare
       // and the subtract do not chain in one cycle.
-      wire        [   DIST_W-1:0] x_one = align_r2(r2_one) + x_offset_ext - {1'b0, s2_xpow};
-      wire        [   DIST_W-1:0] x_a = align_r2(r2a) + x_offset_ext - {1'b0, s2_xpow};
-      wire        [   DIST_W-1:0] x_b = align_r2(r2b) + x_offset_ext - {1'b0, s2_xpow};
-      wire        [   DIST_W-1:0] x_c = align_r2(r2c) + x_offset_ext - {1'b0, s2_xpow};
-      wire                        x_lo = s2_xpow < align_thr(thr_lo);
-      wire                        x_mid = s2_xpow < align_thr(thr_hi);
-      wire        [   DIST_W-1:0] y_one = align_r2(r2_one) + y_offset_ext - {1'b0, s2_ypow};
-      wire        [   DIST_W-1:0] y_a = align_r2(r2a) + y_offset_ext - {1'b0, s2_ypow};
-      wire        [   DIST_W-1:0] y_b = align_r2(r2b) + y_offset_ext - {1'b0, s2_ypow};
-      wire        [   DIST_W-1:0] y_c = align_r2(r2c) + y_offset_ext - {1'b0, s2_ypow};
-      wire                        y_lo = s2_ypow < align_thr(thr_lo);
-      wire                        y_mid = s2_ypow < align_thr(thr_hi);
+      wire [DIST_W-1:0] x_one = align_r2(r2_one) + x_offset_ext - {1'b0, s2_xpow};
+      wire [DIST_W-1:0] x_a = align_r2(r2a) + x_offset_ext - {1'b0, s2_xpow};
+      wire [DIST_W-1:0] x_b = align_r2(r2b) + x_offset_ext - {1'b0, s2_xpow};
+      wire [DIST_W-1:0] x_c = align_r2(r2c) + x_offset_ext - {1'b0, s2_xpow};
+      wire x_lo = s2_xpow < align_thr(thr_lo);
+      wire x_mid = s2_xpow < align_thr(thr_hi);
+      wire [DIST_W-1:0] y_one = align_r2(r2_one) + y_offset_ext - {1'b0, s2_ypow};
+      wire [DIST_W-1:0] y_a = align_r2(r2a) + y_offset_ext - {1'b0, s2_ypow};
+      wire [DIST_W-1:0] y_b = align_r2(r2b) + y_offset_ext - {1'b0, s2_ypow};
+      wire [DIST_W-1:0] y_c = align_r2(r2c) + y_offset_ext - {1'b0, s2_ypow};
+      wire y_lo = s2_ypow < align_thr(thr_lo);
+      wire y_mid = s2_ypow < align_thr(thr_hi);
 
-      // Select the ring
-      wire        [   DIST_W-1:0] xdist = !rings ? x_one : x_lo ? x_a : x_mid ? x_b : x_c;
-      wire        [   DIST_W-1:0] ydist = !rings ? y_one : y_lo ? y_a : y_mid ? y_b : y_c;
+      // Select the ring with an AND-OR of one-hot terms. A mux would let
+      // synthesis share one subtractor behind it, which puts the late ring
+      // decision in front of the carry chain.
+      wire [DIST_W-1:0] x_pick_one = {DIST_W{!rings}};
+      wire [DIST_W-1:0] x_pick_a = {DIST_W{rings & x_lo}};
+      wire [DIST_W-1:0] x_pick_b = {DIST_W{rings & !x_lo & x_mid}};
+      wire [DIST_W-1:0] x_pick_c = {DIST_W{rings & !x_lo & !x_mid}};
+      wire [DIST_W-1:0] y_pick_one = {DIST_W{!rings}};
+      wire [DIST_W-1:0] y_pick_a = {DIST_W{rings & y_lo}};
+      wire [DIST_W-1:0] y_pick_b = {DIST_W{rings & !y_lo & y_mid}};
+      wire [DIST_W-1:0] y_pick_c = {DIST_W{rings & !y_lo & !y_mid}};
+      wire        [   DIST_W-1:0] xdist = (x_pick_one & x_one) | (x_pick_a & x_a)
+          | (x_pick_b & x_b) | (x_pick_c & x_c);
+      wire        [   DIST_W-1:0] ydist = (y_pick_one & y_one) | (y_pick_a & y_a)
+          | (y_pick_b & y_b) | (y_pick_c & y_c);
 
       // Split the distance for a two-cycle multiply
-      wire signed [  DIST_LO_W:0] xd_lo = {1'b0, s3_xdist[DIST_LO_W-1:0]};
+      wire signed [DIST_LO_W:0] xd_lo = {1'b0, s3_xdist[DIST_LO_W-1:0]};
       wire signed [DIST_HI_W-1:0] xd_hi = s3_xdist[DIST_W-1:DIST_LO_W];
-      wire signed [  DIST_LO_W:0] yd_lo = {1'b0, s3_ydist[DIST_LO_W-1:0]};
+      wire signed [DIST_LO_W:0] yd_lo = {1'b0, s3_ydist[DIST_LO_W-1:0]};
       wire signed [DIST_HI_W-1:0] yd_hi = s3_ydist[DIST_W-1:DIST_LO_W];
-      wire signed [  PP_LO_W-1:0] xi_lo = s3_zxi * xd_lo;
-      wire signed [  PP_HI_W-1:0] xi_hi = s3_zxi * xd_hi;
-      wire signed [  PP_LO_W-1:0] xq_lo = s3_zxq * xd_lo;
-      wire signed [  PP_HI_W-1:0] xq_hi = s3_zxq * xd_hi;
-      wire signed [  PP_LO_W-1:0] yi_lo = s3_zyi * yd_lo;
-      wire signed [  PP_HI_W-1:0] yi_hi = s3_zyi * yd_hi;
-      wire signed [  PP_LO_W-1:0] yq_lo = s3_zyq * yd_lo;
-      wire signed [  PP_HI_W-1:0] yq_hi = s3_zyq * yd_hi;
+      wire signed [PP_LO_W-1:0] xi_lo = s3_zxi * xd_lo;
+      wire signed [PP_HI_W-1:0] xi_hi = s3_zxi * xd_hi;
+      wire signed [PP_LO_W-1:0] xq_lo = s3_zxq * xd_lo;
+      wire signed [PP_HI_W-1:0] xq_hi = s3_zxq * xd_hi;
+      wire signed [PP_LO_W-1:0] yi_lo = s3_zyi * yd_lo;
+      wire signed [PP_HI_W-1:0] yi_hi = s3_zyi * yd_hi;
+      wire signed [PP_LO_W-1:0] yq_lo = s3_zyq * yd_lo;
+      wire signed [PP_HI_W-1:0] yq_hi = s3_zyq * yd_hi;
 
       // Add the partial products
-      wire signed [   PROD_W-1:0] xi_prod = pp_sum(s4_xi_hi, s4_xi_lo);
-      wire signed [   PROD_W-1:0] xq_prod = pp_sum(s4_xq_hi, s4_xq_lo);
-      wire signed [   PROD_W-1:0] yi_prod = pp_sum(s4_yi_hi, s4_yi_lo);
-      wire signed [   PROD_W-1:0] yq_prod = pp_sum(s4_yq_hi, s4_yq_lo);
+      wire signed [PROD_W-1:0] xi_prod = pp_sum(s4_xi_hi, s4_xi_lo);
+      wire signed [PROD_W-1:0] xq_prod = pp_sum(s4_xq_hi, s4_xq_lo);
+      wire signed [PROD_W-1:0] yi_prod = pp_sum(s4_yi_hi, s4_yi_lo);
+      wire signed [PROD_W-1:0] yq_prod = pp_sum(s4_yq_hi, s4_yq_lo);
 
       always @(posedge clk) begin
         s1_zxi   <= mimo_xi[ZR_SMP_W*LANE+:ZR_SMP_W];

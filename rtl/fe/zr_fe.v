@@ -105,7 +105,6 @@ module zr_fe (
   reg [GS_COUNT_W-1:0] fe_gs_count_q;
   reg fe_gs_done_s13;
   reg fe_gs_frz_s13;
-  reg [GS_SHIFT_W-1:0] fe_gs_shift_s13;
   reg [GS_ACC_W-1:0] fe_gs_target_s13;
   reg fe_gs_upd_s14;
   reg [ZR_POW_W-1:0] fe_pow_q[1:POW_STAGES];
@@ -116,7 +115,7 @@ module zr_fe (
   reg fe_shift_load_s4;
   reg [ZR_DC_SHIFT_W-1:0] fe_dc_shift_s4;
   reg [ZR_SMPS-1:0] fe_new_s2;
-  reg [ZR_SMPS-1:0] fe_new_s5;
+  reg [ZR_SMPS-1:0] fe_new_s4;
   reg [ZR_SMPS-1:0] fe_gs_sel_s7;
   reg [ZR_SKEW_W-1:0] fe_skew_x_next;
   reg [ZR_SKEW_W-1:0] fe_skew_y_next;
@@ -127,6 +126,7 @@ module zr_fe (
   reg [ZR_GS_BLK_W-1:0] fe_gs_blk_s12;
   reg [ZR_GS_STEP_W-1:0] fe_gs_step_s12;
   reg [ZR_GS_PWR_W-1:0] fe_gs_pwr_s12;
+  reg [GS_SHIFT_W-1:0] fe_gs_shift_s12;
   reg [GS_COUNT_W-1:0] fe_gs_count_next;
   reg fe_gs_done_s12;
   reg [SAT_GROUP_W-1:0] fe_sat_grp[0:SAT_GROUPS-1];
@@ -159,9 +159,9 @@ module zr_fe (
   wire fe_qhit_s2 = fe_qhit_q[2];
   wire [ZR_SOFF_W-1:0] fe_qoff_s2 = fe_qoff_q[2];
   wire fe_qhit_s4 = fe_qhit_q[4];
+  wire [ZR_SOFF_W-1:0] fe_qoff_s4 = fe_qoff_q[4];
   wire fe_qoff_zero_s4 = (fe_qoff_q[4] == {ZR_SOFF_W{1'b0}});
   wire fe_qhit_s5 = fe_qhit_q[5];
-  wire [ZR_SOFF_W-1:0] fe_qoff_s5 = fe_qoff_q[5];
   wire fe_qhit_s7 = fe_qhit_q[7];
   wire [ZR_SOFF_W-1:0] fe_qoff_s7 = fe_qoff_q[7];
   wire fe_vld_s12 = fe_sb_q[12][ZR_SB_VLD];
@@ -265,7 +265,7 @@ module zr_fe (
   always @* begin
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       fe_new_s2[s] = fe_qhit_s2 && (s >= fe_qoff_s2);
-      fe_new_s5[s] = fe_qhit_s5 && (s >= fe_qoff_s5);
+      fe_new_s4[s] = fe_qhit_s4 && (s >= fe_qoff_s4);
       if (fe_qhit_s7 && (s >= fe_qoff_s7)) begin
         fe_gs_sel_s7[s] = csr_gs_en;
       end else begin
@@ -346,7 +346,7 @@ module zr_fe (
           .skew_vld_s5     (fe_sb_q[5][ZR_SB_VLD]),
           .skew_mu_old_next(fe_mu_old_next[k]),
           .skew_mu_new     (fe_mu_new[k]),
-          .skew_sel_s5     (fe_new_s5),
+          .skew_sel_s4     (fe_new_s4),
           .skew_k_s7       (fe_k_s7[k])
       );
 
@@ -361,6 +361,7 @@ module zr_fe (
     fe_gs_blk_s12 = fe_gs_load_s12 ? csr_gs_blk : fe_gs_blk_act;
     fe_gs_step_s12 = fe_gs_load_s12 ? csr_gs_step : fe_gs_step_act;
     fe_gs_pwr_s12 = fe_gs_load_s12 ? csr_gs_pwr : fe_gs_pwr_act;
+    fe_gs_shift_s12 = {1'b0, fe_gs_blk_s12} + {1'b0, fe_gs_step_s12};
     fe_gs_count_next = (fe_gs_load_s12 ? {GS_COUNT_W{1'b0}} : fe_gs_count_q)
         + {{(GS_COUNT_W - 1) {1'b0}}, fe_vld_s12};
     fe_gs_done_s12 = fe_vld_s12
@@ -377,7 +378,6 @@ module zr_fe (
       fe_gs_count_q    <= {GS_COUNT_W{1'b0}};
       fe_gs_done_s13   <= 1'b0;
       fe_gs_frz_s13    <= 1'b0;
-      fe_gs_shift_s13  <= {GS_SHIFT_W{1'b0}};
       fe_gs_target_s13 <= {GS_ACC_W{1'b0}};
       fe_gs_upd_s14    <= 1'b0;
     end else begin
@@ -389,7 +389,6 @@ module zr_fe (
       fe_gs_count_q <= fe_gs_done_s12 ? {GS_COUNT_W{1'b0}} : fe_gs_count_next;
       fe_gs_done_s13 <= fe_gs_done_s12;
       fe_gs_frz_s13 <= fe_gs_frz_s12;
-      fe_gs_shift_s13 <= {1'b0, fe_gs_blk_s12} + {1'b0, fe_gs_step_s12};
       fe_gs_target_s13 <= {{(GS_ACC_W - GS_TARGET_W) {1'b0}}, fe_gs_pwr_s12, 8'd0}
           * GS_SMPS << fe_gs_blk_s12;
       fe_gs_upd_s14 <= fe_gs_done_s13 && !fe_gs_frz_s13;
@@ -407,7 +406,7 @@ module zr_fe (
       .gs_clr_s12   (fe_gs_load_s12),
       .gs_done_s12  (fe_gs_done_s12),
       .gs_done_s13  (fe_gs_done_s13),
-      .gs_shift_s13 (fe_gs_shift_s13),
+      .gs_shift_s12 (fe_gs_shift_s12),
       .gs_target_s13(fe_gs_target_s13),
       .gs_upd_s14   (fe_gs_upd_s14),
       .gs_i_s9      (fe_out_s9[0]),
@@ -427,7 +426,7 @@ module zr_fe (
       .gs_clr_s12   (fe_gs_load_s12),
       .gs_done_s12  (fe_gs_done_s12),
       .gs_done_s13  (fe_gs_done_s13),
-      .gs_shift_s13 (fe_gs_shift_s13),
+      .gs_shift_s12 (fe_gs_shift_s12),
       .gs_target_s13(fe_gs_target_s13),
       .gs_upd_s14   (fe_gs_upd_s14),
       .gs_i_s9      (fe_out_s9[2]),

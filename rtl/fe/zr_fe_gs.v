@@ -10,7 +10,7 @@ module zr_fe_gs (
     gs_clr_s12,
     gs_done_s12,
     gs_done_s13,
-    gs_shift_s13,
+    gs_shift_s12,
     gs_target_s13,
     gs_upd_s14,
     gs_i_s9,
@@ -53,7 +53,7 @@ module zr_fe_gs (
   input wire gs_clr_s12;
   input wire gs_done_s12;
   input wire gs_done_s13;
-  input wire [SHIFT_W-1:0] gs_shift_s13;
+  input wire [SHIFT_W-1:0] gs_shift_s12;
   input wire [ACC_W-1:0] gs_target_s13;
   input wire gs_upd_s14;
   output wire [SMP_BUS_W-1:0] gs_i_s9;
@@ -92,6 +92,8 @@ module zr_fe_gs (
   reg signed [ACC_W-1:0] tot_ii_q;
   reg signed [ACC_W-1:0] tot_qq_q;
   reg signed [ACC_W-1:0] tot_iq_q;
+  reg [SHIFT_W-1:0] shift_s13;
+  reg signed [ERR_W-1:0] half_s13;
   reg signed [INC_W-1:0] inc_gi_q;
   reg signed [INC_W-1:0] inc_gq_q;
   reg signed [INC_W-1:0] inc_rho_q;
@@ -121,7 +123,6 @@ module zr_fe_gs (
   reg signed [ACC_W-1:0] acc_ii_sum;
   reg signed [ACC_W-1:0] acc_qq_sum;
   reg signed [ACC_W-1:0] acc_iq_sum;
-  reg signed [ERR_W-1:0] half_err;
   reg signed [ERR_W-1:0] err_gi;
   reg signed [ERR_W-1:0] err_gq;
   reg signed [ERR_W-1:0] err_rho;
@@ -268,16 +269,28 @@ module zr_fe_gs (
     end
   end
 
+  // Take the step shift a cycle early and register it with its rounding
+  // half here, so that the shifters of the three steps start from a
+  // register next to them.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_s13 <= {SHIFT_W{1'b0}};
+      half_s13  <= {ERR_W{1'b0}};
+    end else begin
+      shift_s13 <= gs_shift_s12;
+      if (gs_shift_s12 == {SHIFT_W{1'b0}}) begin
+        half_s13 <= {ERR_W{1'b0}};
+      end else begin
+        half_s13 <= $signed({{(ERR_W - 1) {1'b0}}, 1'b1}) <<< (gs_shift_s12 - 1'b1);
+      end
+    end
+  end
+
   // form the rounded steps of a complete block
   always @* begin
-    if (gs_shift_s13 == {SHIFT_W{1'b0}}) begin
-      half_err = {ERR_W{1'b0}};
-    end else begin
-      half_err = $signed({{(ERR_W - 1) {1'b0}}, 1'b1}) <<< (gs_shift_s13 - 1'b1);
-    end
-    err_gi  = {1'b0, gs_target_s13} - {tot_ii_q[ACC_W-1], tot_ii_q} + half_err;
-    err_gq  = {1'b0, gs_target_s13} - {tot_qq_q[ACC_W-1], tot_qq_q} + half_err;
-    err_rho = {tot_iq_q[ACC_W-1], tot_iq_q} + half_err;
+    err_gi  = {1'b0, gs_target_s13} - {tot_ii_q[ACC_W-1], tot_ii_q} + half_s13;
+    err_gq  = {1'b0, gs_target_s13} - {tot_qq_q[ACC_W-1], tot_qq_q} + half_s13;
+    err_rho = {tot_iq_q[ACC_W-1], tot_iq_q} + half_s13;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -286,9 +299,9 @@ module zr_fe_gs (
       inc_gq_q  <= {INC_W{1'b0}};
       inc_rho_q <= {INC_W{1'b0}};
     end else if (gs_done_s13) begin
-      inc_gi_q  <= $signed({err_gi[ERR_W-1], err_gi}) >>> gs_shift_s13;
-      inc_gq_q  <= $signed({err_gq[ERR_W-1], err_gq}) >>> gs_shift_s13;
-      inc_rho_q <= $signed({err_rho[ERR_W-1], err_rho}) >>> gs_shift_s13;
+      inc_gi_q  <= $signed({err_gi[ERR_W-1], err_gi}) >>> shift_s13;
+      inc_gq_q  <= $signed({err_gq[ERR_W-1], err_gq}) >>> shift_s13;
+      inc_rho_q <= $signed({err_rho[ERR_W-1], err_rho}) >>> shift_s13;
     end
   end
 

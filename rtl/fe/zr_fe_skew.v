@@ -7,7 +7,7 @@ module zr_fe_skew (
     skew_vld_s5,
     skew_mu_old_next,
     skew_mu_new,
-    skew_sel_s5,
+    skew_sel_s4,
     skew_k_s7
 );
 
@@ -33,7 +33,7 @@ module zr_fe_skew (
   input wire skew_vld_s5;
   input wire [MU_W-1:0] skew_mu_old_next;
   input wire [MU_W-1:0] skew_mu_new;
-  input wire [ZR_SMPS-1:0] skew_sel_s5;
+  input wire [ZR_SMPS-1:0] skew_sel_s4;
   output wire [SMP_BUS_W-1:0] skew_k_s7;
 
   reg signed [ZR_SMP_W-1:0] g_s5[0:ZR_SMPS-1];
@@ -41,8 +41,7 @@ module zr_fe_skew (
   reg signed [PROD_W-1:0] prod_s6[0:ZR_SMPS-1][0:TAPS-1];
   reg signed [ZR_SMP_W-1:0] k_s7[0:ZR_SMPS-1];
 
-  reg [TAPS*COEF_W-1:0] coef_old_q;
-  reg [TAPS*COEF_W-1:0] coef_new_q;
+  reg [TAPS*COEF_W-1:0] coef_s5[0:ZR_SMPS-1];
 
   wire [TAPS*COEF_W-1:0] coef_old;
   wire [TAPS*COEF_W-1:0] coef_new;
@@ -65,12 +64,13 @@ module zr_fe_skew (
       .table_coef(coef_new)
   );
 
-  // Register both sets a cycle ahead to take the table off the multiply path.
-  // The shadow skew is locked from the arm of a commit, so the new set is
-  // settled long before the switch reaches the filter.
+  // Pick the set of each sample a cycle ahead, so that the multipliers start
+  // from registers. The shadow skew is locked from the arm of a commit, so
+  // the new set is settled long before the switch reaches the filter.
   always @(posedge clk) begin
-    coef_old_q <= coef_old;
-    coef_new_q <= coef_new;
+    for (s = 0; s < ZR_SMPS; s = s + 1) begin
+      coef_s5[s] <= skew_sel_s4[s] ? coef_new : coef_old;
+    end
   end
 
   // hold the beat one cycle for its look-ahead sample
@@ -100,8 +100,7 @@ module zr_fe_skew (
   always @(posedge clk) begin
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       for (t = 0; t < TAPS; t = t + 1) begin
-        prod_s6[s][t] <= $signed(skew_sel_s5[s] ? coef_new_q[COEF_W*t+:COEF_W] :
-                                 coef_old_q[COEF_W*t+:COEF_W]) * ext[s+3-t];
+        prod_s6[s][t] <= $signed(coef_s5[s][COEF_W*t+:COEF_W]) * ext[s+3-t];
       end
     end
   end

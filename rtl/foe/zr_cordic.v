@@ -22,7 +22,7 @@ module zr_cordic (
   localparam integer ANGLE_W = 20;
   localparam integer OUT_W = 16;
   localparam integer ITERATIONS = 16;
-  localparam integer TAG_W = ZR_FOE_ALPHA_W + 1;
+  localparam integer TAG_W = ZR_FOE_ALPHA_W + 2;
   localparam [ANGLE_W-1:0] HALF_TURN = 1 << (ANGLE_W - 1);
   localparam [ANGLE_W-1:0] OUT_HALF = 1 << (ANGLE_W - OUT_W - 1);
 

@@ -25,8 +25,13 @@ module zr_mimo_dot #(
   localparam integer SLICE_W = ZR_NTAPS * ZR_SMP_W;
   localparam integer RND_SHIFT = ZR_TAP_FRAC;
   localparam integer TREE_IN = TERMS + 1;
-  localparam integer STAGE1_LEVELS = 0;
   localparam integer STAGE3_LEVELS = 2;
+  // A group must divide the pair and hold a multiple of three taps, so that
+  // its terms fill whole compressors of level 1 and the tree is the same as
+  // over the flat list of terms.
+  localparam integer GROUP_COEFS = 6;
+  localparam integer GROUPS = PAIR_COEFS / GROUP_COEFS;
+  localparam integer GROUP_OUTS = 2 * (PIECES * 2 * GROUP_COEFS / 3);
 
   // Read the tap table
   function automatic integer tap_bw;
@@ -145,7 +150,6 @@ module zr_mimo_dot #(
   localparam [63:0] CONST_FULL = term_constant(PRODS);
   localparam [ACC_W-1:0] CONST_TERM = CONST_FULL[ACC_W-1:0];
   localparam integer LEVELS = tree_levels(TREE_IN);
-  localparam integer REG1_LEVEL = STAGE1_LEVELS;
   localparam integer REG2_LEVEL = LEVELS - STAGE3_LEVELS;
 
   input wire clk;
@@ -161,87 +165,75 @@ module zr_mimo_dot #(
   // verilator lint_on UNUSEDSIGNAL
   wire [QUOT_W-1:0] dot_quot;
   wire dot_ovf;
+  wire [PRODS*ZR_SMP_W-1:0] dot_smp;
+  wire [GROUPS*GROUP_OUTS*ACC_W-1:0] dot_csa;
 
   genvar k;
-  genvar piece;
+  genvar group;
   genvar level;
   genvar node;
 
-  // Multiply each tap by the four pieces of its sample
-  // A product is kept as four partial products of three sample bits each,
-  // the unsigned bits 2:0, 5:3 and 8:6 and the signed bits 11:9, so that
-  // each multiplier is only four rows deep and the first stage stays short.
-  // Each piece is inverted where the product is subtracted and has its sign
-  // bit flipped, so it needs no sign extension. The ones of the inversions
-  // and the weights of the flipped sign bits are summed once into CONST_TERM.
+  // Select the sample of each product
   generate
-    for (k = 0; k < PRODS; k = k + 1) begin : g_prod
-      localparam integer COEF = FIRST_COEF + k / 2;
-      localparam integer WIDTH = tap_width(COEF);
-      localparam integer TERM_W = WIDTH + PIECE_W;
-      localparam integer SHIFT = ZR_TAP_FRAC - tap_bw(COEF);
-      localparam integer POS = coef_pos(k / 2) + (k % 2) * WIDTH;
+    for (k = 0; k < PRODS; k = k + 1) begin : g_smp
       localparam integer ELEM = ZR_NTAPS - 1 - ((k / 2) % ZR_NTAPS);
       localparam integer POL_Y = (k / 2) / ZR_NTAPS;
       localparam integer USE_Q = (k % 2) ^ IMAG;
-      localparam [TERM_W-1:0] SIGN_BIT = {1'b1, {(TERM_W - 1) {1'b0}}};
-      localparam [TERM_W-1:0] FLIP = (term_negated(k) != 0) ? ~SIGN_BIT : SIGN_BIT;
-
-      wire signed [WIDTH-1:0] tap;
-      wire [ZR_SMP_W-1:0] smp;
-
-      assign tap = dot_taps[POS+:WIDTH];
 
       if (POL_Y == 0 && USE_Q == 0) begin : g_xi
-        assign smp = dot_xi[ELEM*ZR_SMP_W+:ZR_SMP_W];
+        assign dot_smp[k*ZR_SMP_W+:ZR_SMP_W] = dot_xi[ELEM*ZR_SMP_W+:ZR_SMP_W];
       end else if (POL_Y == 0) begin : g_xq
-        assign smp = dot_xq[ELEM*ZR_SMP_W+:ZR_SMP_W];
+        assign dot_smp[k*ZR_SMP_W+:ZR_SMP_W] = dot_xq[ELEM*ZR_SMP_W+:ZR_SMP_W];
       end else if (USE_Q == 0) begin : g_yi
-        assign smp = dot_yi[ELEM*ZR_SMP_W+:ZR_SMP_W];
+        assign dot_smp[k*ZR_SMP_W+:ZR_SMP_W] = dot_yi[ELEM*ZR_SMP_W+:ZR_SMP_W];
       end else begin : g_yq
-        assign smp = dot_yq[ELEM*ZR_SMP_W+:ZR_SMP_W];
-      end
-
-      for (piece = 0; piece < PIECES; piece = piece + 1) begin : g_piece
-        wire signed [PIECE_W:0] smp_piece;
-        // verilator lint_off UNUSEDSIGNAL
-        wire signed [TERM_W:0] prod;
-        // verilator lint_on UNUSEDSIGNAL
-        wire [ACC_W-1:0] term;
-
-        // take the top piece signed and the others unsigned
-        if (piece == PIECES - 1) begin : g_top
-          assign smp_piece = {smp[ZR_SMP_W-1], smp[ZR_SMP_W-1-:PIECE_W]};
-        end else begin : g_low
-          assign smp_piece = {1'b0, smp[PIECE_W*piece+:PIECE_W]};
-        end
-
-        assign prod = tap * smp_piece;
-        assign term = {{(ACC_W - TERM_W) {1'b0}}, prod[TERM_W-1:0] ^ FLIP}
-            << (SHIFT + PIECE_W * piece);
+        assign dot_smp[k*ZR_SMP_W+:ZR_SMP_W] = dot_yq[ELEM*ZR_SMP_W+:ZR_SMP_W];
       end
     end
   endgenerate
 
-  // Compress all terms in one tree of 3:2 compressors
-  // Level 0 holds the terms and the constant. Each level combines nodes
-  // 3i, 3i + 1 and 3i + 2 of the level below into a sum and a carry, and
-  // moves the nodes left over to its end. The carry drops its top bit, as
-  // the adder width allows. The outputs of levels REG1_LEVEL and REG2_LEVEL
-  // are registered, except the constant.
+  // Multiply and compress the first level in groups of taps
+  // The groups leave the ones of their inverted pieces and the weights of
+  // their flipped sign bits to CONST_TERM.
   generate
-    for (level = 0; level <= LEVELS; level = level + 1) begin : g_level
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      localparam integer FIRST = group * GROUP_COEFS;
+      localparam integer POS = coef_pos(FIRST);
+      localparam integer WIDTH = coef_pos(FIRST + GROUP_COEFS) - POS;
+
+      zr_mimo_group #(
+          .FILT_PAIR(FILT_PAIR),
+          .IMAG     (IMAG),
+          .GROUP    (group),
+          .COEFS    (GROUP_COEFS)
+      ) u_group (
+          .clk       (clk),
+          .group_taps(dot_taps[POS+:WIDTH]),
+          .group_smp (dot_smp[2*FIRST*ZR_SMP_W+:2*GROUP_COEFS*ZR_SMP_W]),
+          .group_csa (dot_csa[group*GROUP_OUTS*ACC_W+:GROUP_OUTS*ACC_W])
+      );
+    end
+  endgenerate
+
+  // Compress the rest of the tree with 3:2 compressors
+  // Level 1 holds the group outputs and the constant. Each level combines
+  // nodes 3i, 3i + 1 and 3i + 2 of the level below into a sum and a carry,
+  // and moves the nodes left over to its end. The carry drops its top bit,
+  // as the adder width allows. The outputs of level REG2_LEVEL are
+  // registered.
+  generate
+    for (level = 1; level <= LEVELS; level = level + 1) begin : g_level
       localparam integer SIZE = tree_size(TREE_IN, level);
-      localparam integer PREV_GROUPS = (level == 0) ? 0 : tree_size(TREE_IN, level - 1) / 3;
+      localparam integer PREV_GROUPS = tree_size(TREE_IN, level - 1) / 3;
 
       for (node = 0; node < SIZE; node = node + 1) begin : g_node
         wire [ACC_W-1:0] value;
         wire [ACC_W-1:0] out;
 
-        if (level == 0 && node == TERMS) begin : g_const
+        if (level == 1 && node == GROUPS * GROUP_OUTS) begin : g_const
           assign value = CONST_TERM;
-        end else if (level == 0) begin : g_term
-          assign value = g_prod[node/PIECES].g_piece[node%PIECES].term;
+        end else if (level == 1) begin : g_csa
+          assign value = dot_csa[node*ACC_W+:ACC_W];
         end else if (node >= 2 * PREV_GROUPS) begin : g_pass
           assign value = g_level[level-1].g_node[node+PREV_GROUPS].out;
         end else if (node % 2 == 0) begin : g_sum
@@ -259,8 +251,7 @@ module zr_mimo_dot #(
           assign value = {(a & b) | (a & c) | (b & c), 1'b0};
         end
 
-        if ((level == REG1_LEVEL && !(level == 0 && node == TERMS)) || level == REG2_LEVEL)
-        begin : g_reg
+        if (level == REG2_LEVEL) begin : g_reg
           reg [ACC_W-1:0] value_q;
 
           always @(posedge clk) begin

@@ -21,8 +21,7 @@ module zr_mon_sing (
   `include "zr_cfg.vh"
 
   localparam integer SYM_BUS_W = ZR_LANES * ZR_SMP_W;
-  localparam integer PROD_W = 2 * ZR_SMP_W;
-  localparam integer TERM_W = PROD_W + 1;
+  localparam integer TERM_W = 2 * ZR_SMP_W + 1;
   localparam integer TREE_LAT = 6;
   localparam integer SB_LAT = TREE_LAT + 2;
   localparam integer BEAT_W = TERM_W + TREE_LAT;
@@ -111,53 +110,30 @@ module zr_mon_sing (
   genvar gt;
   genvar gj;
 
-  // Multiply each lane, then form the correlation and the two powers
+  // Form the correlation and powers of each lane
   generate
     for (gj = 0; gj < ZR_LANES; gj = gj + 1) begin : g_lane
-      wire signed [ZR_SMP_W-1:0] xi;
-      wire signed [ZR_SMP_W-1:0] xq;
-      wire signed [ZR_SMP_W-1:0] yi;
-      wire signed [ZR_SMP_W-1:0] yq;
-      reg signed  [  PROD_W-1:0] xi_yi_q;
-      reg signed  [  PROD_W-1:0] xq_yq_q;
-      reg signed  [  PROD_W-1:0] xq_yi_q;
-      reg signed  [  PROD_W-1:0] xi_yq_q;
-      reg signed  [  PROD_W-1:0] xi_xi_q;
-      reg signed  [  PROD_W-1:0] xq_xq_q;
-      reg signed  [  PROD_W-1:0] yi_yi_q;
-      reg signed  [  PROD_W-1:0] yq_yq_q;
-      reg signed  [  TERM_W-1:0] cr_q2;
-      reg signed  [  TERM_W-1:0] ci_q2;
-      reg signed  [  TERM_W-1:0] px_q2;
-      reg signed  [  TERM_W-1:0] py_q2;
+      wire signed [TERM_W-1:0] cr;
+      wire signed [TERM_W-1:0] ci;
+      wire signed [TERM_W-1:0] px;
+      wire signed [TERM_W-1:0] py;
 
-      assign xi = mimo_xi[gj*ZR_SMP_W+:ZR_SMP_W];
-      assign xq = mimo_xq[gj*ZR_SMP_W+:ZR_SMP_W];
-      assign yi = mimo_yi[gj*ZR_SMP_W+:ZR_SMP_W];
-      assign yq = mimo_yq[gj*ZR_SMP_W+:ZR_SMP_W];
+      zr_mon_sing_lane u_lane (
+          .clk    (clk),
+          .lane_xi(mimo_xi[gj*ZR_SMP_W+:ZR_SMP_W]),
+          .lane_xq(mimo_xq[gj*ZR_SMP_W+:ZR_SMP_W]),
+          .lane_yi(mimo_yi[gj*ZR_SMP_W+:ZR_SMP_W]),
+          .lane_yq(mimo_yq[gj*ZR_SMP_W+:ZR_SMP_W]),
+          .lane_cr(cr),
+          .lane_ci(ci),
+          .lane_px(px),
+          .lane_py(py)
+      );
 
-      always @(posedge clk) begin
-        xi_yi_q <= xi * yi;
-        xq_yq_q <= xq * yq;
-        xq_yi_q <= xq * yi;
-        xi_yq_q <= xi * yq;
-        xi_xi_q <= xi * xi;
-        xq_xq_q <= xq * xq;
-        yi_yi_q <= yi * yi;
-        yq_yq_q <= yq * yq;
-      end
-
-      always @(posedge clk) begin
-        cr_q2 <= {xi_yi_q[PROD_W-1], xi_yi_q} + {xq_yq_q[PROD_W-1], xq_yq_q};
-        ci_q2 <= {xq_yi_q[PROD_W-1], xq_yi_q} - {xi_yq_q[PROD_W-1], xi_yq_q};
-        px_q2 <= {xi_xi_q[PROD_W-1], xi_xi_q} + {xq_xq_q[PROD_W-1], xq_xq_q};
-        py_q2 <= {yi_yi_q[PROD_W-1], yi_yi_q} + {yq_yq_q[PROD_W-1], yq_yq_q};
-      end
-
-      assign terms[TERM_CR][gj*TERM_W+:TERM_W] = cr_q2;
-      assign terms[TERM_CI][gj*TERM_W+:TERM_W] = ci_q2;
-      assign terms[TERM_PX][gj*TERM_W+:TERM_W] = px_q2;
-      assign terms[TERM_PY][gj*TERM_W+:TERM_W] = py_q2;
+      assign terms[TERM_CR][gj*TERM_W+:TERM_W] = cr;
+      assign terms[TERM_CI][gj*TERM_W+:TERM_W] = ci;
+      assign terms[TERM_PX][gj*TERM_W+:TERM_W] = px;
+      assign terms[TERM_PY][gj*TERM_W+:TERM_W] = py;
     end
 
     // sum each term over the lanes of the beat

@@ -1,3 +1,4 @@
+rtl/tr/zr_tr_farrow_pair.v
 rtl/tr/zr_tr_farrow.v
 rtl/tr/zr_tr_ted.v
 rtl/tr/zr_tr_coef.v

@@ -8,7 +8,7 @@ module zr_tr_dual (
     fe_dual_xq,
     fe_dual_yi,
     fe_dual_yq,
-    coef_s2,
+    coef_s1,
     tr_dual_xi,
     tr_dual_xq,
     tr_dual_yi,
@@ -35,7 +35,7 @@ module zr_tr_dual (
   input wire [SLOT_BUS_W-1:0] fe_dual_xq;
   input wire [SLOT_BUS_W-1:0] fe_dual_yi;
   input wire [SLOT_BUS_W-1:0] fe_dual_yq;
-  input wire [COEF_BUS_W-1:0] coef_s2;
+  input wire [COEF_BUS_W-1:0] coef_s1;
   output wire [SLOT_BUS_W-1:0] tr_dual_xi;
   output wire [SLOT_BUS_W-1:0] tr_dual_xq;
   output wire [SLOT_BUS_W-1:0] tr_dual_yi;
@@ -45,6 +45,8 @@ module zr_tr_dual (
   reg dual_act_q;
   reg [SLOTS-1:0] dual_in_q[1:OUT_STAGE];
   reg [SLOTS-1:0] dual_vld_q;
+  reg [COEF_BUS_W-1:0] dual_coef_s2;
+  reg [COEF_BUS_W-1:0] dual_coef_s3;
 
   reg signed [BASE_W-1:0] dual_base_now;
   reg dual_act_now;
@@ -99,6 +101,13 @@ module zr_tr_dual (
     end
   end
 
+  // Delay the weights by two cycles for the slots, so that the shared weight
+  // register does not drive every slot and the slots can load a cycle later.
+  always @(posedge clk) begin
+    dual_coef_s2 <= coef_s1;
+    dual_coef_s3 <= dual_coef_s2;
+  end
+
   // interpolate each slot with the weights of its beat
   genvar k;
   generate
@@ -106,11 +115,11 @@ module zr_tr_dual (
       zr_tr_dual_lane u_lane (
           .clk         (clk),
           .lane_vld    (dual_vld_q),
-          .lane_in_s2  (dual_in_q[2]),
           .lane_in_s3  (dual_in_q[3]),
+          .lane_in_s4  (dual_in_q[4]),
           .lane_in_s5  (dual_in_q[OUT_STAGE]),
           .lane_smp    (dual_in_bus[k]),
-          .lane_coef_s2(coef_s2),
+          .lane_coef_s3(dual_coef_s3),
           .lane_y      (dual_out_bus[k])
       );
     end

@@ -3,11 +3,11 @@
 module zr_tr_dual_lane (
     clk,
     lane_vld,
-    lane_in_s2,
     lane_in_s3,
+    lane_in_s4,
     lane_in_s5,
     lane_smp,
-    lane_coef_s2,
+    lane_coef_s3,
     lane_y
 );
 
@@ -25,12 +25,12 @@ module zr_tr_dual_lane (
   input wire [SLOTS-1:0] lane_vld;
   // Only the slots that zr_win can read are interpolated.
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [SLOTS-1:0] lane_in_s2;
   input wire [SLOTS-1:0] lane_in_s3;
+  input wire [SLOTS-1:0] lane_in_s4;
   input wire [SLOTS-1:0] lane_in_s5;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [SLOT_BUS_W-1:0] lane_smp;
-  input wire [COEF_BUS_W-1:0] lane_coef_s2;
+  input wire [COEF_BUS_W-1:0] lane_coef_s3;
   output wire [SLOT_BUS_W-1:0] lane_y;
 
   reg signed [ZR_SMP_W-1:0] smp[0:SLOTS-1];
@@ -55,11 +55,11 @@ module zr_tr_dual_lane (
 
       zr_tr_dual_slot u_slot (
           .clk         (clk),
-          .slot_in_s2  (lane_in_s2[slot]),
           .slot_in_s3  (lane_in_s3[slot]),
+          .slot_in_s4  (lane_in_s4[slot]),
           .slot_in_s5  (lane_in_s5[slot]),
           .slot_smp    (window),
-          .slot_coef_s2(lane_coef_s2),
+          .slot_coef_s3(lane_coef_s3),
           .slot_y      (lane_y[ZR_SMP_W*slot+:ZR_SMP_W])
       );
     end

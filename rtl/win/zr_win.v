@@ -34,17 +34,7 @@ module zr_win (
   localparam integer SLOT_BUS_W = ZR_DUAL_SLOTS * ZR_SMP_W;
   localparam integer SLICE_W = ZR_NTAPS * ZR_SMP_W;
   localparam integer LANE_BUS_W = ZR_LANES * SLICE_W;
-  localparam integer LANE_STEP_W = 2 * ZR_SMP_W;
   localparam integer COMPS = 4;
-  localparam integer BACK_SMPS = ZR_WIN_LEAD;
-  localparam integer AHEAD_SMPS = ZR_NTAPS - 2 - ZR_WIN_LEAD;
-  localparam integer NEXT_SMPS = (AHEAD_SMPS < ZR_SMPS) ? AHEAD_SMPS : ZR_SMPS;
-  localparam integer LATE_SMPS = AHEAD_SMPS - NEXT_SMPS;
-  localparam integer BACK_W = BACK_SMPS * ZR_SMP_W;
-  localparam integer NEXT_W = NEXT_SMPS * ZR_SMP_W;
-  localparam integer LATE_W = LATE_SMPS * ZR_SMP_W;
-  localparam integer HELD_W = WIN_BUS_W - LATE_W;
-  localparam integer TAIL_POS = ZR_SMPS * ZR_SMP_W;
   localparam integer BASE_W = 9;
   localparam integer REM_W = 8;
   localparam [BASE_W-1:0] BEAT_SMPS = ZR_SMPS[BASE_W-1:0];
@@ -166,121 +156,25 @@ module zr_win (
   end
 
   genvar k;
-  genvar l;
+
+  // Component windows
   generate
     for (k = 0; k < COMPS; k = k + 1) begin : g_comp
-      reg [SMP_BUS_W-1:0] alt_in;
-      reg [SMP_BUS_W-1:0] main_beat_q;
-      reg [SMP_BUS_W-1:0] alt_beat_q;
-      reg [HELD_W-1:0] main_held_q;
-      reg [HELD_W-1:0] alt_held_q;
-      wire [SMP_BUS_W-1:0] main_beat = beat_vld ? main_beat_q : {SMP_BUS_W{1'b0}};
-      wire [SMP_BUS_W-1:0] alt_beat = beat_vld ? alt_beat_q : {SMP_BUS_W{1'b0}};
-      wire [NEXT_W-1:0] main_next = next_vld ? in_main[k][NEXT_W-1:0] : {NEXT_W{1'b0}};
-      wire [NEXT_W-1:0] alt_next = next_vld ? alt_in[NEXT_W-1:0] : {NEXT_W{1'b0}};
-      integer p;
-
-      // replace the samples of the alternate range
-      always @* begin
-        for (p = 0; p < ZR_SMPS; p = p + 1) begin
-          if (alt_take[p]) begin
-            alt_in[ZR_SMP_W*p+:ZR_SMP_W] = in_dual[k][ZR_SMP_W*alt_slot[5*p+:5]+:ZR_SMP_W];
-          end else begin
-            alt_in[ZR_SMP_W*p+:ZR_SMP_W] = in_main[k][ZR_SMP_W*p+:ZR_SMP_W];
-          end
-        end
-      end
-
-      // beat registers
-      always @(posedge clk) begin
-        main_beat_q <= in_main[k];
-        alt_beat_q  <= alt_in;
-      end
-
-      wire [HELD_W-1:0] alt_held_next = {alt_next, alt_beat, alt_held_q[TAIL_POS+:BACK_W]};
-      wire [HELD_W-1:0] main_held_next = sel_next ? alt_held_next
-          : {main_next, main_beat, main_held_q[TAIL_POS+:BACK_W]};
-      wire [WIN_BUS_W-1:0] alt_wide = {{LATE_W{1'b0}}, alt_held_next};
-      wire [WIN_BUS_W-1:0] main_wide = {{LATE_W{1'b0}}, main_held_next};
-      // Below five lanes the late samples of the last lanes bypass this
-      // register, so its top bits are unused there.
-      // verilator lint_off UNUSEDSIGNAL
-      reg [LANE_BUS_W-1:0] lane_q;
-      // verilator lint_on UNUSEDSIGNAL
-
-      // window registers
-      // The look-back is copied from the tail of the previous window, which
-      // was gated when it was loaded. The main window takes the alternate
-      // one whole on the beats after the commit beat, tail included, because
-      // their look-back can reach into the alternate range.
-      always @(posedge clk) begin
-        alt_held_q  <= alt_held_next;
-        main_held_q <= main_held_next;
-      end
-
-      // select each lane window before its register
-      // On the commit beat the lanes from the commit offset on read the
-      // alternate window. Selecting here spares zr_mimo a multiplexer on
-      // every sample input, behind a select that fans out to all of them.
-      for (l = 0; l < ZR_LANES; l = l + 1) begin : g_lane
-        always @(posedge clk) begin
-          lane_q[SLICE_W*l+:SLICE_W] <= lane_alt_next[l] ? alt_wide[LANE_STEP_W*l+:SLICE_W]
-              : main_wide[LANE_STEP_W*l+:SLICE_W];
-        end
-      end
-
-      // append samples two beats ahead
-      // Below five lanes the window reaches into beat b + 2, which is on tr_*
-      // in the output cycle. Those samples pass through the valid gate without
-      // a register to keep the unit latency at two cycles.
-      if (LATE_SMPS > 0) begin : g_late
-        reg sel_q;
-        // verilator lint_off UNUSEDSIGNAL
-        reg [ZR_LANES-1:0] lane_alt_q;
-        // verilator lint_on UNUSEDSIGNAL
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            sel_q <= 1'b0;
-            lane_alt_q <= {ZR_LANES{1'b0}};
-          end else begin
-            sel_q <= sel_next;
-            lane_alt_q <= lane_alt_next;
-          end
-        end
-
-        wire [LATE_W-1:0] main_late = next_vld ? in_main[k][LATE_W-1:0] : {LATE_W{1'b0}};
-        wire [LATE_W-1:0] alt_late = next_vld ? alt_in[LATE_W-1:0] : {LATE_W{1'b0}};
-        wire [WIN_BUS_W-1:0] main_win = {sel_q ? alt_late : main_late, main_held_q};
-        wire [WIN_BUS_W-1:0] alt_win = {alt_late, alt_held_q};
-
-        assign out_main[k] = main_win;
-        assign out_alt[k]  = alt_win;
-
-        // take the late samples of each lane after its register
-        for (l = 0; l < ZR_LANES; l = l + 1) begin : g_lane_late
-          localparam integer FIRST = 2 * l;
-          localparam integer HELD_SMPS = HELD_W / ZR_SMP_W;
-          localparam integer OWN = (HELD_SMPS > FIRST + ZR_NTAPS) ? ZR_NTAPS : HELD_SMPS - FIRST;
-
-          if (OWN < ZR_NTAPS) begin : g_mix
-            // verilator lint_off UNUSEDSIGNAL
-            wire [SLICE_W-1:0] late_win = lane_alt_q[l] ? alt_win[LANE_STEP_W*l+:SLICE_W]
-                : main_win[LANE_STEP_W*l+:SLICE_W];
-            // verilator lint_on UNUSEDSIGNAL
-
-            assign out_lane[k][SLICE_W*l+:SLICE_W] = {
-              late_win[SLICE_W-1:OWN*ZR_SMP_W], lane_q[SLICE_W*l+:OWN*ZR_SMP_W]
-            };
-          end else begin : g_own
-            assign out_lane[k][SLICE_W*l+:SLICE_W] = lane_q[SLICE_W*l+:SLICE_W];
-          end
-        end
-      end else begin : g_held
-        assign out_main[k] = main_held_q;
-        assign out_alt[k]  = alt_held_q;
-        assign out_lane[k] = lane_q;
-      end
+      zr_win_comp u_comp (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .comp_beat_vld(beat_vld),
+          .comp_next_vld(next_vld),
+          .comp_sel_next(sel_next),
+          .comp_alt_take(alt_take),
+          .comp_alt_slot(alt_slot),
+          .comp_lane_alt(lane_alt_next),
+          .comp_main    (in_main[k]),
+          .comp_dual    (in_dual[k]),
+          .comp_win     (out_main[k]),
+          .comp_alt_win (out_alt[k]),
+          .comp_lane_win(out_lane[k])
+      );
     end
   endgenerate
 
