@@ -4,7 +4,7 @@ PNR_BUILD := $(BUILD)/pnr
 PNR_LANES ?= 4
 PNR_CORES ?= 2
 PNR_TIMEOUT ?= 14400
-PNR_MEMORY ?= 12288
+PNR_MEMORY ?= 6144
 PNR_UTILIZATION ?= 40
 PNR_DENSITY ?= 0.60
 
@@ -12,8 +12,16 @@ PNR_DENSITY ?= 0.60
 # Touch no source or constraint file before a resume, or the flow starts over.
 PNR_RESUME ?= 0
 
-# Runs: units laid out whole at 4 lanes, then tiles of the larger units
-PNR_RUNS := csr win dmap upd-coef cpr-metric fe-smp fe-tap fe-gs tr-slot tr-farrow
+# Flow target a layout stops after. The routed design is checked only after
+# finish.
+PNR_STAGE ?= finish
+
+# Runs: units laid out whole at 4 lanes, tiles of the larger units, and the
+# rest of each larger unit with its tiles as black boxes
+PNR_RUNS := csr win dmap upd-coef cpr-metric fe-smp fe-tap fe-gs tr-slot tr-farrow-pair tr-ted
+PNR_RUNS += mon-sing-lane mon-snr foe-est-smp foe-est-pair foe-cordic foe-nco foe-derot err-amp
+PNR_RUNS += mimo-dot cpr-search mimo-group cpr-sum win-comp win-top
+PNR_RUNS += mon-top foe-top err-top mimo-top upd-top cpr-top fe-top tr-top
 
 # Top module, file list, single extra sources, parameters and memory limit
 # of each run, taken from the synthesis run of the same unit or tile
@@ -30,39 +38,127 @@ $(eval $(call PNR_FROM_SYN,dmap,dmap))
 $(eval $(call PNR_FROM_SYN,upd-coef,upd))
 $(eval $(call PNR_FROM_SYN,cpr-metric,cpr-metric))
 
+$(eval $(call PNR_FROM_SYN,mimo-dot,mimo))
+$(eval $(call PNR_FROM_SYN,cpr-search,cpr-search))
+$(eval $(call PNR_FROM_SYN,mimo-top,mimo-top))
+$(eval $(call PNR_FROM_SYN,upd-top,upd-top))
+$(eval $(call PNR_FROM_SYN,cpr-top,cpr))
+$(eval $(call PNR_FROM_SYN,fe-top,fe-top))
+$(eval $(call PNR_FROM_SYN,tr-top,tr-top))
+
+# Modules of zr_mon, zr_foe and zr_err, which take no parameters
+PNR_TOP_mon-sing-lane := zr_mon_sing_lane
+PNR_TOP_mon-snr := zr_mon_snr
+PNR_TOP_mon-top := zr_mon
+PNR_TOP_foe-est-smp := zr_foe_est_smp
+PNR_TOP_foe-est-pair := zr_foe_est_pair
+PNR_TOP_foe-cordic := zr_cordic
+PNR_TOP_foe-nco := zr_foe_nco
+PNR_TOP_foe-derot := zr_derot
+PNR_TOP_foe-top := zr_foe
+PNR_TOP_err-amp := zr_err_amp
+PNR_TOP_err-top := zr_err
+$(foreach run,mon-sing-lane mon-snr mon-top,$(eval PNR_LIST_$(run) := rtl/mon/zr_mon.f))
+$(foreach run,mon-sing-lane mon-snr mon-top,$(eval PNR_SRC_$(run) := rtl/common/zr_recip.v))
+$(foreach run,foe-est-smp foe-est-pair foe-cordic foe-nco foe-derot foe-top, \
+  $(eval PNR_LIST_$(run) := rtl/foe/zr_foe.f))
+$(foreach run,err-amp err-top,$(eval PNR_LIST_$(run) := rtl/err/zr_err.f))
+$(foreach run,mon-sing-lane mon-snr mon-top foe-est-smp foe-est-pair foe-cordic foe-nco foe-derot foe-top \
+  err-amp err-top,$(eval PNR_PARAMS_$(run) := true))
+
+# Tap groups of zr_mimo_dot, laid out with the parameters of the first group
+# of its first variant. With the reference table every group has the same
+# ports and logic, except that the groups of IMAG 1 subtract no product.
+PNR_TOP_mimo-group := zr_mimo_group
+PNR_LIST_mimo-group := rtl/mimo/zr_mimo.f
+PNR_PARAMS_mimo-group := echo FILT_PAIR 0 IMAG 0 GROUP 0 COEFS 6
+
+# Window sums of zr_cpr_search, eight test phases each, as zr_cpr sets them
+PNR_TOP_cpr-sum := zr_cpr_search_sum
+PNR_LIST_cpr-sum := rtl/cpr/zr_cpr.f
+PNR_PARAMS_cpr-sum := echo SCORED 4 WIN_HALF 12 TESTS 8
+
 # zr_win passes one window element from its input to its output without a
 # register at 4 lanes, so it is laid out at 8 lanes, as its chapter requires
 PNR_LANES_win := 8
 
-# Slot tiles of the dual paths and the Farrow filter, which take no parameters
+# Component windows of zr_win, and zr_win with them as black boxes. The whole
+# unit is over the budget at 8 lanes.
+PNR_TOP_win-comp := zr_win_comp
+PNR_TOP_win-top := zr_win
+$(foreach run,win-comp win-top,$(eval PNR_LIST_$(run) := rtl/win/zr_win.f))
+$(foreach run,win-comp win-top,$(eval PNR_PARAMS_$(run) := true))
+$(foreach run,win-comp win-top,$(eval PNR_LANES_$(run) := 8))
+
+# Slot tiles of the dual paths, a sample pair of a Farrow filter and the
+# Gardner detector, which take no parameters
 PNR_TOP_fe-smp := zr_fe_dual_smp
 PNR_TOP_fe-tap := zr_fe_dual_tap
 PNR_TOP_fe-gs := zr_fe_dual_gs
 PNR_TOP_tr-slot := zr_tr_dual_slot
-PNR_TOP_tr-farrow := zr_tr_farrow
+PNR_TOP_tr-farrow-pair := zr_tr_farrow_pair
+PNR_TOP_tr-ted := zr_tr_ted
 $(foreach run,fe-smp fe-tap fe-gs,$(eval PNR_LIST_$(run) := rtl/fe/zr_fe.f))
-$(foreach run,tr-slot tr-farrow,$(eval PNR_LIST_$(run) := rtl/tr/zr_tr.f))
-$(foreach run,fe-smp fe-tap fe-gs tr-slot tr-farrow,$(eval PNR_PARAMS_$(run) := true))
+$(foreach run,tr-slot tr-farrow-pair tr-ted,$(eval PNR_LIST_$(run) := rtl/tr/zr_tr.f))
+$(foreach run,fe-smp fe-tap fe-gs tr-slot tr-farrow-pair tr-ted,$(eval PNR_PARAMS_$(run) := true))
 
 # Control outputs that must be known after reset, all of them in zr_csr.
-# The metric, slot and Farrow tiles have data outputs only.
-PNR_RESET_RUNS := csr win dmap upd-coef
+# The metric, search, dot product, slot, Farrow pair, detector, derotator
+# and NCO tiles and the lane, sample and pair tiles of zr_mon and zr_foe
+# have data outputs only.
+PNR_RESET_RUNS := csr win dmap upd-coef err-amp foe-cordic mon-snr
 PNR_CONTROL_csr := all
 PNR_CONTROL_win := win_sb
 PNR_CONTROL_dmap := fec_vld fec_idx dmap_sb
 PNR_CONTROL_upd-coef := tap_re tap_im sat
+PNR_CONTROL_err-amp := amp_offset
+PNR_CONTROL_foe-cordic := cordic_out_vld cordic_out_tag
+PNR_CONTROL_mon-snr := mon_llr_scale mon_llr_scale_cmt mon_blk_slips mon_snr_stb mon_eq_lock mon_car_lock
 
-# Tiles left as black boxes in a run, none so far
-$(foreach run,$(PNR_RUNS),$(eval PNR_BLACKBOX_$(run) :=))
+# Tiles left as black boxes in the rest of a unit, as module=run. Each tile
+# enters as the abstract of its own routed run (pnr-abstract-<run>).
+$(foreach run,$(PNR_RUNS),$(eval PNR_TILES_$(run) :=))
+PNR_TILES_mon-top := zr_mon_sing_lane=mon-sing-lane zr_mon_snr=mon-snr
+PNR_TILES_foe-top := zr_foe_est_smp=foe-est-smp zr_foe_est_pair=foe-est-pair zr_cordic=foe-cordic \
+  zr_foe_nco=foe-nco zr_derot=foe-derot
+PNR_TILES_err-top := zr_err_amp=err-amp
+PNR_TILES_win-top := zr_win_comp=win-comp
+PNR_TILES_mimo-dot := zr_mimo_group=mimo-group
+PNR_TILES_mimo-top := zr_mimo_dot=mimo-dot
+PNR_TILES_upd-top := zr_upd_coef=upd-coef zr_upd_reinit=upd-reinit
+PNR_TILES_cpr-search := zr_cpr_search_sum=cpr-sum
+PNR_TILES_cpr-top := zr_cpr_metric=cpr-metric zr_cpr_search=cpr-search zr_derot=foe-derot
+PNR_TILES_fe-top := zr_fe_dual_smp=fe-smp zr_fe_dual_tap=fe-tap zr_fe_dual_gs=fe-gs
+PNR_TILES_tr-top := zr_tr_dual_slot=tr-slot zr_tr_farrow_pair=tr-farrow-pair zr_tr_ted=tr-ted
+PNR_TILE_MODULES = $(foreach item,$(PNR_TILES_$(1)),$(firstword $(subst =, ,$(item))))
+PNR_TILE_RUNS = $(foreach item,$(PNR_TILES_$(1)),$(lastword $(subst =, ,$(item))))
+PNR_TILE_FILE = $(foreach item,$(PNR_TILES_$(1)),$(abspath $(PNR_BUILD))/$(lastword $(subst =, ,$(item)))/results/asap7/$(lastword $(subst =, ,$(item)))/base/$(firstword $(subst =, ,$(item)))$(2))
 
 .PHONY: pnr pnr-summary pnr-reset $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-check-,$(PNR_RUNS))
+.PHONY: $(addprefix pnr-synth-,$(PNR_RUNS)) $(addprefix pnr-abstract-,$(PNR_RUNS))
 .PHONY: $(addprefix pnr-reset-,$(PNR_RESET_RUNS))
 
-# Lay out every run, carry on past a failure, then tabulate
+# Lay out the tiles, write their abstracts, then lay out the rest of each
+# unit. Runs over the budget are left to their own targets, because their
+# detailed routing needs more memory than the machine has. A parent that is
+# itself a tile (mimo-dot, cpr-search) is listed ahead of its own parent and
+# writes its abstract right after its layout.
+PNR_PARENTS := mon-top foe-top err-top mimo-dot mimo-top upd-top cpr-search cpr-top fe-top tr-top
+PNR_PARENTS += win-top
+PNR_OVER := win err-top upd-top fe-top
+PNR_TILE_LIST := $(filter $(PNR_RUNS),$(sort $(foreach run,$(PNR_PARENTS),$(call PNR_TILE_RUNS,$(run)))))
 pnr:
 	@status=0; \
-	$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_RUNS)) || status=1; \
-	python3 syn/pnr/summary.py $(PNR_BUILD) $(PNR_RUNS) || status=1; \
+	$(MAKE) --no-print-directory -k $(addprefix pnr-,$(filter-out $(PNR_OVER) $(PNR_PARENTS),$(PNR_RUNS))) \
+	  || status=1; \
+	$(MAKE) --no-print-directory -k \
+	  $(addprefix pnr-abstract-,$(filter-out $(PNR_OVER) $(PNR_PARENTS),$(PNR_TILE_LIST))) || status=1; \
+	for run in $(filter-out $(PNR_OVER),$(PNR_PARENTS)); do \
+	  $(MAKE) --no-print-directory pnr-$$run || { status=1; continue; }; \
+	  case " $(PNR_TILE_LIST) " in *" $$run "*) \
+	    $(MAKE) --no-print-directory pnr-abstract-$$run || status=1;; esac; \
+	done; \
+	python3 syn/pnr/summary.py $(PNR_BUILD) $(filter-out $(PNR_OVER),$(PNR_RUNS)) || status=1; \
 	exit $$status
 
 # Tabulate runs that are already laid out
@@ -74,6 +170,27 @@ pnr-summary:
 pnr-reset:
 	@$(MAKE) --no-print-directory -k $(addprefix pnr-reset-,$(PNR_RESET_RUNS))
 
+# Environment of the flow for one run: name
+define PNR_ENV
+params="$$$$($$(PNR_PARAMS_$(1)))" || exit 1; \
+	  echo "pnr-$(1): parameters: $$$${params:-none}"; \
+	  export PNR_ROOT=$(CURDIR) PNR_RUN=$(1) PNR_TOP=$$(PNR_TOP_$(1)) PNR_LANES=$$(RUN_LANES_$(1)); \
+	  export PNR_PARAMS="$$$$params" PNR_BLACKBOXES="$$(call PNR_TILE_MODULES,$(1))" TMPDIR=/tmp; \
+	  export PNR_TILE=$$(if $$(filter $(1),$$(PNR_TILE_LIST)),1,0); \
+	  export PNR_DEFINES="$$(strip $$(SYN_TAPS_DEFINE_$$(SYN_TAPS)) $$(SYN_DEFINES))"; \
+	  export PNR_ROM_BITS=$$(or $$(PNR_ROM_BITS_$(1)),4096); \
+	  export PNR_UTILIZATION=$(PNR_UTILIZATION) PNR_DENSITY=$(PNR_DENSITY); \
+	  export PNR_FILES="$$$$(sed -e '/^\s*$$$$/d' -e 's|^|$(CURDIR)/|' $$(PNR_LIST_$(1)) | tr '\n' ' ') \
+	    $$(addprefix $(CURDIR)/,$$(PNR_SRC_$(1)))"; \
+	  abstracts=1; \
+	  for file in $$(call PNR_TILE_FILE,$(1),.lef) $$(call PNR_TILE_FILE,$(1),_WC.lib) $$(call PNR_TILE_FILE,$(1),_BC.lib); do \
+	    [ -f $$$$file ] || abstracts=0; done; \
+	  if [ $$$$abstracts = 1 ]; then \
+	    export PNR_MACRO_LEFS="$$(call PNR_TILE_FILE,$(1),.lef)"; \
+	    export PNR_MACRO_LIBS_WC="$$(call PNR_TILE_FILE,$(1),_WC.lib)" PNR_MACRO_LIBS_BC="$$(call PNR_TILE_FILE,$(1),_BC.lib)"; \
+	  fi
+endef
+
 # layout of one run: name
 define PNR_RUN
 RUN_LANES_$(1) = $$(or $$(PNR_LANES_$(1)),$$(PNR_LANES))
@@ -82,21 +199,16 @@ pnr-$(1): syn-check
 	  else rm -rf $(PNR_BUILD)/$(1); fi; mkdir -p $(PNR_BUILD)/$(1)
 	@echo "pnr-$(1): $$(PNR_TOP_$(1)) at $$(RUN_LANES_$(1)) lanes, $$(SYN_TAPS) tap table, commit $$$$(git rev-parse --short HEAD)$$$$(git diff --quiet HEAD -- rtl || echo ' with local RTL changes')" \
 	  | tee $(PNR_BUILD)/$(1)/config.txt
-	@params="$$$$($$(PNR_PARAMS_$(1)))" || exit 1; \
-	  echo "pnr-$(1): parameters: $$$${params:-none}"; \
+	@for file in $$(call PNR_TILE_FILE,$(1),.lef) $$(call PNR_TILE_FILE,$(1),_WC.lib) $$(call PNR_TILE_FILE,$(1),_BC.lib); do \
+	  [ -f $$$$file ] || { echo "pnr-$(1): no tile abstract $$$$file, run make pnr-abstract-<tile>"; exit 1; }; done
+	@$(call PNR_ENV,$(1)); \
+	  echo "pnr-$(1): tiles as black boxes: $$(or $$(call PNR_TILE_MODULES,$(1)),none)"; \
 	  echo "pnr-$(1): flow log in $(PNR_BUILD)/$(1)/flow.log"; \
-	  export PNR_ROOT=$(CURDIR) PNR_RUN=$(1) PNR_TOP=$$(PNR_TOP_$(1)) PNR_LANES=$$(RUN_LANES_$(1)); \
-	  export PNR_PARAMS="$$$$params" PNR_BLACKBOXES="$(PNR_BLACKBOX_$(1))" TMPDIR=/tmp; \
-	  export PNR_DEFINES="$$(strip $$(SYN_TAPS_DEFINE_$$(SYN_TAPS)) $$(SYN_DEFINES))"; \
-	  export PNR_ROM_BITS=$$(or $$(PNR_ROM_BITS_$(1)),4096); \
-	  export PNR_UTILIZATION=$(PNR_UTILIZATION) PNR_DENSITY=$(PNR_DENSITY); \
-	  export PNR_FILES="$$$$(sed -e '/^\s*$$$$/d' -e 's|^|$(CURDIR)/|' $$(PNR_LIST_$(1)) | tr '\n' ' ') \
-	    $$(addprefix $(CURDIR)/,$$(PNR_SRC_$(1)))"; \
 	  start=$$$$(date +%s); \
 	  if ! python3 syn/watch.py --limit-s $(PNR_TIMEOUT) --limit-mb $(PNR_MEMORY) --period-s 60 \
 	      --log $(PNR_BUILD)/$(1)/flow.log --samples $(PNR_BUILD)/$(1)/memory.txt -- \
 	      $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=$(PNR_CORES) \
-	      DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(abspath $(PNR_BUILD)/$(1)) finish \
+	      DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(abspath $(PNR_BUILD)/$(1)) $(PNR_STAGE) \
 	      > $(PNR_BUILD)/$(1)/watch.log; then \
 	    tail -30 $(PNR_BUILD)/$(1)/flow.log; cat $(PNR_BUILD)/$(1)/watch.log; \
 	    echo "pnr-$(1): layout failed or stopped after $$$$(( $$$$(date +%s) - start )) s"; \
@@ -104,8 +216,40 @@ pnr-$(1): syn-check
 	  fi; \
 	  sed 's/^watch/pnr-$(1)/' $(PNR_BUILD)/$(1)/watch.log; \
 	  echo "pnr-$(1): layout took $$$$(( $$$$(date +%s) - start )) s"
-	@$(MAKE) --no-print-directory pnr-check-$(1)
-	@python3 syn/pnr/summary.py $(PNR_BUILD) $(1)
+	@if [ "$(PNR_STAGE)" != finish ]; then echo "pnr-$(1): stopped after $(PNR_STAGE), not checked"; else \
+	  $(MAKE) --no-print-directory pnr-check-$(1) && python3 syn/pnr/summary.py $(PNR_BUILD) $(1); fi
+
+# Synthesize a run with the flow alone, to count its cells before a layout.
+# The layout can then go on from here with PNR_RESUME=1. The netlist of a
+# run with black boxes is read back only once the abstracts of its tiles
+# exist, since the reader needs their LEF views.
+pnr-synth-$(1): syn-check
+	@rm -rf $(PNR_BUILD)/$(1) && mkdir -p $(PNR_BUILD)/$(1)
+	@echo "pnr-$(1): synthesizing $$(PNR_TOP_$(1)) at $$(RUN_LANES_$(1)) lanes, black boxes: $$(or $$(call PNR_TILE_MODULES,$(1)),none)"
+	@$(call PNR_ENV,$(1)); \
+	  target=synth; \
+	  if [ $$$$abstracts = 0 ]; then \
+	    echo "pnr-$(1): tile abstracts missing, stopping at the Yosys netlist"; \
+	    target=$(abspath $(PNR_BUILD)/$(1))/results/asap7/$(1)/base/1_2_yosys.v; \
+	  fi; \
+	  python3 syn/watch.py --limit-s $(PNR_TIMEOUT) --limit-mb $(PNR_MEMORY) --period-s 10 \
+	    --log $(PNR_BUILD)/$(1)/flow.log --samples $(PNR_BUILD)/$(1)/memory.txt -- \
+	    $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(abspath $(PNR_BUILD)/$(1)) $$$$target \
+	    > $(PNR_BUILD)/$(1)/watch.log \
+	  || { tail -30 $(PNR_BUILD)/$(1)/flow.log; echo "pnr-$(1): synthesis failed"; exit 1; }
+	@set -o pipefail; python3 syn/summary.py cells $(1) $(PNR_BUILD)/$(1) | sed 's/^syn-/pnr-/'
+
+# Write the LEF and Liberty abstracts of a routed tile for its parent
+pnr-abstract-$(1):
+	@echo "pnr-$(1): writing the abstract of $$(PNR_TOP_$(1))"
+	@cd $(PNR_BUILD)/$(1) && PNR_RUN=$(1) PNR_ROOT=$(CURDIR) PNR_TOP=$$(PNR_TOP_$(1)) \
+	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	  WORK_HOME=$(abspath $(PNR_BUILD)/$(1)) do-generate_abstract > $(abspath $(PNR_BUILD)/$(1))/abstract.log 2>&1 \
+	  || { tail -20 $(PNR_BUILD)/$(1)/abstract.log; echo "pnr-$(1): abstract failed"; exit 1; }
+	@set -o pipefail; ls $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/$$(PNR_TOP_$(1)).lef \
+	  $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/$$(PNR_TOP_$(1))_WC.lib \
+	  $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/$$(PNR_TOP_$(1))_BC.lib | sed 's/^/pnr-$(1): wrote /'
 
 # Time the routed design at both corners and count unrouted nets
 pnr-check-$(1):
@@ -129,3 +273,34 @@ endef
 
 $(foreach run,$(PNR_RUNS),$(eval $(call PNR_RUN,$(run))))
 $(foreach run,$(PNR_RESET_RUNS),$(eval $(call PNR_RESET,$(run))))
+
+# Top-level bench at 4 lanes with the routed netlists of these runs in place
+# of their RTL modules. A run enters only where its module takes no
+# parameters from its parent and was laid out at the lane count of the bench.
+PNR_SMOKE_LANES := 4
+PNR_SMOKE_RUNS ?= dmap err-amp foe-nco foe-derot
+PNR_SMOKE_DIR := $(PNR_BUILD)/smoke
+PNR_SMOKE_BIN := $(PNR_SMOKE_DIR)/Vzr_tb_top
+PNR_SMOKE_RUN = cd $(CURDIR) && $(PNR_SMOKE_BIN) +model_lib=$(TB_MODEL) +chan_lib=$(TB_CHAN)
+
+.PHONY: pnr-smoke pnr-smoke-build
+pnr-smoke-build: $(BUILD)/tb/zr_regs.svh
+	@rm -rf $(PNR_SMOKE_DIR) && mkdir -p $(PNR_SMOKE_DIR)
+	@set -o pipefail; python3 dv/netlist/netlist_files.py --list dv/tb/zr_tb.f --out $(PNR_SMOKE_DIR)/zr_tb_netlist.f \
+	  --cells $(FLOW_HOME)/platforms/asap7/verilog/stdcell \
+	  --netlist $(foreach run,$(PNR_SMOKE_RUNS),$(PNR_TOP_$(run))=$(PNR_BUILD)/$(run)/results/asap7/$(run)/base/6_final.v) \
+	  | sed 's/^netlist/pnr-smoke/'
+	@echo "pnr-smoke: building the $(PNR_SMOKE_LANES) lane testbench with the netlists"
+	@$(VERILATOR) $(filter-out $(COV_VFLAGS),$(TB_VFLAGS)) $(TB_OPT0) -Wno-SPECIFYIGN -DZR_CFG_LANES=$(PNR_SMOKE_LANES) \
+	  --Mdir $(PNR_SMOKE_DIR) -o Vzr_tb_top -f $(PNR_SMOKE_DIR)/zr_tb_netlist.f dv/tb/zr_tb_dpi.cpp \
+	  > $(PNR_SMOKE_DIR)/build.log 2>&1 \
+	  || { tail -40 $(PNR_SMOKE_DIR)/build.log; echo "TEST FAIL: netlist testbench build failed"; exit 1; }
+
+# Run the smoke test and the noise lockstep test on the netlist bench
+pnr-smoke: pnr-smoke-build tb-lib-model
+	@echo "pnr-smoke: smoke test"
+	@$(PNR_SMOKE_RUN) +test=smoke +seed=1 +cycles=3000 +watchdog=20000 \
+	  $(call TB_VERDICT,$(PNR_SMOKE_DIR)/smoke.log)
+	@echo "pnr-smoke: lockstep against the model on noise"
+	@$(PNR_SMOKE_RUN) +lockstep +test=lock-noise +seed=11 +cycles=3000 +watchdog=20000 \
+	  $(call TB_VERDICT,$(PNR_SMOKE_DIR)/lock-noise.log)

@@ -7,9 +7,14 @@ SYN_MEMORY ?= 8192
 SYN_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_WC_LIBS = $(sort $(wildcard $(SYN_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*))
 SYN_UNITS := csr fe tr win mimo err upd foe cpr dmap mon
-SYN_EXTRA := mimo-lane upd-slice cpr-metric cpr-search cpr-unwrap mimo-top upd-top
+SYN_EXTRA := mimo-lane upd-slice cpr-metric cpr-search cpr-search-group cpr-unwrap mimo-top upd-top
 SYN_EXTRA += fe-dc fe-gain fe-skew fe-gs fe-slot-smp fe-slot-tap fe-slot-gs fe-top
-SYN_EXTRA += tr-ted tr-farrow tr-slot tr-top
+SYN_EXTRA += tr-ted tr-farrow tr-farrow-pair tr-slot tr-top
+SYN_EXTRA += cpr-sincos cpr-derot mon-sing mon-snr
+
+# Runs that ABC maps with the area script of the flow, which takes a fraction
+# of the time of the speed script on a very wide netlist
+SYN_ABC_AREA ?=
 
 # Tap table of a run (ref, prod or test), and further defines
 SYN_TAPS ?= ref
@@ -36,6 +41,8 @@ SYN_TOP_cpr-metric := zr_cpr_metric
 SYN_LIST_cpr-metric := rtl/foe/zr_foe.f rtl/cpr/zr_cpr.f
 SYN_TOP_cpr-search := zr_cpr_search
 SYN_LIST_cpr-search := rtl/cpr/zr_cpr.f
+SYN_TOP_cpr-search-group := zr_cpr_search_group
+SYN_LIST_cpr-search-group := rtl/cpr/zr_cpr.f
 SYN_TOP_cpr-unwrap := zr_cpr_unwrap
 SYN_LIST_cpr-unwrap := rtl/cpr/zr_cpr.f
 SYN_TOP_mimo-top := zr_mimo
@@ -54,41 +61,76 @@ SYN_TOP_fe-slot-gs := zr_fe_dual_gs
 SYN_TOP_fe-top := zr_fe
 SYN_TOP_tr-ted := zr_tr_ted
 SYN_TOP_tr-farrow := zr_tr_farrow
+SYN_TOP_tr-farrow-pair := zr_tr_farrow_pair
 SYN_TOP_tr-slot := zr_tr_dual_slot
 SYN_TOP_tr-top := zr_tr
 $(foreach run,fe-dc fe-gain fe-skew fe-gs fe-slot-smp fe-slot-tap fe-slot-gs fe-top, \
   $(eval SYN_LIST_$(run) := rtl/fe/zr_fe.f))
-$(foreach run,tr-ted tr-farrow tr-slot tr-top,$(eval SYN_LIST_$(run) := rtl/tr/zr_tr.f))
+$(foreach run,tr-ted tr-farrow tr-farrow-pair tr-slot tr-top,$(eval SYN_LIST_$(run) := rtl/tr/zr_tr.f))
+
+# Tiles of zr_cpr and zr_mon for the full-size run
+SYN_TOP_cpr-sincos := zr_sincos
+SYN_TOP_cpr-derot := zr_derot
+SYN_TOP_mon-sing := zr_mon_sing
+SYN_TOP_mon-snr := zr_mon_snr
+$(foreach run,cpr-sincos cpr-derot,$(eval SYN_LIST_$(run) := rtl/foe/zr_foe.f))
+$(foreach run,mon-sing mon-snr,$(eval SYN_LIST_$(run) := rtl/mon/zr_mon.f))
 
 # Single sources that a unit takes from outside its own list
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_SRC_$(unit) :=))
 SYN_SRC_mon := rtl/common/zr_recip.v
+SYN_SRC_mon-snr := rtl/common/zr_recip.v
 
 # Modules left as black boxes and timed through an abstract of their tile
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_BLACKBOX_$(unit) :=))
-SYN_BLACKBOX_cpr := zr_cpr_metric zr_cpr_search
+SYN_BLACKBOX_cpr := zr_cpr_metric zr_cpr_search_group zr_sincos zr_derot
+SYN_BLACKBOX_cpr-search := zr_cpr_search_group
 SYN_BLACKBOX_mimo-top := zr_mimo_dot
 SYN_BLACKBOX_upd-top := zr_upd_coef zr_upd_reinit
 SYN_BLACKBOX_fe-top := zr_fe_dc zr_fe_gain zr_fe_skew zr_fe_gs zr_fe_dual_smp zr_fe_dual_tap \
   zr_fe_dual_gs
 SYN_BLACKBOX_tr-top := zr_tr_ted zr_tr_farrow zr_tr_dual_slot
+SYN_BLACKBOX_mon := zr_mon_sing zr_mon_snr
+
+# Black boxes that the front end reads as stubs of their ports. Slang
+# elaborates the body of a black box all the same, which took 1.9 GB for
+# mimo-top at 13 lanes against 56 MB with the stubs.
+$(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_STUB_$(unit) :=))
+SYN_STUB_mimo-top := zr_mimo_dot
+SYN_STUB_cpr := zr_cpr_metric zr_cpr_search_group zr_sincos zr_derot
+SYN_STUB_mon := zr_mon_sing zr_mon_snr
+SYN_STUB_cpr-search := zr_cpr_search_group
+SYN_STUB_upd-top := zr_upd_coef zr_upd_reinit
+SYN_STUB_fe-top := $(SYN_BLACKBOX_fe-top)
+SYN_STUB_tr-top := $(SYN_BLACKBOX_tr-top)
 
 # Modules mapped as their own hierarchy, by name prefix
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_KEEP_$(unit) :=))
 SYN_KEEP_fe := zr_fe_dc zr_fe_gain zr_fe_skew zr_fe_gs zr_fe_dual_smp zr_fe_dual_tap zr_fe_dual_gs
-SYN_KEEP_tr := zr_tr_ted zr_tr_dual_slot
+SYN_KEEP_tr := zr_tr_ted zr_tr_farrow_pair zr_tr_dual_slot
+SYN_KEEP_win := zr_win_pick zr_win_lane
+SYN_KEEP_foe := zr_foe_est zr_derot zr_sincos
 
 # Limit on a memory that synthesis maps to logic, raised for constant tables
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_ROM_BITS_$(unit) := 4096))
 SYN_ROM_BITS_fe := 8192
-SYN_ROM_BITS_cpr := 8192
+# Yosys takes an array of zr_mon_sing (6,448 bits at 52 lanes) and the data
+# delay of zr_cpr (39,936 bits) for memories. Both are mapped to flip-flops.
+SYN_ROM_BITS_cpr := 40960
+SYN_ROM_BITS_mon-sing := 8192
 $(foreach run,fe-dc fe-gain fe-skew fe-gs fe-top cpr-metric cpr-search,$(eval SYN_ROM_BITS_$(run) := 8192))
+# At 52 lanes Yosys also takes arrays of zr_fe_skew (up to 14,336 bits),
+# zr_tr_ted (6,400 bits), zr_tr_farrow (15,360 bits) and zr_tr (9,984 bits)
+# for memories
+SYN_ROM_BITS_fe-skew := 16384
+SYN_ROM_BITS_tr-farrow := 16384
+SYN_ROM_BITS_tr-ted := 8192
+SYN_ROM_BITS_tr-top := 16384
 
 # Register name prefixes of the pipeline stages of a tile. Synthesis may name
 # the tap register of zr_upd_coef after the output it drives, hence tap_.
-SYN_STAGES_mimo := g_level[0]. g_level[12]. dot_z
+SYN_STAGES_mimo := g_group[ g_level[12]. dot_z
 SYN_STAGES_upd := s1_ s2_ s3_ s4_ h_|tap_|sat
-SYN_STAGES_win := win_lane_
 SYN_STAGES_upd-top := slot_ ev_line
 
 # Print the parameters of each run, set for the tiles as their parents set them
@@ -101,6 +143,7 @@ SYN_PARAMS_cpr-metric := echo MSYMS 1
 # The search as zr_cpr sets it at SYN_LANES, and the unwrap of the 52-lane product
 SYN_PARAMS_cpr-search := echo GROUPS $(shell echo $$(( $(SYN_LANES) / 4 ))) SCORED 4 \
   AHEAD $(shell echo $$(( (48 + $(SYN_LANES) - 1) / $(SYN_LANES) ))) WIN_HALF 12
+SYN_PARAMS_cpr-search-group := echo SCORED 4 WIN_HALF 12
 SYN_PARAMS_cpr-unwrap := echo GROUPS 13
 
 .PHONY: syn-all syn-check
@@ -119,10 +162,14 @@ syn-check:
 
 # Tiles that write a timing abstract for their parents, and the tiles that a
 # parent takes as abstracts, as module=run
-SYN_TILES := cpr-metric cpr-search mimo upd upd-reinit
+SYN_TILES := cpr-metric cpr-search-group mimo upd upd-reinit
 SYN_TILES += fe-dc fe-gain fe-skew fe-gs fe-slot-smp fe-slot-tap fe-slot-gs tr-ted tr-farrow tr-slot
+SYN_TILES += cpr-sincos cpr-derot mon-sing mon-snr
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_ABSTRACT_$(unit) :=))
-SYN_ABSTRACT_cpr := zr_cpr_metric=cpr-metric zr_cpr_search=cpr-search
+SYN_ABSTRACT_cpr := zr_cpr_metric=cpr-metric zr_cpr_search_group=cpr-search-group \
+  zr_sincos=cpr-sincos zr_derot=cpr-derot
+SYN_ABSTRACT_mon := zr_mon_sing=mon-sing zr_mon_snr=mon-snr
+SYN_ABSTRACT_cpr-search := zr_cpr_search_group=cpr-search-group
 SYN_ABSTRACT_mimo-top := zr_mimo_dot=mimo
 SYN_ABSTRACT_upd-top := zr_upd_coef=upd zr_upd_reinit=upd-reinit
 SYN_ABSTRACT_fe-top := zr_fe_dc=fe-dc zr_fe_gain=fe-gain zr_fe_skew=fe-skew zr_fe_gs=fe-gs \
@@ -156,7 +203,7 @@ define SYN_UNIT
 syn-$(1): syn-check
 	@echo "syn-$(1): synthesizing $(SYN_TOP_$(1)) at $(SYN_LANES) lanes, $(SYN_TAPS) tap table"
 	@rm -rf $(SYN_BUILD)/$(1) && mkdir -p $(SYN_BUILD)/$(1)
-	@echo "syn-$(1): $(SYN_LANES) lanes, $(SYN_TAPS) tap table, defines $(or $(strip $(SYN_TAPS_DEFINE_$(SYN_TAPS)) $(SYN_DEFINES)),none), commit $$$$(git rev-parse --short HEAD)$$$$(git diff --quiet HEAD -- rtl || echo ' with local RTL changes')" \
+	@echo "syn-$(1): $(SYN_LANES) lanes, $(SYN_TAPS) tap table, defines $(or $(strip $(SYN_TAPS_DEFINE_$(SYN_TAPS)) $(SYN_DEFINES)),none), $(if $(filter $(1),$(SYN_ABC_AREA)),area,speed) script, commit $$$$(git rev-parse --short HEAD)$$$$(git diff --quiet HEAD -- rtl || echo ' with local RTL changes')" \
 	  | tee $(SYN_BUILD)/$(1)/config.txt
 	@params="$$$$($(SYN_PARAMS_$(1)))" || exit 1; \
 	  echo "syn-$(1): parameters: $$$${params:-none}"; \
@@ -166,13 +213,17 @@ syn-$(1): syn-check
 	  export SYN_DEFINES="$(strip $(SYN_TAPS_DEFINE_$(SYN_TAPS)) $(SYN_DEFINES))"; \
 	  export SYN_BLACKBOXES="$(SYN_BLACKBOX_$(1))"; \
 	  export SYN_ROM_BITS=$(or $(SYN_ROM_BITS_$(1)),4096); \
-	  export SYN_FILES="$$$$(sed -e '/^\s*$$$$/d' -e 's|^|$(CURDIR)/|' $(SYN_LIST_$(1)) | tr '\n' ' ') \
+	  files="$$$$(sed -e '/^\s*$$$$/d' -e 's|^|$(CURDIR)/|' $(SYN_LIST_$(1)) | tr '\n' ' ') \
 	    $(addprefix $(CURDIR)/,$(SYN_SRC_$(1)))"; \
+	  $(if $(SYN_STUB_$(1)),files="$$$$(python3 syn/stub.py --out $(SYN_BUILD)/$(1)/stubs \
+	    $(addprefix --module ,$(SYN_STUB_$(1))) $$$$files)" || exit 1;) \
+	  export SYN_FILES="$$$$files"; \
 	  start=$$$$(date +%s); \
 	  if ! python3 syn/watch.py --limit-s $(SYN_TIMEOUT) --limit-mb $(SYN_MEMORY) \
 	      --log $(SYN_BUILD)/$(1)/synth.log --samples $(SYN_BUILD)/$(1)/memory.txt -- \
 	      $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	      DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(SYN_BUILD)/$(1)) $(call SYN_GOAL,$(1)) \
+	      DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(SYN_BUILD)/$(1)) \
+	      ABC_AREA=$(if $(filter $(1),$(SYN_ABC_AREA)),1,0) $(call SYN_GOAL,$(1)) \
 	      > $(SYN_BUILD)/$(1)/watch.log; then \
 	    tail -30 $(SYN_BUILD)/$(1)/synth.log; cat $(SYN_BUILD)/$(1)/watch.log; \
 	    echo "syn-$(1): synthesis failed or stopped after $$$$(( $$$$(date +%s) - start )) s"; \
@@ -207,7 +258,9 @@ $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval $(call SYN_UNIT,$(unit))))
 # A parent synthesizes the tiles of its abstracts first, unless
 # SYN_REUSE_TILES is set, which takes the abstracts already in SYN_BUILD
 SYN_REUSE_TILES ?=
-syn-cpr: $(if $(SYN_REUSE_TILES),,sta-cpr-metric sta-cpr-search)
+syn-cpr: $(if $(SYN_REUSE_TILES),,sta-cpr-metric sta-cpr-search-group sta-cpr-sincos sta-cpr-derot)
+syn-mon: $(if $(SYN_REUSE_TILES),,sta-mon-sing sta-mon-snr)
+syn-cpr-search: $(if $(SYN_REUSE_TILES),,sta-cpr-search-group)
 syn-mimo-top: $(if $(SYN_REUSE_TILES),,sta-mimo)
 syn-upd-top: $(if $(SYN_REUSE_TILES),,sta-upd sta-upd-reinit)
 syn-fe-top: $(if $(SYN_REUSE_TILES),,$(addprefix sta-,fe-dc fe-gain fe-skew fe-gs fe-slot-smp \
@@ -267,13 +320,22 @@ mimo-model:
 
 # Full-size synthesis: every unit at 52 lanes, each parent after the tiles it
 # takes as abstracts, then one table of the cells and the worst slack. The
-# small units go first, so that a long run leaves the most figures.
+# small units go first, so that a long run leaves the most figures. Every run
+# maps with the area script, because the speed script ran past an hour on
+# zr_win at 52 lanes.
 SYNTH_BUILD ?= $(BUILD)/synth
 SYNTH_LANES := 52
-SYNTH_JOBS ?= 3
-SYNTH_MEMORY ?= 6144
-SYNTH_RUNS := csr dmap win cpr mimo-top upd-top err mon tr-top fe-top foe
-SYNTH_ARGS = SYN_LANES=$(SYNTH_LANES) SYN_BUILD=$(SYNTH_BUILD) SYN_MEMORY=$(SYNTH_MEMORY)
+SYNTH_JOBS ?= 1
+SYNTH_MEMORY ?= 6000
+SYNTH_RUNS ?= csr win err tr-top fe-top dmap foe mon cpr mimo-top upd-top
+SYNTH_TILE_RUNS := cpr-metric cpr-search-group mimo upd upd-reinit
+SYNTH_TILE_RUNS += fe-dc fe-gain fe-skew fe-gs fe-slot-smp fe-slot-tap fe-slot-gs tr-ted tr-farrow tr-slot
+SYNTH_TILE_RUNS += cpr-sincos cpr-derot mon-sing mon-snr
+SYNTH_ABC_AREA ?= $(SYNTH_RUNS) $(SYNTH_TILE_RUNS)
+SYNTH_FROM ?=
+SYNTH_ARGS = SYN_LANES=$(SYNTH_LANES) SYN_BUILD=$(SYNTH_BUILD) SYN_MEMORY=$(SYNTH_MEMORY) \
+  SYN_ABC_AREA="$(SYNTH_ABC_AREA)"
+SYNTH_TABLE = python3 syn/synth_table.py $(SYNTH_BUILD) $(addprefix --from ,$(SYNTH_FROM))
 
 .PHONY: synth synth-table
 synth: syn-check
@@ -281,9 +343,9 @@ synth: syn-check
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) $(SYNTH_ARGS) $(addprefix sta-,$(SYNTH_RUNS)) \
 	  || status=1; \
-	python3 syn/synth_table.py $(SYNTH_BUILD) || status=1; \
+	$(SYNTH_TABLE) || status=1; \
 	exit $$status
 
-# Print the table again from the runs already in SYNTH_BUILD
+# Print the table again from the runs already in SYNTH_BUILD and SYNTH_FROM
 synth-table:
-	@python3 syn/synth_table.py $(SYNTH_BUILD)
+	@$(SYNTH_TABLE)

@@ -42,6 +42,40 @@ proc bus_load {ports} {
   return $cap_max
 }
 
+# Worst slack from a bus into the registers of the tile. A query from every
+# bit at once takes hours on a bus of 10,000 bits, so the bits are tried in
+# the order of their port slack, which bounds the slack into the registers
+# from below, until no remaining bit can be worse.
+proc setup_slack {ports reg_d} {
+  set ranked {}
+  foreach port $ports {
+    set bound [get_property $port slack_max]
+    if {[string is double -strict $bound]} {
+      lappend ranked [list $bound $port]
+    }
+  }
+  set best ""
+  set tries 0
+  foreach item [lsort -real -index 0 $ranked] {
+    lassign $item bound port
+    if {$best ne "" && $bound >= $best} {
+      break
+    }
+    if {[incr tries] > 256} {
+      set paths [find_timing_paths -path_delay max -from $ports -to $reg_d -group_path_count 1]
+      return [expr {[llength $paths] > 0 ? [get_property [lindex $paths 0] slack] : ""}]
+    }
+    set paths [find_timing_paths -path_delay max -from $port -to $reg_d -group_path_count 1]
+    if {[llength $paths] > 0} {
+      set slack [get_property [lindex $paths 0] slack]
+      if {$best eq "" || $slack < $best} {
+        set best $slack
+      }
+    }
+  }
+  return $best
+}
+
 set out [open $::env(SYN_OUT) w]
 puts $out "period_ps $::clk_period"
 set inputs 0
@@ -56,9 +90,8 @@ dict for {name ports} $buses {
   }
   if {$dir eq "input"} {
     # Setup of the bus into the registers of the tile
-    set paths [find_timing_paths -path_delay max -from $ports -to $reg_d -group_path_count 1]
-    if {[llength $paths] > 0} {
-      set slack [get_property [lindex $paths 0] slack]
+    set slack [setup_slack $ports $reg_d]
+    if {$slack ne ""} {
       set setup [format %.1f [expr {$::clk_period - $io_delay - $slack}]]
     } else {
       set setup none

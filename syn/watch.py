@@ -92,6 +92,13 @@ def main():
     if reason:
         print("watch: stopped, " + reason)
         return 1
+
+    # Name a signal from outside, such as the kernel's out-of-memory killer
+    if child.returncode < 0:
+        print("watch: killed by signal %d from outside the run" % -child.returncode)
+        return 1
+    if child.returncode:
+        print("watch: ended with exit status %d" % child.returncode)
     return child.returncode
 
 

@@ -19,17 +19,34 @@ export ADDER_MAP_FILE =
 # Slow corner for optimization, fast corner for hold, RVT only
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(PNR_MACRO_LIBS_WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(PNR_MACRO_LIBS_BC)
 
-# Tiles of the unit left as black boxes, placed as macros from their own runs
-ifneq ($(strip $(PNR_BLACKBOXES)),)
-export SYNTH_BLACKBOXES = $(PNR_BLACKBOXES)
-export ADDITIONAL_LEFS = $(PNR_MACRO_LEFS)
-export ADDITIONAL_LIBS = $(PNR_MACRO_LIBS)
-endif
+# Tiles of the unit left as black boxes, placed as macros from their own
+# runs. Their Liberty models enter only the corners above, not LIB_FILES,
+# because Yosys would check the parameters of each tile instance against
+# the Liberty cell before blackbox.tcl can remove them.
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+ifneq ($(strip $(PNR_BLACKBOXES)),)
+export SYNTH_BLACKBOXES = $(PNR_BLACKBOXES)
+export SYNTH_CANONICALIZE_TCL = $(PNR_ROOT)/syn/pnr/blackbox.tcl
+export ADDITIONAL_LEFS = $(PNR_MACRO_LEFS)
+export PDN_TCL = $(PNR_ROOT)/syn/pnr/pdn_parent.tcl
+
+# The tiles have no GDS of their own in the merged layout
+empty :=
+space := $(empty) $(empty)
+export GDS_ALLOW_EMPTY = $(subst $(space),|,fake.* $(strip $(PNR_BLACKBOXES)))
+endif
+
+# A tile keeps its grid and its routing at M5 and below, with the grid as
+# pins on M5, so that the straps of the parent on M6 cross it and connect
+# to it
+ifeq ($(PNR_TILE),1)
+export PDN_TCL = $(FLOW_HOME)/platforms/asap7/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
 
 # Floorplan and placement
 export CORE_UTILIZATION = $(PNR_UTILIZATION)
