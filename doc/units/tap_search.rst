@@ -370,7 +370,11 @@ Field            Contents
 sources in the work tree, and names the files that changed. A change to the
 equalizer arithmetic, the channels, the parameters or the record settings
 therefore starts a new search, which is needed because the cached scores
-and the population were judged on the old arithmetic. It refuses other
+and the population were judged on the old arithmetic. ``--revalidate N``
+lets a search resume across a change of the model sources when the ``N``
+best tables of the checkpoint score exactly the same on the changed model,
+as after a change to a self test. The checkpoint then records the changed
+files under ``revalidated``. It refuses other
 search settings in the same way. A new search without ``--resume`` refuses
 to overwrite an unfinished checkpoint of the same arithmetic unless you give
 ``--restart``. The Python scoring code is not in the
@@ -482,35 +486,55 @@ of the first score and lost 0.81 dB of equalizer SNR in target 1.
 Full search
 ~~~~~~~~~~~
 
-The search of all 500 generations runs with the sampled score of
-Evaluation, with ``make ga`` at the settings of Genetic operators. It was
-started three times in this release, because the arithmetic changed under it
-twice (the gear of zr_tr, and a weight of the outer ring in zr_err that was
-taken out again), and the fingerprint refuses a checkpoint of other
-arithmetic. A second start stopped at generation 43, when a table whose taps
-passed no signal divided by a zero gain; such a block now scores 0 dB. The
-checkpoint ``dv/ga/ga_state.json`` holds the last start, on the arithmetic
-of this release, after 31 of its 500 generations, so the search has not
-reached generation 500 and its table is not the product table.
+The search of all 500 generations ran with the sampled score of
+Evaluation and the settings of Genetic operators (``make ga``), on the
+arithmetic of this release. It was stopped at generation 303, checkpointed
+and resumed with ``make ga GA_ARGS=--resume``. The result is in
+``dv/ga/ga_best.json`` and the finished checkpoint in
+``dv/ga/ga_state.json``, both written by ``dv/py/ga_search.py``.
 
 =============================== ==============================================
 Item                            Value
 =============================== ==============================================
 Population                      50
-Generations run                 31 of 500, not finished
-Tables scored                   1,114
-Run time of the generations     2,019 s with 2 workers on a shared machine
-Best table so far               812 fractional bits, against the
-                                reference table's 1,260
-Its average AWGN loss           0.386 dB in the sampled score
+Generations                     500 of 500, finished
+Tables scored                   7,113
+Channel runs                    12,586 in the resumed run
+Run time of the generations     6,295 s, with 6 to 8 workers on a shared
+                                machine
+Best table                      441 fractional bits against the reference
+                                table's 1,260, 413 stored bits per tap part
+                                after the shift against 1,344
+Average AWGN loss, search score 0.365 dB
+Target 1                        0.37 dB output SNR loss and 0.36 dB
+                                equalizer SNR loss, met with 0.03 dB to
+                                spare
 =============================== ==============================================
 
-The best table so far has not been measured with ``make measure-target1``.
+The target 1 figure comes from ``make measure-target1
+TARGET1_TABLE=build/ga/include/zr_taps_prod.vh`` after ``make ga``, at the
+reset settings. The check runs of ``make ga`` (52 lanes, 40,000 beats per channel) give the
+best table these losses against the reference table:
 
-You continue it with ``make ga GA_ARGS=--resume``, which refuses the
-checkpoint once the model has changed (see Checkpoint). A change to the
-equalizer arithmetic therefore restarts the search from generation 0 on the
-new arithmetic.
+========= ========== ========== ========== ========== ========== ========== ==========
+Table     awgn-10    awgn-12    awgn-14    awgn-16    awgn-18    conv       conv-qpsk
+========= ========== ========== ========== ========== ========== ========== ==========
+Best      0.22 dB    0.35 dB    0.34 dB    0.46 dB    0.44 dB    1.83 dB    1.59 dB
+========= ========== ========== ========== ========== ========== ========== ==========
+
+The best table keeps no fractional bit on 33 of the 84 coefficients. The
+AWGN points do not need those taps, and ``conv`` is scored over beats 3,000
+to 5,500 of an 8-lane run, where it loses 0.40 dB. Over 40,000 beats at 52
+lanes the taps must follow the rotating polarization and the DGD, and the
+table loses 1.83 dB on ``conv`` and 1.59 dB on ``conv-qpsk``. With this
+table in place of the product table, the 8-lane tests ``top-cover-m`` (X
+15.42 dB) and ``top-fe-skew-p`` (12.86 dB) missed their floors of 16.5 and
+14.0 dB, target 4 read gaps of 0.89, 0.81, 0.69, 0.78 and 0.76 dB (``make
+measure-ber MEASURE_LANES=52``), and the steady state of ``conv`` fell to
+15.47 dB (``make measure-conv``). The table is therefore not installed, and
+``zr_taps_prod.vh`` keeps the table of the earlier three-generation search.
+A search whose ``conv`` score covers the tracking of a long 52-lane run is
+needed before the result can become the product table.
 
 Target 1 measurement
 --------------------
@@ -646,8 +670,9 @@ Limits
 ------
 
 * The product table comes from 3 of the 500 generations, so it is not the
-  end point of the search that the requirements describe. The full search
-  has not reached generation 500 either (see Full search).
+  end point of the search that the requirements describe. The finished
+  search gives a table that loses 1.83 dB on ``conv`` (see Full search), so
+  it is not installed.
 * The AWGN points are scored on a quarter of the target 1 window. The
   sample changed the average AWGN loss of the tables of Rank agreement by
   at most 0.002 dB against the whole window on the tables under 1 dB, but by

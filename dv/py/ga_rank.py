@@ -51,7 +51,7 @@ def full_job(job):
         signal, error = blocks(result, 1024)
         first = len(signal) // 2
         values.append(float(zl.snr_db(signal[first:], error[first:])))
-    return {"table": job["table"], "channel": job["channel"], "bw": job["bw"],
+    return {"table": job["label"], "channel": job["channel"], "bw": job["bw"],
             "output": values[0], "equalizer": values[1],
             "CNT_TAP_SAT": int(result["counters"]["CNT_TAP_SAT"])}
 
@@ -82,7 +82,7 @@ def run_full(args, candidates):
                 continue
             jobs.append({"lanes": args.lanes, "channel": channel, "beats": args.beats,
                          "settings": settings, "bw": list(everything[index]),
-                         "d": [0] * ge.NCOEF, "table": index})
+                         "d": [0] * ge.NCOEF, "label": index})
     zl.log("ga-rank: %d whole-model runs of %d beats at %d lanes to go, %d done, %d workers"
            % (len(jobs), args.beats, args.lanes, len(done), args.workers))
     tic = time.time()

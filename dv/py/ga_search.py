@@ -113,6 +113,7 @@ class Search:
                  "rng": [self.rng.getstate()[0], list(self.rng.getstate()[1]),
                          self.rng.getstate()[2]],
                  "history": self.history,
+                 "revalidated": getattr(self, "revalidated", []),
                  "cache": pack_cache(self.ev.cache)}
         os.makedirs(os.path.dirname(os.path.abspath(path)), exist_ok=True)
         with open(path + ".tmp", "w") as handle:
@@ -122,10 +123,13 @@ class Search:
 
     def load(self, path):
         """Take up a checkpoint that check_state accepts."""
-        state = check_state(self.args, path)
+        state = check_state(self.args, path, changed_ok=self.args.revalidate > 0)
+        if state.get("changed"):
+            self.revalidate(state)
         self.rng.setstate((state["rng"][0], tuple(state["rng"][1]), state["rng"][2]))
         self.ev.cache.update(unpack_cache(state["cache"]))
         self.history = state["history"]
+        self.revalidated = getattr(self, "revalidated", state.get("revalidated", []))
         population = [from_genes(text) for text in state["population"]]
         best = None
         if state["best"] is not None:
@@ -133,6 +137,28 @@ class Search:
             losses = losses_from_json(state["best"]["loss"])
             best = (self.fitness(bw, losses), bw, losses)
         return state["generation"], population, best
+
+    def revalidate(self, state):
+        """Resume across a change of the model sources only when the best tables of the
+        checkpoint score the same on the changed model, to the last 1e-4 dB."""
+        saved = unpack_cache(state["cache"])
+        ranked = sorted(saved, key=lambda bw: (self.fitness(list(bw), saved[bw]), bw))
+        tables = [list(bw) for bw in ranked[:self.args.revalidate]]
+        losses, _ = self.ev.evaluate(tables)
+        for bw, loss in zip(tables, losses):
+            for name in CHANNELS:
+                if round(loss[0][name] * 10000) != round(saved[tuple(bw)][0][name] * 10000):
+                    raise SystemExit("ga: refusing to resume, the changed model (%s) scores "
+                                     "table %s at %.4f dB on %s against %.4f dB in the "
+                                     "checkpoint" % (", ".join(state["changed"]), genes(bw),
+                                                     loss[0][name], name,
+                                                     saved[tuple(bw)][0][name]))
+        note = ("resumed at generation %d across a change of %s: the best %d tables of the "
+                "checkpoint scored the same on every channel"
+                % (state["generation"], ", ".join(state["changed"]), len(tables)))
+        log("ga: " + note)
+        state.setdefault("revalidated", [])
+        self.revalidated = state["revalidated"] + [note]
 
     def run(self, state_path=None, resume=False):
         population = self.initial()
@@ -188,8 +214,10 @@ class Search:
         return best, time.time() - started
 
 
-def check_state(args, path):
-    """Read a checkpoint and refuse one of other arithmetic or other settings."""
+def check_state(args, path, changed_ok=False):
+    """Read a checkpoint and refuse one of other arithmetic or other settings. With
+    changed_ok, a checkpoint of changed model sources is returned with the list of the
+    changed files, for revalidate() to rescore."""
     if not os.path.exists(path):
         raise SystemExit("ga: no checkpoint %s to resume from" % path)
     with open(path) as handle:
@@ -202,9 +230,13 @@ def check_state(args, path):
         changed = sorted(name for name in set(mine["files"]) | set(theirs["files"])
                          if mine["files"].get(name) != theirs["files"].get(name))
         if theirs["records"] != mine["records"]:
-            changed.append("the record and score settings")
+            raise SystemExit("ga: refusing to resume from %s, its record and score settings "
+                             "differ" % path)
+        if changed_ok:
+            state["changed"] = changed
+            return state
         raise SystemExit("ga: refusing to resume from %s, it was scored on other arithmetic "
-                         "(changed: %s). Start a new search without --resume."
+                         "(changed: %s). Start a new search without --resume, or give --revalidate N."
                          % (path, ", ".join(changed)))
     settings = {key: getattr(args, key) for key in SEARCH_KEYS}
     if state["settings"] != settings:
@@ -327,6 +359,9 @@ def arguments(argv=None):
     parser.add_argument("--out", default="build/ga", help="folder of the result")
     parser.add_argument("--state", help="checkpoint, ga_state.json in the output folder by default")
     parser.add_argument("--resume", action="store_true", help="continue from the checkpoint")
+    parser.add_argument("--revalidate", type=int, default=0, metavar="N",
+                        help="resume across a change of the model sources when the N best "
+                             "tables of the checkpoint score the same on the changed model")
     parser.add_argument("--restart", action="store_true",
                         help="start over on an unfinished checkpoint of the same arithmetic")
     parser.add_argument("--smoke", action="store_true",
@@ -537,7 +572,7 @@ def main(argv=None):
         if args.smoke:
             return smoke(args, pool)
         if args.resume:
-            check_state(args, args.state)
+            check_state(args, args.state, changed_ok=args.revalidate > 0)
         else:
             check_fresh(args)
         ev = make_evaluator(args, pool)

@@ -76,7 +76,7 @@ def main():
     for table, table_bw, table_d in tables:
         for channel in ge.AWGN_POINTS:
             jobs.append({"lanes": args.lanes, "channel": channel, "beats": args.beats,
-                         "settings": settings, "bw": table_bw, "d": table_d, "table": table})
+                         "settings": settings, "bw": table_bw, "d": table_d, "label": table})
     zl.log("target1: %d runs of %d beats at %d lanes, %d workers, %s"
            % (len(jobs), args.beats, args.lanes, args.workers, zl.describe(settings)))
     results = zl.run_all(jobs, args.workers)
@@ -90,9 +90,9 @@ def main():
             signal, error = blocks(result, 1024)
             first = int(len(signal) * args.settle)
             values.append(zl.snr_db(signal[first:], error[first:]))
-        snr[job["table"], job["channel"]] = values
+        snr[job["label"], job["channel"]] = values
         zl.log("target1: %-8s %-16s output %6.2f dB, equalizer %6.2f dB, CNT_TAP_SAT %d"
-               % (job["channel"], job["table"], values[0], values[1],
+               % (job["channel"], job["label"], values[0], values[1],
                   result["counters"]["CNT_TAP_SAT"]))
 
     # Average over the five points and compare with the target
