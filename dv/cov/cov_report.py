@@ -34,8 +34,9 @@ def read_dat(path):
 
 
 def read_exclusions(plan):
-    # rows of the exclusion table name a point as file:line and give a reason
-    excluded = {}
+    # rows of the exclusion table name a line (file:N), a range (file:N-M) or a
+    # constant function (file:name()), followed by the reason
+    rows = []
     lines = plan.read_text().splitlines()
     if EXCLUDE_SECTION not in lines:
         raise ValueError(f"{plan}: no section {EXCLUDE_SECTION}")
@@ -44,10 +45,64 @@ def read_exclusions(plan):
         following = lines[number + 1] if number + 1 < len(lines) else ""
         if following and set(following) <= set("=-~^") and len(following) >= len(lines[number]) > 0:
             break
-        match = re.search(r"(rtl/\S+\.v):(\d+)\s+(.*\S)", lines[number])
+        match = re.search(r"(rtl/\S+\.v):(?:(\d+)(?:-(\d+))?|(\w+)\(\))(?=\s|$)", lines[number])
         if match:
-            excluded[(match.group(1), int(match.group(2)))] = match.group(3)
-    return excluded
+            path, first, last, function = match.groups()
+            if function:
+                rows.append((path, function, None, None))
+            else:
+                rows.append((path, match.group(0).split(":")[1], int(first), int(last or first)))
+    return rows
+
+
+def function_ranges(path):
+    # line range of every function of a source file, numbered from 1
+    ranges = {}
+    lines = pathlib.Path(path).read_text().splitlines()
+    name = None
+    for number, text in enumerate(lines, 1):
+        code = text.split("//")[0]
+        match = re.match(r"\s*function\b[^;(]*?(\w+)\s*[;(]", code)
+        if match:
+            name, first = match.group(1), number
+        elif re.match(r"\s*endfunction\b", code) and name:
+            ranges[name] = (first, number)
+            name = None
+    return ranges, lines
+
+
+def resolve_exclusions(rows):
+    # turn the rows into line ranges, and check that each excluded function
+    # is called only where a constant is declared or from another one of them
+    ranges = []
+    problems = []
+    functions = collections.defaultdict(list)
+    for path, label, first, last in rows:
+        if first is None:
+            functions[path].append(label)
+        else:
+            ranges.append((path, label, first, last))
+    for path, names in functions.items():
+        if not pathlib.Path(path).is_file():
+            problems.append(f"{path} does not exist")
+            continue
+        found, lines = function_ranges(path)
+        bodies = [found[name] for name in names if name in found]
+        for name in names:
+            if name not in found:
+                problems.append(f"{path} has no function {name}")
+                continue
+            ranges.append((path, f"{name}()", *found[name]))
+            for number, text in enumerate(lines, 1):
+                code = text.split("//")[0]
+                if not re.search(rf"\b{name}\s*\(", code) or found[name][0] <= number <= found[name][1]:
+                    continue
+                if re.match(r"\s*(localparam|parameter)\b", code):
+                    continue
+                if any(first <= number <= last for first, last in bodies):
+                    continue
+                problems.append(f"{path}:{number} calls {name} outside a constant declaration")
+    return ranges, problems
 
 
 def tb_tests(results):
@@ -107,42 +162,60 @@ def main():
     if not hits:
         print("coverage: FAIL no RTL line point in the data")
         return 1
-    excluded = read_exclusions(pathlib.Path(args.plan))
-    used = set()
+    ranges, problems = resolve_exclusions(read_exclusions(pathlib.Path(args.plan)))
+    for problem in problems:
+        print(f"coverage: FAIL exclusion: {problem}")
+        ok = False
+    used = collections.Counter()
+    excluded = 0
 
-    # count lines and branches per unit
+    # count lines and branches per unit, with and without the exclusions
     totals = collections.defaultdict(lambda: [0, 0, 0, 0])
+    plain = collections.defaultdict(lambda: [0, 0, 0, 0])
     gaps = collections.defaultdict(list)
     for (path, line, column, type_, kind), count in sorted(hits.items()):
-        if (path, line) in excluded:
-            used.add((path, line))
-            continue
         unit = path.split("/")[1]
         # a branch is an arm of an if or ?: (branch points) or a case item (line points)
         branch = type_ == "branch" or kind == "case"
-        for name in (unit, "all"):
-            if type_ == "line":
-                totals[name][0] += 1
-                totals[name][1] += count > 0
-            if branch:
-                totals[name][2] += 1
-                totals[name][3] += count > 0
-        if count == 0:
+        rows = [row for row in ranges if row[0] == path and row[2] <= line <= row[3]]
+        for row in rows:
+            used[row] += 1
+        excluded += bool(rows)
+        # code that ran in simulation is no candidate for an exclusion
+        if rows and count:
+            print(f"coverage: FAIL excluded point {path}:{line} ran {count} times")
+            ok = False
+        for table in (plain, totals) if not rows else (plain,):
+            for name in (unit, "all"):
+                if type_ == "line":
+                    table[name][0] += 1
+                    table[name][1] += count > 0
+                if branch:
+                    table[name][2] += 1
+                    table[name][3] += count > 0
+        if count == 0 and not rows:
             gaps[path].append(f"{line}{'(' + kind + ')' if branch else ''}")
-    for key in sorted(set(excluded) - used):
-        print(f"coverage: FAIL exclusion {key[0]}:{key[1]} matches no point")
-        ok = False
+    for row in ranges:
+        if not used[row]:
+            print(f"coverage: FAIL exclusion {row[0]}:{row[1]} matches no point")
+            ok = False
 
-    print(f"coverage: {'unit':8} {'lines':>15} {'branches':>15}")
-    for unit in sorted(totals, key=lambda name: (name == "all", name)):
+    def percent(hit, total):
+        return 100.0 * hit / total if total else 100.0
+
+    print(f"coverage: {'unit':8} {'lines':>15} {'branches':>15}   without exclusions")
+    for unit in sorted(plain, key=lambda name: (name == "all", name)):
         lines, lines_hit, branches, branches_hit = totals[unit]
-        line_pct = 100.0 * lines_hit / lines if lines else 100.0
-        branch_pct = 100.0 * branches_hit / branches if branches else 100.0
+        line_pct = percent(lines_hit, lines)
+        branch_pct = percent(branches_hit, branches)
         low = line_pct < FLOOR or branch_pct < FLOOR
+        raw = plain[unit]
         print(f"coverage: {unit:8} {lines_hit:5}/{lines:<5} {line_pct:5.1f}% "
-              f"{branches_hit:5}/{branches:<5} {branch_pct:5.1f}%{'  below ' + str(FLOOR) + '%' if low else ''}")
+              f"{branches_hit:5}/{branches:<5} {branch_pct:5.1f}%   "
+              f"{percent(raw[1], raw[0]):5.1f}% {percent(raw[3], raw[2]):5.1f}%"
+              f"{'  below ' + str(FLOOR) + '%' if low else ''}")
         ok &= not low
-    print(f"coverage: {len(used)} points excluded in the test plan")
+    print(f"coverage: {excluded} points excluded by {len(ranges)} rows of the test plan")
 
     # list what was missed, file by file
     for path in sorted(gaps):

@@ -115,6 +115,7 @@ always @(negedge clk) begin : cov_monitor
   static bit [ZR_NFILT-1:0] last_freeze = '0;
   static bit [ZR_LLR_SCALE_W-1:0] last_llr = '0;
   static bit settled = 1'b0;
+  static longint beats = 0;
   static int loss_beats = 0;
   static bit loss_los = 1'b0;
   static bit reinit_busy = 1'b0;
@@ -122,35 +123,49 @@ always @(negedge clk) begin : cov_monitor
   static bit reinit_reacq = 1'b0;
   bit [511:0] now_sample;
   bit [511:0] now_symbol;
+  longint symbol;
   int cause;
 
   if (!rst_n) begin
     settled = 1'b0;
+    beats = 0;
     loss_beats = 0;
     reinit_busy = 1'b0;
   end else begin
-    // commits on the input side
-    if (dut.csr_sb[ZR_SB_VLD] && dut.csr_sb[ZR_SB_CMT])
-      cov_commit.sample(int'(dut.csr_sb[ZR_SB_OFF_LSB+:ZR_OFF_W]), dut.csr_sb[ZR_SB_PRE],
-                        cov_slip_symbol >= 0 && cmt_symbol == cov_slip_symbol);
-
-    // settings that changed since the last cycle, which only a commit does
+    // The csr_* ports follow every write, so compare the settings of one
+    // commit marker with those of the one before, or with the reset values.
     now_sample = cov_sample_settings();
     now_symbol = cov_symbol_settings();
-    if (settled)
+    if (!settled) begin
+      last_sample = now_sample;
+      last_symbol = now_symbol;
+      last_fmt = dut.csr_fmt;
+      last_msel = int'(dut.csr_upd_msel);
+      last_step = dut.csr_upd_step;
+      last_freeze = dut.csr_upd_freeze;
+      last_llr = dut.csr_llr_scale;
+      settled = 1'b1;
+    end
+
+    // commits on the input side, numbered here to avoid racing the bench's own count
+    if (dut.csr_sb[ZR_SB_VLD] && dut.csr_sb[ZR_SB_CMT]) begin
+      symbol = beats * L + longint'(dut.csr_sb[ZR_SB_OFF_LSB+:ZR_OFF_W]);
+      cov_commit.sample(int'(dut.csr_sb[ZR_SB_OFF_LSB+:ZR_OFF_W]), dut.csr_sb[ZR_SB_PRE],
+                        cov_slip_symbol >= 0 && symbol == cov_slip_symbol);
       cov_setting.sample(now_sample != last_sample, now_symbol != last_symbol,
                          dut.csr_fmt != last_fmt, int'(dut.csr_upd_msel) != last_msel,
                          dut.csr_upd_step != last_step, dut.csr_upd_freeze != last_freeze,
                          dut.csr_llr_scale != last_llr);
-    if (settled && int'(dut.csr_upd_msel) != last_msel) cov_m.sample(4 * last_msel + int'(dut.csr_upd_msel));
-    last_sample = now_sample;
-    last_symbol = now_symbol;
-    last_fmt = dut.csr_fmt;
-    last_msel = int'(dut.csr_upd_msel);
-    last_step = dut.csr_upd_step;
-    last_freeze = dut.csr_upd_freeze;
-    last_llr = dut.csr_llr_scale;
-    settled = 1'b1;
+      if (int'(dut.csr_upd_msel) != last_msel) cov_m.sample(4 * last_msel + int'(dut.csr_upd_msel));
+      last_sample = now_sample;
+      last_symbol = now_symbol;
+      last_fmt = dut.csr_fmt;
+      last_msel = int'(dut.csr_upd_msel);
+      last_step = dut.csr_upd_step;
+      last_freeze = dut.csr_upd_freeze;
+      last_llr = dut.csr_llr_scale;
+    end
+    if (dut.csr_sb[ZR_SB_VLD]) beats++;
 
     // refused transfers by their first cause, cancels, wait states
     cause = 0;

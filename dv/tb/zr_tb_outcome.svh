@@ -162,8 +162,39 @@ localparam int SLIP_SETTLE = 2000;
 localparam int SLIP_LEAD = 200;
 localparam int SLIP_THR_NONE = 255;
 
+// The scout takes a slip only when no other slip reaches cpr_* within this
+// many cycles on either side. CNT_SLIP and SLIP_IDX are separate reads, so a
+// second slip between them would be taken for the counted one.
+localparam int SLIP_QUIET = 40;
+
 // Allow for the phase noise of the slip channel, eight times the linewidth of conv
 localparam real SLIP_MARGIN_DB = 3.0;
+
+// Slips on cpr_* while the scout watches, one entry per beat
+bit slip_watch = 1'b0;
+longint slip_watch_start = 0;
+longint slip_cpr_beats = 0;
+longint slip_last_index = 0;
+longint slip_seen_cycle[$];
+longint slip_seen_beat[$];
+int slip_seen_count[$];
+longint slip_seen_index[$];
+longint slip_seen_prev[$];
+
+always @(negedge clk) begin : slip_monitor
+  if (!rst_n) slip_cpr_beats = 0;
+  else if (dut.cpr_sb[ZR_SB_VLD]) begin
+    if (slip_watch && dut.cpr_slip_cnt != 0) begin
+      slip_seen_cycle.push_back(now());
+      slip_seen_beat.push_back(slip_cpr_beats);
+      slip_seen_count.push_back(int'(dut.cpr_slip_cnt));
+      slip_seen_index.push_back(longint'(dut.cpr_slip_idx));
+      slip_seen_prev.push_back(slip_last_index);
+    end
+    slip_cpr_beats++;
+  end
+  slip_last_index = longint'(dut.cpr_slip_idx);
+end
 
 // Read the 64-bit slip index, low word first
 task automatic read_slip_idx(output longint index);
@@ -182,38 +213,78 @@ task automatic slip_start(string tag, output longint clear_cycle);
   clear_cycle = now();
 endtask
 
-// Find a counted slip well after the clear and write it to a file
+// Find a counted slip with no other slip near it and write it to a file
 task automatic test_lock_slip_scout();
   string path = "slip.txt";
-  bit [31:0] previous;
-  bit [31:0] count;
-  longint index;
   longint clear_cycle;
+  longint read_cycle[$];
+  longint read_count[$];
+  longint candidate;
+  longint count_before;
+  longint count_after;
+  longint slip = -1;
+  longint slip_cycle;
+  longint prev_index;
+  bit [31:0] data;
+  int judged = 0;
+  int n;
   int fd;
   void'($value$plusargs("slip_file=%s", path));
   slip_start("slip-scout", clear_cycle);
   run(SLIP_LEAD);
+  slip_seen_cycle.delete();
+  slip_seen_beat.delete();
+  slip_seen_count.delete();
+  slip_seen_index.delete();
+  slip_seen_prev.delete();
+  slip_watch = 1'b1;
+  slip_watch_start = now();
 
-  // poll back to back until the count moves
-  host.read(12'(ZR_CNT_SLIP), previous);
-  count = previous;
-  while (count == previous && now() - clear_cycle < run_cycles) begin
-    previous = count;
-    host.read(12'(ZR_CNT_SLIP), count);
+  // poll back to back and judge the last slip once it has been alone long enough
+  while (slip < 0 && now() - clear_cycle < run_cycles) begin
+    host.read(12'(ZR_CNT_SLIP), data, 1'b0, 0);
+    read_cycle.push_back(now());
+    read_count.push_back(longint'(data));
+    n = slip_seen_cycle.size();
+    if (n == 0 || judged == n) continue;
+    candidate = slip_seen_cycle[n-1];
+    if (now() < candidate + SLIP_QUIET) continue;
+    judged = n;
+    if (slip_seen_count[n-1] != 1 || candidate - slip_watch_start < SLIP_QUIET) continue;
+    if (n > 1 && candidate - slip_seen_cycle[n-2] < SLIP_QUIET) continue;
+
+    // a read that completes at edge e returns the slips of cycles up to e - 2
+    count_before = -1;
+    count_after  = -1;
+    foreach (read_cycle[i]) begin
+      if (read_cycle[i] <= candidate) count_before = read_count[i];
+      if (read_cycle[i] >= candidate + SLIP_QUIET / 2 && count_after < 0)
+        count_after = read_count[i];
+    end
+    if (count_before < 0 || count_after != count_before + 1) begin
+      $display("slip-scout: slip at symbol %0d in cycle %0d left CNT_SLIP at %0d, skipped",
+               slip_seen_index[n-1], candidate, count_after);
+      continue;
+    end
+    slip = slip_seen_index[n-1];
+    slip_cycle = candidate;
+    prev_index = slip_seen_prev[n-1];
+    if (slip / L != slip_seen_beat[n-1])
+      fail($sformatf("slip-scout: cpr_slip_idx %0d on cpr_* beat %0d", slip, slip_seen_beat[n-1]));
   end
-  if (count == previous) begin
-    fail($sformatf("slip-scout: no slip in %0d cycles", run_cycles));
+  slip_watch = 1'b0;
+  if (slip < 0) begin
+    fail($sformatf("slip-scout: no counted slip alone within %0d cycles of the clear", run_cycles));
     return;
   end
-  read_slip_idx(index);
   $display(
-      "slip-scout: CNT_SLIP from %0d to %0d at cycle %0d, SLIP_IDX %0d (beat %0d, lane %0d), counters cleared at cycle %0d",
-      previous, count, now(), index, index / L, index % L, clear_cycle);
+      "slip-scout: CNT_SLIP from %0d to %0d with the slip at symbol %0d (beat %0d, lane %0d) on cpr_* in cycle %0d, SLIP_IDX %0d before it, counters cleared at cycle %0d",
+      count_before, count_after, slip, slip / L, slip % L, slip_cycle, prev_index, clear_cycle);
   if (errors != 0) return;
 
   // leave the slip for the second run
   fd = $fopen(path, "w");
-  $fdisplay(fd, "%0d %0d %0d %0d", index, previous, count, clear_cycle);
+  $fdisplay(fd, "%0d %0d %0d %0d %0d", slip, count_before, count_after, clear_cycle, prev_index);
   $fclose(fd);
   $display("slip-scout: wrote %s", path);
 endtask
@@ -222,7 +293,7 @@ endtask
 task automatic test_lock_slip();
   string path = "slip.txt";
   longint slip_symbol;
-  longint load_beat;
+  longint prev_index;
   longint arm_index;
   longint index;
   longint clear_cycle;
@@ -235,18 +306,22 @@ task automatic test_lock_slip();
   bit [31:0] count_later;
   void'($value$plusargs("slip_file=%s", path));
   fd = $fopen(path, "r");
-  if (fd == 0 ||
-      $fscanf(fd, "%d %d %d %d", slip_symbol, count_before, count_after, scout_clear) != 4) begin
+  if (fd == 0 || $fscanf(
+          fd, "%d %d %d %d %d", slip_symbol, count_before, count_after, scout_clear, prev_index
+      ) != 5) begin
     fail($sformatf("lock-slip: no slip symbol in %s, run the scout first", path));
     return;
   end
   $fclose(fd);
 
-  // the threshold loads on the first beat at or after the sample switch point
-  load_beat = (2 * slip_symbol - 10 - ZR_SMP_LOOKBACK + 2 * L - 1) / (2 * L);
+  // the group of the slip starts at S, so zr_cpr judges it with the new threshold
+  if (slip_symbol % 4 != 0) begin
+    fail($sformatf("lock-slip: slip symbol %0d does not start a group", slip_symbol));
+    return;
+  end
   $display(
-      "lock-slip: the scout counted %0d, then %0d with the last at symbol %0d (beat %0d lane %0d), threshold loads on beat %0d",
-      count_before, count_after, slip_symbol, slip_symbol / L, slip_symbol % L, load_beat);
+      "lock-slip: the scout counted %0d before the slip at symbol %0d (beat %0d lane %0d) and %0d with it, SLIP_IDX %0d before it",
+      count_before, slip_symbol, slip_symbol / L, slip_symbol % L, count_after, prev_index);
   slip_start("lock-slip", clear_cycle);
   if (clear_cycle != scout_clear)
     fail($sformatf("lock-slip: counters cleared at cycle %0d, the scout cleared them at %0d",
@@ -272,7 +347,7 @@ task automatic test_lock_slip();
     fail($sformatf("lock-slip: marker at symbol %0d, armed at %0d", cmt_symbol, slip_symbol));
   host.write(12'(ZR_INT_STATUS), ZR_INT_ALL);
 
-  // slips before the load beat count, none from it on
+  // slips before S count as in the scout, the one at S and later ones not at all
   host.read(12'(ZR_CNT_SLIP), count);
   read_slip_idx(index);
   run_report(1000, "lock-slip");
@@ -282,19 +357,14 @@ task automatic test_lock_slip();
   if (count_later != count)
     fail($sformatf("lock-slip: CNT_SLIP moved from %0d to %0d under SLIP_THR %0d", count,
                    count_later, SLIP_THR_NONE));
-  if (load_beat > slip_symbol / L) begin
-    if (int'(count) < count_before + 1 || index != slip_symbol)
-      fail($sformatf(
-           "lock-slip: the slip at %0d lies before the load beat but was not counted (CNT_SLIP %0d, SLIP_IDX %0d)",
-           slip_symbol,
-           count,
-           index
-           ));
-  end else if (int'(count) < count_before || int'(count) > count_after - 1) begin
-    fail($sformatf("lock-slip: CNT_SLIP %0d, expected %0d to %0d", count, count_before,
-                   count_after - 1));
-  end else if (count != 0 && index >= load_beat * L) begin
-    fail($sformatf("lock-slip: SLIP_IDX %0d is at or after the load beat %0d", index, load_beat));
-  end
+  if (int'(count) != count_before || index != prev_index)
+    fail($sformatf(
+         "lock-slip: CNT_SLIP %0d and SLIP_IDX %0d, expected %0d and %0d as before the slip at %0d",
+         count,
+         index,
+         count_before,
+         prev_index,
+         slip_symbol
+         ));
   check_outcome("lock-slip", cmt_cycle, tb_chan_snr_db() - SLIP_MARGIN_DB);
 endtask

@@ -570,13 +570,16 @@ module zr_tb_top;
   `include "zr_tb_taps.svh"
   `include "zr_tb_mon.svh"
   `include "zr_tb_review.svh"
+  `include "zr_tb_cover.svh"
   `include "zr_tb_tests.svh"
+  `include "zr_tb_cov2.svh"
 `ifdef ZR_TB_COV
   `include "zr_tb_cov.svh"
 `endif
 
   initial begin
     string text;
+    bit found;
 
     // read the run settings
     void'($value$plusargs("test=%s", test_name));
@@ -643,7 +646,9 @@ module zr_tb_top;
       $display("tb: reference model %s", model_lib);
     end
 
-    run_test(test_name);
+    run_cov2_test(test_name, found);
+    if (!found) run_cover_test(test_name, found);
+    if (!found) run_test(test_name);
     finish_test();
   end
 
