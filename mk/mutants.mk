@@ -9,14 +9,25 @@ MUTANT_CI := 02 03 04 05 06 08 11 12 15 19 20 21 22 23 24 25 26 27 28 29 30
 
 # Rows of the second draw, the cheapest up to about 8 minutes of one core.
 # Rows 36, 37, 39 and 49 run only in make mutants-all.
-MUTANT_CI += 31 32 33 34 35 38 40 41 42 43 44 45 46 47 48 50
+MUTANT_CI += 31 32 33 34 35 38 40 41 43 44 45 46 47 48 50
 
 # Killed rows of the third draw, each with the test that killed it
 MUTANT_CI += 51 52 53 56 58 59 60
 
-TESTS += $(addprefix mutant-,$(MUTANT_CI))
+# Killed rows of draws 4 to 7. Rows 77, 80 and 82 to 84 repeat the fault
+# and test of rows 45, 53, 59, 56 and 60, so they run only in mutants-all.
+MUTANT_CI += 61 62 63 64 65 66 67 68 70 71 72 73 74 75 76 78 79 81
 
-.PHONY: mutants-all mutants-draw $(addprefix test-mutant-,$(MUTANT_IDS))
+# Killed rows of draws 8 to 12, drawn for the units changed in this release
+MUTANT_CI += 87 88 89 90 91 92 93 95 96 97 98 99 100 101 102 103
+
+TESTS += mutant-rows $(addprefix mutant-,$(MUTANT_CI))
+
+.PHONY: mutants-all mutants-draw test-mutant-rows $(addprefix test-mutant-,$(MUTANT_IDS))
+
+# Fail early when a row of the regression no longer applies or a unit has none
+test-mutant-rows:
+	@python3 dv/mutants/check.py $(MUTANT_CI)
 
 # One row: passes when its test fails in simulation
 $(addprefix test-mutant-,$(MUTANT_IDS)): test-mutant-%:

@@ -22,6 +22,21 @@ work=$(mktemp -d "${TMPDIR:-/tmp}/zr-mutant-$id.XXXXXX")
 trap 'rm -rf "$work"' EXIT
 rsync -a rtl dv mk sw Makefile .verible-lint "$work"/
 
+# Reuse the model and channel libraries of the tree. Sources and libraries
+# keep their times, so make rebuilds only what the mutated file feeds. The
+# lock of each library keeps a build in progress from being copied.
+for lib in model chan; do
+  if [ -d "build/$lib" ]; then
+    mkdir -p "$work/build/$lib" build/tb
+    flock "build/tb/$lib.lock" rsync -a "build/$lib/" "$work/build/$lib/"
+    echo "mutant-$id: reusing build/$lib"
+  fi
+done
+
+# Share the compiler cache of the tree, so that every C++ file the fault
+# leaves unchanged is not compiled again
+export CCACHE_DIR="${CCACHE_DIR:-$PWD/build/ccache}"
+
 # Apply the fault by its exact old text
 if ! OLD="$old" NEW="$new" python3 - "$work/$file" <<'EOF'; then
 import os
