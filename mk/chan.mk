@@ -5,10 +5,11 @@ CHAN_LIB := $(CHAN_DIR)/libzr_chan.so
 CHAN_SET := dv/tests/cases/channels.txt
 CHAN_CFLAGS := -O2 -fPIC -std=c99 -Wall -Wextra -Wno-unused-parameter -I dv/model
 
+# Build the library once under the lock that the mutant runs take to copy it
 $(CHAN_LIB): dv/model/zr_channel.c dv/model/zr_channel.h
-	@mkdir -p $(CHAN_DIR)
-	@echo "chan: building $@"
-	@gcc $(CHAN_CFLAGS) -shared -o $@ dv/model/zr_channel.c -lm
+	@mkdir -p $(CHAN_DIR) $(BUILD)/tb
+	@$(call ONCE,$(BUILD)/tb/chan.lock); echo "chan: building $@"; \
+	  gcc $(CHAN_CFLAGS) -shared -o $@.new dv/model/zr_channel.c -lm && mv -f $@.new $@
 
 $(CHAN_DIR)/chan_test: dv/model/zr_channel.c dv/model/zr_channel.h
 	@mkdir -p $(CHAN_DIR)

@@ -60,7 +60,7 @@ test-$(1)-dual-l$(2):
 	@python3 -c "$$$$MODEL_GEN_PY" $(FEDUAL_DIR)/$(1)-l$(2)/model/zr_params_gen.h $$(MODEL_VH) >/dev/null
 	@echo "$(1)-dual-l$(2): compiling the model of zr_$(1)"
 	@for src in zr_model_$(1) zr_model_util; do \
-	  gcc $(FEDUAL_CFLAGS) -I $(FEDUAL_DIR)/$(1)-l$(2)/model -c -o $(FEDUAL_DIR)/$(1)-l$(2)/model/$$$$src.o \
+	  $(CCACHE) gcc $(FEDUAL_CFLAGS) -I $(FEDUAL_DIR)/$(1)-l$(2)/model -c -o $(FEDUAL_DIR)/$(1)-l$(2)/model/$$$$src.o \
 	    dv/model/$$$$src.c || exit 1; \
 	done
 	@echo "$(1)-dual-l$(2): building zr_$(1) at $(2) lanes"
@@ -94,7 +94,7 @@ test-win-alt-l$(1):
 	@rm -rf $(WINALT_DIR)/l$(1) && mkdir -p $(WINALT_DIR)/l$(1)/model
 	@python3 -c "$$$$MODEL_GEN_PY" $(WINALT_DIR)/l$(1)/model/zr_params_gen.h $$(MODEL_VH) >/dev/null
 	@for src in $$(filter-out dv/model/zr_channel.c,$$(sort $$(wildcard dv/model/*.c))); do \
-	  gcc -O1 -std=c99 -Wall -Wno-unused-parameter -I dv/model -I $(WINALT_DIR)/l$(1)/model \
+	  $(CCACHE) gcc -O1 -std=c99 -Wall -Wno-unused-parameter -I dv/model -I $(WINALT_DIR)/l$(1)/model \
 	    -c $$$$src -o $(WINALT_DIR)/l$(1)/model/$$$$(basename $$$$src .c).o || exit 1; \
 	done
 	@ar rcs $(WINALT_DIR)/l$(1)/model/libzr_unit_model.a $(WINALT_DIR)/l$(1)/model/*.o

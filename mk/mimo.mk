@@ -14,27 +14,36 @@ MIMO_WIN_OPT = $(MIMO_OPT) -MAKEFLAGS VM_PARALLEL_BUILDS=0
 TESTS += win-l4 win-l8
 TESTS += mimo-l4-ref mimo-l4-test mimo-l8-ref mimo-l8-test
 
-# window tests: name lanes
+# Sources of both benches, for the shared builds below
+MIMO_DEPS := $(shell find rtl dv/unit/win dv/unit/mimo -name '*.v' -o -name '*.vh' -o -name '*.f' \
+  -o -name '*.sv' 2>/dev/null)
+
+# window tests: name lanes seed. The build is shared with the rows of
+# mk/rand.mk that run the same bench.
 define MIMO_WIN_TEST
-test-win-$(1):
-	@echo "win-$(1): building"
-	@rm -rf $(MIMO_BUILD)/win-$(1) && mkdir -p $(MIMO_BUILD)/win-$(1)
-	@$(VERILATOR) $(MIMO_VFLAGS) tb_win -DZR_CFG_LANES=$(2) $(MIMO_WIN_OPT) --Mdir $(MIMO_BUILD)/win-$(1) \
-	    -o tb -f rtl/win/zr_win.f dv/unit/win/zr_win_chk.sv dv/unit/win/tb_win.sv \
-	    > $(MIMO_BUILD)/win-$(1)/build.log 2>&1 || { tail -30 $(MIMO_BUILD)/win-$(1)/build.log; exit 1; }
+$(MIMO_BUILD)/win-$(1)/tb: $(MIMO_DEPS)
+	@mkdir -p $$(@D)
+	@$$(call ONCE,$$(@D).lock); echo "win-$(1): building"; \
+	  $(VERILATOR) $(MIMO_VFLAGS) tb_win -DZR_CFG_LANES=$(2) $(MIMO_WIN_OPT) --Mdir $$(@D) \
+	    -o tb.new -f rtl/win/zr_win.f dv/unit/win/zr_win_chk.sv dv/unit/win/tb_win.sv \
+	    > $$(@D)/build.log 2>&1 && mv -f $$@.new $$@ || { tail -30 $$(@D)/build.log; exit 1; }
+
+test-win-$(1): $(MIMO_BUILD)/win-$(1)/tb
 	@echo "win-$(1): running"
 	@$(MIMO_BUILD)/win-$(1)/tb +seed=$(3)
 endef
 
 # equalizer tests: name lanes defines seed
 define MIMO_FIR_TEST
-test-mimo-$(1):
-	@echo "mimo-$(1): building"
-	@rm -rf $(MIMO_BUILD)/mimo-$(1) && mkdir -p $(MIMO_BUILD)/mimo-$(1)
-	@$(VERILATOR) $(MIMO_VFLAGS) tb_mimo -DZR_CFG_LANES=$(2) $(3) $(MIMO_OPT) \
-	    --Mdir $(MIMO_BUILD)/mimo-$(1) -o tb -f rtl/mimo/zr_mimo.f \
+$(MIMO_BUILD)/mimo-$(1)/tb: $(MIMO_DEPS)
+	@mkdir -p $$(@D)
+	@$$(call ONCE,$$(@D).lock); echo "mimo-$(1): building"; \
+	  $(VERILATOR) $(MIMO_VFLAGS) tb_mimo -DZR_CFG_LANES=$(2) $(3) $(MIMO_OPT) \
+	    --Mdir $$(@D) -o tb.new -f rtl/mimo/zr_mimo.f \
 	    dv/unit/mimo/zr_mimo_chk.sv dv/unit/mimo/tb_mimo.sv \
-	    > $(MIMO_BUILD)/mimo-$(1)/build.log 2>&1 || { tail -30 $(MIMO_BUILD)/mimo-$(1)/build.log; exit 1; }
+	    > $$(@D)/build.log 2>&1 && mv -f $$@.new $$@ || { tail -30 $$(@D)/build.log; exit 1; }
+
+test-mimo-$(1): $(MIMO_BUILD)/mimo-$(1)/tb
 	@echo "mimo-$(1): running"
 	@$(MIMO_BUILD)/mimo-$(1)/tb +seed=$(4)
 endef

@@ -35,13 +35,17 @@ print("model: wrote " + out)
 endef
 export MODEL_GEN_PY
 
+# Build the header and the library once under the lock that the mutant runs
+# take to copy them, and rename each into place when it is complete
 $(MODEL_DIR)/zr_params_gen.h: $(MODEL_VH) mk/model.mk
-	@mkdir -p $(MODEL_DIR)
-	@python3 -c "$$MODEL_GEN_PY" $@ $(MODEL_VH)
+	@mkdir -p $(MODEL_DIR) $(BUILD)/tb
+	@$(call ONCE,$(BUILD)/tb/model.lock); python3 -c "$$MODEL_GEN_PY" $@.new $(MODEL_VH) >/dev/null \
+	  && mv -f $@.new $@ && echo "model: wrote $@"
 
 $(MODEL_LIB): $(MODEL_SRC) $(MODEL_HDR) $(MODEL_DIR)/zr_params_gen.h
-	@echo "model: building $@"
-	@gcc $(MODEL_CFLAGS) -shared -o $@ $(MODEL_SRC) -lm
+	@mkdir -p $(BUILD)/tb
+	@$(call ONCE,$(BUILD)/tb/model.lock); echo "model: building $@"; \
+	  gcc $(MODEL_CFLAGS) -shared -o $@.new $(MODEL_SRC) -lm && mv -f $@.new $@
 
 .PHONY: model test-model-selftest
 model: $(MODEL_LIB)

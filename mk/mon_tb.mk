@@ -3,11 +3,12 @@
 MON_TX_DIR = $(TB_DIR)/mon
 MON_TX_COUNT := 300000
 
-# Write the transmitted symbols of a channel for the outcome checker
+# Write the transmitted symbols of a channel for the outcome checker, once
+# for all the rows that read them
 $(BUILD)/tb/mon/%.tx: dv/tests/cases/channels.txt dv/py/tx_symbols.py mk/mon_tb.mk | tb-lib-chan
 	@mkdir -p $(@D)
-	@python3 dv/py/tx_symbols.py --lib $(BUILD)/chan/libzr_chan.so --set dv/tests/cases/channels.txt \
-	  --chan $* --count $(MON_TX_COUNT) --out $@
+	@$(call ONCE,$@.lock); python3 dv/py/tx_symbols.py --lib $(BUILD)/chan/libzr_chan.so \
+	  --set dv/tests/cases/channels.txt --chan $* --count $(MON_TX_COUNT) --out $@
 
 MON_LOCK = $(TB_RUN) +lockstep +source=chan
 

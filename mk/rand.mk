@@ -1,7 +1,6 @@
 # Runs from random initial state: every register and memory starts from
 # Verilator's random values on a fixed seed, and nothing may depend on them
 
-RAND_DIR := $(BUILD)/rand
 RAND_TB := $(BUILD)/tb/l8/Vzr_tb_top
 RAND_INIT = +verilator+rand+reset+2 +verilator+seed+$(1)
 
@@ -23,27 +22,17 @@ test-rand-top-lock-preload-s%: $(RAND_TB) tb-lib-model tb-lib-chan
 	@$(TB_LOCK) $(call RAND_INIT,$*) +test=lock-preload +source=chan +chan=conv +cycles=2000 \
 	  +watchdog=40000
 
-# Unit tests whose own targets start from zero, built apart and run on two seeds
+# Unit tests whose own targets start from zero, on the benches of
+# mk/mimo.mk and mk/csr.mk, run on two seeds
 TESTS += rand-mimo-l4 rand-win-l4 rand-csr-reset
 
-test-rand-mimo-l4:
-	@echo "rand-mimo-l4: building"
-	@rm -rf $(RAND_DIR)/mimo-l4 && mkdir -p $(RAND_DIR)/mimo-l4
-	@$(VERILATOR) $(MIMO_VFLAGS) tb_mimo -DZR_CFG_LANES=4 -DZR_CFG_TAPS_TEST $(MIMO_OPT) \
-	  --Mdir $(RAND_DIR)/mimo-l4 -o tb -f rtl/mimo/zr_mimo.f \
-	  dv/unit/mimo/zr_mimo_chk.sv dv/unit/mimo/tb_mimo.sv \
-	  > $(RAND_DIR)/mimo-l4/build.log 2>&1 || { tail -30 $(RAND_DIR)/mimo-l4/build.log; exit 1; }
+test-rand-mimo-l4: $(MIMO_BUILD)/mimo-l4-test/tb
 	@for seed in 31 32; do echo "rand-mimo-l4: running seed $$seed"; \
-	  $(RAND_DIR)/mimo-l4/tb +seed=$$seed $(call RAND_INIT,$$seed) || exit 1; done
+	  $< +seed=$$seed $(call RAND_INIT,$$seed) || exit 1; done
 
-test-rand-win-l4:
-	@echo "rand-win-l4: building"
-	@rm -rf $(RAND_DIR)/win-l4 && mkdir -p $(RAND_DIR)/win-l4
-	@$(VERILATOR) $(MIMO_VFLAGS) tb_win -DZR_CFG_LANES=4 $(MIMO_WIN_OPT) --Mdir $(RAND_DIR)/win-l4 \
-	  -o tb -f rtl/win/zr_win.f dv/unit/win/zr_win_chk.sv dv/unit/win/tb_win.sv \
-	  > $(RAND_DIR)/win-l4/build.log 2>&1 || { tail -30 $(RAND_DIR)/win-l4/build.log; exit 1; }
+test-rand-win-l4: $(MIMO_BUILD)/win-l4/tb
 	@for seed in 33 34; do echo "rand-win-l4: running seed $$seed"; \
-	  $(RAND_DIR)/win-l4/tb +seed=$$seed $(call RAND_INIT,$$seed) || exit 1; done
+	  $< +seed=$$seed $(call RAND_INIT,$$seed) || exit 1; done
 
 test-rand-csr-reset: csr-build-8
 	@for seed in 35 36; do echo "rand-csr-reset: running seed $$seed"; \

@@ -7,11 +7,7 @@ TAPS_TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp dv/tb/*.f dv/check
 # Build an 8-lane bench with one tap table: name, define
 define TAPS_BENCH
 $(BUILD)/tb/$(1)/Vzr_tb_top: $(TAPS_TB_DEPS) $(BUILD)/tb/zr_regs.svh
-	@mkdir -p $$(@D)
-	@echo "tb: building the 8 lane testbench with $(2)"
-	@flock $(BUILD)/tb/$(1).lock $$(VERILATOR) $$(TB_VFLAGS) $$(TB_OPT0) -DZR_CFG_LANES=8 -D$(2) \
-	  --Mdir $$(@D) -o Vzr_tb_top -f dv/tb/zr_tb.f dv/tb/zr_tb_dpi.cpp >$$(@D)/build.log 2>&1 \
-	  || { tail -40 $$(@D)/build.log; echo "TEST FAIL: testbench build failed"; exit 1; }
+	$$(call TB_BUILD,$(1),8 lane testbench with $(2),$$(TB_OPT0) -DZR_CFG_LANES=8 -D$(2))
 endef
 
 $(eval $(call TAPS_BENCH,taps8,ZR_CFG_TAPS_TEST))

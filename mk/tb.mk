@@ -6,7 +6,7 @@ TB_CHAN := $(BUILD)/chan/libzr_chan.so
 TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp dv/tb/*.f dv/checkers/zr_top_chk.sv) \
 	$(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f' 2>/dev/null)
 TB_VFLAGS = --binary --timing --timescale 1ps/1ps --assert -Wno-fatal --x-assign unique --x-initial unique \
-	-j $(NPROC) --top-module zr_tb_top +incdir+$(TB_DIR) -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw" -LDFLAGS -ldl \
+	-j $(TB_JOBS) --top-module zr_tb_top +incdir+$(TB_DIR) -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw" -LDFLAGS -ldl \
 	$(COV_VFLAGS)
 
 # Capture the alternate window of the dual path where the top has one
@@ -26,26 +26,32 @@ $(TB_DIR)/zr_regs.svh: sw/zr_regs.h mk/tb.mk
 	  -e 's/^#define \(ZR_[A-Z0-9_]*\) \([0-9][0-9]*\)$$/localparam int \1 = \2;/p' $< >$@.$$$$.tmp \
 	  && mv -f $@.$$$$.tmp $@
 
-# Build the testbench at L lanes; the lock keeps parallel test runs from building twice
-$(TB_DIR)/l%/Vzr_tb_top: $(TB_DEPS) $(TB_DIR)/zr_regs.svh
-	@mkdir -p $(@D)
-	@echo "tb: building the $* lane testbench"
-	@flock $(TB_DIR)/l$*.lock $(VERILATOR) $(TB_VFLAGS) $(TB_OPT0) -DZR_CFG_LANES=$* \
-	  --Mdir $(@D) -o Vzr_tb_top -f dv/tb/zr_tb.f dv/tb/zr_tb_dpi.cpp >$(@D)/build.log 2>&1 \
-	  || { tail -40 $(@D)/build.log; echo "TEST FAIL: testbench build failed"; exit 1; }
+# Compile at most four files of a bench at once and build one bench at a
+# time, because the largest files take about 3 GB each to compile
+TB_JOBS := $(shell n=$(NPROC); echo $$((n < 4 ? n : 4)))
 
-# Build a library from another fragment under a lock, for the same reason
-tb-lib-%:
-	@mkdir -p $(TB_DIR)
-	@flock $(TB_DIR)/$*.lock $(MAKE) --no-print-directory $(BUILD)/$*/libzr_$*.so
+# Build a testbench once for every row that runs it: folder, description,
+# Verilator options. It is linked under a temporary name and renamed, so
+# that no row can start a binary that is still being written.
+define TB_BUILD
+	@mkdir -p $(@D) $(COV_DIR)
+	@$(call ONCE,$(@D).lock); exec 8>$(TB_DIR)/bench.lock && flock 8 && echo "tb: building the $(2)"; \
+	  $(VERILATOR) $(TB_VFLAGS) $(3) --Mdir $(@D) -o Vzr_tb_top.new -f dv/tb/zr_tb.f dv/tb/zr_tb_dpi.cpp \
+	    >$(@D)/build.log 2>&1 && mv -f $(@D)/Vzr_tb_top.new $@ \
+	  || { tail -40 $(@D)/build.log; echo "TEST FAIL: testbench build failed"; exit 1; }
+endef
+
+$(TB_DIR)/l%/Vzr_tb_top: $(TB_DEPS) $(TB_DIR)/zr_regs.svh
+	$(call TB_BUILD,l$*,$* lane testbench,$(TB_OPT0) -DZR_CFG_LANES=$*)
+
+# The libraries lock and check themselves
+.PHONY: tb-lib-model tb-lib-chan
+tb-lib-model: $(MODEL_LIB)
+tb-lib-chan: $(CHAN_LIB)
 
 # The same 8-lane bench with optimized C++, to compare against the -O0 build
 $(TB_DIR)/opt8/Vzr_tb_top: $(TB_DEPS) $(TB_DIR)/zr_regs.svh
-	@mkdir -p $(@D)
-	@echo "tb: building the 8 lane testbench with optimized C++"
-	@flock $(TB_DIR)/opt8.lock $(VERILATOR) $(TB_VFLAGS) -DZR_CFG_LANES=8 \
-	  --Mdir $(@D) -o Vzr_tb_top -f dv/tb/zr_tb.f dv/tb/zr_tb_dpi.cpp >$(@D)/build.log 2>&1 \
-	  || { tail -40 $(@D)/build.log; echo "TEST FAIL: testbench build failed"; exit 1; }
+	$(call TB_BUILD,opt8,8 lane testbench with optimized C++,-DZR_CFG_LANES=8)
 
 TB8 := $(TB_DIR)/l8/Vzr_tb_top
 TB52 := $(TB_DIR)/l52/Vzr_tb_top
@@ -152,11 +158,8 @@ lockstep-52: $(TB52) $(LOCK_LIBS)
 TB52_REF := $(TB_DIR)/l52-ref/Vzr_tb_top
 
 $(TB52_REF): $(TB_DEPS) $(TB_DIR)/zr_regs.svh
-	@mkdir -p $(@D)
-	@echo "tb: building the 52 lane testbench with the reference tap table"
-	@flock $(TB_DIR)/l52-ref.lock $(VERILATOR) $(TB_VFLAGS) $(TB_OPT0) -DZR_CFG_LANES=52 -DZR_CFG_TAPS_REF \
-	  --Mdir $(@D) -o Vzr_tb_top -f dv/tb/zr_tb.f dv/tb/zr_tb_dpi.cpp >$(@D)/build.log 2>&1 \
-	  || { tail -40 $(@D)/build.log; echo "TEST FAIL: testbench build failed"; exit 1; }
+	$(call TB_BUILD,l52-ref,52 lane testbench with the reference tap table,$(TB_OPT0) -DZR_CFG_LANES=52 \
+	  -DZR_CFG_TAPS_REF)
 
 .PHONY: lockstep-52-ref
 lockstep-52-ref: $(TB52_REF) $(LOCK_LIBS)

@@ -16,7 +16,7 @@ test-$(1)-model-l$(2):
 	@rm -rf $$(UMEQ_OUT) && mkdir -p $$(UMEQ_OUT)/model
 	@python3 -c "$$$$MODEL_GEN_PY" $$(UMEQ_OUT)/model/zr_params_gen.h $(MODEL_VH) > /dev/null
 	@for src in $(UMEQ_MODEL_SRC); do \
-	  gcc -O1 -std=c99 -Wall -Wno-unused-parameter -I dv/model -I $$(UMEQ_OUT)/model \
+	  $(CCACHE) gcc -O1 -std=c99 -Wall -Wno-unused-parameter -I dv/model -I $$(UMEQ_OUT)/model \
 	    -c $$$$src -o $$(UMEQ_OUT)/model/$$$$(basename $$$$src .c).o || exit 1; \
 	done
 	@ar rcs $$(UMEQ_OUT)/model/libzr_unit_model.a $$(UMEQ_OUT)/model/*.o

@@ -16,7 +16,7 @@ test-$(1)-model-l$(2): $(MODEL_VH) dv/model/zr_model_$(1).c dv/model/zr_model_ut
 	@python3 -c "$$$$MODEL_GEN_PY" $(UMFETR_DIR)/$(1)-l$(2)/model/zr_params_gen.h $(MODEL_VH)
 	@echo "unitmodel: compiling the model of zr_$(1)"
 	@for src in zr_model_$(1) zr_model_util; do \
-	  gcc $(UMFETR_CFLAGS) -I $(UMFETR_DIR)/$(1)-l$(2)/model -c -o $(UMFETR_DIR)/$(1)-l$(2)/model/$$$$src.o \
+	  $(CCACHE) gcc $(UMFETR_CFLAGS) -I $(UMFETR_DIR)/$(1)-l$(2)/model -c -o $(UMFETR_DIR)/$(1)-l$(2)/model/$$$$src.o \
 	    dv/model/$$$$src.c || exit 1; \
 	done
 	@echo "unitmodel: building zr_$(1) at $(2) lanes"
