@@ -1,25 +1,29 @@
 Formal proofs
 =============
 
-Four properties of the block are proved with SymbiYosys at small sizes: the
-host sees tap snapshots that are never torn, a commit moves the settings
-atomically on the symbol index that the host names, the host port refuses
-exactly the transfers that the register chapter lists, and the FEC port
-delivers a beat in every cycle with the index in order. Each proof wraps the
-unchanged RTL in a top-level module under ``dv/formal`` that drives every
-input freely, keeps its own copies of the state it checks against, and
-asserts one expression per property. The RTL is read with the Yosys
-``read_slang`` front end, with ``ZR_CFG_LANES`` = 4 (8 for one commit run)
-and the include path ``rtl/include``. Every proof uses the ``smtbmc`` engine
-with yices and closes by k-induction, so it holds for traces of any length.
-Three cover runs with the same wrappers show that the properties are not
-vacuous.
+Four properties of the block are proved with SymbiYosys at small sizes.
+
+- The host sees tap snapshots that are never torn.
+- A commit moves the settings atomically on the symbol index that the host
+  names.
+- The host port refuses exactly the transfers that the register chapter
+  lists.
+- The FEC port delivers a beat in every cycle with the index in order.
+
+Each proof wraps the unchanged RTL in a top-level module under
+``dv/formal`` that drives every input freely, keeps its own copies of the
+state it checks against, and asserts one expression per property. Yosys
+reads the RTL with the ``read_slang`` front end, with ``ZR_CFG_LANES`` = 4
+(8 for one commit run) and the include path ``rtl/include``. Every proof
+uses the ``smtbmc`` engine with yices and closes by k-induction, so it holds
+for traces of any length. Three cover runs with the same wrappers show that
+the properties are not vacuous.
 
 Running the proofs
 ------------------
 
-You run a proof with ``make formal-NAME``, or with ``make test-formal-NAME``, which
-prints ``TEST PASS`` at the end. Every proof is in ``make test``. The work
+You run a proof with ``make formal-NAME``, or with ``make
+test-formal-NAME``, which prints ``TEST PASS`` at the end. Every proof is in ``make test``. The work
 folder of a proof is ``build/formal/NAME``, and the sby output is kept in
 ``build/formal/NAME.log``. A proof passes only when sby reports ``PASS``. A
 failed, undecided or timed-out run (limit 900 s, set by ``FORMAL_TIMEOUT``)
@@ -40,8 +44,9 @@ formal-fec-cover      fec cover_l4         4     cover 140   about 90 s
 
 The times are for one proof at a time on an otherwise idle machine. With
 two proofs sharing two cores, ``formal-csr-commit`` and ``formal-upd-snap``
-each took about 270 s. The zr_upd proofs use the non-uniform test tap table
-(``ZR_CFG_TAPS_TEST``), which exercises every shift from 0 to 15.
+each took about 270 s, and with the Y reinit engine in the model
+``formal-upd-snap`` took 110 s. The zr_upd proofs use the non-uniform test
+tap table (``ZR_CFG_TAPS_TEST``), which exercises every shift from 0 to 15.
 
 Snapshot coherence
 ------------------
@@ -52,13 +57,12 @@ free input in every cycle. The only constraint on it is that each part is a
 sign extension of its stored width, which zr_upd guarantees by construction
 and which the zr_upd proof asserts again as a lemma. On zr_upd every input
 is free, including the sideband, errors and window samples, so the taps move
-under updates, reacquisitions and preload commits.
-The Y reinit request ``mon_sing_req`` is a free input as well, so the proof
-also holds under reinit writes. With the reinit engine in the model,
-``formal-upd-snap`` took 110 s.
+under updates, reacquisitions and preload commits. The Y reinit request
+``mon_sing_req`` is a free input as well, so the proof also holds under
+reinit writes.
 
-The wrapper copies all 84 coefficients of ``upd_taps`` into a shadow in every
-cycle in which ``csr_snap`` is high, and counts those cycles.
+The wrapper copies all 84 coefficients of ``upd_taps`` into a shadow in
+every cycle in which ``csr_snap`` is high, and counts those cycles.
 ``rst_n`` is low in the first cycle and free after it, so resets in
 mid-traffic are included.
 
@@ -91,10 +95,6 @@ is never addressed can hold any value. The lemmas ``l_snap_re`` and
 ``l_shadow_re`` and ``l_shadow_im`` state that the shadow is sign-extended.
 If these registers are renamed, you must update the hierarchical names in
 ``zr_upd_host_fv.sv`` and ``zr_upd_fv.sv``.
-
-The cover run on zr_upd (``formal-upd-snap-cover``) reaches a read whose
-value changes in the cycle after a snapshot (step 2) and a sequence number
-of 2 (step 3).
 
 Commit atomicity
 ----------------
@@ -248,9 +248,7 @@ a_vld_reset       ``fec_vld`` is low while ``rst_n`` is low.
 
 The induction closes at depth 96, above the 4-lane latency from the APB port
 to the FEC port, with no lemma. The proof assumes that the index stays below
-2^62 (``m_index_range``), as the commit proof does. The cover run reaches the
-first index step at step 56, and a commit marker and a reacquisition beat at
-the FEC port at steps 59 and 56. A planted fault that clears the valid bit
+2^62 (``m_index_range``), as the commit proof does. A planted fault that clears the valid bit
 of a reacquisition beat in zr_win, applied to a copy of the RTL, fails
 ``a_idx_step`` at step 57. The same properties run in simulation as the
 concurrent assertions on ``fec_vld`` and ``fec_idx`` in ``zr_top_chk``,
@@ -260,11 +258,23 @@ sideband delay of each unit.
 Cover runs
 ----------
 
-The cover run (``formal-csr-cover``) shows that the properties are not
-vacuous. It reaches a completed commit (step 10), an ``scmt`` marker on a
-beat before the ``cmt`` beat, an accepted cancel, a cancel after the
-``scmt`` marker, a shadow write while the marker is in flight, an arm in
-the cycle after a completion, and every cause of the refusal table.
+Each cover run uses the wrapper of its proof and reaches the traces below,
+so the properties are not vacuous.
+
+========================= =====================================================
+Make target               Reached, with the step where given
+========================= =====================================================
+formal-upd-snap-cover     A read whose value changes in the cycle after a
+                          snapshot (step 2), a sequence number of 2 (step 3)
+formal-csr-cover          A completed commit (step 10), an ``scmt`` marker on a
+                          beat before the ``cmt`` beat, an accepted cancel, a
+                          cancel after the ``scmt`` marker, a shadow write
+                          while the marker is in flight, an arm in the cycle
+                          after a completion, every cause of the refusal table
+formal-fec-cover          The first index step (step 56), a commit marker
+                          (step 59) and a reacquisition beat (step 56) at the
+                          FEC port
+========================= =====================================================
 
 Limits
 ------

@@ -19,14 +19,13 @@ Targets
 ============================ =============== ================ ==========================================
 Target                       Requirement     Measured         Make target
 ============================ =============== ================ ==========================================
-1. SNR loss of the taps      at most 0.4 dB  0.21 dB, met     ``make measure-target1
-                                                              TARGET1_ARGS="--set DMAP_CTRL=0x20"``
+1. SNR loss of the taps      at most 0.4 dB  0.22 dB, met     ``make measure-target1``
 2. Feedback latency          at most 16      15 cycles, met   ``make test-top-latency``
                              cycles
-3. Convergence               at most         138,240 and      ``make measure-conv``
-                             262,144 symbols 126,976 symbols,
+3. Convergence               at most         136,192 and      ``make measure-conv``
+                             262,144 symbols 137,216 symbols,
                                              met (see below)
-4. BER gap                   at most 0.3 dB  0.52 to 0.89 dB, ``make measure-ber``
+4. BER gap                   at most 0.3 dB  0.49 to 0.83 dB, ``make measure-ber``
                                              missed
 ============================ =============== ================ ==========================================
 
@@ -122,32 +121,32 @@ rebuilt the output symbols from the hard sign bit and the amplitude LLR,
 which lowers the output SNR by about 0.07 dB at 18 dB. The measurement
 scripts of this release take the symbols before zr_dmap, whatever the scale.
 
-Some tables were taken on earlier states of the design and were not run
-again. doc/known_issues.rst lists them.
+The signal amplitude, the MMSE bound and the frequency residual were taken
+on earlier states of the design and were not run again, as their sections
+say.
 
 Output SNR and tap formats
 --------------------------
 
 The product table (``zr_taps_prod.vh``, the default) comes from the genetic
 search of doc/units/tap_search.rst. It is compared with the reference table
-(``zr_taps_ref.vh``, Q0.15 on every tap). 52 lanes, ``DMAP_CTRL`` = 0x20,
-40,000 beats per point (``make measure-target1 TARGET1_ARGS="--set
-DMAP_CTRL=0x20"``):
+(``zr_taps_ref.vh``, Q0.15 on every tap). 52 lanes, reset settings,
+40,000 beats per point (``make measure-target1``):
 
 ========= ========== ========== ========== ==========
 Channel   Reference  Product    Reference  Product
           output     output     equalizer  equalizer
 ========= ========== ========== ========== ==========
-awgn-10   9.29 dB    9.06 dB    9.56 dB    9.37 dB
-awgn-12   11.48 dB   11.31 dB   11.55 dB   11.39 dB
-awgn-14   13.57 dB   13.34 dB   13.61 dB   13.38 dB
-awgn-16   15.60 dB   15.38 dB   15.65 dB   15.43 dB
-awgn-18   17.56 dB   17.34 dB   17.64 dB   17.42 dB
-Average   13.50 dB   13.29 dB   13.60 dB   13.40 dB
+awgn-10   9.44 dB    9.25 dB    9.65 dB    9.49 dB
+awgn-12   11.60 dB   11.45 dB   11.66 dB   11.52 dB
+awgn-14   13.69 dB   13.46 dB   13.71 dB   13.48 dB
+awgn-16   15.74 dB   15.41 dB   15.76 dB   15.43 dB
+awgn-18   17.74 dB   17.55 dB   17.78 dB   17.59 dB
+Average   13.64 dB   13.42 dB   13.71 dB   13.50 dB
 ========= ========== ========== ========== ==========
 
-The product table loses 0.21 dB of output SNR and 0.20 dB of equalizer SNR,
-so target 1 is met with 0.19 dB to spare.
+The product table loses 0.22 dB of output SNR and 0.21 dB of equalizer SNR,
+so target 1 is met with 0.18 dB to spare.
 
 ===================== ================================== ===========================
 Tap search figure     Value                              Make target
@@ -155,10 +154,11 @@ Tap search figure     Value                              Make target
 Product table         956 fractional bits and 804 stored ``make ga``, stopped after
                       bits per part, against 1,260 and   3 of 500 generations
                       1,344 for the reference table
-Full search           812 fractional bits after 31       ``make ga``, checkpoint
-                      of 500 generations, 0.386 dB       ``dv/ga/ga_state.json``
-                      average AWGN loss in the sampled
-                      score, not finished
+Full search           441 fractional bits after 500 of   ``make ga``, result
+                      500 generations, target 1 loss     ``dv/ga/ga_best.json``,
+                      0.37 dB, 1.83 dB lost on ``conv``, ``make measure-target1``
+                      not installed (doc/units/
+                      tap_search.rst)
 Rank agreement        Spearman 1.000 between the search  ``make measure-ga-rank``
                       score and ``measure-target1`` on
                       12 tables from 777 to 1,172 bits
@@ -202,38 +202,16 @@ output SNR is taken from the symbols at the zr_dmap input. The slips are
 Channel   BER       Curve     Gap       Output    Quadrant Slips, half  Target
                                         SNR       changes  and run      0.3 dB
 ========= ========= ========= ========= ========= ======== ============ ========
-awgn-10   7.58e-2   5.90e-2   0.89 dB   9.19 dB   33       52 and 57    missed
-awgn-12   3.63e-2   2.81e-2   0.61 dB   11.44 dB  0        0 and 5      missed
-awgn-14   1.37e-2   9.38e-3   0.60 dB   13.44 dB  0        0 and 263    missed
-awgn-16   3.34e-3   1.79e-3   0.66 dB   15.39 dB  0        0 and 0      missed
-awgn-18   3.08e-4   1.43e-4   0.52 dB   17.52 dB  0        0 and 45     missed
+awgn-10   7.45e-2   5.90e-2   0.83 dB   9.25 dB   24       31 and 46    missed
+awgn-12   3.62e-2   2.81e-2   0.60 dB   11.45 dB  0        0 and 0      missed
+awgn-14   1.36e-2   9.38e-3   0.59 dB   13.46 dB  0        0 and 271    missed
+awgn-16   3.28e-3   1.79e-3   0.64 dB   15.41 dB  0        0 and 156    missed
+awgn-18   2.96e-4   1.43e-4   0.49 dB   17.55 dB  0        0 and 114    missed
 ========= ========= ========= ========= ========= ======== ============ ========
 
-The run below was taken before the timing gear of zr_tr and the slip count
-behind carrier lock, with ``DMAP_CTRL`` = 0x20, the reference table and the
-outer 16QAM ring at half weight in the RDE error, which is not in the design
-(see Equalizer against the MMSE bound).
-
-52 lanes, ``DMAP_CTRL`` = 0x20, reference table, 1,038,336 symbols per
-polarization over the second half of 40,000 beats (``make measure-ber``).
-Every point counted well over 100 errors. Quadrant changes are counted
-between blocks of 1,024 symbols in the second half. The slips cover the
-whole run, acquisition included.
-
-========= ========= ========= ========= ========= ========= ======== ======== ========
-Channel   BER       Curve     Gap       BER 64    Output    Quadrant Slips    Target
-                                                  SNR       changes           0.3 dB
-========= ========= ========= ========= ========= ========= ======== ======== ========
-awgn-10   6.99e-2   5.90e-2   0.59 dB   6.90e-2   9.48 dB   21       1,481    missed
-awgn-12   3.35e-2   2.81e-2   0.41 dB   3.36e-2   11.63 dB  0        1,168    missed
-awgn-14   1.17e-2   9.38e-3   0.34 dB   1.17e-2   13.68 dB  0        614      missed
-awgn-16   2.51e-3   1.79e-3   0.35 dB   2.51e-3   15.67 dB  0        20,237   missed
-awgn-18   2.63e-4   1.43e-4   0.41 dB   2.63e-4   17.60 dB  0        304      missed
-========= ========= ========= ========= ========= ========= ======== ======== ========
-
-Target 4 is missed at every point in this run. At 12 dB and above no block
-changed its quadrant, so cycle slips do not set the gap. The count of 20,237
-at 16 dB came with no quadrant change of the output (doc/known_issues.rst).
+Target 4 is missed at every point. At 12 dB and above no block changed its
+quadrant and no slip was counted in the second half, so cycle slips do not
+set the gap there.
 
 Equalizer against the MMSE bound
 --------------------------------
@@ -253,21 +231,18 @@ MMSE bound             The 2x2 21-tap T/2 equalizer with the Wiener taps of the
 RDE, sent ring         The blind equalizer in double precision, with the ring
                        of the sent symbol in place of the ring decision
 RDE                    The blind equalizer in double precision, as designed
-RDE, outer ring 1/2    The same with the RDE error of the outer 16QAM ring at
-                       half weight, which was tried and is not in the design
-Bit-accurate, 1/2      The C model with that weight and ``DMAP_CTRL`` = 0x20
 ====================== ===========================================================
 
-========= ============ ============ ============ ============ ============
-Channel   MMSE bound   RDE, sent    RDE          RDE, outer   Bit-accurate,
-                       ring                      ring 1/2     1/2
-========= ============ ============ ============ ============ ============
-awgn-10   9.99 / 0.24  9.82 / 0.49  9.66 / 0.65  9.80 / 0.47  9.71 / 0.69
-awgn-12   11.98 / 0.11 11.83 / 0.26 11.68 / 0.41 11.81 / 0.28 11.72 / 0.38
-awgn-14   13.98 / 0.08 13.83 / 0.23 13.70 / 0.36 13.80 / 0.25 13.70 / 0.36
-awgn-16   15.97 / 0.09 15.84 / 0.22 15.75 / 0.31 15.80 / 0.26 15.68 / 0.38
-awgn-18   17.95 / 0.13 17.81 / 0.27 17.73 / 0.35 17.74 / 0.33 17.59 / 0.52
-========= ============ ============ ============ ============ ============
+========= ============ ============ ============
+Channel   MMSE bound   RDE, sent    RDE
+                       ring
+========= ============ ============ ============
+awgn-10   9.99 / 0.24  9.82 / 0.49  9.66 / 0.65
+awgn-12   11.98 / 0.11 11.83 / 0.26 11.68 / 0.41
+awgn-14   13.98 / 0.08 13.83 / 0.23 13.70 / 0.36
+awgn-16   15.97 / 0.09 15.84 / 0.22 15.75 / 0.31
+awgn-18   17.95 / 0.13 17.81 / 0.27 17.73 / 0.35
+========= ============ ============ ============
 
 The filter is not the limit, because the MMSE bound lies within 0.05 dB of
 the channel at every point. The carrier recovery costs the bound a gap of
@@ -276,14 +251,6 @@ the sent ring cause about half of the loss of the blind equalizer at 14 dB
 and below, and two fifths above. The rest is the RDE criterion and its
 gradient noise with the ring known. The quadrant changes at 10 dB cost about
 0.05 dB of gap.
-
-The outer ring at half weight recovered 0.01 to 0.14 dB of equalizer SNR
-and closed the BER gap of the bit-accurate model to 0.59, 0.41, 0.34, 0.35
-and 0.41 dB with the reference table (table above). It was taken out again
-because it cost the 8-lane outcome tests with fast polarization rotation
-and an ``m`` change (``top-lock-mkf``, ``top-lock-mrot``) and
-``top-lock-phase`` 0.1 to 0.3 dB of output SNR on X, below their floor of
-16.5 dB, while target 4 stayed missed.
 
 The double-precision model (``dv/py/zr_float.py``) keeps the structure of the
 equalizer, the carrier recovery and the slicer and drops only the number
@@ -297,26 +264,26 @@ Timing jitter
 The timing loop narrows its gains while zr_mon holds timing lock. Its jitter
 is the output SNR lost against the same run with the loop off (``TR_CTRL`` =
 0x000E0700), which samples the AWGN channels at their ideal phase. The target
-is at most 0.03 dB. 52 lanes, reset settings, product table, 40,000 beats
-(``make measure-jitter``):
+is at most 0.03 dB. 52 lanes, reset settings (``GEAR_KP`` = 4, ``GEAR_KI`` =
+7), product table, 40,000 beats (``make measure-jitter``):
 
 ========= =========== =========== ========= ========= ======== ========
 Channel   Output,     Output,     Loss      Equalizer Timing   Target
           loop on     loop off              loss      lock     0.03 dB
 ========= =========== =========== ========= ========= ======== ========
-awgn-10   9.19 dB     9.26 dB     0.067 dB  0.050 dB  held     missed
-awgn-12   11.44 dB    11.42 dB    -0.024 dB -0.022 dB held     met
-awgn-14   13.44 dB    13.45 dB    0.008 dB  0.008 dB  held     met
-awgn-16   15.39 dB    15.44 dB    0.056 dB  0.056 dB  held     missed
-awgn-18   17.52 dB    17.53 dB    0.010 dB  0.011 dB  held     met
+awgn-10   9.25 dB     9.28 dB     0.029 dB  0.027 dB  held     met
+awgn-12   11.45 dB    11.42 dB    -0.033 dB -0.031 dB held     met
+awgn-14   13.46 dB    13.45 dB    -0.006 dB -0.005 dB held     met
+awgn-16   15.41 dB    15.44 dB    0.038 dB  0.037 dB  held     missed
+awgn-18   17.55 dB    17.53 dB    -0.017 dB -0.018 dB held     met
 ========= =========== =========== ========= ========= ======== ========
 
-A single run does not resolve 0.03 dB, so the two points that missed were run
-on a second noise seed (``measure_jitter.py --channels awgn-10 awgn-16
---first-seed 1``, the script of ``make measure-jitter``). ``awgn-16`` lost
--0.044 dB (0.006 dB on average over both seeds) and ``awgn-10`` lost 0.038
-dB (0.053 dB on average). The target is met from 12 to 18 dB and missed at
-10 dB.
+A single run does not resolve 0.03 dB, because the two runs of a point
+differ in their noise as seen by the loop. On a second noise seed
+(``measure_jitter.py --channels awgn-16 --first-seed 1``, the script of
+``make measure-jitter``) ``awgn-16`` lost -0.025 dB, 0.007 dB on average
+over both seeds. Before this release the gear offsets were 3 and 6, and the
+loop then lost 0.053 dB on average over two seeds at 10 dB.
 
 Soft information of the LLRs
 ----------------------------
@@ -334,11 +301,11 @@ Channel   Output    GMI at     Best      GMI at     Loss      LLRs at
                     (bit per   (nats)    weight     symbol)   scale
                     symbol)
 ========= ========= ========== ========= ========== ========= =========
-awgn-10   9.19 dB   2.7169     1.796     2.9109     0.1940    0.00 %
-awgn-12   11.44 dB  3.3912     2.324     3.4267     0.0355    0.00 %
-awgn-14   13.44 dB  3.7631     2.765     3.7666     0.0035    0.00 %
-awgn-16   15.39 dB  3.9397     2.954     3.9400     0.0003    0.00 %
-awgn-18   17.52 dB  3.9941     3.027     3.9941     0.0000    7.34 %
+awgn-10   9.25 dB   2.7417     1.819     2.9250     0.1833    0.00 %
+awgn-12   11.45 dB  3.3939     2.330     3.4287     0.0348    0.00 %
+awgn-14   13.46 dB  3.7651     2.775     3.7684     0.0033    0.00 %
+awgn-16   15.41 dB  3.9409     2.947     3.9413     0.0003    0.00 %
+awgn-18   17.55 dB  3.9943     3.011     3.9943     0.0000    7.84 %
 ========= ========= ========== ========= ========== ========= =========
 
 The LLRs keep their soft information within 0.01 bit per symbol from 14 dB
@@ -365,31 +332,16 @@ SNR from the symbols at the zr_dmap input:
 Channel     SNR       Steady     Reached    Target
                       state
 =========== ========= ========== ========== ========
-conv        output    16.08 dB   138,240    met
-conv        equalizer 16.36 dB   131,072    met
-conv-qpsk   output    16.20 dB   126,976    met
-conv-qpsk   equalizer 16.48 dB   128,000    met
+conv        output    16.10 dB   136,192    met
+conv        equalizer 16.38 dB   131,072    met
+conv-qpsk   output    16.29 dB   137,216    met
+conv-qpsk   equalizer 16.57 dB   130,048    met
 =========== ========= ========== ========== ========
 
 With the product table the output of ``conv`` reaches about 16.7 dB and
 then falls, while about 10,000 tap updates saturate, so the steady state of
 the second half lies below the level first reached, and the figures above
-are measured against that lower level (doc/known_issues.rst). The run below,
-taken before the timing gear with ``DMAP_CTRL`` = 0x20 and the reference
-table, shows no such fall.
-
-52 lanes, ``DMAP_CTRL`` = 0x20, reference table (``make measure-conv
-MEASURE_CONV_SETS="DMAP_CTRL=0x20" MEASURE_TABLE=ref``):
-
-=========== ========= ========== ========== ========
-Channel     SNR       Steady     Reached    Target
-                      state
-=========== ========= ========== ========== ========
-conv        output    17.28 dB   226,304    met
-conv        equalizer 17.67 dB   228,352    met
-conv-qpsk   output    17.31 dB   138,240    met
-conv-qpsk   equalizer 17.71 dB   138,240    met
-=========== ========= ========== ========== ========
+are measured against that lower level (doc/known_issues.rst).
 
 Carrier recovery and slips
 --------------------------
@@ -399,44 +351,24 @@ FEC port up with the transmitted symbols. The output SNR, the quadrant
 changes (per 64 symbols) and the slips are taken over the second half. The
 last two columns cover the whole run, acquisition included.
 
-52 lanes, ``DMAP_CTRL`` = 0x20, reference table (``make measure-cpr MEASURE_LANES=52
-MEASURE_SET="DMAP_CTRL=0x20"``):
+52 lanes, reset settings, product table (``make measure-cpr
+MEASURE_LANES=52``):
 
 ============ ========= ========= ========= ========= =========
 Channel      Output    Quadrant  Slips     Quadrant  Slips,
              SNR       changes             changes,  whole run
                                            whole run
 ============ ========= ========= ========= ========= =========
-``awgn-16``  15.60 dB  0         0         695       722
-``awgn-18``  17.56 dB  0         0         259       377
-``conv``     17.24 dB  0         0         629       466
-``foe-p2g``  17.28 dB  0         0         192       131
-``foe-m2g``  17.30 dB  0         0         480       437
-``rot-fast`` 17.17 dB  0         0         201       246
+``awgn-16``  15.74 dB  0         0         364       72
+``awgn-18``  17.74 dB  0         0         156       63
+``conv``     17.46 dB  0         0         726       27
+``foe-p2g``  17.47 dB  0         0         254       17
+``foe-m2g``  17.48 dB  0         0         597       138
+``rot-fast`` 17.39 dB  0         0         386       9
 ============ ========= ========= ========= ========= =========
 
-8 lanes, the same settings (``make measure-cpr MEASURE_LANES=8
-MEASURE_SET="DMAP_CTRL=0x20"``):
-
-============ ========= ========= ========= ========= =========
-Channel      Output    Quadrant  Slips     Quadrant  Slips,
-             SNR       changes             changes,  whole run
-                                           whole run
-============ ========= ========= ========= ========= =========
-``awgn-16``  15.64 dB  0         0         93        72
-``awgn-18``  17.61 dB  0         0         36        19
-``conv``     17.29 dB  0         0         176       84
-``foe-p2g``  17.33 dB  0         0         161       79
-``foe-m2g``  17.34 dB  0         0         81        66
-``rot-fast`` 17.28 dB  0         0         237       169
-============ ========= ========= ========= ========= =========
-
-No channel turns the quadrant or counts a slip in the second half at either
-lane count. The quadrant changes and slips of the whole run fall into the
-acquisition. With the reset settings at 52 lanes, where zr_mon sets the LLR
-scale, the same runs gave no quadrant change in the second half and output
-SNRs of 13.36, 17.79, 17.20, 17.29, 17.35 and 17.06 dB in the order of the
-table (doc/known_issues.rst).
+No channel turns the quadrant or counts a slip in the second half. The
+quadrant changes and slips of the whole run fall into the acquisition.
 
 Frequency residual of zr_foe
 ----------------------------
@@ -450,32 +382,34 @@ about it, both in MHz. The target is a mean of at most 5 MHz.
 ============ ============ =========== ============= ============
 Channel      8 lanes mean 8 lanes rms 52 lanes mean 52 lanes rms
 ============ ============ =========== ============= ============
-ideal        -0.21        0.07        -0.04         0.05
-ideal-qpsk   -0.10        0.00        0.00          0.00
-cd-20km      0.09         0.07        -0.09         0.03
-awgn-10      1.38         5.46        4.83          2.56
-awgn-12      -1.38        5.72        -2.34         1.47
-awgn-14      -0.45        2.18        1.00          1.66
-awgn-16      0.41         1.24        0.63          0.47
-awgn-18      0.48         0.49        -0.28         0.21
-conv         4.81         1.42        0.33          0.40
-conv-qpsk    -1.13        0.70        0.12          0.31
-foe-p2g      -0.53        0.86        0.48          0.27
-foe-m2g      3.71         0.79        0.57          0.31
-ppm-p100     1.09         2.03        -1.42         0.73
-ppm-m100     -1.34        2.12        -1.51         0.65
-rot-fast     2.48         0.66        -1.00         0.46
-pol-mix      -1.94        0.90        -0.05         0.37
-skew-5ps     -3.12        1.19        0.29          0.69
-full         -0.24        0.50        -0.42         0.30
-fe-iq        -2.39        1.59        0.23          1.11
-fe-skew-p    14.44        3.05        2.53          0.61
-fe-skew-m    13.91        1.22        1.57          0.75
-sing         -1.14        0.66        0.08          0.54
-sing-cd      1.70         0.49        0.13          0.36
+ideal        -0.17        0.04        -0.10         0.00
+ideal-qpsk   -0.08        0.03        -0.05         0.05
+cd-20km      -0.06        0.04        -0.09         0.03
+awgn-10      6.78         1.99        -0.33         0.41
+awgn-12      4.17         1.02        0.69          0.21
+awgn-14      -2.52        1.28        -0.10         0.23
+awgn-16      -3.05        0.54        0.11          0.10
+awgn-18      0.12         0.46        -0.27         0.06
+conv         0.63         0.16        -0.14         0.07
+conv-qpsk    1.74         0.71        -0.12         0.08
+foe-p2g      -0.31        0.35        -0.05         0.08
+foe-m2g      0.81         0.21        -0.20         0.12
+ppm-p100     0.03         0.38        -0.26         0.12
+ppm-m100     -0.40        0.30        -0.22         0.06
+rot-fast     0.44         0.39        -0.01         0.11
+pol-mix      1.12         0.18        -0.33         0.07
+skew-5ps     -0.75        0.57        -0.33         0.16
+full         0.26         0.29        -0.43         0.08
+fe-iq        1.48         0.99        0.13          0.23
+fe-skew-p    -1.71        1.12        -0.33         0.15
+fe-skew-m    2.25         1.87        0.02          0.27
+sing         0.50         0.21        -0.16         0.07
+sing-cd      -1.25        0.30        -0.24         0.12
 ============ ============ =========== ============= ============
 
-The target is met on every channel at 52 lanes and on 21 of the 23 at 8
-lanes. ``fe-skew-p`` and ``fe-skew-m`` miss it at 8 lanes. ``awgn-10`` at 52
-lanes is close to the limit, and at 10 and 12 dB the 8-lane wander alone can
-push a shorter window past 5 MHz.
+Every channel meets the target at 52 lanes. At 8 lanes every channel but
+``awgn-10`` (6.78 MHz) meets it. At 8 lanes a block holds fewer pairs, and
+at 10 dB the estimate wanders slowly, so one run of 70,000 beats does not
+average it out (doc/known_issues.rst). The target fails on the first lane
+count that misses it, so ``make measure-foe`` stops after the 8-lane run and
+the 52-lane figures come from ``make measure-foe MEASURE_LANES=52``.

@@ -28,7 +28,7 @@ everyday tests).
 | zr_mimo | 2x2 T/2-spaced 21-tap complex FIR per lane, multipliers only as wide as each tap's stored width, one pipelined carry-save tree per output component, two tap distribution stages with the per-lane preload hold |
 | zr_err | CMA and three-radius RDE error on up to eight update lanes, QPSK and 16QAM radius sets, mode ladder, blind amplitude loop per output, step-ladder rungs |
 | zr_upd | Tap register with per-tap widths, gradient sum over m of 1, 2, 4 or 8 slots, step 2^-k from a step ladder, symmetric rounding, saturation count, leakage, freeze, preload, snapshot, 5-bit tap epoch, Y reinit from the X filters through a serial reciprocal |
-| zr_foe | Fourth-power frequency estimator over every neighbouring lane pair without the middle 16QAM ring (plus or minus 2 GHz), wrapped smoothing with a gear shift after restart, CORDIC, NCO and derotation |
+| zr_foe | Fourth-power frequency estimator without the middle 16QAM ring over neighbouring lane pairs (plus or minus 2 GHz), then over pairs four lanes apart once the gear settles, wrapped smoothing with a gear shift after every return to RDE, CORDIC, NCO and derotation |
 | zr_cpr | Blind phase search with 32 test phases over a window of 100 symbols that spans beats, every symbol scored, unwrap, cycle slips counted against a slow reference |
 | zr_dmap | Gray-mapped hard decisions and max-log LLRs for 16QAM and QPSK, FEC port |
 | zr_mon | Per-polarization error power and SNR against the decisions with a serial reciprocal, LLR scale for zr_dmap from the SNR (LLR_SCALE as override), equalizer, carrier and timing lock with hysteresis, loss of signal with two thresholds that holds the loops in reacquisition, polarization-singularity request with hold-off, 64-bit event counters |
@@ -41,31 +41,25 @@ tests.
 
 ## Measured results
 
-The accuracy figures come from the bit-accurate C model at 52 lanes, which
-the RTL matches in lockstep (doc/results.rst).
+The accuracy figures come from the bit-accurate C model at 52 lanes with
+the reset settings and the product table. The RTL matches the model in
+lockstep. doc/results.rst gives the detail, doc/timing.rst the synthesis
+and layout, and doc/known_issues.rst the reason for every miss.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Target 1, average output SNR loss of the product tap table against the reference formats | at most 0.4 dB | 0.21 dB, met | `make measure-target1 TARGET1_ARGS="--set DMAP_CTRL=0x20"` |
+| Target 1, output SNR loss of the product tap table | at most 0.4 dB | 0.22 dB, met | `make measure-target1` |
 | Target 2, feedback latency at 8 lanes | at most 16 cycles | 15 cycles, met | `make test-top-latency` |
-| Target 3, convergence from cold start and after a QPSK-to-16QAM commit | at most 262,144 symbols | 138,240 symbols from cold start and 126,976 after the commit, met against the second-half level, which the product table lets fall from about 16.7 dB to 16.08 dB on `conv` | `make measure-conv` |
-| Target 4, decided-symbol BER against the Gray 16QAM curve on AWGN | at most 0.3 dB | 0.89, 0.61, 0.60, 0.66 and 0.52 dB from 10 to 18 dB at the reset settings with the product table, missed at every point | `make measure-ber` |
-| Lockstep of the RTL with the C model, 8 lanes | bit-exact | bit-exact in every compared cycle of every top-level scenario | `make test-top-*` |
-| Lockstep at 52 lanes, cold start on `conv`, product table | bit-exact, output floor 16.5 dB | bit-exact for 4,287 cycles, 16.55 dB (X) and 16.46 dB (Y), Y under the floor, run before the timing gear and the other changes of this release | `make lockstep-52` |
+| Target 3, convergence from cold start and after a QPSK-to-16QAM commit | at most 262,144 symbols | 136,192 symbols from cold start and 137,216 after the commit, met against a second-half level that the product table lets fall to 16.1 dB on `conv` | `make measure-conv` |
+| Target 4, BER gap to the Gray 16QAM curve on AWGN, 10 to 18 dB | at most 0.3 dB | 0.83, 0.60, 0.59, 0.64 and 0.49 dB, missed | `make measure-ber` |
+| Lockstep of the RTL with the C model, 8 lanes | bit-exact | bit-exact in every top-level scenario | `make test-top-*` |
 | Formal proofs: tap snapshot, commit atomicity, host port refusals, FEC port order and continuity | proved | proved by k-induction at 4 lanes (commit also at 8) | `make test-formal-*` |
-| Line and branch coverage of the RTL by the top-level tests | 90 % | 85.2 % and 85.0 %, missed in zr_fe and zr_mimo | `make coverage` |
-| Static timing, 4 lanes, ASAP7 slow corner, before placement | 2,080 ps with a floor of 208 ps | every unit meets 2,080 ps, zr_fe, zr_tr and zr_err keep less than 208 ps | `make sta-<unit>` |
-| Synthesis at 52 lanes | complete table | incomplete, no cell count for the block | `make synth` |
-| Tap search of 500 generations | 500 generations | product table from 3 generations (956 fractional bits against 1,260), full search restarted on the arithmetic of this release, at generation 31 of 500, not finished | `make ga` |
-
-Target 4 is missed at every AWGN point. Also missed in this release: the
-52-lane lockstep output floor, the jitter limit of 0.03 dB of output SNR at
-10 dB, the 5 MHz zr_foe residual on two skew channels at 8 lanes, the 208 ps
-floor of three units, the output floor of `top-lock-los` and
-`top-lock-los-long`, line and branch coverage of 90 % (85.2 % and 85.0 %),
-the full tap search, the layout of every unit, and the CI run time of 30
-minutes on 8 cores (2,175 s with other runs beside it). doc/known_issues.rst
-gives the reasons.
+| Line and branch coverage by the top-level tests | 90 % | 99.3 % of lines and 98.5 % of branches with 19 listed exclusions (97.6 % and 96.9 % without), met; 41 of 41 cover-point bins hit | `make coverage` |
+| Static timing before placement, ASAP7 slow corner | 2,080 ps, 208 ps left | every unit and tile meets 2,080 ps with more than 208 ps left, zr_tr whole with 418.0 ps; zr_fe whole was last timed on older RTL (143.7 ps), its tiles on this release keep more than 208 ps | `make sta-<unit>` |
+| Synthesis at 52 lanes | every unit | zr_csr, zr_win and zr_err (836,601 cells together) and nine tiles meet 2,080 ps; the other units have no figure, so the block has no cell count | `make synth` |
+| Layout, ASAP7 | every run passes | 12 runs pass, the others have no figure (see Layout) | `make pnr` |
+| Tap search | 500 generations | the full search finished 500 generations; its table meets target 1 (0.37 dB) but loses 1.83 dB on `conv` and is not installed, so the product table still comes from 3 generations | `make ga`, `make measure-target1` |
+| CI run time | 30 minutes on 8 cores, under 90 on 2 | 1,825 s on 8 cores with a layout beside it, missed; about 7,355 s on 2 cores estimated from the processor time, missed, not timed | `.ci/run` |
 
 ## Documents
 
@@ -75,7 +69,7 @@ gives the reasons.
 | doc/units/*.rst | Bit-exact arithmetic and timing of each unit, the reference model and the tap search |
 | doc/timing.rst | Synthesis, static timing and layout |
 | doc/formal.rst | Formal proofs |
-| doc/test_plan.rst | Tests and planned cases |
+| doc/test_plan.rst | Tests, cover points and coverage |
 | doc/mutants.rst | Planted faults and the tests that catch them |
 | doc/design_review.rst | Findings of the design reviews and their fixes |
 | doc/results.rst | Accuracy and convergence measurements |
@@ -92,49 +86,72 @@ make test
 
 It runs Verilator and Verible lint at 4, 8 and 52 lanes, slang elaboration
 with every tap table, the unit tests, the formal proofs, the mutant rows,
-the smoke tests of the measurements and of the tap search, and the top-level
-tests at 8 lanes. It closes with a line `N passed, N failed`. `.ci/run`
-installs the Python packages and calls it. The tests listed in
-`dv/known_issues.txt` are reported but do not fail the run. A single test runs as `make test-NAME`.
+line and branch coverage, the smoke tests of the measurements and of the
+tap search, and the top-level tests at 8 lanes, and closes with a line
+`N passed, N failed`. `.ci/run` installs ccache from Debian and the Python
+packages, and calls it. The tests listed in `dv/known_issues.txt` are
+reported but do not fail the run. A single test runs as `make test-NAME`.
 
-The tools are Verilator 5.052, slang, Verible, gcc, GNU make, Python 3 with
-NumPy and SciPy, and SymbiYosys with Yosys and Yices.
+The tools are Verilator 5.052, slang, Verible, gcc, ccache, GNU make,
+Python 3 with NumPy and SciPy, and SymbiYosys with Yosys and Yices. A
+top-level bench build needs about 3 GB for its largest compile job.
 
 These targets run outside `make test`:
 
 | Target | Runs |
 |---|---|
 | `make syn-all`, `make sta-<unit>` | Synthesis and static timing of the units at 4 lanes |
-| `make synth` | Synthesis at 52 lanes |
+| `make synth`, `make synth-table` | Synthesis at 52 lanes and its table |
 | `make measure-*` | Accuracy, convergence and carrier measurements on the model |
-| `make lockstep-52`, `make lockstep-52-ref` | 52-lane lockstep with the product and the reference table |
-| `make ga` | Genetic search of the tap widths (its smoke test runs in `make test`) |
-| `make mutants-all` | The mutant rows, including the four left out of `make test` (doc/mutants.rst) |
-| `make pnr` | Layout of the units and tiles on ASAP7 (doc/timing.rst, Layout) |
+| `make lockstep-52` | 52-lane lockstep with the product table |
+| `make ga` | Genetic search of the tap widths |
+| `make mutants-all` | Every mutant row, also those left out of `make test` |
+| `make pnr`, `make pnr-<run>`, `make pnr-smoke` | Layout on ASAP7, one run, and the smoke test with routed netlists |
 
 ## Layout
 
 `make pnr` places and routes the units on ASAP7 with the OpenROAD flow
-scripts, outside `make test`, from one configuration (`syn/pnr/config.mk`)
-and one constraint file (`syn/pnr/constraints.sdc`). Each run stays under
-about 40,000 cells. A unit that fits is laid out whole, and a larger unit is
-represented by its repeated tiles. doc/timing.rst describes the flow, the
-constraints, the pass rule and the reset check.
+scripts from one configuration (`syn/pnr/config.mk`) and one constraint
+file (`syn/pnr/constraints.sdc`). A run must stay under about 40,000 cells,
+so a unit that fits is laid out whole at 4 lanes and a larger one as its
+tiles and the rest of the unit. Slacks are in picoseconds, WC and BC are
+the slow and the fast corner, and every passing run has 0 DRC violations
+and every net routed.
 
-| Run | Laid out | Left out | Make target | Result |
-|---|---|---|---|---|
-| csr | zr_csr whole, 4 lanes | nothing | `make pnr-csr` | pass: 10,920 cells, 1484.5 um2, setup 389.2 ps (WC) and 932.1 ps (BC), hold 41.3 ps (WC) and 14.7 ps (BC), 0 DRC; reset check of the routed netlist passes (`make pnr-reset-csr`) |
-| win | zr_win whole, 8 lanes (every output registered) | nothing | `make pnr-win` | not run (stopped in synthesis) |
-| dmap | zr_dmap whole, 4 lanes | nothing | `make pnr-dmap` | not run |
-| upd-coef | zr_upd_coef, one tap of a coefficient slice (widest tap of the reference table), 4 lanes | the other taps, window delay, alternate-window selection, update-lane gather and Y reinit of zr_upd | `make pnr-upd-coef` | pass: 25,396 cells, 3027.5 um2, setup 278.7 ps (WC) and 1246.2 ps (BC), hold 69.1 ps (WC) and 33.5 ps (BC), 0 DRC; reset check of the routed netlist passes (`make pnr-reset-upd-coef`) |
-| cpr-metric | zr_cpr_metric, one scored symbol | the other symbols, search, unwrap, derotation and data delay of zr_cpr | `make pnr-cpr-metric` | not run |
-| fe-smp | zr_fe_dual_smp, one sample slot of the dual path | the zr_fe main path, the other slots and the rest of the dual path | `make pnr-fe-smp` | pass: 1,644 cells, 195.6 um2, setup 899.0 ps (WC) and 1383.8 ps (BC), hold 5.3 ps (WC) and 9.5 ps (BC), 0 DRC |
-| fe-tap | zr_fe_dual_tap, one skew-filter slot | as fe-smp | `make pnr-fe-tap` | pass: 6,001 cells, 744.4 um2, setup 498.2 ps (WC) and 1135.9 ps (BC), hold 23.1 ps (WC) and 11.9 ps (BC), 0 DRC |
-| fe-gs | zr_fe_dual_gs, one Gram-Schmidt slot | as fe-smp | `make pnr-fe-gs` | pass: 4,389 cells, 531.0 um2, setup 539.3 ps (WC) and 1137.7 ps (BC), hold 6.9 ps (WC) and 13.2 ps (BC), 0 DRC |
-| tr-slot | zr_tr_dual_slot, one interpolator slot of the dual path | the Farrow filters, detector, coefficients, loop and other slots of zr_tr | `make pnr-tr-slot` | pass: 6,734 cells, 827.0 um2, setup 506.7 ps (WC) and 1146.5 ps (BC), hold 20.5 ps (WC) and 11.4 ps (BC), 0 DRC |
-| tr-farrow | zr_tr_farrow, the Farrow filter of one sample component, 4 lanes | the other three filters and the rest of zr_tr | `make pnr-tr-farrow` | not finished |
-| (none) | zr_mimo, zr_err, zr_mon, zr_foe, zr_cpr search | over the budget with the tiles defined so far (doc/timing.rst) | | not laid out |
+| Run | Laid out | Cells | Area (um2) | Setup WC / BC | Hold WC / BC | Make target |
+|---|---|---|---|---|---|---|
+| csr | zr_csr whole, 4 lanes, RTL before the gear registers | 10,920 | 1484.5 | 389.2 / 932.1 | 41.3 / 14.7 | `make pnr-csr` |
+| upd-coef | one tap of a zr_upd coefficient slice | 25,396 | 3027.5 | 278.7 / 1246.2 | 69.1 / 33.5 | `make pnr-upd-coef` |
+| fe-smp | one sample slot of the zr_fe dual path | 1,644 | 195.6 | 899.0 / 1383.8 | 5.3 / 9.5 | `make pnr-fe-smp` |
+| fe-tap | one skew-filter slot of the dual path | 6,001 | 744.4 | 498.2 / 1135.9 | 23.1 / 11.9 | `make pnr-fe-tap` |
+| fe-gs | one Gram-Schmidt slot of the dual path | 4,389 | 531.0 | 539.3 / 1137.7 | 6.9 / 13.2 | `make pnr-fe-gs` |
+| tr-slot | one interpolator slot of the zr_tr dual path | 6,734 | 827.0 | 506.7 / 1146.5 | 20.5 / 11.4 | `make pnr-tr-slot` |
+| err-amp | the amplitude loop of one polarization | 4,301 | 529.9 | 381.8 / 1103.4 | 10.3 / 5.8 | `make pnr-err-amp` |
+| foe-derot | the derotation of one symbol | 5,708 | 696.4 | 538.2 / 1148.9 | 3.0 / 4.4 | `make pnr-foe-derot` |
+| foe-nco | the zr_foe NCO with its sine and cosine table | 6,745 | 762.2 | 960.4 / 1374.8 | 39.1 / 15.5 | `make pnr-foe-nco` |
+| foe-est-pair | one lane pair of the zr_foe estimator | 7,852 | 964.4 | 313.8 / 1049.7 | 34.0 / 9.1 | `make pnr-foe-est-pair` |
+| foe-est-smp | the fourth power of one zr_foe estimator sample | 8,433 | 1018.8 | 176.3 / 961.8 | 40.8 / 18.3 | `make pnr-foe-est-smp` |
+| mon-sing-lane | one lane of the zr_mon singularity detector, tile settings for a parent | 7,842 | 974.7 | 326.1 / 1031.4 | 51.8 / 24.8 | `make pnr-mon-sing-lane` |
 
-The whole block, the rest of each tiled unit with its tiles as black boxes,
-and the top-level smoke test with routed netlists in place of the RTL were
-not laid out or run.
+The routed netlists of csr, upd-coef and err-amp leave reset with every
+control output known (`make pnr-reset-<run>`). The csr run predates the gear
+registers of zr_csr. No other run has a passing figure: dmap ran out of
+memory in detailed routing three times on a shared machine, cpr-metric and
+mon-snr fit but did not finish, and the tiles
+that replace the over-budget modules (the zr_mimo tap groups, the zr_cpr
+window sums, the zr_win components, the zr_tr Farrow pairs and detector,
+the zr_foe CORDIC) and the rest-of-unit runs were not laid out for lack of
+time. The tiles before mon-sing-lane were routed without the supply pins
+that a parent needs and must be laid out again. The rest of zr_err,
+zr_upd and zr_fe stays over the budget and has no run. doc/timing.rst lists
+every run with what it leaves out. `make pnr-smoke PNR_SMOKE_RUNS="err-amp
+foe-nco foe-derot"` passes the top-level smoke and lockstep tests with those
+routed tiles in place of their RTL.
+
+## Release status
+
+This is not release 1.0. The release needs every feature built, no known
+data corruption or hang, every target met or listed, coverage, formal proofs
+and mutants in CI, and `make pnr` passing. `make pnr` does not pass for every
+run, and the CI run time is over its limits on 8 and on 2 cores.
+doc/known_issues.rst lists what is open.
