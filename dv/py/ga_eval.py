@@ -277,11 +277,12 @@ FAST_DEFAULTS = {
     "awgn_beats": 40000,
     "awgn_from": 20000,
     "settle": 300,
-    "conv_beats": 5500,
-    "conv_from": 3000,
+    "conv_beats": 40000,
+    "conv_from": 20000,
     "qpsk_warm": 6000,
     "qpsk_lead": 400,
-    "qpsk_after": 2500,
+    "qpsk_after": 34000,
+    "qpsk_from": 64,
 }
 
 # Ladder of the AWGN points after the warm start: RDE and the final step at once
@@ -305,7 +306,7 @@ def fast_plan(fast):
     specs.append({"channel": "conv-qpsk", "kind": "switch", "warm": fast["qpsk_warm"] -
                   fast["qpsk_lead"], "beats": fast["qpsk_lead"] + fast["qpsk_after"],
                   "overrides": {"switch_sym": switch}, "switch": switch,
-                  "settings": {"MODE": 0}})
+                  "score_from": fast["qpsk_from"], "settings": {"MODE": 0}})
     for spec in specs:
         spec["lanes"] = lanes
         spec["settle"] = fast["settle"]
@@ -337,7 +338,7 @@ def capture(spec):
         if spec["kind"] == "switch":
             link.run(spec["switch"] // lanes - 16 - link.cycle)
             link.commit({"MODE": 1}, at=spec["switch"])
-            first = spec["switch"] + 64 * lanes
+            first = spec["switch"] + spec["score_from"] * lanes
         link.run(link.rec_cycle + spec["beats"] - link.cycle)
     link.fetch_tx()
     tx = [np.concatenate(t) for t in link.tx]
@@ -625,9 +626,7 @@ class FastEvaluator(Evaluator):
         return True
 
     def stride(self, channel):
-        if channel in AWGN_POINTS:
-            return self.fast["awgn_group"], self.fast["awgn_stride"]
-        return 1, 1
+        return self.fast["awgn_group"], self.fast["awgn_stride"]
 
     def start(self):
         """Replay the reference table on every lane, and keep its SNR, mapping and plan."""
