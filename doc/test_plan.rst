@@ -8,10 +8,14 @@ listed in ``dv/known_issues.txt`` is reported and does not fail the run.
 Unit tests
 ----------
 
-Each unit test drives one unit at 4 and 8 lanes (zr_err also at 52) against a
-reference written from the unit's chapter, and compares every output in every
-cycle. The back-end chain test compares zr_foe, zr_cpr and zr_dmap together
-with the C reference model.
+Each unit test drives one unit at 4 and 8 lanes (zr_err also at 52) against
+a reference written from the unit's chapter, and compares every output in
+every cycle. The ``*-model-l4`` and ``*-model-l8`` tests drive one RTL unit
+and the C model's function for the same unit with the same random stimulus
+(valid gaps, commits at random lane offsets with random settings,
+reacquisition, and for zr_upd host writes, snapshots and preloads). The
+back-end chain test compares zr_foe, zr_cpr and zr_dmap together with the C
+model.
 
 ================== ==========================================================
 Test               What it covers
@@ -30,25 +34,22 @@ fe-l4, fe-l8       Conversion, DC loop, input power, ``DC_EN`` switching at
                    the marked sample
 fe-model-l4/l8     Lane gains with saturation count, skew filter, Gram-Schmidt
                    loop, every front-end setting committed at random sample
-                   offsets, against the C model
-fe-dual-l4/l8      The fe-model stimulus with every defined slot of
-                   ``fe_dual_*`` compared with the C model in every cycle,
+                   offsets
+fe-dual-l4/l8      Every defined slot of ``fe_dual_*`` in every cycle,
                    including the hold of each slot until the next commit
-                   writes it, and a reset 1 to 16 cycles after the
-                   ``scmt`` beat of every twentieth commit
+                   writes it, and a reset 1 to 16 cycles after the ``scmt``
+                   beat of every twentieth commit
 fe-mixed-model     The commit cases of the ``top-fe-mixed*`` tests on the C
                    model alone at 4, 8 and 52 lanes, symbols ``S - 16`` to
                    ``S + 16``
 tr-l4, tr-l8       Acquisition, 100 ppm over ten word wraps, a long strobe
                    interval, the longest delay, a gain commit, reacquisition
-tr-dual-l4/l8      The tr-model stimulus with ``fe_dual_*`` driven as zr_fe
-                   drives it, every defined slot of ``tr_dual_*`` compared
-                   with the C model in every cycle, and a reset 1 to 16
-                   cycles after the ``scmt`` beat of every eighth commit
+tr-dual-l4/l8      Every defined slot of ``tr_dual_*`` in every cycle with
+                   ``fe_dual_*`` driven as zr_fe drives it, and a reset 1 to
+                   16 cycles after the ``scmt`` beat of every eighth commit
 win-l4, win-l8     Window contents and valid gaps
-win-model-l4/l8    ``win_*`` and ``win_alt_*`` in every cycle against the C
-                   model, with commits at random symbols and random
-                   ``tr_dual_*`` in every cycle
+win-model-l4/l8    ``win_*`` and ``win_alt_*`` in every cycle, with commits at
+                   random symbols and random ``tr_dual_*``
 win-alt-l4/l8      The same with a reset 1 to 16 cycles after every fourth
                    ``scmt`` beat
 mimo-*             FIR arithmetic with every tap table, saturation, rounding
@@ -60,21 +61,16 @@ upd-*              Every ``m`` and ``k``, freeze, leakage, symmetric rounding
                    ties, the 1-bit edge tap saturating, host writes, snapshot,
                    epochs, preload and reacquisition, ``m`` commits in flight,
                    random step-ladder rungs and start steps
-upd-reinit-*       Y reinit against the zr_upd chapter: random X taps, the
-                   narrowest Y taps saturating, rounding ties, preload and
-                   reacquisition during the reinit and in its write cycle,
-                   a write meeting a normal update, reset
-upd-reinit-l*-prod The same with the searched table, at 4 and 8 lanes. With
-                   every table, the DC gain cases of each branch of ``t``
-                   and the equal-gain case of the rounding ties build their
-                   X taps on the grid and within the range of each
-                   coefficient, and take the expected branch and tie count
-                   from the loaded taps. Each gain case repeats its request
-                   while the engine is busy
-upd-reinit-l8-rand The same with two random tap tables, ``bw`` up to 15 and
-                   up to 9 and ``d`` up to 4, which ``gen_tap_tables.py``
-                   writes in place of the searched table in a copy of the
-                   include folder under the build folder. Outside ``make
+upd-reinit-*       Y reinit: random X taps, the narrowest Y taps saturating,
+                   rounding ties, preload and reacquisition during the reinit
+                   and in its write cycle, a write meeting a normal update,
+                   reset. The DC gain cases of each branch of ``t`` and the
+                   equal-gain tie case build their X taps on the grid of each
+                   coefficient, and each gain case repeats its request while
+                   the engine is busy
+upd-reinit-l*-prod The same with the product table, at 4 and 8 lanes
+upd-reinit-l8-rand The same with two random tap tables (``bw`` up to 15 and 9,
+                   ``d`` up to 4) from ``gen_tap_tables.py``. Outside ``make
                    test``, because its two bench builds take about five
                    minutes
 foe-*              CORDIC over the full range, NCO continuity, acquisition
@@ -90,27 +86,18 @@ mon-l4, mon-l8     Every zr_mon output in every cycle: SNR and LLR scale,
                    format commits, valid gaps, a reset in mid-traffic
 ================== ==========================================================
 
-The ``*-model-l4`` and ``*-model-l8`` tests drive one RTL unit and the C
-model's function for the same unit with the same random stimulus (valid
-gaps, commits at random lane offsets with random settings, reacquisition,
-and for zr_upd host writes, snapshots and preloads) and compare every output
-in every cycle.
-
 Top-level tests
 ---------------
 
 The top-level tests run the 8-lane build of zr_top in the SystemVerilog
 testbench. The ``top-lock-*`` tests compare the FEC port, the synthesizer
-port, the interrupt, the tap register and every APB read with the C
-reference model in every cycle.
-
-Lockstep shows only that the RTL matches the model. Every ``top-lock-*`` test
-below except ``top-lock-noise`` also expects the receiver to converge, and
-ends with the outcome check of the testbench: symbols rebuilt from the FEC
-port, lined up with the transmitted ones, output SNR of X and Y at least the
-channel's Es/N0 less 1.5 dB (16.5 dB on every channel used) and no quadrant
-change over the last 8192 symbols, at least 4096 beats after the test's last
-disturbing event. ``dv/tb/README.rst`` gives the reasons for the limits.
+port, the interrupt, the tap register and every APB read with the C model in
+every cycle. Every ``top-lock-*`` test except ``top-lock-noise`` also ends
+with the outcome check: symbols rebuilt from the FEC port and lined up with
+the transmitted ones, output SNR of X and Y at least the channel's Es/N0
+less 1.5 dB (16.5 dB on every channel used), and no quadrant change over
+the last 8192 symbols, at least 4096 beats after the test's last disturbing
+event. ``dv/tb/README.rst`` gives the reasons for the limits.
 
 =================== =========================================================
 Test                What it covers
@@ -131,8 +118,8 @@ top-lock-reacq      Reacquisition followed within four beats by a preload
 top-lock-snap       Snapshot reads while the taps move
 top-lock-foe-*      Frequency offsets of 0 and plus or minus 2 GHz
 top-lock-ppm        100 ppm sampling offset over many word wraps, the whole
-                    sampling phase (coarse as applied plus fine) with no step
-                    above 0.05 sample between beats
+                    sampling phase with no step above 0.05 sample between
+                    beats
 top-lock-ppm-ivl    The same with a strobe interval of 64 cycles
 top-lock-phase      Acquisition from a random initial sampling phase, fine
                     phase within 0.1 sample and no saturation after settling
@@ -142,99 +129,54 @@ top-lock-los        Loss of the input for 300 beats, its return and a host
 top-lock-mrot       ``m`` from 8 to 1, 4, 2 and back to 8 on ``rot-fast``,
                     without freeze
 top-lock-slip       ``SLIP_THR`` = 255 committed on the symbol of a cycle slip
-                    that a first lockstep run found apart from other
-                    slips: the marker on that symbol, ``CNT_SLIP`` and
+                    that a first lockstep run found apart from other slips.
+                    The marker must be on that symbol, and ``CNT_SLIP`` and
                     ``SLIP_IDX`` exactly as the first run read them before
-                    that slip and unchanged for 1,000 cycles after it,
-                    lockstep through the commit.
-                    It runs on ``conv`` with a linewidth of 4 MHz so that
-                    the phase search slips, with a floor 3 dB under the
-                    channel
+                    that slip and unchanged for 1,000 cycles after it. It
+                    runs on ``conv`` with a linewidth of 4 MHz and a floor
+                    3 dB under the channel
 top-fe-iq           IQ gain and phase imbalance (1.5 dB, 10 degrees), output
                     SNR of at least 14 dB with the Gram-Schmidt stage, and
                     1 dB more than without it
 top-fe-skew-p       Skew of +0.4 sample on X and -0.4 on Y, the same floor
                     and gain with the skew filter
 top-fe-skew-m       Skew of -0.4 sample on X and +0.4 on Y
+top-fe-skew-sweep   Every row of the skew table on both polarizations (see
+                    Coverage)
 top-fe-gain         Lane gain commits, ``CNT_FE_SAT``, ``INT_STATUS.FE_SAT``
                     and CNT_CLR
 top-fe-mixed        Commits of ``DC_EN``, the lane gains, the skews, ``GS_EN``,
-                    the Gram-Schmidt loop and the timing loop inside a beat:
-                    the window of every symbol from ``S - 12`` to ``S + 12``
+                    the Gram-Schmidt loop and the timing loop inside a beat.
+                    The window of every symbol from ``S - 12`` to ``S + 12``
                     equals that of a run with only the old setting (before
                     ``S``) or only the new one (from ``S``)
 top-fe-mixed-wide   Every sample-domain setting inside a beat and on the first
-                    and last symbol, the skews at their range ends, ``DC_EN``,
-                    ``GS_EN`` and the gains, with the windows compared from
-                    ``S - 16`` to ``S + 16``
+                    and last symbol, the skews at their range ends, windows
+                    compared from ``S - 16`` to ``S + 16``
 top-fe-mixed-cut    A commit of every front-end setting and two timing-loop
                     settings, cut by a reset at fifteen points from before
-                    its first mark to 44 cycles after it, each while the
-                    commit is pending. Every main and alternate window from
-                    that reset up to the next commit equals that of a run
-                    without the cut, and the next commit passes the check
-                    of ``top-fe-mixed-wide``
+                    its first mark to 44 cycles after it. Every window from
+                    that reset to the next commit equals that of a run
+                    without the cut, and the next commit passes the check of
+                    ``top-fe-mixed-wide``
 top-taps-sat        One-bit taps of the cross filters in the test table,
                     edge taps with ``bw`` = 0 among them, saturating on a
-                    preload and under adaptation, never wrapping, counted
-                    in ``CNT_TAP_SAT`` (own build with the test table)
-top-taps-sat-prod   The same on the one-bit taps of the product table, on
-                    the 8-lane bench of the other top-level tests
-ga-smoke            Tap-width search: the equalizer replay of the test table
-                    equal to a whole-model run at 8 and 52 lanes, also when
-                    only the update lanes are filtered between marked beats,
-                    two generations run through and again stopped and
-                    resumed with equal results, a checkpoint of another
-                    model refused, a new search refused on an unfinished
-                    checkpoint, zero loss of the reference table against
-                    itself
+                    preload and under adaptation, never wrapping, counted in
+                    ``CNT_TAP_SAT`` (own build with the test table)
+top-taps-sat-prod   The same on the one-bit taps of the product table
+ga-smoke            Tap-width search: replay equal to the whole model at 8
+                    and 52 lanes, stop and resume, refused checkpoints, zero
+                    loss of the reference table against itself (see the tap
+                    search chapter)
 =================== =========================================================
 
-Full-size lockstep
-------------------
-
-``make lockstep-52`` and ``make lockstep-52-ref`` build the testbench at 52
-lanes, the product's lane count, and run ``lock-cold`` on ``conv`` in
-lockstep with the outcome check above. ``lockstep-52`` uses the default
-table, which is the product table, and ``lockstep-52-ref`` is built with
-``ZR_CFG_TAPS_REF`` in its own folder (``build/tb/l52-ref``). The scored
-window starts 4,096 beats after reset. Both are outside ``make test``
-because of their build time.
-
-Each was run once with ``NPROC=2`` on a shared machine (load average 15 to
-35 on 8 cores). The build time is wall time, and the run time is the
-processor time of the simulation. The reference row was taken with ``make
-lockstep-52`` while the reference table was the default, on RTL whose
-outputs the later timing changes of zr_cpr, zr_fe and zr_tr do not alter.
-
-================ ========= ====== ====== ====== ==================================
-Target           Table     Build  Run    Cycles Result
-================ ========= ====== ====== ====== ==================================
-lockstep-52      product   n/a    n/a    4,287  Bit-exact, X 16.55 dB, Y 16.46 dB,
-                                                Y below the floor of 16.5 dB, fail
-lockstep-52-ref  reference 40 min 81 s   4,287  Bit-exact, X 16.71 dB, Y 16.69 dB,
-                                                no quadrant change, pass
-================ ========= ====== ====== ====== ==================================
-
-Double-precision model
-----------------------
-
-``test-float-smoke`` runs the NumPy double-precision model of the equalizer,
-carrier recovery and slicer on ``awgn-18`` at 52 lanes (624,000 symbols) and
-passes when at least 100 bit errors were counted and the BER lies within
-0.3 dB of the closed-form Gray 16QAM curve. ``measure-float`` and
-``measure-float-cases`` are measurements outside ``make test``
-(doc/results.rst).
-
 Monitor tests
--------------
+~~~~~~~~~~~~~
 
-These top-level tests run in lockstep like the ``top-lock-*`` tests above
-and also score the outcome. They rebuild every symbol of the FEC port from
-its hard bits and LLRs, match each output on its own to a transmitted
-polarization and delay, choose the quadrant per 64 symbols and report the
-SNR of each output. The transmitted symbols come from
-``dv/py/tx_symbols.py``, which the make target runs on the channel set.
+These tests run in lockstep and also score the outcome of each output on its
+own, matched to a transmitted polarization and delay, with the quadrant
+chosen per 64 symbols. The transmitted symbols come from
+``dv/py/tx_symbols.py``.
 
 ====================== ======================================================
 Test                   What it covers
@@ -245,23 +187,20 @@ top-lock-sing          Both outputs on one polarization from the
                        each output on its own transmitted polarization above
                        14 dB
 top-lock-sing-cd       The same with 20 km of dispersion (``sing-cd``). Over
-                       the last 2,048 symbols of the CMA period that follows
-                       the reinit, Y is above 10 dB and within 1.5 dB of X,
-                       which restarts in CMA with it. Both outputs end above
-                       14 dB on distinct polarizations
-top-lock-los-long      Loss for 6,144 beats (three CMA periods), the tap
-                       register at the start set in every cycle of the hold,
-                       ladder in CMA, FOE cleared, the LOS and LOS_END
-                       interrupts, one count in CNT_LOS and CNT_REACQ, and
-                       the output SNR back within 0.5 dB of its value before
-                       the loss
+                       the last 2,048 symbols of the CMA period after the
+                       reinit, Y is above 10 dB and within 1.5 dB of X. Both
+                       outputs end above 14 dB on distinct polarizations
+top-lock-los-long      Loss for 6,144 beats, the start set in the tap register
+                       in every cycle of the hold, ladder in CMA, FOE cleared,
+                       the LOS and LOS_END interrupts, one count in CNT_LOS and
+                       CNT_REACQ, and the output SNR back within 0.5 dB of its
+                       value before the loss
 top-lock-los-short     Loss for 200 beats (below ``MON_LOS_BEATS.ON``): no
                        LOS, no reacquisition, no tap event, no count, and the
-                       taps adapting after it as before it
+                       taps adapting after it as before
 top-lock-reinit-pre    A preload commit that reaches the tap register while
-                       a Y reinit runs: the reinit is cancelled, the taps
-                       equal the preload, and a later host reacquisition
-                       loads it intact
+                       a Y reinit runs cancels the reinit, the taps equal the
+                       preload, and a later host reacquisition loads it intact
 top-lock-reinit-reacq  The same with a host reacquisition, which loads the
                        centre-spike start set
 top-lock-llr           Estimated LLR scale on ``awgn-18`` and ``awgn-12``
@@ -269,76 +208,67 @@ top-lock-llr           Estimated LLR scale on ``awgn-18`` and ``awgn-12``
                        Es/N0, larger at 18 dB and equal to the formula on
                        the SNR readouts, the FEC LLRs checked against it and
                        against an override of 100
-top-apb-mon            Reset value and access type of every new register,
-                       refusals in the new address ranges and while the bank
-                       is locked, CNT_SYM and its latch, each new interrupt
-                       source, a host REACQ merged into a loss, and a
-                       committed block length and LLR gain
+top-apb-mon            Reset value and access type of every monitor register,
+                       refusals in the monitor address ranges and while the
+                       bank is locked, CNT_SYM and its latch, each monitor
+                       interrupt source, a host REACQ merged into a loss, and
+                       a committed block length and LLR gain
 ====================== ======================================================
 
 Commit and restart corner tests
--------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These top-level tests run in lockstep and check their outcome on their own,
-without the model: the tap register, the rung of zr_err, the FEC port and
-the counters read over APB. Each runs several passes from reset in one run
-of the 8-lane bench, or a sweep of restarts inside one run.
+These tests run in lockstep and check their outcome without the model, from
+the tap register, the rung of zr_err (``err_rung``, read through the
+hierarchy), the FEC port and the counters read over APB. Each runs several
+passes from reset, or a sweep of restarts, in one run of the 8-lane bench.
 
 ========================= =====================================================
 Test                      What it covers
 ========================= =====================================================
-top-review-sing-pre       The centre-spike start of ``sing`` drives both
-                          outputs onto one polarization. The filters are
-                          frozen there and the first singularity request is
-                          found. The frozen set is then preloaded again before
-                          every offset, with a committed hold-off of 512 beats
-                          and blocks of 64 beats, and a preload commit is
-                          placed with its beat on ``mimo_*`` at every cycle
-                          from 15 before to 20 after the request that follows.
-                          The tap register must hold the preload from its
-                          write to 150 cycles after the request, with one
-                          epoch step. Up to 6 cycles after the request (19
-                          after the last beat of the block) the request is
-                          dropped, with no SING interrupt and no count in
-                          CNT_SING. From 7 cycles on both come once
+top-review-sing-pre       Frozen singular taps of ``sing`` are preloaded
+                          before every offset, with a hold-off of 512 beats and
+                          blocks of 64 beats, and a preload commit reaches
+                          ``mimo_*`` at every cycle from 15 before to 20 after
+                          the singularity request. The tap register must hold
+                          the preload from its write to 150 cycles after the
+                          request, with one epoch step. Up to 6 cycles after
+                          the request (19 after the last beat of the block)
+                          the request is dropped with no SING interrupt and no
+                          count in CNT_SING, and from 7 cycles on both come
+                          once
 top-review-sing-reacq     The same sweep with a host REACQ, after which the
-                          tap register must hold the start set, which is the
-                          singular set of the last preload
-top-review-gain           ``MON_LLR.GAIN`` from 128 to 200 at a symbol in the
-                          middle of a beat, 3,000 cycles into ``conv``. Symbols
-                          ``S - 52`` to ``S + 52`` on the FEC port are
-                          bit-exact with a run that keeps 128 and a run that
-                          holds 200 from reset, both committing at the same
-                          symbol, and the two gains differ on at least half of
-                          the symbols on each side
+                          tap register holds the start set, the singular set
+                          of the last preload
+top-review-gain           ``MON_LLR.GAIN`` from 128 to 200 at a mid-beat symbol
+                          on ``conv``. Symbols ``S - 52`` to ``S + 52`` of the
+                          FEC port are bit-exact with runs that hold 128 and
+                          200 from reset, and the gains differ on at least
+                          half of the symbols on each side
 top-review-ladder         ``RUNG_BEATS`` from 2,048 to 1,024 at about beat
-                          1,500 of rung 0 starts rung 1 within 1,024 beats. A
-                          reacquisition starts rung 1 exactly 1,024 beats
-                          later. ``RUNG_BEATS`` = 0 shows rung 15, and turning
-                          the ladder on again after 1,000 beats resumes the
-                          rung where it was turned off and moves on within one
-                          rung. After a reacquisition while the ladder is off,
-                          turning it on starts at rung 0. The rung is
-                          ``err_rung`` of zr_err, read through the hierarchy
-top-review-slip           A scout pass polls CNT_SLIP and SLIP_IDX and finds a
-                          beat on ``cpr_*`` with one slipped group, no other
-                          slip within 40 cycles and a count of one in
-                          CNT_SLIP. Four passes from reset commit ``SLIP_THR`` =
-                          255 at the group's first symbol plus 1 and plus 3
-                          (the group starts before ``S`` and counts the slip
-                          at 40), and plus 0 and minus 1 (the group starts at
-                          or after ``S`` and does not count it). CNT_SLIP and
-                          SLIP_IDX must match the scout's count
+                          1,500 of rung 0 starts rung 1 within 1,024 beats, and
+                          after a reacquisition exactly 1,024 beats later.
+                          ``RUNG_BEATS`` = 0 shows rung 15, and turning the
+                          ladder on again after 1,000 beats resumes its rung
+                          and moves on within one rung. After a reacquisition
+                          while the ladder is off, it starts at rung 0
+top-review-slip           A scout pass finds a beat on ``cpr_*`` with one
+                          slipped group and no other slip within 40 cycles.
+                          Four passes commit ``SLIP_THR`` = 255 at the group's
+                          first symbol plus 1 and plus 3 (the slip counts) and
+                          plus 0 and minus 1 (it does not). CNT_SLIP and
+                          SLIP_IDX must match the scout
 ========================= =====================================================
 
 Random initial state
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
-The tests below start from random initial values. Verilator sets every
-register and memory from its random generator (``+verilator+rand+reset+2``)
-on a fixed seed (``+verilator+seed+N``), so a run that depends on a value
-before reset fails, and it fails the same way every time. The top-level
-checker starts at the first clock edge that meets ``rst_n`` low.
+The tests below start every register and memory from Verilator's random
+generator (``+verilator+rand+reset+2``) on a fixed seed
+(``+verilator+seed+N``), so a run that depends on a value before reset
+fails, the same way every time. The checker starts at the first clock edge
+that meets ``rst_n`` low. The other tests start from zero. The targets are
+in ``mk/rand.mk``.
 
 =========================== ======================================== ==========
 Test                        What it runs                             Seeds
@@ -355,25 +285,47 @@ win, mimo, err and upd      The ``*-model-l4`` and ``*-model-l8``    The test
 ``*-model-*``               tests themselves                         seed
 =========================== ======================================== ==========
 
-The other unit tests and the other top-level tests start from zero
-(``--x-initial unique`` without the run-time option). The targets are in
-``mk/rand.mk``.
+Full-size lockstep
+~~~~~~~~~~~~~~~~~~
+
+``make lockstep-52`` (product table) and ``make lockstep-52-ref``
+(``ZR_CFG_TAPS_REF``, in ``build/tb/l52-ref``) build the testbench at 52
+lanes and run ``lock-cold`` on ``conv`` in lockstep with the outcome check,
+scored from 4,096 beats after reset. Both are outside ``make test`` because
+of their build time. Neither was run on the RTL of this release. The rows
+below come from earlier RTL, each run once with ``NPROC=2`` on a shared
+machine. The build time is wall time and the run time is processor time.
+
+================ ========= ====== ====== ====== ==================================
+Target           Table     Build  Run    Cycles Result
+================ ========= ====== ====== ====== ==================================
+lockstep-52      product   n/a    n/a    4,287  Bit-exact, X 16.55 dB, Y 16.46 dB,
+                                                Y below the floor of 16.5 dB, fail
+lockstep-52-ref  reference 40 min 81 s   4,287  Bit-exact, X 16.71 dB, Y 16.69 dB,
+                                                no quadrant change, pass
+================ ========= ====== ====== ====== ==================================
+
+Double-precision model
+~~~~~~~~~~~~~~~~~~~~~~
+
+``test-float-smoke`` runs the NumPy double-precision model of the equalizer,
+carrier recovery and slicer on ``awgn-18`` at 52 lanes (624,000 symbols) and
+passes when at least 100 bit errors were counted and the BER lies within
+0.3 dB of the Gray 16QAM curve. ``measure-float`` and
+``measure-float-cases`` are measurements outside ``make test`` (Measured
+results).
 
 Mutants
 -------
 
-Deliberate faults, 103 rows in 12 labelled draws from the unit RTL, check
-that the unit tests catch what they should. doc/mutants.rst describes them
-and gives the results.
+103 deliberate faults in 12 labelled draws from the unit RTL check that the
+unit tests catch what they should. Mutants describes them and their results.
 
 Requirements map
 ----------------
 
-The table maps every invariant, target and corner case of the requirements
-to the tests that check it. The findings of the design review carry their
-tests in their own column of doc/design_review.rst, and each test named
-there is a target of ``make test`` or is marked as planned there. A target
-that is measured outside ``make test`` is named with its make target.
+The findings of the design review carry their tests in Design review. A
+target measured outside ``make test`` is named with its make target.
 
 ================================= ===========================================
 Requirement                       Tests
@@ -394,7 +346,7 @@ wrapped                           upd-reinit-l4-test, top-taps-sat,
 RTL bit-exact with the model      Every ``top-lock-*`` test, the unit tests
                                   against the model (``*-model-l*``,
                                   ``fe-dual-l*``, ``tr-dual-l*``), ``rand-top-*``
-Target 1, SNR within 0.4 dB of    ``make measure-snr`` (measure-smoke in
+Target 1, SNR within 0.4 dB of    ``make measure-target1`` (measure-smoke in
 the reference formats             ``make test`` checks only that a figure
                                   comes out)
 Target 2, feedback latency at     top-latency
@@ -419,36 +371,41 @@ APB host with wait states,        top-apb, csr-regs, csr-pslverr
 PSLVERR
 ================================= ===========================================
 
+These cases have no test:
+
+* A singularity reinit followed within the loop latency by a loss of
+  signal, with the epoch check. ``top-apb-mon`` runs a reinit followed by a
+  loss several hundred cycles later.
+* An ``m`` change during fast polarization rotation at 52 lanes (the 8-lane
+  case is ``top-lock-mrot``).
+* Lockstep at 52 lanes over the convergence target's 262,144 symbols.
+
 Coverage
 --------
 
 The top-level bench of ``make test`` is built with ``--coverage-line``, and
-every run of it writes its own data file to ``build/cov`` (``COV=0`` builds
-the bench plain). The ``coverage`` row of the regression runs after every
-other test. It merges the files with ``verilator_coverage``, folds the
-instances of each point together and prints the totals of every unit under
-``rtl/``, with and without the exclusions below. It fails when a unit is
-below 90 % of its lines or its branches after the exclusions, when a run of
-the bench left no data file, or when an exclusion does not hold.
-``make coverage`` runs the regression and then lists every missed point, and
-``make coverage-report`` reads the data of the last run again.
+every run writes its own data file to ``build/cov`` (``COV=0`` builds the
+bench plain). The ``coverage`` row runs after every other test, merges the
+files with ``verilator_coverage``, folds the instances of each point
+together and prints the totals of every unit under ``rtl/`` with and without
+the exclusions. It fails when a unit is below 90 % of its lines or branches
+after the exclusions, when a run left no data file, or when an exclusion
+does not hold. ``make coverage`` runs the regression and lists every missed
+point, and ``make coverage-report`` reads the data of the last run again.
 
-A line is one line point of Verilator (type ``line``), a block of statements
-that runs together, an ``if`` or ``else`` arm or a ``case`` item. A branch is
-one arm of an ``if`` or of a ``?:`` operator (Verilator's ``branch`` points
-``if``, ``else``, ``cond_then`` and ``cond_else``) or one ``case`` item. Both
-are counted once per source point, hit when any instance ran it. Toggle and
-expression coverage are not collected. The benches of the unit tests and of
-the mutant rows are not instrumented, so the totals come from the top-level
-tests alone.
+A line is one Verilator ``line`` point (a block of statements, an ``if`` or
+``else`` arm or a ``case`` item). A branch is one arm of an ``if`` or ``?:``
+or one ``case`` item. Both count once per source point, hit when any
+instance ran it. Toggle and expression coverage are not collected, and the
+unit and mutant benches are not instrumented, so the totals come from the
+top-level tests alone.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from the coverage row of ``.ci/run`` on this
-release, over the 62 top-level runs of ``make test`` (62 data files). The
-first two columns apply the exclusions of the table below, and the last two
-give the same units without them. Every unit reaches 90 % with the
+The coverage row of ``.ci/run`` on this release, over the 62 top-level runs
+of ``make test``, gave the figures below. The first two columns apply the
+exclusions and the last two do not. Every unit reaches 90 % with the
 exclusions, and every one but zr_mimo without them.
 
 ======== ===================== ===================== ========= =========
@@ -472,38 +429,30 @@ all      1658 of 1669 (99.3 %) 1744 of 1770 (98.5 %) 97.6 %    96.9 %
 
 The gaps are these:
 
-* ``rtl/fe/zr_fe_skew_table.v`` holds most of the misses of zr_fe. It is the
-  generated constant table of the skew filter, indexed by the fractional
-  skew, and each ``case`` item is one table row, of which the other
-  top-level tests use a few. ``top-fe-skew-sweep`` (below) drives every row,
-  and the four ``default`` items, which no skew selects, are excluded.
-* The misses in ``rtl/mimo/zr_mimo_dot.v``, ``rtl/mimo/zr_mimo.v`` and
-  ``rtl/upd/zr_upd_coef.v`` lie in functions that read the tap table or
-  round the reset spike. They are evaluated while the design is elaborated
-  and never run in simulation, so they are excluded, together with the
-  functions of zr_upd, zr_err and zr_cpr that are used the same way.
+* ``rtl/fe/zr_fe_skew_table.v``, the generated skew table, holds most of the
+  misses of zr_fe. ``top-fe-skew-sweep`` drives every row, and the four
+  ``default`` items, which no skew selects, are excluded.
+* The misses in zr_mimo_dot, zr_mimo and zr_upd_coef lie in functions that
+  read the tap table or round the reset spike. They run only at elaboration,
+  so they are excluded with the functions of zr_upd, zr_err and zr_cpr that
+  are used the same way.
 * ``rtl/tr/zr_tr_loop.v`` misses the four clamp arms of the proportional and
   integral terms, which no top-level test drives into saturation.
 
 ``top-fe-skew-sweep`` runs random samples (``+noise_amp=100``) in lockstep
-with DC subtraction and the Gram-Schmidt stage off, so every sample on
-``fe_*`` is the skew filter applied to ``8 * a``. It commits 64 skew pairs
-through ``FE_SKEW``, pair ``r`` inside a beat at lane offset ``r mod L``.
-Pair ``r`` sets X to ``r`` when ``r`` is odd and to ``-r`` when it is even,
-and Y to the opposite value, and pair 64 sets both to -64, so every row from
-0 to 64 is used on both polarizations with Q and I delayed in turn. The
-bench checks every sample of the four outputs of zr_fe against the skew
-filter of the zr_fe chapter, with coefficients from the Lagrange formula and
-each output beat paired with the ADC beat nine cycles earlier. The check
-pauses from the write of a pair until its commit marker reaches zr_dmap.
-The test fails when a sample differs, when a row was checked on fewer than
-16 beats of either polarization, or when lockstep stops. It has no outcome
-check, because its input is noise. It passed in ``.ci/run``.
+with DC subtraction and the Gram-Schmidt stage off. It commits 64 skew pairs
+through ``FE_SKEW``, pair ``r`` at lane offset ``r mod L``, X set to ``r``
+for odd ``r`` and ``-r`` for even ``r`` and Y to the opposite, and pair 64
+sets both to -64, so every row from 0 to 64 is used on both polarizations.
+The bench checks every sample of the four outputs of zr_fe against the skew
+filter of the zr_fe chapter (Lagrange coefficients, output beat paired with
+the ADC beat nine cycles earlier), pausing from the write of a pair until
+its marker reaches zr_dmap. It fails when a sample differs, when a row was
+checked on fewer than 16 beats of either polarization, or when lockstep
+stops. It has no outcome check, because its input is noise.
 
-``make coverage`` lists every missed point by file and line.
-
-The instrumented bench costs little to build and a good deal to run. The
-figures below were taken side by side with ``NPROC=2`` on a loaded machine.
+The instrumented bench costs little to build and more to run. The figures
+below were taken side by side with ``NPROC=2`` on a loaded machine.
 
 =========================================== ============= ================
 Measure                                     With coverage Without coverage
@@ -512,11 +461,10 @@ Build of the 8-lane bench                   1,325 s       1,290 s
 Processor time of ``top-fe-iq``             71.4 s        48.9 s
 =========================================== ============= ================
 
-``top-fe-iq`` takes 46 % more with coverage. The 50 top-level runs took
-1,938 s of test time at two at a time, so coverage adds an estimated 10
-minutes of processor time to ``make test``, about 5 minutes of wall time on
-2 cores. Neither ``make test`` on 8 cores nor ``.ci/run`` on 2 cores was run
-with coverage, so the added wall time is an estimate.
+``top-fe-iq`` takes 46 % more with coverage. On 50 top-level runs of
+1,938 s of test time at two at a time, coverage adds an estimated 10 minutes
+of processor time to ``make test``, about 5 minutes of wall time on 2 cores.
+This is an estimate, not a timed run.
 
 Coverage exclusions
 ~~~~~~~~~~~~~~~~~~~
@@ -573,17 +521,12 @@ Cover points
 ~~~~~~~~~~~~
 
 The cover points are covergroups in ``dv/tb/zr_tb_cov.svh``, which the
-top-level bench includes when it is built for coverage. They sample the DUT
-once per cycle. Verilator writes their bins to the same data files, and the
-coverage row prints every bin with its count, because ``get_coverage()``
-returns 0 in Verilator 5.052. A bin that no test hits is reported and
-stays in the covergroup.
-
-The ``csr_*`` ports follow every accepted write, so the setting and ``m``
-bins compare the settings on ``csr_*`` in the cycle of each commit marker on
-``csr_sb`` with those of the marker before, or with the reset values for the
-first commit after reset. The commit bins number the beats of ``csr_sb``
-themselves, so the slip symbol is compared with the marker of the same cycle.
+top-level bench includes when built for coverage, sampled once per cycle.
+The coverage row prints every bin with its count, because
+``get_coverage()`` returns 0 in Verilator 5.052. A bin that no test hits is
+reported. The setting and ``m`` bins compare the ``csr_*`` settings in the
+cycle of each commit marker on ``csr_sb`` with those of the marker before,
+or with the reset values for the first commit.
 
 ======================= ======================================================
 Covergroup              Bins
@@ -603,72 +546,58 @@ zr_cg_event             Loss of the input shorter than the LOS threshold and
                         saturation on an edge tap of ``top-taps-sat``
 ======================= ======================================================
 
-Cover-point scenarios
-~~~~~~~~~~~~~~~~~~~~~
-
-These top-level tests are written for the cover points. They run in lockstep
-with the C model and check the rules of the register chapter directly, so a
-run that hits a bin fails when the case did not behave as specified. Every
-commit in them is checked at the top: the ``cmt`` marker on symbol ``S``,
-``scmt`` on sample ``2S - 14``, completion ``ZR_LAT_TOTAL`` cycles after the
-marker, STATUS.DONE and INT_STATUS.CMT_DONE, no ``csr_*`` change while the
-bank is locked, and the written settings read back afterwards.
+In ``.ci/run`` on this release all 41 bins were hit. These tests are
+written for the cover points. They run in lockstep and check the rules of
+the register chapter directly: the ``cmt`` marker on symbol ``S``, ``scmt``
+on sample ``2S - 14``, completion ``ZR_LAT_TOTAL`` cycles after the marker,
+STATUS.DONE and INT_STATUS.CMT_DONE, no ``csr_*`` change while the bank is
+locked, and the settings read back.
 
 =================== ==========================================================
 Test                What it covers
 =================== ==========================================================
 top-cover-m         ``m`` from 8 through 1, 2, 1, 4, 1, 8, 2, 4, 2, 8, 4 and
-                    back to 8 on ``conv`` after 3,000 cycles of convergence,
-                    which makes all twelve changes, at offsets 0, 4 and 7 in
-                    turn. The step, a freeze of all four filters, ``DC_SHIFT``,
-                    ``SLIP_THR`` and the LLR scale ride on some of the
-                    commits. While the filters are frozen, ``upd_taps`` must
-                    not move from the fourth cycle after the freeze marker is
-                    on ``err_sb`` to the fourth cycle after the thaw marker
-                    is, and the taps must move before and after. An
-                    ``LLR_SCALE`` commit from 32 to 48 at offset 5, with
-                    ``LLR_AUTO`` at 0, is checked on every FEC beat around it
-                    against the demapper of the zr_dmap chapter, lanes from
-                    the offset on with the new scale. Ends with the outcome
-                    check
+                    back to 8 on ``conv`` after 3,000 cycles, all twelve
+                    changes, at offsets 0, 4 and 7 in turn, with the step, a
+                    freeze of all four filters, ``DC_SHIFT``, ``SLIP_THR`` and
+                    the LLR scale on some commits. ``upd_taps`` must not move
+                    from the fourth cycle after the freeze marker is on
+                    ``err_sb`` to the fourth cycle after the thaw marker, and
+                    must move before and after. An ``LLR_SCALE`` commit from
+                    32 to 48 at offset 5 (``LLR_AUTO`` = 0) is checked on
+                    every FEC beat around it against the zr_dmap chapter.
+                    Ends with the outcome check
 top-cover-apb       A read right after reset takes exactly one wait state.
-                    Unmapped words (inside the groups and past the tap
-                    window), writes to read-only registers, partial tap
-                    writes, a cancel with nothing armed, ARM with CANCEL, an
-                    arm one symbol inside the lead, and with the bank locked
-                    a shadow write, a ``CMT_IDX_LO`` write, a tap write and a
-                    second arm, each refused with its status bits. A cancel
-                    one and two edges before the edge that sets the first
-                    marker is accepted, and one on that edge is refused and
-                    the commit completes. Then three commits at offsets 0,
-                    ``L/2`` and ``L - 1`` change the format, the front end,
-                    the amplitude loop, ``m``, the step, the freeze mask and
-                    the LLR scale, the second one with a preload. Random
-                    input, lockstep only
+                    Unmapped words, writes to read-only registers, partial
+                    tap writes, a cancel with nothing armed, ARM with CANCEL,
+                    an arm one symbol inside the lead, and with the bank
+                    locked a shadow write, a ``CMT_IDX_LO`` write, a tap
+                    write and a second arm are each refused with their status
+                    bits. A cancel one and two edges before the first marker
+                    is accepted, and one on that edge is refused. Three
+                    commits at offsets 0, ``L/2`` and ``L - 1``, the second
+                    with a preload, change the format, the front end, the
+                    amplitude loop, ``m``, the step, the freeze mask and the
+                    LLR scale. Random input, lockstep only
 top-cover-apb-l4    The same on a 4-lane bench, where ``MSEL`` = 3 is refused
                     with a full write and with byte 0 alone, and accepted
                     from a write whose strobes leave byte 0
 =================== ==========================================================
 
-``zr_cg_apb.pslverr.msel_bad`` can be hit only by a build with fewer than 8
-update lanes, so ``top-cover-apb-l4`` has a bench of its own. In ``.ci/run``
-on this release all 41 bins were hit. ``top-cover-m`` took 80 s,
-``top-cover-apb`` 21 s and ``top-cover-apb-l4`` 487 s, most of it the build
-of its 4-lane bench.
+``zr_cg_apb.pslverr.msel_bad`` needs fewer than 8 update lanes, so
+``top-cover-apb-l4`` has a bench of its own. ``top-cover-m`` took 80 s,
+``top-cover-apb`` 21 s and ``top-cover-apb-l4`` 487 s, most of it the build.
 
 Run time
 --------
 
 ``.ci/run`` must finish within 30 minutes on 8 cores and in under 90
 minutes on 2. ``dv/regress.sh`` runs as many tests at a time as there are
-cores and starts the longest first: the 52-lane lint, the benches of their
-own (``top-taps-sat``, ``top-cover-apb-l4``), the longest formal proofs and
-mutant rows. Every Verilator build compiles through ccache, and a mutant
-row copies the model and channel libraries of the tree and shares its
-cache, so a row rebuilds only what its fault changes. The short unit benches
-are built at ``-O0`` in one compiler run, which costs less than the run it
-slows. The top-level bench is built at ``-O0`` for the reason given in
-``mk/tb.mk``. The table gives the wall time of ``.ci/run`` on this release.
+cores and starts the longest first. Every Verilator build compiles through
+ccache, and a mutant row shares the model and channel libraries and the
+cache of the tree. The short unit benches are built at ``-O0`` in one
+compiler run, and the top-level bench at ``-O0`` for the reason given in
+``mk/tb.mk``.
 
 ===== ====== ===================== ===========================================
 Cores Tests  Wall time             Conditions
@@ -681,17 +610,3 @@ Cores Tests  Wall time             Conditions
 2            About 7,355 s,        Processor time over two plus the longest
              estimated, not timed  row, printed by ``dv/regress.sh``
 ===== ====== ===================== ===========================================
-
-Planned cases
--------------
-
-These cases have no test yet, because they belong to parts that are not
-built or to known limitations.
-
-* A singularity reinit followed within the loop latency by a loss of
-  signal, with the epoch check. ``top-apb-mon`` runs a reinit followed by a
-  loss several hundred cycles later, which no longer meets updates in
-  flight.
-* An ``m`` change during fast polarization rotation at 52 lanes (the 8-lane
-  case is ``top-lock-mrot``).
-* Lockstep at 52 lanes over the convergence target's 262,144 symbols.
