@@ -3,11 +3,12 @@ Measured results
 
 The accuracy and convergence figures come from the bit-accurate C model
 (``libzr_model.so``) driven by the channel and ADC model (``libzr_chan.so``)
-from Python. A stand-in for the synthesizer closes the timing loop: it
+from Python. A stand-in for the synthesizer closes the timing loop. It
 applies each ``syn_phase`` word ``dly`` cycles after its strobe, and the
 channel samples every beat at the resulting phase. Every setting reaches the
-data path through the register map and a commit, as it would on the chip.
-The channels are those of ``dv/tests/cases/channels.txt``.
+data path through the register map and a commit, as on the chip. The
+channels are those of ``dv/tests/cases/channels.txt``. Every register not
+named keeps its reset value.
 
 No accuracy figure comes from the RTL. The testbench checks the RTL against
 the model in lockstep, so the figures hold for the RTL only as far as that
@@ -35,9 +36,6 @@ the testbench at 8 lanes, from a sample at the zr_mimo input to the first
 beat filtered with its update. Target 3 is measured at 52 lanes on ``conv``
 from cold start and after a QPSK-to-16QAM commit, and target 4 at 52 lanes on
 the AWGN points against the closed-form Gray 16QAM curve.
-
-The sections below give the detail of each measurement and the settings of
-its run. Every register not named keeps its reset value.
 
 Running the measurements
 ------------------------
@@ -73,12 +71,12 @@ Make target              Runs
 
 ``measure-ber``, ``measure-conv``, ``measure-jitter`` and ``measure-gmi``
 take the tap table from ``MEASURE_TABLE`` (``prod``, ``ref`` or ``test``,
-``prod`` unless given). You can commit other settings before a measurement
-with ``MEASURE_SET``, a list of ``REGISTER=value`` words::
+``prod`` unless given). ``MEASURE_SET`` commits other settings before a
+measurement, as a list of ``REGISTER=value`` words::
 
    make measure-ber MEASURE_LANES=52 MEASURE_SET="DMAP_CTRL=0x20"
 
-Note that ``measure-conv`` passes ``MEASURE_SET`` only to the entries of
+``measure-conv`` passes ``MEASURE_SET`` only to the entries of
 ``MEASURE_CONV_SETS`` other than ``reset``. The 52-lane model runs about 680
 beats a second on one core, so a channel of 40,000 beats takes about a
 minute. Only the two smoke tests are in ``make test``. The other targets
@@ -115,23 +113,19 @@ Quadrant changes       Changes of the chosen quadrant between neighbouring
 Slips                  Increase of ``CNT_SLIP``
 ====================== =========================================================
 
-``DMAP_CTRL`` = 0x20 fixes the LLR scale at 32 (``LLR_AUTO`` = 0). It changes
-no hard decision and no symbol before zr_dmap. The tables taken with it
-rebuilt the output symbols from the hard sign bit and the amplitude LLR,
-which lowers the output SNR by about 0.07 dB at 18 dB. The measurement
-scripts of this release take the symbols before zr_dmap, whatever the scale.
-
-The signal amplitude, the MMSE bound and the frequency residual were taken
-on earlier states of the design and were not run again, as their sections
-say.
+``DMAP_CTRL`` = 0x20 fixes the LLR scale at 32 (``LLR_AUTO`` = 0) and changes
+no hard decision and no symbol before zr_dmap. Tables taken with it rebuilt
+the output symbols from the hard sign bit and the amplitude LLR, which
+lowers the output SNR by about 0.07 dB at 18 dB. The measurement scripts
+take the symbols before zr_dmap, whatever the scale.
 
 Output SNR and tap formats
 --------------------------
 
 The product table (``zr_taps_prod.vh``, the default) comes from the genetic
-search of doc/units/tap_search.rst. It is compared with the reference table
-(``zr_taps_ref.vh``, Q0.15 on every tap). 52 lanes, reset settings,
-40,000 beats per point (``make measure-target1``):
+search of Tap-width search. It is compared with the reference table
+(``zr_taps_ref.vh``, Q0.15 on every tap). 52 lanes, 40,000 beats per point
+(``make measure-target1``):
 
 ========= ========== ========== ========== ==========
 Channel   Reference  Product    Reference  Product
@@ -146,57 +140,18 @@ Average   13.64 dB   13.42 dB   13.71 dB   13.50 dB
 ========= ========== ========== ========== ==========
 
 The product table loses 0.22 dB of output SNR and 0.21 dB of equalizer SNR,
-so target 1 is met with 0.18 dB to spare.
-
-===================== ================================== ===========================
-Tap search figure     Value                              Make target
-===================== ================================== ===========================
-Product table         956 fractional bits and 804 stored ``make ga``, stopped after
-                      bits per part, against 1,260 and   3 of 500 generations
-                      1,344 for the reference table
-Full search           441 fractional bits after 500 of   ``make ga``, result
-                      500 generations, target 1 loss     ``dv/ga/ga_best.json``,
-                      0.37 dB, 1.83 dB lost on ``conv``, ``make measure-target1``
-                      not installed (doc/units/
-                      tap_search.rst)
-Rank agreement        Spearman 1.000 between the search  ``make measure-ga-rank``
-                      score and ``measure-target1`` on
-                      12 tables from 777 to 1,172 bits
-===================== ================================== ===========================
-
-Signal amplitude
-----------------
-
-The amplitude loop of zr_err holds the signal part of the equalizer output at
-its nominal size, which zr_cpr and zr_dmap need. The figure is the real gain
-of the signal part against the nominal levels (0.25 and 0.75), fitted per
-block of 1,024 symbols over the second half. The spread is the standard
-deviation of the block gains. 52 lanes, reset settings, reference table,
-40,000 beats (``make measure-amp``):
-
-========= ========== ========== ===========
-Channel   Equalizer  FEC port   FEC port
-          output                spread
-========= ========== ========== ===========
-awgn-10   1.0001     0.9539     0.0584
-awgn-12   1.0005     0.9943     0.0163
-awgn-14   1.0012     0.9951     0.0167
-awgn-16   1.0005     1.0015     0.0058
-awgn-18   1.0009     1.0022     0.0042
-========= ========== ========== ===========
-
-The equalizer output stays within 0.12 % of the nominal size. The lower FEC
-port figure at 10 dB comes from the blocks that zr_cpr turned by a quarter
-for part of the block.
+so target 1 is met with 0.18 dB to spare. Tap-width search gives the search
+figures (``make ga``) and the rank agreement of its score with this
+measurement (``make measure-ga-rank``).
 
 Decided-symbol BER on AWGN
 --------------------------
 
-52 lanes, reset settings, product table, 1,038,336 symbols per polarization
-over the second half of 40,000 beats (``make measure-ber
-MEASURE_LANES=52``). The LLR scale is the one that zr_mon sets, and the
-output SNR is taken from the symbols at the zr_dmap input. The slips are
-``CNT_SLIP`` over the second half and over the whole run.
+52 lanes, product table, 1,038,336 symbols per polarization over the second
+half of 40,000 beats (``make measure-ber MEASURE_LANES=52``). The LLR scale
+is the one that zr_mon sets, and the output SNR is taken at the zr_dmap
+input. The slips are ``CNT_SLIP`` over the second half and over the whole
+run.
 
 ========= ========= ========= ========= ========= ======== ============ ========
 Channel   BER       Curve     Gap       Output    Quadrant Slips, half  Target
@@ -213,14 +168,149 @@ Target 4 is missed at every point. At 12 dB and above no block changed its
 quadrant and no slip was counted in the second half, so cycle slips do not
 set the gap there.
 
-Equalizer against the MMSE bound
---------------------------------
+Convergence
+-----------
 
-``make measure-bound`` takes the gap on the AWGN points apart at 52 lanes
-with the reset settings. Every equalizer output goes through the
-double-precision zr_foe, zr_cpr and slicer and is scored as above. The
-table gives the equalizer SNR and the BER gap in dB, from runs of 24,000
-beats (10,000 for the bound), taken before the timing gear.
+Target 3 is measured on ``conv`` (18 dB, 20 km, 1 kHz polarization rotation,
+5 ps DGD, 500 kHz linewidth) at 52 lanes, where the update lanes see 8 of
+every 52 symbols. The SNR is taken over a window of 16,384 symbols moved in
+steps of 1,024, and the steady state is the SNR of the second half. A figure
+counts the symbols from the first valid beat, or from the commit symbol, to
+the end of the first window within 0.5 dB of the steady state.
+``conv-qpsk`` starts in QPSK and commits ``MODE`` = 1 at symbol 131,072,
+where the channel switches to 16QAM. The commit restarts the mode ladder,
+the step ladder and the amplitude loop. Product table (``make
+measure-conv``), output SNR at the zr_dmap input:
+
+=========== ========= ========== ========== ========
+Channel     SNR       Steady     Reached    Target
+                      state
+=========== ========= ========== ========== ========
+conv        output    16.10 dB   136,192    met
+conv        equalizer 16.38 dB   131,072    met
+conv-qpsk   output    16.29 dB   137,216    met
+conv-qpsk   equalizer 16.57 dB   130,048    met
+=========== ========= ========== ========== ========
+
+With the product table the output of ``conv`` reaches about 16.7 dB and then
+falls while about 10,000 tap updates saturate, so the steady state of the
+second half lies below the level first reached, and the figures above are
+measured against that lower level (Known issues).
+
+Timing jitter
+-------------
+
+The jitter of the timing loop is the output SNR lost against the same run
+with the loop off (``TR_CTRL`` = 0x000E0700), which samples the AWGN
+channels at their ideal phase. The target is at most 0.03 dB. 52 lanes,
+``GEAR_KP`` = 4 and ``GEAR_KI`` = 7 (reset), product table, 40,000 beats
+(``make measure-jitter``):
+
+========= =========== =========== ========= ========= ======== ========
+Channel   Output,     Output,     Loss      Equalizer Timing   Target
+          loop on     loop off              loss      lock     0.03 dB
+========= =========== =========== ========= ========= ======== ========
+awgn-10   9.25 dB     9.28 dB     0.029 dB  0.027 dB  held     met
+awgn-12   11.45 dB    11.42 dB    -0.033 dB -0.031 dB held     met
+awgn-14   13.46 dB    13.45 dB    -0.006 dB -0.005 dB held     met
+awgn-16   15.41 dB    15.44 dB    0.038 dB  0.037 dB  held     missed
+awgn-18   17.55 dB    17.53 dB    -0.017 dB -0.018 dB held     met
+========= =========== =========== ========= ========= ======== ========
+
+A single run does not resolve 0.03 dB, because the two runs of a point see
+different noise in the loop. On a second seed (``measure_jitter.py
+--channels awgn-16 --first-seed 1``, the script of ``make measure-jitter``)
+``awgn-16`` lost -0.025 dB, 0.007 dB on average over both seeds.
+
+Soft information of the LLRs
+----------------------------
+
+zr_mon sets the LLR scale from its SNR estimate, so that one LSB stands for
+``1 / (G Es)`` nats (``G`` = ``MON_LLR.GAIN / 256``, ``Es`` = 0.625), which is
+3.2 nats at the reset gain. The figure is the bit-wise GMI of the four LLRs
+of a symbol, at that weight and at the weight that maximizes it. 52 lanes,
+product table, second half of 40,000 beats (``make measure-gmi``):
+
+========= ========= ========== ========= ========== ========= =========
+Channel   Output    GMI at     Best      GMI at     Loss      LLRs at
+          SNR       3.2 nats   weight    the best   (bit per  full
+                    (bit per   (nats)    weight     symbol)   scale
+                    symbol)
+========= ========= ========== ========= ========== ========= =========
+awgn-10   9.25 dB   2.7417     1.819     2.9250     0.1833    0.00 %
+awgn-12   11.45 dB  3.3939     2.330     3.4287     0.0348    0.00 %
+awgn-14   13.46 dB  3.7651     2.775     3.7684     0.0033    0.00 %
+awgn-16   15.41 dB  3.9409     2.947     3.9413     0.0003    0.00 %
+awgn-18   17.55 dB  3.9943     3.011     3.9943     0.0000    7.84 %
+========= ========= ========== ========= ========== ========= =========
+
+The LLRs keep their soft information within 0.01 bit per symbol from 14 dB
+up. At 10 and 12 dB the scale runs high, because the decision-directed SNR
+estimate of zr_mon reads high there.
+
+Carrier recovery and slips
+--------------------------
+
+``make measure-cpr MEASURE_LANES=52`` runs six channels for 40,000 beats
+each with the product table and lines the FEC port up with the transmitted
+symbols. The output SNR, the quadrant changes (per 64 symbols) and the slips
+are taken over the second half, and the last two columns over the whole
+run.
+
+============ ========= ========= ========= ========= =========
+Channel      Output    Quadrant  Slips     Quadrant  Slips,
+             SNR       changes             changes,  whole run
+                                           whole run
+============ ========= ========= ========= ========= =========
+``awgn-16``  15.74 dB  0         0         364       72
+``awgn-18``  17.74 dB  0         0         156       63
+``conv``     17.46 dB  0         0         726       27
+``foe-p2g``  17.47 dB  0         0         254       17
+``foe-m2g``  17.48 dB  0         0         597       138
+``rot-fast`` 17.39 dB  0         0         386       9
+============ ========= ========= ========= ========= =========
+
+No channel turns the quadrant or counts a slip in the second half. The
+quadrant changes and slips of the whole run fall into the acquisition.
+
+Measurements on earlier RTL
+---------------------------
+
+The three measurements below were taken on earlier states of the design and
+have not been run on this release.
+
+Signal amplitude
+~~~~~~~~~~~~~~~~
+
+The amplitude loop of zr_err holds the signal part of the equalizer output at
+its nominal size. The figure is the real gain of the signal part against the
+nominal levels (0.25 and 0.75), fitted per block of 1,024 symbols over the
+second half, and the spread is the standard deviation of the block gains.
+52 lanes, reference table, 40,000 beats (``make measure-amp``):
+
+========= ========== ========== ===========
+Channel   Equalizer  FEC port   FEC port
+          output                spread
+========= ========== ========== ===========
+awgn-10   1.0001     0.9539     0.0584
+awgn-12   1.0005     0.9943     0.0163
+awgn-14   1.0012     0.9951     0.0167
+awgn-16   1.0005     1.0015     0.0058
+awgn-18   1.0009     1.0022     0.0042
+========= ========== ========== ===========
+
+The equalizer output stays within 0.12 % of the nominal size. The lower FEC
+port figure at 10 dB comes from blocks that zr_cpr turned by a quarter for
+part of the block.
+
+Equalizer against the MMSE bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make measure-bound`` takes the gap on the AWGN points apart at 52 lanes.
+Every equalizer output goes through the double-precision zr_foe, zr_cpr and
+slicer and is scored as above. The table gives the equalizer SNR and the BER
+gap in dB, from runs of 24,000 beats (10,000 for the bound), taken before
+the timing gear.
 
 ====================== ===========================================================
 Row                    Equalizer
@@ -258,126 +348,14 @@ formats. It has no timing loop and no DC loop, and samples the channel at a
 fixed phase. In the RDE rows it meets target 4 at 12 to 16 dB and misses it
 at 10 and 18 dB.
 
-Timing jitter
--------------
-
-The timing loop narrows its gains while zr_mon holds timing lock. Its jitter
-is the output SNR lost against the same run with the loop off (``TR_CTRL`` =
-0x000E0700), which samples the AWGN channels at their ideal phase. The target
-is at most 0.03 dB. 52 lanes, reset settings (``GEAR_KP`` = 4, ``GEAR_KI`` =
-7), product table, 40,000 beats (``make measure-jitter``):
-
-========= =========== =========== ========= ========= ======== ========
-Channel   Output,     Output,     Loss      Equalizer Timing   Target
-          loop on     loop off              loss      lock     0.03 dB
-========= =========== =========== ========= ========= ======== ========
-awgn-10   9.25 dB     9.28 dB     0.029 dB  0.027 dB  held     met
-awgn-12   11.45 dB    11.42 dB    -0.033 dB -0.031 dB held     met
-awgn-14   13.46 dB    13.45 dB    -0.006 dB -0.005 dB held     met
-awgn-16   15.41 dB    15.44 dB    0.038 dB  0.037 dB  held     missed
-awgn-18   17.55 dB    17.53 dB    -0.017 dB -0.018 dB held     met
-========= =========== =========== ========= ========= ======== ========
-
-A single run does not resolve 0.03 dB, because the two runs of a point
-differ in their noise as seen by the loop. On a second noise seed
-(``measure_jitter.py --channels awgn-16 --first-seed 1``, the script of
-``make measure-jitter``) ``awgn-16`` lost -0.025 dB, 0.007 dB on average
-over both seeds. Before this release the gear offsets were 3 and 6, and the
-loop then lost 0.053 dB on average over two seeds at 10 dB.
-
-Soft information of the LLRs
-----------------------------
-
-zr_mon sets the LLR scale from its SNR estimate, so that one LSB stands for
-``1 / (G Es)`` nats (``G`` = ``MON_LLR.GAIN / 256``, ``Es`` = 0.625), which is
-3.2 nats at the reset gain. The figure is the bit-wise GMI of the four LLRs
-of a symbol, at that weight and at the weight that maximizes it. 52 lanes,
-reset settings, product table, second half of 40,000 beats (``make
-measure-gmi``):
-
-========= ========= ========== ========= ========== ========= =========
-Channel   Output    GMI at     Best      GMI at     Loss      LLRs at
-          SNR       3.2 nats   weight    the best   (bit per  full
-                    (bit per   (nats)    weight     symbol)   scale
-                    symbol)
-========= ========= ========== ========= ========== ========= =========
-awgn-10   9.25 dB   2.7417     1.819     2.9250     0.1833    0.00 %
-awgn-12   11.45 dB  3.3939     2.330     3.4287     0.0348    0.00 %
-awgn-14   13.46 dB  3.7651     2.775     3.7684     0.0033    0.00 %
-awgn-16   15.41 dB  3.9409     2.947     3.9413     0.0003    0.00 %
-awgn-18   17.55 dB  3.9943     3.011     3.9943     0.0000    7.84 %
-========= ========= ========== ========= ========== ========= =========
-
-The LLRs keep their soft information within 0.01 bit per symbol from 14 dB
-up. At 10 and 12 dB the scale runs high, because the decision-directed SNR
-estimate of zr_mon reads high there.
-
-Convergence
------------
-
-Target 3 is measured on ``conv`` (18 dB, 20 km, 1 kHz polarization rotation,
-5 ps DGD, 500 kHz linewidth) at 52 lanes, where the update lanes see 8 of
-every 52 symbols. The SNR is taken over a window of 16,384 symbols moved in
-steps of 1,024. The steady state is the SNR of the second half of the run. A
-figure counts the symbols from the first valid beat, or from the commit
-symbol, to the end of the first window within 0.5 dB of the steady state.
-``conv-qpsk`` starts in QPSK and commits ``MODE`` = 1 at symbol 131,072,
-where the channel switches to 16QAM. The commit restarts the mode ladder,
-the step ladder and the amplitude loop.
-
-52 lanes, reset settings, product table (``make measure-conv``), output
-SNR from the symbols at the zr_dmap input:
-
-=========== ========= ========== ========== ========
-Channel     SNR       Steady     Reached    Target
-                      state
-=========== ========= ========== ========== ========
-conv        output    16.10 dB   136,192    met
-conv        equalizer 16.38 dB   131,072    met
-conv-qpsk   output    16.29 dB   137,216    met
-conv-qpsk   equalizer 16.57 dB   130,048    met
-=========== ========= ========== ========== ========
-
-With the product table the output of ``conv`` reaches about 16.7 dB and
-then falls, while about 10,000 tap updates saturate, so the steady state of
-the second half lies below the level first reached, and the figures above
-are measured against that lower level (doc/known_issues.rst).
-
-Carrier recovery and slips
---------------------------
-
-``make measure-cpr`` runs six channels for 40,000 beats each and lines the
-FEC port up with the transmitted symbols. The output SNR, the quadrant
-changes (per 64 symbols) and the slips are taken over the second half. The
-last two columns cover the whole run, acquisition included.
-
-52 lanes, reset settings, product table (``make measure-cpr
-MEASURE_LANES=52``):
-
-============ ========= ========= ========= ========= =========
-Channel      Output    Quadrant  Slips     Quadrant  Slips,
-             SNR       changes             changes,  whole run
-                                           whole run
-============ ========= ========= ========= ========= =========
-``awgn-16``  15.74 dB  0         0         364       72
-``awgn-18``  17.74 dB  0         0         156       63
-``conv``     17.46 dB  0         0         726       27
-``foe-p2g``  17.47 dB  0         0         254       17
-``foe-m2g``  17.48 dB  0         0         597       138
-``rot-fast`` 17.39 dB  0         0         386       9
-============ ========= ========= ========= ========= =========
-
-No channel turns the quadrant or counts a slip in the second half. The
-quadrant changes and slips of the whole run fall into the acquisition.
-
 Frequency residual of zr_foe
-----------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make measure-foe`` runs every channel for 70,000 beats with the reset
-settings and reads ``FOE_FREQ`` (95.367 kHz per LSB) every 32 cycles over the
-second half. The residual is ``FOE_FREQ`` less the frequency offset of the
-channel. The mean is the settled error of the estimate and the rms the wander
-about it, both in MHz. The target is a mean of at most 5 MHz.
+``make measure-foe`` runs every channel for 70,000 beats and reads
+``FOE_FREQ`` (95.367 kHz per LSB) every 32 cycles over the second half. The
+residual is ``FOE_FREQ`` less the frequency offset of the channel. The mean
+is the settled error and the rms the wander about it, both in MHz. The
+target is a mean of at most 5 MHz.
 
 ============ ============ =========== ============= ============
 Channel      8 lanes mean 8 lanes rms 52 lanes mean 52 lanes rms
@@ -407,9 +385,9 @@ sing         0.50         0.21        -0.16         0.07
 sing-cd      -1.25        0.30        -0.24         0.12
 ============ ============ =========== ============= ============
 
-Every channel meets the target at 52 lanes. At 8 lanes every channel but
-``awgn-10`` (6.78 MHz) meets it. At 8 lanes a block holds fewer pairs, and
-at 10 dB the estimate wanders slowly, so one run of 70,000 beats does not
-average it out (doc/known_issues.rst). The target fails on the first lane
-count that misses it, so ``make measure-foe`` stops after the 8-lane run and
-the 52-lane figures come from ``make measure-foe MEASURE_LANES=52``.
+Every channel meets the target at 52 lanes, and at 8 lanes every channel
+but ``awgn-10`` (6.78 MHz). At 8 lanes a block holds fewer pairs, and at
+10 dB the estimate wanders slowly, so one run of 70,000 beats does not
+average it out (Known issues). The target fails on the first lane count that
+misses it, so ``make measure-foe`` stops after the 8-lane run, and the
+52-lane figures come from ``make measure-foe MEASURE_LANES=52``.

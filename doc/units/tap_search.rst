@@ -2,21 +2,19 @@ Tap-width search
 ================
 
 The stored width of every equalizer coefficient comes from the tap table
-(``ZR_TAP_BW`` and ``ZR_TAP_D``, see the zr_mimo and zr_upd chapters). The
-product table is found in two steps, as in the hybrid-precision method of
-the reference documents. A genetic search picks the fractional width ``bw``
-of each of the 84 coefficients and leaves the integer part alone. The
-redundant sign bits ``d`` of each coefficient are then taken from the
-largest value that its real and imaginary parts reach under adaptation, and
-the left shift removes them. The search runs in Python over the bit-accurate
-C model, so a table is judged by exactly the arithmetic that the RTL
-performs.
+(``ZR_TAP_BW`` and ``ZR_TAP_D``, see the zr_mimo and zr_upd chapters). A
+genetic search picks the fractional width ``bw`` of each of the 84
+coefficients and leaves the integer part alone, as in the hybrid-precision
+method of the reference documents. The redundant sign bits ``d`` of each
+coefficient are then taken from the largest value that its real and
+imaginary parts reach under adaptation, and the left shift removes them.
+The search runs in Python over the bit-accurate C model, so a table is
+judged by exactly the arithmetic of the RTL.
 
-The searched table is ``rtl/include/zr_taps_prod.vh``, and ``zr_taps.vh``
-selects it by default. It meets target 1 with 0.21 dB of output SNR loss
-(see Target 1 measurement). ``ZR_CFG_TAPS_REF`` selects the reference table
-for comparison, and ``ZR_CFG_TAPS_TEST`` the test table. ``ZR_CFG_TAPS_PROD``
-still selects the product table explicitly.
+``zr_taps.vh`` selects the product table ``rtl/include/zr_taps_prod.vh`` by
+default (or with ``ZR_CFG_TAPS_PROD``), the reference table with
+``ZR_CFG_TAPS_REF`` and the test table with ``ZR_CFG_TAPS_TEST``. The
+product table meets target 1 (Measured results).
 
 Cost and constraints
 --------------------
@@ -30,24 +28,22 @@ The search minimizes the fitness
                + alpha * max(0, loss_conv - tau)
                + alpha * max(0, loss_conv_qpsk - tau)
 
-The first term is the hardware cost of the reference documents, the total
-number of fractional bits of the 84 coefficients (1,260 for the reference
-table). ``loss`` on a channel is the equalizer SNR of the reference table
-minus that of the candidate, in dB, on the same channel with the same seed
-and the same settings. ``mean_awgn`` is the average loss over the five SNR
-points of target 1 (``awgn-10``, ``awgn-12``, ``awgn-14``, ``awgn-16`` and
-``awgn-18``). The threshold ``tau`` is 0.4 dB, and the penalty factor
-``alpha`` is 1,000 bits per dB, so a table that breaks a constraint by 0.01 dB
-costs 10 bits more.
+The first term is the hardware cost, the total number of fractional bits of
+the 84 coefficients (1,260 for the reference table). ``loss`` on a channel is
+the equalizer SNR of the reference table minus that of the candidate, in dB,
+on the same channel with the same seed and settings. ``mean_awgn`` is the
+average loss over the five points of target 1 (``awgn-10`` to ``awgn-18``).
+The threshold ``tau`` is 0.4 dB, and the penalty factor ``alpha`` is 1,000
+bits per dB, so a table that breaks a constraint by 0.01 dB costs 10 bits
+more.
 
-``conv`` and ``conv-qpsk`` enter as two constraints of their own, with the
-same threshold. They are needed for two reasons. A tap with a small ``bw``
-moves only when its update reaches half its LSB, so a table must be scored
-while the taps converge and track: ``conv`` starts cold with a rotating
-polarization and 5 ps of DGD, and ``conv-qpsk`` restarts the mode ladder
-with a QPSK-to-16QAM commit. And the five AWGN points have no dispersion, so
-their edge taps stay near zero and the AWGN constraint alone would prune
-them, although the 20 km of dispersion on ``conv`` needs them.
+``conv`` and ``conv-qpsk`` are constraints of their own, because a tap with
+a small ``bw`` moves only when its update reaches half its LSB, so a table
+must be scored while the taps converge and track (``conv`` starts cold with
+a rotating polarization and 5 ps of DGD, and ``conv-qpsk`` restarts the mode
+ladder with a format commit), and because the AWGN points have no
+dispersion, so their edge taps stay near zero, although the 20 km of
+dispersion on ``conv`` needs them.
 
 Genetic operators
 -----------------
@@ -71,143 +67,110 @@ Initial population The reference table (all 15), and 49 tables whose genes
 Seed               1 (``--seed``). The channels have their own fixed seeds.
 ================== ==========================================================
 
-The best table of all generations is the result. A table that has been
-scored is kept in a cache, so elites and repeated children are not run
-again, and the cache is saved in the checkpoint (see Checkpoint), so a
-resumed search does not run them again either. The model and the channels
-are deterministic, and the losses are rounded to 1e-4 dB, so two searches
-with the same seed give the same generations, whether they run through or
-are stopped and resumed.
+The result is the best table of all generations. A scored table is kept in
+a cache, which the checkpoint saves, so elites and repeated children are not
+run again. The model and the channels are deterministic and the losses are
+rounded to 1e-4 dB, so two searches with the same seed give the same
+generations, whether they run through or are stopped and resumed.
 
 Evaluation
 ----------
 
-A candidate is scored at 52 lanes, the product's lane count, with ``m`` = 8
-update lanes, the reset settings and its tap table with ``d`` = 0. Only the
-equalizer loop (zr_win, zr_mimo, zr_err and zr_upd) is run for a candidate.
-The front end, the timing loop and the host port do not depend on the tap
-table, so their outputs are recorded once per channel and replayed for every
-candidate:
+A candidate is scored at 52 lanes with ``m`` = 8 update lanes, the reset
+settings and its tap table with ``d`` = 0. The front end, the timing loop
+and the host port do not depend on the tap table, so only the equalizer loop
+(zr_win, zr_mimo, zr_err and zr_upd) is run for a candidate:
 
-1. At the start of a search, each channel of the table below is run once
-   through the whole model with the reference table, with the timing loop
-   closed through the synthesizer stand-in of ``zr_link.py``. From the
-   record's first cycle on, every cycle keeps what the ports show to the
-   equalizer loop: the ``zr_tr`` output beat, the ``csr_*`` settings, the
-   sideband and tap commands of zr_csr, and the singularity request of
-   zr_mon. The records and the transmitted symbols are written to
-   ``ga_records.pkl`` in the output folder and reused by a later search with
-   the same run lengths.
+1. At the start of a search, each channel is run once through the whole
+   model with the reference table, with the timing loop closed through the
+   synthesizer stand-in of ``zr_link.py``. Every cycle of the record keeps
+   what the ports show to the equalizer loop: the ``zr_tr`` output beat, the
+   ``csr_*`` settings, the sideband and tap commands of zr_csr, and the
+   singularity request of zr_mon. The records and the transmitted symbols
+   are written to ``ga_records.pkl`` and reused by a later search with the
+   same run lengths.
 2. For each candidate, ``zr_eval_run`` in ``dv/model/zr_model_eval.c``
    builds the four units with the candidate's table, resets them and steps
-   them over a record exactly as ``zr_model_step`` does. It calls the
-   units' own step functions, so it follows any change to their
-   arithmetic.
+   them over a record exactly as ``zr_model_step`` does, through the units'
+   own step functions.
 
-Only the ``m`` = 8 update lanes of ``mimo_*`` feed zr_err and zr_upd, so
-the replay filters all 52 lanes only on the beats that the score reads, and
-only the update lanes on every other beat (``zr_mimo_step_lanes``, which
-``zr_mimo_step`` calls with every lane). The loop therefore runs exactly as
-with all lanes, and the tap register, the tap range and the saturation count
-are the same. A beat filtered on every lane gives the same ``mimo_*`` as in
-a replay of every lane, and that replay is bit-exact with the whole model.
-``test-ga-smoke`` checks both on short records (see Running the search).
+Only the update lanes feed zr_err and zr_upd, so the replay filters all 52
+lanes only on the beats that the score reads and the update lanes on every
+other beat (``zr_mimo_step_lanes``). The loop runs exactly as with all lanes,
+and a beat filtered on every lane is bit-exact with the whole model.
 
 Every channel but ``conv-qpsk`` runs cold from reset, so a table is scored
-on the taps it reaches itself, through the mode and step ladders, as in the
-target 1 runs. ``conv-qpsk`` is warm in QPSK and restarts the mode ladder
-with the format commit. Its record begins after a cold run of 5,600 beats,
-with a preload of the reference table's tap register of that cycle and a
-``NEXT`` commit. The replayed units leave reset at the first recorded cycle,
-so a candidate runs the centre spike until the commit and then starts from
-the reference taps, rounded and saturated to its own formats by the
-preload.
+on the taps it reaches itself, through the mode and step ladders.
+``conv-qpsk`` is warm in QPSK. Its record begins after a cold run of 5,600
+beats, with a ``MODE`` = 0 commit at the first beat and a preload of the
+reference table's taps of that cycle with a ``NEXT`` commit, so a candidate
+starts from the reference taps rounded and saturated to its own formats. The
+format commit restarts 2,048 beats of CMA.
 
 =========== ======================================== ============================
 Channel     Replayed run                             Scored window
 =========== ======================================== ============================
-awgn-10 to  40,000 beats from reset                  A quarter of beats 20,000 to
-awgn-18                                              40,000 (262,144 of 1,040,000
-                                                     symbols per polarization)
-conv        5,500 beats from reset                   Beats 3,000 to 5,500
+awgn-10 to  40,000 beats from reset                  Beats 20,000 to 40,000,
+awgn-18                                              sampled
+conv        40,000 beats from reset                  Beats 20,000 to 40,000,
+                                                     sampled
 conv-qpsk   400 beats in QPSK from the preload,      From 64 beats after the
-            then 2,500 beats after the commit of     commit to the end
+            then 34,000 beats after the commit of    commit to the end, sampled
             ``MODE`` = 1 on the switch symbol
             (beat 6,000, ``switch_sym`` overridden)
 =========== ======================================== ============================
 
-The AWGN points are scored on a sample of the window of ``make
-measure-target1``, the second half of a cold run of 40,000 beats at 52
-lanes. The window is cut into groups of 16 blocks of 512 symbols (8,192
+A sampled window is cut into groups of 16 blocks of 512 symbols (8,192
 symbols, about 158 beats), and one group in four is scored, the last group
-of the window always among them. That is 32 groups, 262,144 symbols per
-polarization. Each group is filtered with the 500 symbols of the phase
-window on both sides, so every scored block gets the same carrier phase,
-gain and error as in the whole window. The candidates are lined up with the
-transmitted symbols on the last group. Only about 14 % of the AWGN beats are
-then filtered on every lane. ``conv`` and ``conv-qpsk`` are scored on their
-whole windows. The group size and the stride are options (``--fast
-awgn_group=16 awgn_stride=4``), and stride 1 scores the whole window.
+always among them. On an AWGN point that is 32 groups, 262,144 of 1,040,000
+symbols per polarization. Each group is filtered with the 500 symbols of the
+phase window on both sides, so every scored block gets the same carrier
+phase, gain and error as in the whole window. The group size and the stride
+are options (``--fast awgn_group=16 awgn_stride=4``), and stride 1 scores
+the whole window. The run lengths are options too (``--fast NAME=BEATS``),
+and ``--score full`` returns to whole-model runs at 8 lanes.
 
-The window itself must be the one of target 1. The first product table was
-searched on beats 6,000 to 8,000 of 8,000 beats, where it lost
-0.36 dB. The same table lost 0.62 dB over beats 10,000 to 20,000 and 0.81 dB
-over beats 20,000 to 40,000, because a tap that is too coarse for the final
-step falls further behind the reference taps as the run goes on. A shorter
-window therefore lets the search keep tables that miss target 1. The replay
-of the reference table reads the same equalizer SNR on every point as the
-reference runs of ``measure-target1``, within 0.01 dB, and so do the
-replays of the new and the earlier product table (see Target 1
-measurement). The search therefore holds the figure that target 1 is judged
-on. The cost is about four times the replayed beats of the first score.
+The product table and the full search of this release were scored with
+shorter windows on the two tracking channels: ``conv`` over beats 3,000 to
+5,500 of 5,500, and ``conv-qpsk`` over 2,500 beats after the commit, both
+unsampled. No search has been run with the windows of the table above.
 
-The record of ``conv-qpsk`` commits ``MODE`` = 0 at the first beat and again
-with the preload, because the replayed zr_err leaves reset in 16QAM. The
-format commit restarts 2,048 beats of CMA, so most of its scored window lies
-in CMA. The run lengths are options (``--fast NAME=BEATS``), and
-``--score full`` returns to whole-model runs at 8 lanes.
+The AWGN window must be the one of target 1, because a tap that is too
+coarse for the final step falls further behind the reference taps as the run
+goes on. A table that lost 0.36 dB over beats 6,000 to 8,000 lost 0.62 dB
+over beats 10,000 to 20,000 and 0.81 dB over beats 20,000 to 40,000.
 
-The score is the equalizer SNR of ``mimo_*`` as doc/results.rst defines it,
-with the carrier phase taken from the transmitted symbols and a real gain
-per block of 512 symbols, over both polarizations of the scored window. The
-equalizer SNR is used rather than the output SNR because the output SNR at
-the low points is dominated by the quadrant changes of zr_cpr. Each
-candidate is one job for a pool of worker processes (3 by default,
-``GA_WORKERS``), which replays its seven channels in turn, so a job carries
-one table and the records are read once per worker.
-
+The score is the equalizer SNR of ``mimo_*`` as Measured results defines it,
+with a real gain per block of 512 symbols, over both polarizations. The
+output SNR is not used, because at the low points it is dominated by the
+quadrant changes of zr_cpr. Each candidate is one job for a pool of worker
+processes (``GA_WORKERS``, 3), which replays its seven channels in turn.
 The reference table is replayed once at the start on every lane of every
-beat, and its scores on the same sample are the reference of every loss.
-The reference replays line up the output with the transmitted symbols over
-delays of up to 200 symbols, and the candidates over delays of up to 8
-symbols around the reference's mapping.
+beat, and its scores are the reference of every loss. The reference replays
+line up the output with the transmitted symbols over delays of up to 200
+symbols, and the candidates over up to 8 symbols around the reference's
+mapping.
 
-The replay is checked against the whole model by ``test-ga-smoke``: the test
-table is replayed over cold records of ``conv`` at 8 lanes (980 beats) and at
-52 lanes (1,180 beats) and must give the same ``mimo_*`` beats and the same
-number of tap saturations as a whole-model run with that table. A second
-replay of each record filters every lane only on alternate runs of 16 beats
-and must return exactly those beats of the first, with the same tap range
-and saturations. At 8 lanes every lane is an update lane, so the 52-lane
-record is the one that checks the lane subset. Beyond that, the replay
-holds only as long as the singularity request of zr_mon stays as recorded. The request is
-replayed from the reference run, and no request was raised in any record.
+``test-ga-smoke`` replays the test table over cold records of ``conv`` at 8
+lanes (980 beats) and 52 lanes (1,180 beats) and requires the same
+``mimo_*`` beats and tap saturations as a whole-model run. A second replay
+filters every lane only on alternate runs of 16 beats and must return
+exactly those beats, with the same tap range and saturations. The replay
+holds only while the singularity request of zr_mon stays as recorded, and no
+request was raised in any record.
 
 Rank agreement
 ~~~~~~~~~~~~~~
 
-``make measure-ga-rank`` scores 12 tables with the fast score of the search
-and with whole-model runs of the five AWGN points that are the runs of
-``make measure-target1``: 52 lanes, 40,000 beats from cold, ``DMAP_CTRL`` =
-0x20, and the output and equalizer SNR over the second half. Ten tables are
-drawn as in the initial population with floors spread from 4 to 13 (seed
-7). The other two are the product table and the product table with every
-``bw`` one lower. All tables run with ``d`` = 0. The whole-model runs are
-appended to ``ga_rank_full.jsonl`` in the output folder as they finish, and
-a later run of the target reuses them. ``GA_RANK_ARGS=--full-only`` runs
-only those, so that they can start before the records of the search exist. The fast score is also taken on every
-lane of every beat over the whole AWGN window, to measure what the sample
-changes.
+``make measure-ga-rank`` scores 12 tables with the fast score and with the
+whole-model runs of ``make measure-target1`` (52 lanes, 40,000 beats from
+cold, ``DMAP_CTRL`` = 0x20, second half). Ten tables are drawn as in the
+initial population with floors from 4 to 13 (seed 7), and the other two are
+the product table and the product table with every ``bw`` one lower, all
+with ``d`` = 0. The whole-model runs are appended to ``ga_rank_full.jsonl``
+and reused by a later run, and ``GA_RANK_ARGS=--full-only`` runs only them.
+The fast score is also taken on every lane of every beat over the whole AWGN
+window.
 
 ===== ====== ========== ========== ========== ========== ==============
 Table Bits   Fast,      Fast,      Whole      Whole      ``CNT_TAP_SAT``
@@ -228,10 +191,9 @@ Table Bits   Fast,      Fast,      Whole      Whole      ``CNT_TAP_SAT``
 12    872    0.645 dB   0.644 dB   0.644 dB   0.659 dB   0
 ===== ====== ========== ========== ========== ========== ==============
 
-Every column is the average loss over the five points against the
-reference table (13.60 dB of equalizer SNR and 13.50 dB of output SNR in
-the whole-model runs). Table 11 is the product table, whose whole-model
-output SNR loss of 0.21 dB is the target 1 figure of Target 1 measurement.
+Every column is the average loss over the five points against the reference
+table (13.60 dB of equalizer SNR and 13.50 dB of output SNR in the
+whole-model runs). Table 11 is the product table.
 
 ================================== =========== ============
 Fast score against                 Equalizer   Output SNR
@@ -243,50 +205,35 @@ Largest error, tables under 1 dB   0.002 dB    0.014 dB
 Tables on the same side of 0.4 dB  12 of 12    12 of 12
 ================================== =========== ============
 
-The fast score ranks the 12 tables exactly as the target 1 runs do, on
-both SNR figures. Its loss is an equalizer SNR loss, so it reads up to
-1 dB less than the output SNR loss on the tables that lose several dB,
-where zr_cpr adds quadrant changes. Near the threshold the two agree
-within 0.014 dB.
+The fast score ranks the 12 tables exactly as the target 1 runs do. It reads
+up to 1 dB less than the output SNR loss on the tables that lose several dB,
+where zr_cpr adds quadrant changes, and agrees within 0.014 dB near the
+threshold. The sample changes the average AWGN loss by at most 0.002 dB on
+the five tables under 1 dB and 0.006 dB on every table but table 2, whose
+taps saturate over 8,000 times and which the sample reads 0.077 dB higher
+(0.34 dB on one point). Its penalty is over 6,000 bits, so the difference
+cannot change the ranking near the best tables.
 
-The sample of the AWGN window changes the average AWGN loss by at most
-0.002 dB on the five tables under 1 dB, and by at most 0.006 dB on every
-table but table 2. Table 2 loses 6.8 dB, its taps saturate over 8,000
-times and never settle, and the sample reads its loss 0.077 dB higher than
-the whole window does (0.34 dB on one point). The check of 0.01 dB therefore
-holds on 11 of the 12 tables, and on every table that the penalty does not
-already rule out. The penalty of table 2 is over 6,000 bits, so the
-difference cannot change the ranking of the search near its best tables.
-
-The earlier rank check, with whole-model runs of 12,000 beats on eight
-tables, found that a warm start of the AWGN points from the reference
-table's converged taps, rounded to the candidate's formats, ranked the
-tables no better than chance (Spearman 0.024). It never lets a narrow tap
-fail to converge, which is what costs those tables their SNR, so it is not
-used. It is still available as ``--fast awgn_warm=1``.
+A warm start of the AWGN points from the reference taps (``--fast
+awgn_warm=1``) ranked eight tables no better than chance (Spearman 0.024, on
+whole-model runs of 12,000 beats), because it never lets a narrow tap fail
+to converge, so it is not used.
 
 Redundant bits
 --------------
 
 When the search ends, the best table is run once more on the seven channels
 with ``d`` = 0, and the smallest and largest value of the real and imaginary
-part of every coefficient in the tap register are kept over every cycle of
-every run. These range runs use their own lane count and length
-(``--range-lanes`` and ``--range-beats``, 52 lanes and 40,000 beats by
-default), because the taps of a long 52-lane run reach values that a short
-8-lane run never shows. With ``--range-beats 0`` the range and check runs are
-replays of the search's own records instead, at a fraction of the cost of
-21 whole-model runs (see Runtimes). The AWGN points then cover
-the 40,000 beats of target 1, but ``conv`` lasts only 5,500 beats. The
-reference table is run again at the same size, and the loss of the best
-table before the shift is printed. ``d`` of a coefficient is the largest
-number of bits that still
-holds that range in ``W = 1 + bw - d`` bits, less ``--guard`` bits of
-margin (0 by default). The table with those ``d`` is run again, and the
-losses and the sum of ``CNT_TAP_SAT`` over the runs are printed. A
-coefficient that did not move in any run keeps a single stored bit, so a
-channel outside the evaluation set can saturate it. That saturation is
-counted and never wraps.
+part of every coefficient are kept over every cycle. These range runs use
+``--range-lanes`` and ``--range-beats`` (52 lanes and 40,000 beats), because
+a long 52-lane run reaches values that a short 8-lane run never shows. With
+``--range-beats 0`` the range and check runs replay the search's own records
+instead. ``d`` of a coefficient is the largest number of bits that still
+holds that range in ``W = 1 + bw - d`` bits, less ``--guard`` bits (0). The
+table with those ``d`` is run again, and its losses and the sum of
+``CNT_TAP_SAT`` are printed. A coefficient that did not move in any run
+keeps a single stored bit, so a channel outside the evaluation set can
+saturate it. That saturation is counted and never wraps.
 
 Running the search
 ------------------
@@ -325,25 +272,22 @@ Make target                Runs
                            and ``--replay-only`` skips the whole-model runs
 ========================== ====================================================
 
-``GA_ARGS`` passes options to ``dv/py/ga_search.py``, for example
-``GA_ARGS="--stop-at 21:00"`` to end the search after the generation that
-passes 21:00 UTC (a time that has already passed today is taken as
-tomorrow's), or ``--stop-after N`` to end it once ``N`` generations have
-run.
-``GA_ARGS=--resume`` continues a search from its checkpoint. A search that
-ends before generation 500 prints that it is not finished, still writes the
-best table so far with its redundant bits to ``ga_best.json``, and marks it
-there with ``"finished": false`` and the number of generations run. The
-result ``ga_best.json`` also holds ``bw``, ``d``, the losses, the tap
-ranges and the settings.
+``GA_ARGS`` passes options to ``dv/py/ga_search.py``: ``--stop-at 21:00``
+ends the search after the generation that passes 21:00 UTC (a time already
+passed today is taken as tomorrow's), ``--stop-after N`` after ``N``
+generations, and ``--resume`` continues from the checkpoint. A search that
+ends before generation 500 still writes its best table with its redundant
+bits to ``ga_best.json``, marked ``"finished": false`` with the number of
+generations run. ``ga_best.json`` also holds ``bw``, ``d``, the losses, the
+tap ranges and the settings.
 
 Checkpoint
 ~~~~~~~~~~
 
-The search rewrites its checkpoint after every generation. ``make ga``
-keeps it in ``dv/ga/ga_state.json`` (``GA_STATE``), which is committed, so a
+The search rewrites its checkpoint after every generation. ``make ga`` keeps
+it in ``dv/ga/ga_state.json`` (``GA_STATE``), which is committed, so a
 search can be resumed on any machine. It is a JSON file written by
-``dv/py/ga_search.py`` and holds:
+``dv/py/ga_search.py``:
 
 ================ ============================================================
 Field            Contents
@@ -366,39 +310,30 @@ Field            Contents
                  packed by column, compressed with xz and in base64
 ================ ============================================================
 
-``--resume`` refuses a checkpoint whose fingerprint differs from the
-sources in the work tree, and names the files that changed. A change to the
-equalizer arithmetic, the channels, the parameters or the record settings
-therefore starts a new search, which is needed because the cached scores
-and the population were judged on the old arithmetic. ``--revalidate N``
-lets a search resume across a change of the model sources when the ``N``
-best tables of the checkpoint score exactly the same on the changed model,
-as after a change to a self test. The checkpoint then records the changed
-files under ``revalidated``. It refuses other
-search settings in the same way. A new search without ``--resume`` refuses
-to overwrite an unfinished checkpoint of the same arithmetic unless you give
-``--restart``. The Python scoring code is not in the
-fingerprint, so a change to ``dv/py/ga_eval.py`` that changes the score
-needs a new search without ``--resume``.
+``--resume`` refuses a checkpoint whose fingerprint or search settings
+differ from the work tree, and names the files that changed, because the
+cached scores and the population were judged on the old arithmetic.
+``--revalidate N`` resumes across a change of the model sources when the
+``N`` best tables of the checkpoint score exactly the same on the changed
+model, and records the changed files under ``revalidated``. A new search
+refuses to overwrite an unfinished checkpoint of the same arithmetic unless
+you give ``--restart``. The Python scoring code is not in the fingerprint,
+so a change to ``dv/py/ga_eval.py`` that changes the score needs a new
+search without ``--resume``.
 
 The generator writes only ``zr_taps_prod.vh`` when ``--product`` is given,
-and names the result file, the seed, the number of generations and the
-fractional bits in its header. Without it, it writes the reference and test
-tables. The result that made the product table is committed beside it as
+with the result file, the seed, the number of generations and the
+fractional bits in its header, and otherwise the reference and test tables.
+The result that made the product table is committed beside it as
 ``rtl/include/zr_taps_prod.json``.
 
-``zr_taps.vh`` selects the test table when ``ZR_CFG_TAPS_TEST`` is defined,
-the reference table when ``ZR_CFG_TAPS_REF`` is defined, and the product
-table otherwise.
-
 Runtimes
---------
+~~~~~~~~
 
-A table costs 208,400 replayed beats at 52 lanes in both scores. ``make
-measure-ga-rank`` scores each of its 12 tables both ways, in turn on the
-same 3 workers, and reports the CPU time per table. The machine had 8 cores
-and ran other builds, layouts and searches at the same time (load average 19
-to 28):
+The figures below were taken with the earlier windows of ``conv`` and
+``conv-qpsk``, where a table cost 208,400 replayed beats at 52 lanes, on a
+machine with 8 cores that ran other builds at the same time (load average 19
+to 28 for the CPU times, 38 down to 17 for the search).
 
 ============================================== ============== ==================
 Score                                          CPU time per   Make target
@@ -409,9 +344,6 @@ Every lane of every beat, whole AWGN window    7.41 s         ``measure-ga-rank`
 Update lanes outside the scored beats, a       3.53 s         ``measure-ga-rank``
 quarter of the AWGN window (the full search)
 ============================================== ============== ==================
-
-The full search ran on 3 workers while the load average of the machine
-went from 38 down to 17, so every worker got a tenth to a half of a core:
 
 ================================================ ============= =======================
 Run                                              Time          Make target
@@ -426,26 +358,21 @@ at 52 lanes, 3 workers, load average 19 to 33
 ================================================ ============= =======================
 
 A generation brings at most 47 new tables (50 less the 3 elites), and fewer
-when children repeat cached tables (15 to 43 in generations 1 to
-28). At 3.53 s of CPU
-time a table, 500 generations of at most 47 new tables take at most about
-2.9 hours on 8 idle cores and 7.7 hours on 3. On the loaded machine the
-search ran 14.3 generations an hour on average, and 54 an hour over
-its last five generations.
+when children repeat cached tables. At 3.53 s of CPU time a table, 500
+generations take at most about 2.9 hours on 8 idle cores and 7.7 hours on 3.
+On the loaded machine the search ran 14.3 generations an hour on average,
+and 54 an hour over its last five generations.
 
 Product table
 -------------
 
-The product table was searched on the model of commit 5186b09 with
-``make ga GA_WORKERS=4 GA_ARGS="--stop-at 00:45 --range-beats 20000"`` at the
-settings of Genetic operators (population 50, crossover 0.8, 3 elites, seed
-1) and the AWGN window of target 1. The search was stopped after 3 of the
-500 generations, so that the table could be measured and tested in the time
-available, and finished with ``GA_ARGS="--resume --generations 3
---range-beats 0"``. It scored 127 tables, which is 889 channel replays, in
-2,374 s. The best fitness fell from 1,011 to 1,006 and 956 bits over the
-three generations. The result file counts only the runs and the time of
-the resumed part.
+The product table was searched on the model of commit 5186b09 with ``make
+ga GA_WORKERS=4 GA_ARGS="--stop-at 00:45 --range-beats 20000"``, stopped
+after 3 of the 500 generations, and finished with ``GA_ARGS="--resume
+--generations 3 --range-beats 0"``. It scored 127 tables (889 channel
+replays) in 2,374 s, and the best fitness fell from 1,011 to 1,006 and 956
+bits over the three generations. The result file counts only the runs and
+the time of the resumed part.
 
 ================================= ============== ==============
 Table                             Fractional     Stored bits
@@ -456,10 +383,9 @@ Product (``zr_taps_prod.vh``)     956            804
 Product against the reference     76 %           60 %
 ================================= ============== ==============
 
-The losses of the best table in the search's score, which for the AWGN
-points is the equalizer SNR of target 1, are listed below. The range and
-check replays removed 236 redundant bits with no tap saturation and no
-change of any loss.
+The losses of the best table in the search's score are listed below. The
+range and check replays removed 236 redundant bits with no tap saturation
+and no change of any loss.
 
 ========= ========== ========== ==========
 Channel   Reference  Product    Loss
@@ -480,18 +406,14 @@ Five coefficients keep a single stored bit (tap 17 of ``xx``, taps 1, 2 and
 18 of ``xy`` and tap 12 of ``yx``), because their range on the replays fits
 in one bit at their ``bw``.
 
-The earlier product table (709 fractional bits) came from 36 generations
-of the first score and lost 0.81 dB of equalizer SNR in target 1.
-
 Full search
 ~~~~~~~~~~~
 
-The search of all 500 generations ran with the sampled score of
-Evaluation and the settings of Genetic operators (``make ga``), on the
-arithmetic of this release. It was stopped at generation 303, checkpointed
-and resumed with ``make ga GA_ARGS=--resume``. The result is in
-``dv/ga/ga_best.json`` and the finished checkpoint in
-``dv/ga/ga_state.json``, both written by ``dv/py/ga_search.py``.
+The search of all 500 generations ran with the sampled score and the
+settings of Genetic operators (``make ga``, stopped at generation 303 and
+resumed with ``GA_ARGS=--resume``) on the arithmetic of this release. The
+result is in ``dv/ga/ga_best.json`` and the finished checkpoint in
+``dv/ga/ga_state.json``.
 
 =============================== ==============================================
 Item                            Value
@@ -512,9 +434,9 @@ Target 1                        0.37 dB output SNR loss and 0.36 dB
 =============================== ==============================================
 
 The target 1 figure comes from ``make measure-target1
-TARGET1_TABLE=build/ga/include/zr_taps_prod.vh`` after ``make ga``, at the
-reset settings. The check runs of ``make ga`` (52 lanes, 40,000 beats per channel) give the
-best table these losses against the reference table:
+TARGET1_TABLE=build/ga/include/zr_taps_prod.vh`` after ``make ga``. The
+check runs of ``make ga`` (52 lanes, 40,000 beats per channel) give these
+losses against the reference table:
 
 ========= ========== ========== ========== ========== ========== ========== ==========
 Table     awgn-10    awgn-12    awgn-14    awgn-16    awgn-18    conv       conv-qpsk
@@ -523,35 +445,31 @@ Best      0.22 dB    0.35 dB    0.34 dB    0.46 dB    0.44 dB    1.83 dB    1.59
 ========= ========== ========== ========== ========== ========== ========== ==========
 
 The best table keeps no fractional bit on 33 of the 84 coefficients. The
-AWGN points do not need those taps, and ``conv`` is scored over beats 3,000
-to 5,500 of an 8-lane run, where it loses 0.40 dB. Over 40,000 beats at 52
-lanes the taps must follow the rotating polarization and the DGD, and the
-table loses 1.83 dB on ``conv`` and 1.59 dB on ``conv-qpsk``. With this
-table in place of the product table, the 8-lane tests ``top-cover-m`` (X
-15.42 dB) and ``top-fe-skew-p`` (12.86 dB) missed their floors of 16.5 and
-14.0 dB, target 4 read gaps of 0.89, 0.81, 0.69, 0.78 and 0.76 dB (``make
-measure-ber MEASURE_LANES=52``), and the steady state of ``conv`` fell to
-15.47 dB (``make measure-conv``). The table is therefore not installed, and
-``zr_taps_prod.vh`` keeps the table of the earlier three-generation search.
-A search whose ``conv`` score covers the tracking of a long 52-lane run is
-needed before the result can become the product table.
+AWGN points do not need those taps, and on ``conv`` over beats 3,000 to
+5,500 it loses 0.40 dB. Over 40,000 beats at 52 lanes the taps must follow
+the rotating polarization and the DGD, and the table loses 1.83 dB on
+``conv`` and 1.59 dB on ``conv-qpsk``. With this table in place of the
+product table, ``top-cover-m`` (X 15.42 dB) and ``top-fe-skew-p``
+(12.86 dB) missed their floors of 16.5 and 14.0 dB, target 4 read gaps of
+0.89, 0.81, 0.69, 0.78 and 0.76 dB (``make measure-ber MEASURE_LANES=52``),
+and the steady state of ``conv`` fell to 15.47 dB (``make measure-conv``).
+The table is therefore not installed, and ``zr_taps_prod.vh`` keeps the
+table of the three-generation search.
 
 Target 1 measurement
 --------------------
 
-``make measure-target1`` runs the five AWGN points at 52 lanes for
-40,000 beats each, with the reference table and with ``TARGET1_TABLE``,
-and averages the output SNR at the FEC port and the equalizer SNR over the
-second half of each run, as doc/results.rst defines them. It prints the loss
-of the table's average output SNR against the reference and the margin to
-the 0.4 dB target, the equalizer SNR loss beside it, and ``CNT_TAP_SAT`` of
-every run. It reports and never fails on a missed target.
+``make measure-target1`` runs the five AWGN points at 52 lanes for 40,000
+beats each, with the reference table and with ``TARGET1_TABLE``, and
+averages the output SNR at the FEC port and the equalizer SNR over the
+second half of each run. It prints the loss of the average output SNR
+against the reference and the margin to 0.4 dB, the equalizer SNR loss and
+``CNT_TAP_SAT`` of every run, and never fails on a missed target.
 
-The product table meets target 1 (``make measure-target1
-TARGET1_ARGS="--set DMAP_CTRL=0x20 --replay build/ga/ga_records.pkl"``, 52
-lanes, 40,000 beats per point, second half, 3 workers, about 14 minutes).
-``DMAP_CTRL`` = 0x20 fixes the LLR scale at 32, so that the output SNR can
-be rebuilt from the LLRs:
+With ``TARGET1_ARGS="--set DMAP_CTRL=0x20 --replay
+build/ga/ga_records.pkl"`` (LLR scale fixed at 32, so that the output SNR
+can be rebuilt from the LLRs, with 3 workers in about 14 minutes) the product table
+gave:
 
 ========= ========== ========== ========== ========== ==============
 Channel   Reference  Product    Reference  Product    ``CNT_TAP_SAT``
@@ -565,34 +483,26 @@ awgn-18   17.56 dB   17.34 dB   17.64 dB   17.42 dB   0
 Average   13.50 dB   13.29 dB   13.60 dB   13.40 dB
 ========= ========== ========== ========== ========== ==============
 
-The average output SNR loss is 0.21 dB against the target of 0.4 dB, a
-margin of 0.19 dB, and the average equalizer SNR loss 0.20 dB. The replay of
-the same table over the search's records reads an equalizer SNR loss of
-0.203 dB, and every replayed equalizer SNR equals the whole-model figure
-within 0.01 dB, so the search's score and the target agree on this table.
-The sampled score of the full search reads 0.202 dB for it (``make
-measure-target1 TARGET1_ARGS="--replay build/ga/ga_records.pkl
---replay-only"``).
-The earlier product table lost 0.81 dB of equalizer SNR when it was
-measured the same way. Its replay (``TARGET1_TABLE`` set to that table and
-``TARGET1_ARGS="--replay build/ga/ga_records.pkl --replay-only"``) reads
-0.813 dB, with the same equalizer SNR on every point within 0.01 dB and the
-same ``CNT_TAP_SAT`` (9 at 10 dB, 1 at 14 dB), so the score holds for a table
-that misses the target as well.
+The average output SNR loss is 0.21 dB, a margin of 0.19 dB, and the
+average equalizer SNR loss 0.20 dB. The replay of the same table over the
+search's records reads 0.203 dB, with every replayed equalizer SNR within
+0.01 dB of the whole model, and the sampled score of the full search reads
+0.202 dB (``TARGET1_ARGS="--replay build/ga/ga_records.pkl
+--replay-only"``). A table that misses the target (709 fractional bits)
+lost 0.81 dB of equalizer SNR measured the same way and 0.813 dB in the
+replay, with the same ``CNT_TAP_SAT`` (9 at 10 dB, 1 at 14 dB). Measured
+results gives the figure with the LLR scale of zr_mon (0.22 dB).
 
 Saturation of a one-bit tap
 ---------------------------
 
 ``make test-top-taps-sat`` builds the 8-lane testbench with the test table
-(``ZR_CFG_TAPS_TEST``) under ``build/tb/taps8`` and runs the ``taps-sat``
-test in lockstep with the model on the ``conv`` channel. The test takes
-every tap of ``hxy`` and ``hyx`` with a single stored bit (``bw`` = ``d``),
-which holds ``-2^-bw`` or 0. The test table has six, among them the edge
-taps 0 and 20 of both filters with ``bw`` = 0. ``make
-test-top-taps-sat-prod`` runs the same test on the bench of the other
-top-level tests, which is built with the product table, the default. The
-product table has four such taps (taps 1, 2 and 18 of ``hxy`` and tap 12 of
-``hyx``), none of them an edge tap.
+under ``build/tb/taps8`` and runs the ``taps-sat`` test in lockstep on
+``conv``. The test takes every tap of ``hxy`` and ``hyx`` with a single
+stored bit (``bw`` = ``d``), which holds ``-2^-bw`` or 0. The test table has
+six, among them the edge taps 0 and 20 of both filters with ``bw`` = 0.
+``make test-top-taps-sat-prod`` runs the same test on the product table's
+four (taps 1, 2 and 18 of ``hxy`` and tap 12 of ``hyx``, no edge tap).
 
 1. After 2,000 cycles every filter is frozen, and ``CNT_TAP_SAT`` is cleared.
 2. The preload is written with the centre spike and with values on the
@@ -612,9 +522,7 @@ product table has four such taps (taps 1, 2 and 18 of ``hxy`` and tap 12 of
    a one-bit value, and after a final freeze ``CNT_TAP_SAT`` must equal the
    sum of ``upd_sat_cnt`` over the whole test.
 
-The expected values are computed from each tap's ``bw`` and ``d``. The
-lockstep compares the tap register and every APB read with the model in
-every cycle.
+The expected values are computed from each tap's ``bw`` and ``d``.
 
 =========================== ========== =========== ============ ===============
 Make target                 One-bit    Saturated   Saturating   ``CNT_TAP_SAT``
@@ -628,10 +536,9 @@ Make target                 One-bit    Saturated   Saturating   ``CNT_TAP_SAT``
 Tests with the product table
 ----------------------------
 
-The product table became the default of ``zr_taps.vh`` after target 1 was
-measured. ``make lint`` and ``make elab`` pass with it, and the 8-lane tests
-below were run with it as the default, or with ``ZR_CFG_TAPS_PROD`` where
-the name says so:
+``make lint`` and ``make elab`` pass with the product table as the default.
+The 8-lane tests below were run with it when it became the default, on
+earlier RTL:
 
 ============================= ====== =========================================
 Make target                   Result Outcome
@@ -658,43 +565,37 @@ Make target                   Result Outcome
                                      beats
 ============================= ====== =========================================
 
-The table gives the results of the ``.ci/run`` of this release, which ran
-every test of ``make test`` with the product table as the default. The two
-failing tests, and ``rand-top-lock-preload-s3`` (the preload run from random
-initial state, 16.38 / 16.61 dB), are listed in ``dv/known_issues.txt``.
-``make lockstep-52``, outside ``make test``, stays bit-exact for 4,287 cycles
-with the product table but ends at 16.55 / 16.46 dB, Y under its floor of
-16.5 dB. The other 52-lane tests were not run with it as the default.
+``dv/known_issues.txt`` of this release no longer lists ``top-lock-los``,
+``top-lock-preload`` or ``rand-top-lock-preload-s3`` (16.38 / 16.61 dB in
+that run). ``make lockstep-52`` stayed bit-exact for 4,287 cycles with the
+product table but ended at 16.55 / 16.46 dB, Y under its floor of 16.5 dB
+(Test plan). The other 52-lane tests were not run with the product table.
 
 Limits
 ------
 
-* The product table comes from 3 of the 500 generations, so it is not the
-  end point of the search that the requirements describe. The finished
-  search gives a table that loses 1.83 dB on ``conv`` (see Full search), so
-  it is not installed.
-* The AWGN points are scored on a quarter of the target 1 window. The
-  sample changed the average AWGN loss of the tables of Rank agreement by
-  at most 0.002 dB against the whole window on the tables under 1 dB, but by
-  0.077 dB on a table that loses 6.8 dB (see Rank agreement).
+* The product table comes from 3 of the 500 generations. The finished
+  search gives a table that loses 1.83 dB on ``conv``, so it is not
+  installed.
+* The product table and the finished search were scored on ``conv`` and
+  ``conv-qpsk`` over 5,500 and 2,900 beats only, so a table that falls
+  behind late on those channels was not seen. The score now covers 40,000
+  beats, and no search has been run with it.
+* The AWGN points are scored on a quarter of the target 1 window (see Rank
+  agreement).
 * The checkpoint's fingerprint does not cover the Python scoring code, so a
   change to the score itself is not refused by ``--resume``.
-* Only the AWGN points are scored on the target 1 window. ``conv`` and
-  ``conv-qpsk`` keep their short runs, so a table that falls behind late on
-  those channels is not seen.
 * The table was searched on the equalizer arithmetic, the ladders and the
-  reset settings of this release. A change to zr_err, zr_upd or the
-  update pipeline, or other reset settings, needs a new ``make ga``, which
-  also records the channels again.
+  reset settings of this release. A change to zr_err, zr_upd or the update
+  pipeline, or other reset settings, needs a new ``make ga``, which also
+  records the channels again.
 * The replay takes the singularity request of zr_mon from the reference
-  run. A candidate whose own output would raise the request is scored
+  run, so a candidate whose own output would raise the request is scored
   without the Y reinit that would follow. No request was seen in the
   records.
-* The tap ranges for ``d`` come from replays of the seven records, 40,000
+* The tap ranges for ``d`` of the product table come from replays of 40,000
   beats on the AWGN points but only 5,500 on ``conv`` and 2,900 on
   ``conv-qpsk``. A coefficient that did not move there keeps one stored
-  bit, and a longer run with dispersion can saturate it.
-* The five points are AWGN only. ``conv`` and ``conv-qpsk`` keep the
-  taps that dispersion, DGD and the format commit need, but the 1 kHz
-  rotation of ``conv`` turns the polarization by only about 0.07 rad in a
-  replay of 5,500 beats at 52 lanes.
+  bit, and a longer run with dispersion can saturate it. The 1 kHz rotation
+  of ``conv`` turns the polarization by only about 0.07 rad in 5,500 beats
+  at 52 lanes.
