@@ -1,12 +1,9 @@
 Design review
 =============
 
-The architecture plan was reviewed twice before and during the design, by
-reviewers who had only the requirements and the plan. Each finding below is a
-case that the plan failed, with its fix and the test or run that shows the
-fix. A test named here is a make target (``make test-NAME``). Where the
-coverage column says "planned", the test does not exist yet and nothing was
-run.
+Each finding below is a case that the architecture failed in a design
+review, with its fix and the test or run that shows the fix. A test named
+here is a make target (``make test-NAME``).
 
 First review
 ------------
@@ -75,8 +72,8 @@ First review
      - high
      - The layout takes a unit's repeated tile where the unit is too large,
        and the lane-count paths are budgeted by fixed register stages.
-     - ``make pnr`` (doc/timing.rst, Layout): zr_csr and five tiles of the
-       dual path are laid out and pass. The other runs have not finished
+     - ``make pnr`` (Synthesis and static timing, Layout): zr_csr and 11
+       tiles are laid out and pass. The other runs have no figure
    * - The shifted update path drifted upwards and froze low-width taps.
      - medium
      - Symmetric rounding of the update term and of the leakage.
@@ -263,15 +260,15 @@ what was done with it.
        miss 5 MHz on noise alone.
      - medium
      - The residual is defined as the mean over the second half of a
-       70,000-beat run. It is met on every channel at 52 lanes and on 21 of
-       23 at 8 lanes (doc/results.rst).
+       70,000-beat run. It is met on every channel at 52 lanes and on 22 of
+       23 at 8 lanes (Measured results).
      - ``make measure-foe``
    * - Raising both timing-loop shifts by 2 halves the loop damping and
        leaves the integral part of the noise bandwidth, so the jitter target
        of 0.03 dB is missed.
      - medium
-     - The gear raises ``ki`` by twice the raise of ``kp`` (reset offsets 3
-       and 6).
+     - The gear raises ``ki`` by more than ``kp`` (offsets 3 and 6 at the
+       review, reset offsets 4 and 7 in this release).
      - tr-l4, tr-l8, top-lock-gear, ``make measure-jitter``
    * - The timing lock and the gear offsets need a defined sampling point.
      - low

@@ -2,21 +2,21 @@ Known issues
 ============
 
 This release misses the requirements below or leaves the named checks unrun,
-each for the reason given. doc/results.rst and doc/timing.rst give the
-figures.
+each for the reason given. Measured results and Synthesis and static timing
+give the figures.
 
 Failing tests
 -------------
 
-These tests fail on the current design. They are named in
-``dv/known_issues.txt``, so ``make test`` runs and reports them but does not
-fail on them.
+This test fails on the current design. It is named in
+``dv/known_issues.txt``, so ``make test`` runs and reports it but does not
+fail on it.
 
 ==================================== ================================================================
 Test                                 Reason
 ==================================== ================================================================
 ``float-smoke``                      The double-precision model misses target 4 on the short run of
-                                     the test, with its BER at 18 dB about 0.53 dB from the curve
+                                     the test. Its BER at 18 dB lies about 0.53 dB from the curve
                                      after 12,000 beats at 52 lanes, where the equalizer has not
                                      settled on its final step.
 ==================================== ================================================================
@@ -35,6 +35,8 @@ Target 4 in double precision         The double-precision model misses it too (`
 Steady state of the product table    Tap updates of the product table saturate on ``conv``, so the
                                      output falls from about 16.7 dB to 16.1 dB and target 3 is met
                                      against that lower level (``make measure-conv``).
+52-lane lockstep with the product    ``make lockstep-52`` stays bit-exact for 4,287 cycles but ends
+table                                with Y at 16.46 dB, under the floor of 16.5 dB.
 LLR scale at low SNR                 zr_mon measures the SNR against hard decisions, so the LLRs lose
                                      0.183 and 0.035 bit of GMI at 10 and 12 dB (``make
                                      measure-gmi``).
@@ -42,11 +44,11 @@ Timing jitter at 16 dB               On its own seed ``awgn-16`` loses 0.038 dB 
                                      against 0.03 dB (``make measure-jitter``), and 0.007 dB over two
                                      seeds, because one run does not resolve 0.03 dB.
 Frequency residual at 10 dB          At 8 lanes ``awgn-10`` settles 6.78 MHz off against 5 MHz
-                                     (``make measure-foe``), because few pairs per block leave a slow
-                                     wander that one run does not average out.
+                                     (``make measure-foe``, on earlier RTL), because few pairs per
+                                     block leave a slow wander that one run does not average out.
 Frequency step beyond 781 MHz        Once zr_foe uses its fine pairs, a step of the offset by more
                                      than 781 MHz settles on an alias 1.5625 GHz away, because the
-                                     fine angle spans four lanes, and only ``FOE_EN`` off and on or a
+                                     fine angle spans four lanes. Only ``FOE_EN`` off and on or a
                                      reacquisition recovers it.
 Regear after a preload               A preload, format change or Y reinit regears zr_foe, so the
                                      first update after it sets the step to one block angle, which at
@@ -69,12 +71,14 @@ Amplitude loop                       The loop winds up to plus or minus 0.5 on a
 Monitor thresholds not tuned         The reset values of the monitor thresholds come from nominal
                                      levels, not from a measurement on the channel set.
 One LLR scale for both               ``mon_llr_scale`` follows the mean SNR of X and Y, so with PDL
-                                     one polarization gets LLRs scaled for the other.
+polarizations                        one polarization gets LLRs scaled for the other.
 Short tap search                     The product table comes from 3 of the 500 generations, because
                                      the table of the finished search loses 1.83 dB on ``conv``
                                      (``make ga``).
-Tap score of tracking channels       ``conv`` and ``conv-qpsk`` are scored over 5,500 and 2,900 beats
-                                     only, so a table that falls behind late is not seen.
+Tap score of tracking channels       The product table and the finished search scored ``conv`` and
+                                     ``conv-qpsk`` over 5,500 and 2,900 beats only, so a table that
+                                     falls behind late was not seen. ``make ga`` now scores 40,000
+                                     beats of each, and no search has been run with that score.
 Bits sized on seven channels         Five coefficients of the product table keep one stored bit and
                                      can saturate elsewhere, because their range comes from the seven
                                      evaluation channels.
@@ -93,18 +97,25 @@ Issue                                Reason
 ==================================== ================================================================
 Coverage of zr_mimo                  zr_mimo reaches 34.5 % of lines without the exclusions, because
                                      its functions read the tap table at elaboration only.
+Cost of coverage                     The time that coverage adds to ``make test`` is estimated from
+                                     one test, not timed.
 CI run time                          ``.ci/run`` took 1,825 s on 8 cores with a layout beside it, over
                                      the 30 minutes, and its processor time gives about 7,355 s on 2
                                      cores, over the 90 minutes. The top-level tests on their ``-O0``
                                      benches take most of it.
 Long runs                            The top-level lockstep runs are 2,000 to 20,000 cycles, so the
                                      convergence and BER targets are measured on the model only.
-52-lane lockstep                     ``make lockstep-52`` was not run on this release, because its
-                                     build takes about 40 minutes on a free machine.
+52-lane lockstep                     ``make lockstep-52`` and ``make lockstep-52-ref`` were not run on
+                                     the RTL of this release, because a build takes about 40 minutes
+                                     on a free machine. Their figures come from earlier RTL.
+Measurements on earlier RTL          ``make measure-amp``, ``make measure-bound`` and ``make
+                                     measure-foe`` were not run on this release.
 Testbench exit status                The testbench exits with status 0 after ``TEST FAIL``, so the
                                      scripts look for the ``TEST PASS`` line.
-Verilator optimization               The top-level bench compiles at -O0, because an -Os build once
-                                     differed and the cause was not found.
+Verilator optimization               The top-level bench compiles its C++ at ``-O0``, because an
+                                     ``-O1`` or ``-Os`` build gives other zr_tr and FEC outputs from
+                                     cycle 29 after reset (``make tb-opt``), and the cause has not
+                                     been found.
 Unit references                      zr_foe, zr_cpr and zr_dmap meet the C model only as a chain and
                                      zr_mon only at the top level, because their unit references were
                                      written from the chapters.
@@ -114,9 +125,8 @@ LLR scale of the outcome rebuild     The checker takes the scale from the ``csr_
                                      follows the write, so it rebuilds with the new scale from the
                                      write to the commit.
 Repeated tap-table functions         zr_mimo, zr_mimo_dot and zr_mimo_group each carry their own copy
-                                     of the elaboration functions that read the tap table, because the
-                                     tap-group tile was split out of zr_mimo_dot without a shared
-                                     include.
+                                     of the elaboration functions that read the tap table, because
+                                     they share no include.
 Slot selection of m                  The update slots chosen for each ``m`` are checked by lockstep
                                      only, because no top-level test checks them against the spec.
 Slip commit test                     ``top-lock-slip`` runs at 8 lanes on ``conv`` only and relies on
@@ -136,8 +146,11 @@ High words of the counters           No simulation reaches 2^32 counts, so only 
                                      the carry, by forcing it.
 Loss of signal after a reinit        No test lets a loss of signal follow a reinit within the loop
                                      latency.
-Mutant survivors                     Rows 85, 86 and 94 survive and row 42 no longer builds, so they
-                                     are out of ``make test`` (doc/mutants.rst).
+Mutant survivors                     Rows 85 and 94 survive and row 86 is equivalent at 4 lanes, so
+                                     they are out of ``make test``. Row 01 is waived.
+Mutant rows that no longer apply     Rows 01, 07, 09, 10, 13, 14, 16, 17, 18, 42, 54, 55 and 57 are
+                                     refused on this RTL, row 42 because its fault no longer builds.
+                                     The slot files of the zr_fe dual path have no rows of their own.
 MSEL faults at 8 lanes               ``csr-regs`` cannot catch an ``MSEL`` fault at 8 lanes, because
                                      every value is allowed there, so rows 61 and 62 use csr tests at
                                      4 lanes.
@@ -154,28 +167,43 @@ Implementation
 ==================================== ================================================================
 Issue                                Reason
 ==================================== ================================================================
-Timing floor of zr_tr                The Farrow weights keep 155.0 ps (``make sta-tr-top``) and 157.9
-                                     ps in the tile, under 208 ps, because every weight bit feeds the
-                                     multipliers of every sample.
-Timing floor of zr_fe                The Gram-Schmidt tile keeps 163.1 ps (``make sta-fe-gs``),
-                                     because it charges its registered shift input the input budget.
-Whole-unit timing of zr_fe and zr_tr ``sta-fe`` and ``sta-tr`` were not run on the changed paths,
-                                     because each needs most of an hour of a free machine.
-Full-size synthesis incomplete       Only zr_csr, zr_win and the zr_cpr tiles have 52-lane figures,
-                                     because the other runs hit the time limit or the memory of the
-                                     shared machine, so the block has no cell count.
-Arrays taken for memories            Yosys takes the zr_cpr data delay and a zr_mon_sing array for
-                                     memories, so their ROM limits are raised.
-Layout incomplete                    Only nine runs pass, because zr_dmap ran out of memory in
-                                     detailed routing twice and the other runs are over the budget or
-                                     wait for a tile (doc/timing.rst).
-Tiles that cannot be split           zr_mon_sing, zr_cpr_search and zr_mimo_dot are over the budget
-                                     and contain no submodule, so they need an RTL split.
+Whole-unit timing of zr_fe           ``sta-fe`` keeps 143.7 ps, under 208 ps, on older RTL, and
+                                     neither ``sta-fe`` nor ``sta-fe-top`` was run on this release,
+                                     because each needs most of an hour of a free machine. The zr_fe
+                                     tiles of this release keep more than 208 ps (``sta-fe-gs``
+                                     259.3 ps).
+Timing rows on older RTL             ``sta-cpr`` and ``sta-cpr-search-group`` have no figure on the
+                                     grouped search of this release, and ``sta-win`` and the zr_mimo
+                                     rows predate the split of zr_win_comp and zr_mimo_group.
+Full-size synthesis incomplete       Only zr_csr, zr_win, zr_err and six zr_fe and zr_tr tiles have
+                                     52-lane figures. ``fe-gs``, ``tr-ted``, ``tr-farrow`` and ``dmap``
+                                     went past the memory limit, and the other runs were not made,
+                                     so the block has no cell count.
+Arrays taken for memories            Yosys takes arrays of zr_cpr (the data delay), zr_mon_sing, zr_fe
+                                     and zr_tr for memories, so their ROM limits are raised
+                                     (``SYN_ROM_BITS_<run>``).
+Layout incomplete                    Only 12 runs pass. zr_dmap ran out of memory in detailed routing
+                                     three times, ``cpr-metric`` and ``mon-snr`` have no result, and
+                                     the other runs are over the budget or wait for a tile (Layout).
+Split tiles without layout           zr_mon_sing, zr_cpr_search and zr_mimo_dot were over the budget
+                                     and are split into the ``mon-sing-lane``, ``cpr-sum`` and
+                                     ``mimo-group`` tiles, of which only ``mon-sing-lane`` is laid
+                                     out.
+Tiles without supply pins            Every passing tile but ``mon-sing-lane`` was routed without the
+                                     supply pins a parent needs and must be laid out again.
 Parameter variants of tiles          One tile run cannot stand for zr_upd_coef, zr_cpr_metric or
                                      zr_mimo_dot, because their parents instantiate several variants.
 Tile abstracts as macros             Untested, because no rest-of-unit run was made.
+Reset check of netlists              Only ``csr``, ``upd-coef`` and ``err-amp`` pass
+                                     ``pnr-reset-<run>``. ``win``, ``dmap``, ``foe-cordic`` and
+                                     ``mon-snr`` have no routed netlist, and ``foe-top`` and
+                                     ``mon-top`` hold ``est_freq``, ``mon_sing_req`` and
+                                     ``mon_sing_hold`` without a check.
+Netlist smoke test                   ``make pnr-smoke`` fails with its default list, because ``dmap``
+                                     has no routed netlist. It passes with ``PNR_SMOKE_RUNS="err-amp
+                                     foe-nco foe-derot"``.
 Layout of zr_csr                     The passing run predates the gear registers of zr_csr and was
-                                     not run again.
+                                     not run on this release.
 Timing abstracts                     A parent is timed against the worst bit of each tile port, so
                                      its slack is pessimistic.
 Mapping noise                        ABC sizes every path up to the longest, so positive slack moves

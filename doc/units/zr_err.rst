@@ -357,7 +357,7 @@ start (17.16 dB in beats 7168 to 8192 of the ``cold`` case) and the output
 amplitude stays within 1 %. The output SNR in beats 9216 to 10240 stays
 below the 16.5 dB floor of ``top-lock-preload`` in both models while the
 equalizer is at 17.4 to 17.5 dB, which places the rest of the loss in
-carrier recovery on that part of the channel (doc/known_issues.rst).
+carrier recovery on that part of the channel (Known issues).
 
 The convergence runs load no preload, so the restart leaves them as they
 were. ``make measure-conv MEASURE_CONV_SETS=reset MEASURE_SET="DMAP_CTRL=0x20"``

@@ -312,8 +312,8 @@ kp      5     7     Proportional shift of the beat's error
 ki      5     14    Integral shift of the beat's error
 dly     8     8     Synthesizer delay in cycles, delay line tap and lead
 ivl     8     4     Cycles between coarse decisions (0 acts as 1)
-gkp     3     2     Gear offset of the proportional shift
-gki     3     2     Gear offset of the integral shift
+gkp     3     4     Gear offset of the proportional shift
+gki     3     7     Gear offset of the integral shift
 ======= ===== ===== ===========================================================
 
 A loop setting changes only the updates from the switch beat ``m`` on, so it
@@ -474,9 +474,8 @@ gear-toggle    615 / 542  0.057      0.030      0.030
 ============== ========== ========== ========== ==========
 
 The figures were taken with ``ZR_LAT_FE`` = 9 and the gear at the offsets
-3 and 6 that were its reset values before this release (``make test-tr-l4``
-and ``make test-tr-l8``). The tests pass with the reset offsets 4 and 7,
-and the table was not taken again with them. At 8 lanes the
+3 and 6 (``make test-tr-l4`` and ``make test-tr-l8``). The tests pass with
+the reset offsets 4 and 7, and the table has not been taken with them. At 8 lanes the
 ``delay-52`` scenario turned the word 64 times without a saturated beat. No
 unit test covers the 52-lane build.
 

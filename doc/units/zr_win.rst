@@ -100,7 +100,7 @@ synthesis of the single units may use it, but ``make pnr`` and any layout of
 zr_win or of a chain that contains it must use 8 lanes or more, where the
 unit is registered on every output.
 
-``win_lane_*`` is the input register of zr_mimo. ``doc/units/loop_timing.rst``
+``win_lane_*`` is the input register of zr_mimo. Equalizer loop timing
 counts the equalizer loop from the cycle in which a beat is on ``win_*``.
 
 Sample-domain commits

@@ -42,9 +42,9 @@ tests.
 ## Measured results
 
 The accuracy figures come from the bit-accurate C model at 52 lanes with
-the reset settings and the product table. The RTL matches the model in
-lockstep. doc/results.rst gives the detail, doc/timing.rst the synthesis
-and layout, and doc/known_issues.rst the reason for every miss.
+the reset settings and the product table, and the RTL matches the model in
+lockstep. Measured results gives the detail, Synthesis and static timing
+the synthesis and layout, and Known issues the reason for every miss.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -53,44 +53,41 @@ and layout, and doc/known_issues.rst the reason for every miss.
 | Target 3, convergence from cold start and after a QPSK-to-16QAM commit | at most 262,144 symbols | 136,192 symbols from cold start and 137,216 after the commit, met against a second-half level that the product table lets fall to 16.1 dB on `conv` | `make measure-conv` |
 | Target 4, BER gap to the Gray 16QAM curve on AWGN, 10 to 18 dB | at most 0.3 dB | 0.83, 0.60, 0.59, 0.64 and 0.49 dB, missed | `make measure-ber` |
 | Lockstep of the RTL with the C model, 8 lanes | bit-exact | bit-exact in every top-level scenario | `make test-top-*` |
+| Lockstep at 52 lanes, product table | bit-exact, outcome check passes | bit-exact over 4,287 cycles, Y at 16.46 dB under the floor of 16.5 dB, missed, on earlier RTL | `make lockstep-52` |
 | Formal proofs: tap snapshot, commit atomicity, host port refusals, FEC port order and continuity | proved | proved by k-induction at 4 lanes (commit also at 8) | `make test-formal-*` |
-| Line and branch coverage by the top-level tests | 90 % | 99.3 % of lines and 98.5 % of branches with 19 listed exclusions (97.6 % and 96.9 % without), met; 41 of 41 cover-point bins hit | `make coverage` |
-| Static timing before placement, ASAP7 slow corner | 2,080 ps, 208 ps left | every unit and tile meets 2,080 ps with more than 208 ps left, zr_tr whole with 418.0 ps; zr_fe whole was last timed on older RTL (143.7 ps), its tiles on this release keep more than 208 ps | `make sta-<unit>` |
-| Synthesis at 52 lanes | every unit | zr_csr, zr_win and zr_err (836,601 cells together) and nine tiles meet 2,080 ps; the other units have no figure, so the block has no cell count | `make synth` |
-| Layout, ASAP7 | every run passes | 12 runs pass, the others have no figure (see Layout) | `make pnr` |
-| Tap search | 500 generations | the full search finished 500 generations; its table meets target 1 (0.37 dB) but loses 1.83 dB on `conv` and is not installed, so the product table still comes from 3 generations | `make ga`, `make measure-target1` |
-| CI run time | 30 minutes on 8 cores, under 90 on 2 | 1,825 s on 8 cores with a layout beside it, missed; about 7,355 s on 2 cores estimated from the processor time, missed, not timed | `.ci/run` |
+| Line and branch coverage by the top-level tests | 90 % | 99.3 % of lines and 98.5 % of branches with 24 listed exclusions (97.6 % and 96.9 % without), met, and 41 of 41 cover-point bins hit | `make coverage` |
+| Static timing before placement, ASAP7 slow corner | 2,080 ps, 208 ps left | every unit and tile meets 2,080 ps and keeps more than 208 ps (zr_tr whole 418.0 ps), except zr_fe whole with 143.7 ps on older RTL, not run on this release | `make sta-<unit>` |
+| Synthesis at 52 lanes | every unit | zr_csr, zr_win and zr_err (836,601 cells together) and six tiles meet 2,080 ps. The other units have no figure, so the block has no cell count | `make synth` |
+| Layout, ASAP7 | every run passes | 12 runs pass, the others have no figure, missed | `make pnr` |
+| Tap search | 500 generations | the full search finished 500 generations. Its table meets target 1 (0.37 dB) but loses 1.83 dB on `conv` and is not installed, so the product table still comes from 3 generations | `make ga`, `make measure-target1` |
+| CI run time | 30 minutes on 8 cores, under 90 on 2 | 1,825 s on 8 cores with a layout beside it, missed, and about 7,355 s on 2 cores estimated from the processor time (not timed), missed | `.ci/run` |
 
 ## Documents
 
-| Document | Contents |
-|---|---|
-| doc/interface.rst | Ports, numbering, formats, commits, reset and the register map |
-| doc/units/*.rst | Bit-exact arithmetic and timing of each unit, the reference model and the tap search |
-| doc/timing.rst | Synthesis, static timing and layout |
-| doc/formal.rst | Formal proofs |
-| doc/test_plan.rst | Tests, cover points and coverage |
-| doc/mutants.rst | Planted faults and the tests that catch them |
-| doc/design_review.rst | Findings of the design reviews and their fixes |
-| doc/results.rst | Accuracy and convergence measurements |
-| doc/known_issues.rst | Open points of this release |
-| sw/zr_regs.h | C register header |
+| Document | File | Contents |
+|---|---|---|
+| Interface specification | doc/interface.rst | Ports, numbering, formats, commits and reset |
+| Registers | doc/registers.rst | Register map, fields, reset values and the commit sequence |
+| Unit chapters | doc/units/*.rst | Bit-exact arithmetic and timing of each unit, the reference model and the tap search |
+| Synthesis and static timing | doc/timing.rst | Synthesis, static timing and layout |
+| Formal proofs | doc/formal.rst | Properties and proofs |
+| Test plan | doc/test_plan.rst | Tests, cover points and coverage |
+| Mutants | doc/mutants.rst | Planted faults and the tests that catch them |
+| Design review | doc/design_review.rst | Findings of the design reviews and their fixes |
+| Measured results | doc/results.rst | Accuracy and convergence measurements |
+| Known issues | doc/known_issues.rst | Open points of this release |
+| Register header | sw/zr_regs.h | C register header |
 
 ## Build and test
 
-You run the tests with
-
-```
-make test
-```
-
-It runs Verilator and Verible lint at 4, 8 and 52 lanes, slang elaboration
-with every tap table, the unit tests, the formal proofs, the mutant rows,
-line and branch coverage, the smoke tests of the measurements and of the
-tap search, and the top-level tests at 8 lanes, and closes with a line
-`N passed, N failed`. `.ci/run` installs ccache from Debian and the Python
-packages, and calls it. The tests listed in `dv/known_issues.txt` are
-reported but do not fail the run. A single test runs as `make test-NAME`.
+You run the tests with `make test`. It runs Verilator and Verible lint at
+4, 8 and 52 lanes, slang elaboration with every tap table, the unit tests,
+the formal proofs, the mutant rows, line and branch coverage, the smoke
+tests of the measurements and of the tap search, and the top-level tests at
+8 lanes, and closes with a line `N passed, N failed`. The tests listed in
+`dv/known_issues.txt` are reported but do not fail the run. A single test
+runs as `make test-NAME`. `.ci/run` installs ccache from Debian and the
+Python packages, and calls `make test`.
 
 The tools are Verilator 5.052, slang, Verible, gcc, ccache, GNU make,
 Python 3 with NumPy and SciPy, and SymbiYosys with Yosys and Yices. A
@@ -111,12 +108,10 @@ These targets run outside `make test`:
 ## Layout
 
 `make pnr` places and routes the units on ASAP7 with the OpenROAD flow
-scripts from one configuration (`syn/pnr/config.mk`) and one constraint
-file (`syn/pnr/constraints.sdc`). A run must stay under about 40,000 cells,
-so a unit that fits is laid out whole at 4 lanes and a larger one as its
-tiles and the rest of the unit. Slacks are in picoseconds, WC and BC are
-the slow and the fast corner, and every passing run has 0 DRC violations
-and every net routed.
+scripts. A run must stay under about 40,000 cells, so a unit that fits is
+laid out whole and a larger one as its tiles and the rest of the unit.
+Slacks are in picoseconds, WC and BC are the slow and the fast corner, and
+every passing run has 0 DRC violations and every net routed.
 
 | Run | Laid out | Cells | Area (um2) | Setup WC / BC | Hold WC / BC | Make target |
 |---|---|---|---|---|---|---|
@@ -134,24 +129,20 @@ and every net routed.
 | mon-sing-lane | one lane of the zr_mon singularity detector, tile settings for a parent | 7,842 | 974.7 | 326.1 / 1031.4 | 51.8 / 24.8 | `make pnr-mon-sing-lane` |
 
 The routed netlists of csr, upd-coef and err-amp leave reset with every
-control output known (`make pnr-reset-<run>`). The csr run predates the gear
-registers of zr_csr. No other run has a passing figure: dmap ran out of
-memory in detailed routing three times on a shared machine, cpr-metric and
-mon-snr fit but did not finish, and the tiles
-that replace the over-budget modules (the zr_mimo tap groups, the zr_cpr
-window sums, the zr_win components, the zr_tr Farrow pairs and detector,
-the zr_foe CORDIC) and the rest-of-unit runs were not laid out for lack of
-time. The tiles before mon-sing-lane were routed without the supply pins
-that a parent needs and must be laid out again. The rest of zr_err,
-zr_upd and zr_fe stays over the budget and has no run. doc/timing.rst lists
-every run with what it leaves out. `make pnr-smoke PNR_SMOKE_RUNS="err-amp
-foe-nco foe-derot"` passes the top-level smoke and lockstep tests with those
-routed tiles in place of their RTL.
+control output known (`make pnr-reset-<run>`). No other run has a passing
+figure. dmap ran out of memory in detailed routing three times, cpr-metric
+and mon-snr have no result, the other tiles and the rest-of-unit runs have
+not been laid out, and the rest of zr_err, zr_upd and zr_fe is over the
+budget. The csr run predates the gear registers of zr_csr, and every tile
+but mon-sing-lane must be laid out again with the supply pins a parent
+needs. `make pnr-smoke PNR_SMOKE_RUNS="err-amp foe-nco foe-derot"` passes
+the top-level smoke and lockstep tests with those routed tiles in place of
+their RTL. Layout in Synthesis and static timing lists every run.
 
 ## Release status
 
 This is not release 1.0. The release needs every feature built, no known
 data corruption or hang, every target met or listed, coverage, formal proofs
 and mutants in CI, and `make pnr` passing. `make pnr` does not pass for every
-run, and the CI run time is over its limits on 8 and on 2 cores.
-doc/known_issues.rst lists what is open.
+run, and the CI run time is over its limits on 8 and on 2 cores. Known
+issues lists what is open.
