@@ -9,8 +9,8 @@ of the four ADC lanes, which is ``L`` symbol periods of both polarizations.
 at a fixed latency. Nothing stalls, so exactly ``L`` symbols per polarization
 leave the FEC port in every cycle once its valid bit has risen.
 
-This document gives what is seen at the ports and registers. The arithmetic
-of each unit, bit by bit, is given in the unit chapters under ``doc/units``.
+This document gives what is seen at the ports and registers. The unit
+chapters give the arithmetic of each unit, bit by bit.
 
 Ports
 -----

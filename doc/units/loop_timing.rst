@@ -90,15 +90,15 @@ Bit-accurate   306   17.18      17.16      16.21      16.39
 Double         201   17.38      17.36      16.94      17.01
 ============== ===== ========== ========== ========== ==========
 
-The runs were made before the timing loop narrowed its gains under timing
-lock (zr_tr chapter, Loop filter). The gear acts in zr_tr, ahead of the
-window, and changes neither the feedback latency nor the cycle offsets
-above, but it lowers the jitter that every figure of this table carries
-(``make measure-jitter``), so the table was not measured again.
+The runs were made without the gear of the timing loop (zr_tr chapter,
+Loop filter). The gear acts ahead of the window and changes neither the
+feedback latency nor the cycle offsets above. It lowers the jitter that
+every figure of this table carries (``make measure-jitter``), and the table
+has not been taken with it.
 
 The settled equalizer loses at most 0.03 dB to the longer loop. The output
 SNR varies far more from seed to seed than from one loop to the other, and
-it follows the residual step of zr_foe (see the known issues chapter).
+it follows the residual step of zr_foe (Known issues).
 
 The delay matters most in CMA on the first rung of the step ladder, where
 the step is largest. After the Y reinit on ``sing-cd`` (8 lanes, reset

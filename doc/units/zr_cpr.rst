@@ -104,17 +104,13 @@ Parameter           Value   Meaning
 =================== ======= ====================================================
 
 The shape was chosen with the double-precision model (``dv/py/zr_float.py``)
-at 52 lanes, first on the phase search alone and then on the whole chain.
-On ideal 16QAM symbols with AWGN at 10 dB and no equalizer or zr_foe, the
-earlier shape (17 groups, positions 0 and 2, clamp 15/64) turned the quadrant
-about 1,400 times per million symbols, with a phase error of 12.5 degrees
-rms. The clamp caused most of it. An axis error above 15/64 arises only
-beyond the outer level, so the clamp removed the radial distance of the
-outer ring, the part of the metric that still depends on the phase at low
-SNR. The figures below are quadrant changes per million symbols between
-blocks of 64 symbols on the phase search alone (10 dB, 416,000 symbols), and
-the gap to the Gray 16QAM curve of the whole chain on ``awgn-10`` (20,000
-beats, second half).
+at 52 lanes, with scripts that have no make target. The table gives the
+quadrant changes per million symbols between blocks of 64 symbols on the
+phase search alone (ideal 16QAM, AWGN at 10 dB, 416,000 symbols) and the
+gap to the Gray 16QAM curve of the whole chain on ``awgn-10`` (20,000
+beats, second half). An axis error above 15/64 arises only beyond the outer
+level, so a clamp at 15 removes the radial distance of the outer ring, the
+part of the metric that still depends on the phase at low SNR.
 
 =============== ======= ===== =============== ============== ==============
 Window          Scored  Clamp Changes, search Phase error    Gap of the
@@ -127,21 +123,18 @@ Window          Scored  Clamp Changes, search Phase error    Gap of the
 33 groups       132     31                                   0.60 dB
 =============== ======= ===== =============== ============== ==============
 
-The chain row of the earlier shape used the earlier zr_foe smoothing
-(``alpha`` = 6), the other chain rows ``alpha`` = 10, all of them before
-zr_foe left the middle ring out. These runs came from one-off scripts over
-``zr_float.py``, and no make target reproduces them. A longer window costs output SNR when the carrier has
-phase noise. On ``conv`` (18 dB, 500 kHz) the output SNR of the chain was
-17.48, 17.39 and 17.31 dB with 17, 25 and 33 groups, every symbol scored.
-The window of 25 groups is the compromise, and at 52 lanes it keeps
-``ZR_LAT_CPR`` at 11 cycles.
+The chain rows were taken with an older zr_foe (``alpha`` = 6 in the first
+row, 10 in the others, and the middle ring still in the estimate). A longer
+window costs output SNR when the carrier has phase noise. On ``conv``
+(18 dB, 500 kHz) the chain gave 17.48, 17.39 and 17.31 dB with 17, 25 and 33
+groups, every symbol scored. The window of 25 groups is the compromise, and
+at 52 lanes it keeps ``ZR_LAT_CPR`` at 11 cycles.
 
-Scoring every symbol doubles the number of metric slices against the
-earlier shape. At 52 lanes zr_cpr scores 104 symbols a beat, each against 32
-test phases. One slice with the clamp at 31 is 31,588 cells at the slow
-ASAP7 corner and meets 2,080 ps with 471.8 ps of slack before placement
-(``make sta-cpr-metric``), against 25,079 cells with the clamp at 15. The
-52-lane metric is therefore about 3.3 million cells.
+At 52 lanes zr_cpr scores 104 symbols a beat, each against 32 test phases.
+One metric slice is 31,588 cells at the slow ASAP7 corner and meets
+2,080 ps with 471.8 ps of slack before placement (``make sta-cpr-metric``),
+against 25,079 cells with the clamp at 15. The 52-lane metric is therefore
+about 3.3 million cells.
 
 Metric
 ------
@@ -371,7 +364,6 @@ The phase checks skip the first two beats and the last beat of each run.
 With the window of 100 symbols a quarter-turn ramp over 96 symbols is taken
 the short way round, and a ramp over 150 symbols stays within the reset
 threshold of the slip reference. The slip checks therefore use a ramp of
-112 symbols and a threshold of 34.
-The unit tests compare the RTL with a reference written from this chapter
+112 symbols and a threshold of 34. The unit tests compare the RTL with a reference written from this chapter
 (``dv/unit/cpr/cpr_ref.h``), and the chain test compares it with the C
 model.

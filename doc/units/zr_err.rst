@@ -324,44 +324,40 @@ Measured behaviour
 ------------------
 
 ``make measure-float-cases`` replays the commit sequences of some top-level
-tests on the bit-accurate model (through ``dv/py/zr_link.py``) and on the
-double-precision model of ``dv/py/zr_float.py``, at 8 lanes, and prints the
-equalizer SNR, the output SNR, the output amplitude and the quadrant changes
-of every 1,024 beats. The ``preload`` case loads the three spike sets of
+tests at 8 lanes on the bit-accurate model (``dv/py/zr_link.py``) and on the
+double-precision model (``dv/py/zr_float.py``), and prints the equalizer
+SNR, the output SNR, the output amplitude and the quadrant changes of every
+1,024 beats. The ``preload`` case loads the three spike sets of
 ``top-lock-preload`` at beats 2184, 3410 and 4637 on ``conv``. The table
-below gives the two blocks after the last preload that hold the scored
-window of that test, for the bit-accurate (Bit-acc.) and the
-double-precision (Double) model. The rows without the restart were taken with the same
-replay on the release before this change.
+gives the two blocks after the last preload that hold the scored window of
+that test.
 
-========== ======= ============ =========== ========== ========= ========
-Model      Restart Beats        Equalizer   Output     Amplitude Quadrant
-                                SNR (dB)    SNR (dB)             changes
-========== ======= ============ =========== ========== ========= ========
-Bit-acc.   no      8192-9216    16.28       13.79      1.056     6
-Bit-acc.   no      9216-10240   16.58       10.03      1.047     24
-Double     no      8192-9216    16.38       13.03      1.055     13
-Double     no      9216-10240   16.69       10.66      1.045     16
-Bit-acc.   yes     8192-9216    17.10       16.62      1.005     0
-Bit-acc.   yes     9216-10240   17.42       15.39      1.009     0
-Double     yes     8192-9216    17.24       16.54      1.004     0
-Double     yes     9216-10240   17.54       15.18      1.007     1
-========== ======= ============ =========== ========== ========= ========
+================ ============ =========== ========== ========= ========
+Model            Beats        Equalizer   Output     Amplitude Quadrant
+                              SNR (dB)    SNR (dB)             changes
+================ ============ =========== ========== ========= ========
+Bit-accurate     8192-9216    17.10       16.62      1.005     0
+Bit-accurate     9216-10240   17.42       15.39      1.009     0
+Double precision 8192-9216    17.24       16.54      1.004     0
+Double precision 9216-10240   17.54       15.18      1.007     1
+================ ============ =========== ========== ========= ========
 
-Both models follow each other closely, so the collapse without the restart
-was not a fixed-point effect. Without the restart the amplitude offset of
-the bit-accurate model rose from 0.02 to 0.13 after the preloads and decayed
-over several thousand beats (read from the model state by a one-off probe
-during the same replay). With it, the equalizer reaches the SNR of a cold
-start (17.16 dB in beats 7168 to 8192 of the ``cold`` case) and the output
-amplitude stays within 1 %. The output SNR in beats 9216 to 10240 stays
-below the 16.5 dB floor of ``top-lock-preload`` in both models while the
-equalizer is at 17.4 to 17.5 dB, which places the rest of the loss in
-carrier recovery on that part of the channel (Known issues).
+The restart of the mode ladder, the step ladder and the amplitude loop on a
+preload commit is needed. Without it the amplitude offset rose from 0.02 to
+0.13 after the preloads and decayed over several thousand beats, and the
+bit-accurate output fell to 13.79 and 10.03 dB in these blocks with 6 and 24
+quadrant changes (10.66 dB and 16 changes in double precision). With it, the
+equalizer reaches the SNR of a cold start (17.16 dB in beats 7168 to 8192 of
+the ``cold`` case) and the output amplitude stays within 1 %. The output SNR
+in beats 9216 to 10240 stays below the 16.5 dB floor of ``top-lock-preload``
+in both models while the equalizer is at 17.4 to 17.5 dB, which places the
+rest of the loss in carrier recovery on that part of the channel (Known
+issues).
 
-The convergence runs load no preload, so the restart leaves them as they
-were. ``make measure-conv MEASURE_CONV_SETS=reset MEASURE_SET="DMAP_CTRL=0x20"``
-at 52 lanes gave the same figures after the change as before:
+The convergence runs load no preload, so the restart does not change them.
+On earlier RTL ``make measure-conv MEASURE_CONV_SETS=reset
+MEASURE_SET="DMAP_CTRL=0x20"`` at 52 lanes gave the figures below with and
+without the restart. Measured results gives the figures of this release.
 
 =========== ========== ============ ==============================
 Channel     SNR        Steady state Reached within 0.5 dB (symbol)
@@ -377,8 +373,7 @@ Unit tests
 
 The testbench drives random and directed beats and compares every output in
 every cycle with a reference written from this chapter. It fails unless the
-directed cases below were reached.
-It also checks that ``err_sb``, ``err_ep`` and ``err_rung`` read 0 in reset
+directed cases below were reached. It also checks that ``err_sb``, ``err_ep`` and ``err_rung`` read 0 in reset
 and until the first beat after reset reaches the outputs.
 
 =================== =========================================================

@@ -367,35 +367,31 @@ Lanes   Offset    Within 20 MHz  ``foe_freq``   Output SNR   Quadrant changes
 ======= ========= ============== ============== ============ =================
 
 The rms is taken over the last two thirds of a run of 8,000 beats at 52
-lanes and 30,000 beats at 8 lanes. With the coarse pairs alone the rms was
-13.7 and 12.4 LSB at 52 lanes and 24.0 and 27.0 LSB at 8 lanes, and the 8-lane
-runs came within 20 MHz from beat 1,435 and 539. Before the middle ring was
-left out and with ``alpha`` = 6, the same runs gave an rms of 56 and 30 LSB
-at 52 lanes and about 150 LSB at 8 lanes, where the estimate came within 20
-MHz only after about 29,000 beats.
+lanes and 30,000 beats at 8 lanes. With the coarse pairs alone it was 13.7
+and 12.4 LSB at 52 lanes and 24.0 and 27.0 LSB at 8 lanes, and the 8-lane
+runs came within 20 MHz from beat 1,435 and 539.
 
-The spread grows quickly as the SNR falls. At 10 dB and 52 lanes a block
-angle of 16QAM over every pair has a standard deviation of about 190 MHz in
-double precision, against 70 MHz at 18 dB. Leaving the middle ring out
-brings these to 170, 61 and 27 MHz at 10, 14 and 18 dB (400 blocks of 32
-beats of ideal 16QAM with AWGN, ``dv/py/zr_float.py`` arithmetic in a one-off
-script, no make target), and on clean 16QAM the unit test now finds the
-offset within 1 LSB. With ``alpha`` = 6 and every pair, the smoothed step
-at 10 dB wandered by 20 to 30 MHz, and that residual ramp turns the carrier
-phase inside the 100-symbol window of zr_cpr. In the double-precision
-model, a constant residual of 25 MHz alone raised the quadrant changes of
-the phase search at 10 dB from 43 to 154 per million symbols. The reset
-``alpha`` is therefore 10. Thanks to the gear, a larger ``alpha`` does not
-slow the acquisition, because the first ``2^alpha`` updates form a plain
-mean. It only lengthens the time constant of the settled loop to 1,024
-blocks (about 68 microseconds at the reset ``avg``), which a laser drift of
-a few MHz per millisecond does not approach. If you need a steadier
-estimate still, raise ``csr_foe_avg`` or ``csr_foe_alpha``.
+The spread grows quickly as the SNR falls. Without the middle ring, a block
+angle of 16QAM over every pair at 52 lanes has a standard deviation of 170,
+61 and 27 MHz at 10, 14 and 18 dB in double precision (400 blocks of 32
+beats of ideal 16QAM with AWGN, with the middle ring 190 MHz at 10 dB and
+70 MHz at 18 dB). A residual ramp of the smoothed step turns the carrier
+phase inside the 100-symbol window of zr_cpr, and in the double-precision
+model a constant residual of 25 MHz raised the quadrant changes of the phase
+search at 10 dB from 43 to 154 per million symbols. The reset ``alpha`` is
+therefore 10, where ``alpha`` = 6 let the step wander by 20 to 30 MHz at
+10 dB. Because of the gear, a larger ``alpha`` does not slow the
+acquisition, since the first ``2^alpha`` updates form a plain mean. It only
+lengthens the time constant of the settled loop to 1,024 blocks (about 68
+microseconds at the reset ``avg``), which a laser drift of a few MHz per
+millisecond does not approach. If you need a steadier estimate still, raise
+``csr_foe_avg`` or ``csr_foe_alpha``. These double-precision figures come
+from scripts over ``dv/py/zr_float.py`` with no make target.
 
 The fine pairs cut the spread of a block angle at 8 lanes to about a third.
 On the equalizer output of the bit-accurate model (second half of 70,000
-beats, blocks of 32 beats, double-precision estimator in a one-off script, no
-make target) the standard deviation of a block was:
+beats, blocks of 32 beats, double-precision estimator, no make target) the
+standard deviation of a block was:
 
 ============ ============= ===========
 Channel      Coarse pairs  Fine pairs
