@@ -35,8 +35,8 @@ Target 4 in double precision         The double-precision model misses it too (`
 Steady state of the product table    Tap updates of the product table saturate on ``conv``, so the
                                      output falls from about 16.7 dB to 16.1 dB and target 3 is met
                                      against that lower level (``make measure-conv``).
-52-lane lockstep with the product    ``make lockstep-52`` stays bit-exact for 4,287 cycles but ends
-table                                with Y at 16.46 dB, under the floor of 16.5 dB.
+52-lane lockstep with the product    ``make lockstep-52`` stayed bit-exact for 4,287 cycles but ended
+table                                with Y at 16.46 dB, under the floor of 16.5 dB, on earlier RTL.
 LLR scale at low SNR                 zr_mon measures the SNR against hard decisions, so the LLRs lose
                                      0.183 and 0.035 bit of GMI at 10 and 12 dB (``make
                                      measure-gmi``).

@@ -53,24 +53,16 @@ model of its lanes (``syn/block_model.py``). ``cpr-metric`` scores one symbol
 product (``GROUPS`` 13). zr_cpr uses zr_sincos and zr_derot from
 ``rtl/foe``, so its runs read ``zr_foe.f`` as well.
 
-====================== ==========================================================
-Variable               Effect
-====================== ==========================================================
-``SYN_LANES``          Lane count (4)
-``SYN_TAPS``           Tap table, ``ref`` (default), ``prod`` or ``test``. The
-                       tile runs take their parameters from the same table
-                       (``syn/lane_params.py``, ``syn/coef_params.py``)
-``SYN_DEFINES``        Further defines
-``SYN_BUILD``          Output folder (``build/syn``)
-``SYN_TIMEOUT``        Limit on one synthesis in seconds (3600)
-``SYN_MEMORY``         Limit on the memory of Yosys and ABC in MB (8192)
-``SYN_ABC_AREA``       Runs that ABC maps with the area script of the flow
-``SYN_KEEP_<run>``     Modules that keep their own hierarchy
-``SYN_STAGES_<run>``   Register name prefixes whose worst slack is printed
-``SYN_ROM_BITS_<run>`` Size in bits above which Yosys refuses an array that it
-                       takes for a memory (4,096)
-``SYN_REUSE_TILES``    1 takes the tile abstracts already in ``SYN_BUILD``
-====================== ==========================================================
+The variables ``SYN_LANES`` (4), ``SYN_TAPS`` (``ref``, ``prod`` or
+``test``, which also sets the parameters of the tile runs), ``SYN_DEFINES``
+and ``SYN_BUILD`` (``build/syn``) select what is built. ``SYN_TIMEOUT``
+(3600 s) and ``SYN_MEMORY`` (8192 MB) limit one synthesis.
+``SYN_ABC_AREA`` lists the runs that ABC maps with the area script,
+``SYN_KEEP_<run>`` the modules that keep their own hierarchy,
+``SYN_STAGES_<run>`` the register prefixes whose worst slack is printed, and
+``SYN_ROM_BITS_<run>`` the size above which Yosys refuses an array that it
+takes for a memory (4,096 bits). ``SYN_REUSE_TILES=1`` takes the tile
+abstracts already in ``SYN_BUILD``.
 
 Give each tap table and lane count its own folder, for example::
 
@@ -346,6 +338,12 @@ zr_dmap ``dmap``       None
 zr_mon  ``mon``        ``mon-sing`` (zr_mon_sing), ``mon-snr`` (zr_mon_snr)
 ======= ============== ========================================================
 
+The zr_cpr parent contains the two group-sum lines of the search, the
+unwrap and the data delay, and the zr_mon parent contains zr_mon_los and
+zr_mon_tim. A zr_win_pick instance replaces one sample of the alternate
+stream by its dual-path slot, and a zr_win_lane instance holds the window
+register of one lane and component.
+
 The runs go one at a time (``SYNTH_JOBS``, 1), each limited to
 ``SYNTH_MEMORY`` (6,000 MB) and ``SYN_TIMEOUT`` (60 minutes), and every run
 maps with the area script. ``syn/synth_table.py`` counts the cells of a unit
@@ -362,7 +360,8 @@ Results at 52 lanes
 ~~~~~~~~~~~~~~~~~~~
 
 Every row was made with ``make synth SYNTH_RUNS=<run> SYNTH_MEMORY=6000``
-and the reference table. The last column gives the time of Yosys and ABC
+and the reference table, one run at a time on a machine shared with other
+builds (load average 15 to 22 on 8 cores). The last column gives the time of Yosys and ABC
 and the largest memory sample where it was recorded.
 
 =============== ======== =========== ========================= ==================
@@ -393,7 +392,9 @@ figure. ``foe``, ``mon``, ``cpr``, ``mimo``, ``mimo-top``, ``upd``,
 
 In zr_win the worst path runs from ``tr_sb[8]`` through the slot decision of
 the alternate stream and the lane select into a lane window register
-(``g_comp[0].g_lane[48].u_lane``). ``make synth-table`` shows zr_csr,
+(``g_comp[0].g_lane[48].u_lane``). Yosys mapped 415 of the 416 zr_win_pick
+instances and 207 of the 208 zr_win_lane instances onto the first of each
+(``syn/dedupe.py``). ``make synth-table`` shows zr_csr,
 zr_win and zr_err with the figures above and every other unit as missing.
 zr_csr, zr_win and zr_err sum to 836,601 cells. The block has no cell count.
 
@@ -412,7 +413,7 @@ Layout
 ``make pnr`` places and routes the units with the OpenROAD flow scripts on
 ASAP7, from one design configuration (``syn/pnr/config.mk``) and one
 constraint file (``syn/pnr/constraints.sdc``). A run must stay under about
-40,000 cells. A unit that fits is laid out whole, and a larger one as its
+40,000 cells, so that it routes in about an hour on two cores. A unit that fits is laid out whole, and a larger one as its
 tiles, each a module laid out alone with the parameters its parent sets,
 and the rest of the unit, with the tiles as macros placed from the
 abstracts of the routed tiles.
@@ -504,7 +505,8 @@ zr_csr and zr_dmap are laid out whole at 4 lanes and zr_win whole at 8,
 because at 4 lanes one window element has no register. Every other unit is
 split into tiles and the rest of the unit. A tile is synthesized from the
 unit's own file list with the tile as the top and the parameters that the
-parent sets.
+parent sets. The tiles of zr_mon, zr_foe, zr_mimo, zr_cpr and zr_win were
+split out of larger modules without a change of the logic.
 
 Each tile leaves out the rest of its unit, including the other instances
 of the same module.
@@ -674,39 +676,26 @@ Run             Step                             Wall time  Peak memory Load ave
                 routing at 20 %
 =============== ================================ ========== =========== ============
 
-The other runs have no passing figure.
+The other runs have no passing figure:
 
-=================== ================================================================
-Run                 Reason
-=================== ================================================================
-``dmap``            Fail. Detailed routing was killed by the kernel for lack of
-                    memory at 20 % (6.3 GB peak, after 6,181 s), three times on
-                    a machine shared with other builds.
-``win``             Not run, over the budget whole at 8 lanes (``PNR_OVER``).
-``cpr-metric``      No result. ``cpr-top`` cannot link it (see above).
-``mon-snr``         No result.
-``win-comp``,       Not run.
-``cpr-sum``,
-``mimo-group``,
-``tr-farrow-pair``,
-``tr-ted``,
-``foe-cordic``
-``mon-top``         No result. Its tile ``mon-snr`` has no layout. A trial with
-                    a stand-in abstract of ``mon-snr`` taken after clock tree
-                    synthesis ended clock tree synthesis with -503 ps of hold
-                    slack at ``u_sing.vld_pipe_q[0]``, which hold repair could
-                    not remove. Its figures are not valid.
-``foe-top``,        Not run, because their tiles have no layout for a parent.
-``win-top``,
-``mimo-dot``,
-``mimo-top``,
-``cpr-search``,
-``cpr-top``,
-``tr-top``
-``err-top``         Not run, over the budget with 61,155 cells (``PNR_OVER``).
-``upd-top``         Not run, over the budget with 68,482 cells (``PNR_OVER``).
-``fe-top``          Not run, over the budget with 361,962 cells (``PNR_OVER``).
-=================== ================================================================
+- ``dmap`` fails. Detailed routing was killed by the kernel for lack of
+  memory at 20 % (6.3 GB peak, after 6,181 s), three times on a machine
+  shared with other builds.
+- ``cpr-metric`` and ``mon-snr`` have no result. ``cpr-top`` cannot link
+  ``cpr-metric`` (see above).
+- ``win-comp``, ``cpr-sum``, ``mimo-group``, ``tr-farrow-pair``, ``tr-ted``
+  and ``foe-cordic`` were not run.
+- ``mon-top`` has no result, because ``mon-snr`` has no layout. A trial with
+  a stand-in abstract of ``mon-snr`` taken after clock tree synthesis ended
+  clock tree synthesis with -503 ps of hold slack at
+  ``u_sing.vld_pipe_q[0]``, which hold repair could not remove, so its
+  figures are not valid.
+- ``foe-top``, ``win-top``, ``mimo-dot``, ``mimo-top``, ``cpr-search``,
+  ``cpr-top`` and ``tr-top`` were not run, because their tiles have no
+  layout for a parent.
+- ``win`` (whole, 8 lanes), ``err-top`` (61,155 cells), ``upd-top``
+  (68,482) and ``fe-top`` (361,962) are over the budget (``PNR_OVER``) and
+  were not run.
 
 Reset check
 -----------
