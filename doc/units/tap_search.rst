@@ -247,7 +247,8 @@ Make target                Runs
                            elaboration of the block with it at 52 lanes.
                            Not in ``make test``.
 ``ga-short``               Four generations with the AWGN points scored on a
-                           quarter of beats 6,000 to 8,000, and the range
+                           quarter of beats 6,000 to 8,000, ``conv`` and
+                           ``conv-qpsk`` at their full length, and the range
                            runs at 8 lanes and 3,000 beats, into
                            ``build/ga-short``
 ``ga-install``             Copies ``build/ga/ga_best.json`` to
