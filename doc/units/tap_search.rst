@@ -575,17 +575,12 @@ product table but ended at 16.55 / 16.46 dB, Y under its floor of 16.5 dB
 Limits
 ------
 
-* The product table comes from 3 of the 500 generations. The finished
-  search gives a table that loses 1.83 dB on ``conv``, so it is not
-  installed.
-* The product table and the finished search were scored on ``conv`` and
-  ``conv-qpsk`` over 5,500 and 2,900 beats only, so a table that falls
-  behind late on those channels was not seen. The score now covers 40,000
-  beats, and no search has been run with it.
+Known issues lists the short search, the score of the tracking channels,
+the bits sized on seven channels and the fingerprint without the scoring
+code. Beyond those:
+
 * The AWGN points are scored on a quarter of the target 1 window (see Rank
   agreement).
-* The checkpoint's fingerprint does not cover the Python scoring code, so a
-  change to the score itself is not refused by ``--resume``.
 * The table was searched on the equalizer arithmetic, the ladders and the
   reset settings of this release. A change to zr_err, zr_upd or the update
   pipeline, or other reset settings, needs a new ``make ga``, which also
@@ -594,9 +589,6 @@ Limits
   run, so a candidate whose own output would raise the request is scored
   without the Y reinit that would follow. No request was seen in the
   records.
-* The tap ranges for ``d`` of the product table come from replays of 40,000
-  beats on the AWGN points but only 5,500 on ``conv`` and 2,900 on
-  ``conv-qpsk``. A coefficient that did not move there keeps one stored
-  bit, and a longer run with dispersion can saturate it. The 1 kHz rotation
-  of ``conv`` turns the polarization by only about 0.07 rad in 5,500 beats
-  at 52 lanes.
+* The 1 kHz rotation of ``conv`` turns the polarization by only about
+  0.07 rad in the 5,500 beats at 52 lanes over which the tap ranges of the
+  product table were taken.
