@@ -34,7 +34,8 @@ ga: $(GA_LIBS)
 ga-short: $(GA_LIBS)
 	@mkdir -p $(GA_DIR)-short
 	@set -o pipefail; $(GA_PY)/ga_search.py --workers $(GA_WORKERS) --generations 4 \
-	  --fast awgn_beats=8000 awgn_from=6000 --range-lanes 8 --range-beats 3000 \
+	  --fast awgn_beats=8000 awgn_from=6000 conv_beats=8000 conv_from=6000 qpsk_after=4000 \
+	  --range-lanes 8 --range-beats 3000 \
 	  --out $(GA_DIR)-short $(GA_ARGS) 2>&1 | tee $(GA_DIR)-short/ga.log
 	$(call GA_TABLE,$(GA_DIR)-short)
 

@@ -666,14 +666,21 @@ class FastEvaluator(Evaluator):
             self.reference = reference
 
     def evaluate(self, population):
-        """Losses of every table in the population, one job per unseen table."""
+        """Losses of every table in the population, one job per channel of an unseen table."""
         todo = []
         for bw in population:
             key = tuple(bw)
             if key not in self.cache and key not in todo:
                 todo.append(key)
-        jobs = [job for key in todo for job in self.expand(key)]
-        results = self.map(jobs)
+        # Give every channel of a table its own job, so that the workers stay
+        # busy to the end of a generation with few new tables
+        jobs = [dict(job, reference={channel: reference})
+                for key in todo for job in self.expand(key)
+                for channel, reference in job["reference"].items()]
+        self.runs += len(jobs)
+        results = self.pool.map(fast_table, jobs, chunksize=1) if self.pool else \
+            [fast_table(job) for job in jobs]
+        results = [result for table in results for result in table]
         self.cpu += sum(r["cpu"] for r in results)
         per = len(self.jobs)
         for i, key in enumerate(todo):

@@ -15,7 +15,7 @@ NTAPS = 21
 CENTRE = 10
 INCLUDE = os.path.join(zl.ROOT, "rtl", "include")
 
-# Weight of the outer 16QAM ring in the RDE error (0.5 was tried, see doc/results.rst)
+# Weight of the outer 16QAM ring in the RDE error
 OUTER_WEIGHT = 1.0
 
 # Axis levels of 16QAM and the QPSK level at the equalizer output
