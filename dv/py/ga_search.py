@@ -173,6 +173,7 @@ class Search:
                 % (first, state_path, len(self.ev.cache)))
 
         self.generation = first
+        self.finished = first >= self.args.generations
         for gen in range(first, self.args.generations):
             tic = time.time()
             cpu = getattr(self.ev, "cpu", 0.0)
@@ -364,6 +365,9 @@ def arguments(argv=None):
                              "tables of the checkpoint score the same on the changed model")
     parser.add_argument("--restart", action="store_true",
                         help="start over on an unfinished checkpoint of the same arithmetic")
+    parser.add_argument("--pick", metavar="GENES",
+                        help="finish with this table of the search instead of its best, one "
+                             "that the search scored within every constraint")
     parser.add_argument("--smoke", action="store_true",
                         help="replay checks, a stopped and resumed search, a refused checkpoint")
     parser.add_argument("--subset-beats", type=int, default=1200,
@@ -464,6 +468,21 @@ def finish(args, ev, best, seconds):
             "tap_min": tap_min, "tap_max": tap_max,
             "reference_snr": {k: v["snr"] for k, v in ev.reference.items()},
             "search_seconds": seconds}
+
+
+def picked(search, text):
+    """A table of the search's cache that meets every constraint of its score."""
+    bw = from_genes(text)
+    if len(bw) != ge.NCOEF or tuple(bw) not in search.ev.cache:
+        raise SystemExit("ga: --pick names a table that the search did not score")
+    losses = search.ev.cache[tuple(bw)]
+    fit = search.fitness(bw, losses)
+    if fit != search.cost(bw):
+        raise SystemExit("ga: --pick names a table over the loss threshold (fitness %.2f)" % fit)
+    log("ga: picked table %s, %d fractional bits, average AWGN loss %.3f dB, conv %.3f dB, "
+        "conv-qpsk %.3f dB" % (text, sum(bw), losses[1], losses[0]["conv"],
+                                losses[0]["conv-qpsk"]))
+    return fit, bw, losses
 
 
 def smoke(args, pool):
@@ -593,7 +612,14 @@ def main(argv=None):
         else:
             log("ga: the search stopped after %d of %d generations and is NOT finished, "
                 "the table below is the best so far" % (search.generation, args.generations))
+        searched = best
+        if args.pick:
+            best = picked(search, args.pick)
         result = finish(args, ev, best, seconds)
+        if args.pick:
+            result["search_best"] = {"bw": searched[1], "cost": sum(searched[1]),
+                                     "fitness": searched[0], "loss": searched[2][0],
+                                     "mean_loss": searched[2][1]}
         result["settings"] = {key: value for key, value in vars(args).items()
                               if key != "stop_at"}
         result["finished"] = search.finished
