@@ -57,8 +57,6 @@ def product(path):
     settings = result.get("settings", {})
     summary = "seed %s, %s generations, %d fractional bits" % (
         settings.get("seed", "?"), result.get("generations_run", "?"), sum(bw))
-    if "search_best" in result:
-        summary += ", picked from its scored tables"
     return table, summary
 
 
