@@ -3,13 +3,18 @@
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900
 
-FORMAL_PROOFS := upd-snap-host upd-snap upd-snap-cover csr-commit csr-commit-l8 csr-cover fec fec-cover
+FORMAL_PROOFS := upd-snap-host upd-snap upd-snap-cover upd-coef-edge upd-coef-full upd-coef-edge-cover \
+  upd-coef-full-cover csr-commit csr-commit-l8 csr-cover fec fec-cover
 TESTS += $(addprefix formal-,$(FORMAL_PROOFS))
 
 # Sby file and task of each proof
 FORMAL_SBY_upd-snap-host := upd_snap.sby host
 FORMAL_SBY_upd-snap := upd_snap.sby upd
 FORMAL_SBY_upd-snap-cover := upd_snap.sby upd_cover
+FORMAL_SBY_upd-coef-edge := upd_coef.sby edge
+FORMAL_SBY_upd-coef-full := upd_coef.sby full
+FORMAL_SBY_upd-coef-edge-cover := upd_coef.sby edge_cover
+FORMAL_SBY_upd-coef-full-cover := upd_coef.sby full_cover
 FORMAL_SBY_csr-commit := csr_commit.sby commit
 FORMAL_SBY_csr-commit-l8 := csr_commit.sby commit_l8
 FORMAL_SBY_csr-cover := csr_commit.sby cover
