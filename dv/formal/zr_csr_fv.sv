@@ -21,7 +21,25 @@ module zr_csr_fv (
     err_rde,
     foe_freq,
     cpr_slip_cnt,
-    cpr_slip_idx
+    cpr_slip_idx,
+    fe_sat,
+    mon_llr_scale,
+    mon_los,
+    mon_sing_req,
+    mon_snr_x,
+    mon_snr_y,
+    mon_err_pow_x,
+    mon_err_pow_y,
+    mon_sig_pow_x,
+    mon_sig_pow_y,
+    mon_tr_act,
+    mon_blk_slips,
+    mon_snr_seq,
+    mon_eq_lock,
+    mon_car_lock,
+    mon_tim_lock,
+    mon_sing_hold,
+    mon_snr_stb
 );
 
   `include "zr_params.vh"
@@ -32,10 +50,16 @@ module zr_csr_fv (
   localparam int IDX_W = ZR_IDX_W;
   localparam int DMAP_DELAY = 4;
   localparam int INDEX_LIMIT_W = 62;
-  localparam int SETTINGS_W = 1 + 1 + ZR_DC_SHIFT_W + 1 + ZR_TR_KP_W + ZR_TR_KI_W + ZR_TR_DLY_W
-      + ZR_TR_IVL_W + ZR_TR_GEAR_W + ZR_TR_GEAR_W + ZR_CMA_BEATS_W + ZR_R2_W + ZR_R2_W + ZR_R2_W + ZR_R2_W + ZR_R2_W + ZR_R2_W
-      + ZR_R2_W + ZR_MSEL_W + ZR_STEP_W + ZR_NFILT + ZR_LEAK_W + ZR_TAP_W + 1 + ZR_FOE_AVG_W
-      + ZR_FOE_ALPHA_W + 1 + ZR_SLIP_THR_W + ZR_LLR_SCALE_W;
+  localparam int ACT_W = 16;
+  localparam int FE_SETTINGS_W = 1 + 1 + ZR_DC_SHIFT_W + 1 + 1 + ZR_GS_BLK_W + ZR_GS_STEP_W
+      + ZR_GS_PWR_W + 4 * ZR_GAIN_W + 2 * ZR_SKEW_W;
+  localparam int LOOP_SETTINGS_W = 1 + ZR_TR_KP_W + ZR_TR_KI_W + ZR_TR_DLY_W + ZR_TR_IVL_W
+      + 2 * ZR_TR_GEAR_W + ZR_CMA_BEATS_W + 7 * ZR_R2_W + ZR_MSEL_W + ZR_STEP_W + ZR_NFILT
+      + ZR_LEAK_W + ZR_TAP_W + ZR_AMP_SHIFT_W + 2 * ZR_AMP_TGT_W + ZR_RUNG_BEATS_W + ZR_STEP_W
+      + 1 + ZR_FOE_AVG_W + ZR_FOE_ALPHA_W + 1 + ZR_SLIP_THR_W + ZR_LLR_SCALE_W + 1;
+  localparam int MON_SETTINGS_W = ZR_MON_BLK_W + 1 + 1 + 2 * ZR_MON_CNT_W + 3 * ZR_MON_THR_W
+      + 3 * ZR_MON_BEATS_W + 4 * ZR_MON_RATIO_W;
+  localparam int SETTINGS_W = FE_SETTINGS_W + LOOP_SETTINGS_W + MON_SETTINGS_W;
 
   // Word addresses
   localparam [WORD_W-1:0] REG_CMD = 10'h004;
@@ -46,6 +70,7 @@ module zr_csr_fv (
   localparam [WORD_W-1:0] TAP_LAST = TAP_FIRST + WORD_W'(ZR_NCOEF - 1);
 
   // Command bits
+  localparam int CMD_REACQ = 0;
   localparam int CMD_SNAP = 1;
   localparam int CTRL_ARM = 0;
   localparam int CTRL_CANCEL = 1;
@@ -76,6 +101,24 @@ module zr_csr_fv (
   input logic [ZR_FOE_FREQ_W-1:0] foe_freq;
   input logic [7:0] cpr_slip_cnt;
   input logic [ZR_IDX_W-1:0] cpr_slip_idx;
+  input logic [ZR_FE_SAT_W-1:0] fe_sat;
+  input logic [ZR_LLR_SCALE_W-1:0] mon_llr_scale;
+  input logic mon_los;
+  input logic mon_sing_req;
+  input logic [ZR_MON_SNR_W-1:0] mon_snr_x;
+  input logic [ZR_MON_SNR_W-1:0] mon_snr_y;
+  input logic [ZR_MON_POW_W-1:0] mon_err_pow_x;
+  input logic [ZR_MON_POW_W-1:0] mon_err_pow_y;
+  input logic [ZR_MON_POW_W-1:0] mon_sig_pow_x;
+  input logic [ZR_MON_POW_W-1:0] mon_sig_pow_y;
+  input logic [ACT_W-1:0] mon_tr_act;
+  input logic [ACT_W-1:0] mon_blk_slips;
+  input logic [ZR_MON_SNR_W-1:0] mon_snr_seq;
+  input logic mon_eq_lock;
+  input logic mon_car_lock;
+  input logic mon_tim_lock;
+  input logic mon_sing_hold;
+  input logic mon_snr_stb;
 
   wire pready;
   wire [DATA_W-1:0] prdata;
@@ -85,6 +128,17 @@ module zr_csr_fv (
   wire csr_fmt;
   wire csr_dc_en;
   wire [ZR_DC_SHIFT_W-1:0] csr_dc_shift;
+  wire csr_gs_en;
+  wire csr_gs_frz;
+  wire [ZR_GS_BLK_W-1:0] csr_gs_blk;
+  wire [ZR_GS_STEP_W-1:0] csr_gs_step;
+  wire [ZR_GS_PWR_W-1:0] csr_gs_pwr;
+  wire [ZR_GAIN_W-1:0] csr_gain_xi;
+  wire [ZR_GAIN_W-1:0] csr_gain_xq;
+  wire [ZR_GAIN_W-1:0] csr_gain_yi;
+  wire [ZR_GAIN_W-1:0] csr_gain_yq;
+  wire [ZR_SKEW_W-1:0] csr_skew_x;
+  wire [ZR_SKEW_W-1:0] csr_skew_y;
   wire csr_tr_en;
   wire [ZR_TR_KP_W-1:0] csr_tr_kp;
   wire [ZR_TR_KI_W-1:0] csr_tr_ki;
@@ -105,12 +159,33 @@ module zr_csr_fv (
   wire [ZR_NFILT-1:0] csr_upd_freeze;
   wire [ZR_LEAK_W-1:0] csr_upd_leak;
   wire [ZR_TAP_W-1:0] csr_upd_spike;
+  wire [ZR_AMP_SHIFT_W-1:0] csr_amp_shift;
+  wire [ZR_AMP_TGT_W-1:0] csr_amp_qam;
+  wire [ZR_AMP_TGT_W-1:0] csr_amp_qpsk;
+  wire [ZR_RUNG_BEATS_W-1:0] csr_rung_beats;
+  wire [ZR_STEP_W-1:0] csr_upd_start;
   wire csr_foe_en;
   wire [ZR_FOE_AVG_W-1:0] csr_foe_avg;
   wire [ZR_FOE_ALPHA_W-1:0] csr_foe_alpha;
   wire csr_cpr_en;
   wire [ZR_SLIP_THR_W-1:0] csr_slip_thr;
   wire [ZR_LLR_SCALE_W-1:0] csr_llr_scale;
+  wire csr_llr_auto;
+  wire [ZR_MON_BLK_W-1:0] csr_mon_blk;
+  wire csr_mon_los_en;
+  wire csr_mon_sing_en;
+  wire [ZR_MON_CNT_W-1:0] csr_mon_lock_n;
+  wire [ZR_MON_CNT_W-1:0] csr_mon_unlock_n;
+  wire [ZR_MON_THR_W-1:0] csr_mon_los_lo;
+  wire [ZR_MON_THR_W-1:0] csr_mon_los_hi;
+  wire [ZR_MON_BEATS_W-1:0] csr_mon_los_on;
+  wire [ZR_MON_BEATS_W-1:0] csr_mon_los_off;
+  wire [ZR_MON_RATIO_W-1:0] csr_mon_eq_thr;
+  wire [ZR_MON_RATIO_W-1:0] csr_mon_slip_max;
+  wire [ZR_MON_THR_W-1:0] csr_mon_tr_thr;
+  wire [ZR_MON_RATIO_W-1:0] csr_mon_sing_thr;
+  wire [ZR_MON_BEATS_W-1:0] csr_mon_sing_hold;
+  wire [ZR_MON_RATIO_W-1:0] csr_mon_llr_gain;
   wire csr_snap;
   wire [6:0] csr_tap_addr;
   wire csr_tap_we;
@@ -118,79 +193,140 @@ module zr_csr_fv (
   wire [ZR_SB_W-1:0] dmap_sb;
 
   zr_csr u_csr (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .psel          (psel),
-      .penable       (penable),
-      .pwrite        (pwrite),
-      .paddr         (paddr),
-      .pwdata        (pwdata),
-      .pstrb         (pstrb),
-      .pprot         (pprot),
-      .pready        (pready),
-      .prdata        (prdata),
-      .pslverr       (pslverr),
-      .irq           (irq),
-      .csr_sb        (csr_sb),
-      .csr_fmt       (csr_fmt),
-      .csr_dc_en     (csr_dc_en),
-      .csr_dc_shift  (csr_dc_shift),
-      .csr_tr_en     (csr_tr_en),
-      .csr_tr_kp     (csr_tr_kp),
-      .csr_tr_ki     (csr_tr_ki),
-      .csr_tr_dly    (csr_tr_dly),
-      .csr_tr_ivl    (csr_tr_ivl),
-      .csr_tr_gkp    (csr_tr_gkp),
-      .csr_tr_gki    (csr_tr_gki),
-      .csr_cma_beats (csr_cma_beats),
-      .csr_cma_r2    (csr_cma_r2),
-      .csr_qpsk_r2   (csr_qpsk_r2),
-      .csr_qam_r2a   (csr_qam_r2a),
-      .csr_qam_r2b   (csr_qam_r2b),
-      .csr_qam_r2c   (csr_qam_r2c),
-      .csr_qam_thr_lo(csr_qam_thr_lo),
-      .csr_qam_thr_hi(csr_qam_thr_hi),
-      .csr_upd_msel  (csr_upd_msel),
-      .csr_upd_step  (csr_upd_step),
-      .csr_upd_freeze(csr_upd_freeze),
-      .csr_upd_leak  (csr_upd_leak),
-      .csr_upd_spike (csr_upd_spike),
-      .csr_foe_en    (csr_foe_en),
-      .csr_foe_avg   (csr_foe_avg),
-      .csr_foe_alpha (csr_foe_alpha),
-      .csr_cpr_en    (csr_cpr_en),
-      .csr_slip_thr  (csr_slip_thr),
-      .csr_llr_scale (csr_llr_scale),
-      .csr_snap      (csr_snap),
-      .csr_tap_addr  (csr_tap_addr),
-      .csr_tap_we    (csr_tap_we),
-      .csr_tap_wdata (csr_tap_wdata),
-      .upd_tap_rdata (upd_tap_rdata),
-      .upd_snap_seq  (upd_snap_seq),
-      .upd_epoch     (upd_epoch),
-      .upd_sat_cnt   (upd_sat_cnt),
-      .fe_pow        (fe_pow),
-      .fe_sb         (fe_sb),
-      .tr_sat        (tr_sat),
-      .tr_fine       (tr_fine),
-      .err_rde       (err_rde),
-      .foe_freq      (foe_freq),
-      .cpr_slip_cnt  (cpr_slip_cnt),
-      .cpr_slip_idx  (cpr_slip_idx),
-      .dmap_sb       (dmap_sb)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .paddr            (paddr),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .pready           (pready),
+      .prdata           (prdata),
+      .pslverr          (pslverr),
+      .irq              (irq),
+      .csr_sb           (csr_sb),
+      .csr_fmt          (csr_fmt),
+      .csr_dc_en        (csr_dc_en),
+      .csr_dc_shift     (csr_dc_shift),
+      .csr_gs_en        (csr_gs_en),
+      .csr_gs_frz       (csr_gs_frz),
+      .csr_gs_blk       (csr_gs_blk),
+      .csr_gs_step      (csr_gs_step),
+      .csr_gs_pwr       (csr_gs_pwr),
+      .csr_gain_xi      (csr_gain_xi),
+      .csr_gain_xq      (csr_gain_xq),
+      .csr_gain_yi      (csr_gain_yi),
+      .csr_gain_yq      (csr_gain_yq),
+      .csr_skew_x       (csr_skew_x),
+      .csr_skew_y       (csr_skew_y),
+      .csr_tr_en        (csr_tr_en),
+      .csr_tr_kp        (csr_tr_kp),
+      .csr_tr_ki        (csr_tr_ki),
+      .csr_tr_gkp       (csr_tr_gkp),
+      .csr_tr_gki       (csr_tr_gki),
+      .csr_tr_dly       (csr_tr_dly),
+      .csr_tr_ivl       (csr_tr_ivl),
+      .csr_cma_beats    (csr_cma_beats),
+      .csr_cma_r2       (csr_cma_r2),
+      .csr_qpsk_r2      (csr_qpsk_r2),
+      .csr_qam_r2a      (csr_qam_r2a),
+      .csr_qam_r2b      (csr_qam_r2b),
+      .csr_qam_r2c      (csr_qam_r2c),
+      .csr_qam_thr_lo   (csr_qam_thr_lo),
+      .csr_qam_thr_hi   (csr_qam_thr_hi),
+      .csr_upd_msel     (csr_upd_msel),
+      .csr_upd_step     (csr_upd_step),
+      .csr_upd_freeze   (csr_upd_freeze),
+      .csr_upd_leak     (csr_upd_leak),
+      .csr_upd_spike    (csr_upd_spike),
+      .csr_amp_shift    (csr_amp_shift),
+      .csr_amp_qam      (csr_amp_qam),
+      .csr_amp_qpsk     (csr_amp_qpsk),
+      .csr_rung_beats   (csr_rung_beats),
+      .csr_upd_start    (csr_upd_start),
+      .csr_foe_en       (csr_foe_en),
+      .csr_foe_avg      (csr_foe_avg),
+      .csr_foe_alpha    (csr_foe_alpha),
+      .csr_cpr_en       (csr_cpr_en),
+      .csr_slip_thr     (csr_slip_thr),
+      .csr_llr_scale    (csr_llr_scale),
+      .csr_snap         (csr_snap),
+      .csr_tap_addr     (csr_tap_addr),
+      .csr_tap_we       (csr_tap_we),
+      .csr_tap_wdata    (csr_tap_wdata),
+      .upd_tap_rdata    (upd_tap_rdata),
+      .upd_snap_seq     (upd_snap_seq),
+      .upd_epoch        (upd_epoch),
+      .upd_sat_cnt      (upd_sat_cnt),
+      .fe_pow           (fe_pow),
+      .fe_sat           (fe_sat),
+      .fe_sb            (fe_sb),
+      .tr_sat           (tr_sat),
+      .tr_fine          (tr_fine),
+      .err_rde          (err_rde),
+      .foe_freq         (foe_freq),
+      .cpr_slip_cnt     (cpr_slip_cnt),
+      .cpr_slip_idx     (cpr_slip_idx),
+      .dmap_sb          (dmap_sb),
+      .csr_llr_auto     (csr_llr_auto),
+      .csr_mon_blk      (csr_mon_blk),
+      .csr_mon_los_en   (csr_mon_los_en),
+      .csr_mon_sing_en  (csr_mon_sing_en),
+      .csr_mon_lock_n   (csr_mon_lock_n),
+      .csr_mon_unlock_n (csr_mon_unlock_n),
+      .csr_mon_los_lo   (csr_mon_los_lo),
+      .csr_mon_los_hi   (csr_mon_los_hi),
+      .csr_mon_los_on   (csr_mon_los_on),
+      .csr_mon_los_off  (csr_mon_los_off),
+      .csr_mon_eq_thr   (csr_mon_eq_thr),
+      .csr_mon_slip_max (csr_mon_slip_max),
+      .csr_mon_tr_thr   (csr_mon_tr_thr),
+      .csr_mon_sing_thr (csr_mon_sing_thr),
+      .csr_mon_sing_hold(csr_mon_sing_hold),
+      .csr_mon_llr_gain (csr_mon_llr_gain),
+      .mon_llr_scale    (mon_llr_scale),
+      .mon_los          (mon_los),
+      .mon_sing_req     (mon_sing_req),
+      .mon_snr_x        (mon_snr_x),
+      .mon_snr_y        (mon_snr_y),
+      .mon_err_pow_x    (mon_err_pow_x),
+      .mon_err_pow_y    (mon_err_pow_y),
+      .mon_sig_pow_x    (mon_sig_pow_x),
+      .mon_sig_pow_y    (mon_sig_pow_y),
+      .mon_tr_act       (mon_tr_act),
+      .mon_blk_slips    (mon_blk_slips),
+      .mon_snr_seq      (mon_snr_seq),
+      .mon_eq_lock      (mon_eq_lock),
+      .mon_car_lock     (mon_car_lock),
+      .mon_tim_lock     (mon_tim_lock),
+      .mon_sing_hold    (mon_sing_hold),
+      .mon_snr_stb      (mon_snr_stb)
   );
 
   wire [SETTINGS_W-1:0] settings = {
     csr_fmt,
     csr_dc_en,
     csr_dc_shift,
+    csr_gs_en,
+    csr_gs_frz,
+    csr_gs_blk,
+    csr_gs_step,
+    csr_gs_pwr,
+    csr_gain_xi,
+    csr_gain_xq,
+    csr_gain_yi,
+    csr_gain_yq,
+    csr_skew_x,
+    csr_skew_y,
     csr_tr_en,
     csr_tr_kp,
     csr_tr_ki,
-    csr_tr_dly,
-    csr_tr_ivl,
     csr_tr_gkp,
     csr_tr_gki,
+    csr_tr_dly,
+    csr_tr_ivl,
     csr_cma_beats,
     csr_cma_r2,
     csr_qpsk_r2,
@@ -204,12 +340,33 @@ module zr_csr_fv (
     csr_upd_freeze,
     csr_upd_leak,
     csr_upd_spike,
+    csr_amp_shift,
+    csr_amp_qam,
+    csr_amp_qpsk,
+    csr_rung_beats,
+    csr_upd_start,
     csr_foe_en,
     csr_foe_avg,
     csr_foe_alpha,
     csr_cpr_en,
     csr_slip_thr,
-    csr_llr_scale
+    csr_llr_scale,
+    csr_llr_auto,
+    csr_mon_blk,
+    csr_mon_los_en,
+    csr_mon_sing_en,
+    csr_mon_lock_n,
+    csr_mon_unlock_n,
+    csr_mon_los_lo,
+    csr_mon_los_hi,
+    csr_mon_los_on,
+    csr_mon_los_off,
+    csr_mon_eq_thr,
+    csr_mon_slip_max,
+    csr_mon_tr_thr,
+    csr_mon_sing_thr,
+    csr_mon_sing_hold,
+    csr_mon_llr_gain
   };
 
   // Start in reset
@@ -279,12 +436,13 @@ module zr_csr_fv (
   wire access = psel && penable && pready;
   wire write_access = access && pwrite;
   wire read_access = access && !pwrite;
-  wire bank_word = (word == 10'h040) || (word == 10'h044) || (word == 10'h048) || (word == 10'h049)
-      || ((word >= 10'h04C) && (word <= 10'h053)) || (word == 10'h058) || (word == 10'h059)
-      || (word == 10'h05C) || (word == 10'h060) || (word == 10'h064);
+  wire setting_word = (word == 10'h040) || ((word >= 10'h044) && (word <= 10'h049))
+      || ((word >= 10'h04C) && (word <= 10'h056)) || ((word >= 10'h058) && (word <= 10'h05A))
+      || (word == 10'h05C) || (word == 10'h060) || (word == 10'h064)
+      || ((word >= 10'h068) && (word <= 10'h06D));
   wire tap_word = (word >= TAP_FIRST) && (word <= TAP_LAST);
   wire idx_word = (word == REG_CMT_IDX_LO) || (word == REG_CMT_IDX_HI);
-  wire shadow_write = write_access && (bank_word || idx_word || tap_word);
+  wire shadow_write = write_access && (setting_word || idx_word || tap_word);
   wire ctrl_write = write_access && (word == REG_CMT_CTRL) && pstrb[0];
   wire arm_try = ctrl_write && pwdata[CTRL_ARM] && !pwdata[CTRL_CANCEL];
   wire cancel_try = ctrl_write && pwdata[CTRL_CANCEL] && !pwdata[CTRL_ARM];
@@ -335,7 +493,7 @@ module zr_csr_fv (
   logic cmt_seen_q;
   logic scmt_seen_q;
   logic tail;
-  logic [SETTINGS_W-1:0] settings_arm;
+  logic [SETTINGS_W-1:0] past_settings;
 
   wire cmt_seen = cmt_seen_q || cmt_mark;
   wire scmt_seen = scmt_seen_q || scmt_mark;
@@ -343,18 +501,16 @@ module zr_csr_fv (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy         <= 1'b0;
-      cmt_seen_q   <= 1'b0;
-      scmt_seen_q  <= 1'b0;
-      tail         <= 1'b0;
-      settings_arm <= '0;
+      busy        <= 1'b0;
+      cmt_seen_q  <= 1'b0;
+      scmt_seen_q <= 1'b0;
+      tail        <= 1'b0;
     end else begin
       tail <= done;
       if (arm_done) begin
-        busy         <= 1'b1;
-        cmt_seen_q   <= 1'b0;
-        scmt_seen_q  <= 1'b0;
-        settings_arm <= settings;
+        busy        <= 1'b1;
+        cmt_seen_q  <= 1'b0;
+        scmt_seen_q <= 1'b0;
       end else if (busy) begin
         busy        <= !(done || cancel_done);
         cmt_seen_q  <= cmt_seen;
@@ -396,10 +552,12 @@ module zr_csr_fv (
     m_index_range : assume (beat_idx[IDX_W-1:INDEX_LIMIT_W] == '0);
   end
 
-  // Settings hold from the arm to the cycle after the marker returns
+  // Settings hold from the arm to the cycle after the marker returns. Each
+  // cycle is compared with the one before, because a copy of the settings
+  // at the arm makes the proof more than twice as slow.
   always_comb begin
-    if (rst_n && (busy || tail)) begin
-      a_settings_hold : assert (settings == settings_arm);
+    if (rst_n && past_ok && (busy || tail)) begin
+      a_settings_hold : assert (settings == past_settings);
     end
   end
 
@@ -499,6 +657,51 @@ module zr_csr_fv (
     end
   end
 
+  // Follow every reacquisition request to its input beat
+  wire  sb_cmt = csr_sb[ZR_SB_CMT];
+  wire  sb_reacq = csr_sb[ZR_SB_REACQ];
+  wire  reacq_cmd = write_access && !pslverr && (word == REG_CMD) && pstrb[0] && pwdata[CMD_REACQ];
+  wire  reacq_ask = reacq_cmd || mon_los;
+  logic reacq_ask_d1;
+  logic reacq_ask_d2;
+  logic reacq_carry;
+  logic los_run;
+
+  // A request is due on the second beat after it, and a cmt beat passes it on
+  wire  reacq_due = reacq_ask_d2 || reacq_carry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reacq_ask_d1 <= 1'b0;
+      reacq_ask_d2 <= 1'b0;
+      reacq_carry  <= 1'b0;
+      los_run      <= 1'b0;
+    end else begin
+      reacq_ask_d1 <= reacq_ask;
+      reacq_ask_d2 <= reacq_ask_d1;
+      reacq_carry  <= reacq_due && sb_cmt;
+      los_run      <= mon_los && (arm_done || los_run);
+    end
+  end
+
+  // Reacquisitions land where the interface chapter puts them
+  always_comb begin
+    if (rst_n) begin
+      a_reacq_place : assert (sb_reacq == (reacq_due && !sb_cmt));
+      a_reacq_cmt : assert (!(sb_reacq && sb_cmt));
+    end
+  end
+
+  // Reach commits and cancels under a loss of signal
+  always_comb begin
+    if (rst_n) begin
+      c_reacq_moved : cover (reacq_due && cmt_mark);
+      c_los_done : cover (done && los_run && mon_los);
+      c_los_cancel : cover (cancel_done && los_run && mon_los);
+      c_los_split : cover (busy && los_run && scmt_mark && !cmt_mark && sb_reacq);
+    end
+  end
+
   // Beats never stop once started
   always_comb begin
     if (rst_n && past_ok && past_beat) begin
@@ -514,10 +717,6 @@ module zr_csr_fv (
       || ((word >= 10'h098) && (word <= 10'h09F));
   wire cmd_word = (word >= 10'h004) && (word <= 10'h005);
   wire int_word = (word == 10'h00C) || (word == 10'h00D);
-  wire setting_word = (word == 10'h040) || ((word >= 10'h044) && (word <= 10'h049))
-      || ((word >= 10'h04C) && (word <= 10'h056)) || ((word >= 10'h058) && (word <= 10'h05A))
-      || (word == 10'h05C) || (word == 10'h060) || (word == 10'h064)
-      || ((word >= 10'h068) && (word <= 10'h06D));
   wire tap_page = (word >= TAP_FIRST) && (word <= 10'h27F);
   wire mapped_word = ro_word || cmd_word || int_word || idx_word || setting_word || tap_word;
   wire [ZR_MSEL_W-1:0] msel_new = pstrb[0] ? pwdata[ZR_MSEL_W-1:0] : csr_upd_msel;
@@ -534,7 +733,6 @@ module zr_csr_fv (
       || (pwrite && tap_word && (busy || (pstrb != 4'hF)))
       || (pwrite && msel_over)
       || (pwrite && (ctrl_both || arm_bad || cancel_bad));
-  logic [SETTINGS_W-1:0] past_settings;
   logic past_refused_write;
 
   // A cancel in time is refused only if a marker is set at its access edge,
