@@ -143,4 +143,28 @@ module zr_fec_fv (
     end
   end
 
+  // Count the edges since reset was released, up to the third
+  localparam int RELEASE_EDGES = 3;
+
+  logic [1:0] released;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released <= '0;
+    end else if (released != 2'(RELEASE_EDGES)) begin
+      released <= released + 1'b1;
+    end
+  end
+
+  wire running = rst_n && (released == 2'(RELEASE_EDGES));
+
+  // The host port opens, and input beats start, exactly at the third edge
+  always_comb begin
+    a_ready_release : assert (pready == running);
+    a_beat_release : assert (u_top.csr_sb[ZR_SB_VLD] == running);
+    if (!running) begin
+      a_quiet_release : assert (!irq && !fec_vld);
+    end
+  end
+
 endmodule
