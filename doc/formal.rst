@@ -1,23 +1,29 @@
 Formal proofs
 =============
 
-Four properties of the block are proved with SymbiYosys at small sizes.
+The properties below are proved with SymbiYosys at small sizes.
 
 - The host sees tap snapshots that are never torn.
+- A stored tap saturates and never wraps, and every clipped update raises
+  the flag that is counted in ``CNT_TAP_SAT``.
 - A commit moves the settings atomically on the symbol index that the host
-  names.
+  names, with reacquisitions on any beat.
 - The host port refuses exactly the transfers that the register chapter
   lists.
 - The FEC port delivers a beat in every cycle with the index in order.
+- The host port opens, and the input beats start, at the third edge after
+  reset is released.
 
 Each proof wraps the unchanged RTL in a top-level module under
 ``dv/formal`` that drives every input freely, keeps its own copies of the
 state it checks against, and asserts one expression per property. Yosys
 reads the RTL with the ``read_slang`` front end, with ``ZR_CFG_LANES`` = 4
-(8 for one commit run) and the include path ``rtl/include``. Every proof
-uses the ``smtbmc`` engine with yices and closes by k-induction, so it holds
-for traces of any length. Three cover runs with the same wrappers show that
-the properties are not vacuous.
+(8 for one commit run and the tap saturation proof) and the include path
+``rtl/include``. Every proof uses the ``smtbmc`` engine and closes by
+k-induction, so it holds for traces of any length. The solver is yices,
+except in the tap saturation proof, which uses boolector because yices did
+not decide its induction step within 5 minutes. Five cover runs with the
+same wrappers show that the properties are not vacuous.
 
 Running the proofs
 ------------------
@@ -29,24 +35,30 @@ folder of a proof is ``build/formal/NAME``, and the sby output is kept in
 failed, undecided or timed-out run (limit 900 s, set by ``FORMAL_TIMEOUT``)
 fails the target.
 
-===================== ==================== ===== ===== ===== ==============
-Make target           Sby file and task    Lanes Mode  Depth Run time alone
-===================== ==================== ===== ===== ===== ==============
-formal-upd-snap-host  upd_snap host        4     prove 3     45 to 70 s
-formal-upd-snap       upd_snap upd         4     prove 3     75 to 90 s
-formal-upd-snap-cover upd_snap upd_cover   4     cover 8     70 to 80 s
-formal-csr-commit     csr_commit commit    4     prove 12    90 to 100 s
-formal-csr-commit-l8  csr_commit commit_l8 8     prove 12    80 to 100 s
-formal-csr-cover      csr_commit cover     4     cover 30    10 to 15 s
-formal-fec            fec prove_l4         4     prove 96    about 90 s
-formal-fec-cover      fec cover_l4         4     cover 140   about 90 s
-===================== ==================== ===== ===== ===== ==============
+=========================== ====================== ===== ===== ===== ========
+Make target                 Sby file and task      Lanes Mode  Depth CPU time
+=========================== ====================== ===== ===== ===== ========
+formal-upd-snap-host        upd_snap host          4     prove 3     58 s
+formal-upd-snap             upd_snap upd           4     prove 3     89 s
+formal-upd-snap-cover       upd_snap upd_cover     4     cover 8     57 s
+formal-upd-coef-edge        upd_coef edge          8     prove 6     17 s
+formal-upd-coef-full        upd_coef full          8     prove 6     32 s
+formal-upd-coef-edge-cover  upd_coef edge_cover    8     cover 8     4 s
+formal-upd-coef-full-cover  upd_coef full_cover    8     cover 8     4 s
+formal-csr-commit           csr_commit commit      4     prove 12    146 s
+formal-csr-commit-l8        csr_commit commit_l8   8     prove 12    140 s
+formal-csr-cover            csr_commit cover       4     cover 30    12 s
+formal-fec                  fec prove_l4           4     prove 96    99 s
+formal-fec-cover            fec cover_l4           4     cover 140   23 s
+=========================== ====================== ===== ===== ===== ========
 
-The times are for one proof at a time on an otherwise idle machine. With
-two proofs sharing two cores, ``formal-csr-commit`` and ``formal-upd-snap``
-each took about 270 s, and with the Y reinit engine in the model
-``formal-upd-snap`` took 110 s. The zr_upd proofs use the non-uniform test
-tap table (``ZR_CFG_TAPS_TEST``), which exercises every shift from 0 to 15.
+The CPU time is the user and system time of one run of ``make
+formal-NAME``, which includes sby, Yosys and the solvers. It was measured
+one proof at a time on a shared machine with a load of 12 to 28 on 8 cores,
+where the wall time was 1 to 4 times the CPU time. A prove run keeps two
+solver processes busy at once (base case and induction). The zr_upd snapshot
+proofs use the non-uniform test tap table (``ZR_CFG_TAPS_TEST``), which
+exercises every shift from 0 to 15.
 
 Snapshot coherence
 ------------------
@@ -96,6 +108,73 @@ is never addressed can hold any value. The lemmas ``l_snap_re`` and
 If these registers are renamed, you must update the hierarchical names in
 ``zr_upd_host_fv.sv`` and ``zr_upd_fv.sv``.
 
+Tap saturation
+--------------
+
+The saturation proof runs on one zr_upd_coef at 8 lanes, so the gradient
+sum has eight slots. It is run for two coefficients of the product tap
+table, chosen with the macro ``ZR_FV_COEF``. The wrapper takes ``bw`` and
+``d`` from the table, so the proof follows the table if it changes.
+
+===================== ===== ==== === == =====================================
+Make target           Coef  bw   d   W  Reason
+===================== ===== ==== === == =====================================
+formal-upd-coef-edge  20    10   3   8  Edge tap 20 of hxx, the narrowest
+                                        edge tap, whose step is rounded by 5
+                                        bits
+formal-upd-coef-full  10    15   0   16 Centre tap of hxx, full Q0.15 width as
+                                        in the reference table, with the spike
+===================== ===== ==== === == =====================================
+
+Every input is free in every cycle: the errors and samples of the slots,
+both slot selections, the leakage shift (0 to 15), ``upd_en``, ``load_en``
+and ``rst_n``. Two constraints come from the ports of the coefficient.
+
+* ``shift_a`` and ``shift_b`` are at most 18, the ``SHIFT_MAX`` for which
+  the sum is sized. zr_upd drives ``18 - log2 U - k``, which is at most 16.
+* The load values are sign extensions of ``W`` bits, because zr_upd loads
+  only the preload buffer, the start set and the reinit taps, which are
+  stored at that width.
+
+The sby script cuts the product of each slot (``term_re`` and ``term_im``)
+into a free 26-bit value in every cycle. This is sound, because the
+properties then hold for any term, every product included, and it keeps the
+multipliers out of the solver. The proof starts from the stage-3 sums
+``s3_a_*`` and ``s3_b_*``. That the 26-bit terms and 29-bit sums are exact
+follows from their widths and is not part of the proof. The wrapper
+recomputes the rest of the pipeline from the zr_upd chapter with wider
+arithmetic that cannot overflow (50 bits for the scaled sum, 20 bits for
+the tap), using its own copies of the shifts and the leakage.
+
+============== ===============================================================
+Property       Statement
+============== ===============================================================
+a_delta        ``s4_delta_*`` equals ``sat16(rhu(X, 22))`` of the sums and
+               shifts of the previous cycle, and ``s4_delta_sat`` is set
+               exactly when that clips.
+a_tap_next     After an update the stored part is
+               ``satW(H + rsym(delta, 15 - bw) - lk)``, after a load it is
+               the load value, and otherwise it holds.
+a_sat_flag     ``sat`` of the part is set exactly after an update in which
+               ``delta`` or the new tap clipped, and is clear after a load
+               or when nothing was written.
+a_range        ``tap_re`` and ``tap_im`` are sign extensions of ``W`` bits.
+a_reset        In reset the real part holds ``satW(rsym(ZR_RST_SPIKE, 15 -
+               bw))`` for the centre tap of hxx or hyy and 0 otherwise, the
+               imaginary part holds 0 and ``sat`` is clear.
+============== ===============================================================
+
+Together, ``a_tap_next`` and ``a_sat_flag`` show that the tap never wraps
+and that every clipped update raises the flag that zr_upd counts. The properties use the internal
+names ``s3_a_re``, ``s3_a_im``, ``s3_b_re``, ``s3_b_im``, ``s4_delta_re``,
+``s4_delta_im``, ``s4_delta_sat``, ``term_re`` and ``term_im`` of
+zr_upd_coef, and you must update ``zr_upd_coef_fv.sv`` and
+``upd_coef.sby`` if they change. Two planted faults, each applied to a copy
+of zr_upd_coef and run by hand as a bounded check of depth 6 at coefficient
+10, fail as expected: saturation replaced by truncation fails
+``a_tap_next`` at step 4, and ``sat`` without the ``delta`` flag fails
+``a_sat_flag`` at step 4.
+
 Commit atomicity
 ----------------
 
@@ -104,7 +183,10 @@ protocol: ``psel`` is low in the first cycle, ``penable`` rises only in the
 cycle after a setup phase, an access phase repeats while ``pready`` is low,
 and ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` hold from setup to the
 end of the access. The master is not reset, so an access phase that spans a
-reset completes after it. The readout inputs are free. ``dmap_sb`` is
+reset completes after it. The readout and monitor inputs are free in every
+cycle, and so is ``mon_los``. A loss of signal can therefore start, end or
+hold at any cycle, which puts ``reacq`` on any beat, and host REACQ commands
+come from the free master as well. ``dmap_sb`` is
 ``csr_sb`` delayed by 4 cycles in the wrapper, with the delay stages reset.
 The design waits for the marker whatever the delay, so 4 is used in place of
 ``ZR_LAT_TOTAL`` to keep the proof small.
@@ -120,9 +202,11 @@ table this interval is called open. The sample index is ``P = 2S - 14``.
 ================= ============================================================
 Property          Statement
 ================= ============================================================
-a_settings_hold   Every ``csr_*`` setting output equals its value at the arm
-                  while the commit is open and in the cycle after it
-                  completes.
+a_settings_hold   Every ``csr_*`` setting output (all 61, the sample-domain
+                  and monitor settings included) keeps its value from the
+                  arm while the commit is open and in the cycle after it
+                  completes. Each such cycle is compared with the cycle
+                  before it.
 a_locked_refused  A write to a shadowed register, the commit index or the tap
                   window while the commit is open ends with ``pslverr``.
 a_tap_write       ``csr_tap_we`` is high exactly in the cycle after an
@@ -156,12 +240,19 @@ a_tap_read        A tap-window read returns ``upd_tap_rdata`` without
 a_snap_pulse      ``csr_snap`` is high exactly in the cycle after an accepted
                   SNAP command.
 a_beat_steady     Once valid, ``csr_sb`` stays valid until reset.
+a_reacq_place     A beat carries ``reacq`` exactly when a request (``mon_los``
+                  or an accepted REACQ) was made two cycles before it, or was
+                  due on the beat before it and that beat carried ``cmt``,
+                  and the beat itself carries no ``cmt``.
+a_reacq_cmt       No beat carries both ``reacq`` and ``cmt``.
 ================= ============================================================
 
 Together, ``a_cmt_place`` and ``a_done_once`` show that every completed
 commit set exactly one ``cmt`` marker, on the beat that holds ``S``.
 ``a_tap_read`` and ``a_snap_pulse`` connect the snapshot proof to the APB
-port.
+port. Because ``mon_los`` is free, every property of the table holds with
+reacquisitions at any time, and ``a_reacq_place`` shows that a
+reacquisition never takes the place of a commit marker.
 
 The index is 64 bits wide, so the proof assumes that the beat counter stays
 below 2^62 (``m_index_range``). The proof therefore covers the first 2^62
@@ -244,16 +335,25 @@ a_idx_step        In every cycle after a valid one, ``fec_idx`` is the
                   previous index plus ``L``.
 a_idx_first       The first valid beat after reset has index 0.
 a_vld_reset       ``fec_vld`` is low while ``rst_n`` is low.
+a_ready_release   ``pready`` is high exactly from the third rising edge after
+                  ``rst_n`` rises until the next reset, so no transfer is
+                  accepted in reset or in the two cycles after it.
+a_beat_release    The valid bit of ``csr_sb`` rises at the same edge as
+                  ``pready`` and is low before it.
+a_quiet_release   ``irq`` and ``fec_vld`` are low before that edge.
 ================= ============================================================
 
-The induction closes at depth 96, above the 4-lane latency from the APB port
-to the FEC port, with no lemma. The proof assumes that the index stays below
-2^62 (``m_index_range``), as the commit proof does. A planted fault that clears the valid bit
-of a reacquisition beat in zr_win, applied to a copy of the RTL, fails
-``a_idx_step`` at step 57. The same properties run in simulation as the
-concurrent assertions on ``fec_vld`` and ``fec_idx`` in ``zr_top_chk``,
-which the top-level testbench binds into zr_top, together with the fixed
-sideband delay of each unit.
+The last three properties check the reset rule of the interface chapter
+through the real two-stage synchronizer of zr_top, with ``rst_n`` free
+after the first cycle. The induction closes at depth 96, above the 4-lane
+latency from the APB port to the FEC port, with no lemma. The proof assumes
+that the index stays below 2^62 (``m_index_range``), as the commit proof
+does. A planted fault that clears the valid bit of a reacquisition beat in
+zr_win, applied to a copy of the RTL, fails ``a_idx_step`` at step 57. The
+first four properties also run in simulation as the concurrent assertions
+on ``fec_vld`` and ``fec_idx`` in ``zr_top_chk``, which the top-level
+testbench binds into zr_top, together with the fixed sideband delay of each
+unit.
 
 Cover runs
 ----------
@@ -261,28 +361,44 @@ Cover runs
 Each cover run uses the wrapper of its proof and reaches the traces below,
 so the properties are not vacuous.
 
-========================= =====================================================
-Make target               Reached, with the step where given
-========================= =====================================================
-formal-upd-snap-cover     A read whose value changes in the cycle after a
-                          snapshot (step 2), a sequence number of 2 (step 3)
-formal-csr-cover          A completed commit (step 10), an ``scmt`` marker on a
-                          beat before the ``cmt`` beat, an accepted cancel, a
-                          cancel after the ``scmt`` marker, a shadow write
-                          while the marker is in flight, an arm in the cycle
-                          after a completion, every cause of the refusal table
-formal-fec-cover          The first index step (step 56), a commit marker
-                          (step 59) and a reacquisition beat (step 56) at the
-                          FEC port
-========================= =====================================================
+========================== ====================================================
+Make target                Reached, with the step where given
+========================== ====================================================
+formal-upd-snap-cover      A read whose value changes in the cycle after a
+                           snapshot (step 2), a sequence number of 2 (step 3)
+formal-upd-coef-edge-cover A clipped ``delta``, a new tap clipped high and low
+                           with ``delta`` in range, a clip caused by the
+                           leakage and a leakage step without a clip, on both
+                           parts (step 3)
+formal-upd-coef-full-cover The same traces at coefficient 10 (step 3)
+formal-csr-cover           A completed commit (step 10), an ``scmt`` marker on a
+                           beat before the ``cmt`` beat, an accepted cancel, a
+                           cancel after the ``scmt`` marker, a shadow write
+                           while the marker is in flight, an arm in the cycle
+                           after a completion, every cause of the refusal
+                           table, a reacquisition moved past a ``cmt`` beat,
+                           and a commit that completes, a cancel and an
+                           ``scmt`` beat with ``reacq``, each with ``mon_los``
+                           high in every cycle since the arm
+formal-fec-cover           The first index step (step 56), a commit marker
+                           (step 59) and a reacquisition beat (step 56) at the
+                           FEC port
+========================== ====================================================
 
 Limits
 ------
 
-* The sizes are 4 lanes (and 8 lanes for the commit proof). The 52-lane
-  build is not proved.
-* The zr_upd proofs use the test tap table only. The reference table has
-  ``bw = 15`` for every tap and is not run.
+* The sizes are 4 lanes (and 8 lanes for one commit run and the tap
+  saturation proof). The 52-lane build is not proved.
+* The snapshot proofs use the test tap table only. The saturation proof
+  runs two coefficients of the product table, one of which has the format
+  of every tap of the reference table (``bw = 15``, ``d = 0``). The other
+  82 coefficients are not run.
+* The saturation proof cuts the slot products and starts from the stage-3
+  sums, so the product and sum stages are covered by their widths only.
+* The monitor inputs of zr_csr are free rather than driven by zr_mon, so
+  the commit proof also covers loss-of-signal patterns that zr_mon cannot
+  produce.
 * ``dmap_sb`` comes back after 4 cycles, not after ``ZR_LAT_TOTAL``.
 * The commit proof holds for the first 2^62 symbols (about 5.8 years) after
   each reset.
