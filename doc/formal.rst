@@ -252,7 +252,10 @@ commit set exactly one ``cmt`` marker, on the beat that holds ``S``.
 ``a_tap_read`` and ``a_snap_pulse`` connect the snapshot proof to the APB
 port. Because ``mon_los`` is free, every property of the table holds with
 reacquisitions at any time, and ``a_reacq_place`` shows that a
-reacquisition never takes the place of a commit marker.
+reacquisition never takes the place of a commit marker. A planted fault
+that lets ``reacq`` onto the ``cmt`` beat, applied to a copy of zr_csr_seq
+and run by hand as a bounded check, fails ``a_reacq_place`` and
+``a_reacq_cmt`` at step 6.
 
 The index is 64 bits wide, so the proof assumes that the beat counter stays
 below 2^62 (``m_index_range``). The proof therefore covers the first 2^62
@@ -349,11 +352,12 @@ after the first cycle. The induction closes at depth 96, above the 4-lane
 latency from the APB port to the FEC port, with no lemma. The proof assumes
 that the index stays below 2^62 (``m_index_range``), as the commit proof
 does. A planted fault that clears the valid bit of a reacquisition beat in
-zr_win, applied to a copy of the RTL, fails ``a_idx_step`` at step 57. The
-first four properties also run in simulation as the concurrent assertions
-on ``fec_vld`` and ``fec_idx`` in ``zr_top_chk``, which the top-level
-testbench binds into zr_top, together with the fixed sideband delay of each
-unit.
+zr_win, applied to a copy of the RTL, fails ``a_idx_step`` at step 57, and
+a copy with a three-stage reset synchronizer fails ``a_ready_release`` and
+``a_beat_release`` at step 4 in a bounded check run by hand. The first four
+properties also run in simulation as the concurrent assertions on
+``fec_vld`` and ``fec_idx`` in ``zr_top_chk``, which the top-level testbench
+binds into zr_top, together with the fixed sideband delay of each unit.
 
 Cover runs
 ----------
