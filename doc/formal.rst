@@ -112,18 +112,20 @@ Tap saturation
 --------------
 
 The saturation proof runs on one zr_upd_coef at 8 lanes, so the gradient
-sum has eight slots. It is run for two coefficients of the product tap
-table, chosen with the macro ``ZR_FV_COEF``. The wrapper takes ``bw`` and
-``d`` from the table, so the proof follows the table if it changes.
+sum has eight slots. It is run for the edge tap of the product table and
+the centre tap of the reference table, chosen with the macro
+``ZR_FV_COEF``. The wrapper takes ``bw`` and ``d`` from the table, so the
+proof follows the table if it changes.
 
 ===================== ===== ==== === == =====================================
 Make target           Coef  bw   d   W  Reason
 ===================== ===== ==== === == =====================================
-formal-upd-coef-edge  20    10   3   8  Edge tap 20 of hxx, the narrowest
-                                        edge tap, whose step is rounded by 5
-                                        bits
-formal-upd-coef-full  10    15   0   16 Centre tap of hxx, full Q0.15 width as
-                                        in the reference table, with the spike
+formal-upd-coef-edge  20    0    0   1  Edge tap 20 of hxx in the product
+                                        table, with no fractional bit and a
+                                        single stored bit
+formal-upd-coef-full  10    15   0   16 Centre tap of hxx in the reference
+                                        table, full Q0.15 width, with the
+                                        spike
 ===================== ===== ==== === == =====================================
 
 Every input is free in every cycle: the errors and samples of the slots,

@@ -19,7 +19,7 @@ smtbmc boolector
 
 [script]
 edge_model: read_slang -DZR_CFG_LANES=8 -DZR_FV_COEF=20 -I . zr_upd_rsym.v zr_upd_coef.v zr_upd_coef_fv.sv --top zr_upd_coef_fv
-full_model: read_slang -DZR_CFG_LANES=8 -DZR_FV_COEF=10 -I . zr_upd_rsym.v zr_upd_coef.v zr_upd_coef_fv.sv --top zr_upd_coef_fv
+full_model: read_slang -DZR_CFG_LANES=8 -DZR_CFG_TAPS_REF -DZR_FV_COEF=10 -I . zr_upd_rsym.v zr_upd_coef.v zr_upd_coef_fv.sv --top zr_upd_coef_fv
 prep -top zr_upd_coef_fv
 # The products of the update terms are cut, so the terms are free 26-bit
 # values in every cycle. The proof then holds for any product.
@@ -30,6 +30,7 @@ cutpoint w:u_coef.term_re w:u_coef.term_im
 ../../rtl/include/zr_cfg.vh
 ../../rtl/include/zr_taps.vh
 ../../rtl/include/zr_taps_prod.vh
+../../rtl/include/zr_taps_ref.vh
 ../../rtl/upd/zr_upd_rsym.v
 ../../rtl/upd/zr_upd_coef.v
 zr_upd_coef_fv.sv
