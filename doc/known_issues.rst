@@ -27,14 +27,17 @@ Function and performance
 ==================================== ================================================================
 Issue                                Reason
 ==================================== ================================================================
-Target 4 missed                      The BER lies 0.49 to 0.83 dB from the Gray 16QAM curve (``make
+Target 4 missed                      The BER lies 0.59 to 1.18 dB from the Gray 16QAM curve (``make
                                      measure-ber``), because wrong ring decisions bias the blind RDE
-                                     solution and the timing loop adds jitter.
+                                     solution, the timing loop adds jitter, and the product table
+                                     gives up 0.39 dB of SNR.
 Target 4 in double precision         The double-precision model misses it too (``make
                                      measure-bound``), so the gap lies in the algorithm.
-Steady state of the product table    Tap updates of the product table saturate on ``conv``, so the
-                                     output falls from about 16.7 dB to 16.1 dB and target 3 is met
-                                     against that lower level (``make measure-conv``).
+Target 1 margin                      The product table meets target 1 with 0.01 dB to spare, and the
+                                     best table of the search misses it by 0.01 dB, because the
+                                     search scores the equalizer SNR and the target is the output
+                                     SNR. The product table is the cheapest scored table that meets
+                                     it (``make measure-target1``).
 52-lane lockstep with the product    ``make lockstep-52`` stayed bit-exact for 4,287 cycles but ended
 table                                with Y at 16.46 dB, under the floor of 16.5 dB, on earlier RTL.
 LLR scale at low SNR                 zr_mon measures the SNR against hard decisions, so the LLRs lose
@@ -72,16 +75,10 @@ Monitor thresholds not tuned         The reset values of the monitor thresholds 
                                      levels, not from a measurement on the channel set.
 One LLR scale for both               ``mon_llr_scale`` follows the mean SNR of X and Y, so with PDL
 polarizations                        one polarization gets LLRs scaled for the other.
-Short tap search                     The product table comes from 3 of the 500 generations, because
-                                     the table of the finished search loses 1.83 dB on ``conv``
-                                     (``make ga``).
-Tap score of tracking channels       The product table and the finished search scored ``conv`` and
-                                     ``conv-qpsk`` over 5,500 and 2,900 beats only, so a table that
-                                     falls behind late was not seen. ``make ga`` now scores 40,000
-                                     beats of each, and no search has been run with that score.
-Bits sized on seven channels         Five coefficients of the product table keep one stored bit and
-                                     can saturate elsewhere, because their range comes from the seven
-                                     evaluation channels.
+Bits sized on seven channels         25 coefficients of the product table keep one stored bit, 19 of
+                                     them with no fractional bit, and can saturate on a channel with
+                                     more dispersion or DGD than ``conv``, because their range comes
+                                     from the seven evaluation channels.
 Loop latency headroom                The feedback latency is 15 of 16 cycles, so one more register in
                                      the update loop uses up the budget.
 Commits closer than the dual path    Two ``scmt`` beats within 32 samples would overwrite the first,

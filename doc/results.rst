@@ -20,13 +20,13 @@ Targets
 ============================ =============== ================ ==========================================
 Target                       Requirement     Measured         Make target
 ============================ =============== ================ ==========================================
-1. SNR loss of the taps      at most 0.4 dB  0.22 dB, met     ``make measure-target1``
+1. SNR loss of the taps      at most 0.4 dB  0.39 dB, met     ``make measure-target1``
 2. Feedback latency          at most 16      15 cycles, met   ``make test-top-latency``
                              cycles
-3. Convergence               at most         136,192 and      ``make measure-conv``
-                             262,144 symbols 137,216 symbols,
-                                             met (see below)
-4. BER gap                   at most 0.3 dB  0.49 to 0.83 dB, ``make measure-ber``
+3. Convergence               at most         165,888 and      ``make measure-conv``
+                             262,144 symbols 139,264 symbols,
+                                             met
+4. BER gap                   at most 0.3 dB  0.59 to 1.18 dB, ``make measure-ber``
                                              missed
 ============================ =============== ================ ==========================================
 
@@ -131,18 +131,18 @@ search of Tap-width search. It is compared with the reference table
 Channel   Reference  Product    Reference  Product
           output     output     equalizer  equalizer
 ========= ========== ========== ========== ==========
-awgn-10   9.44 dB    9.25 dB    9.65 dB    9.49 dB
-awgn-12   11.60 dB   11.45 dB   11.66 dB   11.52 dB
-awgn-14   13.69 dB   13.46 dB   13.71 dB   13.48 dB
-awgn-16   15.74 dB   15.41 dB   15.76 dB   15.43 dB
-awgn-18   17.74 dB   17.55 dB   17.78 dB   17.59 dB
-Average   13.64 dB   13.42 dB   13.71 dB   13.50 dB
+awgn-10   9.44 dB    8.92 dB    9.65 dB    9.22 dB
+awgn-12   11.60 dB   11.29 dB   11.66 dB   11.36 dB
+awgn-14   13.69 dB   13.23 dB   13.71 dB   13.26 dB
+awgn-16   15.74 dB   15.46 dB   15.76 dB   15.48 dB
+awgn-18   17.74 dB   17.38 dB   17.78 dB   17.42 dB
+Average   13.64 dB   13.26 dB   13.71 dB   13.35 dB
 ========= ========== ========== ========== ==========
 
-The product table loses 0.22 dB of output SNR and 0.21 dB of equalizer SNR,
-so target 1 is met with 0.18 dB to spare. Tap-width search gives the search
-figures (``make ga``) and the rank agreement of its score with this
-measurement (``make measure-ga-rank``).
+The product table loses 0.39 dB of output SNR and 0.37 dB of equalizer SNR,
+so target 1 is met with 0.01 dB to spare, with no tap saturation in any run.
+Tap-width search gives the search figures (``make ga``) and the rank
+agreement of its score with this measurement (``make measure-ga-rank``).
 
 Decided-symbol BER on AWGN
 --------------------------
@@ -157,16 +157,19 @@ run.
 Channel   BER       Curve     Gap       Output    Quadrant Slips, half  Target
                                         SNR       changes  and run      0.3 dB
 ========= ========= ========= ========= ========= ======== ============ ========
-awgn-10   7.45e-2   5.90e-2   0.83 dB   9.25 dB   24       31 and 46    missed
-awgn-12   3.62e-2   2.81e-2   0.60 dB   11.45 dB  0        0 and 0      missed
-awgn-14   1.36e-2   9.38e-3   0.59 dB   13.46 dB  0        0 and 271    missed
-awgn-16   3.28e-3   1.79e-3   0.64 dB   15.41 dB  0        0 and 156    missed
-awgn-18   2.96e-4   1.43e-4   0.49 dB   17.55 dB  0        0 and 114    missed
+awgn-10   8.14e-2   5.90e-2   1.18 dB   8.92 dB   44       64 and 76    missed
+awgn-12   3.84e-2   2.81e-2   0.75 dB   11.29 dB  0        0 and 0      missed
+awgn-14   1.55e-2   9.38e-3   0.82 dB   13.23 dB  0        0 and 161    missed
+awgn-16   3.14e-3   1.79e-3   0.59 dB   15.46 dB  0        0 and 68     missed
+awgn-18   3.77e-4   1.43e-4   0.67 dB   17.38 dB  0        0 and 69     missed
 ========= ========= ========= ========= ========= ======== ============ ========
 
 Target 4 is missed at every point. At 12 dB and above no block changed its
 quadrant and no slip was counted in the second half, so cycle slips do not
-set the gap there.
+set the gap there. The product table gives up 0.39 dB of output SNR for its
+narrow taps (target 1), and the gaps are wider than with the earlier table
+of 956 fractional bits, which lost 0.22 dB and gave 0.83, 0.60, 0.59, 0.64
+and 0.49 dB.
 
 Convergence
 -----------
@@ -186,16 +189,11 @@ measure-conv``), output SNR at the zr_dmap input:
 Channel     SNR       Steady     Reached    Target
                       state
 =========== ========= ========== ========== ========
-conv        output    16.10 dB   136,192    met
-conv        equalizer 16.38 dB   131,072    met
-conv-qpsk   output    16.29 dB   137,216    met
-conv-qpsk   equalizer 16.57 dB   130,048    met
+conv        output    17.10 dB   165,888    met
+conv        equalizer 17.42 dB   168,960    met
+conv-qpsk   output    16.83 dB   139,264    met
+conv-qpsk   equalizer 17.14 dB   134,144    met
 =========== ========= ========== ========== ========
-
-With the product table the output of ``conv`` reaches about 16.7 dB and then
-falls while about 10,000 tap updates saturate, so the steady state of the
-second half lies below the level first reached, and the figures above are
-measured against that lower level (Known issues).
 
 Timing jitter
 -------------

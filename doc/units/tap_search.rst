@@ -130,10 +130,11 @@ are options (``--fast awgn_group=16 awgn_stride=4``), and stride 1 scores
 the whole window. The run lengths are options too (``--fast NAME=BEATS``),
 and ``--score full`` returns to whole-model runs at 8 lanes.
 
-The product table and the full search of this release were scored with
-shorter windows on the two tracking channels: ``conv`` over beats 3,000 to
-5,500 of 5,500, and ``conv-qpsk`` over 2,500 beats after the commit, both
-unsampled. No search has been run with the windows of the table above.
+The tracking channels need runs as long as the AWGN points. A table scored
+on ``conv`` over beats 3,000 to 5,500 of an 8-lane run lost 0.40 dB there,
+but 1.83 dB over 40,000 beats at 52 lanes, where its taps must follow the
+rotation and the DGD for the whole run. The score of the table above reads
+2.07 dB on ``conv`` and 1.53 dB on ``conv-qpsk`` for that table.
 
 The AWGN window must be the one of target 1, because a tap that is too
 coarse for the final step falls further behind the reference taps as the run
@@ -143,8 +144,8 @@ over beats 10,000 to 20,000 and 0.81 dB over beats 20,000 to 40,000.
 The score is the equalizer SNR of ``mimo_*`` as Measured results defines it,
 with a real gain per block of 512 symbols, over both polarizations. The
 output SNR is not used, because at the low points it is dominated by the
-quadrant changes of zr_cpr. Each candidate is one job for a pool of worker
-processes (``GA_WORKERS``, 3), which replays its seven channels in turn.
+quadrant changes of zr_cpr. Each channel of a candidate is one job for a
+pool of worker processes (``GA_WORKERS``, 3).
 The reference table is replayed once at the start on every lane of every
 beat, and its scores are the reference of every loss. The reference replays
 line up the output with the transmitted symbols over delays of up to 200
@@ -331,168 +332,113 @@ The result that made the product table is committed beside it as
 Runtimes
 ~~~~~~~~
 
-The figures below were taken with the earlier windows of ``conv`` and
-``conv-qpsk``, where a table cost 208,400 replayed beats at 52 lanes, on a
-machine with 8 cores that ran other builds at the same time (load average 19
-to 28 for the CPU times, 38 down to 17 for the search).
-
-============================================== ============== ==================
-Score                                          CPU time per   Make target
-                                               table
-============================================== ============== ==================
-Every lane of every beat, whole AWGN window    7.41 s         ``measure-ga-rank``
-(the score of the product table's search)
-Update lanes outside the scored beats, a       3.53 s         ``measure-ga-rank``
-quarter of the AWGN window (the full search)
-============================================== ============== ==================
+A table costs 274,400 replayed beats at 52 lanes: 40,000 on each AWGN point
+and on ``conv``, and 34,400 on ``conv-qpsk``. The search of the product
+table ran on a machine with 8 cores that ran other builds at the same time
+(load average 13 to 28).
 
 ================================================ ============= =======================
 Run                                              Time          Make target
 ================================================ ============= =======================
-Reference replays, seven channels, every lane    35 to 41 s    ``ga``
-Generation 0, 50 new tables                      756 s         ``ga``
-Generations 1 to 28, 15 to 43 new tables         40 to 1,206   ``ga``
-each                                             s, 233 s on
-                                                 average
-Target 1, ten whole-model runs of 40,000 beats   about 14 min  ``measure-target1``
-at 52 lanes, 3 workers, load average 19 to 33
+Recording the seven channels, whole model        about 1 min   ``ga``
+Reference replays, seven channels, every lane    4 s           ``ga``
+One table, seven channels                        3.8 to 5.7 s  ``ga``
+                                                 of CPU time
+Generation 0, 50 new tables, 8 workers           35 s          ``ga``
+All 500 generations, 8 workers                   5,015 s       ``ga``
+Target 1, ten whole-model runs of 40,000 beats   about 8 min   ``measure-target1``
+at 52 lanes, 10 workers
 ================================================ ============= =======================
 
 A generation brings at most 47 new tables (50 less the 3 elites), and fewer
-when children repeat cached tables. At 3.53 s of CPU time a table, 500
-generations take at most about 2.9 hours on 8 idle cores and 7.7 hours on 3.
-On the loaded machine the search ran 14.3 generations an hour on average,
-and 54 an hour over its last five generations.
+when children repeat cached tables. The search scored 6,419 tables, 12.8 a
+generation on average. ``make measure-ga-rank`` took 7.41 s of CPU time a
+table for every lane of every beat over the whole AWGN window and 3.53 s for
+the sampled AWGN score, with the shorter tracking runs of an earlier score.
 
 Product table
 -------------
 
-The product table was searched on the model of commit 5186b09 with ``make
-ga GA_WORKERS=4 GA_ARGS="--stop-at 00:45 --range-beats 20000"``, stopped
-after 3 of the 500 generations, and finished with ``GA_ARGS="--resume
---generations 3 --range-beats 0"``. It scored 127 tables (889 channel
-replays) in 2,374 s, and the best fitness fell from 1,011 to 1,006 and 956
-bits over the three generations. The result file counts only the runs and
-the time of the resumed part.
-
-================================= ============== ==============
-Table                             Fractional     Stored bits
-                                  bits (cost)    per part
-================================= ============== ==============
-Reference (``zr_taps_ref.vh``)    1,260          1,344
-Product (``zr_taps_prod.vh``)     956            804
-Product against the reference     76 %           60 %
-================================= ============== ==============
-
-The losses of the best table in the search's score are listed below. The
-range and check replays removed 236 redundant bits with no tap saturation
-and no change of any loss.
-
-========= ========== ========== ==========
-Channel   Reference  Product    Loss
-========= ========== ========== ==========
-awgn-10   9.56 dB    9.37 dB    0.19 dB
-awgn-12   11.56 dB   11.39 dB   0.16 dB
-awgn-14   13.61 dB   13.38 dB   0.23 dB
-awgn-16   15.65 dB   15.43 dB   0.22 dB
-awgn-18   17.65 dB   17.43 dB   0.22 dB
-Average                         0.20 dB
-conv      16.98 dB   16.80 dB   0.18 dB
-conv-qpsk 13.98 dB   14.19 dB   -0.21 dB
-========= ========== ========== ==========
-
-The table keeps the full 15 fractional bits on 17 coefficients and never
-goes below 3. The centre taps (tap 10 of ``xx`` and ``yy``) keep 15 bits.
-Five coefficients keep a single stored bit (tap 17 of ``xx``, taps 1, 2 and
-18 of ``xy`` and tap 12 of ``yx``), because their range on the replays fits
-in one bit at their ``bw``.
-
-Full search
-~~~~~~~~~~~
-
-The search of all 500 generations ran with the sampled score and the
-settings of Genetic operators (``make ga``, stopped at generation 303 and
-resumed with ``GA_ARGS=--resume``) on the arithmetic of this release. The
-result is in ``dv/ga/ga_best.json`` and the finished checkpoint in
-``dv/ga/ga_state.json``.
+The product table comes from the search of all 500 generations with the
+settings of Genetic operators and the score of Evaluation (``make ga
+GA_WORKERS=8 GA_ARGS=--range-beats 0``, stopped after generation 18 and
+resumed with ``--resume``). The finished checkpoint is
+``dv/ga/ga_state.json`` and the result ``dv/ga/ga_best.json``, which is
+copied to ``rtl/include/zr_taps_prod.json`` by ``make ga-install``.
 
 =============================== ==============================================
 Item                            Value
 =============================== ==============================================
 Population                      50
 Generations                     500 of 500, finished
-Tables scored                   7,113
-Channel runs                    12,586 in the resumed run
-Run time of the generations     6,295 s, with 6 to 8 workers on a shared
-                                machine
-Best table                      441 fractional bits against the reference
-                                table's 1,260, 413 stored bits per tap part
-                                after the shift against 1,344
-Average AWGN loss, search score 0.365 dB
-Target 1                        0.37 dB output SNR loss and 0.36 dB
-                                equalizer SNR loss, met with 0.03 dB to
-                                spare
+Tables scored                   6,419 (44,933 channel replays)
+Run time of the generations     5,015 s with 8 workers
+Best table of generation 500    637 fractional bits, average AWGN loss
+                                0.396 dB, ``conv`` 0.396 dB, ``conv-qpsk``
+                                0.333 dB in the score, target 1 0.41 dB,
+                                missed by 0.01 dB
+Product table                   639 fractional bits, average AWGN loss
+                                0.368 dB, ``conv`` 0.385 dB, ``conv-qpsk``
+                                0.315 dB in the score, target 1 0.39 dB, met
 =============================== ==============================================
 
-The target 1 figure comes from ``make measure-target1
-TARGET1_TABLE=build/ga/include/zr_taps_prod.vh`` after ``make ga``. The
-check runs of ``make ga`` (52 lanes, 40,000 beats per channel) give these
-losses against the reference table:
+The best table of the search meets every constraint of the score but misses
+target 1 by 0.01 dB, because the score is the equalizer SNR loss and the
+target the output SNR loss, which zr_cpr raises at 10 dB. The final
+population holds no other table within every constraint. Of all the tables
+that the search scored within every constraint, the two cheapest with an
+average AWGN loss of at most 0.38 dB in the score were measured with ``make
+measure-target1 TARGET1_TABLE=...``: 639 bits gave 0.39 dB and 640 bits
+0.38 dB. The cheaper one was finished as the product table with ``GA_ARGS="--range-beats 0
+--resume --pick GENES"``, which runs the redundant-bit step on a named
+table of the checkpoint and refuses a table that the search did not score
+or that breaks a constraint. ``ga_best.json`` keeps the best table of the
+search under ``search_best``.
 
-========= ========== ========== ========== ========== ========== ========== ==========
-Table     awgn-10    awgn-12    awgn-14    awgn-16    awgn-18    conv       conv-qpsk
-========= ========== ========== ========== ========== ========== ========== ==========
-Best      0.22 dB    0.35 dB    0.34 dB    0.46 dB    0.44 dB    1.83 dB    1.59 dB
-========= ========== ========== ========== ========== ========== ========== ==========
+================================= ============== ==============
+Table                             Fractional     Stored bits
+                                  bits (cost)    per part
+================================= ============== ==============
+Reference (``zr_taps_ref.vh``)    1,260          1,344
+Product (``zr_taps_prod.vh``)     639            563
+Product against the reference     51 %           42 %
+================================= ============== ==============
 
-The best table keeps no fractional bit on 33 of the 84 coefficients. The
-AWGN points do not need those taps, and on ``conv`` over beats 3,000 to
-5,500 it loses 0.40 dB. Over 40,000 beats at 52 lanes the taps must follow
-the rotating polarization and the DGD, and the table loses 1.83 dB on
-``conv`` and 1.59 dB on ``conv-qpsk``. With this table in place of the
-product table, ``top-cover-m`` (X 15.42 dB) and ``top-fe-skew-p``
-(12.86 dB) missed their floors of 16.5 and 14.0 dB, target 4 read gaps of
-0.89, 0.81, 0.69, 0.78 and 0.76 dB (``make measure-ber MEASURE_LANES=52``),
-and the steady state of ``conv`` fell to 15.47 dB (``make measure-conv``).
-The table is therefore not installed, and ``zr_taps_prod.vh`` keeps the
-table of the three-generation search.
+The range and check replays removed 160 redundant bits with no tap
+saturation and no change of any loss. The losses of the product table in
+the score of the search are:
+
+========= ========== ========== ==========
+Channel   Reference  Product    Loss
+========= ========== ========== ==========
+awgn-10   9.66 dB    9.22 dB    0.44 dB
+awgn-12   11.67 dB   11.37 dB   0.30 dB
+awgn-14   13.72 dB   13.27 dB   0.45 dB
+awgn-16   15.77 dB   15.48 dB   0.28 dB
+awgn-18   17.78 dB   17.41 dB   0.37 dB
+Average                         0.37 dB
+conv      17.80 dB   17.42 dB   0.39 dB
+conv-qpsk 17.43 dB   17.11 dB   0.32 dB
+========= ========== ========== ==========
+
+No coefficient keeps 15 fractional bits, and the centre taps keep 11 to 14.
+19 coefficients keep none, all of them outer taps (taps 16 to 20 and 0 to
+6), which never leave 0 on the replays, and 25 coefficients keep a single
+stored bit. A channel with more dispersion than ``conv`` can saturate them,
+which is counted and never wraps (Known issues).
 
 Target 1 measurement
 --------------------
 
 ``make measure-target1`` runs the five AWGN points at 52 lanes for 40,000
 beats each, with the reference table and with ``TARGET1_TABLE``, and
-averages the output SNR at the FEC port and the equalizer SNR over the
-second half of each run. It prints the loss of the average output SNR
-against the reference and the margin to 0.4 dB, the equalizer SNR loss and
-``CNT_TAP_SAT`` of every run, and never fails on a missed target.
-
-With ``TARGET1_ARGS="--set DMAP_CTRL=0x20 --replay
-build/ga/ga_records.pkl"`` (LLR scale fixed at 32, so that the output SNR
-can be rebuilt from the LLRs, with 3 workers in about 14 minutes) the product table
-gave:
-
-========= ========== ========== ========== ========== ==============
-Channel   Reference  Product    Reference  Product    ``CNT_TAP_SAT``
-          output     output     equalizer  equalizer  of the product
-========= ========== ========== ========== ========== ==============
-awgn-10   9.29 dB    9.06 dB    9.56 dB    9.37 dB    0
-awgn-12   11.48 dB   11.31 dB   11.55 dB   11.39 dB   0
-awgn-14   13.57 dB   13.34 dB   13.61 dB   13.38 dB   0
-awgn-16   15.60 dB   15.38 dB   15.65 dB   15.43 dB   0
-awgn-18   17.56 dB   17.34 dB   17.64 dB   17.42 dB   0
-Average   13.50 dB   13.29 dB   13.60 dB   13.40 dB
-========= ========== ========== ========== ========== ==============
-
-The average output SNR loss is 0.21 dB, a margin of 0.19 dB, and the
-average equalizer SNR loss 0.20 dB. The replay of the same table over the
-search's records reads 0.203 dB, with every replayed equalizer SNR within
-0.01 dB of the whole model, and the sampled score of the full search reads
-0.202 dB (``TARGET1_ARGS="--replay build/ga/ga_records.pkl
---replay-only"``). A table that misses the target (709 fractional bits)
-lost 0.81 dB of equalizer SNR measured the same way and 0.813 dB in the
-replay, with the same ``CNT_TAP_SAT`` (9 at 10 dB, 1 at 14 dB). Measured
-results gives the figure with the LLR scale of zr_mon (0.22 dB).
+averages the output SNR at the zr_dmap input and the equalizer SNR over the
+second half of each run, at the reset settings. It prints the loss of the
+average output SNR against the reference and the margin to 0.4 dB, the
+equalizer SNR loss and ``CNT_TAP_SAT`` of every run, and never fails on a
+missed target. Measured results gives the figures of the product table:
+0.39 dB of output SNR loss and 0.37 dB of equalizer SNR loss, with no tap
+saturation.
 
 Saturation of a one-bit tap
 ---------------------------

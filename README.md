@@ -48,10 +48,10 @@ the synthesis and layout, and Known issues the reason for every miss.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Target 1, output SNR loss of the product tap table | at most 0.4 dB | 0.22 dB, met | `make measure-target1` |
+| Target 1, output SNR loss of the product tap table | at most 0.4 dB | 0.39 dB, met | `make measure-target1` |
 | Target 2, feedback latency at 8 lanes | at most 16 cycles | 15 cycles, met | `make test-top-latency` |
-| Target 3, convergence from cold start and after a QPSK-to-16QAM commit | at most 262,144 symbols | 136,192 symbols from cold start and 137,216 after the commit, met against a second-half level that the product table lets fall to 16.1 dB on `conv` | `make measure-conv` |
-| Target 4, BER gap to the Gray 16QAM curve on AWGN, 10 to 18 dB | at most 0.3 dB | 0.83, 0.60, 0.59, 0.64 and 0.49 dB, missed | `make measure-ber` |
+| Target 3, convergence from cold start and after a QPSK-to-16QAM commit | at most 262,144 symbols | 165,888 symbols from cold start and 139,264 after the commit, met | `make measure-conv` |
+| Target 4, BER gap to the Gray 16QAM curve on AWGN, 10 to 18 dB | at most 0.3 dB | 1.18, 0.75, 0.82, 0.59 and 0.67 dB, missed | `make measure-ber` |
 | Lockstep of the RTL with the C model, 8 lanes | bit-exact | bit-exact in every top-level scenario | `make test-top-*` |
 | Lockstep at 52 lanes, product table | bit-exact, outcome check passes | bit-exact over 4,287 cycles, Y at 16.46 dB under the floor of 16.5 dB, missed, on earlier RTL | `make lockstep-52` |
 | Formal proofs: tap snapshot, commit atomicity, host port refusals, FEC port order and continuity | proved | proved by k-induction at 4 lanes (commit also at 8) | `make test-formal-*` |
@@ -59,7 +59,7 @@ the synthesis and layout, and Known issues the reason for every miss.
 | Static timing before placement, ASAP7 slow corner | 2,080 ps, 208 ps left | every unit and tile meets 2,080 ps and keeps more than 208 ps (zr_tr whole 418.0 ps), except zr_fe whole with 143.7 ps on older RTL, not run on this release | `make sta-<unit>` |
 | Synthesis at 52 lanes | every unit | zr_csr, zr_win and zr_err (836,601 cells together) and six tiles meet 2,080 ps. The other units have no figure, so the block has no cell count | `make synth` |
 | Layout, ASAP7 | every run passes | 12 runs pass, the others have no figure, missed | `make pnr` |
-| Tap search | 500 generations | the full search finished 500 generations. Its table meets target 1 (0.37 dB) but loses 1.83 dB on `conv` and is not installed, so the product table still comes from 3 generations | `make ga`, `make measure-target1` |
+| Tap search | 500 generations | 500 of 500 generations, 6,419 tables in 5,015 s. The product table has 639 fractional bits against 1,260 (563 stored bits against 1,344). The best table of the search (637 bits) misses target 1 by 0.01 dB, so the product table is the cheapest scored table that meets it | `make ga`, `make measure-target1` |
 | CI run time | 30 minutes on 8 cores, under 90 on 2 | 1,825 s on 8 cores with a layout beside it, missed, and about 7,355 s on 2 cores estimated from the processor time (not timed), missed | `.ci/run` |
 
 ## Documents
