@@ -41,11 +41,12 @@ Target 1 margin                      The product table meets target 1 with 0.01 
 52-lane lockstep with the product    ``make lockstep-52`` stayed bit-exact for 4,287 cycles but ended
 table                                with Y at 16.46 dB, under the floor of 16.5 dB, on earlier RTL.
 LLR scale at low SNR                 zr_mon measures the SNR against hard decisions, so the LLRs lose
-                                     0.183 and 0.035 bit of GMI at 10 and 12 dB (``make
+                                     0.234 and 0.042 bit of GMI at 10 and 12 dB (``make
                                      measure-gmi``).
-Timing jitter at 16 dB               On its own seed ``awgn-16`` loses 0.038 dB to the timing loop
-                                     against 0.03 dB (``make measure-jitter``), and 0.007 dB over two
-                                     seeds, because one run does not resolve 0.03 dB.
+Timing jitter at 10 dB               On its own seed ``awgn-10`` loses 0.090 dB to the timing loop
+                                     against 0.03 dB (``make measure-jitter``). One run does not
+                                     resolve 0.03 dB, and three other points read a gain of up to
+                                     0.084 dB.
 Frequency residual at 10 dB          At 8 lanes ``awgn-10`` settles 6.78 MHz off against 5 MHz
                                      (``make measure-foe``, on earlier RTL), because few pairs per
                                      block leave a slow wander that one run does not average out.

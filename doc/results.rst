@@ -208,17 +208,18 @@ channels at their ideal phase. The target is at most 0.03 dB. 52 lanes,
 Channel   Output,     Output,     Loss      Equalizer Timing   Target
           loop on     loop off              loss      lock     0.03 dB
 ========= =========== =========== ========= ========= ======== ========
-awgn-10   9.25 dB     9.28 dB     0.029 dB  0.027 dB  held     met
-awgn-12   11.45 dB    11.42 dB    -0.033 dB -0.031 dB held     met
-awgn-14   13.46 dB    13.45 dB    -0.006 dB -0.005 dB held     met
-awgn-16   15.41 dB    15.44 dB    0.038 dB  0.037 dB  held     missed
-awgn-18   17.55 dB    17.53 dB    -0.017 dB -0.018 dB held     met
+awgn-10   8.92 dB     9.01 dB     0.090 dB  0.077 dB  held     missed
+awgn-12   11.29 dB    11.21 dB    -0.084 dB -0.080 dB held     met
+awgn-14   13.23 dB    13.26 dB    0.026 dB  0.025 dB  held     met
+awgn-16   15.46 dB    15.42 dB    -0.038 dB -0.038 dB held     met
+awgn-18   17.38 dB    17.31 dB    -0.067 dB -0.069 dB held     met
 ========= =========== =========== ========= ========= ======== ========
 
 A single run does not resolve 0.03 dB, because the two runs of a point see
-different noise in the loop. On a second seed (``measure_jitter.py
---channels awgn-16 --first-seed 1``, the script of ``make measure-jitter``)
-``awgn-16`` lost -0.025 dB, 0.007 dB on average over both seeds.
+different noise in the loop, so three points read a gain of up to 0.084 dB.
+With the earlier product table of 956 fractional bits ``awgn-10`` lost
+0.029 dB and ``awgn-16`` 0.038 dB, and ``awgn-16`` lost -0.025 dB on a
+second seed (``measure_jitter.py --channels awgn-16 --first-seed 1``).
 
 Soft information of the LLRs
 ----------------------------
@@ -235,11 +236,11 @@ Channel   Output    GMI at     Best      GMI at     Loss      LLRs at
                     (bit per   (nats)    weight     symbol)   scale
                     symbol)
 ========= ========= ========== ========= ========== ========= =========
-awgn-10   9.25 dB   2.7417     1.819     2.9250     0.1833    0.00 %
-awgn-12   11.45 dB  3.3939     2.330     3.4287     0.0348    0.00 %
-awgn-14   13.46 dB  3.7651     2.775     3.7684     0.0033    0.00 %
-awgn-16   15.41 dB  3.9409     2.947     3.9413     0.0003    0.00 %
-awgn-18   17.55 dB  3.9943     3.011     3.9943     0.0000    7.84 %
+awgn-10   8.92 dB   2.6121     1.722     2.8460     0.2339    0.00 %
+awgn-12   11.29 dB  3.3539     2.280     3.3955     0.0417    0.00 %
+awgn-14   13.23 dB  3.7323     2.679     3.7380     0.0057    0.00 %
+awgn-16   15.46 dB  3.9432     2.960     3.9435     0.0003    0.00 %
+awgn-18   17.38 dB  3.9930     3.055     3.9930     0.0000    5.53 %
 ========= ========= ========== ========= ========== ========= =========
 
 The LLRs keep their soft information within 0.01 bit per symbol from 14 dB
