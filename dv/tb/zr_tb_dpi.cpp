@@ -4,9 +4,11 @@
 #include <stdint.h>
 #include <stdio.h>
 #include <string.h>
+#include <unistd.h>
 
 #include <algorithm>
 #include <cmath>
+#include <cstdlib>
 #include <deque>
 #include <string>
 #include <vector>
@@ -91,11 +93,18 @@ uint32_t noise_next() {
   return uint32_t(noise_state >> 16);
 }
 
-// Equalized symbols kept for scoring
+// Equalized symbols kept for scoring. A symbol rebuilt from the FEC port
+// keeps the format that zr_dmap applied to it (-1 at the zr_dmap input) and
+// whether an LLR it was rebuilt from was saturated.
 struct Scored {
   int64_t index;
   double z[2][2];
+  int fmt = -1;
+  bool clipped = false;
 };
+
+// Symbols that score_symbols takes
+enum ScoreSet { kScoreAll, kScoreQam, kScoreQpsk };
 std::deque<Scored> scored;
 std::deque<Scored> fec_scored;
 std::vector<double> beat_tx_pos;
@@ -113,6 +122,17 @@ struct RegInfo {
 int reg_lanes = 8;
 std::vector<RegInfo> reg_table;
 
+// Exit status of the run. The main loop of a --binary build returns 0 after
+// $finish, so a failed run leaves through _exit once the final blocks and the
+// coverage file are done.
+int exit_status = 0;
+
+void apply_exit_status() {
+  if (exit_status == 0) return;
+  fflush(nullptr);
+  _exit(exit_status);
+}
+
 void build_reg_table() {
   int lanes = reg_lanes;
   reg_table.clear();
@@ -125,6 +145,14 @@ void build_reg_table() {
 }  // namespace
 
 extern "C" {
+
+// Set the status with which the binary exits
+void tb_exit_status(int status) {
+  static bool registered = false;
+  exit_status = status;
+  if (!registered) std::atexit(apply_exit_status);
+  registered = true;
+}
 
 // Register table access for the APB tests
 int tb_reg_count(int lanes) {
@@ -337,16 +365,20 @@ namespace {
  * quadrant is chosen per block of 64 symbols, so a cycle slip costs only its
  * own block, and the number of quadrant changes is returned as slips. Blocks
  * without a scored symbol keep the quadrant of the block before. The gain is
- * the real least-squares amplitude against the nominal levels. With qam_only
- * set, symbols that were sent in QPSK are skipped. Returns 0, or -1 when
- * nothing could be matched.
+ * the real least-squares amplitude against the nominal levels. With
+ * kScoreQam or kScoreQpsk, a symbol is taken only when both polarizations
+ * were sent in that format and, for a symbol of the FEC port, zr_dmap
+ * demapped it in that format. used and clipped count the symbols taken and
+ * those among them with a saturated LLR, at the best delay. Returns 0, or -1
+ * when nothing could be matched.
  */
-int score_symbols(const std::deque<Scored> &scored, bool qam_only, int count, int lanes,
+int score_symbols(const std::deque<Scored> &scored, ScoreSet set, int count, int lanes,
                   double *snr_x, double *snr_y, int *delay, int *swap, int *slips_x, int *slips_y,
-                  double *gain_x, double *gain_y) {
+                  double *gain_x, double *gain_y, int *used_best, int *clipped_best) {
   const int kBlock = 64;
   *snr_x = *snr_y = -99.0;
   *gain_x = *gain_y = 0.0;
+  *used_best = *clipped_best = 0;
   if (!chan.chan || scored.size() < size_t(count) || count <= 0) return -1;
   size_t first = scored.size() - size_t(count);
   size_t blocks = (size_t(count) + kBlock - 1) / kBlock;
@@ -359,6 +391,7 @@ int score_symbols(const std::deque<Scored> &scored, bool qam_only, int count, in
     std::vector<int> filled(blocks, 0);
     double pow[2][2] = {};
     size_t used = 0;
+    size_t clipped = 0;
     for (size_t i = first; i < scored.size(); i++) {
       const Scored &s = scored[i];
       size_t block = (i - first) / kBlock;
@@ -371,8 +404,12 @@ int score_symbols(const std::deque<Scored> &scored, bool qam_only, int count, in
       fmt[0] = chan.fn_tx(chan.chan, k, 0, &tx[0][0], &tx[0][1]);
       fmt[1] = chan.fn_tx(chan.chan, k, 1, &tx[1][0], &tx[1][1]);
       if (fmt[0] < 0 || fmt[1] < 0) continue;
-      if (qam_only && (fmt[0] == ZR_CHAN_QPSK || fmt[1] == ZR_CHAN_QPSK)) continue;
+      bool qpsk = fmt[0] == ZR_CHAN_QPSK && fmt[1] == ZR_CHAN_QPSK;
+      bool qam = fmt[0] != ZR_CHAN_QPSK && fmt[1] != ZR_CHAN_QPSK;
+      if (set == kScoreQam && (!qam || s.fmt == ZR_CHAN_QPSK)) continue;
+      if (set == kScoreQpsk && (!qpsk || (s.fmt >= 0 && s.fmt != ZR_CHAN_QPSK))) continue;
       used++;
+      if (s.clipped) clipped++;
       filled[block]++;
       for (int out_pol = 0; out_pol < 2; out_pol++)
         for (int tx_pol = 0; tx_pol < 2; tx_pol++) {
@@ -423,6 +460,8 @@ int score_symbols(const std::deque<Scored> &scored, bool qam_only, int count, in
         *snr_y = 10.0 * std::log10(pow[1][1 ^ sw] / std::max(e[1], 1e-30));
         *gain_x = c[0] / std::max(pow[0][sw], 1e-30);
         *gain_y = c[1] / std::max(pow[1][1 ^ sw], 1e-30);
+        *used_best = int(used);
+        *clipped_best = int(clipped);
       }
     }
   }
@@ -437,29 +476,43 @@ int tb_score_snr(int count, int lanes, double *snr_x, double *snr_y, int *delay,
                  int *slips_x, int *slips_y) {
   double gain_x;
   double gain_y;
-  return score_symbols(scored, false, count, lanes, snr_x, snr_y, delay, swap, slips_x, slips_y,
-                       &gain_x, &gain_y);
+  int used;
+  int clipped;
+  return score_symbols(scored, kScoreAll, count, lanes, snr_x, snr_y, delay, swap, slips_x,
+                       slips_y, &gain_x, &gain_y, &used, &clipped);
 }
 
 /*
- * Keep one FEC beat as symbols rebuilt from the port. An axis takes its sign
- * from the hard sign bit and its magnitude from the amplitude LLR, which is
- * floor((Lam S + 1024) / 2048) with Lam = 4 |X| - 1024, so the middle of its
- * interval is |X| = 512 LLR / S + 256. At the reset scale (S = 32) that is
- * within 8 LSB up to |x| = 1.45, where the LLR saturates. QPSK symbols have
- * no amplitude LLR and are left out of the score.
+ * Keep one FEC beat as symbols rebuilt from the port, each lane with the
+ * format and the LLR scale S that zr_dmap applied to it. A 16QAM axis takes
+ * its sign from the hard sign bit and its magnitude from the amplitude LLR,
+ * which is floor((Lam S + 1024) / 2048) with Lam = 4 |X| - 1024, so the
+ * middle of its interval is |X| = 512 LLR / S + 256. At the reset scale (S =
+ * 32) that is within 8 LSB up to |x| = 1.45, where the LLR saturates. A QPSK
+ * axis has only its sign LLR, with Lam = 9 X, so X = 2048 LLR / (9 S). At S =
+ * 13 that is within 9 LSB up to |x| = 1.06, and at the scale the monitor
+ * estimates for 18 dB (about 32) the LLR saturates below the QPSK level, so
+ * a saturated LLR marks the symbol as clipped.
  */
-void tb_fec_beat(long long index, int lanes, int llr_scale, const svBitVecVal *x_hard,
-                 const svBitVecVal *x_llr, const svBitVecVal *y_hard, const svBitVecVal *y_llr) {
+void tb_fec_beat(long long index, int lanes, const svBitVecVal *scales, const svBitVecVal *fmts,
+                 const svBitVecVal *x_hard, const svBitVecVal *x_llr, const svBitVecVal *y_hard,
+                 const svBitVecVal *y_llr) {
   const svBitVecVal *hard[2] = {x_hard, y_hard};
   const svBitVecVal *llr[2] = {x_llr, y_llr};
-  double scale = std::max(llr_scale, 1);
   for (int j = 0; j < lanes; j++) {
     Scored s;
     s.index = index + j;
+    s.fmt = get_bits(fmts, j, 1) ? ZR_CHAN_16QAM : ZR_CHAN_QPSK;
+    double scale = std::max(get_bits(scales, 8 * j, 8), 1);
     for (int p = 0; p < 2; p++) {
       int bits = get_bits(hard[p], 4 * j, 4);
       for (int axis = 0; axis < 2; axis++) {
+        if (s.fmt == ZR_CHAN_QPSK) {
+          int sign = sign_extend(get_bits(llr[p], 24 * j + 6 * (2 * axis), 6), 6);
+          s.z[p][axis] = 4.0 * sign / (9.0 * scale);
+          if (sign >= 31 || sign <= -31) s.clipped = true;
+          continue;
+        }
         int amp = sign_extend(get_bits(llr[p], 24 * j + 6 * (2 * axis + 1), 6), 6);
         double mag = (512.0 * amp / scale + 256.0) / 512.0;
         if (mag < 0.0) mag = 0.0;
@@ -471,11 +524,13 @@ void tb_fec_beat(long long index, int lanes, int llr_scale, const svBitVecVal *x
   while (fec_scored.size() > kScoreKeep) fec_scored.pop_front();
 }
 
-// Output SNR of the FEC port over the last count symbols, 16QAM only
-int tb_fec_snr(int count, int lanes, double *snr_x, double *snr_y, int *delay, int *swap,
-               int *changes_x, int *changes_y, double *gain_x, double *gain_y) {
-  return score_symbols(fec_scored, true, count, lanes, snr_x, snr_y, delay, swap, changes_x,
-                       changes_y, gain_x, gain_y);
+// Output SNR of the FEC port over the last count symbols, of the 16QAM
+// symbols (qpsk 0) or of the QPSK symbols (qpsk 1)
+int tb_fec_snr(int count, int lanes, int qpsk, double *snr_x, double *snr_y, int *delay,
+               int *swap, int *changes_x, int *changes_y, double *gain_x, double *gain_y,
+               int *used, int *clipped) {
+  return score_symbols(fec_scored, qpsk ? kScoreQpsk : kScoreQam, count, lanes, snr_x, snr_y,
+                       delay, swap, changes_x, changes_y, gain_x, gain_y, used, clipped);
 }
 
 }  // extern "C"

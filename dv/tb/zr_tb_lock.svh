@@ -96,20 +96,37 @@ task automatic test_lock_cold();
   check_outcome("lock-cold");
 endtask
 
-// QPSK first, then a 16QAM commit on the transmitter's switch symbol
+// QPSK first, then a 16QAM commit on the transmitter's switch symbol. The
+// QPSK part runs with a fixed LLR scale of 13, under which the sign LLR of a
+// QPSK axis saturates only above |x| = 1.06, so the outcome checker can
+// rebuild it. The 16QAM commit restores the reset scale selection.
+localparam int FORMAT_QPSK_SCALE = 13;
+localparam int FORMAT_LEAD = 256;
+
 task automatic test_lock_format();
   longint symbol;
   longint switch_symbol;
+  longint qpsk_cycle;
+  longint arm_cycle;
+  longint write_symbol;
   lock_start();
   host.write(12'(ZR_MODE), 0);
+  host.write(12'(ZR_DMAP_CTRL), 32'(FORMAT_QPSK_SCALE));
   arm_next_and_wait("QPSK");
-  run_report(run_cycles / 2, "lock-format qpsk");
+  qpsk_cycle = done_cycle;
+
+  // run QPSK until the window that ends at the switch starts late enough
+  arm_cycle = qpsk_cycle + OUTCOME_SETTLE + OUTCOME_SYMBOLS / L - FORMAT_LEAD;
+  if (arm_cycle < now() + run_cycles / 2) arm_cycle = now() + run_cycles / 2;
+  run_report(int'(arm_cycle - now()), "lock-format qpsk");
   report_snr("lock-format before the switch");
 
   // the transmitter switches at the commit symbol, in the middle of a beat
   // arm far enough ahead that the channel has not yet made the symbol
   host.write(12'(ZR_MODE), 1);
-  arm_commit(256, L / 2 + 1, 1'b0, 1'b0, symbol);
+  host.write(12'(ZR_DMAP_CTRL), ZR_DMAP_CTRL_RESET);
+  write_symbol = in_beats * L;
+  arm_commit(FORMAT_LEAD, L / 2 + 1, 1'b0, 1'b0, symbol);
   switch_symbol = symbol;
   if (tb_chan_set_switch(1, switch_symbol) != 0)
     fail($sformatf("lock-format: channel could not switch at symbol %0d", switch_symbol));
@@ -117,6 +134,11 @@ task automatic test_lock_format();
            switch_symbol % L);
   wait_done(done_count + 1, ZR_LAT_TOTAL + 300, "16QAM commit");
   if (cmt_symbol != switch_symbol) fail("lock-format: commit marker on the wrong symbol");
+
+  // score the QPSK symbols up to the switch, the last ones after the scale write
+  $display("lock-format: %0d QPSK symbols from the DMAP_CTRL write at symbol %0d to the commit keep LLR_SCALE %0d",
+           switch_symbol - write_symbol, write_symbol, FORMAT_QPSK_SCALE);
+  check_outcome("lock-format QPSK part", qpsk_cycle, -1.0, OUTCOME_CHANGES, 1'b1);
   run_report(run_cycles / 2, "lock-format 16qam");
   report_snr("lock-format after the switch");
   check_outcome("lock-format", done_cycle);

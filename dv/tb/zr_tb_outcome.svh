@@ -4,7 +4,8 @@ import "DPI-C" function real tb_chan_snr_db();
 import "DPI-C" function void tb_fec_beat(
   input longint index,
   input int lanes,
-  input int llr_scale,
+  input bit [MAX_LANES*8-1:0] scales,
+  input bit [MAX_LANES-1:0] fmts,
   input bit [MAX_LANES*4-1:0] x_hard,
   input bit [MAX_LANES*24-1:0] x_llr,
   input bit [MAX_LANES*4-1:0] y_hard,
@@ -13,6 +14,7 @@ import "DPI-C" function void tb_fec_beat(
 import "DPI-C" function int tb_fec_snr(
   input  int  count,
   input  int  lanes,
+  input  int  qpsk,
   output real snr_x,
   output real snr_y,
   output int  delay,
@@ -20,7 +22,9 @@ import "DPI-C" function int tb_fec_snr(
   output int  changes_x,
   output int  changes_y,
   output real gain_x,
-  output real gain_y
+  output real gain_y,
+  output int  used,
+  output int  clipped
 );
 
 // The output SNR of a converged run may sit at most this far below the
@@ -40,12 +44,17 @@ localparam int OUTCOME_SETTLE = 4096;
 // allowed in 8192.
 localparam int OUTCOME_CHANGES = 0;
 
-// LLR scale that the block applies, needed to rebuild the amplitude
-// zr_dmap takes the scale of a beat when the beat is on cpr_*, either the
-// monitor's estimate or the committed override, so the scale of a FEC beat is
-// the selected one ZR_LAT_DMAP cycles earlier.
-int outcome_llr_scale = ZR_RST_LLR_SCALE;
-int outcome_scale_pipe[ZR_LAT_DMAP];
+// Format and LLR scale of every symbol, as zr_dmap selects them. On the beat
+// on cpr_* that carries cmt, lanes from the offset on take the csr_* values,
+// which the locked bank holds from the arm to the commit, and the active
+// copies take them for every later beat. A lane with LLR_AUTO takes
+// mon_llr_scale_cmt on that beat and mon_llr_scale on every other. The
+// csr_* ports follow a write at once, so they are read on commit beats only.
+bit outcome_fmt_active = 1'(ZR_RST_FMT);
+bit outcome_auto_active = 1'(ZR_RST_LLR_AUTO);
+int outcome_scale_active = ZR_RST_LLR_SCALE;
+bit [MAX_LANES*8-1:0] outcome_scale_pipe[ZR_LAT_DMAP];
+bit [MAX_LANES-1:0] outcome_fmt_pipe[ZR_LAT_DMAP];
 
 // Keep every FEC beat of a channel run
 always @(negedge clk) begin : fec_capture
@@ -53,11 +62,43 @@ always @(negedge clk) begin : fec_capture
   bit [MAX_LANES*24-1:0] x_llr;
   bit [MAX_LANES*4-1:0] y_hard;
   bit [MAX_LANES*24-1:0] y_llr;
+  bit [MAX_LANES*8-1:0] scales;
+  bit [MAX_LANES-1:0] fmts;
+  bit marked;
+  bit auto_scale;
+  int off;
 
-  // track the scale of the beat now on the FEC port
-  outcome_llr_scale = outcome_scale_pipe[ZR_LAT_DMAP-1];
-  for (int i = ZR_LAT_DMAP - 1; i > 0; i--) outcome_scale_pipe[i] = outcome_scale_pipe[i-1];
-  outcome_scale_pipe[0] = dut.csr_llr_auto ? int'(dut.mon_llr_scale) : int'(dut.csr_llr_scale);
+  // take the settings of the beat now on the FEC port
+  scales = outcome_scale_pipe[ZR_LAT_DMAP-1];
+  fmts   = outcome_fmt_pipe[ZR_LAT_DMAP-1];
+  for (int i = ZR_LAT_DMAP - 1; i > 0; i--) begin
+    outcome_scale_pipe[i] = outcome_scale_pipe[i-1];
+    outcome_fmt_pipe[i]   = outcome_fmt_pipe[i-1];
+  end
+
+  // select the settings of each lane of the beat now on cpr_*
+  outcome_scale_pipe[0] = '0;
+  outcome_fmt_pipe[0]   = '0;
+  if (!rst_n) begin
+    outcome_fmt_active   = 1'(ZR_RST_FMT);
+    outcome_auto_active  = 1'(ZR_RST_LLR_AUTO);
+    outcome_scale_active = ZR_RST_LLR_SCALE;
+  end else if (dut.cpr_sb[ZR_SB_VLD]) begin
+    off = dut.cpr_sb[ZR_SB_CMT] ? int'(dut.cpr_sb[ZR_SB_OFF_LSB+:ZR_OFF_W]) : L;
+    for (int j = 0; j < L; j++) begin
+      marked = j >= off;
+      auto_scale = marked ? dut.csr_llr_auto : outcome_auto_active;
+      outcome_fmt_pipe[0][j] = marked ? dut.csr_fmt : outcome_fmt_active;
+      if (auto_scale)
+        outcome_scale_pipe[0][8*j+:8] = marked ? dut.mon_llr_scale_cmt : dut.mon_llr_scale;
+      else outcome_scale_pipe[0][8*j+:8] = marked ? dut.csr_llr_scale : 8'(outcome_scale_active);
+    end
+    if (dut.cpr_sb[ZR_SB_CMT]) begin
+      outcome_fmt_active   = dut.csr_fmt;
+      outcome_auto_active  = dut.csr_llr_auto;
+      outcome_scale_active = int'(dut.csr_llr_scale);
+    end
+  end
 
   if (rst_n && fec_vld && src_kind == SRC_CHAN) begin
     x_hard = '0;
@@ -68,7 +109,7 @@ always @(negedge clk) begin : fec_capture
     x_llr[L*24-1:0] = fec_x_llr;
     y_hard[L*4-1:0] = fec_y_hard;
     y_llr[L*24-1:0] = fec_y_llr;
-    tb_fec_beat(longint'(fec_idx), L, outcome_llr_scale, x_hard, x_llr, y_hard, y_llr);
+    tb_fec_beat(longint'(fec_idx), L, scales, fmts, x_hard, x_llr, y_hard, y_llr);
   end
 end
 
@@ -82,9 +123,10 @@ task automatic outcome_settle(longint event_cycle, string tag);
   end
 endtask
 
-// Score the last symbols of the FEC port against the transmitter
+// Score the last symbols of the FEC port against the transmitter, the
+// 16QAM symbols or the QPSK symbols of the window
 task automatic check_outcome(string tag, longint event_cycle = 0, real floor_db = -1.0,
-                             int max_changes = OUTCOME_CHANGES);
+                             int max_changes = OUTCOME_CHANGES, bit qpsk = 1'b0);
   real snr_x;
   real snr_y;
   real gain_x;
@@ -93,6 +135,9 @@ task automatic check_outcome(string tag, longint event_cycle = 0, real floor_db 
   int swap;
   int changes_x;
   int changes_y;
+  int used;
+  int clipped;
+  string format = qpsk ? "QPSK" : "16QAM";
   if (src_kind != SRC_CHAN) begin
     fail($sformatf("outcome: %s has no channel to score against", tag));
     return;
@@ -102,6 +147,7 @@ task automatic check_outcome(string tag, longint event_cycle = 0, real floor_db 
   if (tb_fec_snr(
           OUTCOME_SYMBOLS,
           L,
+          int'(qpsk),
           snr_x,
           snr_y,
           delay,
@@ -109,16 +155,37 @@ task automatic check_outcome(string tag, longint event_cycle = 0, real floor_db 
           changes_x,
           changes_y,
           gain_x,
-          gain_y
+          gain_y,
+          used,
+          clipped
       ) != 0) begin
-    fail($sformatf("outcome: %s, no FEC symbols to score", tag));
+    fail($sformatf("outcome: %s, no %s symbols to score on the FEC port", tag, format));
     return;
   end
   $display(
-      "outcome: %s, FEC port, last %0d symbols: X %.2f dB, Y %.2f dB (floor %.2f dB), quadrant changes %0d and %0d (bound %0d), amplitude %.3f and %.3f, delay %0d, swap %0d",
-      tag, OUTCOME_SYMBOLS, snr_x, snr_y, floor_db, changes_x, changes_y, max_changes, gain_x,
-      gain_y, delay, swap);
+      "outcome: %s, FEC port, %0d %s symbols of the last %0d: X %.2f dB, Y %.2f dB (floor %.2f dB), quadrant changes %0d and %0d (bound %0d), amplitude %.3f and %.3f, delay %0d, swap %0d",
+      tag, used, format, OUTCOME_SYMBOLS, snr_x, snr_y, floor_db, changes_x, changes_y,
+      max_changes, gain_x, gain_y, delay, swap);
   report_snr($sformatf("%s, same window at the zr_dmap input", tag), OUTCOME_SYMBOLS / L);
+
+  // A window cut short by a format change or a saturated LLR cannot give the
+  // SNR. Symbols sent in one format and demapped in the other are left out,
+  // which near a format switch can be some beats of the window.
+  if (used < OUTCOME_SYMBOLS - OUTCOME_SYMBOLS / 8)
+    fail($sformatf(
+         "outcome: %s, only %0d of the last %0d symbols were sent and demapped in %s",
+         tag,
+         used,
+         OUTCOME_SYMBOLS,
+         format
+         ));
+  if (clipped != 0)
+    fail($sformatf(
+         "outcome: %s, %0d %s symbols with a saturated LLR, whose value cannot be rebuilt",
+         tag,
+         clipped,
+         format
+         ));
   if (snr_x < floor_db || snr_y < floor_db)
     fail($sformatf(
          "outcome: %s, output SNR %.2f / %.2f dB below the floor of %.2f dB",

@@ -89,6 +89,7 @@ module zr_tb_top;
     input bit [MAX_LANES*12-1:0] yq
   );
   import "DPI-C" function void tb_score_clear();
+  import "DPI-C" function void tb_exit_status(input int status);
   import "DPI-C" function int tb_reg_count(input int lanes);
   import "DPI-C" function string tb_reg_name(input int i);
   import "DPI-C" function int tb_reg_addr(input int i);
@@ -547,6 +548,8 @@ module zr_tb_top;
   endtask
 
   // Summary lines shared by every test
+  bit test_passed = 1'b0;
+
   task automatic finish_test();
     $display("sink: %0d beats, %0d symbols per polarization, last index %0d, %0d resets",
              sink_beats, sink_beats * L, sink_next - 64'(L), sink_resets);
@@ -557,10 +560,21 @@ module zr_tb_top;
     $display("synthesizer: %0d strobes, %0d steps applied, phase %0d/256 sample", syn.strobes,
              syn.applied_steps, syn.phase);
     if (sink_beats == 0) fail("sink: no FEC beat was seen");
-    if (errors == 0) $display("TEST PASS: %s", test_name);
-    else $display("TEST FAIL: %s with %0d errors", test_name, errors);
+    if (errors == 0) begin
+      $display("TEST PASS: %s", test_name);
+      test_passed = 1'b1;
+    end else $display("TEST FAIL: %s with %0d errors", test_name, errors);
     $finish;
   endtask
+
+  // Exit with status 1 unless the run ended on TEST PASS with no error
+  // since. The watchdog, a lockstep stop, a setup failure and the error
+  // limit end the run without passing it.
+  final begin
+    if (test_passed && errors != 0)
+      $display("TEST FAIL: %s, %0d errors after the verdict", test_name, errors);
+    tb_exit_status((test_passed && errors == 0) ? 0 : 1);
+  end
 
   `include "zr_regs.svh"
   `include "zr_tb_host.svh"
