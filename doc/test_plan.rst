@@ -150,6 +150,21 @@ top-lock-slip       ``SLIP_THR`` = 255 committed on the symbol of a cycle slip
                     It runs on ``conv`` with a linewidth of 4 MHz so that
                     the phase search slips, with a floor 3 dB under the
                     channel
+top-upd-slots       ``m`` committed through 1, 2, 4 and 8 at lane offsets 0
+                    to 7 on ``conv``. Every write of the tap register must
+                    equal the slot sums of the zr_upd chapter, taken from
+                    ``err_*`` and ``win_*``, with each slot of a commit beat
+                    on its own ``m``, and enough parts must tell each ``m``
+                    from the others. The error of each slot on ``err_*``
+                    must lie along the output of its lane on ``mimo_*``
+top-lock-los-reinit The taps of the first singularity request on ``sing``
+                    preloaded as the start set, and a loss of signal whose
+                    first reacquisition is written 40, 63, 64 and 78 cycles
+                    after each following request. The reinit is
+                    cancelled up to 63 and written first from 64 on, the tap
+                    register holds the start set in every cycle of the loss,
+                    and a last reinit without a loss is followed by the
+                    outcome check
 top-fe-iq           IQ gain and phase imbalance (1.5 dB, 10 degrees), output
                     SNR of at least 14 dB with the Gram-Schmidt stage, and
                     1 dB more than without it

@@ -183,3 +183,13 @@ test-top-lock-slip: $(TB8) $(LOCK_LIBS)
 	@$(TB_LOCK) +test=lock-slip-scout $(SLIP_CHAN) +cycles=30000 +watchdog=60000 \
 	  +slip_file=$(TB_DIR)/slip/conv.txt | sed -e 's/^TEST PASS/scout: PASS/'
 	@$(TB_LOCK) +test=lock-slip $(SLIP_CHAN) +watchdog=80000 +slip_file=$(TB_DIR)/slip/conv.txt
+
+# Update slots of every m checked against the zr_upd chapter across m
+# commits, and a loss of signal at four cycles around a Y reinit
+TESTS += top-upd-slots top-lock-los-reinit
+
+test-top-upd-slots: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=upd-slots +seed=25 +source=chan +chan=conv +watchdog=40000
+
+test-top-lock-los-reinit: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=lock-los-reinit +seed=26 +source=chan +chan=sing +watchdog=40000

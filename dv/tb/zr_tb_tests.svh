@@ -244,6 +244,8 @@ task automatic run_test(string name);
         "lock-reinit-reacq", "lock-llr", "apb-mon":
     run_mon_test(name);
     "review-sing", "review-gain", "review-ladder", "review-slip": run_review_test(name);
+    "upd-slots": test_upd_slots();
+    "lock-los-reinit": test_lock_los_reinit();
     default: begin
       $display("TEST FAIL: no test named %s", name);
       $finish;
