@@ -108,8 +108,6 @@ Long runs                            The top-level lockstep runs are 2,000 to 20
                                      on a free machine. Their figures come from earlier RTL.
 Measurements on earlier RTL          ``make measure-amp``, ``make measure-bound`` and ``make
                                      measure-foe`` were not run on this release.
-Testbench exit status                The testbench exits with status 0 after ``TEST FAIL``, so the
-                                     scripts look for the ``TEST PASS`` line.
 Verilator optimization               The top-level bench compiles its C++ at ``-O0``, because an
                                      ``-O1`` or ``-Os`` build gives other zr_tr and FEC outputs from
                                      cycle 29 after reset (``make tb-opt``), and the cause has not
@@ -117,16 +115,9 @@ Verilator optimization               The top-level bench compiles its C++ at ``-
 Unit references                      zr_foe, zr_cpr and zr_dmap meet the C model only as a chain and
                                      zr_mon only at the top level, because their unit references were
                                      written from the chapters.
-Outcome check at the FEC port        The QPSK part of ``top-lock-format`` is checked by lockstep
-                                     only, because the checker scores no QPSK symbol.
-LLR scale of the outcome rebuild     The checker takes the scale from the ``csr_*`` port, which
-                                     follows the write, so it rebuilds with the new scale from the
-                                     write to the commit.
 Repeated tap-table functions         zr_mimo, zr_mimo_dot and zr_mimo_group each carry their own copy
                                      of the elaboration functions that read the tap table, because
                                      they share no include.
-Slot selection of m                  The update slots chosen for each ``m`` are checked by lockstep
-                                     only, because no top-level test checks them against the spec.
 Slip commit test                     ``top-lock-slip`` runs at 8 lanes on ``conv`` only and relies on
                                      a slip found by a first run, so any change before the commit
                                      moves it.
@@ -138,12 +129,16 @@ Locked-bank check                    ``csr_amp_*``, ``csr_rung_beats`` and ``csr
 Mixed-setting test                   ``top-fe-mixed`` checks only the symbols before ``S`` for the
                                      loop settings, because a run with the new setting has another
                                      loop state.
-Formal harness of zr_csr             The monitor inputs are unconnected, so the proofs leave out
-                                     ``reacq`` from loss of signal.
 High words of the counters           No simulation reaches 2^32 counts, so only ``csr-regs`` checks
                                      the carry, by forcing it.
-Loss of signal after a reinit        No test lets a loss of signal follow a reinit within the loop
-                                     latency.
+Format switch of ``top-lock-format`` The 16QAM commit lands 64 symbols after the switch of the
+                                     transmitter, so 64 symbols sent as 16QAM are demapped as QPSK,
+                                     and the checker scores 8,125 of 8,192 QPSK symbols.
+Monitor test rebuild                 The monitor tests rebuild each window of 4,096 symbols with one
+                                     scale read over APB, although the scale changes every monitor
+                                     block.
+Saturated amplitude LLR              The 16QAM rebuild of the outcome check does not flag a saturated
+                                     amplitude LLR, as the QPSK rebuild does.
 Mutant survivors                     Rows 85 and 94 survive and row 86 is equivalent at 4 lanes, so
                                      they are out of ``make test``. Row 01 is waived.
 Mutant rows that no longer apply     Rows 01, 07, 09, 10, 13, 14, 16, 17, 18, 42, 54, 55 and 57 are
