@@ -251,7 +251,7 @@ Carrier recovery and slips
 --------------------------
 
 ``make measure-cpr MEASURE_LANES=52`` runs six channels for 40,000 beats
-each with the product table and lines the FEC port up with the transmitted
+each with the reference table and lines the FEC port up with the transmitted
 symbols. The output SNR, the quadrant changes (per 64 symbols) and the slips
 are taken over the second half, and the last two columns over the whole
 run.
