@@ -22,33 +22,14 @@ module zr_mimo (
 
   `include "zr_params.vh"
   `include "zr_taps.vh"
+  `include "zr_taps_fn.vh"
 
   localparam integer SYM_BUS_W = ZR_LANES * ZR_SMP_W;
   localparam integer SLICE_W = ZR_NTAPS * ZR_SMP_W;
   localparam integer LANE_BUS_W = ZR_LANES * SLICE_W;
 
-  // Read the tap table
-  function automatic integer tap_width;
-    input integer coef;
-    begin
-      tap_width = 1 + {28'd0, ZR_TAP_BW[4*coef+:4]} - {28'd0, ZR_TAP_D[4*coef+:4]};
-    end
-  endfunction
-
-  // Find a coefficient in the packed taps
-  function automatic integer coef_pos;
-    input integer coef;
-    integer k;
-    begin
-      coef_pos = 0;
-      for (k = 0; k < ZR_NCOEF; k = k + 1) begin
-        if (k < coef) coef_pos = coef_pos + 2 * tap_width(k);
-      end
-    end
-  endfunction
-
-  localparam integer TAPS_W = coef_pos(ZR_NCOEF);
-  localparam integer PAIR_X_W = coef_pos(2 * ZR_NTAPS);
+  localparam integer TAPS_W = stored_width(0, ZR_NCOEF);
+  localparam integer PAIR_X_W = stored_width(0, 2 * ZR_NTAPS);
 
   input wire clk;
   input wire rst_n;
@@ -89,7 +70,7 @@ module zr_mimo (
   generate
     for (c = 0; c < ZR_NCOEF; c = c + 1) begin : g_pack
       localparam integer WIDTH = tap_width(c);
-      localparam integer POS = coef_pos(c);
+      localparam integer POS = stored_width(0, c);
 
       assign mimo_taps[POS+:WIDTH] = upd_taps[c*ZR_COEF_W+:WIDTH];
       assign mimo_taps[POS+WIDTH+:WIDTH] = upd_taps[c*ZR_COEF_W+ZR_TAP_W+:WIDTH];

@@ -15,6 +15,7 @@ module zr_mimo_dot #(
 
   `include "zr_params.vh"
   `include "zr_taps.vh"
+  `include "zr_taps_fn.vh"
 
   localparam integer PAIR_COEFS = 2 * ZR_NTAPS;
   localparam integer FIRST_COEF = 2 * FILT_PAIR * ZR_NTAPS;
@@ -32,56 +33,6 @@ module zr_mimo_dot #(
   localparam integer GROUP_COEFS = 6;
   localparam integer GROUPS = PAIR_COEFS / GROUP_COEFS;
   localparam integer GROUP_OUTS = 2 * (PIECES * 2 * GROUP_COEFS / 3);
-
-  // Read the tap table
-  function automatic integer tap_bw;
-    input integer coef;
-    begin
-      tap_bw = {28'd0, ZR_TAP_BW[4*coef+:4]};
-    end
-  endfunction
-
-  function automatic integer tap_width;
-    input integer coef;
-    begin
-      tap_width = 1 + {28'd0, ZR_TAP_BW[4*coef+:4]} - {28'd0, ZR_TAP_D[4*coef+:4]};
-    end
-  endfunction
-
-  // Find a coefficient in the packed taps
-  function automatic integer coef_pos;
-    input integer local_coef;
-    integer k;
-    begin
-      coef_pos = 0;
-      for (k = 0; k < PAIR_COEFS; k = k + 1) begin
-        if (k < local_coef) coef_pos = coef_pos + 2 * tap_width(FIRST_COEF + k);
-      end
-    end
-  endfunction
-
-  // Bound the sum of the pair
-  function automatic [63:0] max_sum;
-    input integer first;
-    integer k;
-    begin
-      max_sum = 64'd1 << (RND_SHIFT - 1);
-      for (k = first; k < first + PAIR_COEFS; k = k + 1) begin
-        max_sum = max_sum + (64'd2 << (ZR_SMP_W - 1 + tap_width(k) - 1 + ZR_TAP_FRAC - tap_bw(k)));
-      end
-    end
-  endfunction
-
-  function automatic integer bits_for;
-    input [63:0] value;
-    integer k;
-    begin
-      bits_for = 0;
-      for (k = 0; k < 63; k = k + 1) begin
-        if ((64'd1 << k) <= value) bits_for = k + 1;
-      end
-    end
-  endfunction
 
   // Tell whether a term is subtracted
   function automatic integer term_negated;
@@ -142,10 +93,8 @@ module zr_mimo_dot #(
     end
   endfunction
 
-  localparam integer TAPS_W = coef_pos(PAIR_COEFS);
-  localparam integer SUM_BITS = bits_for(max_sum(FIRST_COEF)) + 1;
-  localparam integer MIN_ACC_W = RND_SHIFT + ZR_SMP_W + 1;
-  localparam integer ACC_W = (SUM_BITS > MIN_ACC_W) ? SUM_BITS : MIN_ACC_W;
+  localparam integer TAPS_W = stored_width(FIRST_COEF, PAIR_COEFS);
+  localparam integer ACC_W = acc_width(FIRST_COEF);
   localparam integer QUOT_W = ACC_W - RND_SHIFT;
   localparam [63:0] CONST_FULL = term_constant(PRODS);
   localparam [ACC_W-1:0] CONST_TERM = CONST_FULL[ACC_W-1:0];
@@ -198,8 +147,8 @@ module zr_mimo_dot #(
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
       localparam integer FIRST = group * GROUP_COEFS;
-      localparam integer POS = coef_pos(FIRST);
-      localparam integer WIDTH = coef_pos(FIRST + GROUP_COEFS) - POS;
+      localparam integer POS = stored_width(FIRST_COEF, FIRST);
+      localparam integer WIDTH = stored_width(FIRST_COEF + FIRST, GROUP_COEFS);
 
       zr_mimo_group #(
           .FILT_PAIR(FILT_PAIR),

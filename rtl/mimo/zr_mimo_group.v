@@ -14,8 +14,8 @@ module zr_mimo_group #(
 
   `include "zr_params.vh"
   `include "zr_taps.vh"
+  `include "zr_taps_fn.vh"
 
-  localparam integer PAIR_COEFS = 2 * ZR_NTAPS;
   localparam integer PAIR_FIRST = 2 * FILT_PAIR * ZR_NTAPS;
   localparam integer FIRST_COEF = PAIR_FIRST + GROUP * COEFS;
   localparam integer PRODS = 2 * COEFS;
@@ -24,62 +24,9 @@ module zr_mimo_group #(
   localparam integer TERMS = PIECES * PRODS;
   localparam integer TRIPLES = TERMS / 3;
   localparam integer OUTS = 2 * TRIPLES;
-  localparam integer RND_SHIFT = ZR_TAP_FRAC;
 
-  // Read the tap table
-  function automatic integer tap_bw;
-    input integer coef;
-    begin
-      tap_bw = {28'd0, ZR_TAP_BW[4*coef+:4]};
-    end
-  endfunction
-
-  function automatic integer tap_width;
-    input integer coef;
-    begin
-      tap_width = 1 + {28'd0, ZR_TAP_BW[4*coef+:4]} - {28'd0, ZR_TAP_D[4*coef+:4]};
-    end
-  endfunction
-
-  // Find a coefficient in the packed taps of the group
-  function automatic integer coef_pos;
-    input integer local_coef;
-    integer k;
-    begin
-      coef_pos = 0;
-      for (k = 0; k < COEFS; k = k + 1) begin
-        if (k < local_coef) coef_pos = coef_pos + 2 * tap_width(FIRST_COEF + k);
-      end
-    end
-  endfunction
-
-  // Bound the sum of the pair, as zr_mimo_dot does
-  function automatic [63:0] max_sum;
-    input integer first;
-    integer k;
-    begin
-      max_sum = 64'd1 << (RND_SHIFT - 1);
-      for (k = first; k < first + PAIR_COEFS; k = k + 1) begin
-        max_sum = max_sum + (64'd2 << (ZR_SMP_W - 1 + tap_width(k) - 1 + ZR_TAP_FRAC - tap_bw(k)));
-      end
-    end
-  endfunction
-
-  function automatic integer bits_for;
-    input [63:0] value;
-    integer k;
-    begin
-      bits_for = 0;
-      for (k = 0; k < 63; k = k + 1) begin
-        if ((64'd1 << k) <= value) bits_for = k + 1;
-      end
-    end
-  endfunction
-
-  localparam integer TAPS_W = coef_pos(COEFS);
-  localparam integer SUM_BITS = bits_for(max_sum(PAIR_FIRST)) + 1;
-  localparam integer MIN_ACC_W = RND_SHIFT + ZR_SMP_W + 1;
-  localparam integer ACC_W = (SUM_BITS > MIN_ACC_W) ? SUM_BITS : MIN_ACC_W;
+  localparam integer TAPS_W = stored_width(FIRST_COEF, COEFS);
+  localparam integer ACC_W = acc_width(PAIR_FIRST);
 
   input wire clk;
   input wire [TAPS_W-1:0] group_taps;
@@ -103,7 +50,7 @@ module zr_mimo_group #(
       localparam integer WIDTH = tap_width(COEF);
       localparam integer TERM_W = WIDTH + PIECE_W;
       localparam integer SHIFT = ZR_TAP_FRAC - tap_bw(COEF);
-      localparam integer POS = coef_pos(k / 2) + (k % 2) * WIDTH;
+      localparam integer POS = stored_width(FIRST_COEF, k / 2) + (k % 2) * WIDTH;
       localparam integer NEGATED = (IMAG == 0 && k % 2 == 1) ? 1 : 0;
       localparam [TERM_W-1:0] SIGN_BIT = {1'b1, {(TERM_W - 1) {1'b0}}};
       localparam [TERM_W-1:0] FLIP = (NEGATED != 0) ? ~SIGN_BIT : SIGN_BIT;
