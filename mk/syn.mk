@@ -11,6 +11,7 @@ SYN_EXTRA := mimo-lane upd-slice cpr-metric cpr-search cpr-search-group cpr-unwr
 SYN_EXTRA += fe-dc fe-gain fe-skew fe-gs fe-slot-smp fe-slot-tap fe-slot-gs fe-top
 SYN_EXTRA += tr-ted tr-farrow tr-farrow-pair tr-slot tr-top
 SYN_EXTRA += cpr-sincos cpr-derot mon-sing mon-snr
+SYN_EXTRA += win-comp
 
 # Runs that ABC maps with the area script of the flow, which takes a fraction
 # of the time of the speed script on a very wide netlist
@@ -49,6 +50,8 @@ SYN_TOP_mimo-top := zr_mimo
 SYN_LIST_mimo-top := rtl/mimo/zr_mimo.f
 SYN_TOP_upd-top := zr_upd
 SYN_LIST_upd-top := rtl/upd/zr_upd.f
+SYN_TOP_win-comp := zr_win_comp
+SYN_LIST_win-comp := rtl/win/zr_win.f
 
 # Tiles of zr_fe and zr_tr for the full-size run, each module as it stands
 SYN_TOP_fe-dc := zr_fe_dc
@@ -109,6 +112,7 @@ $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_KEEP_$(unit) :=))
 SYN_KEEP_fe := zr_fe_dc zr_fe_gain zr_fe_skew zr_fe_gs zr_fe_dual_smp zr_fe_dual_tap zr_fe_dual_gs
 SYN_KEEP_tr := zr_tr_ted zr_tr_farrow_pair zr_tr_dual_slot
 SYN_KEEP_win := zr_win_pick zr_win_lane
+SYN_KEEP_win-comp := $(SYN_KEEP_win)
 SYN_KEEP_foe := zr_foe_est zr_derot zr_sincos
 
 # Limit on a memory that synthesis maps to logic, raised for constant tables
