@@ -492,45 +492,42 @@ the report when it matches no point or when one of its points ran. A
 function may be excluded only when every call of it lies in a ``localparam``
 or ``parameter`` declaration or in another excluded function of the same
 file, which the report checks in the source, because Verilator instruments
-such a function although it runs only while the design is elaborated.
+such a function although it runs only while the design is elaborated. The
+functions of ``zr_taps_fn.vh`` are called from the zr_mimo files that
+include it, so for them the report checks only the calls inside the
+include file.
 
-====================================== =====================================
-Point                                  Reason
-====================================== =====================================
-rtl/mimo/zr_mimo.v:tap_width()         Reads the tap table at elaboration
-rtl/mimo/zr_mimo.v:coef_pos()          Places the taps at elaboration
-rtl/mimo/zr_mimo_dot.v:tap_bw()        Reads the tap table at elaboration
-rtl/mimo/zr_mimo_dot.v:tap_width()     Reads the tap table at elaboration
-rtl/mimo/zr_mimo_dot.v:coef_pos()      Places the taps at elaboration
-rtl/mimo/zr_mimo_dot.v:max_sum()       Sizes the accumulator at elaboration
-rtl/mimo/zr_mimo_dot.v:bits_for()      Sizes the accumulator at elaboration
-rtl/mimo/zr_mimo_dot.v:term_negated()  Sign of a term, taken at elaboration
-rtl/mimo/zr_mimo_dot.v:term_constant() Constant of the sign extensions,
-                                       summed at elaboration
-rtl/mimo/zr_mimo_dot.v:tree_size()     Sizes the adder tree at elaboration
-rtl/mimo/zr_mimo_dot.v:tree_levels()   Sizes the adder tree at elaboration
-rtl/mimo/zr_mimo_group.v:tap_bw()      Reads the tap table at elaboration
-rtl/mimo/zr_mimo_group.v:tap_width()   Reads the tap table at elaboration
-rtl/mimo/zr_mimo_group.v:coef_pos()    Places the taps at elaboration
-rtl/mimo/zr_mimo_group.v:max_sum()     Sizes the group sum at elaboration
-rtl/mimo/zr_mimo_group.v:bits_for()    Sizes the group sum at elaboration
-rtl/upd/zr_upd_coef.v:spike_value()    Rounds the reset spike at elaboration
-rtl/upd/zr_upd.v:slot_lane()           Maps an update slot to its lane at
-                                       elaboration
-rtl/err/zr_err.v:slot_lane()           Maps an update slot to its lane at
-                                       elaboration
-rtl/cpr/zr_cpr.v:scored_position()     Picks the scored lanes at elaboration
-rtl/fe/zr_fe_skew_table.v:88           ``default`` item of ``coef_lead``.
-                                       The table is read with ``mu`` = 0 to
-                                       64 only, the magnitude of a 7-bit
-                                       signed skew
-rtl/fe/zr_fe_skew_table.v:160          ``default`` item of ``coef_now``,
-                                       for the same reason
-rtl/fe/zr_fe_skew_table.v:232          ``default`` item of ``coef_back1``,
-                                       for the same reason
-rtl/fe/zr_fe_skew_table.v:304          ``default`` item of ``coef_back2``,
-                                       for the same reason
-====================================== =====================================
+========================================= =====================================
+Point                                     Reason
+========================================= =====================================
+rtl/include/zr_taps_fn.vh:tap_bw()        Reads the tap table at elaboration
+rtl/include/zr_taps_fn.vh:tap_width()     Reads the tap table at elaboration
+rtl/include/zr_taps_fn.vh:stored_width()  Places the taps at elaboration
+rtl/include/zr_taps_fn.vh:max_sum()       Sizes the accumulator at elaboration
+rtl/include/zr_taps_fn.vh:bits_for()      Sizes the accumulator at elaboration
+rtl/include/zr_taps_fn.vh:acc_width()     Sizes the accumulator at elaboration
+rtl/mimo/zr_mimo_dot.v:term_negated()     Sign of a term, taken at elaboration
+rtl/mimo/zr_mimo_dot.v:term_constant()    Constant of the sign extensions,
+                                          summed at elaboration
+rtl/mimo/zr_mimo_dot.v:tree_size()        Sizes the adder tree at elaboration
+rtl/mimo/zr_mimo_dot.v:tree_levels()      Sizes the adder tree at elaboration
+rtl/upd/zr_upd_coef.v:spike_value()       Rounds the reset spike at elaboration
+rtl/upd/zr_upd.v:slot_lane()              Maps an update slot to its lane at
+                                          elaboration
+rtl/err/zr_err.v:slot_lane()              Maps an update slot to its lane at
+                                          elaboration
+rtl/cpr/zr_cpr.v:scored_position()        Picks the scored lanes at elaboration
+rtl/fe/zr_fe_skew_table.v:88              ``default`` item of ``coef_lead``.
+                                          The table is read with ``mu`` = 0 to
+                                          64 only, the magnitude of a 7-bit
+                                          signed skew
+rtl/fe/zr_fe_skew_table.v:160             ``default`` item of ``coef_now``,
+                                          for the same reason
+rtl/fe/zr_fe_skew_table.v:232             ``default`` item of ``coef_back1``,
+                                          for the same reason
+rtl/fe/zr_fe_skew_table.v:304             ``default`` item of ``coef_back2``,
+                                          for the same reason
+========================================= =====================================
 
 Cover points
 ~~~~~~~~~~~~

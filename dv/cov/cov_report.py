@@ -45,7 +45,7 @@ def read_exclusions(plan):
         following = lines[number + 1] if number + 1 < len(lines) else ""
         if following and set(following) <= set("=-~^") and len(following) >= len(lines[number]) > 0:
             break
-        match = re.search(r"(rtl/\S+\.v):(?:(\d+)(?:-(\d+))?|(\w+)\(\))(?=\s|$)", lines[number])
+        match = re.search(r"(rtl/\S+\.vh?):(?:(\d+)(?:-(\d+))?|(\w+)\(\))(?=\s|$)", lines[number])
         if match:
             path, first, last, function = match.groups()
             if function:
