@@ -139,8 +139,8 @@ Unit    Target           Cells      Worst slack Between     RTL
 zr_csr  ``sta-csr``      8,994      667.5       920.4       5186b09
 zr_fe   ``sta-fe``       1,502,590  143.7       143.7       a18293b
 zr_tr   ``sta-tr``       907,167    418.0       489.0       current
-zr_win  ``sta-win``      40,668     485.0       1235.0      current
-zr_mimo ``sta-mimo-top`` 37,681     619.4       963.4       current
+zr_win  ``sta-win``      86,185     768.5       1110.5      current
+zr_mimo ``sta-mimo-top`` 37,681     608.6       965.0       current
 zr_err  ``sta-err``      71,727     385.7       385.7       d2082da
 zr_upd  ``sta-upd-top``  68,482     631.1       857.0       ada3ac7
 zr_foe  ``sta-foe``      169,433    318.6       352.7       3206ee3
@@ -149,7 +149,7 @@ zr_dmap ``sta-dmap``     28,753     785.3       785.3       13fe1e8
 zr_mon  ``sta-mon``      85,670     282.6       397.4       a4502ca
 ======= ================ ========== =========== =========== =======
 
-The cells of zr_mimo, zr_upd and zr_cpr are those of the parent without its
+zr_win is timed at 8 lanes (see zr_win below). The cells of zr_mimo, zr_upd and zr_cpr are those of the parent without its
 tiles. The cells of zr_fe and zr_tr count every slot instance of their dual
 path (the 302 slot instances of zr_fe are 1,140,628 cells), because both are
 synthesized with their lane, slot, detector and Farrow pair modules as kept
@@ -186,11 +186,15 @@ Target                   Cells   Area    Flops    Worst   Between   RTL      Syn
 ``sta-tr-farrow-pair``   12,257                   745.5   745.5     current
 ``sta-tr-slot``          6,578                    560.2   896.2     2fa35e4  1 min
 ``sta-tr-top``           31,913                   456.8             current
-``sta-win``              40,668  5876.9  7,303    485.0   1235.0    current  4 min, 305 MB
-``sta-mimo``             115,786 14460.0 6,522    664.4   923.2     current  10 min, 799 MB
-``sta-mimo-top``         37,681  7235.0  13,583   619.4   963.4     current
-``sta-mimo-select``      2,826           2,751    617.0             current
+``sta-win``              86,185  11244.9 13,012   768.5   1110.5    current
+``sta-win-comp``         21,367  2791.9  3,240    1222.9  1834.1    current
+``sta-mimo``             115,991 14496.5 6,522    664.5   950.6     current  20 min, 792 MB
+``sta-mimo-top``         37,681  7235.0  13,583   608.6   965.0     current
+``sta-mimo-select``      2,826   1007.1  2,751    608.3   1950.8    current
+``sta-mimo``, prod       53,249  6765.4  3,422    747.9   917.6     current  4 min, 458 MB
+``sta-mimo-top``, prod   15,681  2959.1  5,663    728.2   1046.9    current
 ``sta-upd``              23,568  2868.2  636      538.8   538.8     current
+``sta-upd``, prod        23,886  2896.9  632      504.0   504.0     current
 ``sta-upd-reinit``       71,990  9242.9  4,443    met     422.6     current
 ``sta-upd-top``          68,482  12309.2 22,793   631.1   857.0     ada3ac7  12 min, 1.6 GB
 ``sta-err``              71,727                   385.7   385.7     d2082da  9 min, 712 MB
@@ -200,15 +204,15 @@ Target                   Cells   Area    Flops    Worst   Between   RTL      Syn
 ``sta-cpr``              58,112  7920.1  6,072    454.8   583.2     937c436  7 min
 ======================== ======= ======= ======== ======= ========= ======== ==============
 
-Four rows were taken on RTL whose logic has since been regrouped:
+``sta-win`` and ``sta-win-comp`` run at 8 lanes. The rows marked prod
+were taken with the product table (``SYN_TAPS=prod``), the others with the
+reference table. Two rows were taken on RTL whose logic has since been
+regrouped:
 
 - ``sta-cpr`` and its tiles time the search of a polarization as one tile.
   The search now contains one zr_cpr_search_group per group, and neither
   ``sta-cpr`` nor ``sta-cpr-search-group`` has a figure on the RTL of this
   release.
-- ``sta-win`` and the zr_mimo rows predate the split of zr_win_comp and
-  zr_mimo_group out of zr_win and zr_mimo_dot. The splits move logic without
-  changing it.
 - ``sta-fe-top`` needs the abstracts of all seven zr_fe tiles and has no
   figure on the RTL of this release. In its run the skew outputs reached the
   Gram-Schmidt tiles with 510.8 ps.
@@ -241,20 +245,26 @@ zr_win
 
 zr_mimo
    The tile is one output component of a lane (zr_mimo_dot, ``FILT_PAIR``
-   0, ``IMAG`` 0), four to a lane. The stage slacks below come from the
-   tile before zr_mimo_group was split out. The first stage is now named by
-   the prefix ``g_group[`` in ``SYN_STAGES_mimo``, and ``sta-mimo`` has not
-   been run with it. The product table was not run on this tile.
+   0, ``IMAG`` 0), four to a lane. The tap-table functions of zr_mimo,
+   zr_mimo_dot and zr_mimo_group sit once in ``zr_taps_fn.vh``. With the
+   product table (``SYN_TAPS=prod``) the tiles of the two filter pairs
+   differ, and pair 1 is the wider (287 stored bits against 276), so its
+   figures are given, taken with ``SYN_PARAMS_mimo="echo FILT_PAIR 1 IMAG
+   0"``, and its abstract stands for all 16 tiles in ``sta-mimo-top``.
+   Pair 0 keeps 900.0 ps.
 
-   ===== ========================================================== ==========
-   Stage Logic                                                      Slack
-   ===== ========================================================== ==========
-   1     Partial products of three sample bits, from the inputs     664.4 ps
-   2     Twelve levels of 3:2 compressors                           923.2 ps
-   3     Two levels, carry-propagate adder, rounding, saturation    955.2 ps
-   ===== ========================================================== ==========
+   ===== ========================================================== =========== ===========
+   Stage Logic                                                      Reference   Product,
+                                                                    table       pair 1
+   ===== ========================================================== =========== ===========
+   1     Partial products of three sample bits, from the inputs     664.5 ps    747.9 ps
+   2     Twelve levels of 3:2 compressors                           950.6 ps    917.6 ps
+   3     Two levels, carry-propagate adder, rounding, saturation    994.7 ps    939.2 ps
+   ===== ========================================================== =========== ===========
 
-   The first stage keeps 31.9 % of the period. In ``sta-mimo-top`` each
+   The first stage keeps 31.9 % of the period with the reference table. Its
+   worst path runs from ``dot_xq[225]`` into the partial product
+   ``g_group[0].u_group.g_prod[5].g_piece[3].term_q``. In ``sta-mimo-top`` each
    lane window input drives the four tiles of its lane, which costs the
    first stage 52 ps (671.6 ps from the sample inputs of the tile alone),
    and the slack out of the tiles is 1566.0 ps. ``sta-mimo-select`` times
@@ -266,15 +276,18 @@ zr_upd
    ``D`` of the widest tap (``BW`` 15, ``D`` 0 with the reference table). A
    filter slice contains 21 of them.
 
-   ===== ================================================== ==========
-   Stage Logic                                              Slack
-   ===== ================================================== ==========
-   1     Copies of the inputs, from the input ports         1643.6 ps
-   2     Slot terms ``e conj(r)``                           563.9 ps
-   3     Slot sums of both setting copies                   667.1 ps
-   4     Scaled add with the rounding half, saturation      587.2 ps
-   5     Tap rounding, leakage, saturation, tap register    538.8 ps
-   ===== ================================================== ==========
+   With the product table the widest tap is ``BW`` 14, ``D`` 1.
+
+   ===== ================================================== =========== ===========
+   Stage Logic                                              Reference   Product
+                                                            table       table
+   ===== ================================================== =========== ===========
+   1     Copies of the inputs, from the input ports         1643.6 ps   1643.6 ps
+   2     Slot terms ``e conj(r)``                           563.9 ps    504.0 ps
+   3     Slot sums of both setting copies                   667.1 ps    632.4 ps
+   4     Scaled add with the rounding half, saturation      587.2 ps    520.9 ps
+   5     Tap rounding, leakage, saturation, tap register    538.8 ps    577.3 ps
+   ===== ================================================== =========== ===========
 
    ``sta-upd-top`` times what the tile leaves out. Each error bit drives the
    copies of 42 taps, and each bit of a slot window those of the 42 taps of
