@@ -39,6 +39,13 @@ void put_bits(svBitVecVal *vec, int lsb, int width, uint32_t value) {
   }
 }
 
+// Clear the samples of a beat vector above the lanes in use. Verilator hands
+// an output vector over uninitialized and copies every word of it back, so
+// each word must be written here.
+void clear_unused(svBitVecVal *vec, int lanes) {
+  for (int s = 2 * lanes; s < ZR_CHAN_MAX_SMPS; s++) put_bits(vec, 8 * s, 8, 0);
+}
+
 int sign_extend(int value, int width) {
   int sign = 1 << (width - 1);
   return (value ^ sign) - sign;
@@ -277,8 +284,10 @@ void tb_chan_beat(double phase_samples, int lanes, svBitVecVal *xi, svBitVecVal 
   int8_t adc[4][ZR_CHAN_MAX_SMPS];
   svBitVecVal *lanes_out[4] = {xi, xq, yi, yq};
   chan.fn_beat(chan.chan, phase_samples, adc);
-  for (int c = 0; c < 4; c++)
+  for (int c = 0; c < 4; c++) {
     for (int s = 0; s < 2 * lanes; s++) put_bits(lanes_out[c], 8 * s, 8, uint8_t(adc[c][s]));
+    clear_unused(lanes_out[c], lanes);
+  }
   *tx_pos = chan.fn_tx_pos(chan.chan);
 }
 
@@ -295,11 +304,13 @@ void tb_noise_seed(int seed) {
 void tb_noise_beat(int lanes, int amplitude, svBitVecVal *xi, svBitVecVal *xq, svBitVecVal *yi,
                    svBitVecVal *yq) {
   svBitVecVal *lanes_out[4] = {xi, xq, yi, yq};
-  for (int c = 0; c < 4; c++)
+  for (int c = 0; c < 4; c++) {
     for (int s = 0; s < 2 * lanes; s++) {
       int value = int(noise_next() % uint32_t(2 * amplitude + 1)) - amplitude;
       put_bits(lanes_out[c], 8 * s, 8, uint8_t(value));
     }
+    clear_unused(lanes_out[c], lanes);
+  }
 }
 
 // Remember where input beat b sat on the transmitter's symbol grid
@@ -347,6 +358,7 @@ int score_symbols(const std::deque<Scored> &scored, bool qam_only, int count, in
   const int kBlock = 64;
   *snr_x = *snr_y = -99.0;
   *gain_x = *gain_y = 0.0;
+  *delay = *swap = *slips_x = *slips_y = 0;
   if (!chan.chan || scored.size() < size_t(count) || count <= 0) return -1;
   size_t first = scored.size() - size_t(count);
   size_t blocks = (size_t(count) + kBlock - 1) / kBlock;
