@@ -6,8 +6,8 @@ TAPS_TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp dv/tb/*.f dv/check
 
 # Build an 8-lane bench with one tap table: name, define
 define TAPS_BENCH
-$(BUILD)/tb/$(1)/Vzr_tb_top: $(TAPS_TB_DEPS) $(BUILD)/tb/zr_regs.svh
-	$$(call TB_BUILD,$(1),8 lane testbench with $(2),$$(TB_OPT0) -DZR_CFG_LANES=8 -D$(2))
+$(BUILD)/tb/$(1)/Vzr_tb_top: $(TAPS_TB_DEPS) $(BUILD)/tb/zr_regs.svh mk/tb_make.sh
+	$$(call TB_BUILD,$(1),8 lane testbench with $(2),-DZR_CFG_LANES=8 -D$(2),$$(TB_OPT))
 endef
 
 $(eval $(call TAPS_BENCH,taps8,ZR_CFG_TAPS_TEST))

@@ -12,10 +12,13 @@ TB_VFLAGS = --binary --timing --timescale 1ps/1ps --assert -Wno-fatal --x-assign
 # Capture the alternate window of the dual path where the top has one
 TB_VFLAGS += $(if $(shell grep -ls win_alt_xi rtl/top/zr_top.v),-DZR_TB_WIN_ALT)
 
-# Compile the C++ at -O0. The same RTL built at -O1 or -Os gives different
-# zr_tr and FEC outputs from cycle 29 after reset, while -O0 and an -Os build
-# with -fsanitize=undefined agree with the reference model. tb-opt builds the
-# bench at the default optimization to show it.
+# Compile the design at -O1, and the slow files and the initial process of
+# the testbench at -O0 (see mk/tb_make.sh). The 52-lane benches stay at -O0,
+# because their build was not timed at -O1.
+TB_OPT = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+TB_NOOPT = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+# Unoptimized C++ for the benches that Verilator builds in one step
 TB_OPT0 = -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 
 # Turn the register header's constants into localparams. Parallel tests can
@@ -31,27 +34,30 @@ $(TB_DIR)/zr_regs.svh: sw/zr_regs.h mk/tb.mk
 TB_JOBS := $(shell n=$(NPROC); echo $$((n < 4 ? n : 4)))
 
 # Build a testbench once for every row that runs it: folder, description,
-# Verilator options. It is linked under a temporary name and renamed, so
-# that no row can start a binary that is still being written.
+# Verilator options, compiler optimization. It is linked under a temporary
+# name and renamed, so that no row can start a binary that is still being
+# written.
 define TB_BUILD
 	@mkdir -p $(@D) $(COV_DIR)
 	@$(call ONCE,$(@D).lock); exec 8>$(TB_DIR)/bench.lock && flock 8 && echo "tb: building the $(2)"; \
-	  $(VERILATOR) $(TB_VFLAGS) $(3) --Mdir $(@D) -o Vzr_tb_top.new -f dv/tb/zr_tb.f dv/tb/zr_tb_dpi.cpp \
-	    >$(@D)/build.log 2>&1 && mv -f $(@D)/Vzr_tb_top.new $@ \
+	  { $(VERILATOR) $(filter-out --binary,$(TB_VFLAGS)) --cc --exe --main $(3) --Mdir $(@D) -o Vzr_tb_top.new \
+	      -f dv/tb/zr_tb.f dv/tb/zr_tb_dpi.cpp \
+	    && bash mk/tb_make.sh $(@D) $(TB_JOBS) $(4); } >$(@D)/build.log 2>&1 \
+	  && mv -f $(@D)/Vzr_tb_top.new $@ \
 	  || { tail -40 $(@D)/build.log; echo "TEST FAIL: testbench build failed"; exit 1; }
 endef
 
-$(TB_DIR)/l%/Vzr_tb_top: $(TB_DEPS) $(TB_DIR)/zr_regs.svh
-	$(call TB_BUILD,l$*,$* lane testbench,$(TB_OPT0) -DZR_CFG_LANES=$*)
+$(TB_DIR)/l%/Vzr_tb_top: $(TB_DEPS) $(TB_DIR)/zr_regs.svh mk/tb_make.sh
+	$(call TB_BUILD,l$*,$* lane testbench,-DZR_CFG_LANES=$*,$(if $(filter 52,$*),$(TB_NOOPT),$(TB_OPT)))
 
 # The libraries lock and check themselves
 .PHONY: tb-lib-model tb-lib-chan
 tb-lib-model: $(MODEL_LIB)
 tb-lib-chan: $(CHAN_LIB)
 
-# The same 8-lane bench with optimized C++, to compare against the -O0 build
-$(TB_DIR)/opt8/Vzr_tb_top: $(TB_DEPS) $(TB_DIR)/zr_regs.svh
-	$(call TB_BUILD,opt8,8 lane testbench with optimized C++,-DZR_CFG_LANES=8)
+# The same 8-lane bench with every file at -O1, the initial process included
+$(TB_DIR)/opt8/Vzr_tb_top: $(TB_DEPS) $(TB_DIR)/zr_regs.svh mk/tb_make.sh
+	$(call TB_BUILD,opt8,8 lane testbench at -O1,-DZR_CFG_LANES=8,OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1)
 
 TB8 := $(TB_DIR)/l8/Vzr_tb_top
 TB52 := $(TB_DIR)/l52/Vzr_tb_top
@@ -157,9 +163,9 @@ lockstep-52: $(TB52) $(LOCK_LIBS)
 # kept out of CI like lockstep-52
 TB52_REF := $(TB_DIR)/l52-ref/Vzr_tb_top
 
-$(TB52_REF): $(TB_DEPS) $(TB_DIR)/zr_regs.svh
-	$(call TB_BUILD,l52-ref,52 lane testbench with the reference tap table,$(TB_OPT0) -DZR_CFG_LANES=52 \
-	  -DZR_CFG_TAPS_REF)
+$(TB52_REF): $(TB_DEPS) $(TB_DIR)/zr_regs.svh mk/tb_make.sh
+	$(call TB_BUILD,l52-ref,52 lane testbench with the reference tap table,-DZR_CFG_LANES=52 \
+	  -DZR_CFG_TAPS_REF,$(TB_NOOPT))
 
 .PHONY: lockstep-52-ref
 lockstep-52-ref: $(TB52_REF) $(LOCK_LIBS)
