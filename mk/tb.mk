@@ -145,8 +145,8 @@ test-top-lock-los: $(TB8) $(LOCK_LIBS)
 	@$(TB_LOCK) +test=lock-los +seed=23 +source=chan +chan=conv +cycles=6000 +los_beats=300 \
 	  +watchdog=40000
 
-# Fail a target run outside the regression unless the testbench passed,
-# because the testbench ends with status 0 after a failure as well
+# Keep the log of a run outside the regression and fail it unless the
+# testbench passed, because the pipe hides the status of the testbench
 TB_VERDICT = 2>&1 | tee $(1); grep -q '^TEST PASS' $(1)
 
 # Bit-exact run on the optimized build, kept out of CI for its build time
