@@ -108,10 +108,8 @@ Long runs                            The top-level lockstep runs are 2,000 to 20
                                      on a free machine. Their figures come from earlier RTL.
 Measurements on earlier RTL          ``make measure-amp``, ``make measure-bound`` and ``make
                                      measure-foe`` were not run on this release.
-Verilator optimization               The top-level bench compiles its C++ at ``-O0``, because an
-                                     ``-O1`` or ``-Os`` build gives other zr_tr and FEC outputs from
-                                     cycle 29 after reset (``make tb-opt``), and the cause has not
-                                     been found.
+52-lane bench optimization           The 52-lane benches compile their C++ at ``-O0``, because their
+                                     build was not timed at ``-O1``.
 Unit references                      zr_foe, zr_cpr and zr_dmap meet the C model only as a chain and
                                      zr_mon only at the top level, because their unit references were
                                      written from the chapters.

@@ -608,8 +608,11 @@ minutes on 2. ``dv/regress.sh`` runs as many tests at a time as there are
 cores and starts the longest first. Every Verilator build compiles through
 ccache, and a mutant row shares the model and channel libraries and the
 cache of the tree. The short unit benches are built at ``-O0`` in one
-compiler run, and the top-level bench at ``-O0`` for the reason given in
-``mk/tb.mk``.
+compiler run. The 8-lane top-level benches compile the design at ``-O1``
+and the slow files and the initial process of the testbench at ``-O0``
+(``mk/tb_make.sh``). An ``-O1`` build once differed from the model from
+cycle 29 after reset, because the DPI functions left the words of the beat
+vectors above the lanes in use unwritten. They now write every word.
 
 ===== ====== ===================== ===========================================
 Cores Tests  Wall time             Conditions
