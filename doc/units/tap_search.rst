@@ -449,7 +449,8 @@ under ``build/tb/taps8`` and runs the ``taps-sat`` test in lockstep on
 stored bit (``bw`` = ``d``), which holds ``-2^-bw`` or 0. The test table has
 six, among them the edge taps 0 and 20 of both filters with ``bw`` = 0.
 ``make test-top-taps-sat-prod`` runs the same test on the product table's
-four (taps 1, 2 and 18 of ``hxy`` and tap 12 of ``hyx``, no edge tap).
+13 (taps 0, 1, 2, 4, 6, 17 and 18 of ``hxy`` and 2, 4, 12, 15, 16 and 20 of
+``hyx``, among them two edge taps with ``bw`` = 0).
 
 1. After 2,000 cycles every filter is frozen, and ``CNT_TAP_SAT`` is cleared.
 2. The preload is written with the centre spike and with values on the
@@ -476,47 +477,25 @@ Make target                 One-bit    Saturated   Saturating   ``CNT_TAP_SAT``
                             taps       parts at    writes under at the end
                                        preload     adaptation
 =========================== ========== =========== ============ ===============
-``test-top-taps-sat``       6          6           10,584       92,150
-``test-top-taps-sat-prod``  4          5           8,270        90,599
+``test-top-taps-sat``       6          6           10,631       92,535
+``test-top-taps-sat-prod``  13         13          17,288       100,151
 =========================== ========== =========== ============ ===============
 
 Tests with the product table
 ----------------------------
 
-``make lint`` and ``make elab`` pass with the product table as the default.
-The 8-lane tests below were run with it when it became the default, on
-earlier RTL:
+The product table is the default, so every test of ``make test`` that does
+not name another table runs it, among them the 62 top-level tests at 8
+lanes, ``test-mimo-l8-prod``, ``test-upd-l8-prod``,
+``test-upd-reinit-l4-prod`` and ``test-upd-reinit-l8-prod``, which pass.
+Nine 8-lane top-level tests end under their output SNR floor of 16.5 dB
+with it and are listed in Known issues. ``make lockstep-52`` was not run
+with this table.
 
-============================= ====== =========================================
-Make target                   Result Outcome
-============================= ====== =========================================
-``test-top-lock-cold``        Pass   16.61 / 16.65 dB, no quadrant change
-``test-top-lock-noise``       Pass
-``test-top-lock-format``      Pass   16.86 / 16.87 dB, no quadrant change
-``test-top-lock-snap``        Pass   16.59 / 16.67 dB, no quadrant change
-``test-top-latency``          Pass
-``test-top-lock-phase``       Pass   16.55 / 16.75 dB
-``test-top-lock-sing-cd``     Pass   12.59 / 12.59 dB one CMA period after
-                                     the reinit
-``test-top-lock-los``         Fail   16.41 / 16.51 dB against the floor of
-                                     16.5 dB
-``test-top-lock-preload``     Fail   16.38 / 16.61 dB against the floor of
-                                     16.5 dB
-``test-mimo-l8-prod``         Pass
-``test-upd-l8-prod``          Pass
-``test-upd-reinit-l8-prod``   Pass   Gain cases built on the table's grid
-``test-top-taps-sat-prod``    Pass   Four one-bit taps of ``hxy`` and
-                                     ``hyx`` saturate, never wrap, and are
-                                     counted
-``test-ga-smoke``             Pass   Replay and whole model equal on 980
-                                     beats
-============================= ====== =========================================
-
-``dv/known_issues.txt`` of this release no longer lists ``top-lock-los``,
-``top-lock-preload`` or ``rand-top-lock-preload-s3`` (16.38 / 16.61 dB in
-that run). ``make lockstep-52`` stayed bit-exact for 4,287 cycles with the
-product table but ended at 16.55 / 16.46 dB, Y under its floor of 16.5 dB
-(Test plan). The other 52-lane tests were not run with the product table.
+``test-top-taps-sat-prod`` takes the 13 one-bit coefficients of ``hxy`` and
+``hyx``, among them the edge taps 0 of ``hxy`` and 20 of ``hyx``, and passes.
+The formal proof ``formal-upd-coef-edge`` covers the edge tap 20 of ``hxx``
+with no fractional bit (Formal proofs).
 
 Limits
 ------
@@ -536,5 +515,5 @@ code. Beyond those:
   without the Y reinit that would follow. No request was seen in the
   records.
 * The 1 kHz rotation of ``conv`` turns the polarization by only about
-  0.07 rad in the 5,500 beats at 52 lanes over which the tap ranges of the
+  0.5 rad in the 40,000 beats at 52 lanes over which the tap ranges of the
   product table were taken.
