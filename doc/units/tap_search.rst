@@ -485,11 +485,11 @@ Tests with the product table
 ----------------------------
 
 The product table is the default, so every test of ``make test`` that does
-not name another table runs it, among them the 62 top-level tests at 8
-lanes, ``test-mimo-l8-prod``, ``test-upd-l8-prod``,
-``test-upd-reinit-l4-prod`` and ``test-upd-reinit-l8-prod``, which pass.
-Nine 8-lane top-level tests end under their output SNR floor of 16.5 dB
-with it and are listed in Known issues. ``make lockstep-52`` was not run
+not name another table runs it, among them the top-level tests at 8 lanes,
+``test-mimo-l8-prod``, ``test-upd-l8-prod``, ``test-upd-reinit-l4-prod``
+and ``test-upd-reinit-l8-prod``. Nine of the top-level tests end under
+their output SNR floor of 16.5 dB with it and are listed in Known issues.
+The others pass. ``make lockstep-52`` was not run
 with this table.
 
 ``test-top-taps-sat-prod`` takes the 13 one-bit coefficients of ``hxy`` and
