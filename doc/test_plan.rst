@@ -357,7 +357,8 @@ Coherent tap snapshot             formal-upd-snap, formal-upd-snap-host,
                                   upd-l8-test, top-lock-snap
 Tap saturation counted, never     mimo-l4-test, upd-l4-test,
 wrapped                           upd-reinit-l4-test, top-taps-sat,
-                                  top-taps-sat-prod
+                                  top-taps-sat-prod, formal-upd-coef-edge,
+                                  formal-upd-coef-full
 RTL bit-exact with the model      Every ``top-lock-*`` test, the unit tests
                                   against the model (``*-model-l*``,
                                   ``fe-dual-l*``, ``tr-dual-l*``), ``rand-top-*``
