@@ -121,8 +121,12 @@ Long runs                            The top-level lockstep runs are 2,000 to 20
                                      on a free machine. Their figures come from earlier RTL.
 Measurements on earlier RTL          ``make measure-amp``, ``make measure-bound`` and ``make
                                      measure-foe`` were not run on this release.
-52-lane bench optimization           The 52-lane benches compile their C++ at ``-O0``, because their
-                                     build was not timed at ``-O1``.
+Bench optimization                   The 52-lane benches compile their C++ at ``-O0``, because their
+                                     build was not timed at ``-O1``, and the 8-lane benches compile
+                                     the initial process of the testbench at ``-O0``, because an
+                                     earlier ``-O1`` build differed from the model for a cause that
+                                     was not found. ``make tb-opt``, every file at ``-O1``, was not
+                                     run.
 Unit references                      zr_foe, zr_cpr and zr_dmap meet the C model only as a chain and
                                      zr_mon only at the top level, because their unit references were
                                      written from the chapters.

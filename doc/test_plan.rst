@@ -611,9 +611,12 @@ ccache, and a mutant row shares the model and channel libraries and the
 cache of the tree. The short unit benches are built at ``-O0`` in one
 compiler run. The 8-lane top-level benches compile the design at ``-O1``
 and the slow files and the initial process of the testbench at ``-O0``
-(``mk/tb_make.sh``). An ``-O1`` build once differed from the model from
-cycle 29 after reset, because the DPI functions left the words of the beat
-vectors above the lanes in use unwritten. They now write every word.
+(``mk/tb_make.sh``). An earlier ``-O1`` build differed from the model from
+cycle 29 after reset. The difference could not be reproduced with the
+design at ``-O1``, and its cause was not found. The initial process of the
+testbench, one coroutine of about 400,000 lines, was not compiled at
+``-O1``, so a compiler fault in it is not ruled out, and it stays at
+``-O0``.
 
 ===== ====== ===================== ===========================================
 Cores Tests  Wall time             Conditions

@@ -91,7 +91,7 @@ Python packages, and calls `make test`.
 
 The tools are Verilator 5.052, slang, Verible, gcc, ccache, GNU make,
 Python 3 with NumPy and SciPy, and SymbiYosys with Yosys and Yices. A
-top-level bench build needs about 3 GB for its largest compile job.
+top-level bench build needs about 4 GB for its largest compile job.
 
 These targets run outside `make test`:
 
