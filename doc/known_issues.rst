@@ -106,14 +106,13 @@ Verification
 ==================================== ================================================================
 Issue                                Reason
 ==================================== ================================================================
-Coverage of zr_mimo                  zr_mimo reaches 34.5 % of lines without the exclusions, because
+Coverage of zr_mimo                  zr_mimo reaches 57.9 % of lines without the exclusions, because
                                      its functions read the tap table at elaboration only.
 Cost of coverage                     The time that coverage adds to ``make test`` is estimated from
                                      one test, not timed.
-CI run time                          ``.ci/run`` took 1,825 s on 8 cores with a layout beside it, over
-                                     the 30 minutes, and its processor time gives about 7,355 s on 2
-                                     cores, over the 90 minutes. The top-level tests on their ``-O0``
-                                     benches take most of it.
+CI run time on 2 cores               The 2-core run (4,189 s) was timed on the commit of the faster
+                                     bench, before the product table, two top-level tests and four
+                                     proofs came in, which added 46 s of processor time.
 Long runs                            The top-level lockstep runs are 2,000 to 20,000 cycles, so the
                                      convergence and BER targets are measured on the model only.
 52-lane lockstep                     ``make lockstep-52`` and ``make lockstep-52-ref`` were not run on

@@ -419,7 +419,7 @@ top-level tests alone.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The coverage row of ``.ci/run`` on this release, over the 62 top-level runs
+The coverage row of ``.ci/run`` on this release, over the 64 top-level runs
 of ``make test``, gave the figures below. The first two columns apply the
 exclusions and the last two do not. Every unit reaches 90 % with the
 exclusions, and every one but zr_mimo without them.
@@ -433,23 +433,27 @@ cpr      83 of 83 (100 %)      61 of 62 (98.4 %)     97.6 %    92.4 %
 csr      150 of 150 (100 %)    198 of 202 (98.0 %)   100 %     98.0 %
 dmap     23 of 23 (100 %)      18 of 18 (100 %)      100 %     100 %
 err      25 of 25 (100 %)      66 of 68 (97.1 %)     96.2 %    97.1 %
-fe       461 of 465 (99.1 %)   398 of 400 (99.5 %)   98.3 %    98.5 %
-foe      625 of 628 (99.5 %)   599 of 604 (99.2 %)   99.5 %    99.2 %
-mimo     10 of 10 (100 %)      14 of 14 (100 %)      34.5 %    50.0 %
+fe       462 of 466 (99.1 %)   399 of 402 (99.3 %)   98.3 %    98.3 %
+foe      621 of 625 (99.4 %)   595 of 600 (99.2 %)   99.4 %    99.2 %
+include  0 of 0                0 of 0                0 %       0 %
+mimo     11 of 11 (100 %)      14 of 14 (100 %)      57.9 %    63.6 %
 mon      84 of 84 (100 %)      139 of 142 (97.9 %)   100 %     97.9 %
-tr       112 of 116 (96.6 %)   75 of 78 (96.2 %)     96.6 %    96.2 %
+tr       116 of 120 (96.7 %)   77 of 80 (96.2 %)     96.7 %    96.2 %
 upd      64 of 64 (100 %)      142 of 148 (95.9 %)   95.5 %    91.0 %
 win      10 of 10 (100 %)      30 of 30 (100 %)      100 %     100 %
-all      1658 of 1669 (99.3 %) 1744 of 1770 (98.5 %) 97.6 %    96.9 %
+all      1660 of 1672 (99.3 %) 1743 of 1770 (98.5 %) 97.7 %    96.9 %
 ======== ===================== ===================== ========= =========
+
+The 18 exclusion rows below exclude 51 points. Every point of ``include``
+(``zr_taps_fn.vh``) is excluded.
 
 The gaps are these:
 
 * ``rtl/fe/zr_fe_skew_table.v``, the generated skew table, holds most of the
   misses of zr_fe. ``top-fe-skew-sweep`` drives every row, and the four
   ``default`` items, which no skew selects, are excluded.
-* The misses in zr_mimo_dot, zr_mimo and zr_upd_coef lie in functions that
-  read the tap table or round the reset spike. They run only at elaboration,
+* The misses in ``zr_taps_fn.vh``, zr_mimo_dot and zr_upd_coef lie in
+  functions that read the tap table or round the reset spike. They run only at elaboration,
   so they are excluded with the functions of zr_upd, zr_err and zr_cpr that
   are used the same way.
 * ``rtl/tr/zr_tr_loop.v`` misses the four clamp arms of the proportional and
@@ -621,11 +625,18 @@ testbench, one coroutine of about 400,000 lines, was not compiled at
 ===== ====== ===================== ===========================================
 Cores Tests  Wall time             Conditions
 ===== ====== ===================== ===========================================
-8     224    1,825 s               Fresh clone, empty ``HOME``, a layout
-                                   beside it (load average 11 to 12).
-                                   ``top-taps-sat`` took 1,088 s of it and
-                                   the 52-lane lint 308 s. The rows took
-                                   12,535 s of processor time in all
-2            About 7,355 s,        Processor time over two plus the longest
-             estimated, not timed  row, printed by ``dv/regress.sh``
+8     231    1,449 s               Fresh clone, empty ``HOME``, two layouts
+                                   beside it (load average 11 to 18).
+                                   ``top-taps-sat`` took 1,103 s of it,
+                                   most of it the build of its bench. The
+                                   rows took 6,837 s of processor time,
+                                   about 4,521 s on 2 cores by the estimate
+                                   of ``dv/regress.sh``
+2     225    4,189 s               Fresh clone, empty ``HOME``, pinned to two
+                                   cores with ``taskset``, on the commit of
+                                   the ``-O1`` bench, before the product
+                                   table, two top-level tests and four
+                                   proofs came in. 6,791 s of processor
+                                   time. The machine ran other work beside
+                                   it (load average 20 to 28, later 5 to 9)
 ===== ====== ===================== ===========================================

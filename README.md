@@ -55,12 +55,12 @@ the synthesis and layout, and Known issues the reason for every miss.
 | Lockstep of the RTL with the C model, 8 lanes | bit-exact | bit-exact in every top-level scenario | `make test-top-*` |
 | Lockstep at 52 lanes, product table | bit-exact, outcome check passes | bit-exact over 4,287 cycles, Y at 16.46 dB under the floor of 16.5 dB, missed, on earlier RTL | `make lockstep-52` |
 | Formal proofs: tap snapshot, commit atomicity with reacquisition at any time, host port refusals, FEC port order and continuity, reset release, tap saturation without wrap | proved | proved by k-induction at 4 lanes (commit also at 8, tap saturation at 8 on a one-bit edge tap and a 16-bit centre tap) | `make test-formal-*` |
-| Line and branch coverage by the top-level tests | 90 % | 99.3 % of lines and 98.5 % of branches with 24 listed exclusions (97.6 % and 96.9 % without), met, and 41 of 41 cover-point bins hit | `make coverage` |
+| Line and branch coverage by the top-level tests | 90 % | 99.3 % of lines and 98.5 % of branches with 18 listed exclusion rows (97.7 % and 96.9 % without), met, and 41 of 41 cover-point bins hit | `make coverage` |
 | Static timing before placement, ASAP7 slow corner | 2,080 ps, 208 ps left | every unit and tile meets 2,080 ps and keeps more than 208 ps (zr_tr whole 418.0 ps), except zr_fe whole with 143.7 ps on older RTL, not run on this release | `make sta-<unit>` |
 | Synthesis at 52 lanes | every unit | zr_csr, zr_win and zr_err (836,601 cells together) and six tiles meet 2,080 ps. The other units have no figure, so the block has no cell count | `make synth` |
 | Layout, ASAP7 | every run passes | 12 runs pass, the others have no figure, missed | `make pnr` |
 | Tap search | 500 generations | 500 of 500 generations, 6,419 tables in 5,015 s. The product table has 639 fractional bits against 1,260 (563 stored bits against 1,344). The best table of the search (637 bits) misses target 1 by 0.01 dB, so the product table is the cheapest scored table that meets it | `make ga`, `make measure-target1` |
-| CI run time | 30 minutes on 8 cores, under 90 on 2 | 1,825 s on 8 cores with a layout beside it, missed, and about 7,355 s on 2 cores estimated from the processor time (not timed), missed | `.ci/run` |
+| CI run time | 30 minutes on 8 cores, under 90 on 2 | 1,449 s on 8 cores with two layouts beside it, and 4,189 s pinned to 2 cores on the commit of the faster bench, before the last test and proof merges (6,837 s of processor time now against 6,791 s then), met | `.ci/run` |
 
 ## Documents
 
@@ -144,5 +144,4 @@ their RTL. Layout in Synthesis and static timing lists every run.
 This is not release 1.0. The release needs every feature built, no known
 data corruption or hang, every target met or listed, coverage, formal proofs
 and mutants in CI, and `make pnr` passing. `make pnr` does not pass for every
-run, and the CI run time is over its limits on 8 and on 2 cores. Known
-issues lists what is open.
+run. Known issues lists what is open.
