@@ -7,17 +7,35 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
 
+# Time the ports of a unit with tiles from the clock at one of its own
+# registers. Clock tree synthesis delivers the clock early to each tile by
+# the insertion delay in its abstract, so the registers of the unit see a
+# latency of at least the largest of these. The units on either side are
+# balanced to the same latency at the top, and a port timed from the ideal
+# clock would show that latency as a hold violation. Before clock tree
+# synthesis the reference pin is ideal as well.
+set reference {}
+if {[info exists ::env(PNR_BLACKBOXES)] && [string trim $::env(PNR_BLACKBOXES)] ne ""} {
+  set pins [dict create]
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    dict set pins [get_full_name $pin] $pin
+  }
+  if {[dict size $pins] > 0} {
+    set reference [list -reference_pin [dict get $pins [lindex [lsort [dict keys $pins]] 0]]]
+  }
+}
+
 # Inputs: a fifth of the period is left for the logic of the unit in front,
 # as in unit synthesis. At least the fast-corner clock-to-output of a flop is
 # assumed, since that unit can drive a port straight from a register.
-set_input_delay -max 416 -clock clk $inputs
-set_input_delay -min 20 -clock clk $inputs
+set_input_delay -max 416 -clock clk {*}$reference $inputs
+set_input_delay -min 20 -clock clk {*}$reference $inputs
 
 # Outputs: a fifth of the period goes to the logic of the next unit. The
 # next unit can register a port directly, so the minimum is its flop's hold
 # time at the fast corner, given as a negative delay.
-set_output_delay -max 416 -clock clk $outputs
-set_output_delay -min -10 -clock clk $outputs
+set_output_delay -max 416 -clock clk {*}$reference $outputs
+set_output_delay -min -10 -clock clk {*}$reference $outputs
 
 # Drive and load: a small buffer of the neighbouring unit on each side
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
