@@ -203,19 +203,30 @@ Split tiles without layout           zr_mon_sing, zr_cpr_search and zr_mimo_dot 
                                      and are split into the ``mon-sing-lane``, ``cpr-sum`` and
                                      ``mimo-group`` tiles, of which only ``mon-sing-lane`` is laid
                                      out.
-Tiles without supply pins            Every passing tile but ``mon-sing-lane`` was routed without the
-                                     supply pins a parent needs and must be laid out again.
+Tiles without supply pins            The ``csr`` and ``upd-coef`` runs were routed without the supply
+                                     pins a parent needs and must be laid out again.
 Parameter variants of tiles          One tile run cannot stand for zr_upd_coef, zr_cpr_metric or
                                      zr_mimo_dot, because their parents instantiate several variants.
 Tile abstracts as macros             Untested, because no rest-of-unit run was made.
-Reset check of netlists              Only ``csr``, ``upd-coef`` and ``err-amp`` pass
-                                     ``pnr-reset-<run>``. ``win``, ``dmap``, ``foe-cordic`` and
-                                     ``mon-snr`` have no routed netlist, and ``foe-top`` and
-                                     ``mon-top`` hold ``est_freq``, ``mon_sing_req`` and
-                                     ``mon_sing_hold`` without a check.
+Reset check of netlists              ``csr``, ``upd-coef``, ``err-amp`` and ``foe-cordic`` pass
+                                     ``pnr-reset-<run>``. ``win``, ``dmap`` and ``mon-snr`` have no
+                                     routed netlist, and ``foe-top`` and ``mon-top`` hold
+                                     ``est_freq``, ``mon_sing_req`` and ``mon_sing_hold`` without a
+                                     check.
 Netlist smoke test                   ``make pnr-smoke`` fails with its default list, because ``dmap``
                                      has no routed netlist. It passes with ``PNR_SMOKE_RUNS="err-amp
-                                     foe-nco foe-derot"``.
+                                     foe-nco foe-derot"``. With ``foe-est-smp`` and ``foe-est-pair``
+                                     added, the lockstep test fails on ``fec_y_llr`` after 102
+                                     cycles, and the cause was not found.
+Parent hold at the ports             Rest-of-unit runs time their ports from one of their own
+                                     registers to take out the clock latency of the tiles. No parent
+                                     run has tried it.
+Power grid of nested tiles           ``mimo-dot`` and ``cpr-search`` are parents and tiles at once
+                                     but take the tile power grid, so the supply pins of their inner
+                                     tiles would stay unconnected, and the layout check counts only
+                                     signal nets.
+Metric tile size                     ``cpr-metric`` at ``MSYMS`` 4 is likely far over the 40,000-cell
+                                     budget and needs one instance per scored symbol.
 Layout of zr_csr                     The passing run predates the gear registers of zr_csr and was
                                      not run on this release.
 Timing abstracts                     A parent is timed against the worst bit of each tile port, so

@@ -644,35 +644,44 @@ Layout results
 
 Each row comes from the ``pnr-<run>`` target of its run with the reference
 table. Cells exclude fill and tap cells, and slacks are in picoseconds. The
-RTL column gives the commit that was laid out. The RTL of the zr_fe and
-zr_tr slots and of zr_upd_coef is unchanged in this release, while zr_csr
-has gained the gear registers since its run.
+tile runs were laid out on the RTL of this release with the tile settings
+for a parent (supply pins on M5), and their abstracts were written. The
+``csr`` and ``upd-coef`` rows come from earlier runs routed up to M7 without
+supply pins, and zr_csr has gained the gear registers since.
 
 ================== ======== ========== ======== ======== ======== ======== ===== ======== ========
 Run                Cells    Area (um2) Setup WC Setup BC Hold WC  Hold BC  DRC   RTL      Result
 ================== ======== ========== ======== ======== ======== ======== ===== ======== ========
-``fe-smp``         1,644    195.6      899.0    1383.8   5.3      9.5      0     9a9b39f  Pass
-``fe-tap``         6,001    744.4      498.2    1135.9   23.1     11.9     0     9a9b39f  Pass
-``fe-gs``          4,389    531.0      539.3    1137.7   6.9      13.2     0     d7b6d95  Pass
-``tr-slot``        6,734    827.0      506.7    1146.5   20.5     11.4     0     e70d07a  Pass
+``fe-smp``         1,643    195.9      897.9    1384.0   3.2      8.6      0     current  Pass
+``fe-gs``          4,389    532.0      538.8    1135.3   6.0      13.2     0     current  Pass
+``err-amp``        4,314    531.6      437.5    1106.2   5.9      4.7      0     current  Pass
+``foe-derot``      5,708    696.3      520.6    1149.5   15.4     15.5     0     current  Pass
+``fe-tap``         6,023    746.7      506.1    1136.9   18.8     11.0     0     current  Pass
+``tr-slot``        6,734    827.4      510.9    1147.5   21.9     11.5     0     current  Pass
+``foe-nco``        6,736    762.4      978.6    1371.4   28.8     15.3     0     current  Pass
+``mon-sing-lane``  7,842    974.7      326.1    1031.4   51.8     24.8     0     current  Pass
+``foe-est-pair``   7,859    965.9      304.5    1028.3   52.5     26.1     0     current  Pass
+``foe-est-smp``    8,435    1018.3     176.7    965.8    37.4     15.1     0     current  Pass
+``tr-farrow-pair`` 12,983   1593.2     526.7    1367.4   63.1     22.6     0     current  Pass
+``foe-cordic``     13,184   1808.9     623.5    1208.5   46.7     18.1     0     current  Pass
 ``csr``            10,920   1484.5     389.2    932.1    41.3     14.7     0     d7b6d95  Pass
 ``upd-coef``       25,396   3027.5     278.7    1246.2   69.1     33.5     0     0079e06  Pass
-``err-amp``        4,301    529.9      381.8    1103.4   10.3     5.8      0     0da4d9a  Pass
-``foe-derot``      5,708    696.4      538.2    1148.9   3.0      4.4      0     841f7be  Pass
-``foe-nco``        6,745    762.2      960.4    1374.8   39.1     15.5     0     d33db1a  Pass
-``foe-est-pair``   7,852    964.4      313.8    1049.7   34.0     9.1      0     current  Pass
-``foe-est-smp``    8,433    1018.8     176.3    961.8    40.8     18.3     0     current  Pass
-``mon-sing-lane``  7,842    974.7      326.1    1031.4   51.8     24.8     0     current  Pass
 ================== ======== ========== ======== ======== ======== ======== ===== ======== ========
 
-Every net of the passing runs is routed (7,886 of 7,886 in
-``foe-est-pair``, 8,427 of 8,427 in ``foe-est-smp``). Only ``mon-sing-lane``
-was laid out as a tile for a parent. The other passing tiles were routed up
-to M7 without supply pins and must be laid out again before a parent can
-take their abstracts. ``make pnr-abstract-err-amp`` and ``make
-pnr-abstract-foe-derot`` wrote the LEF view and the Liberty models of both
-corners. No rest-of-unit run has a figure, so the placement of tile
+Every net of the passing runs is routed. The routed netlists of ``err-amp``
+and ``foe-cordic`` pass ``make pnr-reset-<run>``, and so did those of the
+earlier ``csr`` and ``upd-coef`` runs. The other tiles have no control
+output. No rest-of-unit run has a figure, so the placement of tile
 abstracts as macros and the power grid over them are untested.
+
+A rest-of-unit run times its ports from the clock pin of one of its own
+registers (``-reference_pin`` in ``syn/pnr/constraints.sdc``), because
+clock tree synthesis sends each tile its clock early by the tile's
+insertion delay (120 ps at the slow corner in the ``fe-gs`` abstract), and
+the parent's own registers take that latency. Against the ideal clock a
+port register would show the latency as a hold violation, as the trial of
+``mon-top`` did. The units on both sides of a port are balanced to the same
+latency at the top level. This has not been tried on a parent run.
 
 The budget of 40,000 cells assumes far less memory per cell than detailed
 routing took, so a run of that size needs most of the machine.
@@ -693,22 +702,24 @@ The other runs have no passing figure:
 
 - ``dmap`` fails. Detailed routing was killed by the kernel for lack of
   memory at 20 % (6.3 GB peak, after 6,181 s), three times on a machine
-  shared with other builds.
-- ``cpr-metric`` and ``mon-snr`` have no result. ``cpr-top`` cannot link
-  ``cpr-metric`` (see above).
-- ``win-comp``, ``cpr-sum``, ``mimo-group``, ``tr-farrow-pair``, ``tr-ted``
-  and ``foe-cordic`` were not run.
-- ``mon-top`` has no result, because ``mon-snr`` has no layout. A trial with
-  a stand-in abstract of ``mon-snr`` taken after clock tree synthesis ended
-  clock tree synthesis with -503 ps of hold slack at
-  ``u_sing.vld_pipe_q[0]``, which hold repair could not remove, so its
-  figures are not valid.
-- ``foe-top``, ``win-top``, ``mimo-dot``, ``mimo-top``, ``cpr-search``,
-  ``cpr-top`` and ``tr-top`` were not run, because their tiles have no
-  layout for a parent.
+  shared with other builds, and it was not run again.
+- ``csr`` and ``upd-coef`` were not laid out again with the tile settings,
+  and ``mimo-group``, ``cpr-sum``, ``win-comp``, ``tr-ted`` and ``mon-snr``
+  were not laid out.
+- ``cpr-metric`` now takes ``MSYMS`` = 4 at 4 lanes, as zr_cpr does, and
+  was not laid out. At ``MSYMS`` 1 it has 31,588 cells, so at 4 it is
+  likely far over the budget and needs one instance per scored symbol.
+- No parent was laid out: ``foe-top`` has every tile routed and is the
+  next run, ``mon-top`` waits for ``mon-snr``, and the other parents wait
+  for their tiles.
+- ``mimo-dot`` and ``cpr-search`` are parents and tiles at once, but take
+  the tile power grid, which has no grid for the tiles inside them. Their
+  inner tiles' supply pins would stay unconnected, and ``check.tcl``
+  counts only signal nets, so such a run could pass without showing it.
 - ``win`` (whole, 8 lanes), ``err-top`` (61,155 cells), ``upd-top``
-  (68,482) and ``fe-top`` (361,962) are over the budget (``PNR_OVER``) and
-  were not run.
+  (68,482) and ``fe-top`` are over the budget (``PNR_OVER``) and were not
+  run. The Yosys netlist of ``fe-top`` has 342,077 cells besides its 302
+  tile instances.
 
 Reset check
 -----------
@@ -761,9 +772,9 @@ and was laid out at the lane count of the bench. The default list is
 with it, because ``dmap`` has no routed netlist. The other runs are left out
 because ``csr`` predates the gear registers of zr_csr, ``win`` is laid out
 at 8 lanes, ``upd-coef``, ``cpr-metric``, ``mimo-dot`` and ``mimo-group``
-stand for one parameter variant, the 302 and 100 dual-path slots of zr_fe
-and zr_tr would add about 1.8 million cells, and ``foe-est-pair`` has not
-been tried. A build takes about 9 minutes at ``NPROC=1``.
+stand for one parameter variant, and the 302 and 100 dual-path slots of zr_fe
+and zr_tr would add about 1.8 million cells. A build takes about 9 minutes
+at ``NPROC=1``.
 
 ================================= ==========================================
 ``PNR_SMOKE_RUNS``                Result
@@ -776,4 +787,10 @@ been tried. A build takes about 9 minutes at ``NPROC=1``.
                                   C model over 3,054 cycles
 ``err-amp foe-derot``             Pass, both tests
 ``err-amp``                       Pass, both tests
+The first row and ``foe-est-*``   Smoke test passes with ``foe-est-smp``
+                                  and ``foe-est-pair`` added. The lockstep
+                                  test fails with a mismatch on
+                                  ``fec_y_llr`` bit 0
+                                  after 102 compared cycles. Which of the
+                                  two netlists causes it was not found
 ================================= ==========================================

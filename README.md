@@ -58,7 +58,7 @@ the synthesis and layout, and Known issues the reason for every miss.
 | Line and branch coverage by the top-level tests | 90 % | 99.3 % of lines and 98.5 % of branches with 18 listed exclusion rows (97.7 % and 96.9 % without), met, and 41 of 41 cover-point bins hit | `make coverage` |
 | Static timing before placement, ASAP7 slow corner | 2,080 ps, 208 ps left | every unit and tile meets 2,080 ps and keeps more than 208 ps (zr_tr whole 418.0 ps), except zr_fe whole with 143.7 ps on older RTL, not run on this release | `make sta-<unit>` |
 | Synthesis at 52 lanes | every unit | zr_csr, zr_win and zr_err (836,601 cells together) and six tiles meet 2,080 ps. The other units have no figure, so the block has no cell count | `make synth` |
-| Layout, ASAP7 | every run passes | 12 runs pass, the others have no figure, missed | `make pnr` |
+| Layout, ASAP7 | every run passes | 14 runs pass, 12 of them on this release, the others have no figure, missed | `make pnr` |
 | Tap search | 500 generations | 500 of 500 generations, 6,419 tables in 5,015 s. The product table has 639 fractional bits against 1,260 (563 stored bits against 1,344). The best table of the search (637 bits) misses target 1 by 0.01 dB, so the product table is the cheapest scored table that meets it | `make ga`, `make measure-target1` |
 | CI run time | 30 minutes on 8 cores, under 90 on 2 | 1,449 s on 8 cores with two layouts beside it, and 4,189 s pinned to 2 cores on the commit of the faster bench, before the last test and proof merges (6,837 s of processor time now against 6,791 s then), met | `.ci/run` |
 
@@ -115,29 +115,33 @@ every passing run has 0 DRC violations and every net routed.
 
 | Run | Laid out | Cells | Area (um2) | Setup WC / BC | Hold WC / BC | Make target |
 |---|---|---|---|---|---|---|
-| csr | zr_csr whole, 4 lanes, RTL before the gear registers | 10,920 | 1484.5 | 389.2 / 932.1 | 41.3 / 14.7 | `make pnr-csr` |
-| upd-coef | one tap of a zr_upd coefficient slice | 25,396 | 3027.5 | 278.7 / 1246.2 | 69.1 / 33.5 | `make pnr-upd-coef` |
-| fe-smp | one sample slot of the zr_fe dual path | 1,644 | 195.6 | 899.0 / 1383.8 | 5.3 / 9.5 | `make pnr-fe-smp` |
-| fe-tap | one skew-filter slot of the dual path | 6,001 | 744.4 | 498.2 / 1135.9 | 23.1 / 11.9 | `make pnr-fe-tap` |
-| fe-gs | one Gram-Schmidt slot of the dual path | 4,389 | 531.0 | 539.3 / 1137.7 | 6.9 / 13.2 | `make pnr-fe-gs` |
-| tr-slot | one interpolator slot of the zr_tr dual path | 6,734 | 827.0 | 506.7 / 1146.5 | 20.5 / 11.4 | `make pnr-tr-slot` |
-| err-amp | the amplitude loop of one polarization | 4,301 | 529.9 | 381.8 / 1103.4 | 10.3 / 5.8 | `make pnr-err-amp` |
-| foe-derot | the derotation of one symbol | 5,708 | 696.4 | 538.2 / 1148.9 | 3.0 / 4.4 | `make pnr-foe-derot` |
-| foe-nco | the zr_foe NCO with its sine and cosine table | 6,745 | 762.2 | 960.4 / 1374.8 | 39.1 / 15.5 | `make pnr-foe-nco` |
-| foe-est-pair | one lane pair of the zr_foe estimator | 7,852 | 964.4 | 313.8 / 1049.7 | 34.0 / 9.1 | `make pnr-foe-est-pair` |
-| foe-est-smp | the fourth power of one zr_foe estimator sample | 8,433 | 1018.8 | 176.3 / 961.8 | 40.8 / 18.3 | `make pnr-foe-est-smp` |
-| mon-sing-lane | one lane of the zr_mon singularity detector, tile settings for a parent | 7,842 | 974.7 | 326.1 / 1031.4 | 51.8 / 24.8 | `make pnr-mon-sing-lane` |
+| fe-smp | one sample slot of the zr_fe dual path | 1,643 | 195.9 | 897.9 / 1384.0 | 3.2 / 8.6 | `make pnr-fe-smp` |
+| fe-gs | one Gram-Schmidt slot of the dual path | 4,389 | 532.0 | 538.8 / 1135.3 | 6.0 / 13.2 | `make pnr-fe-gs` |
+| err-amp | the amplitude loop of one polarization | 4,314 | 531.6 | 437.5 / 1106.2 | 5.9 / 4.7 | `make pnr-err-amp` |
+| foe-derot | the derotation of one symbol | 5,708 | 696.3 | 520.6 / 1149.5 | 15.4 / 15.5 | `make pnr-foe-derot` |
+| fe-tap | one skew-filter slot of the dual path | 6,023 | 746.7 | 506.1 / 1136.9 | 18.8 / 11.0 | `make pnr-fe-tap` |
+| tr-slot | one interpolator slot of the zr_tr dual path | 6,734 | 827.4 | 510.9 / 1147.5 | 21.9 / 11.5 | `make pnr-tr-slot` |
+| foe-nco | the zr_foe NCO with its sine and cosine table | 6,736 | 762.4 | 978.6 / 1371.4 | 28.8 / 15.3 | `make pnr-foe-nco` |
+| mon-sing-lane | one lane of the zr_mon singularity detector | 7,842 | 974.7 | 326.1 / 1031.4 | 51.8 / 24.8 | `make pnr-mon-sing-lane` |
+| foe-est-pair | one lane pair of the zr_foe estimator | 7,859 | 965.9 | 304.5 / 1028.3 | 52.5 / 26.1 | `make pnr-foe-est-pair` |
+| foe-est-smp | the fourth power of one zr_foe estimator sample | 8,435 | 1018.3 | 176.7 / 965.8 | 37.4 / 15.1 | `make pnr-foe-est-smp` |
+| tr-farrow-pair | two output samples of a zr_tr Farrow filter | 12,983 | 1593.2 | 526.7 / 1367.4 | 63.1 / 22.6 | `make pnr-tr-farrow-pair` |
+| foe-cordic | the CORDIC of the zr_foe estimator | 13,184 | 1808.9 | 623.5 / 1208.5 | 46.7 / 18.1 | `make pnr-foe-cordic` |
+| csr | zr_csr whole, 4 lanes, RTL before the gear registers, no supply pins | 10,920 | 1484.5 | 389.2 / 932.1 | 41.3 / 14.7 | `make pnr-csr` |
+| upd-coef | one tap of a zr_upd coefficient slice, no supply pins | 25,396 | 3027.5 | 278.7 / 1246.2 | 69.1 / 33.5 | `make pnr-upd-coef` |
 
-The routed netlists of csr, upd-coef and err-amp leave reset with every
+The tiles above csr were laid out on the RTL of this release with the
+supply pins a parent needs, and their abstracts were written. The routed
+netlists of err-amp, foe-cordic, csr and upd-coef leave reset with every
 control output known (`make pnr-reset-<run>`). No other run has a passing
-figure. dmap ran out of memory in detailed routing three times, cpr-metric
-and mon-snr have no result, the other tiles and the rest-of-unit runs have
-not been laid out, and the rest of zr_err, zr_upd and zr_fe is over the
-budget. The csr run predates the gear registers of zr_csr, and every tile
-but mon-sing-lane must be laid out again with the supply pins a parent
-needs. `make pnr-smoke PNR_SMOKE_RUNS="err-amp foe-nco foe-derot"` passes
-the top-level smoke and lockstep tests with those routed tiles in place of
-their RTL. Layout in Synthesis and static timing lists every run.
+figure. dmap ran out of memory in detailed routing three times, the tiles
+mimo-group, cpr-sum, win-comp, tr-ted, cpr-metric and mon-snr and every
+rest-of-unit run have not been laid out, and the rest of zr_win, zr_err,
+zr_upd and zr_fe is over the budget. `make pnr-smoke PNR_SMOKE_RUNS="err-amp
+foe-nco foe-derot"` passes the top-level smoke and lockstep tests with
+those routed tiles in place of their RTL, and with the zr_foe estimator
+tiles added the lockstep test fails. Layout in Synthesis and static timing
+lists every run.
 
 ## Release status
 
