@@ -196,9 +196,10 @@ Full-size synthesis incomplete       Only zr_csr, zr_win, zr_err and six zr_fe a
 Arrays taken for memories            Yosys takes arrays of zr_cpr (the data delay), zr_mon_sing, zr_fe
                                      and zr_tr for memories, so their ROM limits are raised
                                      (``SYN_ROM_BITS_<run>``).
-Layout incomplete                    Only 12 runs pass. zr_dmap ran out of memory in detailed routing
-                                     three times, ``cpr-metric`` and ``mon-snr`` have no result, and
-                                     the other runs are over the budget or wait for a tile (Layout).
+Layout incomplete                    Only 14 runs pass, all of them tiles or zr_csr. zr_dmap ran out
+                                     of memory in detailed routing three times, six tiles and every
+                                     parent were not laid out, and four runs are over the budget
+                                     (Layout).
 Split tiles without layout           zr_mon_sing, zr_cpr_search and zr_mimo_dot were over the budget
                                      and are split into the ``mon-sing-lane``, ``cpr-sum`` and
                                      ``mimo-group`` tiles, of which only ``mon-sing-lane`` is laid
