@@ -3,21 +3,25 @@ Equalizer loop timing
 
 The equalizer loop runs through zr_mimo, zr_err and zr_upd at fixed cycle
 offsets. Cycle 0 below is the cycle in which a beat is visible on the
-``win_*`` ports, which are the zr_mimo input register.
+``win_*`` ports. The output components of zr_mimo register it, and that
+register is the zr_mimo input register from which the feedback latency is
+counted.
 
 ===== ============================================================
 Cycle Event
 ===== ============================================================
-0     Beat on ``win_*`` is multiplied with the taps in the
-      distribution registers
+0     Beat on ``win_*``
+1     Beat in the zr_mimo input register, multiplied with the taps
+      in the lane distribution registers
 3     Beat on ``mimo_*`` (``ZR_LAT_MIMO``)
 8     Errors of its update lanes on ``err_*`` (``ZR_LAT_ERR``)
 9     Each tap of zr_upd holds its own copy of the errors and window samples
 13    Tap register on ``upd_taps`` includes its update (``ZR_LAT_UPD``)
 15    First beat on ``win_*`` filtered with those taps (``ZR_LAT_DIST``)
+16    That beat is multiplied with those taps
 ===== ============================================================
 
-The feedback latency is therefore 15 cycles, within the 16 cycles that the
+The feedback latency is therefore 15 cycles, from cycle 1 to cycle 16, within the 16 cycles that the
 specification allows at eight update lanes. Cycle 9 is spent on register
 copies that keep the fanout of the error and sample nets inside a cycle, and
 zr_upd registers the slot terms before it sums them, because the product and

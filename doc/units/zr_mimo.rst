@@ -11,9 +11,10 @@ at full precision in one carry-save compressor tree with a single adder at
 its end. No sum is truncated, so the order of additions does not matter and
 a model can sum in any order.
 
-The taps come from the tap register in zr_upd through two distribution
-register stages. The second stage is per lane, which lets a preload commit
-switch the taps in the middle of a beat.
+The taps come from the tap register in zr_upd through an input register
+and two distribution register stages. The last stage is per output
+component, which lets a preload commit switch the taps in the middle of a
+beat.
 
 Ports
 -----
@@ -111,7 +112,7 @@ window.
    A sum that lies exactly halfway between two output codes rounds up.
 
 These equations use the window samples of the beat on ``win_lane_*`` and the taps
-that lane ``k`` holds in its distribution register in the same cycle, as
+that lane ``k`` holds in its distribution registers in the next cycle, as
 described below.
 
 Pipeline
@@ -123,33 +124,40 @@ Pipeline
 ===== ==================================================================
 Cycle Work
 ===== ==================================================================
-c     Partial products of the beat on ``win_lane_*`` with the taps of the
-      lane distribution registers
-c + 1 Twelve levels of 3:2 compressors, down to four vectors
-c + 2 Last two compressor levels, carry-propagate add of the sum and
+c     Beat on ``win_lane_*``, registered at the input of every output
+      component
+c + 1 Partial products with the taps of the lane distribution registers,
+      six levels of 3:2 compressors in each group of six taps
+c + 2 Last eight compressor levels, carry-propagate add of the sum and
       carry vectors, round and saturate
 c + 3 Result on ``mimo_*``, sideband on ``mimo_sb``, epochs on ``mimo_ep``
 ===== ==================================================================
 
 ``mimo_sb`` in cycle ``c + 3`` is the ``win_sb`` of cycle ``c``. Lane ``j`` of
 ``mimo_ep`` in cycle ``c + 3`` is the epoch that lane ``j`` held with its taps
-in cycle ``c``.
+in cycle ``c + 1``.
 
 Tap distribution
 ----------------
 
-Two register stages carry the taps from ``upd_taps`` to the multipliers
-(``ZR_LAT_DIST`` = 2). They hold only the ``W`` stored bits of each real tap.
+Three register stages carry the taps from ``upd_taps`` to the multipliers.
+They hold only the ``W`` stored bits of each real tap. The output components
+register the beat on ``win_lane_*`` before they multiply it, so a beat is
+multiplied one cycle after it is on ``win_lane_*``, and the three stages
+count two cycles against ``win_lane_*`` (``ZR_LAT_DIST`` = 2).
 
-=============== ============ ===============================================
-Stage           Copies       Loads in every cycle
-=============== ============ ===============================================
-Shared register one          ``upd_taps``, ``upd_taps_ep``, and the lane
-                             hold mask computed from ``upd_taps_pre`` and
-                             ``upd_taps_off``
-Lane register   one per lane The shared register, unless the hold bit of
-                             its lane is set
-=============== ============ ===============================================
+=============== ================ ===========================================
+Stage           Copies           Loads in every cycle
+=============== ================ ===========================================
+Input register  one              ``upd_taps``, ``upd_taps_ep``,
+                                 ``upd_taps_pre`` and ``upd_taps_off``
+Shared register one              The input register, and the lane hold
+                                 mask computed from its preload and offset
+Lane register   two per lane,    The shared register, unless the hold bit
+                one in each      of its lane is set. The epoch is held the
+                output component same way, once per lane.
+                of a filter pair
+=============== ================ ===========================================
 
 In the normal case, the beat on ``win_lane_*`` in cycle ``c`` is filtered with
 the value that ``upd_taps`` showed in cycle ``c - 2``, and its lanes report the
@@ -166,8 +174,9 @@ more would hold every lane, but the commit sequencer does not produce one.
 The hold does not depend on ``vld``. The distribution registers load in every
 cycle whether or not a beat is valid.
 
-You can model the distribution with this state, updated at each rising
-edge::
+The unit behaves at its ports as if the beat were multiplied in cycle ``c``
+with a shared and a lane register that load as below. You can model the
+distribution with this state, updated at each rising edge::
 
    shared_taps, shared_ep  <- upd_taps, upd_taps_ep
    hold[j]                 <- upd_taps_pre and (j < upd_taps_off)
@@ -175,16 +184,17 @@ edge::
        if not hold[j] (the value before this edge):
            lane_taps[j], lane_ep[j] <- shared_taps, shared_ep (before this edge)
 
-At 52 lanes each tap bit of the shared register drives 104 multipliers (two
-per lane), and the lane register is placed next to the lane that it feeds.
-Both stages are sized for that floorplan. They stay at two stages at every
-value of ``ZR_LANES``, because the loop latency must not depend on the lane
-count.
+At 52 lanes each tap bit of the shared register drives 104 lane registers
+(one in each component of its filter pair), and each lane register is placed
+in the component that it feeds. The stages are sized for that floorplan.
+They stay at three stages at every value of ``ZR_LANES``, because the loop
+latency must not depend on the lane count.
 
 Reset
 -----
 
-The sideband, the epoch registers and the hold mask are reset to zero. The
+The sideband, the epoch registers, the preload and offset of the input
+register and the hold mask are reset to zero. The
 tap and datapath registers are not reset. In the three cycles after reset,
 ``mimo_sb`` and ``mimo_ep`` are zero and ``mimo_*`` is undefined. A lane that
 holds in the first cycle after reset cannot occur, because the hold mask
@@ -196,15 +206,24 @@ Implementation
 Each product ``H * R`` is formed as four partial products, ``H`` times the
 unsigned sample bits 2 to 0, 5 to 3 and 8 to 6 and the signed bits 11 to 9,
 so each multiplier is only four rows deep. The 336 partial products of an
-output component and one constant enter a single tree of 3:2 compressors,
-which ends in one carry-propagate adder. The partial products are
-registered as they enter the tree, and the tree is registered again two
-levels before its end, so the middle stage holds twelve compressor levels
-and the last stage two levels and the final adder. The first register holds
-the 336 partial products of each output component and the second holds four
-vectors. Splitting the sample in four rather than two keeps the first stage
-short (about 1,000 ps from the tile inputs in ``make sta-mimo``), at the
-cost of two compressor levels in the middle stage.
+output component and one constant enter a tree of 3:2 compressors, which
+ends in one carry-propagate adder.
+
+Every tile boundary of the unit is registered. Each output component
+(zr_mimo_dot) registers its lane window and holds its own lane distribution
+register, so no path runs from a port of the component into a multiplier.
+The component splits its taps in seven groups of six (zr_mimo_group). A
+group multiplies, compresses its 48 partial products over six levels to
+five vectors and registers them at its output. The component compresses the
+35 group vectors and the constant over eight more levels and adds, rounds
+and saturates into ``mimo_*``. The three registers of the data path are
+those of the earlier layout, which registered the partial products and the
+four vectors two levels before the end of the tree, moved to the tile
+boundaries. The latency and the arithmetic are unchanged. The split of six
+and eight levels puts the partial products and six levels in one stage and
+eight levels with the final adder in the other. By the per-level delays of
+the earlier ``make sta-mimo`` run, each stage keeps an estimated 450 to
+500 ps of slack. The tiles of this layout have not been timed yet.
 
 No term is sign-extended. A partial product of ``n`` bits enters the tree
 with its sign bit inverted, which adds ``2^(n-1)`` at its position, and a
@@ -227,11 +246,14 @@ The unit is split into these modules:
 =============== ==========================================================
 Module          Contents
 =============== ==========================================================
-zr_mimo         Shared distribution register, sideband and lanes
-zr_mimo_lane    Lane distribution register and epoch, four output
-                components
-zr_mimo_dot     Partial products, compressor tree, final add, round and
+zr_mimo         Input and shared distribution registers, sideband and
+                lanes
+zr_mimo_lane    Lane epoch, four output components
+zr_mimo_dot     Window and lane distribution registers, seven groups,
+                last eight compressor levels, final add, round and
                 saturate of one output component
+zr_mimo_group   Partial products and six compressor levels of six taps,
+                output register
 =============== ==========================================================
 
 Checks

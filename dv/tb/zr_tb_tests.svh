@@ -141,7 +141,8 @@ task automatic test_latency();
   longint change_cycle;
   longint taps_cycle;
   bit [ZR_TAPBUS_W-1:0] taps_before;
-  logic [$bits(dut.u_mimo.g_lane[0].u_lane.lane_taps_q)-1:0] lane_before;
+  logic [$bits(dut.u_mimo.g_lane[0].u_lane.u_dot_xi.dot_taps_q)-1:0] lane_before;
+  bit win_vld_q;
   int latency;
 
   src_kind = SRC_ZERO;
@@ -155,7 +156,7 @@ task automatic test_latency();
   lane = L - 2;
   smp = 2 * lane;
   taps_before = dut.upd_taps;
-  lane_before = dut.u_mimo.g_lane[0].u_lane.lane_taps_q;
+  lane_before = dut.u_mimo.g_lane[0].u_lane.u_dot_xi.dot_taps_q;
   taps_cycle = -1;
   for (int i = 0; i < 20; i++) begin
     @(negedge clk);
@@ -187,15 +188,18 @@ task automatic test_latency();
          ));
 
   // find the first beat filtered with the updated taps
-  // The lane distribution register holds the taps the multipliers use, so
-  // the first valid beat on win_* that meets a changed lane register is the
-  // first beat whose FIR uses the update.
+  // The components register the beat on win_* and multiply it in the next
+  // cycle with their lane distribution register, so the first changed lane
+  // register that meets a valid beat of the cycle before marks the first
+  // beat whose FIR uses the update.
   change_cycle = -1;
+  win_vld_q = 1'b0;
   for (int i = 0; i < 64 && change_cycle < 0; i++) begin
     @(negedge clk);
     if (dut.upd_taps != taps_before && taps_cycle < 0) taps_cycle = now();
-    if (dut.win_sb[ZR_SB_VLD] && dut.u_mimo.g_lane[0].u_lane.lane_taps_q != lane_before)
-      change_cycle = now();
+    if (win_vld_q && dut.u_mimo.g_lane[0].u_lane.u_dot_xi.dot_taps_q != lane_before)
+      change_cycle = now() - 1;
+    win_vld_q = dut.win_sb[ZR_SB_VLD];
   end
   if (change_cycle < 0) begin
     fail("latency: no beat was filtered with the impulse's update");

@@ -57,6 +57,10 @@ module zr_mimo (
   output wire [ZR_LANES*ZR_EPOCH_W-1:0] mimo_ep;
 
   wire [TAPS_W-1:0] mimo_taps;
+  reg [TAPS_W-1:0] in_taps_q;
+  reg [ZR_EPOCH_W-1:0] in_ep_q;
+  reg in_pre_q;
+  reg [ZR_OFF_W-1:0] in_off_q;
   reg [TAPS_W-1:0] dist_taps_q;
   reg [ZR_EPOCH_W-1:0] dist_ep_q;
   reg [ZR_LANES-1:0] dist_hold_q;
@@ -77,9 +81,28 @@ module zr_mimo (
     end
   endgenerate
 
+  // Input register of the taps
+  // The lane windows are registered in the components, so the taps take
+  // one stage more than the two of the distribution to stay with them.
+  always @(posedge clk) begin
+    in_taps_q <= mimo_taps;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_ep_q  <= {ZR_EPOCH_W{1'b0}};
+      in_pre_q <= 1'b0;
+      in_off_q <= {ZR_OFF_W{1'b0}};
+    end else begin
+      in_ep_q  <= upd_taps_ep;
+      in_pre_q <= upd_taps_pre;
+      in_off_q <= upd_taps_off;
+    end
+  end
+
   // Shared distribution register
   always @(posedge clk) begin
-    dist_taps_q <= mimo_taps;
+    dist_taps_q <= in_taps_q;
   end
 
   // Decode the preload hold per lane
@@ -89,7 +112,7 @@ module zr_mimo (
         if (!rst_n) begin
           dist_hold_q[j] <= 1'b0;
         end else begin
-          dist_hold_q[j] <= upd_taps_pre && (upd_taps_off > j);
+          dist_hold_q[j] <= in_pre_q && (in_off_q > j);
         end
       end
     end
@@ -99,7 +122,7 @@ module zr_mimo (
     if (!rst_n) begin
       dist_ep_q <= {ZR_EPOCH_W{1'b0}};
     end else begin
-      dist_ep_q <= upd_taps_ep;
+      dist_ep_q <= in_ep_q;
     end
   end
 

@@ -5,6 +5,7 @@ module zr_mimo_dot #(
     parameter integer IMAG = 0
 ) (
     clk,
+    dot_hold,
     dot_taps,
     dot_xi,
     dot_xq,
@@ -22,17 +23,13 @@ module zr_mimo_dot #(
   localparam integer PRODS = 2 * PAIR_COEFS;
   localparam integer PIECE_W = 3;
   localparam integer PIECES = ZR_SMP_W / PIECE_W;
-  localparam integer TERMS = PIECES * PRODS;
   localparam integer SLICE_W = ZR_NTAPS * ZR_SMP_W;
   localparam integer RND_SHIFT = ZR_TAP_FRAC;
-  localparam integer TREE_IN = TERMS + 1;
-  localparam integer STAGE3_LEVELS = 2;
-  // A group must divide the pair and hold a multiple of three taps, so that
-  // its terms fill whole compressors of level 1 and the tree is the same as
-  // over the flat list of terms.
+  // A group must divide the pair. Six compressor levels in the groups and
+  // eight here balance the two stages.
   localparam integer GROUP_COEFS = 6;
+  localparam integer GROUP_LEVELS = 6;
   localparam integer GROUPS = PAIR_COEFS / GROUP_COEFS;
-  localparam integer GROUP_OUTS = 2 * (PIECES * 2 * GROUP_COEFS / 3);
 
   // Tell whether a term is subtracted
   function automatic integer term_negated;
@@ -98,10 +95,12 @@ module zr_mimo_dot #(
   localparam integer QUOT_W = ACC_W - RND_SHIFT;
   localparam [63:0] CONST_FULL = term_constant(PRODS);
   localparam [ACC_W-1:0] CONST_TERM = CONST_FULL[ACC_W-1:0];
+  localparam integer GROUP_OUTS = tree_size(PIECES * 2 * GROUP_COEFS, GROUP_LEVELS);
+  localparam integer TREE_IN = GROUPS * GROUP_OUTS + 1;
   localparam integer LEVELS = tree_levels(TREE_IN);
-  localparam integer REG2_LEVEL = LEVELS - STAGE3_LEVELS;
 
   input wire clk;
+  input wire dot_hold;
   input wire [TAPS_W-1:0] dot_taps;
   input wire [SLICE_W-1:0] dot_xi;
   input wire [SLICE_W-1:0] dot_xq;
@@ -114,6 +113,11 @@ module zr_mimo_dot #(
   // verilator lint_on UNUSEDSIGNAL
   wire [QUOT_W-1:0] dot_quot;
   wire dot_ovf;
+  reg [TAPS_W-1:0] dot_taps_q;
+  reg [SLICE_W-1:0] dot_xi_q;
+  reg [SLICE_W-1:0] dot_xq_q;
+  reg [SLICE_W-1:0] dot_yi_q;
+  reg [SLICE_W-1:0] dot_yq_q;
   wire [PRODS*ZR_SMP_W-1:0] dot_smp;
   wire [GROUPS*GROUP_OUTS*ACC_W-1:0] dot_csa;
 
@@ -121,6 +125,21 @@ module zr_mimo_dot #(
   genvar group;
   genvar level;
   genvar node;
+
+  // Lane distribution register
+  always @(posedge clk) begin
+    if (!dot_hold) begin
+      dot_taps_q <= dot_taps;
+    end
+  end
+
+  // Register the lane window
+  always @(posedge clk) begin
+    dot_xi_q <= dot_xi;
+    dot_xq_q <= dot_xq;
+    dot_yi_q <= dot_yi;
+    dot_yq_q <= dot_yq;
+  end
 
   // Select the sample of each product
   generate
@@ -130,18 +149,18 @@ module zr_mimo_dot #(
       localparam integer USE_Q = (k % 2) ^ IMAG;
 
       if (POL_Y == 0 && USE_Q == 0) begin : g_xi
-        assign dot_smp[k*ZR_SMP_W+:ZR_SMP_W] = dot_xi[ELEM*ZR_SMP_W+:ZR_SMP_W];
+        assign dot_smp[k*ZR_SMP_W+:ZR_SMP_W] = dot_xi_q[ELEM*ZR_SMP_W+:ZR_SMP_W];
       end else if (POL_Y == 0) begin : g_xq
-        assign dot_smp[k*ZR_SMP_W+:ZR_SMP_W] = dot_xq[ELEM*ZR_SMP_W+:ZR_SMP_W];
+        assign dot_smp[k*ZR_SMP_W+:ZR_SMP_W] = dot_xq_q[ELEM*ZR_SMP_W+:ZR_SMP_W];
       end else if (USE_Q == 0) begin : g_yi
-        assign dot_smp[k*ZR_SMP_W+:ZR_SMP_W] = dot_yi[ELEM*ZR_SMP_W+:ZR_SMP_W];
+        assign dot_smp[k*ZR_SMP_W+:ZR_SMP_W] = dot_yi_q[ELEM*ZR_SMP_W+:ZR_SMP_W];
       end else begin : g_yq
-        assign dot_smp[k*ZR_SMP_W+:ZR_SMP_W] = dot_yq[ELEM*ZR_SMP_W+:ZR_SMP_W];
+        assign dot_smp[k*ZR_SMP_W+:ZR_SMP_W] = dot_yq_q[ELEM*ZR_SMP_W+:ZR_SMP_W];
       end
     end
   endgenerate
 
-  // Multiply and compress the first level in groups of taps
+  // Multiply and compress in groups of taps
   // The groups leave the ones of their inverted pieces and the weights of
   // their flipped sign bits to CONST_TERM.
   generate
@@ -154,10 +173,11 @@ module zr_mimo_dot #(
           .FILT_PAIR(FILT_PAIR),
           .IMAG     (IMAG),
           .GROUP    (group),
-          .COEFS    (GROUP_COEFS)
+          .COEFS    (GROUP_COEFS),
+          .LEVELS   (GROUP_LEVELS)
       ) u_group (
           .clk       (clk),
-          .group_taps(dot_taps[POS+:WIDTH]),
+          .group_taps(dot_taps_q[POS+:WIDTH]),
           .group_smp (dot_smp[2*FIRST*ZR_SMP_W+:2*GROUP_COEFS*ZR_SMP_W]),
           .group_csa (dot_csa[group*GROUP_OUTS*ACC_W+:GROUP_OUTS*ACC_W])
       );
@@ -165,58 +185,44 @@ module zr_mimo_dot #(
   endgenerate
 
   // Compress the rest of the tree with 3:2 compressors
-  // Level 1 holds the group outputs and the constant. Each level combines
-  // nodes 3i, 3i + 1 and 3i + 2 of the level below into a sum and a carry,
-  // and moves the nodes left over to its end. The carry drops its top bit,
-  // as the adder width allows. The outputs of level REG2_LEVEL are
-  // registered.
+  // Level 0 holds the registered group outputs and the constant. Each level
+  // combines nodes 3i, 3i + 1 and 3i + 2 of the level below into a sum and a
+  // carry, and moves the nodes left over to its end. The carry drops its top
+  // bit, as the adder width allows.
   generate
-    for (level = 1; level <= LEVELS; level = level + 1) begin : g_level
+    for (level = 0; level <= LEVELS; level = level + 1) begin : g_level
       localparam integer SIZE = tree_size(TREE_IN, level);
-      localparam integer PREV_GROUPS = tree_size(TREE_IN, level - 1) / 3;
+      localparam integer PREV_GROUPS = (level == 0) ? 0 : tree_size(TREE_IN, level - 1) / 3;
 
       for (node = 0; node < SIZE; node = node + 1) begin : g_node
         wire [ACC_W-1:0] value;
-        wire [ACC_W-1:0] out;
 
-        if (level == 1 && node == GROUPS * GROUP_OUTS) begin : g_const
+        if (level == 0 && node == GROUPS * GROUP_OUTS) begin : g_const
           assign value = CONST_TERM;
-        end else if (level == 1) begin : g_csa
+        end else if (level == 0) begin : g_csa
           assign value = dot_csa[node*ACC_W+:ACC_W];
         end else if (node >= 2 * PREV_GROUPS) begin : g_pass
-          assign value = g_level[level-1].g_node[node+PREV_GROUPS].out;
+          assign value = g_level[level-1].g_node[node+PREV_GROUPS].value;
         end else if (node % 2 == 0) begin : g_sum
-          assign value = g_level[level-1].g_node[3*(node/2)].out
-              ^ g_level[level-1].g_node[3*(node/2)+1].out
-              ^ g_level[level-1].g_node[3*(node/2)+2].out;
+          assign value = g_level[level-1].g_node[3*(node/2)].value
+              ^ g_level[level-1].g_node[3*(node/2)+1].value
+              ^ g_level[level-1].g_node[3*(node/2)+2].value;
         end else begin : g_carry
           wire [ACC_W-2:0] a;
           wire [ACC_W-2:0] b;
           wire [ACC_W-2:0] c;
 
-          assign a = g_level[level-1].g_node[3*(node/2)].out[ACC_W-2:0];
-          assign b = g_level[level-1].g_node[3*(node/2)+1].out[ACC_W-2:0];
-          assign c = g_level[level-1].g_node[3*(node/2)+2].out[ACC_W-2:0];
+          assign a = g_level[level-1].g_node[3*(node/2)].value[ACC_W-2:0];
+          assign b = g_level[level-1].g_node[3*(node/2)+1].value[ACC_W-2:0];
+          assign c = g_level[level-1].g_node[3*(node/2)+2].value[ACC_W-2:0];
           assign value = {(a & b) | (a & c) | (b & c), 1'b0};
-        end
-
-        if (level == REG2_LEVEL) begin : g_reg
-          reg [ACC_W-1:0] value_q;
-
-          always @(posedge clk) begin
-            value_q <= value;
-          end
-
-          assign out = value_q;
-        end else begin : g_wire
-          assign out = value;
         end
       end
     end
   endgenerate
 
   // Add, round and saturate
-  assign dot_total = g_level[LEVELS].g_node[0].out + g_level[LEVELS].g_node[1].out;
+  assign dot_total = g_level[LEVELS].g_node[0].value + g_level[LEVELS].g_node[1].value;
   assign dot_quot  = dot_total[ACC_W-1:RND_SHIFT];
   assign dot_ovf   = ~(&dot_quot[QUOT_W-1:ZR_SMP_W-1]) & (|dot_quot[QUOT_W-1:ZR_SMP_W-1]);
 

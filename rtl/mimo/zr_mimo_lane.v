@@ -40,18 +40,10 @@ module zr_mimo_lane #(
   output wire [ZR_SMP_W-1:0] lane_zyq;
   output reg [ZR_EPOCH_W-1:0] lane_ep;
 
-  reg [TAPS_W-1:0] lane_taps_q;
   reg [ZR_EPOCH_W-1:0] lane_ep_q;
   reg [ZR_EPOCH_W-1:0] lane_ep_s1;
-  reg [ZR_EPOCH_W-1:0] lane_ep_s2;
 
-  // Lane distribution register
-  always @(posedge clk) begin
-    if (!lane_hold) begin
-      lane_taps_q <= dist_taps;
-    end
-  end
-
+  // Hold the epoch with the lane distribution registers of the components
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_ep_q <= {ZR_EPOCH_W{1'b0}};
@@ -64,12 +56,10 @@ module zr_mimo_lane #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_ep_s1 <= {ZR_EPOCH_W{1'b0}};
-      lane_ep_s2 <= {ZR_EPOCH_W{1'b0}};
       lane_ep <= {ZR_EPOCH_W{1'b0}};
     end else begin
       lane_ep_s1 <= lane_ep_q;
-      lane_ep_s2 <= lane_ep_s1;
-      lane_ep <= lane_ep_s2;
+      lane_ep <= lane_ep_s1;
     end
   end
 
@@ -79,7 +69,8 @@ module zr_mimo_lane #(
       .IMAG     (0)
   ) u_dot_xi (
       .clk     (clk),
-      .dot_taps(lane_taps_q[0+:PAIR_X_W]),
+      .dot_hold(lane_hold),
+      .dot_taps(dist_taps[0+:PAIR_X_W]),
       .dot_xi  (lane_xi),
       .dot_xq  (lane_xq),
       .dot_yi  (lane_yi),
@@ -92,7 +83,8 @@ module zr_mimo_lane #(
       .IMAG     (1)
   ) u_dot_xq (
       .clk     (clk),
-      .dot_taps(lane_taps_q[0+:PAIR_X_W]),
+      .dot_hold(lane_hold),
+      .dot_taps(dist_taps[0+:PAIR_X_W]),
       .dot_xi  (lane_xi),
       .dot_xq  (lane_xq),
       .dot_yi  (lane_yi),
@@ -105,7 +97,8 @@ module zr_mimo_lane #(
       .IMAG     (0)
   ) u_dot_yi (
       .clk     (clk),
-      .dot_taps(lane_taps_q[PAIR_X_W+:PAIR_Y_W]),
+      .dot_hold(lane_hold),
+      .dot_taps(dist_taps[PAIR_X_W+:PAIR_Y_W]),
       .dot_xi  (lane_xi),
       .dot_xq  (lane_xq),
       .dot_yi  (lane_yi),
@@ -118,7 +111,8 @@ module zr_mimo_lane #(
       .IMAG     (1)
   ) u_dot_yq (
       .clk     (clk),
-      .dot_taps(lane_taps_q[PAIR_X_W+:PAIR_Y_W]),
+      .dot_hold(lane_hold),
+      .dot_taps(dist_taps[PAIR_X_W+:PAIR_Y_W]),
       .dot_xi  (lane_xi),
       .dot_xq  (lane_xq),
       .dot_yi  (lane_yi),
