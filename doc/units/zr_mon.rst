@@ -440,12 +440,29 @@ start while ``busy`` abandons the running computation and begins again. The
 result saturates exactly when ``den <= 2^(POW - QUO_W)``. Reset clears
 ``quo`` to 0 and ``busy`` and ``done`` to 0.
 
+Pipeline
+--------
+
+Every tile boundary of zr_mon is registered. Each lane of the singularity
+detector (zr_mon_sing_lane) registers its four samples and forms the
+correlation and the two powers in the next cycle, each as one sum of two
+products whose partial products share a compressor tree and one
+carry-propagate adder. The SNR detector (zr_mon_snr) registers the beat on
+``cpr_*`` with the format of each lane and the committed LLR gain, slices
+and forms the errors in the next cycle, and then squares the errors of two
+lanes and sums the four squares in one stage, again as one compressor tree.
+Five adder levels then sum the pairs of the beat. The block stage stays 8
+cycles after the beat. The committed gain is taken a cycle before the
+commit beat, which is exact because the bank holds it from the arm of a
+commit to its completion.
+
 Reset
 -----
 
 Reset clears every block, sum, counter, lock state, ``mon_los`` and the SNR
 and power outputs to 0, sets ``mon_llr_scale`` and ``mon_llr_scale_cmt`` to
-32, clears the delayed restarts of ``csr_sb``, loads the hold-off with 4096 and loads the active settings with their reset values. There is one
+32, clears the delayed restarts of ``csr_sb``, loads the register of the
+committed LLR gain with its reset value, loads the hold-off with 4096 and loads the active settings with their reset values. There is one
 clock domain, so this is the only reset.
 
 Unit tests

@@ -103,6 +103,7 @@ struct zr_mon {
   int sing_singular;
   uint32_t early;
   int estimated;
+  int gain_cmt;
 
   mon_event ev[MON_MAX_EVENTS];
   int nev;
@@ -176,6 +177,7 @@ void zr_mon_reset(zr_mon *u, zr_mon_out *out) {
   u->active.sing_thr = ZR_RST_MON_SING_THR;
   u->active.sing_hold = ZR_RST_MON_SING_HOLD;
   u->active.llr_gain = ZR_RST_MON_LLR_GAIN;
+  u->gain_cmt = ZR_RST_MON_LLR_GAIN;
   u->fmt = ZR_RST_FMT;
   u->hold = ZR_RST_MON_SING_HOLD;
 
@@ -522,14 +524,18 @@ void zr_mon_step(zr_mon *u, const zr_mon_in *in, const zr_cfg *cfg, zr_mon_out *
   zr_pipe_shift(&u->sing_pipe, &port, &stage);
   sing_stage(u, &stage);
 
-  /* Scale the SNR on the ports by the gain of the next cycle and the committed gain */
+  /* Scale the SNR on the ports by the gain of the next cycle and the committed gain.
+   * zr_mon_snr registers the committed gain, which the bank holds from the arm
+   * of a commit to its completion. */
   const zr_sb *sb = &in->cpr->cpr_sb;
-  int gain_next = sb->vld && sb->cmt ? cfg->mon_llr_gain : u->active.llr_gain;
+  int gain_cmt = u->gain_cmt;
+  int gain_next = sb->vld && sb->cmt ? gain_cmt : u->active.llr_gain;
+  u->gain_cmt = cfg->mon_llr_gain;
   u->estimated |= u->out.snr_stb;
   int scale = ZR_RST_LLR_SCALE, scale_cmt = ZR_RST_LLR_SCALE;
   if (u->estimated) {
     scale = llr_scale_of(gain_next, u->out.snr);
-    scale_cmt = llr_scale_of(cfg->mon_llr_gain, u->out.snr);
+    scale_cmt = llr_scale_of(gain_cmt, u->out.snr);
   }
 
   apply_events(u);

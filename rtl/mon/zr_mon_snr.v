@@ -42,6 +42,7 @@ module zr_mon_snr (
   localparam integer DEC2_W = 19;
   localparam integer ERR2_W = 24;
   localparam integer TREE_LAT = 6;
+  localparam integer PAIRS = ZR_LANES / 2;
   localparam integer SB_LAT = TREE_LAT + 2;
   localparam integer ESUM_W = ERR2_W + TREE_LAT;
   localparam integer DSUM_W = DEC2_W + TREE_LAT;
@@ -96,86 +97,95 @@ module zr_mon_snr (
   output wire mon_eq_lock;
   output wire mon_car_lock;
 
-  wire    [      SYM_BUS_W-1:0] in_data          [0:2*POLS-1];
-  wire    [ZR_LANES*ERR2_W-1:0] err_terms        [  0:POLS-1];
-  wire    [ZR_LANES*DEC2_W-1:0] dec_terms        [  0:POLS-1];
-  wire    [         ESUM_W-1:0] err_beat         [  0:POLS-1];
-  wire    [         DSUM_W-1:0] dec_beat         [  0:POLS-1];
+  reg     [       SYM_BUS_W-1:0] in_data          [0:2*POLS-1];
+  reg     [        ZR_LANES-1:0] in_fmt;
+  wire    [  ZR_LANES*ERR_W-1:0] err_i1           [  0:POLS-1];
+  wire    [  ZR_LANES*ERR_W-1:0] err_q1           [  0:POLS-1];
+  wire    [ ZR_LANES*DEC2_W-1:0] dec1             [  0:POLS-1];
+  wire    [PAIRS*(ERR2_W+1)-1:0] err_terms        [  0:POLS-1];
+  wire    [PAIRS*(DEC2_W+1)-1:0] dec_terms        [  0:POLS-1];
+  wire    [          ESUM_W-1:0] err_beat         [  0:POLS-1];
+  wire    [          DSUM_W-1:0] dec_beat         [  0:POLS-1];
 
   // Sideband beside the tree
-  reg     [         SB_LAT-1:0] vld_pipe_q;
-  reg     [         SB_LAT-1:0] restart_pipe_q;
-  reg     [                7:0] slip_pipe_q      [0:SB_LAT-1];
+  reg     [          SB_LAT-1:0] vld_pipe_q;
+  reg     [          SB_LAT-1:0] restart_pipe_q;
+  reg     [                 7:0] slip_pipe_q      [0:SB_LAT-1];
 
   // Block stage
-  wire                          block_vld;
-  wire                          block_restart;
-  wire                          first;
-  wire                          last;
-  wire    [   ZR_MON_BLK_W-1:0] shift;
-  reg     [          ACC_W-1:0] err_acc_q        [  0:POLS-1];
-  reg     [          ACC_W-1:0] dec_acc_q        [  0:POLS-1];
-  reg     [         SLIP_W-1:0] slip_acc_q;
-  reg     [ ZR_MON_RATIO_W-1:0] block_eq_thr_q;
-  reg     [ ZR_MON_RATIO_W-1:0] block_slip_max_q;
-  wire    [          ACC_W-1:0] err_next         [  0:POLS-1];
-  wire    [          ACC_W-1:0] dec_next         [  0:POLS-1];
-  wire    [         SLIP_W-1:0] slip_next;
+  wire                           block_vld;
+  wire                           block_restart;
+  wire                           first;
+  wire                           last;
+  wire    [    ZR_MON_BLK_W-1:0] shift;
+  reg     [           ACC_W-1:0] err_acc_q        [  0:POLS-1];
+  reg     [           ACC_W-1:0] dec_acc_q        [  0:POLS-1];
+  reg     [          SLIP_W-1:0] slip_acc_q;
+  reg     [  ZR_MON_RATIO_W-1:0] block_eq_thr_q;
+  reg     [  ZR_MON_RATIO_W-1:0] block_slip_max_q;
+  wire    [           ACC_W-1:0] err_next         [  0:POLS-1];
+  wire    [           ACC_W-1:0] dec_next         [  0:POLS-1];
+  wire    [          SLIP_W-1:0] slip_next;
 
   // Block totals
-  reg                           done_q;
-  reg     [          ACC_W-1:0] err_total_q      [  0:POLS-1];
-  reg     [          ACC_W-1:0] dec_total_q      [  0:POLS-1];
-  reg     [         SLIP_W-1:0] slip_total_q;
-  reg     [   ZR_MON_BLK_W-1:0] shift_q;
-  reg     [ ZR_MON_RATIO_W-1:0] eq_thr_q;
-  reg     [ ZR_MON_RATIO_W-1:0] slip_max_q;
+  reg                            done_q;
+  reg     [           ACC_W-1:0] err_total_q      [  0:POLS-1];
+  reg     [           ACC_W-1:0] dec_total_q      [  0:POLS-1];
+  reg     [          SLIP_W-1:0] slip_total_q;
+  reg     [    ZR_MON_BLK_W-1:0] shift_q;
+  reg     [  ZR_MON_RATIO_W-1:0] eq_thr_q;
+  reg     [  ZR_MON_RATIO_W-1:0] slip_max_q;
 
   // Means, normalization and the reciprocal
-  reg                           mean_q;
-  reg                           pow_q;
-  reg     [          POW_W-1:0] err_pow_q        [  0:POLS-1];
-  reg     [          POW_W-1:0] sig_pow_q        [  0:POLS-1];
-  reg                           norm_q;
-  reg     [          POW_W-1:0] err_norm_q       [  0:POLS-1];
-  reg     [        SHIFT_W-1:0] zeros_q          [  0:POLS-1];
-  reg                           err_zero_q       [  0:POLS-1];
-  wire                          recip_done       [  0:POLS-1];
+  reg                            mean_q;
+  reg                            pow_q;
+  reg     [           POW_W-1:0] err_pow_q        [  0:POLS-1];
+  reg     [           POW_W-1:0] sig_pow_q        [  0:POLS-1];
+  reg                            norm_q;
+  reg     [           POW_W-1:0] err_norm_q       [  0:POLS-1];
+  reg     [         SHIFT_W-1:0] zeros_q          [  0:POLS-1];
+  reg                            err_zero_q       [  0:POLS-1];
+  wire                           recip_done       [  0:POLS-1];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                          recip_busy       [  0:POLS-1];
+  wire                           recip_busy       [  0:POLS-1];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [        RECIP_W-1:0] recip_quo        [  0:POLS-1];
+  wire    [         RECIP_W-1:0] recip_quo        [  0:POLS-1];
 
   // Product, shift and rounding
-  reg                           part_q;
-  reg     [          POW_W-1:0] part_lo_q        [  0:POLS-1];
-  reg     [          POW_W-1:0] part_hi_q        [  0:POLS-1];
-  reg                           prod_q;
-  reg     [         PROD_W-1:0] product_q        [  0:POLS-1];
-  reg                           keep_q;
-  reg     [         KEEP_W-1:0] keep_value_q     [  0:POLS-1];
-  reg                           keep_over_q      [  0:POLS-1];
-  reg     [          SNR_W-1:0] snr_q            [  0:POLS-1];
-  wire    [         PROD_W-1:0] kept             [  0:POLS-1];
+  reg                            part_q;
+  reg     [           POW_W-1:0] part_lo_q        [  0:POLS-1];
+  reg     [           POW_W-1:0] part_hi_q        [  0:POLS-1];
+  reg                            prod_q;
+  reg     [          PROD_W-1:0] product_q        [  0:POLS-1];
+  reg                            keep_q;
+  reg     [          KEEP_W-1:0] keep_value_q     [  0:POLS-1];
+  reg                            keep_over_q      [  0:POLS-1];
+  reg     [           SNR_W-1:0] snr_q            [  0:POLS-1];
+  wire    [          PROD_W-1:0] kept             [  0:POLS-1];
 
   // LLR scale
-  wire    [            SNR_W:0] snr_sum;
-  wire    [ ZR_LLR_SCALE_W-1:0] scale_active;
-  wire    [ ZR_LLR_SCALE_W-1:0] scale_cmt;
-  reg                           estimated_q;
+  wire    [             SNR_W:0] snr_sum;
+  wire    [  ZR_LLR_SCALE_W-1:0] scale_active;
+  wire    [  ZR_LLR_SCALE_W-1:0] scale_cmt;
+  reg                            estimated_q;
+  reg     [  ZR_MON_RATIO_W-1:0] gain_cmt_q;
 
   // Lock evaluation
-  wire                          eq_good;
-  wire                          car_good;
+  wire                           eq_good;
+  wire                           car_good;
 
-  integer                       s;
+  integer                        s;
   genvar gp;
   genvar gj;
 
-  assign in_data[0] = cpr_xi;
-  assign in_data[1] = cpr_xq;
-  assign in_data[2] = cpr_yi;
-  assign in_data[3] = cpr_yq;
+  // Register the beat and its slicer formats
+  always @(posedge clk) begin
+    in_data[0] <= cpr_xi;
+    in_data[1] <= cpr_xq;
+    in_data[2] <= cpr_yi;
+    in_data[3] <= cpr_yq;
+    in_fmt     <= lane_fmt;
+  end
 
   // Decide each axis and form the error and decision energies
   generate
@@ -189,20 +199,14 @@ module zr_mon_snr (
         reg [DEC2_W-1:0] dec_sq_q;
         reg signed [ERR_W-1:0] err_i1_q;
         reg signed [ERR_W-1:0] err_q1_q;
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire signed [2*ERR_W-1:0] err_i_sq;
-        wire signed [2*ERR_W-1:0] err_q_sq;
-        /* verilator lint_on UNUSEDSIGNAL */
         reg [DEC2_W-1:0] dec1_q;
-        reg [ERR2_W-1:0] err2_q;
-        reg [DEC2_W-1:0] dec2_q;
 
         assign value_i = in_data[2*gp][gj*ZR_SMP_W+:ZR_SMP_W];
         assign value_q = in_data[2*gp+1][gj*ZR_SMP_W+:ZR_SMP_W];
 
         // slice with the hard decision of zr_dmap
         always @* begin
-          if (lane_fmt[gj] == ZR_FMT_16QAM[0]) begin
+          if (in_fmt[gj] == ZR_FMT_16QAM[0]) begin
             if (value_i >= EDGE) begin
               dec_i = LEVEL_OUT;
             end else if (value_i >= 0) begin
@@ -237,23 +241,43 @@ module zr_mon_snr (
           dec1_q   <= dec_sq_i + dec_sq_q;
         end
 
-        // square the errors
-        assign err_i_sq = err_i1_q * err_i1_q;
-        assign err_q_sq = err_q1_q * err_q1_q;
-
-        always @(posedge clk) begin
-          err2_q <= err_i_sq[ERR2_W-1:0] + err_q_sq[ERR2_W-1:0];
-          dec2_q <= dec1_q;
-        end
-
-        assign err_terms[gp][gj*ERR2_W+:ERR2_W] = err2_q;
-        assign dec_terms[gp][gj*DEC2_W+:DEC2_W] = dec2_q;
+        assign err_i1[gp][gj*ERR_W+:ERR_W] = err_i1_q;
+        assign err_q1[gp][gj*ERR_W+:ERR_W] = err_q1_q;
+        assign dec1[gp][gj*DEC2_W+:DEC2_W] = dec1_q;
       end
 
-      // sum the lanes of the beat
+      // Square the errors and sum them over pairs of lanes
+      // The four squares of a pair share one compressor tree and one
+      // carry-propagate adder. An error lies within plus or minus 2,432, so
+      // the sum is exact in ERR2_W + 1 bits.
+      for (gj = 0; gj < PAIRS; gj = gj + 1) begin : g_pair
+        wire signed [ERR_W-1:0] a_i;
+        wire signed [ERR_W-1:0] a_q;
+        wire signed [ERR_W-1:0] b_i;
+        wire signed [ERR_W-1:0] b_q;
+        reg [ERR2_W:0] err2_q;
+        reg [DEC2_W:0] dec2_q;
+
+        assign a_i = err_i1[gp][2*gj*ERR_W+:ERR_W];
+        assign a_q = err_q1[gp][2*gj*ERR_W+:ERR_W];
+        assign b_i = err_i1[gp][(2*gj+1)*ERR_W+:ERR_W];
+        assign b_q = err_q1[gp][(2*gj+1)*ERR_W+:ERR_W];
+
+        always @(posedge clk) begin
+          err2_q <= a_i * a_i + a_q * a_q + b_i * b_i + b_q * b_q;
+          dec2_q <= {1'b0, dec1[gp][2*gj*DEC2_W+:DEC2_W]}
+              + {1'b0, dec1[gp][(2*gj+1)*DEC2_W+:DEC2_W]};
+        end
+
+        assign err_terms[gp][gj*(ERR2_W+1)+:ERR2_W+1] = err2_q;
+        assign dec_terms[gp][gj*(DEC2_W+1)+:DEC2_W+1] = dec2_q;
+      end
+
+      // sum the pairs of the beat
       zr_mon_tree #(
-          .COUNT (ZR_LANES),
-          .IN_W  (ERR2_W),
+          .COUNT (PAIRS),
+          .IN_W  (ERR2_W + 1),
+          .LEVELS(TREE_LAT - 1),
           .SIGNED(0)
       ) u_err_tree (
           .clk  (clk),
@@ -262,8 +286,9 @@ module zr_mon_snr (
       );
 
       zr_mon_tree #(
-          .COUNT (ZR_LANES),
-          .IN_W  (DEC2_W),
+          .COUNT (PAIRS),
+          .IN_W  (DEC2_W + 1),
+          .LEVELS(TREE_LAT - 1),
           .SIGNED(0)
       ) u_dec_tree (
           .clk  (clk),
@@ -503,10 +528,21 @@ module zr_mon_snr (
   // Scale the last SNR by the active and by the committed gain
   assign snr_sum = {1'b0, snr_q[0]} + {1'b0, snr_q[1]};
   assign scale_active = llr_scale_of(llr_gain, snr_sum);
-  assign scale_cmt = llr_scale_of(llr_gain_cmt, snr_sum);
+  assign scale_cmt = llr_scale_of(gain_cmt_q, snr_sum);
 
   // Load the scale of the gain active in the next cycle, so that a gain
   // committed on the beat in cpr_* reaches the following beats at once
+  // Register the committed gain
+  // The bank holds it from the arm of a commit to its completion, so the
+  // register is never a cycle behind on a commit beat.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_cmt_q <= ZR_RST_MON_LLR_GAIN[ZR_MON_RATIO_W-1:0];
+    end else begin
+      gain_cmt_q <= llr_gain_cmt;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       estimated_q       <= 1'b0;

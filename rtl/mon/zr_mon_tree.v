@@ -6,12 +6,12 @@ module zr_mon_tree (
     sum
 );
 
+  // Six levels hold up to 64 terms, so the latency is the same at every lane count
   parameter integer COUNT = 8;
   parameter integer IN_W = 24;
+  parameter integer LEVELS = 6;
   parameter integer SIGNED = 0;
 
-  // Six levels hold up to 64 terms, so the latency is the same at every lane count
-  localparam integer LEVELS = 6;
   localparam integer SLOTS = 1 << LEVELS;
   localparam integer OUT_W = IN_W + LEVELS;
 

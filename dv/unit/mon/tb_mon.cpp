@@ -176,12 +176,15 @@ class Model {
     if (in.cpr_sb.cmt) fmt_ = in.fmt;
     if (in.cpr_sb.vld && in.cpr_sb.cmt) act_ = in.csr;
 
-    // LLR scale of the SNR shown now, at the gain of the next cycle and at the committed gain
+    // LLR scale of the SNR shown now, at the gain of the next cycle and at the committed gain,
+    // which zr_mon_snr registers
+    const int gain_cmt = gain_cmt_;
+    gain_cmt_ = in.csr.llr_gain;
     estimated_ = estimated_ || stb_;
     if (estimated_) {
-      const int gain_next = (in.cpr_sb.vld && in.cpr_sb.cmt) ? in.csr.llr_gain : act.llr_gain;
+      const int gain_next = (in.cpr_sb.vld && in.cpr_sb.cmt) ? gain_cmt : act.llr_gain;
       scale_ = scale_of(gain_next);
-      scale_cmt_ = scale_of(in.csr.llr_gain);
+      scale_cmt_ = scale_of(gain_cmt);
     }
 
     // restarts on the input sideband, bit k from k cycles ago
@@ -439,6 +442,7 @@ class Model {
   int fmt_ = ZR_RST_FMT;
   uint32_t early_ = 0;
   bool estimated_ = false;
+  int gain_cmt_ = ZR_RST_MON_LLR_GAIN;
 
   // outputs
   int scale_ = ZR_RST_LLR_SCALE, scale_cmt_ = ZR_RST_LLR_SCALE, los_ = 0, sing_req_ = 0, snr_[2] = {0, 0};
