@@ -17,9 +17,9 @@ unit waits for them. The latency therefore depends on the lane count ``L``:
 
 .. code-block:: text
 
-   ZR_LAT_CPR = ceil(4 ZR_CPR_WIN_HALF / L) + 10
+   ZR_LAT_CPR = ceil(4 ZR_CPR_WIN_HALF / L) + 11
 
-which is 11 cycles at 52 lanes, 16 at 8 lanes and 22 at 4 lanes with
+which is 12 cycles at 52 lanes, 17 at 8 lanes and 23 at 4 lanes with
 ``ZR_CPR_WIN_HALF`` = 12. Both are in ``zr_params.vh``.
 
 The estimate is ambiguous by a multiple of a quarter turn, and zr_cpr does not
@@ -128,11 +128,12 @@ row, 10 in the others, and the middle ring still in the estimate). A longer
 window costs output SNR when the carrier has phase noise. On ``conv``
 (18 dB, 500 kHz) the chain gave 17.48, 17.39 and 17.31 dB with 17, 25 and 33
 groups, every symbol scored. The window of 25 groups is the compromise, and
-at 52 lanes it keeps ``ZR_LAT_CPR`` at 11 cycles.
+at 52 lanes it keeps ``ZR_LAT_CPR`` at 12 cycles.
 
 At 52 lanes zr_cpr scores 104 symbols a beat, each against 32 test phases.
 One metric slice is 31,588 cells at the slow ASAP7 corner and meets
-2,080 ps with 471.8 ps of slack before placement (``make sta-cpr-metric``),
+2,080 ps with 471.8 ps of slack before placement (``make sta-cpr-metric``,
+taken before the metric registered its input),
 against 25,079 cells with the clamp at 15. The 52-lane metric is therefore
 about 3.3 million cells.
 
@@ -292,26 +293,34 @@ Timing
 ------
 
 Cycle 0 is the cycle in which a beat is on ``foe_*``, and ``A`` is
-``ZR_LAT_CPR - 10``, the number of later beats the window reaches into.
+``ZR_LAT_CPR - 11``, the number of later beats the window reaches into.
 
 ============ ===============================================================
 Cycle        Event
 ============ ===============================================================
-0            Beat on ``foe_*``, settings selected per lane, symbols rotated
-             by the 32 test phases
-1            Distances of the scored symbols
-2            Group sums ``D_t`` enter the window line
-A + 3        The four runs of each window sum, groups ``g - 12`` to
+0            Beat on ``foe_*``, settings selected per lane, each scored
+             symbol and its format registered in its metric
+1            Symbols rotated by the 32 test phases
+2            Distances of the scored symbols
+3            Group sums ``D_t`` enter the window line
+A + 4        The four runs of each window sum, groups ``g - 12`` to
              ``g - 6``, ``g - 5`` to ``g + 1``, ``g + 2`` to ``g + 8`` and
              ``g + 9`` to ``g + 12``
-A + 4        Window sums ``M_t`` of every group of the beat
-A + 5        Estimates ``t*``
-A + 6        Unwrap, the quadrant state advances at the end of the cycle
-A + 7        Slips against the reference, sine and cosine of each group
-A + 8        Reference and rate take the sum of the beat
-A + 10       Beat on ``cpr_*`` with its ``cpr_slip_cnt`` and
+A + 5        Window sums ``M_t`` of every group of the beat
+A + 6        Estimates ``t*``
+A + 7        Unwrap, the quadrant state advances at the end of the cycle
+A + 8        Slips against the reference, sine and cosine of each group,
+             selected per lane between the estimate and phase 0 into the
+             lane registers
+A + 9        Reference and rate take the sum of the beat
+A + 11       Beat on ``cpr_*`` with its ``cpr_slip_cnt`` and
              ``cpr_slip_idx``
 ============ ===============================================================
+
+Every tile boundary is registered. Each metric registers its symbol and
+format at its input, so no path runs from ``foe_*`` into the rotation by
+the test phases, and each lane of the correction takes its sine and cosine
+from its own register, after the choice between the estimate and phase 0.
 
 Reset and reacquisition
 -----------------------

@@ -33,7 +33,8 @@
 #define BK_CPR_RATE_SHIFT 7
 #define BK_CPR_ERR_MAX 31
 #define BK_CPR_RATE_W 20
-#define BK_CPR_AHEAD(lanes) (ZR_LAT_CPR_L(lanes) - 10)
+#define BK_CPR_FIXED 11
+#define BK_CPR_AHEAD(lanes) (ZR_LAT_CPR_L(lanes) - BK_CPR_FIXED)
 
 typedef struct {
   int v[2][2][ZR_MAX_LANES];
@@ -659,7 +660,7 @@ void zr_back_step(zr_back *b, const int z[2][2][ZR_MAX_LANES], const zr_sb *sb,
 
   /* zr_cpr takes the beat on foe_* and finishes the one before it */
   cpr_accept(b, &b->foe_port[c & BK_RING_MASK], cfg, &b->cpr_ring[c & (BK_CPR_RING - 1)]);
-  cpr_finish(b, c, &b->cpr_port[(c + 10) & BK_RING_MASK]);
+  cpr_finish(b, c, &b->cpr_port[(c + BK_CPR_FIXED) & BK_RING_MASK]);
 
   /* zr_dmap takes the beat on cpr_* */
   dmap_step(b, &b->cpr_port[c & BK_RING_MASK].beat, cfg, &b->fec_port[(c + ZR_LAT_DMAP) & BK_RING_MASK]);
@@ -1219,7 +1220,7 @@ static void measure(int lanes, double snr_db, double linewidth_hz, double foffse
     if (src < beats / 3) continue;
 
     /* Score the beat that zr_cpr finished in this cycle */
-    o = &t->b->cpr_port[(t->b->cyc + 9) & BK_RING_MASK];
+    o = &t->b->cpr_port[(t->b->cyc + BK_CPR_FIXED - 1) & BK_RING_MASK];
     for (pol = 0; pol < 2; pol++) {
       double e4[4] = {0.0, 0.0, 0.0, 0.0}, s4 = 0.0;
       int best = 0;

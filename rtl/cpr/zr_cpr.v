@@ -33,7 +33,7 @@ module zr_cpr (
   localparam integer SYM_BUS_W = ZR_LANES * ZR_SMP_W;
   localparam integer POLS = 2;
   localparam integer GROUPS = ZR_LANES / CPR_GROUP;
-  localparam integer AHEAD = ZR_LAT_CPR - 10;
+  localparam integer AHEAD = ZR_LAT_CPR - 11;
   localparam integer SCORED = {31'd0, CPR_METRIC_MASK[0]} + {31'd0, CPR_METRIC_MASK[1]}
       + {31'd0, CPR_METRIC_MASK[2]} + {31'd0, CPR_METRIC_MASK[3]};
   localparam integer MSYMS = GROUPS * SCORED;
@@ -45,9 +45,9 @@ module zr_cpr (
   localparam integer COEF_W = 16;
   localparam integer COUNT_W = 8;
   localparam integer GROUP_W = 4;
-  localparam integer SEARCH_STAGE = 2;
-  localparam integer UNWRAP_STAGE = AHEAD + 6;
-  localparam integer ROTATE_STAGE = AHEAD + 8;
+  localparam integer SEARCH_STAGE = 3;
+  localparam integer UNWRAP_STAGE = AHEAD + 7;
+  localparam integer ROTATE_STAGE = AHEAD + 9;
   localparam integer OFFSET_W = 8;
   localparam signed [COEF_W-1:0] COEF_ONE = 16384;
   localparam integer HALF_W = ZR_IDX_W / 2;
@@ -91,8 +91,8 @@ module zr_cpr (
   wire [POLS*GROUPS*THETA_W-1:0] theta;
   wire [COUNT_W-1:0] slip_cnt;
   wire [GROUP_W-1:0] slip_group;
-  reg signed [COEF_W-1:0] group_cos_q[0:POLS*GROUPS-1];
-  reg signed [COEF_W-1:0] group_sin_q[0:POLS*GROUPS-1];
+  wire signed [COEF_W-1:0] group_cos[0:POLS*GROUPS-1];
+  wire signed [COEF_W-1:0] group_sin[0:POLS*GROUPS-1];
 
   reg [HALF_W-1:0] base_lo_q;
   reg [HALF_W-1:0] base_hi_q;
@@ -246,22 +246,24 @@ module zr_cpr (
           .sincos_sin  (table_sin)
       );
 
-      always @(posedge clk) begin
-        group_cos_q[gk] <= table_cos;
-        group_sin_q[gk] <= table_sin;
-      end
+      assign group_cos[gk] = table_cos;
+      assign group_sin[gk] = table_sin;
     end
   endgenerate
 
   // rotate each lane, or pass it at phase 0
+  // The phase 0 select sits before the lane registers, so the rotation
+  // takes its sine and cosine straight from a flop.
   generate
     for (gp = 0; gp < POLS; gp = gp + 1) begin : g_rot_pol
       for (gj = 0; gj < ZR_LANES; gj = gj + 1) begin : g_lane
-        wire signed [COEF_W-1:0] lane_cos;
-        wire signed [COEF_W-1:0] lane_sin;
-        assign lane_cos = en_q[ROTATE_STAGE-1][gj] ? group_cos_q[gp*GROUPS+gj/CPR_GROUP] : COEF_ONE;
-        assign lane_sin = en_q[ROTATE_STAGE-1][gj] ? group_sin_q[gp*GROUPS+gj/CPR_GROUP]
-            : {COEF_W{1'b0}};
+        reg signed [COEF_W-1:0] lane_cos;
+        reg signed [COEF_W-1:0] lane_sin;
+
+        always @(posedge clk) begin
+          lane_cos <= en_q[ROTATE_STAGE-2][gj] ? group_cos[gp*GROUPS+gj/CPR_GROUP] : COEF_ONE;
+          lane_sin <= en_q[ROTATE_STAGE-2][gj] ? group_sin[gp*GROUPS+gj/CPR_GROUP] : {COEF_W{1'b0}};
+        end
 
         zr_derot u_derot (
             .clk         (clk),

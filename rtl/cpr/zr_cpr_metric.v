@@ -42,6 +42,9 @@ module zr_cpr_metric (
   input wire metric_fmt;
   output wire [TESTS*DIST_W-1:0] metric_dist;
 
+  reg [ZR_SMP_W-1:0] in_re_q;
+  reg [ZR_SMP_W-1:0] in_im_q;
+  reg fmt_in_q;
   reg signed [ROT_W-1:0] rot_re_q[0:TESTS-1];
   reg signed [ROT_W-1:0] rot_im_q[0:TESTS-1];
   reg fmt_q;
@@ -127,8 +130,15 @@ module zr_cpr_metric (
     end
   endgenerate
 
-  assign sym_re = round_input(metric_re);
-  assign sym_im = round_input(metric_im);
+  // Register the symbol and its format
+  always @(posedge clk) begin
+    in_re_q  <= metric_re;
+    in_im_q  <= metric_im;
+    fmt_in_q <= metric_fmt;
+  end
+
+  assign sym_re = round_input(in_re_q);
+  assign sym_im = round_input(in_im_q);
 
   // share the products of one coefficient between the cosine and the sine
   generate
@@ -179,7 +189,7 @@ module zr_cpr_metric (
   endgenerate
 
   always @(posedge clk) begin
-    fmt_q <= metric_fmt;
+    fmt_q <= fmt_in_q;
   end
 
 endmodule

@@ -61,7 +61,7 @@ localparam integer ZR_LAT_FOE = 6;
 // zr_cpr waits for the groups of 4 symbols that complete the window of its
 // last group, so its latency falls as the lane count grows
 localparam integer ZR_CPR_WIN_HALF = 12;
-localparam integer ZR_LAT_CPR = (4 * ZR_CPR_WIN_HALF + ZR_LANES - 1) / ZR_LANES + 10;
+localparam integer ZR_LAT_CPR = (4 * ZR_CPR_WIN_HALF + ZR_LANES - 1) / ZR_LANES + 11;
 localparam integer ZR_LAT_DMAP = 3;
 localparam integer ZR_LAT_ERR = 5;
 localparam integer ZR_LAT_DIST = 2;

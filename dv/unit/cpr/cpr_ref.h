@@ -34,7 +34,7 @@ class CprRef {
     reset();
   }
 
-  int latency() const { return ahead_ + 10; }
+  int latency() const { return ahead_ + 11; }
 
   void reset() {
     fmt_ = ZR_RST_FMT;
