@@ -242,7 +242,7 @@ what was done with it.
      - medium
      - Not used as the source.
      - Not applicable
-   * - A CMA block already in the CORDIC at the regear lands 29 cycles
+   * - A CMA block already in the CORDIC at the regear lands 32 cycles
        later and sets the step at full weight.
      - medium
      - Every block and CORDIC result in flight is dropped at the regear, as

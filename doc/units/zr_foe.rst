@@ -312,13 +312,13 @@ Cycle Event
 0     NCO phases of the beat computed from ``P`` and ``F`` of cycle 0,
       and ``P`` advances at the end of the cycle
 6     Derotated beat on ``foe_*`` and its sideband on ``foe_sb``
-10    Beat included in the block sum ``G``
-29    ``F`` and ``foe_freq`` show the update of a block whose last
+12    Beat included in the block sum ``G``
+32    ``F`` and ``foe_freq`` show the update of a block whose last
       beat was on ``mimo_*`` in cycle 0
 ===== ===============================================================
 
 The first beat derotated with a new step is therefore the beat on ``mimo_*``
-29 cycles after the last beat of its block. With ``avg`` = 0 a new estimate
+32 cycles after the last beat of its block. With ``avg`` = 0 a new estimate
 arrives in every cycle.
 
 Reset and reacquisition
@@ -422,7 +422,7 @@ test-foe-l4/l8    Block estimates of QPSK and 16QAM against the  Within 1 LSB
                   double-precision estimator with the same ring
                   selection
 test-foe-l4/l8    Hold at ``foe_en`` = 0, resume, reacquisition  First new step one
-                                                                 block + 28 cycles
+                                                                 block + 31 cycles
                                                                  after reacq
 test-foe-l4/l8    Regear: 120 beats of noise, then clean QPSK at Within 1 LSB after
                   1 GHz, RDE after 300 beats, then a ladder      40 blocks, no move

@@ -348,6 +348,11 @@ the beat that holds sample ``P + c`` appears on ``tr_*``, and keeps it until
 the same slot is written for the next commit. Slots 0 to 3 and 29 to 31
 are not defined. The Gardner detector sees the main path only.
 
+zr_tr registers ``fe_dual_*`` as it arrives and multiplies slot ``c`` in
+stage 4 of its beat. A slot of ``fe_dual_*`` must therefore keep its value
+for 4 cycles from the cycle in which its beat is on ``fe_*``, which zr_fe
+does by holding every slot until the next commit.
+
 Reset and reacquisition
 -----------------------
 

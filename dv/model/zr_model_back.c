@@ -12,7 +12,7 @@
 #define BK_SUBS 4
 #define BK_PHASES 32
 #define BK_CORDIC_ITER 16
-#define BK_FOE_TO_FREQ 29
+#define BK_FOE_TO_FREQ 32
 #define BK_MAX_PEND 64
 #define BK_FOE_GEAR_MAX 15
 #define BK_FOE_FINE_GEAR 3

@@ -56,7 +56,7 @@ def reset_settings(lanes):
         "latency": p["ZR_LAT_MIMO"] + p["ZR_LAT_ERR"] + p["ZR_LAT_UPD"] + p["ZR_LAT_DIST"],
         "foe_avg": p["ZR_RST_FOE_AVG"],
         "foe_alpha": p["ZR_RST_FOE_ALPHA"],
-        "foe_delay": 29,
+        "foe_delay": 32,
         "cpr_half": p["ZR_CPR_WIN_HALF"],
         "cpr_scored": CPR_SCORED,
         "cpr_clamp": CPR_CLAMP,

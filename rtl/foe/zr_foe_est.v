@@ -34,7 +34,8 @@ module zr_foe_est (
   localparam integer ANGLE_W = 16;
   localparam integer FREQ_W = 32;
   localparam integer TAG_W = ZR_FOE_ALPHA_W + 2;
-  localparam integer CTL_STAGES = 9;
+  localparam integer CTL_STAGES = 11;
+  localparam integer SEL_STAGE = 4;
   localparam integer SET_W = ZR_FOE_AVG_W + ZR_FOE_ALPHA_W + 1;
   localparam integer GEAR_MAX = (1 << ZR_FOE_ALPHA_W) - 1;
   localparam integer GEAR_CNT_W = GEAR_MAX;
@@ -77,15 +78,15 @@ module zr_foe_est (
     end
   endfunction
 
-  wire signed [POW_W-1:0] quad_next_re[0:SMPS-1];
-  wire signed [POW_W-1:0] quad_next_im[0:SMPS-1];
   wire signed [POW_W-1:0] quad_re[0:SMPS-1];
   wire signed [POW_W-1:0] quad_im[0:SMPS-1];
-  wire [SMPS-1:0] keep_pow;
   wire [SMPS-1:0] keep_quad;
   reg signed [POW_W-1:0] far_re_q[0:PAIRS-1];
   reg signed [POW_W-1:0] far_im_q[0:PAIRS-1];
   reg [PAIRS-1:0] keep_far_q;
+  reg signed [POW_W-1:0] first_re_q[0:PAIRS-1];
+  reg signed [POW_W-1:0] first_im_q[0:PAIRS-1];
+  reg [PAIRS-1:0] keep_first_q;
   wire signed [TERM_W-1:0] term_re[0:PAIRS-1];
   wire signed [TERM_W-1:0] term_im[0:PAIRS-1];
   reg signed [SUM_W-1:0] part1_re_q[0:GROUPS_1-1];
@@ -130,6 +131,10 @@ module zr_foe_est (
   wire signed [ACC_W-1:0] mean_re;
   wire signed [ACC_W-1:0] mean_im;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg mean_vld_q;
+  reg [TAG_W-1:0] mean_tag_q;
+  reg signed [SUM_W-1:0] mean_re_q;
+  reg signed [SUM_W-1:0] mean_im_q;
 
   wire cordic_vld;
   wire [TAG_W-1:0] cordic_tag;
@@ -160,37 +165,40 @@ module zr_foe_est (
   generate
     for (gs = 0; gs < SMPS; gs = gs + 1) begin : g_smp
       zr_foe_est_smp u_smp (
-          .clk             (clk),
-          .smp_re          (est_re[gs*ZR_SMP_W+:ZR_SMP_W]),
-          .smp_im          (est_im[gs*ZR_SMP_W+:ZR_SMP_W]),
-          .smp_fmt         (est_fmt[gs]),
-          .smp_quad_next_re(quad_next_re[gs]),
-          .smp_quad_next_im(quad_next_im[gs]),
-          .smp_quad_re     (quad_re[gs]),
-          .smp_quad_im     (quad_im[gs]),
-          .smp_keep_pow    (keep_pow[gs]),
-          .smp_keep_quad   (keep_quad[gs])
+          .clk          (clk),
+          .smp_re       (est_re[gs*ZR_SMP_W+:ZR_SMP_W]),
+          .smp_im       (est_im[gs*ZR_SMP_W+:ZR_SMP_W]),
+          .smp_fmt      (est_fmt[gs]),
+          .smp_quad_re  (quad_re[gs]),
+          .smp_quad_im  (quad_im[gs]),
+          .smp_keep_quad(keep_quad[gs])
       );
     end
   endgenerate
 
-  // Select the second symbol of each pair ahead of the multipliers, so that
-  // the pair set costs no logic in the multiplier stage.
+  // Select the second symbol of each pair from the registered powers, and
+  // delay the first symbol with it. Both pair inputs then come straight from
+  // a register of the parent, and the pair set costs no logic in the
+  // multiplier stage.
   generate
     for (gs = 0; gs < PAIRS; gs = gs + 1) begin : g_far
+      localparam integer FIRST = pair_first(gs);
       localparam integer NEAR = pair_first(gs) + 1;
       localparam integer FAR = pair_far(gs);
       localparam FAR_USED = (gs % POL_PAIRS + LAG < ZR_LANES) ? 1'b1 : 1'b0;
       always @(posedge clk) begin
-        if (fine_pipe_q[2]) begin
-          far_re_q[gs]   <= quad_next_re[FAR];
-          far_im_q[gs]   <= quad_next_im[FAR];
-          keep_far_q[gs] <= FAR_USED && keep_pow[FAR];
+        if (fine_pipe_q[SEL_STAGE]) begin
+          far_re_q[gs]   <= quad_re[FAR];
+          far_im_q[gs]   <= quad_im[FAR];
+          keep_far_q[gs] <= FAR_USED && keep_quad[FAR];
         end else begin
-          far_re_q[gs]   <= quad_next_re[NEAR];
-          far_im_q[gs]   <= quad_next_im[NEAR];
-          keep_far_q[gs] <= keep_pow[NEAR];
+          far_re_q[gs]   <= quad_re[NEAR];
+          far_im_q[gs]   <= quad_im[NEAR];
+          keep_far_q[gs] <= keep_quad[NEAR];
         end
+        first_re_q[gs]   <= quad_re[FIRST];
+        first_im_q[gs]   <= quad_im[FIRST];
+        keep_first_q[gs] <= keep_quad[FIRST];
       end
     end
   endgenerate
@@ -198,15 +206,14 @@ module zr_foe_est (
   // multiply each pair by the conjugate of its first symbol
   generate
     for (gs = 0; gs < PAIRS; gs = gs + 1) begin : g_pair
-      localparam integer FIRST = pair_first(gs);
       zr_foe_est_pair u_pair (
           .clk            (clk),
           .pair_far_re    (far_re_q[gs]),
           .pair_far_im    (far_im_q[gs]),
           .pair_keep_far  (keep_far_q[gs]),
-          .pair_first_re  (quad_re[FIRST]),
-          .pair_first_im  (quad_im[FIRST]),
-          .pair_keep_first(keep_quad[FIRST]),
+          .pair_first_re  (first_re_q[gs]),
+          .pair_first_im  (first_im_q[gs]),
+          .pair_keep_first(keep_first_q[gs]),
           .pair_term_re   (term_re[gs]),
           .pair_term_im   (term_im[gs])
       );
@@ -335,18 +342,35 @@ module zr_foe_est (
     end
   end
 
-  // average the block and take its angle
+  // Average the block into a register, so that the shift does not share a
+  // cycle with the first CORDIC stage.
   assign mean_re = acc_re_q >>> done_avg_q;
   assign mean_im = acc_im_q >>> done_avg_q;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mean_vld_q <= 1'b0;
+      mean_tag_q <= {1'b0, ZR_RST_FOE_ALPHA[ZR_FOE_ALPHA_W-1:0], ZR_RST_FOE_EN[0]};
+    end else begin
+      mean_vld_q <= done_q && !est_flush;
+      mean_tag_q <= done_tag_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    mean_re_q <= mean_re[SUM_W-1:0];
+    mean_im_q <= mean_im[SUM_W-1:0];
+  end
+
+  // take the angle of the block
   zr_cordic u_cordic (
       .clk             (clk),
       .rst_n           (rst_n),
       .cordic_flush    (est_flush),
-      .cordic_in_vld   (done_q),
-      .cordic_in_x     (mean_re[SUM_W-1:0]),
-      .cordic_in_y     (mean_im[SUM_W-1:0]),
-      .cordic_in_tag   (done_tag_q),
+      .cordic_in_vld   (mean_vld_q),
+      .cordic_in_x     (mean_re_q),
+      .cordic_in_y     (mean_im_q),
+      .cordic_in_tag   (mean_tag_q),
       .cordic_out_vld  (cordic_vld),
       .cordic_out_tag  (cordic_tag),
       .cordic_out_angle(cordic_angle)

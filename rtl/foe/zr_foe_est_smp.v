@@ -5,11 +5,8 @@ module zr_foe_est_smp (
     smp_re,
     smp_im,
     smp_fmt,
-    smp_quad_next_re,
-    smp_quad_next_im,
     smp_quad_re,
     smp_quad_im,
-    smp_keep_pow,
     smp_keep_quad
 );
 
@@ -29,11 +26,8 @@ module zr_foe_est_smp (
   input signed [ZR_SMP_W-1:0] smp_re;
   input signed [ZR_SMP_W-1:0] smp_im;
   input wire smp_fmt;
-  output signed [POW_W-1:0] smp_quad_next_re;
-  output signed [POW_W-1:0] smp_quad_next_im;
   output reg signed [POW_W-1:0] smp_quad_re;
   output reg signed [POW_W-1:0] smp_quad_im;
-  output reg smp_keep_pow;
   output reg smp_keep_quad;
 
   // saturate a rounded power to 16 bits
@@ -50,6 +44,9 @@ module zr_foe_est_smp (
     end
   endfunction
 
+  reg signed  [  ZR_SMP_W-1:0] re_q;
+  reg signed  [  ZR_SMP_W-1:0] im_q;
+  reg                          fmt_in_q;
   reg signed  [    PROD_W-1:0] aa_q;
   reg signed  [    PROD_W-1:0] bb_q;
   reg signed  [    PROD_W-1:0] ab_q;
@@ -61,18 +58,29 @@ module zr_foe_est_smp (
   wire signed [    RING_W-1:0] power;
   wire                         keep;
   reg                          keep_sq_q;
+  reg                          keep_pow_q;
   reg signed  [POW_PROD_W-1:0] pp_q;
   reg signed  [POW_PROD_W-1:0] qq_q;
   reg signed  [POW_PROD_W-1:0] pq_q;
   wire signed [  POW_PROD_W:0] quad_sum_re;
   wire signed [  POW_PROD_W:0] quad_sum_im;
+  wire signed [     POW_W-1:0] smp_quad_next_re;
+  wire signed [     POW_W-1:0] smp_quad_next_im;
+
+  // Register the sample ahead of the multipliers, because the parent
+  // passes it straight from its input ports.
+  always @(posedge clk) begin
+    re_q     <= smp_re;
+    im_q     <= smp_im;
+    fmt_in_q <= smp_fmt;
+  end
 
   // square the sample
   always @(posedge clk) begin
-    aa_q  <= smp_re * smp_re;
-    bb_q  <= smp_im * smp_im;
-    ab_q  <= smp_re * smp_im;
-    fmt_q <= smp_fmt;
+    aa_q  <= re_q * re_q;
+    bb_q  <= im_q * im_q;
+    ab_q  <= re_q * im_q;
+    fmt_q <= fmt_in_q;
   end
 
   assign sq_sum_re = $signed(
@@ -94,8 +102,8 @@ module zr_foe_est_smp (
 
   always @(posedge clk) begin
     keep_sq_q     <= keep;
-    smp_keep_pow  <= keep_sq_q;
-    smp_keep_quad <= smp_keep_pow;
+    keep_pow_q    <= keep_sq_q;
+    smp_keep_quad <= keep_pow_q;
   end
 
   // square again for the fourth power
@@ -112,8 +120,7 @@ module zr_foe_est_smp (
   ) + POW_HALF;
   assign quad_sum_im = $signed({pq_q, 1'b0}) + POW_HALF;
 
-  // The parent takes the unregistered power as well, to select the second
-  // symbol of a pair in the same stage as the registered one.
+  // round and saturate the fourth power
   assign smp_quad_next_re = sat_pow(quad_sum_re >>> 12);
   assign smp_quad_next_im = sat_pow(quad_sum_im >>> 12);
 

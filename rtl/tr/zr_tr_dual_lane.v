@@ -31,14 +31,17 @@ module zr_tr_dual_lane (
   input wire [COEF_BUS_W-1:0] lane_coef_s3;
   output wire [SLOT_BUS_W-1:0] lane_y;
 
-  reg signed [ZR_SMP_W-1:0] smp[0:SLOTS-1];
+  reg signed [ZR_SMP_W-1:0] smp_q[0:SLOTS-1];
 
   integer c;
 
-  // zero the slots of invalid beats
-  always @* begin
+  // Zero the slots of invalid beats into a register, so that the slot
+  // multipliers start from a flop and not from the input port. A slot holds
+  // its sample until the next commit and is multiplied at stage 4, so the
+  // register costs no cycle.
+  always @(posedge clk) begin
     for (c = 0; c < SLOTS; c = c + 1) begin
-      smp[c] = lane_vld[c] ? $signed(lane_smp[ZR_SMP_W*c+:ZR_SMP_W]) : {ZR_SMP_W{1'b0}};
+      smp_q[c] <= lane_vld[c] ? $signed(lane_smp[ZR_SMP_W*c+:ZR_SMP_W]) : {ZR_SMP_W{1'b0}};
     end
   end
 
@@ -48,7 +51,7 @@ module zr_tr_dual_lane (
     for (slot = FIRST; slot <= LAST; slot = slot + 1) begin : g_slot
       wire [TAPS*ZR_SMP_W-1:0] window;
       for (t = 0; t < TAPS; t = t + 1) begin : g_tap
-        assign window[ZR_SMP_W*t+:ZR_SMP_W] = smp[slot-1+t];
+        assign window[ZR_SMP_W*t+:ZR_SMP_W] = smp_q[slot-1+t];
       end
 
       zr_tr_dual_slot u_slot (

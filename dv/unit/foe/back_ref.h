@@ -119,6 +119,9 @@ struct Beat {
 // zr_foe as the chapter gives it
 class FoeRef {
  public:
+  // cycles from the last beat of a block on mimo_* to the edge that updates F
+  static constexpr int kUpdateEdge = 31;
+
   explicit FoeRef(int lanes) : lanes_(lanes) { reset(); }
 
   void reset() {
@@ -196,7 +199,7 @@ class FoeRef {
       if (count_ == (1 << avg_)) {
         count_ = 0;
         Update u;
-        u.edge = now_ + 28;
+        u.edge = now_ + kUpdateEdge;
         u.theta = int(sext(cordic(acc_re_ >> avg_, acc_im_ >> avg_), 16));
         u.alpha = alpha_;
         u.en = en_;
@@ -214,7 +217,7 @@ class FoeRef {
       // keep only the update of the reacquisition beat itself
       std::deque<Update> keep;
       for (auto &u : pending_)
-        if (u.edge == now_ + 28) keep.push_back(u);
+        if (u.edge == now_ + kUpdateEdge) keep.push_back(u);
       pending_ = keep;
     } else if (regear) {
       if (sb.vld) base_ = uint32_t((base_ + s * lanes_) & mask);
@@ -222,7 +225,7 @@ class FoeRef {
       gear_count_ = 0;
       std::deque<Update> keep;
       for (auto &u : pending_)
-        if (u.edge == now_ + 28) keep.push_back(u);
+        if (u.edge == now_ + kUpdateEdge) keep.push_back(u);
       pending_ = keep;
     } else {
       if (sb.vld) base_ = uint32_t((base_ + s * lanes_) & mask);

@@ -301,7 +301,7 @@ static void test_hold_and_reacquire(int lanes) {
   verdict("resume with foe_en 1", std::fabs(bench.freq() - expect) <= 4.0,
           "foe_freq " + std::to_string(bench.freq()) + ", ideal " + std::to_string(expect));
 
-  // reacquire: zero at once, first new estimate one block and 29 cycles later
+  // reacquire: zero at once, first new estimate one block and 32 cycles later
   Beat reacq = make_beat(lanes, src, true, tx);
   reacq.sb.reacq = 1;
   bench.beat(reacq, csr, &tx);
@@ -310,7 +310,7 @@ static void test_hold_and_reacquire(int lanes) {
     if (first_change < 0 && bench.freq() != 0) first_change = b;
     bench.beat(make_beat(lanes, src, true, tx), csr, &tx);
   }
-  const int expect_change = (1 << csr.avg) + 28;
+  const int expect_change = (1 << csr.avg) + backref::FoeRef::kUpdateEdge;
   verdict("reacquire clears the NCO", first_change == expect_change,
           "first nonzero foe_freq " + std::to_string(first_change) + " cycles after the reacq beat, expected " +
               std::to_string(expect_change));
