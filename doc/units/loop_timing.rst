@@ -45,7 +45,7 @@ Tap events in zr_upd
 --------------------
 
 zr_upd takes commit markers and reacquisition from ``csr_sb``, delayed by
-``ZR_LAT_FE + ZR_LAT_TR + ZR_LAT_WIN - 3`` = 14 cycles, so that a preload or a
+``ZR_LAT_FE + ZR_LAT_TR + ZR_LAT_WIN - 3`` = 15 cycles, so that a preload or a
 reacquisition for the beat that reaches ``win_*`` in cycle ``c`` is visible on
 ``upd_taps`` in cycle ``c - 2``. A preload drives ``upd_taps_pre`` high for
 that cycle with ``upd_taps_off`` set to the commit's lane offset. A

@@ -100,7 +100,7 @@ ADC beat 0 (symbol index 0)                 4
 The ADC beat given to call ``n`` is on the port in cycle ``n - 1`` and
 leaves the FEC port ``ZR_LAT_TOTAL`` cycles later, in the output of call
 ``n + ZR_LAT_TOTAL - 1``. ``ZR_LAT_TOTAL`` depends on the lane count through
-``ZR_LAT_CPR``. It is 52 at 4 lanes, 46 at 8 lanes and 41 at 52 lanes.
+``ZR_LAT_CPR``. It is 53 at 4 lanes, 47 at 8 lanes and 42 at 52 lanes.
 
 A call of ``zr_model_apb`` models the access phase that ends at the coming
 edge. A read returns the value that the register holds in that access phase,

@@ -304,21 +304,21 @@ to a request. Reset loads the hold-off with the reset value 4096.
 
 A restart reaches the tap register before its beat reaches zr_mon on
 ``mimo_*``. zr_upd writes a reacquisition or a preload commit at the end of
-the cycle 14 cycles after its beat is on ``csr_sb``, while the beat is on
-``mimo_*`` 20 cycles after ``csr_sb`` and reaches the block stage 8 cycles
+the cycle 15 cycles after its beat is on ``csr_sb``, while the beat is on
+``mimo_*`` 21 cycles after ``csr_sb`` and reaches the block stage 8 cycles
 later. The singularity estimator therefore also takes every restart early.
 It delays the restart condition of ``csr_sb`` (``vld`` and ``reacq``, or
-``vld``, ``cmt`` and ``pre``) by 13 cycles, so that a restart beat on
-``csr_sb`` in cycle ``e`` acts at the block stage in cycle ``e + 13``, one
+``vld``, ``cmt`` and ``pre``) by 14 cycles, so that a restart beat on
+``csr_sb`` in cycle ``e`` acts at the block stage in cycle ``e + 14``, one
 cycle before zr_upd writes it. There it does what a restart beat does:
 it loads the hold-off, discards the block in progress with the beat that
 reaches the block stage in that cycle, and drops the evaluation of any block
 that ended before it and has not yet led to a request. The beats that reach
 the block stage after it and before the restart beat itself (cycles
-``e + 14`` to ``e + 27``, filtered with the taps before the event) count
+``e + 15`` to ``e + 28``, filtered with the taps before the event) count
 down the hold-off and enter no block while it is above 0. The restart beat
 acts again when
-it reaches the block stage in cycle ``e + 28``, which reloads the hold-off
+it reaches the block stage in cycle ``e + 29``, which reloads the hold-off
 and discards whatever entered a block in between, so that with a short
 hold-off no block mixes beats from before and after the event.
 
@@ -326,11 +326,11 @@ The window follows from this. Take a block whose first beat reaches the
 block stage in cycle ``f`` and whose last beat is on ``mimo_*`` in cycle
 ``c``, so that its request would be high in cycle ``r = c + 13``. Because a
 block has at least 64 beats, ``f <= c - 55``. A restart beat on ``csr_sb`` in
-any cycle from ``f - 13`` to ``c - 1`` drops the request: its early restart
+any cycle from ``f - 14`` to ``c - 2`` drops the request: its early restart
 reaches the block stage from cycle ``f`` to ``c + 12``, and zr_upd writes it
 at the end of cycle ``r`` at the latest. Seen on ``mimo_*``, every restart
 beat from cycle ``f + 7`` to ``c + 19`` drops the request. A restart beat on
-``csr_sb`` from cycle ``c`` on (on ``mimo_*`` from ``c + 20`` on) is
+``csr_sb`` from cycle ``c - 1`` on (on ``mimo_*`` from ``c + 20`` on) is
 written at the end of cycle ``r + 1`` or later. The request is then output,
 counted and raises the interrupt, and the event cancels the reinit inside
 zr_upd. So no reinit and no request follow from a block measured before a
@@ -368,7 +368,7 @@ from ``mimo_*`` or early from ``csr_sb``. When
 ``mon_sing_req`` is set at the edge that ends cycle ``c + 12``, the beats that
 reached the block stage in cycles ``c + 9`` to ``c + 12`` are discarded with
 their block. The early restart of a beat on ``csr_sb`` in cycle ``e``
-reaches the block stage in cycle ``e + 13`` (see Polarization singularity).
+reaches the block stage in cycle ``e + 14`` (see Polarization singularity).
 
 A lane of the beat on ``cpr_*`` in cycle ``t`` that selects the estimated
 scale in zr_dmap uses ``mon_llr_scale`` of cycle ``t``, or

@@ -207,7 +207,7 @@ Tap events
 ----------
 
 zr_upd delays ``csr_sb`` by ``ZR_LAT_FE + ZR_LAT_TR + ZR_LAT_WIN -
-ZR_LAT_DIST - 1`` = 14 cycles. When the delayed sideband has ``vld`` high in
+ZR_LAT_DIST - 1`` = 15 cycles. When the delayed sideband has ``vld`` high in
 cycle ``t``, an event it carries is written at the end of cycle ``t`` and
 shows on ``upd_taps`` in cycle ``t + 1``. That is two cycles before the same
 beat reaches ``win_*``, so the tap distribution hands the new taps to that

@@ -74,34 +74,41 @@ zero as well, although no unit downstream uses them.
 Timing
 ------
 
-``ZR_LAT_WIN`` is 2. The beat on ``tr_*`` in cycle ``c`` appears on
-``win_*`` in cycle ``c + 2``, and ``win_sb`` in that cycle is the ``tr_sb`` of
-cycle ``c``. The window is built from two registers:
+``ZR_LAT_WIN`` is 3. The beat on ``tr_*`` in cycle ``c`` appears on
+``win_*`` in cycle ``c + 3``, and ``win_sb`` in that cycle is the ``tr_sb`` of
+cycle ``c``. The window is built from three registers in each component
+window (zr_win_comp):
 
-* The beat register takes the beat on ``tr_*`` with its sideband in every
-  cycle.
-* The window register takes, in cycle ``c + 1``, the beat register (beat
-  ``b``), the first nine samples on ``tr_*`` (beat ``b + 1``) and its own
-  elements ``2L`` to ``2L + 9`` (the last ten samples of beat ``b - 1``).
+* The input register takes everything the component reads in every cycle:
+  the beat on ``tr_*``, the dual-path slots on ``tr_dual_*``, the valid bits
+  and the alternate-range selects. The alternate samples are picked from
+  its outputs, so no path runs from a port of the tile into the window
+  logic.
+* The beat register takes the beat of the input register.
+* The window register takes, in cycle ``c + 2``, the beat register (beat
+  ``b``), the first nine samples of the input register (beat ``b + 1``) and
+  its own elements ``2L`` to ``2L + 9`` (the last ten samples of beat
+  ``b - 1``).
 
 The ``vld`` bit of the beat register gates its samples, and the ``vld`` bit
-on ``tr_sb`` gates the look-ahead samples. Because the look-back is taken
-from the window register, which was loaded from gated values, no separate
-history register exists.
+of the input register gates the look-ahead samples. Because the look-back
+is taken from the window register, which was loaded from gated values, no
+separate history register exists.
 
-At 4 lanes, element 26 belongs to beat ``b + 2``, which is on ``tr_*`` in
-cycle ``c + 2`` itself. That element passes from ``tr_*`` through the valid
-gate to ``win_*`` without a register, to keep the latency at two cycles. The
-path adds one AND gate after the zr_tr output register. At 8 lanes and more,
-all of ``win_*`` comes from registers.
+At 4 lanes, element 26 belongs to beat ``b + 2``, which is in the input
+register in cycle ``c + 3`` itself. That element passes from the input
+register through the alternate-sample select and the valid gate to
+``win_*`` without a further register, to keep the latency at three cycles.
+At 8 lanes and more, all of ``win_*`` comes from window registers.
 
 For this reason 4 lanes is a test configuration only. Unit tests and
 synthesis of the single units may use it, but ``make pnr`` and any layout of
 zr_win or of a chain that contains it must use 8 lanes or more, where the
 unit is registered on every output.
 
-``win_lane_*`` is the input register of zr_mimo. Equalizer loop timing
-counts the equalizer loop from the cycle in which a beat is on ``win_*``.
+Equalizer loop timing counts the equalizer loop from the cycle in which a
+beat is on ``win_*``. The output components of zr_mimo register
+``win_lane_*`` at their inputs.
 
 Sample-domain commits
 ---------------------
@@ -141,8 +148,8 @@ before the errors of the beat arrive.
 The alternate window has its own beat and window registers, loaded the same
 way from the alternate stream. On the beats that take the alternate window,
 the main window register loads the alternate one whole, look-back included.
-At 4 lanes the element that passes from ``tr_*`` without a register also
-passes the slot multiplexer of the alternate stream.
+At 4 lanes the element that passes from the input register without a
+further register also passes the slot multiplexer of the alternate stream.
 
 The lane windows have a register of their own, ``L x 21`` samples per
 component, which loads in the same cycle as the window registers. Its
@@ -161,8 +168,9 @@ them.
 Reset
 -----
 
-The sideband registers are reset to zero. The sample registers are not reset.
-In the two cycles after reset, ``win_sb`` is zero and the window contents are
+The sideband registers and the valid bits and selects of the input
+registers are reset to zero. The sample registers are not reset. In the
+three cycles after reset, ``win_sb`` is zero and the window contents are
 undefined. The gating above makes every later valid window independent of
 what the sample registers held before reset.
 
@@ -174,9 +182,9 @@ Checks
 ------
 
 The bound checker ``zr_win_chk`` asserts that ``win_sb`` equals ``tr_sb``
-delayed by two cycles, that the look-back and look-ahead elements of a
-window are zero when their beat was not valid, and that ``win_alt_*`` equals
-``win_*`` once no dual-path slot has been placed for five cycles.
+delayed by ``ZR_LAT_WIN`` cycles, that the look-back and look-ahead elements
+of a window are zero when their beat was not valid, and that ``win_alt_*``
+equals ``win_*`` once no dual-path slot has been placed for six cycles.
 
 Unit tests
 ----------

@@ -42,8 +42,8 @@ def default_lib():
     return str(root / "build" / "model" / "libzr_model.so")
 
 
-def total_latency(lanes):
-    """ZR_LAT_TOTAL of zr_params.vh at a lane count, which varies with ZR_LAT_CPR."""
+def param_values(lanes):
+    """Integer localparams of zr_params.vh at a lane count."""
     path = Path(__file__).resolve().parents[2] / "rtl" / "include" / "zr_params.vh"
     text = re.sub(r"//[^\n]*", "", path.read_text())
     values = {}
@@ -53,7 +53,12 @@ def total_latency(lanes):
             values[name] = int(eval(expr, {}, dict(values)))
         except (NameError, SyntaxError):
             pass
-    return values["ZR_LAT_TOTAL"]
+    return values
+
+
+def total_latency(lanes):
+    """ZR_LAT_TOTAL of zr_params.vh at a lane count, which varies with ZR_LAT_CPR."""
+    return param_values(lanes)["ZR_LAT_TOTAL"]
 
 
 def read_tap_table(path):
@@ -540,7 +545,11 @@ class SelfTest:
                 at = self.cycle
             if out.taps_ep != ep:
                 break
-        self.check(at is not None and self.cycle - at == 15,
+        # zr_upd writes the event ZR_LAT_FE + ZR_LAT_TR + ZR_LAT_WIN - ZR_LAT_DIST - 1
+        # cycles after csr_sb, and the taps show it a cycle later
+        p = param_values(4)
+        want = p["ZR_LAT_FE"] + p["ZR_LAT_TR"] + p["ZR_LAT_WIN"] - p["ZR_LAT_DIST"]
+        self.check(at is not None and self.cycle - at == want,
                    "reacquisition reached the taps after %s cycles" % (None if at is None else self.cycle - at))
         self.check(out.taps_ep == (ep + 1) % 32, "epoch %d after a reacquisition" % out.taps_ep)
         print("selftest: reacquisition checked")

@@ -6,7 +6,7 @@
 
 /* Cycles from a restart on csr_sb to the singularity block stage, one
  * before zr_upd writes it to the tap register */
-#define MON_EARLY_SING 13
+#define MON_EARLY_SING (ZR_LAT_FE + ZR_LAT_TR + ZR_LAT_WIN - ZR_LAT_DIST - 2)
 
 /* Cycles from a stream's port to its block stage */
 #define MON_STAGE_CPR 8

@@ -21,15 +21,22 @@ struct zr_win {
   int16_t back_alt[ZR_NCOMP][WIN_BACK];
   zr_dual dual_now;
   zr_dual dual_after;
+
+  /* Input register of the component windows, one cycle on every output */
+  zr_pipe out_pipe;
 };
 
 zr_win *zr_win_new(int lanes) {
   zr_win *u = calloc(1, sizeof(*u));
   u->lanes = lanes;
+  zr_pipe_init(&u->out_pipe, sizeof(zr_win_beat), ZR_LAT_WIN - 2);
   return u;
 }
 
-void zr_win_free(zr_win *u) { free(u); }
+void zr_win_free(zr_win *u) {
+  zr_pipe_free(&u->out_pipe);
+  free(u);
+}
 
 void zr_win_reset(zr_win *u) {
   memset(&u->held, 0, sizeof(u->held));
@@ -43,6 +50,10 @@ void zr_win_reset(zr_win *u) {
   memset(u->back_alt, 0, sizeof(u->back_alt));
   memset(&u->dual_now, 0, sizeof(u->dual_now));
   memset(&u->dual_after, 0, sizeof(u->dual_after));
+  zr_win_beat idle;
+  memset(&idle, 0, sizeof(idle));
+  idle.beat = -1;
+  zr_pipe_clear(&u->out_pipe, &idle);
 }
 
 void zr_win_set_dual(zr_win *u, const zr_dual *now, const zr_dual *after) {
@@ -84,10 +95,13 @@ static void place(const zr_win *u, const int16_t back[ZR_NCOMP][WIN_BACK], const
 /* The beat register holds beat b. It leaves in the window together with the
  * look-back of beat b - 1 and the look-ahead on the input. At 4 lanes the
  * last look-ahead element is sample 0 of beat b + 2, which goes from the
- * tr_* port of the next cycle (after) into the window without a register. */
+ * input register of the output cycle (after) into the window without a
+ * further register. The input register delays every output by a cycle. */
 void zr_win_step(zr_win *u, const zr_smp_beat *in, const zr_smp_beat *after,
-                 zr_win_beat *out) {
+                 zr_win_beat *port) {
   int smps = 2 * u->lanes;
+  zr_win_beat res;
+  zr_win_beat *out = &res;
 
   /* Count the arriving beats from the latest scmt beat */
   if (in->sb.vld && in->sb.scmt) {
@@ -130,4 +144,5 @@ void zr_win_step(zr_win *u, const zr_smp_beat *in, const zr_smp_beat *after,
 
   u->held = *in;
   u->held_alt = in_alt;
+  zr_pipe_shift(&u->out_pipe, out, port);
 }

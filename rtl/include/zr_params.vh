@@ -55,7 +55,7 @@ localparam integer ZR_SB_W = ZR_SB_PRE + 1;
 // Unit latencies in cycles, input port to output port
 localparam integer ZR_LAT_FE = 9;
 localparam integer ZR_LAT_TR = 6;
-localparam integer ZR_LAT_WIN = 2;
+localparam integer ZR_LAT_WIN = 3;
 localparam integer ZR_LAT_MIMO = 3;
 localparam integer ZR_LAT_FOE = 6;
 // zr_cpr waits for the groups of 4 symbols that complete the window of its

@@ -37,7 +37,8 @@ module zr_mon_sing (
   localparam integer TERM_CI = 1;
   localparam integer TERM_PX = 2;
   localparam integer TERM_PY = 3;
-  localparam integer EARLY_LAT = 13;
+  // One cycle before zr_upd writes the event
+  localparam integer EARLY_LAT = ZR_LAT_FE + ZR_LAT_TR + ZR_LAT_WIN - ZR_LAT_DIST - 2;
 
   input wire clk;
   input wire rst_n;

@@ -68,6 +68,7 @@ module zr_win (
   output wire [LANE_BUS_W-1:0] win_lane_yq;
 
   reg [ZR_SB_W-1:0] beat_sb_q;
+  reg [ZR_SB_W-1:0] comp_sb_q;
   reg signed [BASE_W-1:0] alt_base_q;
   reg alt_act_q;
   reg signed [REM_W-1:0] sel_rem_q;
@@ -140,6 +141,7 @@ module zr_win (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_sb_q  <= {ZR_SB_W{1'b0}};
+      comp_sb_q  <= {ZR_SB_W{1'b0}};
       win_sb     <= {ZR_SB_W{1'b0}};
       alt_base_q <= {BASE_W{1'b0}};
       alt_act_q  <= 1'b0;
@@ -147,7 +149,8 @@ module zr_win (
       sel_pend_q <= 1'b0;
     end else begin
       beat_sb_q <= tr_sb;
-      win_sb <= beat_sb_q;
+      comp_sb_q <= beat_sb_q;
+      win_sb <= comp_sb_q;
       alt_base_q <= alt_base_next;
       alt_act_q <= alt_act_now && ((alt_base_next + $signed(LAST_SLOT)) >= 0);
       sel_rem_q <= sel_rem_next;

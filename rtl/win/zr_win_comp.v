@@ -36,10 +36,7 @@ module zr_win_comp (
   localparam integer TAIL_POS = ZR_SMPS * ZR_SMP_W;
 
   input wire clk;
-  // Only the registers of the late samples, below five lanes, are reset.
-  // verilator lint_off UNUSEDSIGNAL
   input wire rst_n;
-  // verilator lint_on UNUSEDSIGNAL
   input wire comp_beat_vld;
   input wire comp_next_vld;
   input wire comp_sel_next;
@@ -52,26 +49,59 @@ module zr_win_comp (
   output wire [WIN_BUS_W-1:0] comp_alt_win;
   output wire [LANE_BUS_W-1:0] comp_lane_win;
 
+  reg in_beat_vld;
+  reg in_next_vld;
+  reg in_sel_next;
+  reg [ZR_SMPS-1:0] in_alt_take;
+  reg [ZR_LANES-1:0] in_lane_alt;
+  reg [ZR_SMPS*SLOT_W-1:0] in_alt_slot;
+  reg [SMP_BUS_W-1:0] in_main;
+  reg [SLOT_BUS_W-1:0] in_dual;
   wire [SMP_BUS_W-1:0] alt_in;
   reg [SMP_BUS_W-1:0] main_beat_q;
   reg [SMP_BUS_W-1:0] alt_beat_q;
   reg [HELD_W-1:0] main_held_q;
   reg [HELD_W-1:0] alt_held_q;
-  wire [SMP_BUS_W-1:0] main_beat = comp_beat_vld ? main_beat_q : {SMP_BUS_W{1'b0}};
-  wire [SMP_BUS_W-1:0] alt_beat = comp_beat_vld ? alt_beat_q : {SMP_BUS_W{1'b0}};
-  wire [NEXT_W-1:0] main_next = comp_next_vld ? comp_main[NEXT_W-1:0] : {NEXT_W{1'b0}};
-  wire [NEXT_W-1:0] alt_next = comp_next_vld ? alt_in[NEXT_W-1:0] : {NEXT_W{1'b0}};
+  wire [SMP_BUS_W-1:0] main_beat = in_beat_vld ? main_beat_q : {SMP_BUS_W{1'b0}};
+  wire [SMP_BUS_W-1:0] alt_beat = in_beat_vld ? alt_beat_q : {SMP_BUS_W{1'b0}};
+  wire [NEXT_W-1:0] main_next = in_next_vld ? in_main[NEXT_W-1:0] : {NEXT_W{1'b0}};
+  wire [NEXT_W-1:0] alt_next = in_next_vld ? alt_in[NEXT_W-1:0] : {NEXT_W{1'b0}};
 
   genvar l;
+
+  // Input register
+  // Every input is registered before the alternate-sample select, so no
+  // path runs from a port of the tile into the window logic.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_beat_vld <= 1'b0;
+      in_next_vld <= 1'b0;
+      in_sel_next <= 1'b0;
+      in_alt_take <= {ZR_SMPS{1'b0}};
+      in_lane_alt <= {ZR_LANES{1'b0}};
+    end else begin
+      in_beat_vld <= comp_beat_vld;
+      in_next_vld <= comp_next_vld;
+      in_sel_next <= comp_sel_next;
+      in_alt_take <= comp_alt_take;
+      in_lane_alt <= comp_lane_alt;
+    end
+  end
+
+  always @(posedge clk) begin
+    in_alt_slot <= comp_alt_slot;
+    in_main <= comp_main;
+    in_dual <= comp_dual;
+  end
 
   // Replace the samples of the alternate range
   generate
     for (l = 0; l < ZR_SMPS; l = l + 1) begin : g_pick
       zr_win_pick u_pick (
-          .pick_take(comp_alt_take[l]),
-          .pick_slot(comp_alt_slot[SLOT_W*l+:SLOT_W]),
-          .pick_main(comp_main[ZR_SMP_W*l+:ZR_SMP_W]),
-          .pick_dual(comp_dual),
+          .pick_take(in_alt_take[l]),
+          .pick_slot(in_alt_slot[SLOT_W*l+:SLOT_W]),
+          .pick_main(in_main[ZR_SMP_W*l+:ZR_SMP_W]),
+          .pick_dual(in_dual),
           .pick_smp (alt_in[ZR_SMP_W*l+:ZR_SMP_W])
       );
     end
@@ -79,12 +109,12 @@ module zr_win_comp (
 
   // Beat registers
   always @(posedge clk) begin
-    main_beat_q <= comp_main;
+    main_beat_q <= in_main;
     alt_beat_q  <= alt_in;
   end
 
   wire [HELD_W-1:0] alt_held_next = {alt_next, alt_beat, alt_held_q[TAIL_POS+:BACK_W]};
-  wire [HELD_W-1:0] main_held_next = comp_sel_next ? alt_held_next
+  wire [HELD_W-1:0] main_held_next = in_sel_next ? alt_held_next
       : {main_next, main_beat, main_held_q[TAIL_POS+:BACK_W]};
   wire [WIN_BUS_W-1:0] alt_wide = {{LATE_W{1'b0}}, alt_held_next};
   wire [WIN_BUS_W-1:0] main_wide = {{LATE_W{1'b0}}, main_held_next};
@@ -112,7 +142,7 @@ module zr_win_comp (
     for (l = 0; l < ZR_LANES; l = l + 1) begin : g_lane
       zr_win_lane u_lane (
           .clk          (clk),
-          .lane_alt     (comp_lane_alt[l]),
+          .lane_alt     (in_lane_alt[l]),
           .lane_main_win(main_wide[LANE_STEP_W*l+:SLICE_W]),
           .lane_alt_win (alt_wide[LANE_STEP_W*l+:SLICE_W]),
           .lane_win     (lane_q[SLICE_W*l+:SLICE_W])
@@ -121,9 +151,10 @@ module zr_win_comp (
   endgenerate
 
   // Append samples two beats ahead
-  // Below five lanes the window reaches into beat b + 2, which is on tr_*
-  // in the output cycle. Those samples pass through the valid gate without
-  // a register to keep the unit latency at two cycles.
+  // Below five lanes the window reaches into beat b + 2, which is in the
+  // input register in the output cycle. Those samples pass from there
+  // through the valid gate without a further register, to keep the unit
+  // latency at three cycles.
   generate
     if (LATE_SMPS > 0) begin : g_late
       reg sel_q;
@@ -136,13 +167,13 @@ module zr_win_comp (
           sel_q <= 1'b0;
           lane_alt_q <= {ZR_LANES{1'b0}};
         end else begin
-          sel_q <= comp_sel_next;
-          lane_alt_q <= comp_lane_alt;
+          sel_q <= in_sel_next;
+          lane_alt_q <= in_lane_alt;
         end
       end
 
-      wire [LATE_W-1:0] main_late = comp_next_vld ? comp_main[LATE_W-1:0] : {LATE_W{1'b0}};
-      wire [LATE_W-1:0] alt_late = comp_next_vld ? alt_in[LATE_W-1:0] : {LATE_W{1'b0}};
+      wire [LATE_W-1:0] main_late = in_next_vld ? in_main[LATE_W-1:0] : {LATE_W{1'b0}};
+      wire [LATE_W-1:0] alt_late = in_next_vld ? alt_in[LATE_W-1:0] : {LATE_W{1'b0}};
       wire [WIN_BUS_W-1:0] main_win = {sel_q ? alt_late : main_late, main_held_q};
       wire [WIN_BUS_W-1:0] alt_win = {alt_late, alt_held_q};
 

@@ -21,6 +21,8 @@ static const int L = ZR_TB_LANES;
 static const int kCycles = 60000;
 static const int kTreeStage = 8;
 static const int kCsrToMimo = ZR_LAT_FE + ZR_LAT_TR + ZR_LAT_WIN + ZR_LAT_MIMO;
+// cycles from a restart on csr_sb to its early action, one before zr_upd writes it
+static const int kEarly = ZR_LAT_FE + ZR_LAT_TR + ZR_LAT_WIN - ZR_LAT_DIST - 2;
 
 struct Settings {
   int blk = ZR_RST_MON_BLK;
@@ -395,8 +397,8 @@ class Model {
     auto it = mimo_hist_.find(t - kTreeStage);
     if (it != mimo_hist_.end()) b = it->second;
 
-    // a restart on csr_sb acts here 13 cycles later, one cycle before zr_upd writes it
-    if ((early_ >> 13) & 1) {
+    // a restart on csr_sb acts here kEarly cycles later, one cycle before zr_upd writes it
+    if ((early_ >> kEarly) & 1) {
       early_restarts_ += !b.restart;
       b.restart = true;
     }
@@ -792,9 +794,9 @@ struct Run {
 };
 
 // Place a restart on csr_sb at each offset k from a request in cycle r (the
-// restart in cycle r - k, its beat on mimo_* 20 cycles later as at the top
-// level), with the request found by running a copy of the reference ahead.
-// Offsets from 14 on must drop the request.
+// restart in cycle r - k, its beat on mimo_* kCsrToMimo cycles later as at
+// the top level), with the request found by running a copy of the reference
+// ahead. Offsets above kEarly must drop the request.
 static long directed_early(Run &run, long &t) {
   Stimulus stim(0xea71 + L);
   stim.directed = true;
@@ -836,7 +838,7 @@ static long directed_early(Run &run, long &t) {
       const Output want = run.step(in, t);
       if (t == request) seen = want.sing_req;
     }
-    const bool expect_drop = k >= 14;
+    const bool expect_drop = k > kEarly;
     std::printf("mon: %s on csr_sb %d cycles %s the request in cycle %ld: %s\n",
                 (k & 1) ? "reacquisition" : "preload commit", std::abs(k),
                 k >= 0 ? "before" : "after", request, seen ? "requested" : "dropped");

@@ -39,51 +39,49 @@ module zr_win_chk (
   input logic [WIN_BUS_W-1:0] win_alt_yq;
   input logic alt_busy;
 
-  logic [ZR_SB_W-1:0] sb_d1;
-  logic [ZR_SB_W-1:0] sb_d2;
+  logic [ZR_SB_W-1:0] sb_d[ZR_LAT_WIN];
   logic prev_vld;
-  logic [1:0] fill;
+  logic [2:0] fill;
   logic [2:0] idle;
 
-  wire next_vld = sb_d1[ZR_SB_VLD];
+  wire next_vld = sb_d[ZR_LAT_WIN-2][ZR_SB_VLD];
 
   // Track the sideband and the beat before
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill <= '0;
       idle <= '0;
-      sb_d1 <= '0;
-      sb_d2 <= '0;
+      for (int i = 0; i < ZR_LAT_WIN; i++) sb_d[i] <= '0;
       prev_vld <= 1'b0;
     end else begin
-      if (fill != 2'd3) fill <= fill + 2'd1;
+      if (fill != 3'(ZR_LAT_WIN + 1)) fill <= fill + 3'd1;
       if (alt_busy) idle <= '0;
       else if (idle != 3'd7) idle <= idle + 3'd1;
-      sb_d1 <= tr_sb;
-      sb_d2 <= sb_d1;
+      sb_d[0] <= tr_sb;
+      for (int i = 1; i < ZR_LAT_WIN; i++) sb_d[i] <= sb_d[i-1];
       prev_vld <= win_sb[ZR_SB_VLD];
     end
   end
 
   a_sb_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) win_sb == sb_d2);
+  assert property (@(posedge clk) disable iff (!rst_n) win_sb == sb_d[ZR_LAT_WIN-1]);
 
   a_back_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (fill == 2'd3 && !prev_vld) |-> (win_xi[BACK_FIRST*ZR_SMP_W+:BACK_W] == '0
+      (fill == 3'(ZR_LAT_WIN + 1) && !prev_vld) |-> (win_xi[BACK_FIRST*ZR_SMP_W+:BACK_W] == '0
           && win_xq[BACK_FIRST*ZR_SMP_W+:BACK_W] == '0 && win_yi[BACK_FIRST*ZR_SMP_W+:BACK_W] == '0
           && win_yq[BACK_FIRST*ZR_SMP_W+:BACK_W] == '0));
 
   a_next_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (fill == 2'd3 && !next_vld) |-> (win_xi[NEXT_FIRST*ZR_SMP_W+:NEXT_W] == '0
+      (fill == 3'(ZR_LAT_WIN + 1) && !next_vld) |-> (win_xi[NEXT_FIRST*ZR_SMP_W+:NEXT_W] == '0
           && win_xq[NEXT_FIRST*ZR_SMP_W+:NEXT_W] == '0 && win_yi[NEXT_FIRST*ZR_SMP_W+:NEXT_W] == '0
           && win_yq[NEXT_FIRST*ZR_SMP_W+:NEXT_W] == '0));
 
   // both windows agree once no dual-path sample is in reach
   a_alt_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (fill == 2'd3 && idle >= 3'd5 && !alt_busy) |-> (win_alt_xi == win_xi
+      (fill == 3'(ZR_LAT_WIN + 1) && idle >= 3'(ZR_LAT_WIN + 3) && !alt_busy) |-> (win_alt_xi == win_xi
           && win_alt_xq == win_xq && win_alt_yi == win_yi && win_alt_yq == win_yq));
 
 endmodule
