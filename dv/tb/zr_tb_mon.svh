@@ -264,7 +264,7 @@ int mon_ep_last = 0;
 
 // Cycles from a reacquisition on csr_sb to the tap register, and from a
 // singularity request to the write of the Y filters
-localparam int MON_REACQ_LAT = ZR_LAT_FE + ZR_LAT_TR;
+localparam int MON_REACQ_LAT = ZR_LAT_FE + ZR_LAT_TR + ZR_LAT_WIN - ZR_LAT_DIST;
 localparam int MON_REINIT_RUN = 63;
 
 always @(negedge clk) begin : mon_tap_monitor
