@@ -360,10 +360,10 @@ settings) gives:
 Lanes   Offset    Within 20 MHz  ``foe_freq``   Output SNR   Quadrant changes
                   from beat      rms (LSB)      (dB)
 ======= ========= ============== ============== ============ =================
-52      +2 GHz    59             2.4            17.70        0
-52      -2 GHz    251            7.5            17.70        0
-8       +2 GHz    983            18.8           17.68        0
-8       -2 GHz    855            4.8            17.69        0
+52      +2 GHz    62             2.4            17.70        0
+52      -2 GHz    254            7.4            17.70        0
+8       +2 GHz    989            18.3           17.69        0
+8       -2 GHz    861            4.7            17.68        0
 ======= ========= ============== ============== ============ =================
 
 The rms is taken over the last two thirds of a run of 8,000 beats at 52
