@@ -41,14 +41,18 @@ module zr_fe_dual_lane (
 
   wire [SLOT_BUS_W-1:0] lane_g_s4;
 
-  // convert, remove DC and apply the gain per slot
+  // Pick the sample of each slot here, so that the slot takes it straight
+  // into its register.
   genvar slot;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+      wire [POS_W-1:0] pos_s0 = lane_pos_s0[POS_W*slot+:POS_W];
+      wire [ZR_ADC_W-1:0] adc_s0 = lane_adc[ZR_ADC_W*pos_s0+:ZR_ADC_W];
+
+      // convert, remove DC and apply the gain
       zr_fe_dual_smp u_smp (
           .clk       (clk),
-          .smp_adc   (lane_adc),
-          .smp_pos_s0(lane_pos_s0[POS_W*slot+:POS_W]),
+          .smp_adc_s0(adc_s0),
           .smp_in_s0 (lane_in_s0[slot]),
           .smp_in_s1 (lane_in_s1[slot]),
           .smp_vld   (lane_vld[slot]),

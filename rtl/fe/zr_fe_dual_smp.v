@@ -2,8 +2,7 @@
 
 module zr_fe_dual_smp (
     clk,
-    smp_adc,
-    smp_pos_s0,
+    smp_adc_s0,
     smp_in_s0,
     smp_in_s1,
     smp_vld,
@@ -16,8 +15,6 @@ module zr_fe_dual_smp (
   `include "zr_params.vh"
   `include "zr_cfg.vh"
 
-  localparam integer ADC_BUS_W = ZR_SMPS * ZR_ADC_W;
-  localparam integer POS_W = 8;
   localparam integer DIFF_W = ZR_SMP_W + 1;
   localparam integer GAIN_PROD_W = ZR_SMP_W + ZR_GAIN_W + 1;
   localparam integer SMP_MAX = (1 << (ZR_SMP_W - 1)) - 1;
@@ -25,8 +22,7 @@ module zr_fe_dual_smp (
   localparam integer ADC_SCALE_SHIFT = 3;
 
   input wire clk;
-  input wire [ADC_BUS_W-1:0] smp_adc;
-  input wire [POS_W-1:0] smp_pos_s0;
+  input wire [ZR_ADC_W-1:0] smp_adc_s0;
   input wire smp_in_s0;
   input wire smp_in_s1;
   input wire smp_vld;
@@ -48,7 +44,7 @@ module zr_fe_dual_smp (
   /* verilator lint_on UNUSEDSIGNAL */
   reg signed [ZR_SMP_W-1:0] g_next;
 
-  wire signed [ZR_ADC_W-1:0] adc = smp_adc[ZR_ADC_W*smp_pos_s0+:ZR_ADC_W];
+  wire signed [ZR_ADC_W-1:0] adc = smp_adc_s0;
   wire signed [DIFF_W-1:0] diff = x_s1 - $signed(smp_est_s1);
 
   // Take the new settings into every slot with its sample, so that the shared
