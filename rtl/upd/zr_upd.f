@@ -1,3 +1,4 @@
+rtl/upd/zr_upd_win.v
 rtl/upd/zr_upd.v
 rtl/upd/zr_upd_slice.v
 rtl/upd/zr_upd_coef.v

@@ -17,31 +17,13 @@ module zr_upd_reinit (
   `include "zr_taps.vh"
   `include "zr_reinit.vh"
 
-  localparam integer STEP_W = 7;
   localparam integer SUM_W = 21;
   localparam integer LEN_W = 5;
   localparam integer NRM_W = 16;
   localparam integer NRM_ONE = 14;
   localparam integer WIDE_W = 34;
   localparam integer DIV_W = 16;
-  localparam integer QUO_W = 16;
   localparam integer RECIP_POW = 29;
-
-  // Steps, counted in cycles after the request
-  localparam integer STEP_SUM_END = ZR_NTAPS;
-  localparam integer STEP_LEN = STEP_SUM_END + 1;
-  localparam integer STEP_NRM = STEP_LEN + 1;
-  localparam integer STEP_PROD = STEP_NRM + 1;
-  localparam integer STEP_NU = STEP_PROD + 1;
-  localparam integer STEP_SHIFT = STEP_NU + 1;
-  localparam integer STEP_DIV = STEP_SHIFT + 1;
-  localparam integer STEP_RECIP = STEP_DIV + 1;
-  localparam integer STEP_CPROD = STEP_RECIP + QUO_W / 2 + 1;
-  localparam integer STEP_COEF = STEP_CPROD + 1;
-  localparam integer STEP_TAP = STEP_COEF + 1;
-  localparam integer STEP_ROUND = STEP_TAP + 2;
-  localparam integer STEP_OUT = STEP_TAP + 3;
-  localparam integer STEP_WRITE = STEP_OUT + ZR_NTAPS;
 
   localparam [STEP_W-1:0] S_ONE = 1;
   localparam [STEP_W-1:0] S_SUM_END = STEP_SUM_END[STEP_W-1:0];
@@ -55,11 +37,8 @@ module zr_upd_reinit (
   localparam [STEP_W-1:0] S_CPROD = STEP_CPROD[STEP_W-1:0];
   localparam [STEP_W-1:0] S_COEF = STEP_COEF[STEP_W-1:0];
   localparam [STEP_W-1:0] S_TAP = STEP_TAP[STEP_W-1:0];
-  localparam [STEP_W-1:0] S_ROUND = STEP_ROUND[STEP_W-1:0];
   localparam [STEP_W-1:0] S_OUT = STEP_OUT[STEP_W-1:0];
   localparam [STEP_W-1:0] S_WRITE = STEP_WRITE[STEP_W-1:0];
-  localparam integer LAST_TAP_INT = ZR_NTAPS - 1;
-  localparam [IDX_W-1:0] LAST_TAP = LAST_TAP_INT[IDX_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -401,23 +380,20 @@ module zr_upd_reinit (
     end
   end
 
-  // Run the per-tap stages
-  wire [IDX_W-1:0] round_idx_raw = step[IDX_W-1:0] - S_ROUND[IDX_W-1:0];
-  wire [IDX_W-1:0] round_idx = (round_idx_raw > LAST_TAP) ? {IDX_W{1'b0}} : round_idx_raw;
-
+  // run the per-tap stages
   zr_upd_reinit_tap u_tap (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .x_re     (xx_re[0]),
-      .x_im     (xx_im[0]),
-      .y_re     (xy_re[0]),
-      .y_im     (xy_im[0]),
-      .coef     ({delta_im, delta_re, beta_im, beta_re, alpha_im, alpha_re}),
-      .round_idx(round_idx),
-      .out_en   (in_out),
-      .clear    (accept),
-      .y_taps   (y_taps),
-      .sat_cnt  (sat_cnt)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .x_re    (xx_re[0]),
+      .x_im    (xx_im[0]),
+      .y_re    (xy_re[0]),
+      .y_im    (xy_im[0]),
+      .coef    ({delta_im, delta_re, beta_im, beta_re, alpha_im, alpha_re}),
+      .step_lsb(step[IDX_W-1:0]),
+      .out_en  (in_out),
+      .clear   (accept),
+      .y_taps  (y_taps),
+      .sat_cnt (sat_cnt)
   );
 
 endmodule

@@ -8,7 +8,7 @@ module zr_upd_reinit_tap (
     y_re,
     y_im,
     coef,
-    round_idx,
+    step_lsb,
     out_en,
     clear,
     y_taps,
@@ -22,6 +22,9 @@ module zr_upd_reinit_tap (
 
   localparam integer COEF_YX = ZR_NTAPS * ZR_FILT_YX;
   localparam integer COEF_YY = ZR_NTAPS * ZR_FILT_YY;
+  localparam [IDX_W-1:0] ROUND_LSB = STEP_ROUND[IDX_W-1:0];
+  localparam integer LAST_TAP_INT = ZR_NTAPS - 1;
+  localparam [IDX_W-1:0] LAST_TAP = LAST_TAP_INT[IDX_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -30,7 +33,7 @@ module zr_upd_reinit_tap (
   input wire [ZR_TAP_W-1:0] y_re;
   input wire [ZR_TAP_W-1:0] y_im;
   input wire [6*CF_W-1:0] coef;
-  input wire [IDX_W-1:0] round_idx;
+  input wire [IDX_W-1:0] step_lsb;
   input wire out_en;
   input wire clear;
   output wire [2*SLICE_W-1:0] y_taps;
@@ -103,6 +106,11 @@ module zr_upd_reinit_tap (
     s_yx_re <= ext(t_bi_xi) - ext(t_br_xr) + ext(t_di_yi) - ext(t_dr_yr);
     s_yx_im <= -ext(t_br_xi) - ext(t_bi_xr) - ext(t_dr_yi) - ext(t_di_yr);
   end
+
+  // Take the tap of the rounding stage from the step, so that the step
+  // arrives straight from the register of the parent
+  wire [IDX_W-1:0] round_idx_raw = step_lsb - ROUND_LSB;
+  wire [IDX_W-1:0] round_idx = (round_idx_raw > LAST_TAP) ? {IDX_W{1'b0}} : round_idx_raw;
 
   // Look up the widths of the taps in the last two stages
   wire [6:0] round_yy = COEF_YY[6:0] + {2'b00, round_idx};
