@@ -32,6 +32,7 @@ PNR_RUNS := csr win dmap upd-coef cpr-metric fe-smp fe-tap fe-gs tr-slot tr-farr
 PNR_RUNS += mon-sing-lane mon-snr foe-est-smp foe-est-pair foe-cordic foe-nco foe-derot err-amp
 PNR_RUNS += mimo-dot cpr-search mimo-group cpr-sum win-comp win-top
 PNR_RUNS += mon-top foe-top err-top mimo-top upd-top cpr-top fe-top tr-top
+PNR_RUNS += err-slot upd-win upd-reinit-tap upd-recip upd-reinit
 
 # Top module, file list, single extra sources, parameters and memory limit
 # of each run, taken from the synthesis run of the same unit or tile
@@ -66,14 +67,25 @@ PNR_TOP_foe-nco := zr_foe_nco
 PNR_TOP_foe-derot := zr_derot
 PNR_TOP_foe-top := zr_foe
 PNR_TOP_err-amp := zr_err_amp
+PNR_TOP_err-slot := zr_err_slot
 PNR_TOP_err-top := zr_err
 $(foreach run,mon-sing-lane mon-snr mon-top,$(eval PNR_LIST_$(run) := rtl/mon/zr_mon.f))
 $(foreach run,mon-sing-lane mon-snr mon-top,$(eval PNR_SRC_$(run) := rtl/common/zr_recip.v))
 $(foreach run,foe-est-smp foe-est-pair foe-cordic foe-nco foe-derot foe-top, \
   $(eval PNR_LIST_$(run) := rtl/foe/zr_foe.f))
-$(foreach run,err-amp err-top,$(eval PNR_LIST_$(run) := rtl/err/zr_err.f))
+$(foreach run,err-amp err-slot err-top,$(eval PNR_LIST_$(run) := rtl/err/zr_err.f))
 $(foreach run,mon-sing-lane mon-snr mon-top foe-est-smp foe-est-pair foe-cordic foe-nco foe-derot foe-top \
-  err-amp err-top,$(eval PNR_PARAMS_$(run) := true))
+  err-amp err-slot err-top,$(eval PNR_PARAMS_$(run) := true))
+
+# Window delay of zr_upd, and zr_upd_reinit with its tap stage and
+# reciprocal, which take the parameters that zr_upd_reinit sets
+PNR_TOP_upd-win := zr_upd_win
+PNR_TOP_upd-reinit := zr_upd_reinit
+PNR_TOP_upd-reinit-tap := zr_upd_reinit_tap
+PNR_TOP_upd-recip := zr_recip
+$(foreach run,upd-win upd-reinit upd-reinit-tap upd-recip,$(eval PNR_LIST_$(run) := rtl/upd/zr_upd.f))
+$(foreach run,upd-win upd-reinit upd-reinit-tap,$(eval PNR_PARAMS_$(run) := true))
+PNR_PARAMS_upd-recip := echo DEN_W 16 QUO_W 16 POW 29
 
 # Tap groups of zr_mimo_dot, laid out with the parameters of the first group
 # of its first variant. With the reference table every group has the same
@@ -144,11 +156,12 @@ $(foreach run,$(PNR_RUNS),$(eval PNR_TILES_$(run) :=))
 PNR_TILES_mon-top := zr_mon_sing_lane=mon-sing-lane zr_mon_snr=mon-snr
 PNR_TILES_foe-top := zr_foe_est_smp=foe-est-smp zr_foe_est_pair=foe-est-pair zr_cordic=foe-cordic \
   zr_foe_nco=foe-nco zr_derot=foe-derot
-PNR_TILES_err-top := zr_err_amp=err-amp
+PNR_TILES_err-top := zr_err_amp=err-amp zr_err_slot=err-slot
 PNR_TILES_win-top := zr_win_comp=win-comp
 PNR_TILES_mimo-dot := zr_mimo_group=mimo-group
 PNR_TILES_mimo-top := zr_mimo_dot=mimo-dot
-PNR_TILES_upd-top := zr_upd_coef=upd-coef zr_upd_reinit=upd-reinit
+PNR_TILES_upd-top := zr_upd_coef=upd-coef zr_upd_reinit=upd-reinit zr_upd_win=upd-win
+PNR_TILES_upd-reinit := zr_upd_reinit_tap=upd-reinit-tap zr_recip=upd-recip
 PNR_TILES_cpr-search := zr_cpr_search_sum=cpr-sum
 PNR_TILES_cpr-top := zr_cpr_metric=cpr-metric zr_cpr_search=cpr-search zr_derot=foe-derot
 PNR_TILES_fe-top := zr_fe_dual_smp=fe-smp zr_fe_dual_tap=fe-tap zr_fe_dual_gs=fe-gs
