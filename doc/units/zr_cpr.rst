@@ -47,7 +47,7 @@ cpr_xq         out    L x 12       Phase-corrected X imaginary
 cpr_yi         out    L x 12       Phase-corrected Y real
 cpr_yq         out    L x 12       Phase-corrected Y imaginary
 cpr_sb         out    ZR_SB_W      ``foe_sb`` of the same beat
-cpr_slip_cnt   out    8            Slips found in the beat on ``cpr_*``, 0 to ``L/2``
+cpr_slip_cnt   out    8            Slips counted in the beat on ``cpr_*``, 0 to 2
 cpr_slip_idx   out    64           Symbol index of the last slip since reset
 ============== ====== ============ ==============================================
 
@@ -101,6 +101,7 @@ Parameter           Value   Meaning
 ``ERR_MAX``         31      Clamp of the axis error, in units of 1/64
 ``CPR_REF_SHIFT``   5       Fraction bits of the slip reference
 ``CPR_RATE_SHIFT``  7       Scale of the rate of the slip reference
+``CPR_SLIP_HOLD``   64      Groups between two steps that count two slips
 =================== ======= ====================================================
 
 The shape was chosen with the double-precision model (``dv/py/zr_float.py``)
@@ -220,21 +221,27 @@ can show as many small unwrap steps. zr_cpr therefore compares ``theta``
 with a slow reference of each polarization instead of looking at single
 steps. The reference is a phase ``R``, a 12-bit number in units of 2^-5 of
 1/128 turn, with a rate ``W`` (20-bit two's complement) and a quarter-turn
-shift ``s`` (2 bits). With ``G = L/4`` groups per beat, each cycle does the
-following, in this order, for the beat whose unwrap it runs:
+shift ``s`` (2 bits). A group whose departure from the reference reaches the
+threshold moves ``s`` by a quarter turn. A slip is counted only at such a
+step that comes at least ``H`` = ``CPR_SLIP_HOLD`` = 64 groups after the
+previous step of the same polarization, which ``h`` (7 bits) tracks. With
+``G = L/4`` groups per beat, each cycle does the following, in this order,
+for the beat whose unwrap it runs:
 
 .. code-block:: text
 
    if the beat is valid:
      if its group 0 is the first after reset or reacquisition:
-       R = theta[0] << 5, W = 0, s = 0, drop the pending sum,
+       R = theta[0] << 5, W = 0, s = 0, h = H, drop the pending sum,
        and group 0 is not compared
      Ri  = ((R + 16) >> 5) mod 128
      sum = 0
      for each other group, in order:
+       h   = min(h + 1, H)
        dev = wrap_7(theta - Ri - 32 s)                     (-64 to 63)
        if 2 |dev| >= thr of the group:
-         count a slip
+         count a slip if h = H
+         h = 0
          s = s + 1 and dev = dev - 32 when dev >= 0
          s = s - 1 and dev = dev + 32 when dev < 0        (s modulo 4)
        sum = sum + dev
@@ -246,29 +253,58 @@ following, in this order, for the beat whose unwrap it runs:
 ``wrap_n`` keeps the low ``n`` bits as a two's complement number. A beat
 therefore sees the reference without the sum of the beat just before it,
 which keeps the sum out of the cycle that compares. The shift ``s`` moves by
-a quarter turn with every slip, so a phase change that ends a quarter turn
-away counts once, however many groups it takes, and the next groups compare
+a quarter turn with every step, so a phase change that ends a quarter turn
+away steps once, however many groups it takes, and the next groups compare
 against the new quadrant. The rate term follows a residual frequency offset,
 so that a steady phase ramp does not build up a departure. The reference of
 a beat is the same for all its groups.
 
-The reset threshold of 40 (5/32 turn) lies above 1/8 turn, so that after a
-counted slip the departure of ``1/4 - 5/32`` turn stays below the
-threshold and the slip is not counted back. A threshold at or below 32 can
-count a slip back and forth, and a threshold of 0 counts every group but the
-first. A threshold above 128 counts none. Because the search itself takes
-the shortest step, a sudden true phase step of more than 1/8 turn turns the
-output by a quarter turn without any departure from the reference, and no
-blind search can tell it from data, so it is not counted.
+One slip event is a run of steps of one polarization in which each step
+follows the one before it by fewer than ``H`` groups. It is counted once, at
+its first step, and ``h = H`` means that no step took place in the ``H - 1``
+groups before. Some cases:
 
-``cpr_slip_cnt`` is the number of slips in the groups of both polarizations
-of the beat on ``cpr_*``, from 0 to ``L/2``. It is 0 for a beat with ``vld``
-low. ``cpr_slip_idx`` is updated in the same cycle when that count is not
-zero. It gives the index of the first symbol of the last group in the beat
-that slipped on either polarization, ``L B + 4n``, where ``B`` is the number
-of valid beats that reached ``foe_*`` before this one since reset. A
-reacquisition does not restart ``B``. ``cpr_slip_idx`` reads 0 until the
-first slip after reset.
+* A departure that returns, where ``s`` steps out and steps back within
+  ``H`` groups, counts one slip, at the step out.
+* A quarter-turn slip that stays counts one slip. So does a half-turn slip
+  whose two steps are less than ``H`` groups apart.
+* A departure that returns ``H`` groups or more after it stepped out counts
+  two slips, one at each step.
+* The groups are those of valid beats, counted across beats. A beat with
+  ``vld`` low leaves ``h`` alone and does not count towards ``H``, so ``H``
+  groups are ``4H`` = 256 consecutive symbol indexes.
+* The two polarizations have their own ``s`` and ``h``, and a slip on both
+  in the same beat counts two.
+
+The reset threshold of 40 (5/32 turn) lies above 1/8 turn, so that after a
+step the departure of ``1/4 - 5/32`` turn stays below the threshold and the
+shift does not step back. A threshold at or below 32 can step back and forth
+on every group. Those steps belong to one event, which is counted once, when
+it starts. A threshold of 0 steps on every group but the first, so it counts
+one slip per polarization after each reset or reacquisition, at group 1 of
+the first valid beat. A threshold above 128 never steps. Because the search
+itself takes the shortest step, a sudden true phase step of more than 1/8
+turn turns the output by a quarter turn without any departure from the
+reference, and no blind search can tell it from data, so it is not counted.
+
+The threshold only decides whether a group steps. ``h`` runs on through a
+commit of ``SLIP_THR``, so a step judged with the new threshold is counted
+only if the last step, whatever threshold judged it, lies ``H`` groups or
+more before it. A reacquisition restarts ``h`` at ``H`` with the reference,
+so the first step after it is counted whatever came before. Reset does the
+same for the first valid beat after it.
+
+``cpr_slip_cnt`` is the number of slips counted in the groups of both
+polarizations of the beat on ``cpr_*``. Because ``H`` is larger than the
+13 groups of a 52-lane beat, a polarization counts at most one slip per
+beat, so the count is 0, 1 or 2. It is 0 for a beat with ``vld`` low.
+``cpr_slip_idx`` is updated in the same cycle when that count is not zero.
+It gives the index of the first symbol of the group at which the slip was
+counted, ``L B + 4n``, where ``B`` is the number of valid beats that reached
+``foe_*`` before this one since reset. When both polarizations count a slip
+in the beat, it takes the later of the two groups. A reacquisition does not
+restart ``B``. A step that is not counted leaves ``cpr_slip_idx`` alone.
+``cpr_slip_idx`` reads 0 until the first slip after reset.
 
 The count ``L B`` is kept as two 32-bit halves. The low half adds ``L`` for
 every valid beat, and its carry reaches the high half one cycle later
@@ -308,7 +344,8 @@ A + 4        Window sums ``M_t`` of every group of the beat
 A + 5        Estimates ``t*``
 A + 6        Unwrap, the quadrant state advances at the end of the cycle
 A + 7        Slips against the reference, sine and cosine of each group
-A + 8        Reference and rate take the sum of the beat
+A + 8        Reference and rate take the sum of the beat, the slips of
+             the beat are counted against ``h``
 A + 10       Beat on ``cpr_*`` with its ``cpr_slip_cnt`` and
              ``cpr_slip_idx``
 ============ ===============================================================
@@ -317,11 +354,11 @@ Reset and reacquisition
 -----------------------
 
 Reset clears the unwrap state, the reference and its rate, the valid-beat
-count ``B``, ``cpr_slip_cnt`` and ``cpr_slip_idx``, marks every beat of the
-window line as empty, and loads the settings with their reset values. A beat
-on ``foe_*`` that carries ``reacq`` clears the unwrap state only, so its
-group 0 is the first group of the new acquisition and restarts the
-reference. The window line is not cleared, and groups from before the
+count ``B``, ``cpr_slip_cnt`` and ``cpr_slip_idx``, sets ``h`` to ``H``, marks
+every beat of the window line as empty, and loads the settings with their
+reset values. A beat on ``foe_*`` that carries ``reacq`` clears the unwrap
+state only, so its group 0 is the first group of the new acquisition and
+restarts the reference and ``h``. The window line is not cleared, and groups from before the
 reacquisition still score the first estimates after it.
 
 Data of beats with ``vld`` low on ``cpr_*`` is undefined.
@@ -345,6 +382,11 @@ test-cpr-l4/l8      The same ramp with a QPSK to 16QAM commit on   Commit exact,
                                                                    one per polarization
 test-cpr-l4/l8      QPSK to 16QAM commit and ``cpr_en`` = 0 at a   Exact, bypassed
                     lane offset                                    lanes unchanged
+test-cpr-l4/l8      A departure of 3/16 turn over 60 symbols that  One slip per
+                    returns over the next 60 symbols (QPSK),       polarization, at the
+                    threshold 40, then the same departure          step out, and two per
+                    returning after 320 symbols                    polarization for the
+                                                                   late return
 test-cpr-l4/l8      The slip ramp with a threshold of 200          Slip kept in the
                     committed at ``S`` on the first, second and    last three cases,
                     last lane of the group that slips and on the   dropped in the first
