@@ -220,11 +220,8 @@ lane ``j`` of zr_mimo and of the update lanes of zr_upd filters
 ``win_alt_*`` instead of ``win_*`` when the beat carries ``cmt`` and
 ``j >= o``. On every other beat ``win_*`` holds the window of every lane.
 
-Commits cannot overlap in the dual path. The shadow bank stays locked until
-the commit marker has left zr_dmap, ``ZR_LAT_TOTAL`` cycles after the
-marked beat entered zr_fe, and the next commit needs a lead of
-``ZR_CMT_LEAD`` beats, so the next ``P`` lies at least
-``2L ZR_LAT_TOTAL`` samples after the current one. A
+The dual path holds one commit at a time, and zr_csr spaces the commits so
+that the next one never reaches it early (see Spacing of commits). A
 reacquisition needs no special case, because it clears loop state only and
 both paths read the same interpolator weights. A reset clears the dual path
 with the rest of the block, and the commit is lost with it.
@@ -235,6 +232,80 @@ with a run that kept the old value (symbols before ``S``) or had the new
 value from before the window (symbols from ``S``), and ``top-fe-mixed-wide``
 compares ``S - 16`` to ``S + 16``. For a loop setting only the symbols
 before ``S`` are compared.
+
+Spacing of commits
+~~~~~~~~~~~~~~~~~~
+
+The slots of the dual path and the alternate stream of zr_win hold the
+samples of one commit. A second ``scmt`` that reached zr_fe before they had
+been read would overwrite them, so zr_csr keeps two commits apart by two
+rules, both checked at the access edge of the arm:
+
+* No commit is in flight. The bank is locked from an accepted arm until the
+  commit completes, and every arm in between is refused.
+* The arm lies at least ``ZR_CMT_GAP`` = 16 beats after the ``cmt`` beat of
+  the last commit. With ``I`` the input index of the arm and ``I_c`` the index
+  of the beat on ``csr_sb`` that carried ``cmt`` of the last commit since
+  reset, an arm is refused while ``I < I_c + 16L``. A cancelled commit set no
+  marker and leaves ``I_c`` alone, and the first commit after reset has no
+  ``I_c``.
+
+Both rules hold for an arm with NEXT as well. For two commits in a row they
+give ``S2 >= I + 3L >= I_c + 19L`` and ``S1 <= I_c + L - 1``, so
+``S2 - S1 >= 18L + 1`` and ``P2 - P1 >= 36L + 2`` samples (146 at 4 lanes),
+and the ``scmt`` beat of the second commit lies at least 17 beats after the
+``cmt`` beat of the first. The first commit is done with its dual path by
+then. Its last slot lies at most two beats after its ``cmt`` beat, zr_tr
+reads the zr_fe slots until that beat leaves zr_tr, six cycles after it left
+zr_fe, zr_win takes each zr_tr slot in the cycle its beat arrives, and the
+windows of ``S1`` to ``S1 + 12`` read samples at most five beats after the
+``cmt`` beat.
+
+In the full block the lock is the longer rule. A commit completes
+``ZR_LAT_TOTAL`` cycles after its ``cmt`` beat, and ``ZR_LAT_TOTAL`` is 51, 45
+and 40 cycles at 4, 8 and 52 lanes, so every arm that the lock lets through
+also meets the gap. The gap refuses an arm only when ``dmap_sb`` shows the
+``cmt`` beat 13 cycles or fewer after ``csr_sb`` carried it, as in the unit
+test and the formal bench of zr_csr. Every host sequence thereby ends as
+follows:
+
+================================================ ==============================
+Host sequence                                    Outcome
+================================================ ==============================
+ARM while a commit is armed or marked, up to and Refused, STATUS.ARM_REFUSED
+including the access edge at which it completes  and INT_STATUS.CMT_FAIL set
+ARM at any later access edge, full block         Accepted if ``S`` meets the
+                                                 lead or NEXT is set
+ARM after a completion that came early, while    Refused as in the first row
+``I < I_c + 16L`` (zr_csr alone)
+ARM, CANCEL before any marker, ARM again         The second arm meets the same
+                                                 rules, with ``I_c`` of the
+                                                 last commit that set ``cmt``
+ARM, CANCEL refused after a marker, ARM again    Refused until the commit
+                                                 completes
+REACQ or loss of signal around a commit          No effect on either rule
+First ARM after reset                            Only the lead applies
+================================================ ==============================
+
+The closest pair of commits that a host can make in the full block is the
+following. Commit 1 has its ``cmt`` on ``csr_sb`` in cycle ``c1``, on the beat
+with index ``I_c``. ``dmap_sb`` shows it in cycle ``c1 + ZR_LAT_TOTAL``, and
+at the edge that ends that cycle STATUS.DONE and INT_STATUS.CMT_DONE are set
+and the bank unlocks. An arm whose access phase is in that cycle is refused.
+An arm with NEXT whose access phase is in cycle ``c1 + ZR_LAT_TOTAL + 1`` is
+accepted:
+
+* ``I = I_c + (ZR_LAT_TOTAL + 2) L``, and ``S2 = I + 3L = I_c +
+  (ZR_LAT_TOTAL + 5) L``, which ``CMT_IDX_LO`` and ``CMT_IDX_HI`` read back.
+* ``cmt`` of commit 2 is on ``csr_sb`` in cycle ``c1 + ZR_LAT_TOTAL + 5``,
+  on the beat with index ``S2``, with ``off`` = 0.
+* ``scmt`` of commit 2 holds ``P2 = 2 S2 - 14``. At 8 lanes it is on the
+  beat before the ``cmt`` beat, in cycle ``c1 + 49``, with ``soff`` = 2. At 4
+  lanes it is two beats before, in cycle ``c1 + 54``, with ``soff`` = 2, and
+  at 52 lanes one beat before, in cycle ``c1 + 44``, with ``soff`` = 90.
+
+At 8 lanes this gives ``S2 = I_c + 400`` and ``P2 - P1 >= 786`` samples. An
+arm without NEXT in the same cycle is accepted for every ``S >= S2``.
 
 Loss of signal and the Y reinit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
