@@ -318,3 +318,70 @@ what was done with it.
        gap. It cost three 8-lane outcome tests 0.1 to 0.3 dB of output SNR,
        so it was taken out again and the design keeps weight 1.
      - ``make measure-bound``, top-lock-mkf, top-lock-mrot, top-lock-phase
+
+Review of the commit spacing
+----------------------------
+
+Two ``scmt`` markers closer than the dual path could serve were kept apart
+only by the shadow-bank lock, which ends when the marker comes back on
+``dmap_sb``. A proposal to refuse arms for 16 beats after a ``cmt`` beat was
+reviewed before the RTL of zr_csr was changed, and the findings below
+replaced it with a minimum commit flight of ``ZR_LAT_TOTAL`` cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - With the marker back on ``dmap_sb`` 4 cycles after the ``cmt`` beat
+       (zr_csr alone), the bank unlocks while zr_tr still samples
+       ``csr_tr_*`` (cycle ``c1 + 19`` at 4 lanes) and zr_upd loads the
+       preload (``c1 + 14``), so an ``FE_CTRL``, ``TR_CTRL`` or tap write in
+       ``c1 + 5`` reaches the first commit. A refusal of arms alone does not
+       close this.
+     - medium
+     - The commit completes at the later of the marker's return and
+       ``ZR_LAT_TOTAL`` cycles after the ``cmt`` beat, which in the full
+       block is the same edge. The arm refusal of the proposal was dropped,
+       so the refusal table keeps "a commit is in flight" as its only cause.
+     - csr-commit, csr-commit-l4 (marker back after 4 cycles, a setting and
+       a tap write refused, the arm at ``c1 + ZR_LAT_TOTAL`` refused and
+       the one a cycle later taken), formal-csr-commit
+   * - State that spans more than 12 cycles does not close by induction at
+       a proof depth of 12, so the new properties fail in the step case
+       from states that cannot be reached.
+     - medium
+     - Lemmas tie the flight counter, the returned marker, the last ``cmt``
+       beat and the last ``S`` to the wrapper, and the proof closes at
+       depth 12.
+     - formal-csr-commit, formal-csr-commit-l8
+   * - No check tied the spacing to what the dual path needs, so a wrong
+       constant would pass every check.
+     - low
+     - ``a_space_need`` in the proof and ``a_dual_free`` in ``zr_csr_chk``,
+       which every bench of zr_csr and the top level binds, require an
+       ``scmt`` at least ``ZR_LAT_TR + 3`` beats after the last ``cmt``
+       beat. The flight is ``ZR_LAT_TOTAL`` of ``zr_params.vh``, which the
+       C model takes from the generated header.
+     - formal-csr-commit, csr-commit, top-commit
+   * - A host that waits for LOCKED to fall could still see an arm refused,
+       with no status bit to say when to retry.
+     - low
+     - Gone with the first row: LOCKED stays high for the whole flight.
+     - csr-commit-l4
+   * - The proposal gave an odd ``P2 - P1`` (it is always even), kept a
+       sentence of the register chapter that its rule broke, and its
+       outcome table had no row for an ``S`` on the next beat.
+     - low
+     - The interface specification gives the figures of the flight rule
+       and the outcome of ``S = I + L``, which the lead refuses.
+     - csr-pslverr, csr-commit (lead refusals)
+   * - The derivation left out the alternate window that zr_upd holds for
+       the ``cmt`` beat.
+     - low
+     - Listed under Spacing of commits. The next ``cmt`` comes at least
+       ``ZR_LAT_TOTAL + 4`` beats later.
+     - formal-csr-commit (``a_space_beat``)

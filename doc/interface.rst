@@ -156,8 +156,9 @@ The settings of zr_tr take effect through the synthesizer loop, whose delay
 longest supported value is 64 cycles (see the zr_tr chapter).
 
 The shadow bank is locked from the arm until the commit marker has left
-zr_dmap. Writes to shadowed registers while it is locked are refused with
-PSLVERR. The commit can be cancelled until the first marker of either kind
+zr_dmap, and at least ``ZR_LAT_TOTAL`` cycles after the marked beat left
+zr_csr (see Spacing of commits). Writes to shadowed registers while it is
+locked are refused with PSLVERR. The commit can be cancelled until the first marker of either kind
 is set on an input beat. After that, a cancel is refused with PSLVERR and
 the commit completes. When the marker leaves zr_dmap, COMMIT_DONE is set, the
 bank unlocks and the commit interrupt is raised. A cancel and a reset also
@@ -236,76 +237,93 @@ before ``S`` are compared.
 Spacing of commits
 ~~~~~~~~~~~~~~~~~~
 
-The slots of the dual path and the alternate stream of zr_win hold the
-samples of one commit. A second ``scmt`` that reached zr_fe before they had
-been read would overwrite them, so zr_csr keeps two commits apart by two
-rules, both checked at the access edge of the arm:
+The slots of the dual path, the alternate stream of zr_win and the held
+alternate window of zr_upd serve one commit at a time. A second ``scmt`` that
+reached zr_fe before they had been read would overwrite them, and a setting
+written before every unit had taken the first commit would reach part of the
+block. zr_csr keeps commits apart with the commit flight:
 
-* No commit is in flight. The bank is locked from an accepted arm until the
-  commit completes, and every arm in between is refused.
-* The arm lies at least ``ZR_CMT_GAP`` = 16 beats after the ``cmt`` beat of
-  the last commit. With ``I`` the input index of the arm and ``I_c`` the index
-  of the beat on ``csr_sb`` that carried ``cmt`` of the last commit since
-  reset, an arm is refused while ``I < I_c + 16L``. A cancelled commit set no
-  marker and leaves ``I_c`` alone, and the first commit after reset has no
-  ``I_c``.
+* An arm is refused while a commit is in flight, from the access edge of an
+  accepted arm until the commit completes.
+* The commit completes at the edge that ends the later of two cycles: the
+  first cycle in which ``dmap_sb`` shows ``cmt`` and ``vld``, and the cycle
+  ``ZR_LAT_TOTAL`` cycles after the one in which ``csr_sb`` carried ``cmt``.
+  In the full block they are the same cycle. zr_csr waits for the second one
+  on its own, so a marker that comes back early (as in the unit test and the
+  formal bench of zr_csr) cannot end the commit sooner.
 
-Both rules hold for an arm with NEXT as well. For two commits in a row they
-give ``S2 >= I + 3L >= I_c + 19L`` and ``S1 <= I_c + L - 1``, so
-``S2 - S1 >= 18L + 1`` and ``P2 - P1 >= 36L + 2`` samples (146 at 4 lanes),
-and the ``scmt`` beat of the second commit lies at least 17 beats after the
-``cmt`` beat of the first. The first commit is done with its dual path by
-then. Its last slot lies at most two beats after its ``cmt`` beat, zr_tr
-reads the zr_fe slots until that beat leaves zr_tr, six cycles after it left
-zr_fe, zr_win takes each zr_tr slot in the cycle its beat arrives, and the
-windows of ``S1`` to ``S1 + 12`` read samples at most five beats after the
-``cmt`` beat.
+``ZR_LAT_TOTAL`` is 51, 45 and 40 cycles at 4, 8 and 52 lanes. With ``c1`` the
+cycle in which ``csr_sb`` carries ``cmt`` of commit 1 on the beat with index
+``I_c``, the first arm that can be accepted has its access phase in cycle
+``c1 + ZR_LAT_TOTAL + 1``, so its input index is at least ``I_c +
+(ZR_LAT_TOTAL + 2) L``. For any commit 2 after commit 1 this gives:
 
-In the full block the lock is the longer rule. A commit completes
-``ZR_LAT_TOTAL`` cycles after its ``cmt`` beat, and ``ZR_LAT_TOTAL`` is 51, 45
-and 40 cycles at 4, 8 and 52 lanes, so every arm that the lock lets through
-also meets the gap. The gap refuses an arm only when ``dmap_sb`` shows the
-``cmt`` beat 13 cycles or fewer after ``csr_sb`` carried it, as in the unit
-test and the formal bench of zr_csr. Every host sequence thereby ends as
-follows:
+* ``S2 >= I_c + (ZR_LAT_TOTAL + 5) L`` and ``S1 <= I_c + L - 1``, so
+  ``S2 - S1 >= (ZR_LAT_TOTAL + 4) L + 1``.
+* ``P2 - P1 >= 2 (ZR_LAT_TOTAL + 4) L + 2`` samples (442 at 4 lanes, 786 at 8
+  lanes and 4,370 at 52 lanes), far more than the 32 slots.
+* The ``scmt`` beat of commit 2 lies at least ``ZR_LAT_TOTAL + 3`` beats after
+  the ``cmt`` beat of commit 1.
 
-================================================ ==============================
-Host sequence                                    Outcome
-================================================ ==============================
-ARM while a commit is armed or marked, up to and Refused, STATUS.ARM_REFUSED
-including the access edge at which it completes  and INT_STATUS.CMT_FAIL set
-ARM at any later access edge, full block         Accepted if ``S`` meets the
-                                                 lead or NEXT is set
-ARM after a completion that came early, while    Refused as in the first row
-``I < I_c + 16L`` (zr_csr alone)
-ARM, CANCEL before any marker, ARM again         The second arm meets the same
-                                                 rules, with ``I_c`` of the
-                                                 last commit that set ``cmt``
-ARM, CANCEL refused after a marker, ARM again    Refused until the commit
-                                                 completes
-REACQ or loss of signal around a commit          No effect on either rule
-First ARM after reset                            Only the lead applies
-================================================ ==============================
+The dual path of commit 1 is free ``ZR_LAT_TR + 3`` = 9 beats after its
+``cmt`` beat. Its last slot lies at most two beats after the ``cmt`` beat, and
+zr_tr reads the zr_fe slots of that beat until it leaves zr_tr, six cycles
+after it left zr_fe. zr_win takes each zr_tr slot in the cycle its beat
+arrives, the windows of ``S1`` to ``S1 + 12`` read samples at most five beats
+after the ``cmt`` beat, and zr_upd holds the alternate window of the ``cmt``
+beat for seven cycles. The refusal needs no cause of its own, because every
+arm that could break this is an arm while a commit is in flight.
 
-The closest pair of commits that a host can make in the full block is the
-following. Commit 1 has its ``cmt`` on ``csr_sb`` in cycle ``c1``, on the beat
-with index ``I_c``. ``dmap_sb`` shows it in cycle ``c1 + ZR_LAT_TOTAL``, and
-at the edge that ends that cycle STATUS.DONE and INT_STATUS.CMT_DONE are set
-and the bank unlocks. An arm whose access phase is in that cycle is refused.
-An arm with NEXT whose access phase is in cycle ``c1 + ZR_LAT_TOTAL + 1`` is
-accepted:
+Every host sequence ends as follows:
+
+========================================== ====================================
+Host sequence                              Outcome
+========================================== ====================================
+ARM while a commit is in flight            Refused, with STATUS.ARM_REFUSED and
+                                           INT_STATUS.CMT_FAIL set. This holds
+                                           at the edge that completes the
+                                           commit as well.
+ARM with NEXT right after the completion   Accepted, with ``S = I + 3L``
+ARM with ``S = I + L`` right after it      Refused by the lead, with
+                                           ARM_REFUSED and CMT_FAIL set and
+                                           ``CMT_IDX`` unchanged
+ARM with ``S >= I + 3L`` at a later edge   Accepted
+Write to the bank after an early marker    Refused until the commit completes
+                                           (zr_csr alone, where ``dmap_sb``
+                                           can show ``cmt`` early)
+ARM, CANCEL before a marker, ARM           The second arm is accepted if ``S``
+                                           meets the lead, because nothing is
+                                           in flight
+ARM, CANCEL after a marker, ARM            The cancel is refused, and so is the
+                                           second arm until the commit
+                                           completes
+REACQ or loss of signal near a commit      No effect on the flight
+First ARM after reset                      Only the lead applies
+========================================== ====================================
+
+Here "right after" means an access phase in the cycle after the edge that
+completes the commit.
+
+The closest pair of commits that a host can make is the following. Commit 1
+has its ``cmt`` on ``csr_sb`` in cycle ``c1``, on the beat with index ``I_c``.
+In cycle ``c1 + ZR_LAT_TOTAL`` ``dmap_sb`` shows it, and at the edge that ends
+that cycle STATUS.DONE and INT_STATUS.CMT_DONE are set and the bank unlocks.
+An arm whose access phase is in that cycle is refused. An arm with NEXT whose
+access phase is in cycle ``c1 + ZR_LAT_TOTAL + 1`` is accepted:
 
 * ``I = I_c + (ZR_LAT_TOTAL + 2) L``, and ``S2 = I + 3L = I_c +
   (ZR_LAT_TOTAL + 5) L``, which ``CMT_IDX_LO`` and ``CMT_IDX_HI`` read back.
-* ``cmt`` of commit 2 is on ``csr_sb`` in cycle ``c1 + ZR_LAT_TOTAL + 5``,
-  on the beat with index ``S2``, with ``off`` = 0.
+* ``cmt`` of commit 2 is on ``csr_sb`` in cycle ``c1 + ZR_LAT_TOTAL + 5``, on
+  the beat with index ``S2``, with ``off`` = 0.
 * ``scmt`` of commit 2 holds ``P2 = 2 S2 - 14``. At 8 lanes it is on the
   beat before the ``cmt`` beat, in cycle ``c1 + 49``, with ``soff`` = 2. At 4
   lanes it is two beats before, in cycle ``c1 + 54``, with ``soff`` = 2, and
   at 52 lanes one beat before, in cycle ``c1 + 44``, with ``soff`` = 90.
 
-At 8 lanes this gives ``S2 = I_c + 400`` and ``P2 - P1 >= 786`` samples. An
-arm without NEXT in the same cycle is accepted for every ``S >= S2``.
+At 8 lanes this gives ``S2 = I_c + 400``. With ``S1 = I_c + 7``, the last lane
+of the ``cmt`` beat, ``S2 - S1`` is 393 and ``P2 - P1`` is 786 samples. An arm
+without NEXT in the same cycle is accepted for every ``S >= S2`` and refused
+for ``S = I + L`` or ``I + 2L``.
 
 Loss of signal and the Y reinit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

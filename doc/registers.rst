@@ -461,15 +461,10 @@ A commit moves every shadowed setting into the units at a symbol index
 With NEXT set in step 4, the block ignores ``CMT_IDX`` and commits at
 ``S = I + 3L``, where ``I`` is the input index at the access edge of the
 arm. It writes that ``S`` into ``CMT_IDX_LO`` and ``CMT_IDX_HI``, so you can
-read it back. Such an arm is refused only when a commit is in flight or the
-commit gap has not passed.
+read it back. Such an arm is refused only when a commit is in flight.
 
-An arm is accepted when no commit is in flight, ``S >= I + 3L``
-(``ZR_CMT_LEAD`` = 3 beats), and ``I >= I_c + 16L`` (``ZR_CMT_GAP`` = 16
-beats), where ``I_c`` is the index of the beat that carried ``cmt`` of the
-last commit since reset. In the full block a commit completes long after
-that gap, so only zr_csr on its own can meet it (see Spacing of commits in
-the interface specification). The bank is locked from the access edge of the
+An arm is accepted when no commit is in flight and ``S >= I + 3L``
+(``ZR_CMT_LEAD`` = 3 beats). The bank is locked from the access edge of the
 arm. The markers are then placed on ``csr_sb``:
 
 * ``cmt`` with ``off = S - I_b`` on the beat whose index ``I_b`` satisfies
@@ -485,7 +480,10 @@ and one ``scmt``.
 
 The commit completes at the edge that ends the first cycle in which
 ``dmap_sb`` shows ``cmt`` and ``vld`` high, which is ``ZR_LAT_TOTAL`` cycles
-after ``csr_sb`` carried it in the full block. At that edge STATUS.DONE and
+after ``csr_sb`` carried it in the full block. zr_csr never completes it
+sooner than that edge, even if the marker comes back early, which keeps
+every commit ``ZR_LAT_TOTAL`` cycles in flight (see Spacing of commits in
+the interface specification). At that edge STATUS.DONE and
 INT_STATUS.CMT_DONE are set and the bank unlocks. A write whose access edge
 is that same edge is still refused. The ``csr_*`` outputs do not change from
 the arm to the completion, because every write to them is refused.
@@ -516,11 +514,10 @@ Read or write of the tap window          The word index is above 83
                                          (0x950 to 0x9FC)
 Write to ``UPD_CTRL``                    The new MSEL gives ``m`` above
                                          ``ZR_UPD_LANES``
-Write to ``CMT_CTRL`` with ARM           A commit is in flight, or
-                                         ``S < I + 3L`` without NEXT, or
-                                         ``I < I_c + 16L`` after a commit
-                                         whose ``cmt`` beat had index
-                                         ``I_c``
+Write to ``CMT_CTRL`` with ARM           A commit is in flight (until
+                                         ``ZR_LAT_TOTAL`` cycles after its
+                                         ``cmt`` beat at the earliest), or
+                                         ``S < I + 3L`` without NEXT
 Write to ``CMT_CTRL`` with CANCEL        No commit is in flight, or a marker
                                          has been set at or before the access
                                          edge

@@ -157,8 +157,9 @@ Make target                 What it checks
                               preloaded taps, and the lane epochs of a preload
                               at a mid-beat offset
                             * the markers of commits at offsets 0, 1, 7 and
-                              ``L - 1`` and their arrival at ``dmap_sb`` 35
-                              cycles later, a NEXT arm and a cancel
+                              ``L - 1`` and their arrival at ``dmap_sb``
+                              ``ZR_LAT_TOTAL`` cycles later, a NEXT arm and
+                              a cancel
                             * a reacquisition reaching the tap epoch 12 cycles
                               after ``csr_sb``
                             * some hundred cycles of random ADC beats with a
