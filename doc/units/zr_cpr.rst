@@ -382,17 +382,19 @@ test-cpr-l4/l8      The same ramp with a QPSK to 16QAM commit on   Commit exact,
                                                                    one per polarization
 test-cpr-l4/l8      QPSK to 16QAM commit and ``cpr_en`` = 0 at a   Exact, bypassed
                     lane offset                                    lanes unchanged
-test-cpr-l4/l8      A departure of 3/16 turn over 60 symbols that  One slip per
-                    returns over the next 60 symbols (QPSK),       polarization, at the
-                    threshold 40, then the same departure          step out, and two per
-                    returning after 320 symbols                    polarization for the
-                                                                   late return
+test-cpr-l4/l8      A departure of 0.19 turn over 112 symbols that Steps out and back,
+                    stays 32 symbols and returns over 112 symbols  one slip per
+                    (QPSK, the same symbols on X and Y), threshold polarization at the
+                    34, then two such departures 200 symbols apart step out, two for the
+                                                                   two departures
 test-cpr-l4/l8      The slip ramp with a threshold of 200          Slip kept in the
                     committed at ``S`` on the first, second and    last three cases,
                     last lane of the group that slips and on the   dropped in the first
                     next group
-test-cpr-l4/l8      Noisy slips with the count started 100 beats   Bit-exact on both
-                    below the carry into the high half             sides of 2^32
+test-cpr-l4/l8      Slips at threshold 0 after a reacquisition     Bit-exact on both
+                    every 16 beats, with noise and gaps, the count sides of 2^32
+                    started 100 beats below the carry into the
+                    high half
 test-cpr-l4/l8      4,000 beats with noise, phase noise, commits,  Bit-exact
                     reacquisitions and gaps against a reference
                     of this chapter

@@ -31,6 +31,7 @@
 #define BK_CPR_REF_SHIFT 5
 #endif
 #define BK_CPR_RATE_SHIFT 7
+#define BK_CPR_SLIP_HOLD 64
 #define BK_CPR_ERR_MAX 31
 #define BK_CPR_RATE_W 20
 #define BK_CPR_AHEAD(lanes) (ZR_LAT_CPR_L(lanes) - 10)
@@ -79,6 +80,7 @@ typedef struct {
   int ref;
   int rate;
   int shift;
+  int hold;
   int pend;
   int pend_vld;
 } bk_unwrap;
@@ -262,6 +264,8 @@ void zr_back_reset(zr_back *b) {
   b->cpr_thr = ZR_RST_SLIP_THR;
   b->unwrap[0].first = 1;
   b->unwrap[1].first = 1;
+  b->unwrap[0].hold = BK_CPR_SLIP_HOLD;
+  b->unwrap[1].hold = BK_CPR_SLIP_HOLD;
 
   b->dmap_fmt = ZR_RST_FMT;
   b->dmap_scale = ZR_RST_LLR_SCALE;
@@ -529,6 +533,7 @@ static void cpr_finish(zr_back *b, uint64_t c, bk_cpr_port *out) {
         uw->ref = best[0] << BK_CPR_REF_SHIFT;
         uw->rate = 0;
         uw->shift = 0;
+        uw->hold = BK_CPR_SLIP_HOLD;
         uw->pend_vld = 0;
       }
       rint = ((uw->ref + (1 << (BK_CPR_REF_SHIFT - 1))) >> BK_CPR_REF_SHIFT) & 127;
@@ -553,14 +558,20 @@ static void cpr_finish(zr_back *b, uint64_t c, bk_cpr_port *out) {
         uw->tp = best[g];
         theta[pol][g] = 32 * uw->q + best[g];
 
-        /* Compare with the slow reference, moved a quarter turn per slip */
+        /* Compare with the slow reference, moved a quarter turn per step */
+        uw->hold = uw->hold < BK_CPR_SLIP_HOLD ? uw->hold + 1 : BK_CPR_SLIP_HOLD;
         d = wrap7(theta[pol][g] - rint - 32 * shift);
         if (2 * abs(d) >= cb->thr[g]) {
           int dir = d < 0 ? -1 : 1;
           shift = (shift + dir) & 3;
           d = wrap7(d - 32 * dir);
-          slips++;
-          last_slip = g > last_slip ? g : last_slip;
+
+          /* Count the first step of an event only */
+          if (uw->hold == BK_CPR_SLIP_HOLD) {
+            slips++;
+            last_slip = g > last_slip ? g : last_slip;
+          }
+          uw->hold = 0;
         }
         resid += d;
       }
@@ -1121,11 +1132,11 @@ static void test_reacq(int lanes) {
   bench_free(t);
 }
 
-/* Slip threshold 0 counts every sub-block, and the index points at the last one */
+/* Slip threshold 0 steps on every group, and only the first step of that event counts */
 static void test_slips(int lanes) {
   bench *t = bench_new(lanes, ZR_FMT_QPSK, 0.0);
-  int c, bad = 0, counted = 0, quiet = 0;
-  uint64_t last = 0;
+  int c, bad = 0, counted = 0, quiet = 0, start = 100 + ZR_LAT_FOE + ZR_LAT_CPR_L(lanes);
+  uint64_t first_idx = 0;
   bench_commit_all(t);
   for (c = 1; c < 200; c++) {
     if (c == 100) {
@@ -1135,17 +1146,18 @@ static void test_slips(int lanes) {
       bench_beat(t, 1, NULL);
     }
     if (c > 20 && c < 100) quiet += t->out.slip_cnt;
-    if (c + 1 >= 100 + ZR_LAT_FOE + ZR_LAT_CPR_L(lanes)) {
-      if (t->out.slip_cnt != lanes / 2) bad++;
-      if (last && t->out.slip_idx != last + (uint64_t)lanes) bad++;
-      if (t->out.slip_idx % (uint64_t)lanes != (uint64_t)(lanes - BK_GROUP)) bad++;
-      last = t->out.slip_idx;
-      counted++;
+    if (c + 1 == start) {
+      first_idx = t->out.slip_idx;
+      if (t->out.slip_cnt != 2 || first_idx % (uint64_t)lanes != 0) bad++;
+    } else if (c + 1 > start) {
+      if (t->out.slip_cnt != 0 || t->out.slip_idx != first_idx) bad++;
     }
+    if (c + 1 >= start) counted += t->out.slip_cnt;
   }
-  printf("back-selftest: slip threshold 0 at %d lanes: %d beats, %d bad, %d slips before\n", lanes,
-         counted, bad, quiet);
-  st_check(bad == 0 && quiet == 0, "threshold 0 counts a slip in every group, the index at the last");
+  printf("back-selftest: slip threshold 0 at %d lanes: %d slips counted, %d bad beats, %d slips before\n",
+         lanes, counted, bad, quiet);
+  st_check(bad == 0 && quiet == 0 && counted == 2,
+           "threshold 0 steps on every group and counts one slip per polarization, at group 0");
   bench_free(t);
 }
 

@@ -29,6 +29,7 @@ module zr_cpr (
   localparam [CPR_GROUP-1:0] CPR_METRIC_MASK = 4'b1111;
   localparam integer CPR_REF_SHIFT = 5;
   localparam integer CPR_RATE_SHIFT = 7;
+  localparam integer CPR_SLIP_HOLD = 64;
 
   localparam integer SYM_BUS_W = ZR_LANES * ZR_SMP_W;
   localparam integer POLS = 2;
@@ -221,7 +222,8 @@ module zr_cpr (
   zr_cpr_unwrap #(
       .GROUPS    (GROUPS),
       .REF_SHIFT (CPR_REF_SHIFT),
-      .RATE_SHIFT(CPR_RATE_SHIFT)
+      .RATE_SHIFT(CPR_RATE_SHIFT),
+      .SLIP_HOLD (CPR_SLIP_HOLD)
   ) u_unwrap (
       .clk              (clk),
       .rst_n            (rst_n),

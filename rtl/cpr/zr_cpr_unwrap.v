@@ -3,7 +3,8 @@
 module zr_cpr_unwrap #(
     parameter integer GROUPS = 1,
     parameter integer REF_SHIFT = 5,
-    parameter integer RATE_SHIFT = 7
+    parameter integer RATE_SHIFT = 7,
+    parameter integer SLIP_HOLD = 64
 ) (
     clk,
     rst_n,
@@ -31,6 +32,9 @@ module zr_cpr_unwrap #(
   localparam integer ADVANCE_W = RATE_W + 4;
   localparam integer COUNT_W = 8;
   localparam integer GROUP_W = 4;
+  localparam integer HOLD_W = 7;
+  localparam [HOLD_W-1:0] HOLD_FULL = SLIP_HOLD[HOLD_W-1:0];
+  localparam [HOLD_W-1:0] HOLD_AFTER_BEAT = GROUPS[HOLD_W-1:0];
   localparam signed [DELTA_W-1:0] DELTA_UP = 16;
   localparam signed [DELTA_W-1:0] DELTA_DOWN = -17;
   localparam [THETA_W-1:0] QUARTER = 1 << TEST_W;
@@ -60,6 +64,9 @@ module zr_cpr_unwrap #(
   reg pend_q;
   reg [THETA_W-1:0] resid_q[0:POLS*GROUPS-1];
   reg [POLS*GROUPS-1:0] slip_q;
+  reg slip_vld_q;
+  reg [POLS-1:0] slip_head_q;
+  reg [HOLD_W-1:0] hold_q[0:POLS-1];
   reg [THETA_W-1:0] theta_q[0:POLS*GROUPS-1];
   reg head_q[0:POLS-1];
   reg vld_q;
@@ -74,6 +81,12 @@ module zr_cpr_unwrap #(
   reg [THETA_W-1:0] value;
   reg [COUNT_W-1:0] slip_count;
   reg [GROUP_W-1:0] slip_last;
+  reg [HOLD_W-1:0] hold_start[0:POLS-1];
+  reg [HOLD_W-1:0] hold_next[0:POLS-1];
+  reg [HOLD_W:0] hold_sum;
+  reg [POLS*GROUPS-1:0] counted;
+  reg stepped;
+  reg [GROUP_W-1:0] step_last;
   reg [QUAD_W-1:0] start[0:POLS-1];
   reg [QUAD_W-1:0] entry_shift;
   reg [QUAD_W-1:0] exit_shift;
@@ -201,25 +214,73 @@ module zr_cpr_unwrap #(
     end
   end
 
-  // Register the slip flags and count them behind the register, so that the
+  // Register the steps and count them behind the register, so that the
   // count and the search for the last group leave the compare cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slip_q <= {(POLS * GROUPS) {1'b0}};
+      slip_q      <= {(POLS * GROUPS) {1'b0}};
+      slip_vld_q  <= 1'b0;
+      slip_head_q <= {POLS{1'b0}};
     end else begin
       for (k = 0; k < POLS * GROUPS; k = k + 1) begin
         slip_q[k] <= slip[k];
       end
+      slip_vld_q <= vld_q;
+      for (p = 0; p < POLS; p = p + 1) begin
+        slip_head_q[p] <= head_q[p];
+      end
     end
   end
 
-  // count the slips and find the last group that slipped
+  // Count only the first step of an event, the one that comes at least
+  // SLIP_HOLD groups after the step before. SLIP_HOLD exceeds the groups of
+  // a beat, so only the first step of a beat can count.
+  always @(*) begin
+    hold_sum = {(HOLD_W + 1) {1'b0}};
+    for (p = 0; p < POLS; p = p + 1) begin
+      hold_start[p] = slip_head_q[p] ? HOLD_FULL : hold_q[p];
+      stepped = 1'b0;
+      step_last = {GROUP_W{1'b0}};
+      for (n = 0; n < GROUPS; n = n + 1) begin
+        hold_sum = {1'b0, hold_start[p]} + n[HOLD_W:0] + 1'b1;
+        counted[p*GROUPS+n] = slip_q[p*GROUPS+n] && !stepped && (hold_sum >= {1'b0, HOLD_FULL});
+        if (slip_q[p*GROUPS+n]) begin
+          stepped   = 1'b1;
+          step_last = n[GROUP_W-1:0];
+        end
+      end
+      hold_sum = {1'b0, hold_start[p]} + {1'b0, HOLD_AFTER_BEAT};
+      if (!slip_vld_q) begin
+        hold_next[p] = hold_q[p];
+      end else if (stepped) begin
+        hold_next[p] = HOLD_AFTER_BEAT - {{(HOLD_W - GROUP_W) {1'b0}}, step_last} - 1'b1;
+      end else if (hold_sum >= {1'b0, HOLD_FULL}) begin
+        hold_next[p] = HOLD_FULL;
+      end else begin
+        hold_next[p] = hold_sum[HOLD_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (p = 0; p < POLS; p = p + 1) begin
+        hold_q[p] <= HOLD_FULL;
+      end
+    end else begin
+      for (p = 0; p < POLS; p = p + 1) begin
+        hold_q[p] <= hold_next[p];
+      end
+    end
+  end
+
+  // count the slips and find the last group that counted one
   always @(*) begin
     slip_count = {COUNT_W{1'b0}};
     slip_last  = {GROUP_W{1'b0}};
     for (n = 0; n < GROUPS; n = n + 1) begin
       for (p = 0; p < POLS; p = p + 1) begin
-        if (slip_q[p*GROUPS+n]) begin
+        if (counted[p*GROUPS+n]) begin
           slip_count = slip_count + 1'b1;
           slip_last  = n[GROUP_W-1:0];
         end

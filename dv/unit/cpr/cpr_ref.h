@@ -22,6 +22,7 @@ class CprRef {
   static const int kErrMax = 31;
   static const int kRefShift = 5;
   static const int kRateShift = 7;
+  static const int kSlipHold = 64;
   static const int kTests = 32;
 
   explicit CprRef(int lanes)
@@ -46,6 +47,8 @@ class CprRef {
       ref_[p] = 0;
       rate_[p] = 0;
       shift_[p] = 0;
+      hold_[p] = kSlipHold;
+      steps_[p] = 0;
       pend_[p] = 0;
       pend_vld_[p] = false;
       first_[p] = true;
@@ -85,6 +88,9 @@ class CprRef {
   }
 
   uint64_t slip_idx() const { return slip_idx_; }
+
+  // steps of the shift of polarization p since reset, counted or not
+  int steps(int p) const { return steps_[p]; }
 
   // start the count of valid beats elsewhere than 0, as a poke of the RTL does
   void set_base(uint64_t base) { base_ = base; }
@@ -174,6 +180,7 @@ class CprRef {
           ref_[p] = best[0] << kRefShift;
           rate_[p] = 0;
           shift_[p] = 0;
+          hold_[p] = kSlipHold;
           pend_vld_[p] = false;
         }
         const int rint = ((ref_[p] + (1 << (kRefShift - 1))) >> kRefShift) & 127;
@@ -189,13 +196,19 @@ class CprRef {
           quad_[p] = (quad_[p] + (delta >= 16 ? -1 : (delta <= -17 ? 1 : 0))) & 3;
           last_[p] = best[g];
           theta[p][g] = 32 * quad_[p] + best[g];
+          hold_[p] = hold_[p] < kSlipHold ? hold_[p] + 1 : kSlipHold;
           int dev = wrap7(theta[p][g] - rint - 32 * shift_[p]);
           if (2 * std::abs(dev) >= mid.thr[g]) {
             const int dir = dev < 0 ? -1 : 1;
             shift_[p] = (shift_[p] + dir) & 3;
             dev = wrap7(dev - 32 * dir);
-            out.slip_cnt++;
-            last_group = std::max(last_group, g);
+            // only the first step of an event counts
+            if (hold_[p] == kSlipHold) {
+              out.slip_cnt++;
+              last_group = std::max(last_group, g);
+            }
+            hold_[p] = 0;
+            steps_[p]++;
           }
           resid += dev;
         }
@@ -222,7 +235,7 @@ class CprRef {
   int lanes_, groups_, ahead_;
   int coef_[kTests + 1];
   int fmt_, en_, thr_;
-  int last_[2], quad_[2], ref_[2], rate_[2], shift_[2], pend_[2];
+  int last_[2], quad_[2], ref_[2], rate_[2], shift_[2], hold_[2], steps_[2], pend_[2];
   bool pend_vld_[2];
   bool first_[2];
   uint64_t base_, slip_idx_;

@@ -68,6 +68,7 @@ class Bench {
   }
 
   int errors() const { return errors_; }
+  int steps(int p) const { return ref_.steps(p); }
   std::vector<Seen> seen;
 
   // start the symbol count of both at base, which must be below 2^32
@@ -259,6 +260,13 @@ static const int kWindow = 4 * (2 * backref::CprRef::kWinHalf + 1);
 static const int kRampLen = kWindow + 12;
 static const int kRampThr = 34;
 
+// A departure of 0.19 turn at the rate of the slip ramp, which the search
+// follows and which leaves the slow reference on the way out and back
+static const double kReturnPeak = 0.19;
+static const int kReturnRamp = kRampLen;
+static const int kReturnStay = 32;
+static const int kReturnAgain = 200;
+
 static SlipRun run_slip(int lanes, int ramp_at, int fmt_at, int thr_at = -1, int thr_new = 0) {
   Bench bench(lanes);
   tbutil::Source src(800);
@@ -328,6 +336,92 @@ static void test_slip(int lanes) {
                                              run.first_slip_idx < uint64_t(ramp_at + kRampLen + kWindow) && run.worst <= 2,
           detail);
   verdict("reference match", run.errors == 0, std::to_string(run.errors) + " mismatches");
+}
+
+// clean QPSK, the same on both polarizations, whose phase departs by
+// kReturnPeak over kReturnRamp symbols from symbol 30 L, stays kReturnStay
+// symbols and returns over kReturnRamp symbols. A second departure follows
+// the first after again symbols when again is not 0.
+struct ReturnRun {
+  int slips = 0;
+  int slip_beats = 0;
+  uint64_t first_slip_idx = 0;
+  uint64_t last_slip_idx = 0;
+  int steps[2] = {0, 0};
+  int errors = 0;
+};
+
+static ReturnRun run_return(int lanes, int again) {
+  Bench bench(lanes);
+  tbutil::Source src(810);
+  bench.reset();
+  Settings csr;
+  csr.fmt = 0;
+  csr.thr = kRampThr;
+  std::vector<std::complex<double>> tx;
+  Beat first(lanes);
+  first.sb.cmt = 1;
+  first.sb.scmt = 1;
+  bench.beat(first, csr, tx);
+  const int start = 30 * lanes, len = 2 * kReturnRamp + kReturnStay, events = again ? 2 : 1;
+  const int end = start + events * len + (events - 1) * again;
+  const int beats = (end + 160 + 4 * backref::CprRef::kSlipHold) / lanes;
+  for (int b = 0; b < beats + 24; b++) {
+    Beat beat(lanes);
+    beat.sb.vld = b < beats;
+    tx.assign(lanes, 0.0);
+    for (int j = 0; j < lanes; j++) {
+      const int k = b * lanes + j;
+      double phase = 5.0 / 128.0;
+      for (int e = 0; e < events; e++) {
+        const int from = start + e * (len + again), to = from + len;
+        if (k >= from && k < from + kReturnRamp)
+          phase += kReturnPeak * (k - from) / kReturnRamp;
+        else if (k >= from + kReturnRamp && k < to - kReturnRamp)
+          phase += kReturnPeak;
+        else if (k >= to - kReturnRamp && k < to)
+          phase += kReturnPeak * (to - k) / kReturnRamp;
+      }
+      src.phase = phase;
+      src.next(tx[j], beat.z[0][0][j], beat.z[0][1][j]);
+      beat.z[1][0][j] = beat.z[0][0][j];
+      beat.z[1][1][j] = beat.z[0][1][j];
+    }
+    bench.beat(beat, csr, tx);
+  }
+  ReturnRun run;
+  for (const Seen &seen : bench.seen) {
+    if (!seen.slip_cnt) continue;
+    if (!run.slip_beats) run.first_slip_idx = seen.slip_idx;
+    run.last_slip_idx = seen.slip_idx;
+    run.slips += seen.slip_cnt;
+    run.slip_beats++;
+  }
+  for (int p = 0; p < 2; p++) run.steps[p] = bench.steps(p);
+  run.errors = bench.errors();
+  return run;
+}
+
+// A departure that steps out and back within the hold counts one slip per
+// polarization. A second departure after the hold counts again.
+static void test_return(int lanes) {
+  const int start = 30 * lanes, hold = 4 * backref::CprRef::kSlipHold;
+  char detail[200];
+  const ReturnRun one = run_return(lanes, 0);
+  std::snprintf(detail, sizeof detail, "%d slips in %d beats at symbol %llu, %d and %d steps, departure from %d",
+                one.slips, one.slip_beats, (unsigned long long)one.first_slip_idx, one.steps[0], one.steps[1],
+                start);
+  verdict("departure that returns", one.slips == 2 && one.slip_beats == 1 && one.steps[0] >= 2 &&
+                                        one.steps[1] >= 2 && one.first_slip_idx >= uint64_t(start),
+          detail);
+  const ReturnRun two = run_return(lanes, kReturnAgain);
+  std::snprintf(detail, sizeof detail, "%d slips in %d beats, at symbols %llu and %llu, %d and %d steps", two.slips,
+                two.slip_beats, (unsigned long long)two.first_slip_idx, (unsigned long long)two.last_slip_idx,
+                two.steps[0], two.steps[1]);
+  verdict("two departures apart", two.slips == 4 && two.slip_beats == 2 &&
+                                      two.last_slip_idx >= two.first_slip_idx + uint64_t(hold),
+          detail);
+  verdict("reference match", one.errors + two.errors == 0, std::to_string(one.errors + two.errors) + " mismatches");
 }
 
 // a QPSK to 16QAM commit on the first symbol of the group that slips
@@ -487,11 +581,13 @@ static void test_index_carry(int lanes) {
     const bool vld = b > 3 && (b == 4 || rng() % 5 != 0);
     stream.ramp = walk(rng) / lanes;
     Beat beat = stream.next(lanes, vld, tx);
-    // a low threshold makes the noise slip often
+    // A threshold of 0 steps on every group, and a reacquisition every 16
+    // beats lets the first step after it count
     if (b == 4) {
       beat.sb.cmt = 1;
-      csr.thr = 6;
+      csr.thr = 0;
     }
+    if (vld && b % 16 == 8) beat.sb.reacq = 1;
     bench.beat(beat, csr, tx);
   }
   int below = 0, above = 0;
@@ -550,6 +646,7 @@ int main(int argc, char **argv) {
   test_phases(lanes, 0);
   test_unwrap(lanes);
   test_slip(lanes);
+  test_return(lanes);
   test_commit_on_slip(lanes);
   test_thr_commit(lanes);
   note_spread_step(lanes);

@@ -38,10 +38,10 @@ module zr_cpr_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       since_reset >= ZR_LAT_CPR |-> cpr_sb == sb_pipe[ZR_LAT_CPR-1]);
 
-  // at most every group of both polarizations slips, and only in valid beats
+  // at most one counted slip per polarization, and only in valid beats
   slip_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(cpr_slip_cnt) <= ZR_LANES / 2 && (cpr_sb[ZR_SB_VLD] || cpr_slip_cnt == 0));
+      int'(cpr_slip_cnt) <= 2 && (cpr_sb[ZR_SB_VLD] || cpr_slip_cnt == 0));
 
   // the slip index moves only with a slip
   slip_hold :
