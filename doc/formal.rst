@@ -45,9 +45,9 @@ formal-upd-coef-edge        upd_coef edge          8     prove 6     17 s
 formal-upd-coef-full        upd_coef full          8     prove 6     32 s
 formal-upd-coef-edge-cover  upd_coef edge_cover    8     cover 8     4 s
 formal-upd-coef-full-cover  upd_coef full_cover    8     cover 8     4 s
-formal-csr-commit           csr_commit commit      4     prove 12    146 s
-formal-csr-commit-l8        csr_commit commit_l8   8     prove 12    140 s
-formal-csr-cover            csr_commit cover       4     cover 30    12 s
+formal-csr-commit           csr_commit commit      4     prove 12    172 s
+formal-csr-commit-l8        csr_commit commit_l8   8     prove 12    150 s
+formal-csr-cover            csr_commit cover       4     cover 70    106 s
 formal-fec                  fec prove_l4           4     prove 96    99 s
 formal-fec-cover            fec cover_l4           4     cover 140   23 s
 =========================== ====================== ===== ===== ===== ========
@@ -190,16 +190,21 @@ cycle, and so is ``mon_los``. A loss of signal can therefore start, end or
 hold at any cycle, which puts ``reacq`` on any beat, and host REACQ commands
 come from the free master as well. ``dmap_sb`` is
 ``csr_sb`` delayed by 4 cycles in the wrapper, with the delay stages reset.
-The design waits for the marker whatever the delay, so 4 is used in place of
-``ZR_LAT_TOTAL`` to keep the proof small.
+The design waits for the marker whatever the delay, and for ``ZR_LAT_TOTAL``
+cycles after the ``cmt`` beat when the marker comes back sooner, so the
+short delay also covers an early marker.
 
 The wrapper counts the beats on ``csr_sb`` (index ``I`` of the beat shown in
 the current cycle, stepping by ``L`` on every valid beat), keeps its own copy
 of ``S`` from accepted writes to ``CMT_IDX_LO`` and ``CMT_IDX_HI`` (with
 ``pstrb``) and from arms with NEXT, and follows each commit from the access
-edge of an accepted arm until the edge that ends the cycle in which
-``dmap_sb`` shows the ``cmt`` marker, or until an accepted cancel. In the
-table this interval is called open. The sample index is ``P = 2S - 14``.
+edge of an accepted arm until the edge that ends the later of the cycle in
+which ``dmap_sb`` shows the ``cmt`` marker and the cycle in which ``I``
+reaches ``I_c + ZR_LAT_TOTAL L``, ``I_c`` being the index of the ``cmt``
+beat, or until an accepted cancel. In the table this interval is called
+open. The sample index is ``P = 2S - 14``. Note that ``I`` here is the
+index of the beat on ``csr_sb`` in the current cycle, so an arm sees the
+input index ``I + L``.
 
 ================= ============================================================
 Property          Statement
@@ -247,6 +252,15 @@ a_reacq_place     A beat carries ``reacq`` exactly when a request (``mon_los``
                   due on the beat before it and that beat carried ``cmt``,
                   and the beat itself carries no ``cmt``.
 a_reacq_cmt       No beat carries both ``reacq`` and ``cmt``.
+a_flight_lock     The commit stays open until ``I >= I_c + ZR_LAT_TOTAL L``.
+a_space_need      An ``scmt`` after an earlier ``cmt`` lies at least
+                  ``ZR_LAT_TR + 3`` beats after that ``cmt`` beat, where the
+                  dual path is free.
+a_space_beat      It lies at least ``ZR_LAT_TOTAL + 3`` beats after it.
+a_space_s         Its ``S`` is at least ``I_c + (ZR_LAT_TOTAL + 5) L``.
+a_space_p         Its ``S`` is at least ``(ZR_LAT_TOTAL + 4) L + 1`` above
+                  the ``S`` of the last ``scmt``, so ``P`` is at least
+                  ``2 (ZR_LAT_TOTAL + 4) L + 2`` above the last ``P``.
 ================= ============================================================
 
 Together, ``a_cmt_place`` and ``a_done_once`` show that every completed
@@ -283,6 +297,17 @@ l_line       Exactly one ``cmt`` marker is on its way through ``csr_sb``
              otherwise.
 l_ahead      Before its ``cmt`` marker, an open commit has ``S >= I + L``.
 l_distance   The distance counter equals ``S - I + L`` before the marker.
+l_drained    The sequencer's flag of a returned marker equals the wrapper's.
+l_flight     The flight counter is ``ZR_LAT_TOTAL`` on the ``cmt`` beat and
+             ``ZR_LAT_TOTAL - (I - I_c) / L`` after it, down to 0.
+l_idle_far   With no commit open, ``I >= I_c + (ZR_LAT_TOTAL + 1) L``, and
+             the same holds for an open commit before its ``cmt``
+             (``l_next_far``), whose ``S`` is at least
+             ``I_c + (ZR_LAT_TOTAL + 5) L`` (``l_next_s``).
+l_pair       The last ``scmt`` and ``cmt`` belong to one commit, with that
+             ``S`` inside the ``cmt`` beat, except between the two markers
+             of an open commit (``l_split``, ``l_drain``, ``l_order``).
+l_align      ``I`` and ``I_c`` are multiples of ``L``.
 ============ ===============================================================
 
 Refused transfers
@@ -377,11 +402,13 @@ formal-upd-coef-edge-cover A clipped ``delta``, a new tap clipped high and low
                            leakage and a leakage step without a clip, on both
                            parts (step 3)
 formal-upd-coef-full-cover The same traces at coefficient 10 (step 3)
-formal-csr-cover           A completed commit (step 10), an ``scmt`` marker on a
+formal-csr-cover           A completed commit (step 57), an ``scmt`` marker on a
                            beat before the ``cmt`` beat, an accepted cancel, a
                            cancel after the ``scmt`` marker, a shadow write
                            while the marker is in flight, an arm in the cycle
-                           after a completion, every cause of the refusal
+                           after a completion, the first arm that the flight
+                           lets through, a shadow write refused after an
+                           early marker, every cause of the refusal
                            table, a reacquisition moved past a ``cmt`` beat,
                            and a commit that completes, a cancel and an
                            ``scmt`` beat with ``reacq``, each with ``mon_los``
@@ -405,7 +432,9 @@ Limits
 * The monitor inputs of zr_csr are free rather than driven by zr_mon, so
   the commit proof also covers loss-of-signal patterns that zr_mon cannot
   produce.
-* ``dmap_sb`` comes back after 4 cycles, not after ``ZR_LAT_TOTAL``.
+* ``dmap_sb`` comes back after 4 cycles, not after ``ZR_LAT_TOTAL``, so
+  the proof covers an early marker and the commit flight, not the timing
+  of the full block.
 * The commit proof holds for the first 2^62 symbols (about 5.8 years) after
   each reset.
 * The APB master is never reset, and the ``pprot`` input is free.

@@ -190,6 +190,34 @@ module zr_csr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (locked && (cmt_seen || scmt_seen) && !drain) |=> locked)
   else $error("zr_csr_chk: bank unlocked with a marker in flight");
 
+  // Count the cycles since the last cmt beat, which are beats once they run
+  localparam int SINCE_MAX = 255;
+  int since_cmt;
+  bit cmt_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_cmt  <= 0;
+      cmt_before <= 1'b0;
+    end else if (sb_vld && sb_cmt) begin
+      since_cmt  <= 1;
+      cmt_before <= 1'b1;
+    end else if (since_cmt < SINCE_MAX) begin
+      since_cmt <= since_cmt + 1;
+    end
+  end
+
+  a_flight_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) (cmt_before && since_cmt <= ZR_LAT_TOTAL) |-> locked)
+  else $error("zr_csr_chk: bank unlocked %0d cycles after the cmt beat", since_cmt);
+
+  // The last slot of a commit lies at most two beats after its cmt beat and
+  // zr_tr reads the zr_fe slots until that beat leaves it, so the next scmt
+  // may enter from ZR_LAT_TR + 3 beats after the cmt beat.
+  a_dual_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (sb_scmt && cmt_before) |-> (since_cmt >= ZR_LAT_TR + 3))
+  else $error("zr_csr_chk: scmt %0d beats after the last cmt beat", since_cmt);
+
   a_settings_stable :
   assert property (@(posedge clk) disable iff (!rst_n) locked |=> $stable(settings))
   else $error("zr_csr_chk: setting changed while locked");

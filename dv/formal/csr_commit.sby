@@ -9,7 +9,7 @@ commit: depth 12
 commit_l8: mode prove
 commit_l8: depth 12
 cover: mode cover
-cover: depth 30
+cover: depth 70
 
 [engines]
 smtbmc yices

@@ -79,6 +79,9 @@ module zr_csr_fv (
   localparam [IDX_W:0] LANES = (IDX_W + 1)'(ZR_LANES);
   localparam [IDX_W:0] LEAD = (IDX_W + 1)'(ZR_CMT_LEAD * ZR_LANES);
   localparam [IDX_W:0] SAMPLE_BACK = (IDX_W + 1)'(10 + ZR_SMP_LOOKBACK);
+  localparam [IDX_W:0] FLIGHT = (IDX_W + 1)'(ZR_LAT_TOTAL * ZR_LANES);
+  localparam [IDX_W:0] DUAL_FREE = (IDX_W + 1)'((ZR_LAT_TR + 3) * ZR_LANES);
+  localparam int FLIGHT_W = $clog2(ZR_LAT_TOTAL + 1);
 
   input logic clk;
   input logic rst_n;
@@ -488,16 +491,26 @@ module zr_csr_fv (
     end
   end
 
-  // Follow the commit from the arm to its end
+  // Follow the commit from the arm to its end. It ends when the marker has
+  // come back on dmap_sb and ZR_LAT_TOTAL beats have passed since the cmt
+  // beat, whichever is later.
   logic busy;
   logic cmt_seen_q;
   logic scmt_seen_q;
   logic tail;
+  logic drained_q;
+  logic have_cmt;
+  logic [IDX_W-1:0] last_cmt_idx;
+  logic have_scmt;
+  logic [IDX_W-1:0] last_scmt_s;
+  logic [FLIGHT_W-1:0] flight_left;
   logic [SETTINGS_W-1:0] past_settings;
 
   wire cmt_seen = cmt_seen_q || cmt_mark;
   wire scmt_seen = scmt_seen_q || scmt_mark;
-  wire done = busy && cmt_seen_q && dmap_sb[ZR_SB_VLD] && dmap_sb[ZR_SB_CMT];
+  wire drain_now = dmap_sb[ZR_SB_VLD] && dmap_sb[ZR_SB_CMT];
+  wire flown = idx_now >= {1'b0, last_cmt_idx} + FLIGHT;
+  wire done = busy && cmt_seen_q && flown && (drain_now || drained_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -515,6 +528,33 @@ module zr_csr_fv (
         busy        <= !(done || cancel_done);
         cmt_seen_q  <= cmt_seen;
         scmt_seen_q <= scmt_seen;
+      end
+    end
+  end
+
+  // Remember the marker return, the last cmt beat and the last scmt commit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drained_q <= 1'b0;
+      have_cmt <= 1'b0;
+      last_cmt_idx <= '0;
+      have_scmt <= 1'b0;
+      last_scmt_s <= '0;
+      flight_left <= '0;
+    end else begin
+      drained_q <= busy && cmt_seen && !done && (drain_now || drained_q);
+      if (cmt_mark) begin
+        have_cmt <= 1'b1;
+        last_cmt_idx <= beat_idx;
+      end
+      if (scmt_mark) begin
+        have_scmt <= 1'b1;
+        last_scmt_s <= commit_idx;
+      end
+      if (cmt_mark) begin
+        flight_left <= FLIGHT_W'(ZR_LAT_TOTAL - 1);
+      end else if (flight_left != '0) begin
+        flight_left <= flight_left - 1'b1;
       end
     end
   end
@@ -634,6 +674,28 @@ module zr_csr_fv (
     end
     if (rst_n && scmt_mark) begin
       a_scmt_off : assert ((IDX_W + 1)'(mark_soff) == idx_p - {idx_now[IDX_W-1:0], 1'b0});
+    end
+  end
+
+  // The next scmt comes after the dual path of the last commit is free,
+  // ZR_LAT_TR + 3 beats after its cmt beat, and the commit flight puts it at
+  // least ZR_LAT_TOTAL + 3 beats after it. S of the new commit is at least
+  // (ZR_LAT_TOTAL + 5) L above that beat and (ZR_LAT_TOTAL + 4) L + 1 above
+  // the last S, so P = 2S - 14 is at least 2 (ZR_LAT_TOTAL + 4) L + 2 above
+  // the last P.
+  always_comb begin
+    if (rst_n && scmt_mark && have_cmt) begin
+      a_space_need : assert (idx_now >= {1'b0, last_cmt_idx} + DUAL_FREE);
+      a_space_beat : assert (idx_now >= {1'b0, last_cmt_idx} + FLIGHT + LEAD);
+      a_space_s : assert (idx_s >= {1'b0, last_cmt_idx} + FLIGHT + LANES + LEAD + LANES);
+      a_space_p : assert (idx_s >= {1'b0, last_scmt_s} + FLIGHT + LEAD + LANES + 1);
+    end
+  end
+
+  // The bank stays locked for the whole flight
+  always_comb begin
+    if (rst_n && have_cmt && !flown && !cmt_mark) begin
+      a_flight_lock : assert (busy);
     end
   end
 
@@ -782,6 +844,8 @@ module zr_csr_fv (
       c_cancel_late : cover (cancel_try && busy && scmt_seen && !cmt_seen);
       c_locked_write : cover (busy && cmt_seen && shadow_write);
       c_rearm : cover (arm_done && tail);
+      c_early_drain : cover (busy && drained_q && !flown && shadow_write && pslverr);
+      c_rearm_first : cover (arm_done && have_cmt && (idx_arm == {1'b0, last_cmt_idx} + FLIGHT + 2 * LANES));
     end
   end
 
@@ -809,7 +873,36 @@ module zr_csr_fv (
       l_in_idx : assert (u_csr.u_seq.in_idx == (beat ? beat_idx + IDX_W'(ZR_LANES) : '0));
       l_lead_idx : assert (u_csr.u_seq.lead_idx == u_csr.u_seq.in_idx + IDX_W'(LEAD));
       l_first_beat : assert (beat || (beat_idx == '0));
-      l_line : assert (line_marks == ((busy && cmt_seen) ? 1 : 0));
+      l_line : assert (line_marks == ((busy && cmt_seen && !drained_q) ? 1 : 0));
+      l_drained : assert (u_csr.u_seq.drain_seen_q == drained_q);
+      l_flight : assert (u_csr.u_seq.flight_q == (cmt_mark ? FLIGHT_W'(ZR_LAT_TOTAL) : flight_left));
+      l_flight_idx :
+      assert (cmt_mark || (!have_cmt && (flight_left == '0)) || (have_cmt && flown && (flight_left == '0))
+          || (have_cmt && !flown
+          && (idx_now + (IDX_W + 1)'(flight_left) * LANES == {1'b0, last_cmt_idx} + FLIGHT)));
+      l_align : assert ((beat_idx % ZR_LANES == 0) && (last_cmt_idx % ZR_LANES == 0));
+      l_order : assert ((have_cmt == have_scmt) || (busy && scmt_seen_q && !cmt_seen_q));
+      l_behind : assert (!have_cmt || cmt_mark || ({1'b0, last_cmt_idx} + LANES <= idx_now));
+    end
+    if (rst_n && have_cmt && !busy) begin
+      l_idle_far : assert (idx_now >= {1'b0, last_cmt_idx} + FLIGHT + LANES);
+    end
+    if (rst_n && have_cmt && busy && !cmt_seen_q) begin
+      l_next_far : assert (idx_now >= {1'b0, last_cmt_idx} + FLIGHT + LANES);
+    end
+    if (rst_n && have_cmt && busy && !cmt_seen_q && !scmt_seen_q) begin
+      l_next_s : assert (idx_s >= {1'b0, last_cmt_idx} + FLIGHT + LANES + LEAD + LANES);
+    end
+    if (rst_n && have_cmt && !(busy && scmt_seen_q && !cmt_seen_q)) begin
+      l_pair : assert (({1'b0, last_cmt_idx} <= {1'b0, last_scmt_s})
+          && ({1'b0, last_scmt_s} < {1'b0, last_cmt_idx} + LANES));
+    end
+    if (rst_n && busy && scmt_seen_q && !cmt_seen_q) begin
+      l_split : assert (have_scmt && (last_scmt_s == commit_idx));
+    end
+    if (rst_n && busy && cmt_seen_q) begin
+      l_drain : assert (scmt_seen_q && have_cmt && (last_scmt_s == commit_idx)
+          && ({1'b0, last_cmt_idx} <= idx_s) && (idx_s < {1'b0, last_cmt_idx} + LANES));
     end
     if (rst_n && counting) begin
       l_ahead : assert (idx_s >= idx_now + LANES);

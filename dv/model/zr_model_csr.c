@@ -187,6 +187,8 @@ struct zr_csr {
   uint64_t cmt_s;
   int cmt_placed;
   int scmt_placed;
+  int flight;
+  int drain_seen;
   int reacq_pending;
   uint32_t index_hi;
   uint32_t slip_hi;
@@ -648,11 +650,16 @@ void zr_csr_step(zr_csr *u, const zr_csr_in *in, zr_csr_out *out) {
   out->cmd.we = 0;
   out->ready = 1;
 
-  /* Complete the commit at zr_dmap */
-  if (in->dmap_sb.vld && in->dmap_sb.cmt && u->marked) {
-    u->marked = 0;
-    u->done = 1;
-    raise |= INT_CMT_DONE;
+  /* Complete the commit when its marker has left zr_dmap and it has been in
+     flight for ZR_LAT_TOTAL cycles since its cmt beat */
+  if (u->marked && u->cmt_placed) {
+    if (u->flight > 0) u->flight--;
+    if (in->dmap_sb.vld && in->dmap_sb.cmt) u->drain_seen = 1;
+    if (u->drain_seen && u->flight == 0) {
+      u->marked = 0;
+      u->done = 1;
+      raise |= INT_CMT_DONE;
+    }
   }
 
   /* Mark the next input beat */
@@ -663,6 +670,8 @@ void zr_csr_step(zr_csr *u, const zr_csr_in *in, zr_csr_out *out) {
   if (sb.cmt) {
     sb.pre = u->pre;
     u->cmt_placed = 1;
+    u->flight = ZR_LAT_TOTAL_L(u->lanes) + 1;
+    u->drain_seen = 0;
   }
   if (sb.scmt) u->scmt_placed = 1;
   if (sb.cmt || sb.scmt) {

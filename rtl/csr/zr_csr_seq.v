@@ -44,6 +44,10 @@ module zr_csr_seq (
   localparam [HALF_W-1:0] SOFF_BASE = 2 * DISTANCE_BIAS + SAMPLE_BACK;
   localparam [63:0] LEAD_RESET = ZR_CMT_LEAD * ZR_LANES;
 
+  // Cycles from the cmt beat on csr_sb to the earliest completion
+  localparam integer FLIGHT_W = $clog2(ZR_LAT_TOTAL + 1);
+  localparam [FLIGHT_W-1:0] FLIGHT_FULL = ZR_LAT_TOTAL[FLIGHT_W-1:0];
+
   input wire clk;
   input wire rst_n;
   input wire [ZR_IDX_W-1:0] cmt_idx;
@@ -66,6 +70,9 @@ module zr_csr_seq (
   reg  [  STATE_W-1:0] state_q;
   reg                  pre_q;
   reg                  reacq_pend_q;
+  reg  [ FLIGHT_W-1:0] flight_q;
+  reg                  drain_seen_q;
+  wire                 flight_over;
 
   reg  [   HALF_W-1:0] arm_low_q;
   reg                  arm_borrow_q;
@@ -187,7 +194,28 @@ module zr_csr_seq (
 
   // Refuse a cancel at the edge that sets the first marker
   assign cancel_ok = (state_q == ST_ARMED) && !scmt_hit && !cmt_hit;
-  assign done = (state_q == ST_DRAIN) && drain_mark;
+
+  // Complete once the marker has left zr_dmap and ZR_LAT_TOTAL cycles have
+  // passed since the cmt beat, which in the full block is the same cycle. An
+  // early marker would otherwise unlock the bank while later units still take
+  // the settings, and let the next scmt into the dual path too soon.
+  assign flight_over = (flight_q == {FLIGHT_W{1'b0}});
+  assign done = (state_q == ST_DRAIN) && flight_over && (drain_mark || drain_seen_q);
+
+  // Time the flight from the cmt beat
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q     <= {FLIGHT_W{1'b0}};
+      drain_seen_q <= 1'b0;
+    end else begin
+      if (cmt_now) begin
+        flight_q <= FLIGHT_FULL;
+      end else if (!flight_over) begin
+        flight_q <= flight_q - 1'b1;
+      end
+      drain_seen_q <= (state_q == ST_DRAIN) && !done && (drain_mark || drain_seen_q);
+    end
+  end
 
   // Step the commit state
   always @(posedge clk or negedge rst_n) begin
@@ -217,7 +245,7 @@ module zr_csr_seq (
           end
         end
         default: begin
-          if (drain_mark) begin
+          if (done) begin
             state_q <= ST_IDLE;
           end
         end

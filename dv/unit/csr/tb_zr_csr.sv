@@ -12,6 +12,7 @@ module tb_zr_csr;
   localparam int PIPE_LAT = ZR_LAT_TOTAL;
   localparam int LEAD = ZR_CMT_LEAD * ZR_LANES;
   localparam int SAMPLE_BACK = 10 + ZR_SMP_LOOKBACK;
+  localparam int EARLY_LAT = 4;
   localparam int WATCHDOG = 200000;
 
   import "DPI-C" function int zr_reg_count(input int lanes);
@@ -303,8 +304,11 @@ module tb_zr_csr;
     end
   end
 
+  // The commit gap test returns the marker early, as no full block can
+  bit early_dmap = 1'b0;
+
   assign fe_sb   = pipe[ZR_LAT_FE-1];
-  assign dmap_sb = pipe[PIPE_LAT-1];
+  assign dmap_sb = early_dmap ? pipe[EARLY_LAT-1] : pipe[PIPE_LAT-1];
 
   // Bookkeeping
   int errors = 0;
@@ -332,6 +336,7 @@ module tb_zr_csr;
   logic [63:0] reacq_idx = '0;
   int reacq_count = 0;
   int drain_cycle = -1;
+  int done_cycle = -1;
   int snap_cycle = -1;
   int snap_count = 0;
   int tap_we_count = 0;
@@ -379,6 +384,7 @@ module tb_zr_csr;
         fail($sformatf("sideband 0x%0h without vld", csr_sb));
       end
       if (dmap_sb[ZR_SB_VLD] && dmap_sb[ZR_SB_CMT]) drain_cycle = cycle;
+      if (dut.seq_done) done_cycle = cycle;
       if (csr_snap) begin
         snap_count++;
         snap_cycle = cycle;
@@ -1453,6 +1459,71 @@ module tb_zr_csr;
     check_commit_status(ZR_INT_CMT_DONE);
   endtask
 
+  // A marker that returns on dmap_sb EARLY_LAT cycles after the cmt beat does
+  // not end the commit before ZR_LAT_TOTAL cycles. The next arm has its
+  // access phase arm_after cycles after the completing cycle.
+  task automatic test_early_drain(input int arm_after);
+    logic [63:0] first;
+    logic [63:0] s;
+    int unsigned status;
+    $display("csr: marker back after %0d cycles, arm %0d cycles after the completion", EARLY_LAT,
+             arm_after);
+    early_dmap = 1'b1;
+    apply_reset(2);
+    check_commit_status(0);
+
+    // First commit after reset, at the next boundary
+    fixed_timing = 1'b1;
+    first = next_idx + 64'(2 * L + LEAD);
+    write(ZR_CMT_CTRL, ZR_CMT_CTRL_ARM | ZR_CMT_CTRL_NEXT);
+    fixed_timing = 1'b0;
+    exp_s = first;
+    exp_pre = 1'b0;
+    exp_active = 1'b1;
+
+    // Still locked after the marker has returned
+    wait_beats_seen(first + 64'((EARLY_LAT + 2) * L));
+    write(ZR_FE_CTRL, 32'h0000_0300, 1'b1);
+    write(ZR_TAP_BASE + 8, 32'h1111_2222, 1'b1);
+    read(ZR_STATUS, status);
+    if ((status & 32'h0F) != (ZR_STATUS_MARKED | ZR_STATUS_LOCKED))
+      fail($sformatf("STATUS 0x%08h after the marker returned early", status));
+
+    // The arm whose access phase is in cycle c1 + ZR_LAT_TOTAL + arm_after
+    wait_beats_seen(first + 64'((PIPE_LAT + arm_after - 1) * L));
+    fixed_timing = 1'b1;
+    s = next_idx + 64'(2 * L + LEAD);
+    write(ZR_CMT_CTRL, ZR_CMT_CTRL_ARM | ZR_CMT_CTRL_NEXT, arm_after == 0);
+    fixed_timing = 1'b0;
+    if (done_cycle - cmt_cycle != PIPE_LAT)
+      fail($sformatf("commit completed %0d cycles after its cmt beat", done_cycle - cmt_cycle));
+    if (arm_after == 0) begin
+      read(ZR_STATUS, status);
+      if ((status & (ZR_STATUS_ARM_REFUSED | ZR_STATUS_LOCKED | ZR_STATUS_DONE))
+          != (ZR_STATUS_ARM_REFUSED | ZR_STATUS_DONE))
+        fail($sformatf("STATUS 0x%08h after an arm in the completing cycle", status));
+      check_commit_status(ZR_INT_CMT_DONE | ZR_INT_CMT_FAIL);
+    end else begin
+      exp_s = s;
+      exp_active = 1'b1;
+      if (s != first + 64'((PIPE_LAT + arm_after + 4) * L))
+        fail($sformatf("second arm at S = %0d, want %0d", s,
+                       first + 64'((PIPE_LAT + arm_after + 4) * L)));
+      read(ZR_STATUS, status);
+      if ((status & (ZR_STATUS_ARM_REFUSED | ZR_STATUS_LOCKED)) != ZR_STATUS_LOCKED)
+        fail($sformatf("STATUS 0x%08h after the arm after the completion", status));
+      expect_read(ZR_CMT_IDX_LO, s[31:0]);
+      wait_done();
+      if (done_cycle - cmt_cycle != PIPE_LAT)
+        fail($sformatf("second commit completed %0d cycles after its cmt beat",
+                       done_cycle - cmt_cycle));
+      check_commit_status(ZR_INT_CMT_DONE);
+    end
+
+    early_dmap = 1'b0;
+    apply_reset(2);
+  endtask
+
   task automatic test_reset_cases();
     int unsigned data;
     logic [63:0] s;
@@ -1546,6 +1617,8 @@ module tb_zr_csr;
     idle_max = 0;
     test_commit(L / 2, 1'b1);
     idle_max = 3;
+    test_early_drain(0);
+    test_early_drain(1);
   endtask
 
   task automatic run_cancel();
