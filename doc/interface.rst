@@ -261,7 +261,7 @@ cycle in which ``csr_sb`` carries ``cmt`` of commit 1 on the beat with index
 * ``S2 >= I_c + (ZR_LAT_TOTAL + 5) L`` and ``S1 <= I_c + L - 1``, so
   ``S2 - S1 >= (ZR_LAT_TOTAL + 4) L + 1``.
 * ``P2 - P1 >= 2 (ZR_LAT_TOTAL + 4) L + 2`` samples (442 at 4 lanes, 786 at 8
-  lanes and 4,370 at 52 lanes), far more than the 32 slots.
+  lanes and 4,578 at 52 lanes), far more than the 32 slots.
 * The ``scmt`` beat of commit 2 lies at least ``ZR_LAT_TOTAL + 3`` beats after
   the ``cmt`` beat of commit 1.
 
