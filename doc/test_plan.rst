@@ -26,7 +26,9 @@ csr-regs           Reset values and access types from ``sw/zr_regs.h``, every
 csr-pslverr        Every refused transfer, including ``m`` above the
                    update-lane count at 4 lanes
 csr-commit         Commits at lane offsets 0, 1, 7 and 51 (52 lanes), the lead
-                   boundary, arm and shadow writes in flight, done and irq
+                   boundary, arm and shadow writes in flight, done and irq,
+                   a marker back on ``dmap_sb`` after 4 cycles with the
+                   commit held for ``ZR_LAT_TOTAL`` cycles
 csr-cancel         Cancel before, at and after the first marker
 csr-reset          Reset alone, in mid-transfer and mid-commit, an access in
                    the first cycle after reset
@@ -74,8 +76,9 @@ upd-reinit-l8-rand The same with two random tap tables (``bw`` up to 15 and 9,
                    test``, because its two bench builds take about five
                    minutes
 foe-*              CORDIC over the full range, NCO continuity, acquisition
-cpr-l4, cpr-l8     Every test phase, unwrap, slip count and index, a format
-                   commit on the first symbol of a slip
+cpr-l4, cpr-l8     Every test phase, unwrap, slip count and index, a departure
+                   that returns counted once, a format commit on the first
+                   symbol of a slip
 dmap-*             LLR grid, per-lane format switch, FEC index and valid
 mon-recip          Serial reciprocal: 20,000 divisors, saturation, cycle
                    count, restart while busy
