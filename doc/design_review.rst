@@ -362,11 +362,12 @@ replaced it with a minimum commit flight of ``ZR_LAT_TOTAL`` cycles.
        constant would pass every check.
      - low
      - ``a_space_need`` in the proof and ``a_dual_free`` in ``zr_csr_chk``,
-       which every bench of zr_csr and the top level binds, require an
-       ``scmt`` at least ``ZR_LAT_TR + 3`` beats after the last ``cmt``
-       beat. The flight is ``ZR_LAT_TOTAL`` of ``zr_params.vh``, which the
-       C model takes from the generated header.
-     - formal-csr-commit, csr-commit, top-commit
+       which the zr_csr unit bench binds, require an ``scmt`` at least
+       ``ZR_LAT_TR + 3`` beats after the last ``cmt`` beat. The flight is
+       ``ZR_LAT_TOTAL`` of ``zr_params.vh``, which the C model takes from
+       the generated header. The top-level benches do not bind
+       ``zr_csr_chk``.
+     - formal-csr-commit, csr-commit
    * - A host that waits for LOCKED to fall could still see an arm refused,
        with no status bit to say when to retry.
      - low
