@@ -186,9 +186,6 @@ module zr_csr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) sb_cmt |-> (scmt_seen || sb_scmt))
   else $error("zr_csr_chk: cmt before scmt");
 
-  a_lock_until_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) (locked && (cmt_seen || scmt_seen) && !drain) |=> locked)
-  else $error("zr_csr_chk: bank unlocked with a marker in flight");
 
   // Count the cycles since the last cmt beat, which are beats once they run
   localparam int SINCE_MAX = 255;
@@ -206,6 +203,23 @@ module zr_csr_chk (
       since_cmt <= since_cmt + 1;
     end
   end
+
+  // Remember a marker that came back before the flight was over
+  logic drained;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drained <= 1'b0;
+    end else begin
+      drained <= locked && (drained || drain);
+    end
+  end
+
+  a_lock_until_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (locked && (cmt_seen || scmt_seen) && !(cmt_seen && (drain || drained) && since_cmt >= ZR_LAT_TOTAL))
+    |=> locked)
+  else $error("zr_csr_chk: bank unlocked with a marker in flight");
 
   a_flight_lock :
   assert property (@(posedge clk) disable iff (!rst_n) (cmt_before && since_cmt <= ZR_LAT_TOTAL) |-> locked)
