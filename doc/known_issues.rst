@@ -71,8 +71,6 @@ Frequency step beyond 781 MHz        Once zr_foe uses its fine pairs, a step of 
 Regear after a preload               A preload, format change or Y reinit regears zr_foe, so the
                                      first update after it sets the step to one block angle, which at
                                      8 lanes can be 84 MHz off.
-Slip count                           A departure from the slip reference that returns is counted
-                                     twice, because zr_cpr has no delayed count of a standing shift.
 Sudden phase steps                   A phase step over 1/8 turn within a few symbols turns the output
                                      by a quarter turn with no slip counted, because no blind search
                                      tells it from the data.
@@ -96,9 +94,6 @@ Bits sized on seven channels         25 coefficients of the product table keep o
                                      from the seven evaluation channels.
 Loop latency headroom                The feedback latency is 15 of 16 cycles, so one more register in
                                      the update loop uses up the budget.
-Commits closer than the dual path    Two ``scmt`` beats within 32 samples would overwrite the first,
-                                     because the dual path holds one commit and only the shadow-bank
-                                     lock keeps them apart.
 ==================================== ================================================================
 
 Verification
