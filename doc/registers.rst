@@ -480,7 +480,10 @@ and one ``scmt``.
 
 The commit completes at the edge that ends the first cycle in which
 ``dmap_sb`` shows ``cmt`` and ``vld`` high, which is ``ZR_LAT_TOTAL`` cycles
-after ``csr_sb`` carried it in the full block. At that edge STATUS.DONE and
+after ``csr_sb`` carried it in the full block. zr_csr never completes it
+sooner than that edge, even if the marker comes back early, which keeps
+every commit ``ZR_LAT_TOTAL`` cycles in flight (see Spacing of commits in
+the interface specification). At that edge STATUS.DONE and
 INT_STATUS.CMT_DONE are set and the bank unlocks. A write whose access edge
 is that same edge is still refused. The ``csr_*`` outputs do not change from
 the arm to the completion, because every write to them is refused.
@@ -511,7 +514,9 @@ Read or write of the tap window          The word index is above 83
                                          (0x950 to 0x9FC)
 Write to ``UPD_CTRL``                    The new MSEL gives ``m`` above
                                          ``ZR_UPD_LANES``
-Write to ``CMT_CTRL`` with ARM           A commit is in flight, or
+Write to ``CMT_CTRL`` with ARM           A commit is in flight (until
+                                         ``ZR_LAT_TOTAL`` cycles after its
+                                         ``cmt`` beat at the earliest), or
                                          ``S < I + 3L`` without NEXT
 Write to ``CMT_CTRL`` with CANCEL        No commit is in flight, or a marker
                                          has been set at or before the access
