@@ -32,6 +32,9 @@ Test                                 Reason
                                      956 fractional bits. The table of the 500-generation search
                                      gives up 0.39 dB of output SNR (target 1 allows 0.4 dB) and
                                      converges slower, so these short runs end under the floor.
+``top-lock-slip-return``             zr_cpr counts the step back of a departure that returns as a
+                                     second slip, so ``CNT_SLIP`` moves by 4 over the turn, where the
+                                     test expects one slip per polarization at the step out.
 ==================================== ================================================================
 
 Function and performance
@@ -132,9 +135,8 @@ Repeated RTL                         ``corr_bits`` and ``norm_bits`` of zr_mon_s
                                      and ``keep_snr`` of zr_mon_snr have the same form, a part-select
                                      behind a lint waiver, but four different widths. A Verilog-2005
                                      function has fixed widths, so each module keeps its own.
-Slip commit test                     ``top-lock-slip`` runs at 8 lanes on ``conv`` only and relies on
-                                     a slip found by a first run, so any change before the commit
-                                     moves it.
+Slip commit test                     ``top-lock-slip`` runs at 8 lanes on ``conv`` only, and its slip
+                                     symbol comes from a pass of the model alone in the same run.
 Double-precision model               ``dv/py/zr_float.py`` has no timing or DC loop, so it runs only
                                      on channels without clock offset or DC.
 Locked-bank check                    ``csr_amp_*``, ``csr_rung_beats`` and ``csr_upd_start`` are left

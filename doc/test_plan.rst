@@ -99,91 +99,98 @@ less 1.5 dB (16.5 dB on every channel used), and no quadrant change over
 the last 8192 symbols, at least 4096 beats after the test's last disturbing
 event. ``dv/tb/README.rst`` gives the reasons for the limits.
 
-=================== =========================================================
-Test                What it covers
-=================== =========================================================
-top-smoke           Noise input, FEC sink and the bound checker
-top-reset           Reset alone and in mid-traffic, the first access after
-                    reset
-top-apb             Every register, strobes, refused transfers, back-to-back
-top-commit          Commits at offsets 0, 1, 5, 6 and 7, lead, cancel, done
-top-latency         Feedback latency of the equalizer loop
-top-lock-cold       Cold start on the convergence channel
-top-lock-format     QPSK to 16QAM commit at a mid-beat symbol
-top-lock-preload    Preload at a mid-beat symbol, checked lane by lane, and
-                    the ladder back in CMA after each of the three preloads
-top-lock-noise      Random samples, lockstep only
-top-lock-mkf        ``m``, ``k`` and freeze commits during fast rotation
-top-lock-reacq      Reacquisition followed within four beats by a preload
-top-lock-snap       Snapshot reads while the taps move
-top-lock-foe-*      Frequency offsets of 0 and plus or minus 2 GHz
-top-lock-ppm        100 ppm sampling offset over many word wraps, the whole
-                    sampling phase with no step above 0.05 sample between
-                    beats
-top-lock-ppm-ivl    The same with a strobe interval of 64 cycles
-top-lock-phase      Acquisition from a random initial sampling phase, fine
-                    phase within 0.1 sample and no saturation after settling
-top-lock-trgain     Timing loop gain commit at a mid-beat symbol and back
-top-lock-los        Loss of the input for 300 beats, its return and a host
-                    reacquisition, output SNR back above 14 dB
-top-lock-mrot       ``m`` from 8 to 1, 4, 2 and back to 8 on ``rot-fast``,
-                    without freeze
-top-lock-slip       ``SLIP_THR`` = 255 committed on the symbol of a cycle slip
-                    that a first lockstep run found apart from other slips.
-                    The marker must be on that symbol, and ``CNT_SLIP`` and
-                    ``SLIP_IDX`` exactly as the first run read them before
-                    that slip and unchanged for 1,000 cycles after it. It
-                    runs on ``conv`` with a linewidth of 4 MHz and a floor
-                    3 dB under the channel
-top-upd-slots       ``m`` committed through 1, 2, 4 and 8 at lane offsets 0
-                    to 7 on ``conv``. Every write of the tap register must
-                    equal the slot sums of the zr_upd chapter, taken from
-                    ``err_*`` and ``win_*``, with each slot of a commit beat
-                    on its own ``m``, and enough parts must tell each ``m``
-                    from the others. The error of each slot on ``err_*``
-                    must lie along the output of its lane on ``mimo_*``
-top-lock-los-reinit The taps of the first singularity request on ``sing``
-                    preloaded as the start set, and a loss of signal whose
-                    first reacquisition is written 40, 63, 64 and 78 cycles
-                    after each following request. The reinit is
-                    cancelled up to 63 and written first from 64 on, the tap
-                    register holds the start set in every cycle of the loss,
-                    and a last reinit without a loss is followed by the
-                    outcome check
-top-fe-iq           IQ gain and phase imbalance (1.5 dB, 10 degrees), output
-                    SNR of at least 14 dB with the Gram-Schmidt stage, and
-                    1 dB more than without it
-top-fe-skew-p       Skew of +0.4 sample on X and -0.4 on Y, the same floor
-                    and gain with the skew filter
-top-fe-skew-m       Skew of -0.4 sample on X and +0.4 on Y
-top-fe-skew-sweep   Every row of the skew table on both polarizations (see
-                    Coverage)
-top-fe-gain         Lane gain commits, ``CNT_FE_SAT``, ``INT_STATUS.FE_SAT``
-                    and CNT_CLR
-top-fe-mixed        Commits of ``DC_EN``, the lane gains, the skews, ``GS_EN``,
-                    the Gram-Schmidt loop and the timing loop inside a beat.
-                    The window of every symbol from ``S - 12`` to ``S + 12``
-                    equals that of a run with only the old setting (before
-                    ``S``) or only the new one (from ``S``)
-top-fe-mixed-wide   Every sample-domain setting inside a beat and on the first
-                    and last symbol, the skews at their range ends, windows
-                    compared from ``S - 16`` to ``S + 16``
-top-fe-mixed-cut    A commit of every front-end setting and two timing-loop
-                    settings, cut by a reset at fifteen points from before
-                    its first mark to 44 cycles after it. Every window from
-                    that reset to the next commit equals that of a run
-                    without the cut, and the next commit passes the check of
-                    ``top-fe-mixed-wide``
-top-taps-sat        One-bit taps of the cross filters in the test table,
-                    edge taps with ``bw`` = 0 among them, saturating on a
-                    preload and under adaptation, never wrapping, counted in
-                    ``CNT_TAP_SAT`` (own build with the test table)
-top-taps-sat-prod   The same on the one-bit taps of the product table
-ga-smoke            Tap-width search: replay equal to the whole model at 8
-                    and 52 lanes, stop and resume, refused checkpoints, zero
-                    loss of the reference table against itself (see the tap
-                    search chapter)
-=================== =========================================================
+===================== =========================================================
+Test                  What it covers
+===================== =========================================================
+top-smoke             Noise input, FEC sink and the bound checker
+top-reset             Reset alone and in mid-traffic, the first access after
+                      reset
+top-apb               Every register, strobes, refused transfers, back-to-back
+top-commit            Commits at offsets 0, 1, 5, 6 and 7, lead, cancel, done
+top-latency           Feedback latency of the equalizer loop
+top-lock-cold         Cold start on the convergence channel
+top-lock-format       QPSK to 16QAM commit at a mid-beat symbol
+top-lock-preload      Preload at a mid-beat symbol, checked lane by lane, and
+                      the ladder back in CMA after each of the three preloads
+top-lock-noise        Random samples, lockstep only
+top-lock-mkf          ``m``, ``k`` and freeze commits during fast rotation
+top-lock-reacq        Reacquisition followed within four beats by a preload
+top-lock-snap         Snapshot reads while the taps move
+top-lock-foe-*        Frequency offsets of 0 and plus or minus 2 GHz
+top-lock-ppm          100 ppm sampling offset over many word wraps, the whole
+                      sampling phase with no step above 0.05 sample between
+                      beats
+top-lock-ppm-ivl      The same with a strobe interval of 64 cycles
+top-lock-phase        Acquisition from a random initial sampling phase, fine
+                      phase within 0.1 sample and no saturation after settling
+top-lock-trgain       Timing loop gain commit at a mid-beat symbol and back
+top-lock-los          Loss of the input for 300 beats, its return and a host
+                      reacquisition, output SNR back above 14 dB
+top-lock-mrot         ``m`` from 8 to 1, 4, 2 and back to 8 on ``rot-fast``,
+                      without freeze
+top-lock-slip         ``SLIP_THR`` = 255 committed on the symbol of a cycle slip
+                      that a pass of the model alone found, apart from other
+                      slips, before the lockstep run of the same test. The
+                      marker must be on that symbol, the first 1,000 FEC beats
+                      and the slips before it must be those of the model
+                      pass, and ``CNT_SLIP`` and ``SLIP_IDX`` exactly as the
+                      model pass read them before that slip and unchanged for
+                      1,000 cycles after it. It runs on ``conv`` with a
+                      linewidth of 4 MHz and a floor 3 dB under the channel
+top-lock-slip-return  A turn of the carrier by 0.3125 turn over 140 symbols
+                      and back, added at the ADC port on ``conv`` without
+                      phase noise. Each polarization steps out and back
+                      within 64 groups, so ``CNT_SLIP`` must move by exactly
+                      2 and ``SLIP_IDX`` must name a group before the peak
+top-upd-slots         ``m`` committed through 1, 2, 4 and 8 at lane offsets 0
+                      to 7 on ``conv``. Every write of the tap register must
+                      equal the slot sums of the zr_upd chapter, taken from
+                      ``err_*`` and ``win_*``, with each slot of a commit beat
+                      on its own ``m``, and enough parts must tell each ``m``
+                      from the others. The error of each slot on ``err_*``
+                      must lie along the output of its lane on ``mimo_*``
+top-lock-los-reinit   The taps of the first singularity request on ``sing``
+                      preloaded as the start set, and a loss of signal whose
+                      first reacquisition is written 40, 63, 64 and 78 cycles
+                      after each following request. The reinit is
+                      cancelled up to 63 and written first from 64 on, the tap
+                      register holds the start set in every cycle of the loss,
+                      and a last reinit without a loss is followed by the
+                      outcome check
+top-fe-iq             IQ gain and phase imbalance (1.5 dB, 10 degrees), output
+                      SNR of at least 14 dB with the Gram-Schmidt stage, and
+                      1 dB more than without it
+top-fe-skew-p         Skew of +0.4 sample on X and -0.4 on Y, the same floor
+                      and gain with the skew filter
+top-fe-skew-m         Skew of -0.4 sample on X and +0.4 on Y
+top-fe-skew-sweep     Every row of the skew table on both polarizations (see
+                      Coverage)
+top-fe-gain           Lane gain commits, ``CNT_FE_SAT``, ``INT_STATUS.FE_SAT``
+                      and CNT_CLR
+top-fe-mixed          Commits of ``DC_EN``, the lane gains, the skews, ``GS_EN``,
+                      the Gram-Schmidt loop and the timing loop inside a beat.
+                      The window of every symbol from ``S - 12`` to ``S + 12``
+                      equals that of a run with only the old setting (before
+                      ``S``) or only the new one (from ``S``)
+top-fe-mixed-wide     Every sample-domain setting inside a beat and on the first
+                      and last symbol, the skews at their range ends, windows
+                      compared from ``S - 16`` to ``S + 16``
+top-fe-mixed-cut      A commit of every front-end setting and two timing-loop
+                      settings, cut by a reset at fifteen points from before
+                      its first mark to 44 cycles after it. Every window from
+                      that reset to the next commit equals that of a run
+                      without the cut, and the next commit passes the check of
+                      ``top-fe-mixed-wide``
+top-taps-sat          One-bit taps of the cross filters in the test table,
+                      edge taps with ``bw`` = 0 among them, saturating on a
+                      preload and under adaptation, never wrapping, counted in
+                      ``CNT_TAP_SAT`` (own build with the test table)
+top-taps-sat-prod     The same on the one-bit taps of the product table
+ga-smoke              Tap-width search: replay equal to the whole model at 8
+                      and 52 lanes, stop and resume, refused checkpoints, zero
+                      loss of the reference table against itself (see the tap
+                      search chapter)
+===================== =========================================================
 
 Monitor tests
 ~~~~~~~~~~~~~
@@ -377,6 +384,8 @@ the 16QAM curve
 Both outputs on one               top-lock-sing, top-lock-sing-cd
 polarization
 Commit on a cycle-slip symbol     top-lock-slip
+Cycle-slip counting, once per     cpr-l4, cpr-l8, top-lock-slip-return
+event
 Edge tap with zero fractional     top-taps-sat, mimo-l4-test
 bits saturating
 ``m`` change during fast          top-lock-mrot, top-lock-mkf

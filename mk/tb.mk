@@ -182,17 +182,19 @@ TESTS += top-lock-mrot top-lock-slip
 test-top-lock-mrot: $(TB8) $(LOCK_LIBS)
 	@$(TB_LOCK) +test=lock-mrot +source=chan +chan=rot-fast +watchdog=60000
 
-# The scout run finds a slip symbol, the second run commits on it. The
-# scout's verdict is renamed so that only the second run can pass the test.
-# The linewidth is raised to 4 MHz, because the phase search no longer
-# slips on conv itself at 8 lanes.
+# A pass of the model alone finds a slip symbol, and the lockstep run
+# commits on it. The linewidth is raised to 4 MHz, because the phase search
+# no longer slips on conv itself at 8 lanes.
 SLIP_CHAN := +source=chan +chan=conv +chan_over=linewidth_hz=4e6
 test-top-lock-slip: $(TB8) $(LOCK_LIBS)
-	@mkdir -p $(TB_DIR)/slip
-	@rm -f $(TB_DIR)/slip/conv.txt
-	@$(TB_LOCK) +test=lock-slip-scout $(SLIP_CHAN) +cycles=30000 +watchdog=60000 \
-	  +slip_file=$(TB_DIR)/slip/conv.txt | sed -e 's/^TEST PASS/scout: PASS/'
-	@$(TB_LOCK) +test=lock-slip $(SLIP_CHAN) +watchdog=80000 +slip_file=$(TB_DIR)/slip/conv.txt
+	@$(TB_LOCK) +test=lock-slip $(SLIP_CHAN) +cycles=60000 +watchdog=80000
+
+# A turn of the carrier out and back counts one slip per polarization. The
+# phase noise of conv is left out, so that the turn alone makes the steps.
+TESTS += top-lock-slip-return
+test-top-lock-slip-return: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=lock-slip-return +source=chan +chan=conv +chan_over=linewidth_hz=0 +turn=out-back \
+	  +cycles=3000 +watchdog=40000
 
 # Update slots of every m checked against the zr_upd chapter across m
 # commits, and a loss of signal at four cycles around a Y reinit

@@ -236,8 +236,8 @@ task automatic run_test(string name);
     "lock-gear": test_lock_gear();
     "lock-los": test_lock_los();
     "lock-mrot": test_lock_mrot();
-    "lock-slip-scout": test_lock_slip_scout();
     "lock-slip": test_lock_slip();
+    "lock-slip-return": test_lock_slip_return();
     "fe-iq", "fe-skew-p", "fe-skew-m", "fe-gain", "fe-mixed": run_fe_test(name);
     "taps-sat": test_taps_sat();
     "lock-sing", "lock-sing-cd", "lock-los-long", "lock-los-short", "lock-reinit-pre",

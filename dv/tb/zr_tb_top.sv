@@ -234,6 +234,8 @@ module zr_tb_top;
       end
     endcase
 
+    carrier_turn_beat();
+
     // place a one-sample impulse on XI when a test asks for it
     if (impulse_armed && rst_n) begin
       beat_xi[8*impulse_smp+:8] = 8'(impulse_value);
@@ -580,6 +582,7 @@ module zr_tb_top;
   `include "zr_tb_host.svh"
   `include "zr_tb_lock.svh"
   `include "zr_tb_outcome.svh"
+  `include "zr_tb_slip.svh"
   `include "zr_tb_fe.svh"
   `include "zr_tb_taps.svh"
   `include "zr_tb_mon.svh"
