@@ -142,6 +142,14 @@ top-lock-slip-return  A turn of the carrier by 0.3125 turn over 140 symbols
                       phase noise. Each polarization steps out and back
                       within 64 groups, so ``CNT_SLIP`` must move by exactly
                       2 and ``SLIP_IDX`` must name a group before the peak
+top-commit-close      Arms back to back while a commit is in flight, the last
+                      at the edge that completes it, all refused. A NEXT arm
+                      in the first cycle after a completion is accepted at
+                      ``S = I_c + (ZR_LAT_TOTAL + 5) L``, and plain arms right
+                      after a completion that name its own symbol or one 8
+                      symbols later are refused. Every marker on its symbol,
+                      the status bits after each arm, lane gains changed by
+                      the commits, in lockstep
 top-upd-slots         ``m`` committed through 1, 2, 4 and 8 at lane offsets 0
                       to 7 on ``conv``. Every write of the tap register must
                       equal the slot sums of the zr_upd chapter, taken from
@@ -361,7 +369,8 @@ Commit on the named symbol, no    csr-commit, csr-commit-l4, csr-cancel,
 mix of old and new settings       csr-cancel-l4, formal-csr-commit,
                                   formal-csr-commit-l8, top-commit,
                                   top-lock-format, top-lock-preload,
-                                  top-lock-trgain, ``top-fe-mixed-*``
+                                  top-lock-trgain, ``top-fe-mixed-*``,
+                                  top-commit-close
 Coherent tap snapshot             formal-upd-snap, formal-upd-snap-host,
                                   upd-l8-test, top-lock-snap
 Tap saturation counted, never     mimo-l4-test, upd-l4-test,

@@ -196,6 +196,11 @@ test-top-lock-slip-return: $(TB8) $(LOCK_LIBS)
 	@$(TB_LOCK) +test=lock-slip-return +source=chan +chan=conv +chan_over=linewidth_hz=0 +turn=out-back \
 	  +cycles=3000 +watchdog=40000
 
+# Arms back to back through a commit and in the first cycle after it completes
+TESTS += top-commit-close
+test-top-commit-close: $(TB8) $(LOCK_LIBS)
+	@$(TB_LOCK) +test=commit-close +seed=27 +source=chan +chan=conv +cycles=1000 +watchdog=20000
+
 # Update slots of every m checked against the zr_upd chapter across m
 # commits, and a loss of signal at four cycles around a Y reinit
 TESTS += top-upd-slots top-lock-los-reinit

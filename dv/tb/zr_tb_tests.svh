@@ -238,6 +238,7 @@ task automatic run_test(string name);
     "lock-mrot": test_lock_mrot();
     "lock-slip": test_lock_slip();
     "lock-slip-return": test_lock_slip_return();
+    "commit-close": test_commit_close();
     "fe-iq", "fe-skew-p", "fe-skew-m", "fe-gain", "fe-mixed": run_fe_test(name);
     "taps-sat": test_taps_sat();
     "lock-sing", "lock-sing-cd", "lock-los-long", "lock-los-short", "lock-reinit-pre",

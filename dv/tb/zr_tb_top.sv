@@ -583,6 +583,7 @@ module zr_tb_top;
   `include "zr_tb_lock.svh"
   `include "zr_tb_outcome.svh"
   `include "zr_tb_slip.svh"
+  `include "zr_tb_commit.svh"
   `include "zr_tb_fe.svh"
   `include "zr_tb_taps.svh"
   `include "zr_tb_mon.svh"
