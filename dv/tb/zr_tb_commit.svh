@@ -18,14 +18,22 @@ endtask
 task automatic close_markers(string what, longint symbol, longint marks, longint scmts);
   wait_cmt(marks + 1, 40 * L, what);
   if (cmt_count != marks + 1 || scmt_count != scmts + 1)
-    fail($sformatf("commit-close: %s set %0d commit and %0d sample markers, expected one each",
-                   what, cmt_count - marks, scmt_count - scmts));
+    fail($sformatf(
+         "commit-close: %s set %0d commit and %0d sample markers, expected one each",
+         what,
+         cmt_count - marks,
+         scmt_count - scmts
+         ));
   if (cmt_symbol != symbol)
-    fail($sformatf("commit-close: %s marker at symbol %0d, expected %0d", what, cmt_symbol,
-                   symbol));
+    fail($sformatf("commit-close: %s marker at symbol %0d, expected %0d", what, cmt_symbol, symbol
+         ));
   if (scmt_point != 2 * symbol - 10 - ZR_SMP_LOOKBACK)
-    fail($sformatf("commit-close: %s sample switch at %0d, expected %0d", what, scmt_point,
-                   2 * symbol - 10 - ZR_SMP_LOOKBACK));
+    fail($sformatf(
+         "commit-close: %s sample switch at %0d, expected %0d",
+         what,
+         scmt_point,
+         2 * symbol - 10 - ZR_SMP_LOOKBACK
+         ));
   $display("commit-close: %s marked at symbol %0d (beat %0d lane %0d) in cycle %0d", what,
            cmt_symbol, cmt_symbol / L, cmt_symbol % L, cmt_cycle);
   @(posedge clk);
@@ -101,28 +109,36 @@ task automatic test_commit_close();
   dones = done_count;
   host.write(12'(ZR_CMT_CTRL), ZR_CMT_CTRL_ARM | ZR_CMT_CTRL_NEXT, 1'b0, 4'hf, 0);
   s2 = index_after_access() + 3 * L;
-  host.check(12'(ZR_CMT_IDX_LO), s2[31:0], 32'hffffffff, "CMT_IDX_LO after the NEXT arm of commit 2");
+  host.check(12'(ZR_CMT_IDX_LO), s2[31:0], 32'hffffffff,
+             "CMT_IDX_LO after the NEXT arm of commit 2");
   close_markers("commit 2", s2, marks, scmts);
   marked = cmt_cycle;
 
   // commit 3 with NEXT, its access phase in the first cycle after commit 2 completes
   run_until(marked + ZR_LAT_TOTAL);
-  marks = cmt_count;
-  scmts = scmt_count;
+  marks  = cmt_count;
+  scmts  = scmt_count;
   arm_at = now() + 1;
   host.write(12'(ZR_CMT_CTRL), ZR_CMT_CTRL_ARM | ZR_CMT_CTRL_NEXT, 1'b0, 4'hf, 0);
   s3 = index_after_access() + 3 * L;
   close_done("commit 2", marked, dones);
   dones = done_count;
   if (arm_at != marked + ZR_LAT_TOTAL + 1)
-    fail($sformatf("commit-close: commit 3 armed in cycle %0d, commit 2 completed at the end of %0d",
-                   arm_at, done_cycle));
+    fail($sformatf(
+         "commit-close: commit 3 armed in cycle %0d, commit 2 completed at the end of %0d",
+         arm_at,
+         done_cycle
+         ));
   if (s3 != s2 + longint'(L) * (ZR_LAT_TOTAL + 5))
-    fail($sformatf("commit-close: commit 3 takes symbol %0d, expected %0d", s3,
-                   s2 + longint'(L) * (ZR_LAT_TOTAL + 5)));
+    fail($sformatf(
+         "commit-close: commit 3 takes symbol %0d, expected %0d",
+         s3,
+         s2 + longint'(L) * (ZR_LAT_TOTAL + 5)
+         ));
   expect_status(ZR_STATUS_LOCKED, ZR_STATUS_LOCKED | ZR_STATUS_DONE | ZR_STATUS_ARM_REFUSED,
                 "after the NEXT arm in the first cycle after commit 2");
-  host.check(12'(ZR_CMT_IDX_LO), s3[31:0], 32'hffffffff, "CMT_IDX_LO after the NEXT arm of commit 3");
+  host.check(12'(ZR_CMT_IDX_LO), s3[31:0], 32'hffffffff,
+             "CMT_IDX_LO after the NEXT arm of commit 3");
   close_markers("commit 3", s3, marks, scmts);
   marked = cmt_cycle;
 
@@ -133,8 +149,8 @@ task automatic test_commit_close();
   host.write(12'(ZR_CMT_CTRL), ZR_CMT_CTRL_ARM, 1'b1, 4'hf, 0);
   close_done("commit 3", marked, dones);
   dones = done_count;
-  expect_status(ZR_STATUS_DONE | ZR_STATUS_ARM_REFUSED, CLOSE_STATUS_MASK,
-                $sformatf("after the arm at symbol %0d right after commit 3", s3));
+  expect_status(ZR_STATUS_DONE | ZR_STATUS_ARM_REFUSED, CLOSE_STATUS_MASK, $sformatf(
+                "after the arm at symbol %0d right after commit 3", s3));
   host.check(12'(ZR_INT_STATUS), ZR_INT_CMT_FAIL, ZR_INT_CMT_FAIL,
              "CMT_FAIL after the arm right after commit 3");
   host.check(12'(ZR_CMT_IDX_LO), s3[31:0], 32'hffffffff, "CMT_IDX_LO after the refused arm");
@@ -144,9 +160,10 @@ task automatic test_commit_close();
   near = s3 + 8;
   host.write(12'(ZR_CMT_IDX_LO), near[31:0], 1'b0, 4'hf, 0);
   host.write(12'(ZR_CMT_CTRL), ZR_CMT_CTRL_ARM, 1'b1, 4'hf, 0);
-  expect_status(ZR_STATUS_DONE | ZR_STATUS_ARM_REFUSED, CLOSE_STATUS_MASK,
-                $sformatf("after the arm at symbol %0d, sample switch %0d after that of commit 3",
-                          near, 2 * (near - s3)));
+  expect_status(
+      ZR_STATUS_DONE | ZR_STATUS_ARM_REFUSED, CLOSE_STATUS_MASK, $sformatf(
+      "after the arm at symbol %0d, sample switch %0d after that of commit 3", near, 2 * (near - s3)
+      ));
   host.check(12'(ZR_INT_STATUS), ZR_INT_CMT_FAIL, ZR_INT_CMT_FAIL,
              "CMT_FAIL after the arm near commit 3");
   host.check(12'(ZR_CMT_IDX_LO), near[31:0], 32'hffffffff, "CMT_IDX_LO after the refused arm");

@@ -73,7 +73,8 @@ longint fec_sum_beats = 0;
 
 function automatic longint fec_fold(longint sum, bit [MAX_LANES*4-1:0] x_hard,
                                     bit [MAX_LANES*4-1:0] y_hard);
-  for (int j = 0; j < L; j++) sum = sum * 31 + longint'(x_hard[4*j+:4]) * 16 + longint'(y_hard[4*j+:4]);
+  for (int j = 0; j < L; j++)
+  sum = sum * 31 + longint'(x_hard[4*j+:4]) * 16 + longint'(y_hard[4*j+:4]);
   return sum;
 endfunction
 
@@ -162,8 +163,8 @@ task automatic slip_scout_model(input int cycles, output longint slip, output lo
   cycle = SLIP_RESET_BEATS + 1;
   while (cycle < longint'(cycles) && slip < 0) begin
     scout_syn.clock(cycle, last_stb, 8'(last_phase));
-    tb_chan_beat(real'(longint'(syn_start) + longint'(syn_sign) * scout_syn.phase) / 256.0, L,
-                 xi, xq, yi, yq, tx_pos);
+    tb_chan_beat(real'(longint'(syn_start) + longint'(syn_sign) * scout_syn.phase) / 256.0, L, xi,
+                 xq, yi, yq, tx_pos);
     if (cycle >= SLIP_RESET_BEATS + SLIP_APB_FROM) begin
       if (cycle % 2 == 0) begin
         void'(tb_model_apb(0, int'(ZR_SLIP_IDX_LO), 0, 0, rdata));
@@ -181,7 +182,7 @@ task automatic slip_scout_model(input int cycles, output longint slip, output lo
     end
     tb_model_step(xi, xq, yi, yq, vld, index, x_hard, x_llr, y_hard, y_llr, phase, stb, irq_out,
                   taps, taps_ep);
-    last_stb = stb;
+    last_stb   = stb;
     last_phase = phase;
     if (vld && scout_sum_beats < SLIP_SUM_BEATS) begin
       scout_sum = fec_fold(scout_sum, x_hard, y_hard);
@@ -241,8 +242,8 @@ task automatic test_lock_slip();
 
   slip_scout_model(run_cycles, slip_symbol, prev_index, count_before, scout_at);
   if (slip_symbol < 0) begin
-    fail($sformatf("lock-slip: the model pass found no counted slip alone within %0d cycles",
-                   run_cycles));
+    fail($sformatf(
+         "lock-slip: the model pass found no counted slip alone within %0d cycles", run_cycles));
     return;
   end
   if (slip_symbol % 4 != 0) begin
@@ -261,17 +262,18 @@ task automatic test_lock_slip();
   slip_watch = 1'b1;
   lock_start();
   run_report(SLIP_FROM, "lock-slip");
-  host.write(12'(ZR_CPR_CTRL), (32'(SLIP_THR_NONE) << ZR_CPR_CTRL_SLIP_THR_SHIFT) |
+  host.write(12'(ZR_CPR_CTRL),
+             (32'(SLIP_THR_NONE) << ZR_CPR_CTRL_SLIP_THR_SHIFT) |
              (32'(ZR_RST_CPR_EN) << ZR_CPR_CTRL_CPR_EN_SHIFT));
 
   // arm well ahead of the slip, at exactly its symbol
   while (in_beats * L + 16 * L < slip_symbol) run(1);
   host.read(12'(ZR_INDEX_LO), data);
-  index_lo = longint'(data);
+  index_lo  = longint'(data);
   arm_index = index_lo + 6 * L;
   if (slip_symbol < arm_index + 3 * L) begin
-    fail($sformatf("lock-slip: slip symbol %0d is too close to index %0d to arm", slip_symbol,
-                   index_lo));
+    fail($sformatf(
+         "lock-slip: slip symbol %0d is too close to index %0d to arm", slip_symbol, index_lo));
     return;
   end
   host.write(12'(ZR_CMT_IDX_LO), slip_symbol[31:0], 1'b0, 4'hf, 0);
@@ -280,8 +282,11 @@ task automatic test_lock_slip();
   $display("lock-slip: SLIP_THR %0d armed at symbol %0d", SLIP_THR_NONE, slip_symbol);
   wait_done(done_count + 1, ZR_LAT_TOTAL + 32 * L, "lock-slip");
   if (cmt_symbol != slip_symbol)
-    fail($sformatf("lock-slip: no commit landed on the slip symbol %0d, the marker is at %0d",
-                   slip_symbol, cmt_symbol));
+    fail($sformatf(
+         "lock-slip: no commit landed on the slip symbol %0d, the marker is at %0d",
+         slip_symbol,
+         cmt_symbol
+         ));
   host.write(12'(ZR_INT_STATUS), ZR_INT_ALL);
 
   // the FEC port and the slips before S on cpr_* are those of the model pass
@@ -317,8 +322,12 @@ task automatic test_lock_slip();
   $display("lock-slip: CNT_SLIP %0d after the commit, %0d a thousand cycles later, SLIP_IDX %0d",
            count, count_later, index);
   if (count_later != count)
-    fail($sformatf("lock-slip: CNT_SLIP moved from %0d to %0d under SLIP_THR %0d", count,
-                   count_later, SLIP_THR_NONE));
+    fail($sformatf(
+         "lock-slip: CNT_SLIP moved from %0d to %0d under SLIP_THR %0d",
+         count,
+         count_later,
+         SLIP_THR_NONE
+         ));
   if (longint'(count) != count_before || index != prev_index)
     fail($sformatf(
          "lock-slip: CNT_SLIP %0d and SLIP_IDX %0d, expected %0d and %0d as before the slip at %0d",
@@ -365,8 +374,8 @@ function automatic void carrier_turn_beat();
   real angle;
   real c;
   real s;
-  int i;
-  int q;
+  int  i;
+  int  q;
   if (!turn_on || !rst_n) return;
   for (int k = 0; k < 2 * L; k++) begin
     angle = 2.0 * 3.141592653589793 * turn_at(in_beats * 2 * L + k);
@@ -396,7 +405,9 @@ task automatic read_turn(string path, string name, output int up, output int hol
     fail($sformatf("turn: cannot open %s", path));
     return;
   end
-  while (!$feof(fd) && found == 0) begin
+  while (!$feof(
+      fd
+  ) && found == 0) begin
     if ($fgets(line, fd) == 0) break;
     if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
     if ($sscanf(line, "%s %d %d %f", word, up, hold, peak) != 4) continue;
@@ -433,15 +444,15 @@ task automatic test_lock_slip_return();
   void'($value$plusargs("turn=%s", name));
   read_turn(path, name, up, hold, peak);
   if (errors != 0) return;
-  $display("lock-slip-return: turn %s, %0d symbols up, %0d at %.3f turn, %0d back", name, up,
-           hold, peak, up);
+  $display("lock-slip-return: turn %s, %0d symbols up, %0d at %.3f turn, %0d back", name, up, hold,
+           peak, up);
 
   lock_start();
   run_report(run_cycles, "lock-slip-return");
   host.read(12'(ZR_STATUS), status);
   if ((status & ZR_STATUS_CAR_LOCK) == 0)
-    fail($sformatf("lock-slip-return: no carrier lock after %0d cycles, STATUS 0x%08h",
-                   run_cycles, status));
+    fail($sformatf(
+         "lock-slip-return: no carrier lock after %0d cycles, STATUS 0x%08h", run_cycles, status));
   host.read(12'(ZR_CNT_SLIP), count_before);
   read_slip_idx(index_before);
 
@@ -476,7 +487,7 @@ task automatic test_lock_slip_return();
            count_after, index_before, index_after);
 
   // one slip per polarization, at a group of the step out
-  low = first_symbol - 4 * ZR_CPR_WIN_HALF;
+  low  = first_symbol - 4 * ZR_CPR_WIN_HALF;
   high = back_symbol;
   if (count_after - count_before != 2)
     fail($sformatf(
@@ -491,8 +502,11 @@ task automatic test_lock_slip_return();
          high - 1
          ));
   if (cpr_count != int'(count_after - count_before))
-    fail($sformatf("lock-slip-return: cpr_slip_cnt summed to %0d, CNT_SLIP moved by %0d",
-                   cpr_count, count_after - count_before));
+    fail($sformatf(
+         "lock-slip-return: cpr_slip_cnt summed to %0d, CNT_SLIP moved by %0d",
+         cpr_count,
+         count_after - count_before
+         ));
   foreach (slip_seen_index[i])
     if (slip_seen_index[i] < low || slip_seen_index[i] >= last_symbol + 4 * ZR_CPR_WIN_HALF)
       fail($sformatf("lock-slip-return: slip at symbol %0d outside the turn", slip_seen_index[i]));
