@@ -32,9 +32,6 @@ Test                                 Reason
                                      956 fractional bits. The table of the 500-generation search
                                      gives up 0.39 dB of output SNR (target 1 allows 0.4 dB) and
                                      converges slower, so these short runs end under the floor.
-``top-lock-slip-return``             zr_cpr counts the step back of a departure that returns as a
-                                     second slip, so ``CNT_SLIP`` moves by 4 over the turn, where the
-                                     test expects one slip per polarization at the step out.
 ==================================== ================================================================
 
 Function and performance
