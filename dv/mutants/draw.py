@@ -34,6 +34,45 @@ FILE_TEST = {
     "rtl/common/zr_recip.v": "mon-recip",
     "rtl/csr/zr_csr_seq.v": "csr-commit-l4",
     "rtl/foe/zr_cordic.v": "foe-cordic",
+    "rtl/include/zr_farrow.vh": "tr-l4",
+    "rtl/include/zr_params.vh": "fe-l4",
+    "rtl/include/zr_reinit.vh": "upd-reinit-l4-test",
+    "rtl/include/zr_sat_fn.vh": "fe-l4",
+    "rtl/include/zr_slot_fn.vh": "err-l4",
+    "rtl/include/zr_sum_fn.vh": "fe-l4",
+    "rtl/include/zr_taps_fn.vh": "mimo-l4-test",
+}
+
+# File groups, drawn across units. A group also takes the bodies of functions
+# that run in the logic, and lines with a replication width, whose width is
+# hidden from the fault operators. A row of a group names the unit of its file,
+# or include for a header.
+GROUPS = {
+    "dual": ["rtl/common/zr_dual_track.v", "rtl/fe/zr_fe_dual*.v"],
+    "include": [
+        "rtl/include/zr_farrow.vh",
+        "rtl/include/zr_params.vh",
+        "rtl/include/zr_reinit.vh",
+        "rtl/include/zr_sat_fn.vh",
+        "rtl/include/zr_slot_fn.vh",
+        "rtl/include/zr_sum_fn.vh",
+        "rtl/include/zr_taps_fn.vh",
+    ],
+    "split": [
+        "rtl/cpr/zr_cpr_search_group.v",
+        "rtl/cpr/zr_cpr_search_sum.v",
+        "rtl/foe/zr_foe_est_pair.v",
+        "rtl/foe/zr_foe_est_smp.v",
+        "rtl/mimo/zr_mimo_group.v",
+        "rtl/mon/zr_mon_sing_lane.v",
+        "rtl/tr/zr_tr_dual_slot.v",
+        "rtl/tr/zr_tr_farrow_pair.v",
+        "rtl/upd/zr_upd_reinit_sat.v",
+        "rtl/upd/zr_upd_reinit_tap.v",
+        "rtl/win/zr_win_comp.v",
+        "rtl/win/zr_win_lane.v",
+        "rtl/win/zr_win_pick.v",
+    ],
 }
 
 # Skip generated tables, declarations and port lists
@@ -142,6 +181,112 @@ def unit_files():
     return {unit: sorted(f for f, u in owner.items() if u == unit) for unit in UNITS}
 
 
+def statement_context(text):
+    """Give each line the function it lies in, or "decl" inside a constant declaration."""
+    context = []
+    function = None
+    in_decl = False
+    for line in text.splitlines():
+        m = re.match(r"\s*function\s+(?:automatic\s+)?(?:signed\s+)?(?:\[[^\]]*\]\s*)?(?:integer\s+)?(\w+)", line)
+        if m:
+            function = m.group(1)
+        if re.match(r"\s*(localparam|parameter)\b", line):
+            in_decl = True
+        context.append("decl" if in_decl else function)
+        if in_decl and ";" in line.split("//")[0]:
+            in_decl = False
+        if re.match(r"\s*endfunction\b", line):
+            function = None
+    return context
+
+
+def run_time_functions():
+    """Name the functions of the RTL that some logic calls, not only constants."""
+    texts = {}
+    for path in sorted(ROOT.glob("rtl/**/*.v")) + sorted(ROOT.glob("rtl/**/*.vh")):
+        texts[path] = path.read_text()
+    defined = set()
+    calls = []
+    for text in texts.values():
+        context = statement_context(text)
+        for number, line in enumerate(text.splitlines()):
+            m = re.match(r"\s*function\b.*?(\w+)\s*;", line)
+            if m:
+                defined.add(m.group(1))
+                continue
+            code = line.split("//")[0]
+            for name in re.findall(r"\b(\w+)\s*\(", code):
+                calls.append((name, context[number]))
+    live = set()
+    changed = True
+    while changed:
+        changed = False
+        for name, where in calls:
+            if name in defined and name not in live and where != "decl" \
+                    and (where is None or where in live):
+                live.add(name)
+                changed = True
+    return live
+
+
+def mask_widths(line):
+    """Hide replication widths from the operators, returning the line and the hidden parts."""
+    hidden = []
+
+    def hide(m):
+        hidden.append(m.group(2))
+        return m.group(1) + chr(0xE000 + len(hidden) - 1) + m.group(3)
+
+    pattern = re.compile(r"(^\s*|\{\s*)(\([^{}]*\)|\w+)(\s*\{)")
+    return pattern.sub(hide, line), hidden
+
+
+def unmask(line, hidden):
+    """Put the hidden replication widths back."""
+    for index, part in enumerate(hidden):
+        line = line.replace(chr(0xE000 + index), part)
+    return line
+
+
+def group_candidates(groups):
+    """List the usable lines of file groups with the filter of group draws."""
+    found = []
+    owner = {f: u for u, files in unit_files().items() for f in files}
+    live = run_time_functions()
+    for group in sorted(groups):
+        files = sorted({p.relative_to(ROOT).as_posix() for pattern in GROUPS[group]
+                        for p in ROOT.glob(pattern)})
+        for rel in files:
+            unit = "include" if rel.endswith(".vh") else owner[rel]
+            text = (ROOT / rel).read_text()
+            context = statement_context(text)
+            for number, line in enumerate(text.splitlines(), 1):
+                where = context[number - 1]
+                if where == "decl" or (where is not None and where not in live):
+                    continue
+                if re.match(r"\s*for\s*\(", line):
+                    continue
+                if not line.strip() or SKIP_LINE.match(line) or "verilator" in line:
+                    continue
+                old = line.strip()
+                if text.count(old) != 1:
+                    continue
+                masked, hidden = mask_widths(old)
+                if CONTROL.search(masked):
+                    kind = "control"
+                elif ARITH.search(masked):
+                    kind = "datapath"
+                else:
+                    continue
+                for shift in range(len(OPERATORS)):
+                    name, operator = OPERATORS[(number + shift) % len(OPERATORS)]
+                    new = operator(masked)
+                    if new and new != masked:
+                        found.append((kind, unit, rel, number, name, old, unmask(new, hidden)))
+                        break
+    return found
+
+
 def candidates(units):
     """List every usable line as (class, unit, file, line number, operator, old, new)."""
     found = []
@@ -218,7 +363,7 @@ def main():
     # Refuse a label that was drawn before
     label = args.draw
     units = args.units.split()
-    unknown = [u for u in units if u not in UNITS]
+    unknown = [u for u in units if u not in UNITS and u not in GROUPS]
     if unknown:
         print(f"draw: unknown units {' '.join(unknown)}")
         return 1
@@ -229,7 +374,8 @@ def main():
     # Build the pool and shuffle each class
     seed = seed_of(label)
     source = seeded_bytes(seed)
-    pool = candidates(units)
+    pool = candidates([u for u in units if u in UNITS])
+    pool += group_candidates([u for u in units if u in GROUPS])
     print(f"draw: draw {label}, seed {seed}, units {' '.join(sorted(units))}")
     print(f"draw: {len(pool)} candidate lines")
     rows = []
@@ -245,7 +391,7 @@ def main():
         table.write(f"# Draw {label}: seed {seed}, units {' '.join(sorted(units))}, "
                     f"{args.per_class} control and {args.per_class} datapath lines\n")
         for index, (kind, unit, rel, _, name, old, new) in enumerate(rows, first):
-            test = FILE_TEST.get(rel, UNITS[unit][1])
+            test = FILE_TEST.get(rel) or UNITS[unit][1]
             table.write("\t".join([f"{index:02d}", kind, unit, rel, name, test, old, new]) + "\n")
             print(f"draw: {index:02d} {kind:8} {rel} ({name})")
     print(f"draw: appended {len(rows)} rows to {TABLE.relative_to(ROOT)}")
