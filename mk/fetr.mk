@@ -37,6 +37,14 @@ TESTS += fe-l8
 test-fe-l8:
 	$(call FETR_BUILD,fe,8,$(FE_SRC))
 
+# Lane gains at and next to both clamps, with the saturation count
+FE_GAIN_SRC := $(filter-out dv/unit/fe/tb_zr_fe.sv,$(FE_SRC)) dv/unit/fe/tb_zr_fe_gain.sv
+
+.PHONY: test-fe-gain-l4
+TESTS += fe-gain-l4
+test-fe-gain-l4:
+	$(call FETR_BUILD,fe_gain,4,$(FE_GAIN_SRC))
+
 TESTS += tr-l4
 test-tr-l4:
 	$(call FETR_BUILD,tr,4,$(TR_SRC))

@@ -24,6 +24,21 @@ test-err-l%:
 	@echo "test-err-l$*: running"
 	@$(UPD_DIR)/err-l$*/Vtb_zr_err
 
+# Two copies of zr_err at 4 lanes, one with zeros and one with noise on
+# every invalid beat and in reset, which must agree on every valid beat
+TESTS += err-reset-l4
+.PHONY: test-err-reset-l4
+test-err-reset-l4:
+	@mkdir -p $(UPD_DIR)
+	@echo "test-err-reset-l4: building two copies of zr_err at 4 lanes"
+	@$(VERILATOR) $(UPD_VFLAGS) $(UPD_OPT0) -DZR_CFG_LANES=4 -Mdir $(UPD_DIR)/err-reset-l4 \
+	  --top-module tb_zr_err_reset -f rtl/err/zr_err.f \
+	  dv/unit/err/zr_err_chk.sv dv/unit/err/tb_zr_err_reset.sv \
+	  >$(UPD_DIR)/err-reset-l4.build.log 2>&1 \
+	  || { tail -40 $(UPD_DIR)/err-reset-l4.build.log; echo "test-err-reset-l4: build failed"; exit 1; }
+	@echo "test-err-reset-l4: running with random initial values"
+	@$(UPD_DIR)/err-reset-l4/Vtb_zr_err_reset +verilator+rand+reset+2 +verilator+seed+11
+
 # zr_upd at L lanes with the reference or the test tap table
 test-upd-l%-ref:
 	@$(MAKE) --no-print-directory upd-run UPD_LANES=$* UPD_TABLE=ref UPD_DEFS=-DZR_CFG_TAPS_REF
