@@ -17,7 +17,7 @@ known=$(grep -v '^#' dv/known_issues.txt 2>/dev/null | awk '{print $1}')
 # stays busy to the end
 first="lint-l52 top-taps-sat-prod top-fe-iq top-taps-sat formal-csr-commit formal-csr-commit-l8
   formal-upd-snap top-fe-skew-p top-fe-skew-m csr-commit csr-regs csr-pslverr mimo-l4-ref
-  mimo-l4-test mimo-l8-ref mimo-l8-test mimo-l8-prod mutant-02 mutant-52 mutant-53 mutant-56
+  mimo-l4-test mimo-l8-ref mimo-l8-test mimo-l8-prod mutant-02 mutant-113 mutant-52 mutant-53 mutant-56
   mutant-59 mutant-60 mutant-51 mutant-15"
 declare -A given=() early=()
 for name in "$@"; do given[$name]=1; done

@@ -57,6 +57,9 @@ def main():
             print(f"mutant-rows: zr_{unit} has no row that applies")
             failed += 1
 
+    for unit in sorted(set(covered) - set(UNITS)):
+        print(f"mutant-rows: {unit} files have {len(covered[unit])} rows")
+
     if failed:
         print(f"TEST FAIL: mutant-rows, {failed} problems")
         return 1

@@ -15,6 +15,9 @@ if [ -z "$row" ]; then
   exit 1
 fi
 IFS=$'\t' read -r _ kind unit file operator test old new <<<"$row"
+
+# Try another test on the row, when asked
+test=${MUTANT_TEST:-$test}
 echo "mutant-$id: $kind fault in $file ($operator), caught by $test"
 
 # Copy the tree

@@ -1,0 +1,87 @@
+#!/usr/bin/env bash
+# Prove a mutant row equivalent with eqy, module by module
+set -u
+cd "$(dirname "$0")/../.."
+id=${1:?usage: prove.sh ID LANES MODULE...}
+lanes=${2:?usage: prove.sh ID LANES MODULE...}
+shift 2
+tops=("$@")
+table=dv/mutants/mutants.txt
+
+# Find the row
+row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+if [ -z "$row" ] || [ "${#tops[@]}" -eq 0 ]; then
+  echo "mutant-eqy-$id: no such row or no module given"
+  echo "TEST FAIL: mutant-eqy-$id"
+  exit 1
+fi
+IFS=$'\t' read -r _ _ _ file operator _ old new <<<"$row"
+echo "mutant-eqy-$id: $operator in $file against the product, at $lanes lanes"
+
+# Copy the RTL and apply the fault by its exact old text
+work=$(mktemp -d "${TMPDIR:-/tmp}/zr-eqy-$id.XXXXXX")
+trap 'rm -rf "$work"' EXIT
+mkdir -p "$work/gold" "$work/gate"
+cp -r rtl "$work/gold/"
+cp -r rtl "$work/gate/"
+if ! OLD="$old" NEW="$new" python3 - "$work/gate/$file" <<'EOF'; then
+import os
+import sys
+path = sys.argv[1]
+text = open(path).read()
+old, new = os.environ["OLD"], os.environ["NEW"]
+if text.count(old) != 1:
+    print(f"mutant: old text found {text.count(old)} times in {path}, expected once")
+    sys.exit(1)
+open(path, "w").write(text.replace(old, new))
+EOF
+  echo "TEST FAIL: mutant-eqy-$id could not be applied"
+  exit 1
+fi
+
+# Prove each module that holds the faulty line, every partition must pass
+failed=0
+for top in "${tops[@]}"; do
+  src=$(find rtl -name "$top.v" | head -1)
+  if [ -z "$src" ]; then
+    echo "mutant-eqy-$id: no file for $top"
+    failed=1
+    continue
+  fi
+
+  # Take the module and the modules it instantiates from the same folder
+  files=$(ls "$(dirname "$src")"/*.v rtl/common/*.v | tr '\n' ' ')
+  for side in gold gate; do
+    echo "read_verilog -DZR_CFG_LANES=$lanes -I$work/$side/rtl/include $(for f in $files; do echo -n "$work/$side/$f "; done)"
+  done >"$work/read.txt"
+  cat >"$work/$top.eqy" <<EOF
+[gold]
+$(sed -n 1p "$work/read.txt")
+prep -top $top
+
+[gate]
+$(sed -n 2p "$work/read.txt")
+prep -top $top
+
+[strategy sat]
+use sat
+depth 10
+EOF
+  echo "mutant-eqy-$id: proving $top"
+  if (cd "$work" && timeout 1200 eqy -f -d "eqy-$top" "$top.eqy" >"eqy-$top.log" 2>&1) \
+      && grep -q "Successfully proved designs equivalent" "$work/eqy-$top.log"; then
+    echo "mutant-eqy-$id: $top equivalent"
+  else
+    tail -15 "$work/eqy-$top.log"
+    echo "mutant-eqy-$id: $top not proved"
+    failed=1
+  fi
+  mkdir -p build/mutants
+  cp "$work/eqy-$top.log" "build/mutants/eqy-$id-$top.log"
+done
+
+if [ "$failed" -ne 0 ]; then
+  echo "TEST FAIL: mutant-eqy-$id"
+  exit 1
+fi
+echo "TEST PASS: mutant-eqy-$id equivalent in ${tops[*]}"
