@@ -25,10 +25,18 @@ Draw  Rows    Units
 10    93-95   zr_err, 2 control lines and the 1 datapath line drawn
 11    96-99   zr_cpr, 2 control and 2 datapath lines
 12    100-103 zr_foe, 2 control and 2 datapath lines
+13    104-108 Group ``include``: the functions of the shared include files, the
+              3 control and the 2 datapath lines of the pool
+14    109-112 Group ``dual``: the zr_fe dual-path files and
+              ``zr_dual_track.v``, 3 control lines and the 1 datapath line
+15    113-122 Group ``split``: the modules split out since the first draw, 5
+              control and 5 datapath lines
 ===== ======= ===================================================================
 
 Draws 4 to 12 were made on the RTL of this release, one for each unit whose
-RTL changed after its last draw.
+RTL changed after its last draw. Draws 13 to 15 cover the files that the
+earlier draws could not reach, because their lines sit in functions, carry a
+replication width or were moved into new files after the draw of their unit.
 
 Drawing
 -------
@@ -81,6 +89,42 @@ including files that a later split of the dual path may add. Run with the
 seed, units and count of a draw on the RTL of that draw, the script gives
 the rows of that draw again.
 
+A group draws from a list of files across units, with a wider filter. It
+also takes the lines of every function that the logic calls (a function
+whose every call lies in a ``localparam`` or ``parameter`` declaration, or in
+another such function, is left out as before), and it keeps a line with a
+replication width, hiding the width from the fault operators so that a
+fault never changes it. A row of a group names the unit of its file, or
+``include`` for a header. Unit draws keep the filter above, so the rows of
+draws 1 to 12 are given again unchanged.
+
+======= =============================================== ====================
+Group   Files                                           Test
+======= =============================================== ====================
+dual    ``rtl/fe/zr_fe_dual*.v`` and                    fe-l4
+        ``rtl/common/zr_dual_track.v``
+include ``zr_farrow.vh``, ``zr_params.vh``,             tr-l4 for
+        ``zr_reinit.vh``, ``zr_sat_fn.vh``,             ``zr_farrow.vh``,
+        ``zr_slot_fn.vh``, ``zr_sum_fn.vh`` and         fe-l4 for the sum
+        ``zr_taps_fn.vh`` of ``rtl/include``            and saturation
+                                                        functions
+split   The zr_cpr search group and sum, the zr_foe     The test of the
+        estimator sample and pair, ``zr_mimo_group.v``, file's unit
+        ``zr_mon_sing_lane.v``, ``zr_tr_dual_slot.v``,
+        ``zr_tr_farrow_pair.v``, the Y reinit tap and
+        saturation, and the zr_win component, lane and
+        pick modules
+======= =============================================== ====================
+
+``zr_params.vh`` and ``zr_reinit.vh`` hold only declarations, and the
+functions of ``zr_slot_fn.vh`` and ``zr_taps_fn.vh`` run only at
+elaboration, so the pool of ``include`` holds the lines of ``zr_farrow.vh``,
+``zr_sat_fn.vh`` and ``zr_sum_fn.vh``. A declaration stays out of every
+draw, because the testbenches read the same include files, so a fault in a
+shared constant would move the bench with the design. ``zr_mon_sing_lane.v``,
+``zr_upd_reinit_sat.v``, ``zr_win_lane.v`` and ``zr_win_pick.v`` have no line
+that the filter takes.
+
 When the RTL of a unit changes so that its rows no longer apply, you give
 the unit a new labelled draw over that unit alone, for example:
 
@@ -89,7 +133,7 @@ the unit a new labelled draw over that unit alone, for example:
    make mutants-draw MUTANT_DRAW=3 MUTANT_UNITS="cpr foe" MUTANT_PER_CLASS=5
 
 The script appends the rows below a line ``# Draw 3`` that names the seed,
-the units and the count, numbers them after the last row, and refuses a
+the units or groups and the count, numbers them after the last row, and refuses a
 label that is already there. Choose the units and the count before you
 draw, and commit the table before you run any new row. A draw is taken as
 it comes. You never pick rows out of it, drop a row, or draw again under
@@ -106,7 +150,24 @@ once, and runs the row's test there. The row passes only when the test fails
 in simulation. A test that passes, a build error and a wall-clock time-out
 (``MUTANT_TIMEOUT``, 1200 s) all fail the row, and the cycle watchdog of a
 testbench counts as a failing test. ``make mutants-all`` runs every row. The
-rows of ``MUTANT_CI`` in ``mk/mutants.mk`` are part of ``make test``.
+rows of ``MUTANT_CI`` in ``mk/mutants.mk`` are part of ``make test``. To try
+another test on a row, for example a test written to kill it, you give its
+name in ``MUTANT_TEST``:
+
+.. code-block:: text
+
+   make test-mutant-109 MUTANT_TEST=fe-dual-l4
+
+A row that no test can kill, because the fault does not change what the
+design computes, is shown equivalent with eqy. ``make test-mutant-eqy-NN``
+runs ``dv/mutants/prove.sh``, which applies the row to a copy of ``rtl`` and
+proves every module that holds the line (every module that calls the
+function, for a header) against the product at 4 lanes. Each module is read
+with the other files of its folder and ``rtl/common``, and its partitions
+are proved with the ``sat`` strategy of eqy to a depth of 10. The proof
+passes only when eqy reports the designs equivalent, so a partition that
+fails or is left undecided fails it. The rows of ``MUTANT_EQY`` in
+``mk/mutants.mk`` are part of ``make test``.
 
 The copy takes the model and channel libraries of the tree (``build/model``
 and ``build/chan``) with their file times, under the lock that guards their
@@ -121,7 +182,8 @@ row. The benches that compile the design in one compiler run
 exactly once in its file, or when one of zr_cpr, zr_csr, zr_dmap, zr_err,
 zr_fe, zr_foe, zr_mimo, zr_mon, zr_tr, zr_upd and zr_win has no row in
 ``MUTANT_CI``. A change of the RTL that removes the text of a row therefore
-fails the regression at once.
+fails the regression at once. The rows name their line by its text, not its
+number, so an edit elsewhere in the file leaves them applicable.
 
 Results
 -------
@@ -136,7 +198,10 @@ processor time, draw 3 in 14.9 minutes of processor time), and draws 4 to 7
 two rows at a time with the compiler cache of the tree. Rows 63 and 64 ran
 into the time-out at a load average of 35 to 51 and were run with
 ``MUTANT_TIMEOUT=3600``. Rows 69 to 72 took about 5 s of processor time
-each, because the unchanged C++ came from the cache.
+each, because the unchanged C++ came from the cache. Draws 13 to 15 ran one
+row at a time through the shared build slots. Their wall time is that of the
+test in the copy, and their processor time that of the whole row, taken with
+``time``. Rows 85 and 94 were run again with the tests that now kill them.
 
 ===== ========= ======== ======================== ================== =================== ===== ===== ===========
 ID    Class     Unit     File                     Fault              Test                Wall  CPU   Result
@@ -245,10 +310,29 @@ ID    Class     Unit     File                     Fault              Test       
 101   control   foe      foe/zr_foe.v             change comparison  foe-l4                          killed
 102   datapath  foe      foe/zr_foe_est_smp.v     off by one         foe-l4                          killed
 103   datapath  foe      foe/zr_foe_est_pair.v    off by one         foe-l4                          killed
+104   control   include  include/zr_sum_fn.vh     change comparison  fe-l4               13    16    killed
+105   control   include  include/zr_farrow.vh     change comparison  tr-l4               17    30    equivalent
+106   control   include  include/zr_sat_fn.vh     change comparison  fe-l4               12    15    equivalent
+107   datapath  include  include/zr_sum_fn.vh     swap + and -       fe-l4               12    15    killed
+108   datapath  include  include/zr_sum_fn.vh     swap + and -       fe-l4               14    17    killed
+109   control   fe-dual  common/zr_dual_track.v   swap reset value   fe-l4               12    16    survived
+110   control   fe-dual  fe/zr_fe_dual_smp.v      invert condition   fe-l4               11    14    killed
+111   control   fe-dual  fe/zr_fe_dual_gs.v       invert condition   fe-l4               9     12    killed
+112   datapath  fe-dual  fe/zr_fe_dual_tap.v      swap + and -       fe-l4               12    15    killed
+113   control   mimo     mimo/zr_mimo_group.v     swap + and -       mimo-l4-test        51    69    killed
+114   control   foe      foe/zr_foe_est_smp.v     change comparison  foe-l4              9     13    equivalent
+115   control   mimo     mimo/zr_mimo_group.v     change comparison  mimo-l4-test        50    72    survived
+116   control   foe      foe/zr_foe_est_smp.v     change comparison  foe-l4              8     13    killed
+117   control   tr-dual  tr/zr_tr_dual_slot.v     invert condition   tr-l4               18    31    killed
+118   datapath  foe      foe/zr_foe_est_smp.v     off by one         foe-l4              8     13    killed
+119   datapath  foe      foe/zr_foe_est_smp.v     off by one         foe-l4              9     13    killed
+120   datapath  foe      foe/zr_foe_est_smp.v     off by one         foe-l4              9     12    killed
+121   datapath  foe      foe/zr_foe_est_smp.v     swap + and -       foe-l4              10    13    killed
+122   datapath  tr-dual  tr/zr_tr_dual_slot.v     swap + and -       tr-l4               21    34    killed
 ===== ========= ======== ======================== ================== =================== ===== ===== ===========
 
 The unit tests gained these checks from the unit chapters to kill rows of
-draw 2:
+draws 2, 8 and 10:
 
 ============ ================================== ==============================================
 Row          Test                               Check
@@ -264,6 +348,14 @@ Row          Test                               Check
              tests)                             divisor scaling, from X taps whose DC gains
                                                 are chosen for that branch. No other case
                                                 reached ``t`` = 0
+85           fe-gain-l4                         Lane gains that put a product exactly on
+                                                2047 and -2048 and one LSB either side, ADC
+                                                values chosen next to both clamps, every
+                                                sample and ``fe_sat`` against the chapter
+94           err-reset-l4                       Two copies of zr_err, one with zeros and one
+                                                with full-scale noise on every invalid beat
+                                                and in reset, agree on every valid beat after
+                                                a reset of 1 to 6 cycles
 ============ ================================== ==============================================
 
 Row 36 is the fault of row 01, drawn again on the line as it is now
@@ -276,13 +368,28 @@ fe-dual-l4. Its line now stands in ``rtl/common/zr_dual_track.v``, the slot
 tracking that zr_fe_dual and zr_tr_dual share, so ``mutants.txt`` names that
 file, and fe-dual-l4 still kills the row there. csr-regs runs at 8 lanes,
 where every ``MSEL`` value is allowed, and never reads ``STATUS`` after an
-arm, so rows 61 and 62 name the 4-lane tests csr-pslverr and csr-commit-l4. Rows 77, 80, 82, 83 and 84 repeat the
-text, fault and test of rows 45, 53, 59, 56 and 60.
+arm, so rows 61 and 62 name the 4-lane tests csr-pslverr and csr-commit-l4.
+Rows 77, 80, 82, 83 and 84 repeat the text, fault and test of rows 45, 53,
+59, 56 and 60, and rows 118, 119 and 120 those of rows 23, 48 and 46.
+
+Row 85 makes ``fe_sat`` count a sample whose rounded product is exactly
+2047, which fe-l4 never produces at unit gain. fe-gain-l4 kills it, so the
+row names that test. Row 94 starts the amplitude loop of zr_err with a valid
+update in the first cycle after reset. The update takes the moments of the
+data in the pipeline, which err-l4 holds at zero in reset, so the fault left
+the loop unchanged there. err-reset-l4 drives noise on that data in one of
+two copies of zr_err, and the offsets of the copies part, so the row names
+that test. Row 104 lets the group sum read one term past the beat, which
+reads as an undefined value in simulation. Row 113 counts as control logic
+because the generate condition it changes is a comparison.
 
 No row was drawn in zr_mon, zr_mon_block, zr_mon_lock, zr_mon_los,
 zr_err_amp, zr_cpr_metric, zr_foe, zr_derot, zr_foe_nco, zr_sincos,
 zr_upd_reinit_tap and zr_upd_reinit_sat by draw 2, in ``zr_tr_dual.v``,
 ``zr_upd_rsym.v`` or ``zr_upd_slice.v`` by draw 3, or in zr_win by draw 1.
+Draw 14 drew no row in ``zr_fe_dual.v`` and ``zr_fe_dual_lane.v``, and draw
+15 none in the zr_cpr search group and sum, ``zr_foe_est_pair.v``,
+``zr_tr_farrow_pair.v``, ``zr_upd_reinit_tap.v`` and ``zr_win_comp.v``.
 
 Rows in make test
 -----------------
@@ -297,7 +404,11 @@ Rows in make test
   to 60,
 * every killed row of draws 4 to 7 except the five repeated rows: 61 to 68,
   70 to 76, 78, 79 and 81,
-* every killed row of draws 8 to 12: 87 to 93 and 95 to 103.
+* every killed row of draws 8 to 12: 85 and 87 to 103,
+* every killed row of draws 13 to 15 except the three repeated rows: 104,
+  107, 108, 110 to 113, 116, 117, 121 and 122.
+
+``MUTANT_EQY`` holds the proofs of rows 105, 106 and 114.
 
 Rows 36, 37, 39 and 49 (54, 42, 86 and 83 s) run only in ``make
 mutants-all``, because ``.ci/run`` must stay within 30 minutes on 8 cores
@@ -313,8 +424,7 @@ Rows that no longer apply
 -------------------------
 
 ``run.sh`` refuses the rows below on the RTL of this release, so they are out
-of ``MUTANT_CI``. The slot files of the zr_fe dual path have no rows of
-their own, because no draw over ``fe-dual`` was made on them.
+of ``MUTANT_CI``.
 
 ===== ======================================================================
 Row   Reason
@@ -342,8 +452,10 @@ Row   Reason
 Rows that are not killed
 ------------------------
 
-Row 01 is waived, one of the two waivers allowed. The three survivors 85,
-86 and 94 stay out of ``MUTANT_CI``.
+Row 01 is waived, one of the two waivers allowed. The survivors 86, 109
+and 115 stay out of ``MUTANT_CI``. Rows 105, 106 and 114 are proved
+equivalent by ``make test-mutant-eqy-NN``, and the other rows marked
+equivalent rest on the reason given.
 
 ==== =========== ==================================================================
 Row  Status      Reason
@@ -371,13 +483,28 @@ Row  Status      Reason
                  the sign LLR of a 16QAM lane in zr_dmap. At ``value`` = 256 both
                  segments give 1024, because the piecewise-linear LLR is
                  continuous at the edge.
-85   Survived    It turns ``>`` into ``>=`` at the positive clamp of the lane gain.
-                 The clamped value is the same, but the saturation flag is set one
-                 count earlier, and fe-l4 never produces a product that rounds
-                 exactly to the largest sample, so the row is a gap of the test.
 86   Equivalent  It lets the group sum of the Gram-Schmidt stage read index
      at 4 lanes  ``ZR_SMPS``, which no group reaches at 4 lanes.
-94   Survived    It starts the amplitude loop of zr_err with a valid update in the
-                 first cycle after reset. err-l4 does not see it, and the cause has
-                 not been found.
+105  Equivalent, It turns ``>`` into ``>=`` at the upper clamp of ``farrow_sample``
+     proved      in ``zr_farrow.vh``. Both branches give ``SMP_MAX`` when the
+                 rounded sum equals it, and no flag is raised. Proved in
+                 zr_tr_farrow_pair and zr_tr_dual_slot, the two callers.
+106  Equivalent, It turns ``>`` into ``>=`` at the upper clamp of ``sat_add`` in
+     proved      ``zr_sat_fn.vh``, for the same reason. Proved in zr_fe_dc and
+                 zr_fe_gs, the two callers.
+109  Survived    It resets the slot valid flags of ``zr_dual_track`` to ones. A flag
+                 is written by the beat that holds its slot in the cycle the slot
+                 enters the pipeline, and every slot of a commit, the neighbours of
+                 the skew filter included, is written before it is read, so the reset
+                 value never reaches ``fe_dual_*`` or ``tr_dual_*``. fe-dual-l4 and
+                 tr-dual-l4 do not kill it either. No sequential equivalence proof
+                 was run.
+114  Equivalent, It turns ``>`` into ``>=`` at the upper clamp of ``sat_pow`` in
+     proved      zr_foe_est_smp, for the same reason as row 105.
+115  Survived    It swaps the sum and the carry outputs of each 3:2 compressor in
+                 zr_mimo_group. Every compressor of the tree in zr_mimo_dot keeps
+                 the sum of its inputs modulo ``2^ACC_W`` and the final adder adds the
+                 last two nodes, so the total does not depend on the position of a
+                 node and the filter output is unchanged. The registers inside the
+                 tree do change, so eqy cannot match them, and no proof was run.
 ==== =========== ==================================================================

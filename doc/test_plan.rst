@@ -39,6 +39,10 @@ fe-dual-l4/l8      Every defined slot of ``fe_dual_*`` in every cycle,
                    including the hold of each slot until the next commit
                    writes it, and a reset 1 to 16 cycles after the ``scmt``
                    beat of every twentieth commit
+fe-gain-l4         Lane gains that put a product exactly on 2047 and -2048 and
+                   one LSB either side, committed at random sample offsets,
+                   with ADC values next to both clamps, valid gaps and a reset.
+                   Every sample and ``fe_sat`` against the chapter
 fe-mixed-model     The commit cases of the ``top-fe-mixed*`` tests on the C
                    model alone at 4, 8 and 52 lanes, symbols ``S - 16`` to
                    ``S + 16``
@@ -57,6 +61,11 @@ mimo-*             FIR arithmetic with every tap table, saturation, rounding
 err-l4/l8/l52      Update-slot mapping, radius select, rounding, the ladder,
                    a format commit per lane, the amplitude loop at its limits,
                    step-ladder rungs, the ladder restart on a preload commit
+err-reset-l4       Two copies of zr_err from random initial values, one fed
+                   zeros and one full-scale noise on every invalid beat and in
+                   reset. They must agree on ``err_sb``, ``err_rde`` and
+                   ``err_rung`` in every cycle, and on the errors and epochs of
+                   every valid beat, over 14 resets of 1 to 6 cycles
 upd-*              Every ``m`` and ``k``, freeze, leakage, symmetric rounding
                    ties, the 1-bit edge tap saturating, host writes, snapshot,
                    epochs, preload and reacquisition, ``m`` commits in flight,
@@ -84,6 +93,10 @@ mon-l4, mon-l8     Every zr_mon output in every cycle: SNR and LLR scale,
                    states, loss of signal through both thresholds, the
                    singularity with its hold-off, restarts, setting and
                    format commits, valid gaps, a reset in mid-traffic
+mutant-rows        Every row of ``MUTANT_CI`` applies, and every unit has one
+mutant-NN          Row ``NN`` of the mutant table, killed by its test on a
+                   copy of the tree (Mutants)
+mutant-eqy-NN      Row ``NN`` proved equivalent to the product with eqy
 ================== ==========================================================
 
 Top-level tests
@@ -296,6 +309,8 @@ rand-mimo-l4                mimo-l4-test on its own build            31, 32
 rand-win-l4                 win-l4 on its own build                  33, 34
 rand-csr-reset              csr-reset                                35, 36
 fe-l4, fe-l8, tr-l4, tr-l8  The tests themselves                     7
+fe-gain-l4                  The test itself                          7
+err-reset-l4                The test itself, both copies             11
 win, mimo, err and upd      The ``*-model-l4`` and ``*-model-l8``    The test
 ``*-model-*``               tests themselves                         seed
 =========================== ======================================== ==========
