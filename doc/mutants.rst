@@ -158,16 +158,13 @@ name in ``MUTANT_TEST``:
 
    make test-mutant-109 MUTANT_TEST=fe-dual-l4
 
-A row that no test can kill, because the fault does not change what the
-design computes, is shown equivalent with eqy. ``make test-mutant-eqy-NN``
-runs ``dv/mutants/prove.sh``, which applies the row to a copy of ``rtl`` and
-proves every module that holds the line (every module that calls the
-function, for a header) against the product at 4 lanes. Each module is read
-with the other files of its folder and ``rtl/common``, and its partitions
-are proved with the ``sat`` strategy of eqy to a depth of 10. The proof
-passes only when eqy reports the designs equivalent, so a partition that
-fails or is left undecided fails it. The rows of ``MUTANT_EQY`` in
-``mk/mutants.mk`` are part of ``make test``.
+``make test-mutant-eqy-NN`` runs ``dv/mutants/prove.sh``, which applies row
+``NN`` to a copy of ``rtl`` and compares every module that holds the line
+(every module that calls the function, for a header) with the product at 4
+lanes, using the ``sat`` strategy of eqy to a depth of 10. The harness is
+not yet sound. The control row 107, which fe-l4 kills, also came out
+equivalent in zr_fe_dc, so no row of the table counts as proved by it, and
+``MUTANT_EQY`` is not part of ``make test``.
 
 The copy takes the model and channel libraries of the tree (``build/model``
 and ``build/chan``) with their file times, under the lock that guards their
@@ -201,7 +198,8 @@ into the time-out at a load average of 35 to 51 and were run with
 each, because the unchanged C++ came from the cache. Draws 13 to 15 ran one
 row at a time through the shared build slots. Their wall time is that of the
 test in the copy, and their processor time that of the whole row, taken with
-``time``. Rows 85 and 94 were run again with the tests that now kill them.
+``time``. Row 85 was run again with fe-gain-l4, which kills it, and row 94 with
+``MUTANT_TEST=err-reset-l4``, which does not.
 
 ===== ========= ======== ======================== ================== =================== ===== ===== ===========
 ID    Class     Unit     File                     Fault              Test                Wall  CPU   Result
@@ -291,7 +289,7 @@ ID    Class     Unit     File                     Fault              Test       
 82    datapath  upd      upd/zr_upd_coef.v        swap + and -       upd-l4-test         36    23    killed
 83    datapath  upd      upd/zr_upd_host.v        swap + and -       upd-l4-test         82    21    killed
 84    datapath  upd      upd/zr_upd_coef.v        swap + and -       upd-l4-test         275   24    killed
-85    control   fe       fe/zr_fe_gain.v          change comparison  fe-l4                           survived
+85    control   fe       fe/zr_fe_gain.v          change comparison  fe-gain-l4          11    13    killed
 86    control   fe       fe/zr_fe_gs.v            change comparison  fe-l4                           survived
 87    datapath  fe       fe/zr_fe_pow.v           swap + and -       fe-l4                           killed
 88    datapath  fe       fe/zr_fe_pow.v           swap + and -       fe-l4                           killed
@@ -332,7 +330,7 @@ ID    Class     Unit     File                     Fault              Test       
 ===== ========= ======== ======================== ================== =================== ===== ===== ===========
 
 The unit tests gained these checks from the unit chapters to kill rows of
-draws 2, 8 and 10:
+draws 2 and 8:
 
 ============ ================================== ==============================================
 Row          Test                               Check
@@ -352,10 +350,6 @@ Row          Test                               Check
                                                 2047 and -2048 and one LSB either side, ADC
                                                 values chosen next to both clamps, every
                                                 sample and ``fe_sat`` against the chapter
-94           err-reset-l4                       Two copies of zr_err, one with zeros and one
-                                                with full-scale noise on every invalid beat
-                                                and in reset, agree on every valid beat after
-                                                a reset of 1 to 6 cycles
 ============ ================================== ==============================================
 
 Row 36 is the fault of row 01, drawn again on the line as it is now
@@ -374,12 +368,7 @@ Rows 77, 80, 82, 83 and 84 repeat the text, fault and test of rows 45, 53,
 
 Row 85 makes ``fe_sat`` count a sample whose rounded product is exactly
 2047, which fe-l4 never produces at unit gain. fe-gain-l4 kills it, so the
-row names that test. Row 94 starts the amplitude loop of zr_err with a valid
-update in the first cycle after reset. The update takes the moments of the
-data in the pipeline, which err-l4 holds at zero in reset, so the fault left
-the loop unchanged there. err-reset-l4 drives noise on that data in one of
-two copies of zr_err, and the offsets of the copies part, so the row names
-that test. Row 104 lets the group sum read one term past the beat, which
+row names that test. Row 104 lets the group sum read one term past the beat, which
 reads as an undefined value in simulation. Row 113 counts as control logic
 because the generate condition it changes is a comparison.
 
@@ -404,11 +393,19 @@ Rows in make test
   to 60,
 * every killed row of draws 4 to 7 except the five repeated rows: 61 to 68,
   70 to 76, 78, 79 and 81,
-* every killed row of draws 8 to 12: 85 and 87 to 103,
+* every killed row of draws 8 to 12: 85, 87 to 93 and 95 to 103,
 * every killed row of draws 13 to 15 except the three repeated rows: 104,
   107, 108, 110 to 113, 116, 117, 121 and 122.
 
-``MUTANT_EQY`` holds the proofs of rows 105, 106 and 114.
+``make test`` also runs the new tests fe-gain-l4 and err-reset-l4. The rows
+of draws 13 to 15 in ``MUTANT_CI`` took 250 s of processor time together
+(``make test-mutant-NN``, 12 to 17 s for an fe-l4 row, 13 s for foe-l4, 31
+and 34 s for tr-l4 and 69 s for mimo-l4-test), row 85 13 s, and fe-gain-l4
+and err-reset-l4 13 and 9 s (``make test-fe-gain-l4``,
+``make test-err-reset-l4``). That adds 285 s of processor time, about 143 s
+on 2 cores by the estimate of ``dv/regress.sh``, and no row longer than
+70 s, so the 8-core run, whose length is set by ``top-taps-sat``, keeps it.
+This is an estimate from the single runs, not a timed ``.ci/run``.
 
 Rows 36, 37, 39 and 49 (54, 42, 86 and 83 s) run only in ``make
 mutants-all``, because ``.ci/run`` must stay within 30 minutes on 8 cores
@@ -452,10 +449,9 @@ Row   Reason
 Rows that are not killed
 ------------------------
 
-Row 01 is waived, one of the two waivers allowed. The survivors 86, 109
-and 115 stay out of ``MUTANT_CI``. Rows 105, 106 and 114 are proved
-equivalent by ``make test-mutant-eqy-NN``, and the other rows marked
-equivalent rest on the reason given.
+Row 01 is waived, one of the two waivers allowed. The survivors 86, 94,
+105, 106, 109, 114 and 115 stay out of ``MUTANT_CI``. No equivalence claim
+below has a proof that runs, so each rests on the reason given.
 
 ==== =========== ==================================================================
 Row  Status      Reason
@@ -485,13 +481,18 @@ Row  Status      Reason
                  continuous at the edge.
 86   Equivalent  It lets the group sum of the Gram-Schmidt stage read index
      at 4 lanes  ``ZR_SMPS``, which no group reaches at 4 lanes.
-105  Equivalent, It turns ``>`` into ``>=`` at the upper clamp of ``farrow_sample``
-     proved      in ``zr_farrow.vh``. Both branches give ``SMP_MAX`` when the
-                 rounded sum equals it, and no flag is raised. Proved in
-                 zr_tr_farrow_pair and zr_tr_dual_slot, the two callers.
-106  Equivalent, It turns ``>`` into ``>=`` at the upper clamp of ``sat_add`` in
-     proved      ``zr_sat_fn.vh``, for the same reason. Proved in zr_fe_dc and
-                 zr_fe_gs, the two callers.
+94   Survived    It starts the amplitude loop of zr_err with a valid update in the
+                 first cycle after reset. err-l4 holds the data at zero in reset,
+                 so the update would leave the loop unchanged there, but
+                 err-reset-l4, which drives noise on that data in one of two copies,
+                 does not kill it either. The cause has not been found.
+105  Equivalent  It turns ``>`` into ``>=`` at the upper clamp of ``farrow_sample``
+                 in ``zr_farrow.vh``. Both branches give ``SMP_MAX`` when the
+                 rounded sum equals it, and no flag is raised. The eqy run of
+                 zr_tr_farrow_pair and zr_tr_dual_slot passed, but the harness is
+                 not sound (Running), so it is no proof.
+106  Equivalent  It turns ``>`` into ``>=`` at the upper clamp of ``sat_add`` in
+                 ``zr_sat_fn.vh``, for the same reason, in zr_fe_dc and zr_fe_gs.
 109  Survived    It resets the slot valid flags of ``zr_dual_track`` to ones. A flag
                  is written by the beat that holds its slot in the cycle the slot
                  enters the pipeline, and every slot of a commit, the neighbours of
@@ -499,8 +500,8 @@ Row  Status      Reason
                  value never reaches ``fe_dual_*`` or ``tr_dual_*``. fe-dual-l4 and
                  tr-dual-l4 do not kill it either. No sequential equivalence proof
                  was run.
-114  Equivalent, It turns ``>`` into ``>=`` at the upper clamp of ``sat_pow`` in
-     proved      zr_foe_est_smp, for the same reason as row 105.
+114  Equivalent  It turns ``>`` into ``>=`` at the upper clamp of ``sat_pow`` in
+                 zr_foe_est_smp, for the same reason as row 105.
 115  Survived    It swaps the sum and the carry outputs of each 3:2 compressor in
                  zr_mimo_group. Every compressor of the tree in zr_mimo_dot keeps
                  the sum of its inputs modulo ``2^ACC_W`` and the final adder adds the

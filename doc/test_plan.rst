@@ -96,7 +96,8 @@ mon-l4, mon-l8     Every zr_mon output in every cycle: SNR and LLR scale,
 mutant-rows        Every row of ``MUTANT_CI`` applies, and every unit has one
 mutant-NN          Row ``NN`` of the mutant table, killed by its test on a
                    copy of the tree (Mutants)
-mutant-eqy-NN      Row ``NN`` proved equivalent to the product with eqy
+mutant-eqy-NN      Row ``NN`` against the product with eqy. Outside ``make
+                   test``, because a killed control row also passes it
 ================== ==========================================================
 
 Top-level tests

@@ -21,18 +21,19 @@ MUTANT_CI += 61 62 63 64 65 66 67 68 70 71 72 73 74 75 76 78 79 81
 # Killed rows of draws 8 to 12, drawn for the units changed in this release
 MUTANT_CI += 87 88 89 90 91 92 93 95 96 97 98 99 100 101 102 103
 
-# Killed rows of draws 13 to 15, over the shared include files, the zr_fe
-# dual-path slot files and the modules split out since the first draw. Rows
-# 118 to 120 repeat the text, fault and test of rows 23, 48 and 46.
-MUTANT_CI += 85 94 104 107 108 110 111 112 113 116 117 121 122
+# Row 85 with fe-gain-l4, and the killed rows of draws 13 to 15 over the
+# shared include files, the zr_fe dual-path slot files and the modules split
+# out since the first draw. Rows 118 to 120 repeat rows 23, 48 and 46.
+MUTANT_CI += 85 104 107 108 110 111 112 113 116 117 121 122
 
 TESTS += mutant-rows $(addprefix mutant-,$(MUTANT_CI))
 
-# Rows proved equivalent with eqy, as row:lanes:modules that hold the line
+# Equivalence proofs with eqy, as row:lanes:modules that hold the line. They
+# stay out of make test, because the proof of row 107, which fe-l4 kills,
+# passed as well, so the harness does not yet show a fault.
 MUTANT_EQY := 105:4:zr_tr_farrow_pair,zr_tr_dual_slot 106:4:zr_fe_dc,zr_fe_gs
-MUTANT_EQY += 114:4:zr_foe_est_smp
+MUTANT_EQY += 114:4:zr_foe_est_smp 107:4:zr_fe_dc
 MUTANT_EQY_IDS := $(foreach proof,$(MUTANT_EQY),$(firstword $(subst :, ,$(proof))))
-TESTS += $(addprefix mutant-eqy-,$(MUTANT_EQY_IDS))
 mutant_comma := ,
 mutant_eqy_args = $(subst $(mutant_comma), ,$(wordlist 2,3,$(subst :, ,$(filter $(1):%,$(MUTANT_EQY)))))
 
