@@ -406,6 +406,14 @@ reinit is not retried. A reinit is therefore only written from the X taps
 that are in the tap register when it starts, and only if no such event came
 in between.
 
+The engine registers both its cancel and its write. zr_upd decodes the
+reacquisition or preload commit from the sideband one cycle before it is
+written (at stage 14 of the 15-cycle delay), and the engine loads it into its
+cancel register and folds it into the write register. Both registers
+therefore hold exactly the terms of the cycle in which they act, so every
+outcome below stays as it was, and no combinational path runs from zr_upd
+through the engine into the tap register.
+
 The beat of a reacquisition or a preload commit reaches the singularity
 block stage of zr_mon 14 cycles after zr_upd has written it, so zr_mon takes
 the restart from ``csr_sb`` as well, one cycle before zr_upd writes it (the
@@ -439,8 +447,8 @@ the same way.
 Reset and checks
 ~~~~~~~~~~~~~~~~
 
-``rst_n`` stops the engine and clears ``upd_reinit_busy``,
-``upd_reinit_done`` and ``upd_reinit_sat``. The snapshot and the
+``rst_n`` stops the engine and clears ``upd_reinit_busy``, the cancel and
+write registers, ``upd_reinit_done`` and ``upd_reinit_sat``. The snapshot and the
 intermediate values need no reset, because every run loads them before use. The bound checker ``zr_upd_reinit_chk``
 asserts that ``upd_reinit_busy`` lasts at most 63 cycles, that
 ``upd_reinit_done`` follows the last busy cycle and comes with an epoch step,

@@ -128,6 +128,13 @@ module zr_upd (
   wire ev_pre = ev_cmt & ev_sb[ZR_SB_PRE] & !ev_reacq;
   wire event_now = ev_reacq | ev_pre;
 
+  // Decode the event of the next cycle for the reinit cancel
+  wire [ZR_SB_W-1:0] ev_next_sb = ev_line[ZR_SB_W*(EV_DLY-2)+:ZR_SB_W];
+  wire ev_next_vld = ev_next_sb[ZR_SB_VLD];
+  wire ev_next_reacq = ev_next_vld & ev_next_sb[ZR_SB_REACQ];
+  wire ev_next_pre = ev_next_vld & ev_next_sb[ZR_SB_CMT] & ev_next_sb[ZR_SB_PRE] & !ev_next_reacq;
+  wire event_next = ev_next_reacq | ev_next_pre;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_line <= {(ZR_SB_W * EV_DLY) {1'b0}};
@@ -299,15 +306,15 @@ module zr_upd (
   wire [REINIT_CNT_W-1:0] reinit_sat;
 
   zr_upd_reinit u_reinit (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .x_taps (upd_taps[0+:2*SLICE_W]),
-      .req    (mon_sing_req),
-      .cancel (event_now),
-      .busy   (upd_reinit_busy),
-      .write  (reinit_write),
-      .y_taps (reinit_taps),
-      .sat_cnt(reinit_sat)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .x_taps     (upd_taps[0+:2*SLICE_W]),
+      .req        (mon_sing_req),
+      .cancel_next(event_next),
+      .busy       (upd_reinit_busy),
+      .write      (reinit_write),
+      .y_taps     (reinit_taps),
+      .sat_cnt    (reinit_sat)
   );
 
   always @(posedge clk or negedge rst_n) begin

@@ -5,7 +5,7 @@ module zr_upd_reinit (
     rst_n,
     x_taps,
     req,
-    cancel,
+    cancel_next,
     busy,
     write,
     y_taps,
@@ -44,9 +44,9 @@ module zr_upd_reinit (
   input wire rst_n;
   input wire [2*SLICE_W-1:0] x_taps;
   input wire req;
-  input wire cancel;
+  input wire cancel_next;
   output reg busy;
-  output wire write;
+  output reg write;
   output wire [2*SLICE_W-1:0] y_taps;
   output wire [CNT_W-1:0] sat_cnt;
 
@@ -115,6 +115,7 @@ module zr_upd_reinit (
   // Control
   reg [STEP_W-1:0] step;
   reg empty;
+  reg cancel;
 
   wire accept = req & !busy & !cancel;
   wire last = busy & (step == S_WRITE);
@@ -122,8 +123,6 @@ module zr_upd_reinit (
   wire in_tap = busy & (step >= S_TAP) & (step < S_TAP + ZR_NTAPS[STEP_W-1:0]);
   wire in_out = busy & (step >= S_OUT) & (step < S_WRITE);
   wire rotate = in_sum | in_tap;
-
-  assign write = last & !cancel & !empty;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,11 +212,28 @@ module zr_upd_reinit (
     end
   end
 
+  wire empty_next = (busy & (step == S_LEN)) ? gains_zero : empty;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       empty <= 1'b0;
-    end else if (busy & (step == S_LEN)) begin
-      empty <= gains_zero;
+    end else begin
+      empty <= empty_next;
+    end
+  end
+
+  // Register the cancel and the write a cycle ahead. The parent decodes the
+  // tap event one beat early, so both flops hold exactly the terms of the
+  // cycle they act in and no path from the parent crosses the engine.
+  wire last_next = busy & !cancel & (step == S_WRITE - 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel <= 1'b0;
+      write  <= 1'b0;
+    end else begin
+      cancel <= cancel_next;
+      write  <= last_next & !cancel_next & !empty_next;
     end
   end
 
