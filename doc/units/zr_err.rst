@@ -213,8 +213,8 @@ Pipeline
 Stage Content of the register at its output
 ===== ================================================================
 1     Gathered slots, sideband and slot epochs
-2     ``P`` of each slot and polarization, and the settings that apply to
-      each slot and to the beat
+2     ``P`` of each slot and polarization, the settings that apply to
+      each slot and to the beat, and the beat's mode (see Mode ladder)
 3     ``D``, after the commit select, the mode, the radius select and
       the amplitude offset
 4     Partial products of ``ZI D`` and ``ZQ D``
@@ -270,6 +270,12 @@ The rung counters of the step ladder and the amplitude loop restart on every
 valid restart beat, including one that a Y reinit makes. A Y reinit on a beat
 that is not valid clears only ``n``.
 
+The mode is decided while the beat is in stage 1 and registered for stage 2
+twice, once for ``upd_reinit_done`` low and once for it high in the cycle
+the beat is in stage 2. Every update slot takes both registers and picks one
+with ``upd_reinit_done``, which is a register output of zr_upd. The radius
+selection therefore starts from registers and the mode adds no cycle.
+
 Settings
 --------
 
@@ -308,7 +314,8 @@ Reset
 
 ``rst_n`` clears the ladder counters, the amplitude loop (``M2``, ``M2SQ``,
 ``E``, ``ACC`` and its stage registers), the active settings and the
-settings selected for stage 2 (to their reset values), the sideband, the rungs and the slot epochs in every stage. The data
+settings selected for stage 2 (to their reset values), the two mode
+registers of stage 2 (RDE only when ``ZR_RST_CMA_BEATS`` is 0), the sideband, the rungs and the slot epochs in every stage. The data
 registers of the error path are not reset.
 
 Checks

@@ -45,6 +45,7 @@ module zr_err (
   localparam integer Q_W = 16;
   localparam integer Q_SQ_W = 2 * Q_W;
   localparam integer OFFSET_W = 18;
+  localparam RST_RDE = ZR_RST_CMA_BEATS == 0;
 
   input wire clk;
   input wire rst_n;
@@ -130,10 +131,11 @@ module zr_err (
 
   // Settings of the beat in stage 2, selected in stage 1
   reg s2_fmt_change;
-  reg [ZR_CMA_BEATS_W-1:0] s2_cma_len;
   reg [ZR_RUNG_BEATS_W-1:0] s2_rung_len;
   reg [ZR_AMP_SHIFT_W-1:0] s2_amp_shift;
   reg [ZR_AMP_TGT_W-1:0] s2_amp_target;
+  reg s2_rde;
+  reg s2_rde_reinit;
 
   // Select the beat's settings in stage 1
   wire s1_cmt = s1_sb[ZR_SB_VLD] & s1_sb[ZR_SB_CMT];
@@ -151,11 +153,23 @@ module zr_err (
   wire preload = s2_cmt & s2_sb[ZR_SB_PRE];
   wire restart = s2_vld & (s2_sb[ZR_SB_REACQ] | s2_fmt_change | preload | upd_reinit_done);
   wire [ZR_CMA_BEATS_W-1:0] cnt_beat = restart ? {ZR_CMA_BEATS_W{1'b0}} : cma_cnt;
-  wire rde_beat = cnt_beat >= s2_cma_len;
+  wire rde_beat = upd_reinit_done ? s2_rde_reinit : s2_rde;
   wire [ZR_RUNG_W-1:0] rung_beat = restart ? {ZR_RUNG_W{1'b0}} : rung;
   wire [ZR_RUNG_BEATS_W-1:0] rung_cnt_beat = restart ? {ZR_RUNG_BEATS_W{1'b0}} : rung_cnt;
   wire rung_end = {1'b0, rung_cnt_beat} + 1'b1 >= {1'b0, s2_rung_len};
   wire [ZR_RUNG_W-1:0] rung_out = (s2_rung_len == {ZR_RUNG_BEATS_W{1'b0}}) ? RUNG_MAX : rung_beat;
+
+  // Decide the mode of the beat one stage early
+  wire s1_vld = s1_sb[ZR_SB_VLD];
+  wire s1_fmt_change = s1_cmt & (csr_fmt != act_fmt);
+  wire s1_restart = s1_vld & (s1_sb[ZR_SB_REACQ] | s1_fmt_change | (s1_cmt & s1_sb[ZR_SB_PRE]));
+  wire [ZR_CMA_BEATS_W-1:0] cma_len = s1_cmt ? csr_cma_beats : act_cma_beats;
+  wire len_zero = cma_len == {ZR_CMA_BEATS_W{1'b0}};
+  wire len_one = cma_len <= {{(ZR_CMA_BEATS_W - 1) {1'b0}}, 1'b1};
+  wire cnt_hold_rde = cma_cnt >= cma_len;
+  wire cnt_inc_rde = {1'b0, cma_cnt} + 1'b1 >= {1'b0, cma_len};
+  wire cnt_next_rde = s2_vld ? (restart ? len_one : cnt_inc_rde)
+      : (upd_reinit_done ? len_zero : cnt_hold_rde);
 
   genvar slot;
 
@@ -168,40 +182,42 @@ module zr_err (
       wire use_new = s1_cmt & (LANE_OFF >= s1_off);
 
       zr_err_slot u_slot (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .slot_zxi      (mimo_xi[ZR_SMP_W*LANE+:ZR_SMP_W]),
-          .slot_zxq      (mimo_xq[ZR_SMP_W*LANE+:ZR_SMP_W]),
-          .slot_zyi      (mimo_yi[ZR_SMP_W*LANE+:ZR_SMP_W]),
-          .slot_zyq      (mimo_yq[ZR_SMP_W*LANE+:ZR_SMP_W]),
-          .slot_new_s1   (use_new),
-          .csr_fmt       (csr_fmt),
-          .csr_cma_r2    (csr_cma_r2),
-          .csr_qpsk_r2   (csr_qpsk_r2),
-          .csr_qam_r2a   (csr_qam_r2a),
-          .csr_qam_r2b   (csr_qam_r2b),
-          .csr_qam_r2c   (csr_qam_r2c),
-          .csr_qam_thr_lo(csr_qam_thr_lo),
-          .csr_qam_thr_hi(csr_qam_thr_hi),
-          .act_fmt       (act_fmt),
-          .act_cma_r2    (act_cma_r2),
-          .act_qpsk_r2   (act_qpsk_r2),
-          .act_qam_r2a   (act_qam_r2a),
-          .act_qam_r2b   (act_qam_r2b),
-          .act_qam_r2c   (act_qam_r2c),
-          .act_qam_thr_lo(act_qam_thr_lo),
-          .act_qam_thr_hi(act_qam_thr_hi),
-          .slot_rde_s2   (rde_beat),
-          .slot_x_offset (x_offset),
-          .slot_y_offset (y_offset),
-          .slot_exi      (err_xi[ZR_ERR_W*slot+:ZR_ERR_W]),
-          .slot_exq      (err_xq[ZR_ERR_W*slot+:ZR_ERR_W]),
-          .slot_eyi      (err_yi[ZR_ERR_W*slot+:ZR_ERR_W]),
-          .slot_eyq      (err_yq[ZR_ERR_W*slot+:ZR_ERR_W]),
-          .slot_xq_s3    (s3_xq[Q_W*slot+:Q_W]),
-          .slot_xq_sq_s3 (s3_xq_sq[Q_SQ_W*slot+:Q_SQ_W]),
-          .slot_yq_s3    (s3_yq[Q_W*slot+:Q_W]),
-          .slot_yq_sq_s3 (s3_yq_sq[Q_SQ_W*slot+:Q_SQ_W])
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .slot_zxi          (mimo_xi[ZR_SMP_W*LANE+:ZR_SMP_W]),
+          .slot_zxq          (mimo_xq[ZR_SMP_W*LANE+:ZR_SMP_W]),
+          .slot_zyi          (mimo_yi[ZR_SMP_W*LANE+:ZR_SMP_W]),
+          .slot_zyq          (mimo_yq[ZR_SMP_W*LANE+:ZR_SMP_W]),
+          .slot_new_s1       (use_new),
+          .csr_fmt           (csr_fmt),
+          .csr_cma_r2        (csr_cma_r2),
+          .csr_qpsk_r2       (csr_qpsk_r2),
+          .csr_qam_r2a       (csr_qam_r2a),
+          .csr_qam_r2b       (csr_qam_r2b),
+          .csr_qam_r2c       (csr_qam_r2c),
+          .csr_qam_thr_lo    (csr_qam_thr_lo),
+          .csr_qam_thr_hi    (csr_qam_thr_hi),
+          .act_fmt           (act_fmt),
+          .act_cma_r2        (act_cma_r2),
+          .act_qpsk_r2       (act_qpsk_r2),
+          .act_qam_r2a       (act_qam_r2a),
+          .act_qam_r2b       (act_qam_r2b),
+          .act_qam_r2c       (act_qam_r2c),
+          .act_qam_thr_lo    (act_qam_thr_lo),
+          .act_qam_thr_hi    (act_qam_thr_hi),
+          .slot_rde_s2       (s2_rde),
+          .slot_rde_reinit_s2(s2_rde_reinit),
+          .slot_reinit_done  (upd_reinit_done),
+          .slot_x_offset     (x_offset),
+          .slot_y_offset     (y_offset),
+          .slot_exi          (err_xi[ZR_ERR_W*slot+:ZR_ERR_W]),
+          .slot_exq          (err_xq[ZR_ERR_W*slot+:ZR_ERR_W]),
+          .slot_eyi          (err_yi[ZR_ERR_W*slot+:ZR_ERR_W]),
+          .slot_eyq          (err_yq[ZR_ERR_W*slot+:ZR_ERR_W]),
+          .slot_xq_s3        (s3_xq[Q_W*slot+:Q_W]),
+          .slot_xq_sq_s3     (s3_xq_sq[Q_SQ_W*slot+:Q_SQ_W]),
+          .slot_yq_s3        (s3_yq[Q_W*slot+:Q_W]),
+          .slot_yq_sq_s3     (s3_yq_sq[Q_SQ_W*slot+:Q_SQ_W])
       );
 
       always @(posedge clk or negedge rst_n) begin
@@ -237,7 +253,8 @@ module zr_err (
       s3_amp_shift <= {ZR_AMP_SHIFT_W{1'b0}};
       s3_amp_target <= {ZR_AMP_TGT_W{1'b0}};
       s2_fmt_change <= 1'b0;
-      s2_cma_len <= ZR_RST_CMA_BEATS[ZR_CMA_BEATS_W-1:0];
+      s2_rde <= RST_RDE;
+      s2_rde_reinit <= RST_RDE;
       s2_rung_len <= ZR_RST_RUNG_BEATS[ZR_RUNG_BEATS_W-1:0];
       s2_amp_shift <= ZR_RST_AMP_SHIFT[ZR_AMP_SHIFT_W-1:0];
       s2_amp_target <= ZR_RST_AMP_QAM[ZR_AMP_TGT_W-1:0];
@@ -261,8 +278,9 @@ module zr_err (
       s3_amp_restart <= restart;
       s3_amp_shift <= s2_amp_shift;
       s3_amp_target <= s2_amp_target;
-      s2_fmt_change <= s1_cmt & (csr_fmt != act_fmt);
-      s2_cma_len <= s1_cmt ? csr_cma_beats : act_cma_beats;
+      s2_fmt_change <= s1_fmt_change;
+      s2_rde <= s1_restart ? len_zero : cnt_next_rde;
+      s2_rde_reinit <= s1_vld ? len_zero : cnt_next_rde;
       s2_rung_len <= s1_cmt ? csr_rung_beats : act_rung_beats;
       s2_amp_shift <= beat_amp_shift;
       s2_amp_target <= beat_amp_target;

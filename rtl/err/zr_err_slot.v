@@ -25,6 +25,8 @@ module zr_err_slot (
     act_qam_thr_lo,
     act_qam_thr_hi,
     slot_rde_s2,
+    slot_rde_reinit_s2,
+    slot_reinit_done,
     slot_x_offset,
     slot_y_offset,
     slot_exi,
@@ -86,6 +88,8 @@ module zr_err_slot (
   input wire [ZR_R2_W-1:0] act_qam_thr_lo;
   input wire [ZR_R2_W-1:0] act_qam_thr_hi;
   input wire slot_rde_s2;
+  input wire slot_rde_reinit_s2;
+  input wire slot_reinit_done;
   input wire [OFFSET_W-1:0] slot_x_offset;
   input wire [OFFSET_W-1:0] slot_y_offset;
   output wire [ZR_ERR_W-1:0] slot_exi;
@@ -217,7 +221,10 @@ module zr_err_slot (
     end
   end
 
-  wire rings = s2_qam & slot_rde_s2;
+  // Take the mode from the parent's registers. Only the Y reinit pulse of
+  // zr_upd, itself a flop, picks between the two decisions of the beat.
+  wire rde = slot_reinit_done ? slot_rde_reinit_s2 : slot_rde_s2;
+  wire rings = s2_qam & rde;
   wire [ZR_R2_W-1:0] r2_one = s2_r2_one;
 
   // Subtract every candidate radius in parallel so that the compare
