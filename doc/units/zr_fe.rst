@@ -259,8 +259,7 @@ is set.
 
 A sample-domain setting switches per sample on the beat that holds ``Q``:
 samples ``s < sQ`` of that beat use the old value and samples ``s >= sQ``
-the value on ``csr_*``, read in the cycle given. Every later beat uses the
-new value. For the skew filter the switch applies to the output sample,
+the value on ``csr_*``. Every later beat uses the new value. For the skew filter the switch applies to the output sample,
 whose look-ahead and history may come from the other side of the switch.
 
 A loop setting takes effect with the first beat that begins at or after
@@ -270,9 +269,26 @@ to the ``inc`` of that beat and of every later beat. The Gram-Schmidt block
 accumulator restarts with that beat as the first of a new block, so no
 block mixes settings, and the partial block before it is dropped.
 
-The shadow values on ``csr_*`` do not change between the ``scmt`` beat and
-the switch, because the shadow bank is locked until the commit has left
-zr_dmap.
+``dc_en`` and ``gs_en`` are read from ``csr_*`` in the cycle given in the
+table. The gains, the skews, ``dc_shift`` and the shift ``gs_blk + gs_step``
+of the Gram-Schmidt step are read one cycle earlier and registered, so that
+the tiles of zr_fe take them from flip-flops. The other loop
+settings are read in the cycle given.
+
+The value read is the same in both cycles. The bank is locked from the
+accepted arm until the marker has left zr_dmap, and a write to a shadowed
+register is refused while it is locked (see Registers). An arm is
+accepted at least ``ZR_CMT_LEAD`` = 3 beats before the ``scmt`` beat enters
+zr_fe, and the marker leaves zr_dmap ``ZR_LAT_TOTAL`` cycles after that beat
+entered. The earliest read, that of the gains, falls in cycle ``n + 1`` of
+the ``scmt`` beat ``n``. The latest, that of ``gs_frz`` and ``gs_pwr``,
+falls 12 cycles after the beat that follows the one holding ``Q`` entered,
+which is at most 17 cycles after beat ``n`` entered (at 4 lanes, fewer at
+more lanes), far inside ``ZR_LAT_TOTAL``. Every read of a commit therefore
+lies inside the locked interval, and the shadow does not change between two
+of them. A cancel is accepted only before the ``scmt`` beat is marked, and a
+reset clears the active copies, so neither leaves a switch behind with an
+unlocked bank. The checker asserts this equality at every switch.
 
 Dual path
 ---------
@@ -340,9 +356,12 @@ Cycle        Registers
 ============ ==================================================================
 ``n``        Beat on ``adc_*``
 ``n + 1``    ``x``
-``n + 2``    ``d`` and ``y``, formed with ``R(n + 1)``
+``n + 2``    ``d`` and ``y``, formed with ``R(n + 1)``, the mask of the
+             samples that take the new gain
 ``n + 3``    Gain products, group sums of ``d``, squares of ``y``
-``n + 4``    ``g`` and its saturation flags, ``E`` per lane
+``n + 4``    ``g`` and its saturation flags, ``E`` per lane, ``dc_shift``,
+             the mask of the samples that take the new skew, and the
+             delays of the old and the new skew per lane
 ``n + 5``    ``g`` held for its look-ahead, ``inc``, saturation group counts,
              skew coefficients of each sample, of the old or the new setting
 ``n + 6``    Skew filter products, beat power and saturation count
@@ -363,10 +382,9 @@ output beat is not valid, that every active setting changes only on a beat
 that holds or follows its switch point, and that no ``scmt`` beat arrives
 while the slots of the previous commit are still being written. It also
 asserts that a slot of ``fe_dual_*`` changes only in the cycle in which its
-beat appears on ``fe_*``, and that ``csr_skew_x`` and ``csr_skew_y`` hold
-their value in the cycle before the skew switch. The coefficients of each
-sample are read from the table and selected a cycle before the filter uses
-them, which is exact only because the shadow bank is locked during a commit.
+beat appears on ``fe_*``, and that the gains, the skews, ``dc_shift``,
+``gs_blk`` and ``gs_step`` on ``csr_*`` hold their value between the cycle
+in which they are registered and their switch (see Settings and commits).
 
 Unit tests
 ----------

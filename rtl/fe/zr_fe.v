@@ -91,11 +91,17 @@ module zr_fe (
 
   reg [ZR_SB_W-1:0] fe_sb_q[1:SB_STAGES];
   reg fe_dc_en_act;
-  reg [ZR_DC_SHIFT_W-1:0] fe_dc_shift_act;
-  reg fe_shift_pend;
+  reg [ZR_DC_SHIFT_W-1:0] fe_dc_shift_s4;
   reg [ZR_GAIN_W-1:0] fe_gain_act[0:ADC_LANES-1];
+  reg [ZR_GAIN_W-1:0] fe_gain_new[0:ADC_LANES-1];
+  reg [ZR_SMPS-1:0] fe_new_s2;
+  reg [ZR_SMPS-1:0] fe_new_s4;
   reg [ZR_SKEW_W-1:0] fe_skew_x_act;
   reg [ZR_SKEW_W-1:0] fe_skew_y_act;
+  reg [ZR_SKEW_W-1:0] fe_skew_x_new;
+  reg [ZR_SKEW_W-1:0] fe_skew_y_new;
+  reg [ZR_SKEW_W-1:0] fe_mu_old_s4[0:ADC_LANES-1];
+  reg [ZR_SKEW_W-1:0] fe_mu_new_s4[0:ADC_LANES-1];
   reg fe_gs_en_act;
   reg fe_gs_frz_act;
   reg [ZR_GS_BLK_W-1:0] fe_gs_blk_act;
@@ -107,27 +113,25 @@ module zr_fe (
   reg fe_gs_frz_s13;
   reg [GS_ACC_W-1:0] fe_gs_target_s13;
   reg fe_gs_upd_s14;
+  reg [GS_SHIFT_W-1:0] fe_gs_shift_s12;
   reg [ZR_POW_W-1:0] fe_pow_q[1:POW_STAGES];
   reg [SAT_GROUP_W-1:0] fe_sat_grp_s5[0:SAT_GROUPS-1];
   reg [ZR_FE_SAT_W-1:0] fe_sat_q[6:ZR_LAT_FE];
 
   reg [ZR_SMPS-1:0] fe_dc_en_s1;
-  reg fe_shift_load_s4;
-  reg [ZR_DC_SHIFT_W-1:0] fe_dc_shift_s4;
-  reg [ZR_SMPS-1:0] fe_new_s2;
-  reg [ZR_SMPS-1:0] fe_new_s4;
+  reg fe_shift_load_s3;
   reg [ZR_SMPS-1:0] fe_gs_sel_s7;
   reg [ZR_SKEW_W-1:0] fe_skew_x_next;
   reg [ZR_SKEW_W-1:0] fe_skew_y_next;
   reg [ZR_SKEW_W-1:0] fe_mu_old_next[0:ADC_LANES-1];
   reg [ZR_SKEW_W-1:0] fe_mu_new[0:ADC_LANES-1];
+  reg fe_gs_load_s11;
   reg fe_gs_load_s12;
   reg fe_gs_clr_s12;
   reg fe_gs_frz_s12;
   reg [ZR_GS_BLK_W-1:0] fe_gs_blk_s12;
   reg [ZR_GS_STEP_W-1:0] fe_gs_step_s12;
   reg [ZR_GS_PWR_W-1:0] fe_gs_pwr_s12;
-  reg [GS_SHIFT_W-1:0] fe_gs_shift_s12;
   reg [GS_COUNT_W-1:0] fe_gs_count_next;
   reg fe_gs_done_s12;
   reg [SAT_GROUP_W-1:0] fe_sat_grp[0:SAT_GROUPS-1];
@@ -140,7 +144,7 @@ module zr_fe (
   wire [SMP_BUS_W-1:0] fe_out_s9[0:ADC_LANES-1];
   wire [ZR_POW_W-1:0] fe_pow_s6;
   wire [ADC_BUS_W-1:0] fe_adc[0:ADC_LANES-1];
-  wire [ZR_GAIN_W-1:0] fe_gain_new[0:ADC_LANES-1];
+  wire [ZR_GAIN_W-1:0] fe_gain_csr[0:ADC_LANES-1];
   wire [ADC_LANES*ZR_SMPS-1:0] fe_sat_flags_s4;
   wire [ADC_LANES*ZR_SMP_W-1:0] fe_est_s1;
   wire [ZR_GAIN_W-1:0] fe_gi_s7[0:1];
@@ -158,11 +162,11 @@ module zr_fe (
   wire fe_qhit_s1 = fe_qhit_q[1];
   wire [ZR_SOFF_W-1:0] fe_qoff_s1 = fe_qoff_q[1];
   wire fe_qhit_s2 = fe_qhit_q[2];
-  wire [ZR_SOFF_W-1:0] fe_qoff_s2 = fe_qoff_q[2];
+  wire fe_qhit_s3 = fe_qhit_q[3];
+  wire [ZR_SOFF_W-1:0] fe_qoff_s3 = fe_qoff_q[3];
+  wire fe_qoff_zero_s3 = (fe_qoff_q[3] == {ZR_SOFF_W{1'b0}});
   wire fe_qhit_s4 = fe_qhit_q[4];
-  wire [ZR_SOFF_W-1:0] fe_qoff_s4 = fe_qoff_q[4];
   wire fe_qoff_zero_s4 = (fe_qoff_q[4] == {ZR_SOFF_W{1'b0}});
-  wire fe_qhit_s5 = fe_qhit_q[5];
   wire fe_qhit_s7 = fe_qhit_q[7];
   wire [ZR_SOFF_W-1:0] fe_qoff_s7 = fe_qoff_q[7];
   wire fe_qhit_s11 = fe_qhit_q[11];
@@ -180,10 +184,10 @@ module zr_fe (
   assign fe_adc[1] = adc_xq;
   assign fe_adc[2] = adc_yi;
   assign fe_adc[3] = adc_yq;
-  assign fe_gain_new[0] = csr_gain_xi;
-  assign fe_gain_new[1] = csr_gain_xq;
-  assign fe_gain_new[2] = csr_gain_yi;
-  assign fe_gain_new[3] = csr_gain_yq;
+  assign fe_gain_csr[0] = csr_gain_xi;
+  assign fe_gain_csr[1] = csr_gain_xq;
+  assign fe_gain_csr[2] = csr_gain_yi;
+  assign fe_gain_csr[3] = csr_gain_yq;
 
   // delay the sideband
   always @(posedge clk or negedge rst_n) begin
@@ -248,27 +252,38 @@ module zr_fe (
     end
   end
 
-  // switch dc_shift at the first beat from Q on
+  // Switch dc_shift at the first beat from Q on, loading the register of
+  // stage 4 a cycle ahead so that the shifter of zr_fe_dc starts from a
+  // flip-flop. The shadow bank is locked from the arm, so csr_dc_shift is
+  // the same in the cycle before the load as in the cycle of it.
   always @* begin
-    fe_shift_load_s4 = fe_shift_pend || (fe_qhit_s4 && fe_qoff_zero_s4);
-    fe_dc_shift_s4   = fe_shift_load_s4 ? csr_dc_shift : fe_dc_shift_act;
+    fe_shift_load_s3 = (fe_qhit_s3 && fe_qoff_zero_s3) || (fe_qhit_s4 && !fe_qoff_zero_s4);
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_dc_shift_act <= ZR_RST_DC_SHIFT[ZR_DC_SHIFT_W-1:0];
-      fe_shift_pend   <= 1'b0;
-    end else begin
-      fe_dc_shift_act <= fe_dc_shift_s4;
-      fe_shift_pend   <= fe_qhit_s4 && !fe_qoff_zero_s4;
+      fe_dc_shift_s4 <= ZR_RST_DC_SHIFT[ZR_DC_SHIFT_W-1:0];
+    end else if (fe_shift_load_s3) begin
+      fe_dc_shift_s4 <= csr_dc_shift;
     end
   end
 
-  // mark the new-setting samples of the gain and skew stages
+  // mark the new-setting samples of the gain and skew stages a stage ahead
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_new_s2 <= {ZR_SMPS{1'b0}};
+      fe_new_s4 <= {ZR_SMPS{1'b0}};
+    end else begin
+      for (s = 0; s < ZR_SMPS; s = s + 1) begin
+        fe_new_s2[s] <= fe_qhit_s1 && (s >= fe_qoff_s1);
+        fe_new_s4[s] <= fe_qhit_s3 && (s >= fe_qoff_s3);
+      end
+    end
+  end
+
+  // switch gs_en at Q
   always @* begin
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
-      fe_new_s2[s] = fe_qhit_s2 && (s >= fe_qoff_s2);
-      fe_new_s4[s] = fe_qhit_s4 && (s >= fe_qoff_s4);
       if (fe_qhit_s7 && (s >= fe_qoff_s7)) begin
         fe_gs_sel_s7[s] = csr_gs_en;
       end else begin
@@ -277,10 +292,30 @@ module zr_fe (
     end
   end
 
+  // Register the shadow gains and skews every cycle. The gain and skew
+  // tiles take the new values from these flip-flops, which hold the shadow
+  // of the cycle before the switch. That is the value at the switch, because
+  // the bank is locked from the arm until the marker has left zr_dmap.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
+        fe_gain_new[lane] <= ZR_RST_GAIN[ZR_GAIN_W-1:0];
+      end
+      fe_skew_x_new <= ZR_RST_SKEW[ZR_SKEW_W-1:0];
+      fe_skew_y_new <= ZR_RST_SKEW[ZR_SKEW_W-1:0];
+    end else begin
+      for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
+        fe_gain_new[lane] <= fe_gain_csr[lane];
+      end
+      fe_skew_x_new <= csr_skew_x;
+      fe_skew_y_new <= csr_skew_y;
+    end
+  end
+
   // switch the sample-domain corrections as the marked beat passes
   always @* begin
-    fe_skew_x_next = fe_qhit_s5 ? csr_skew_x : fe_skew_x_act;
-    fe_skew_y_next = fe_qhit_s5 ? csr_skew_y : fe_skew_y_act;
+    fe_skew_x_next = fe_qhit_s4 ? fe_skew_x_new : fe_skew_x_act;
+    fe_skew_y_next = fe_qhit_s4 ? fe_skew_y_new : fe_skew_y_act;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -317,6 +352,23 @@ module zr_fe (
     fe_mu_new[3] = csr_skew_y[ZR_SKEW_W-1] ? {ZR_SKEW_W{1'b0}} : csr_skew_y;
   end
 
+  // Register the delays of the next beat, so that the coefficient tables of
+  // zr_fe_skew start from flip-flops. The new delays come from the shadow
+  // of the same cycle as fe_skew_x_new.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
+        fe_mu_old_s4[lane] <= {ZR_SKEW_W{1'b0}};
+        fe_mu_new_s4[lane] <= {ZR_SKEW_W{1'b0}};
+      end
+    end else begin
+      for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
+        fe_mu_old_s4[lane] <= fe_mu_old_next[lane];
+        fe_mu_new_s4[lane] <= fe_mu_new[lane];
+      end
+    end
+  end
+
   // remove DC, apply the gain and the skew per lane
   genvar k;
   generate
@@ -343,14 +395,14 @@ module zr_fe (
       );
 
       zr_fe_skew u_skew (
-          .clk             (clk),
-          .skew_g_s4       (fe_g_s4[k]),
-          .skew_vld_s4     (fe_sb_q[4][ZR_SB_VLD]),
-          .skew_vld_s5     (fe_sb_q[5][ZR_SB_VLD]),
-          .skew_mu_old_next(fe_mu_old_next[k]),
-          .skew_mu_new     (fe_mu_new[k]),
-          .skew_sel_s4     (fe_new_s4),
-          .skew_k_s7       (fe_k_s7[k])
+          .clk           (clk),
+          .skew_g_s4     (fe_g_s4[k]),
+          .skew_vld_s4   (fe_sb_q[4][ZR_SB_VLD]),
+          .skew_vld_s5   (fe_sb_q[5][ZR_SB_VLD]),
+          .skew_mu_old_s4(fe_mu_old_s4[k]),
+          .skew_mu_new_s4(fe_mu_new_s4[k]),
+          .skew_sel_s4   (fe_new_s4),
+          .skew_k_s7     (fe_k_s7[k])
       );
 
       assign fe_sat_flags_s4[ZR_SMPS*k+:ZR_SMPS] = fe_sat_s4[k];
@@ -364,7 +416,6 @@ module zr_fe (
     fe_gs_blk_s12 = fe_gs_load_s12 ? csr_gs_blk : fe_gs_blk_act;
     fe_gs_step_s12 = fe_gs_load_s12 ? csr_gs_step : fe_gs_step_act;
     fe_gs_pwr_s12 = fe_gs_load_s12 ? csr_gs_pwr : fe_gs_pwr_act;
-    fe_gs_shift_s12 = {1'b0, fe_gs_blk_s12} + {1'b0, fe_gs_step_s12};
     fe_gs_count_next = (fe_gs_load_s12 ? {GS_COUNT_W{1'b0}} : fe_gs_count_q)
         + {{(GS_COUNT_W - 1) {1'b0}}, fe_vld_s12};
     fe_gs_done_s12 = fe_vld_s12
@@ -398,14 +449,24 @@ module zr_fe (
     end
   end
 
-  // Register the accumulator clear of zr_fe_gs a stage ahead, on the same
-  // terms as fe_gs_load_s12. The clear takes most of the cycle inside
-  // zr_fe_gs, so it must arrive straight from a flip-flop.
+  // Register the accumulator clear and the shift of zr_fe_gs a stage ahead,
+  // on the same terms as fe_gs_load_s12. The clear takes most of the cycle
+  // inside zr_fe_gs, so it must arrive straight from a flip-flop. The shift
+  // loads the shadow of the cycle before the switch, which is locked.
+  always @* begin
+    fe_gs_load_s11 = (fe_qhit_s12 && !fe_qoff_zero_s12) || (fe_qhit_s11 && fe_qoff_zero_s11);
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_gs_clr_s12 <= 1'b0;
+      fe_gs_shift_s12 <= {1'b0, ZR_RST_GS_BLK[ZR_GS_BLK_W-1:0]}
+          + {1'b0, ZR_RST_GS_STEP[ZR_GS_STEP_W-1:0]};
     end else begin
-      fe_gs_clr_s12 <= (fe_qhit_s12 && !fe_qoff_zero_s12) || (fe_qhit_s11 && fe_qoff_zero_s11);
+      fe_gs_clr_s12 <= fe_gs_load_s11;
+      if (fe_gs_load_s11) begin
+        fe_gs_shift_s12 <= {1'b0, csr_gs_blk} + {1'b0, csr_gs_step};
+      end
     end
   end
 

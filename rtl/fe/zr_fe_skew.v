@@ -5,8 +5,8 @@ module zr_fe_skew (
     skew_g_s4,
     skew_vld_s4,
     skew_vld_s5,
-    skew_mu_old_next,
-    skew_mu_new,
+    skew_mu_old_s4,
+    skew_mu_new_s4,
     skew_sel_s4,
     skew_k_s7
 );
@@ -31,8 +31,8 @@ module zr_fe_skew (
   input wire [SMP_BUS_W-1:0] skew_g_s4;
   input wire skew_vld_s4;
   input wire skew_vld_s5;
-  input wire [MU_W-1:0] skew_mu_old_next;
-  input wire [MU_W-1:0] skew_mu_new;
+  input wire [MU_W-1:0] skew_mu_old_s4;
+  input wire [MU_W-1:0] skew_mu_new_s4;
   input wire [ZR_SMPS-1:0] skew_sel_s4;
   output wire [SMP_BUS_W-1:0] skew_k_s7;
 
@@ -55,18 +55,16 @@ module zr_fe_skew (
 
   // look up both coefficient sets
   zr_fe_skew_table u_table_old (
-      .table_mu  (skew_mu_old_next),
+      .table_mu  (skew_mu_old_s4),
       .table_coef(coef_old)
   );
 
   zr_fe_skew_table u_table_new (
-      .table_mu  (skew_mu_new),
+      .table_mu  (skew_mu_new_s4),
       .table_coef(coef_new)
   );
 
-  // Pick the set of each sample a cycle ahead, so that the multipliers start
-  // from registers. The shadow skew is locked from the arm of a commit, so
-  // the new set is settled long before the switch reaches the filter.
+  // pick the set of each sample a cycle ahead of the multipliers
   always @(posedge clk) begin
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       coef_s5[s] <= skew_sel_s4[s] ? coef_new : coef_old;

@@ -10,9 +10,11 @@ module zr_fe_chk (
     dc_en_switch,
     dc_shift_act,
     dc_shift_switch,
+    dc_shift_csr,
     fe_sat,
     gain_act,
     gain_switch,
+    gain_csr,
     skew_act,
     skew_switch,
     skew_csr,
@@ -20,6 +22,7 @@ module zr_fe_chk (
     gs_en_switch,
     gs_loop_act,
     gs_loop_switch,
+    gs_loop_csr,
     dual_busy,
     dual_write,
     dual_out,
@@ -47,9 +50,11 @@ module zr_fe_chk (
   input logic dc_en_switch;
   input logic [ZR_DC_SHIFT_W-1:0] dc_shift_act;
   input logic dc_shift_switch;
+  input logic [ZR_DC_SHIFT_W-1:0] dc_shift_csr;
   input logic [ZR_FE_SAT_W-1:0] fe_sat;
   input logic [4*ZR_GAIN_W-1:0] gain_act;
   input logic gain_switch;
+  input logic [4*ZR_GAIN_W-1:0] gain_csr;
   input logic [2*ZR_SKEW_W-1:0] skew_act;
   input logic skew_switch;
   input logic [2*ZR_SKEW_W-1:0] skew_csr;
@@ -57,6 +62,7 @@ module zr_fe_chk (
   input logic gs_en_switch;
   input logic [ZR_GS_BLK_W+ZR_GS_STEP_W+ZR_GS_PWR_W:0] gs_loop_act;
   input logic gs_loop_switch;
+  input logic [ZR_GS_BLK_W+ZR_GS_STEP_W-1:0] gs_loop_csr;
   input logic dual_busy;
   input logic [ZR_DUAL_SLOTS-1:0] dual_write;
   input logic [4*ZR_DUAL_SLOTS*ZR_SMP_W-1:0] dual_out;
@@ -139,6 +145,26 @@ module zr_fe_chk (
   )))
   else $error("zr_fe_chk: the shadow skew changed in the cycle before its switch");
 
+  // Gains, DC shift and Gram-Schmidt shift load the shadow of the cycle
+  // before their switch, which must equal the shadow at the switch
+  assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 1 && gain_switch) |->
+      (gain_csr == $past(
+      gain_csr
+  )))
+  else $error("zr_fe_chk: the shadow gain changed in the cycle before its switch");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 1 && dc_shift_switch) |=>
+      (dc_shift_csr == $past(
+      dc_shift_csr
+  )))
+  else $error("zr_fe_chk: the shadow dc_shift changed at its switch");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 1 && gs_loop_switch) |->
+      (gs_loop_csr == $past(
+      gs_loop_csr
+  )))
+  else $error("zr_fe_chk: the shadow Gram-Schmidt shift changed in the cycle before its switch");
+
   // a dual-path slot changes only when its beat leaves
   for (genvar lane = 0; lane < 4; lane++) begin : g_hold
     for (genvar c = 0; c < ZR_DUAL_SLOTS; c++) begin : g_slot
@@ -175,18 +201,21 @@ bind zr_fe zr_fe_chk u_chk (
     .fe_pow         (fe_pow),
     .dc_en_act      (fe_dc_en_act),
     .dc_en_switch   (fe_qhit_s1),
-    .dc_shift_act   (fe_dc_shift_act),
-    .dc_shift_switch(fe_shift_load_s4),
+    .dc_shift_act   (fe_dc_shift_s4),
+    .dc_shift_switch(fe_shift_load_s3),
+    .dc_shift_csr   (csr_dc_shift),
     .fe_sat         (fe_sat),
     .gain_act       ({fe_gain_act[3], fe_gain_act[2], fe_gain_act[1], fe_gain_act[0]}),
     .gain_switch    (fe_qhit_s2),
+    .gain_csr       ({csr_gain_yq, csr_gain_yi, csr_gain_xq, csr_gain_xi}),
     .skew_act       ({fe_skew_y_act, fe_skew_x_act}),
-    .skew_switch    (fe_qhit_s5),
+    .skew_switch    (fe_qhit_s4),
     .skew_csr       ({csr_skew_y, csr_skew_x}),
     .gs_en_act      (fe_gs_en_act),
     .gs_en_switch   (fe_qhit_s7),
     .gs_loop_act    ({fe_gs_frz_act, fe_gs_blk_act, fe_gs_step_act, fe_gs_pwr_act}),
     .gs_loop_switch (fe_gs_load_s12),
+    .gs_loop_csr    ({csr_gs_blk, csr_gs_step}),
     .dual_busy      (u_dual.u_track.dual_act_q),
     .dual_write     (u_dual.dual_in_q[ZR_DUAL_SLOTS*7+:ZR_DUAL_SLOTS]),
     .dual_out       ({fe_dual_yq, fe_dual_yi, fe_dual_xq, fe_dual_xi}),
