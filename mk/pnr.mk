@@ -33,6 +33,7 @@ PNR_RUNS += mon-sing-lane mon-snr foe-est-smp foe-est-pair foe-cordic foe-nco fo
 PNR_RUNS += mimo-dot cpr-search mimo-group cpr-sum win-comp win-top
 PNR_RUNS += mon-top foe-top err-top mimo-top upd-top cpr-top fe-top tr-top
 PNR_RUNS += err-slot upd-win upd-reinit-tap upd-recip upd-reinit
+PNR_RUNS += fe-dc fe-gain fe-skew fe-gs-smp fe-gs-acc
 
 # Top module, file list, single extra sources, parameters and memory limit
 # of each run, taken from the synthesis run of the same unit or tile
@@ -55,6 +56,9 @@ $(eval $(call PNR_FROM_SYN,upd-top,upd-top))
 $(eval $(call PNR_FROM_SYN,cpr-top,cpr))
 $(eval $(call PNR_FROM_SYN,fe-top,fe-top))
 $(eval $(call PNR_FROM_SYN,tr-top,tr-top))
+$(eval $(call PNR_FROM_SYN,fe-dc,fe-dc))
+$(eval $(call PNR_FROM_SYN,fe-gain,fe-gain))
+$(eval $(call PNR_FROM_SYN,fe-skew,fe-skew))
 
 # Modules of zr_mon, zr_foe and zr_err, which take no parameters
 PNR_TOP_mon-sing-lane := zr_mon_sing_lane
@@ -131,6 +135,13 @@ $(foreach run,fe-smp fe-tap fe-gs,$(eval PNR_LIST_$(run) := rtl/fe/zr_fe.f))
 $(foreach run,tr-slot tr-farrow-pair tr-ted,$(eval PNR_LIST_$(run) := rtl/tr/zr_tr.f))
 $(foreach run,fe-smp fe-tap fe-gs tr-slot tr-farrow-pair tr-ted,$(eval PNR_PARAMS_$(run) := true))
 
+# Halves of the Gram-Schmidt stage of zr_fe: sample path, and block sums
+# with the coefficient loop
+PNR_TOP_fe-gs-smp := zr_fe_gs_smp
+PNR_TOP_fe-gs-acc := zr_fe_gs_acc
+$(foreach run,fe-gs-smp fe-gs-acc,$(eval PNR_LIST_$(run) := rtl/fe/zr_fe.f))
+$(foreach run,fe-gs-smp fe-gs-acc,$(eval PNR_PARAMS_$(run) := true))
+
 # Control outputs that must be known after reset, all of them in zr_csr.
 # The metric, search, dot product, slot, Farrow pair, detector, derotator
 # and NCO tiles and the lane, sample and pair tiles of zr_mon and zr_foe
@@ -164,7 +175,8 @@ PNR_TILES_upd-top := zr_upd_coef=upd-coef zr_upd_reinit=upd-reinit zr_upd_win=up
 PNR_TILES_upd-reinit := zr_upd_reinit_tap=upd-reinit-tap zr_recip=upd-recip
 PNR_TILES_cpr-search := zr_cpr_search_sum=cpr-sum
 PNR_TILES_cpr-top := zr_cpr_metric=cpr-metric zr_cpr_search=cpr-search zr_derot=foe-derot
-PNR_TILES_fe-top := zr_fe_dual_smp=fe-smp zr_fe_dual_tap=fe-tap zr_fe_dual_gs=fe-gs
+PNR_TILES_fe-top := zr_fe_dual_smp=fe-smp zr_fe_dual_tap=fe-tap zr_fe_dual_gs=fe-gs zr_fe_dc=fe-dc \
+  zr_fe_gain=fe-gain zr_fe_skew=fe-skew zr_fe_gs_smp=fe-gs-smp zr_fe_gs_acc=fe-gs-acc
 PNR_TILES_tr-top := zr_tr_dual_slot=tr-slot zr_tr_farrow_pair=tr-farrow-pair zr_tr_ted=tr-ted
 PNR_TILE_MODULES = $(foreach item,$(PNR_TILES_$(1)),$(firstword $(subst =, ,$(item))))
 PNR_TILE_RUNS = $(foreach item,$(PNR_TILES_$(1)),$(lastword $(subst =, ,$(item))))

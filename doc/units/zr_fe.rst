@@ -272,7 +272,7 @@ block mixes settings, and the partial block before it is dropped.
 ``dc_en`` and ``gs_en`` are read from ``csr_*`` in the cycle given in the
 table. The gains, the skews, ``dc_shift`` and the shift ``gs_blk + gs_step``
 of the Gram-Schmidt step are read one cycle earlier and registered, so that
-the tiles of zr_fe take them from flip-flops. The other loop
+the tiles of zr_fe take them from flip-flops (see Tiles). The other loop
 settings are read in the cycle given.
 
 The value read is the same in both cycles. The bank is locked from the
@@ -385,6 +385,41 @@ asserts that a slot of ``fe_dual_*`` changes only in the cycle in which its
 beat appears on ``fe_*``, and that the gains, the skews, ``dc_shift``,
 ``gs_blk`` and ``gs_step`` on ``csr_*`` hold their value between the cycle
 in which they are registered and their switch (see Settings and commits).
+
+Tiles
+-----
+
+zr_fe is laid out as a parent with tiles. Every tile port that carries a
+sample, a coefficient or a setting is registered on at least one side, so
+no path runs from the parent through a tile port into the arithmetic of a
+tile, or back. The parent computes the switch points, the active settings
+and the masks of new-setting samples, and registers every value of this kind
+that it passes to a tile.
+
+================ ===== ==========================================================
+Tile             Count Registered boundary
+================ ===== ==========================================================
+zr_fe_dc         4     ADC samples and ``dc_shift`` from parent registers,
+                       ``y`` and ``R`` from tile registers
+zr_fe_gain       4     Old and new gain and the mask from parent registers,
+                       ``g`` and its flags from tile registers
+zr_fe_skew       4     Old and new delay and the mask from parent registers,
+                       ``k`` from tile registers
+zr_fe_gs_smp     2     ``k`` from zr_fe_skew and the coefficients from
+                       zr_fe_gs_acc, outputs from tile registers
+zr_fe_gs_acc     2     ``u`` and ``w`` from zr_fe_gs_smp, shift, target,
+                       clear, valid and update flags from parent registers
+================ ===== ==========================================================
+
+zr_fe_gs holds one zr_fe_gs_smp and one zr_fe_gs_acc and no logic. The slot
+tiles of the dual path (zr_fe_dual_smp, zr_fe_dual_tap and zr_fe_dual_gs)
+take their inputs from registers of the parent or of another tile in the
+same way. Two single-bit controls are driven by a few gates of parent logic
+and enter one gate in the tile: the DC enable mask ``dc_en_s1`` of zr_fe_dc
+and the end of block ``gs_done_s12`` of zr_fe_gs_acc. The layout runs are
+``pnr-fe-dc``, ``pnr-fe-gain``, ``pnr-fe-skew``, ``pnr-fe-gs-smp`` and
+``pnr-fe-gs-acc``, with ``pnr-fe-top`` for the parent. None of them has been
+run on this split yet.
 
 Unit tests
 ----------

@@ -3,6 +3,8 @@ rtl/fe/zr_fe_pow.v
 rtl/fe/zr_fe_gain.v
 rtl/fe/zr_fe_skew_table.v
 rtl/fe/zr_fe_skew.v
+rtl/fe/zr_fe_gs_smp.v
+rtl/fe/zr_fe_gs_acc.v
 rtl/fe/zr_fe_gs.v
 rtl/fe/zr_fe_dual_smp.v
 rtl/fe/zr_fe_dual_tap.v

@@ -219,10 +219,10 @@ bind zr_fe zr_fe_chk u_chk (
     .dual_busy      (u_dual.u_track.dual_act_q),
     .dual_write     (u_dual.dual_in_q[ZR_DUAL_SLOTS*7+:ZR_DUAL_SLOTS]),
     .dual_out       ({fe_dual_yq, fe_dual_yi, fe_dual_xq, fe_dual_xi}),
-    .gs_act_x       ({u_gs_x.act_cross_q, u_gs_x.act_gq_q, u_gs_x.act_gi_q}),
-    .gs_copy_x      ({u_gs_x.dual_cross_q, u_gs_x.dual_gq_q, u_gs_x.dual_gi_q}),
-    .gs_act_y       ({u_gs_y.act_cross_q, u_gs_y.act_gq_q, u_gs_y.act_gi_q}),
-    .gs_copy_y      ({u_gs_y.dual_cross_q, u_gs_y.dual_gq_q, u_gs_y.dual_gi_q}),
+    .gs_act_x       ({u_gs_x.u_acc.act_cross_q, u_gs_x.u_acc.act_gq_q, u_gs_x.u_acc.act_gi_q}),
+    .gs_copy_x      ({u_gs_x.u_acc.dual_cross_q, u_gs_x.u_acc.dual_gq_q, u_gs_x.u_acc.dual_gi_q}),
+    .gs_act_y       ({u_gs_y.u_acc.act_cross_q, u_gs_y.u_acc.act_gq_q, u_gs_y.u_acc.act_gi_q}),
+    .gs_copy_y      ({u_gs_y.u_acc.dual_cross_q, u_gs_y.u_acc.dual_gq_q, u_gs_y.u_acc.dual_gi_q}),
     .gs_load        (fe_gs_load_s12),
     .gs_clr         (fe_gs_clr_s12)
 );
