@@ -275,6 +275,42 @@ top-review-slip           A scout pass finds a beat on ``cpr_*`` with one
                           SLIP_IDX must match the scout
 ========================= =====================================================
 
+Bound checkers
+~~~~~~~~~~~~~~
+
+The concurrent assertions of each unit sit in a checker in ``dv/checkers``
+that binds itself to the unit's module. A unit bench compiles the checkers
+of its units, and the top-level bench compiles all of them through
+``dv/tb/zr_tb.f``, so every ``top-*`` test, every ``rand-top-*`` run and
+``lockstep-52`` run with every assertion on. A failed assertion stops the
+run with status 1.
+
+================= ============ ================================================
+Checker           Bound to     Unit tests
+================= ============ ================================================
+zr_top_chk        zr_top       Top level only
+zr_csr_chk        zr_csr       ``csr-*`` only, bound by the unit bench
+zr_fe_chk         zr_fe        fe-l4, fe-l8
+zr_tr_chk         zr_tr        tr-l4, tr-l8
+zr_win_chk        zr_win       win-l4, win-l8, rand-win-l4
+zr_mimo_chk       zr_mimo      ``mimo-*``, rand-mimo-l4
+zr_err_chk        zr_err       err-l4, err-l8, err-l52
+zr_upd_chk        zr_upd       ``upd-*``, ``upd-reinit-*``
+zr_upd_reinit_chk zr_upd       ``upd-reinit-*``
+zr_foe_chk        zr_foe       foe-l4, foe-l8
+zr_cpr_chk        zr_cpr       cpr-l4, cpr-l8
+zr_dmap_chk       zr_dmap      dmap-l4, dmap-l8
+zr_mon_chk        zr_mon       mon-l4, mon-l8
+zr_recip_chk      zr_recip     mon-recip, mon-l4, mon-l8 (at the top level
+                               also the instance in zr_upd_reinit)
+================= ============ ================================================
+
+A unit checker starts one clock edge after an edge that met the unit's
+``rst_n`` low. At the top level that reset comes from the reset
+synchronizer, which holds a random value until the first edge of a run
+from random initial state, so a checker that started at the first edge
+would check random register contents.
+
 Random initial state
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -23,7 +23,7 @@ test-$(1): $(BUILD)/model/zr_params_gen.h
 	@$(BACK_DIR)/$(1)/tb +verilator+seed+7
 endef
 
-BACK_FOE_TB := dv/unit/foe/zr_foe_chk.sv $(CURDIR)/dv/unit/foe/tb_foe.cpp
+BACK_FOE_TB := dv/checkers/zr_foe_chk.sv $(CURDIR)/dv/unit/foe/tb_foe.cpp
 BACK_CORDIC_TB := $(CURDIR)/dv/unit/foe/tb_cordic.cpp
 
 # Build the zr_foe and CORDIC benches unoptimized as well, because their runs
@@ -35,7 +35,7 @@ $(eval $(call BACK_TEST,foe-cordic,zr_cordic,8,rtl/foe/zr_cordic.v $(BACK_CORDIC
 $(eval $(call BACK_TEST,foe-l4,zr_foe,4,$(BACK_FOE_RTL) $(BACK_FOE_TB)))
 $(eval $(call BACK_TEST,foe-l8,zr_foe,8,$(BACK_FOE_RTL) $(BACK_FOE_TB)))
 
-BACK_CPR_TB := dv/unit/cpr/zr_cpr.vlt dv/unit/cpr/zr_cpr_chk.sv $(CURDIR)/dv/unit/cpr/tb_cpr.cpp \
+BACK_CPR_TB := dv/unit/cpr/zr_cpr.vlt dv/checkers/zr_cpr_chk.sv $(CURDIR)/dv/unit/cpr/tb_cpr.cpp \
   -CFLAGS -I$(CURDIR)/dv/unit/cpr $(BACK_FAST_BUILD)
 
 $(eval $(call BACK_TEST,cpr-l4,zr_cpr,4,$(BACK_FOE_RTL) $(BACK_CPR_RTL) $(BACK_CPR_TB)))
@@ -45,7 +45,7 @@ $(eval $(call BACK_TEST,cpr-l8,zr_cpr,8,$(BACK_FOE_RTL) $(BACK_CPR_RTL) $(BACK_C
 $(eval $(call BACK_TEST,cpr-l52,zr_cpr,52,$(BACK_FOE_RTL) $(BACK_CPR_RTL) $(BACK_CPR_TB)))
 TESTS := $(filter-out cpr-l52,$(TESTS))
 
-BACK_DMAP_TB := dv/unit/dmap/zr_dmap_chk.sv $(CURDIR)/dv/unit/dmap/tb_dmap.cpp
+BACK_DMAP_TB := dv/checkers/zr_dmap_chk.sv $(CURDIR)/dv/unit/dmap/tb_dmap.cpp
 BACK_DMAP_TB += $(BACK_FAST_BUILD) --public-flat-rw
 
 $(eval $(call BACK_TEST,dmap-l4,zr_dmap,4,rtl/dmap/zr_dmap.v $(BACK_DMAP_TB)))

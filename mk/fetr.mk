@@ -7,8 +7,8 @@ FETR_DIR := $(BUILD)/fetr
 FETR_VFLAGS := --binary --timing --assert -j $(NPROC) --x-assign unique --x-initial unique \
   --unroll-count 4 -Wno-fatal -Wno-lint -Wno-style +incdir+rtl/include
 FETR_RUN := +verilator+rand+reset+2 +verilator+seed+7
-FE_SRC := $(shell cat rtl/fe/zr_fe.f) dv/unit/fe/zr_fe_chk.sv dv/unit/fe/tb_zr_fe.sv
-TR_SRC := $(shell cat rtl/tr/zr_tr.f) $(RTL_EXTRA_tr) dv/unit/tr/zr_tr_chk.sv dv/unit/tr/tb_zr_tr.sv
+FE_SRC := $(shell cat rtl/fe/zr_fe.f) dv/checkers/zr_fe_chk.sv dv/unit/fe/tb_zr_fe.sv
+TR_SRC := $(shell cat rtl/tr/zr_tr.f) $(RTL_EXTRA_tr) dv/checkers/zr_tr_chk.sv dv/unit/tr/tb_zr_tr.sv
 
 # Build the zr_fe bench with unoptimized C++ in one compiler run, which
 # takes 40 % of the processor time of the default build. The zr_tr bench

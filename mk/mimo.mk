@@ -16,7 +16,7 @@ TESTS += mimo-l4-ref mimo-l4-test mimo-l8-ref mimo-l8-test
 
 # Sources of both benches, for the shared builds below
 MIMO_DEPS := $(shell find rtl dv/unit/win dv/unit/mimo -name '*.v' -o -name '*.vh' -o -name '*.f' \
-  -o -name '*.sv' 2>/dev/null)
+  -o -name '*.sv' 2>/dev/null) dv/checkers/zr_win_chk.sv dv/checkers/zr_mimo_chk.sv
 
 # window tests: name lanes seed. The build is shared with the rows of
 # mk/rand.mk that run the same bench.
@@ -25,7 +25,7 @@ $(MIMO_BUILD)/win-$(1)/tb: $(MIMO_DEPS)
 	@mkdir -p $$(@D)
 	@$$(call ONCE,$$(@D).lock); echo "win-$(1): building"; \
 	  $(VERILATOR) $(MIMO_VFLAGS) tb_win -DZR_CFG_LANES=$(2) $(MIMO_WIN_OPT) --Mdir $$(@D) \
-	    -o tb.new -f rtl/win/zr_win.f dv/unit/win/zr_win_chk.sv dv/unit/win/tb_win.sv \
+	    -o tb.new -f rtl/win/zr_win.f dv/checkers/zr_win_chk.sv dv/unit/win/tb_win.sv \
 	    > $$(@D)/build.log 2>&1 && mv -f $$@.new $$@ || { tail -30 $$(@D)/build.log; exit 1; }
 
 test-win-$(1): $(MIMO_BUILD)/win-$(1)/tb
@@ -40,7 +40,7 @@ $(MIMO_BUILD)/mimo-$(1)/tb: $(MIMO_DEPS)
 	@$$(call ONCE,$$(@D).lock); echo "mimo-$(1): building"; \
 	  $(VERILATOR) $(MIMO_VFLAGS) tb_mimo -DZR_CFG_LANES=$(2) $(3) $(MIMO_OPT) \
 	    --Mdir $$(@D) -o tb.new -f rtl/mimo/zr_mimo.f \
-	    dv/unit/mimo/zr_mimo_chk.sv dv/unit/mimo/tb_mimo.sv \
+	    dv/checkers/zr_mimo_chk.sv dv/unit/mimo/tb_mimo.sv \
 	    > $$(@D)/build.log 2>&1 && mv -f $$@.new $$@ || { tail -30 $$(@D)/build.log; exit 1; }
 
 test-mimo-$(1): $(MIMO_BUILD)/mimo-$(1)/tb

@@ -20,9 +20,9 @@ test-$(1): $(BUILD)/model/zr_params_gen.h
 	@$(MON_DIR)/$(1)/tb +verilator+seed+7
 endef
 
-MON_CHK := dv/unit/mon/zr_mon_chk.sv dv/unit/mon/zr_recip_chk.sv
+MON_CHK := dv/checkers/zr_mon_chk.sv dv/checkers/zr_recip_chk.sv
 
-$(eval $(call MON_TEST,mon-recip,zr_recip,8,rtl/common/zr_recip.v dv/unit/mon/zr_recip_chk.sv \
+$(eval $(call MON_TEST,mon-recip,zr_recip,8,rtl/common/zr_recip.v dv/checkers/zr_recip_chk.sv \
   $(CURDIR)/dv/unit/mon/tb_recip.cpp))
 $(eval $(call MON_TEST,mon-l4,zr_mon,4,$(MON_RTL) $(MON_CHK) $(CURDIR)/dv/unit/mon/tb_mon.cpp))
 $(eval $(call MON_TEST,mon-l8,zr_mon,8,$(MON_RTL) $(MON_CHK) $(CURDIR)/dv/unit/mon/tb_mon.cpp))

@@ -1,7 +1,7 @@
 # Narrow tap saturation at the top level, 8 lanes with the test and the
 # product tap tables
 
-TAPS_TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp dv/tb/*.f dv/checkers/zr_top_chk.sv) \
+TAPS_TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp dv/tb/*.f dv/checkers/*.sv) \
 	$(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f' 2>/dev/null)
 
 # Build an 8-lane bench with one tap table: name, define

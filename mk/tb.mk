@@ -3,7 +3,7 @@
 TB_DIR := $(BUILD)/tb
 TB_MODEL := $(BUILD)/model/libzr_model.so
 TB_CHAN := $(BUILD)/chan/libzr_chan.so
-TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp dv/tb/*.f dv/checkers/zr_top_chk.sv) \
+TB_DEPS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.cpp dv/tb/*.f dv/checkers/*.sv) \
 	$(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f' 2>/dev/null)
 TB_VFLAGS = --binary --timing --timescale 1ps/1ps --assert -Wno-fatal --x-assign unique --x-initial unique \
 	-j $(TB_JOBS) --top-module zr_tb_top +incdir+$(TB_DIR) -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw" -LDFLAGS -ldl \

@@ -18,7 +18,7 @@ test-err-l%:
 	@echo "test-err-l$*: building zr_err at $* lanes"
 	@$(VERILATOR) $(UPD_VFLAGS) $(UPD_OPT0) -DZR_CFG_LANES=$* -Mdir $(UPD_DIR)/err-l$* \
 	  --top-module tb_zr_err -f rtl/err/zr_err.f \
-	  dv/unit/err/zr_err_chk.sv dv/unit/err/tb_zr_err.sv \
+	  dv/checkers/zr_err_chk.sv dv/unit/err/tb_zr_err.sv \
 	  >$(UPD_DIR)/err-l$*.build.log 2>&1 \
 	  || { tail -40 $(UPD_DIR)/err-l$*.build.log; echo "test-err-l$*: build failed"; exit 1; }
 	@echo "test-err-l$*: running"
@@ -42,7 +42,7 @@ upd-run:
 	@echo "test-upd-l$(UPD_LANES)-$(UPD_TABLE): building zr_upd at $(UPD_LANES) lanes"
 	@$(VERILATOR) $(UPD_VFLAGS) $(UPD_OPT0) -DZR_CFG_LANES=$(UPD_LANES) $(UPD_DEFS) \
 	  -Mdir $(UPD_DIR)/upd-l$(UPD_LANES)-$(UPD_TABLE) --top-module tb_zr_upd \
-	  -f rtl/upd/zr_upd.f dv/unit/upd/zr_upd_chk.sv dv/unit/upd/tb_zr_upd.sv \
+	  -f rtl/upd/zr_upd.f dv/checkers/zr_upd_chk.sv dv/unit/upd/tb_zr_upd.sv \
 	  >$(UPD_DIR)/upd-l$(UPD_LANES)-$(UPD_TABLE).build.log 2>&1 \
 	  || { tail -40 $(UPD_DIR)/upd-l$(UPD_LANES)-$(UPD_TABLE).build.log; \
 	       echo "test-upd-l$(UPD_LANES)-$(UPD_TABLE): build failed"; exit 1; }
@@ -82,7 +82,7 @@ test-upd-reinit-l8-rand:
 	  python3 rtl/include/gen_tap_tables.py $$dir/include --product $$dir/taps.json >/dev/null || exit 1; \
 	  $(VERILATOR) $(UPD_RAND_VFLAGS) -I$$dir/include -DZR_CFG_LANES=8 -DZR_CFG_TAPS_PROD \
 	    -Mdir $$dir/obj --top-module tb_zr_upd_reinit \
-	    -f rtl/upd/zr_upd.f dv/unit/upd/zr_upd_chk.sv dv/unit/upd/zr_upd_reinit_chk.sv \
+	    -f rtl/upd/zr_upd.f dv/checkers/zr_upd_chk.sv dv/checkers/zr_upd_reinit_chk.sv \
 	    dv/unit/upd/tb_zr_upd_reinit.sv >$$dir/build.log 2>&1 \
 	    || { tail -40 $$dir/build.log; echo "test-upd-reinit-l8-rand: build failed"; exit 1; }; \
 	  $$dir/obj/Vtb_zr_upd_reinit || exit 1; \
@@ -94,7 +94,7 @@ upd-reinit-run:
 	@echo "test-upd-reinit-l$(UPD_LANES)-$(UPD_TABLE): building zr_upd at $(UPD_LANES) lanes"
 	@$(VERILATOR) $(UPD_VFLAGS) -DZR_CFG_LANES=$(UPD_LANES) $(UPD_DEFS) \
 	  -Mdir $(UPD_DIR)/reinit-l$(UPD_LANES)-$(UPD_TABLE) --top-module tb_zr_upd_reinit \
-	  -f rtl/upd/zr_upd.f dv/unit/upd/zr_upd_chk.sv dv/unit/upd/zr_upd_reinit_chk.sv \
+	  -f rtl/upd/zr_upd.f dv/checkers/zr_upd_chk.sv dv/checkers/zr_upd_reinit_chk.sv \
 	  dv/unit/upd/tb_zr_upd_reinit.sv \
 	  >$(UPD_DIR)/reinit-l$(UPD_LANES)-$(UPD_TABLE).build.log 2>&1 \
 	  || { tail -40 $(UPD_DIR)/reinit-l$(UPD_LANES)-$(UPD_TABLE).build.log; \

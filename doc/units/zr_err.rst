@@ -314,7 +314,7 @@ registers of the error path are not reset.
 Checks
 ------
 
-The bound checker ``zr_err_chk`` (in ``dv/unit/err``) asserts that
+The bound checker ``zr_err_chk`` (in ``dv/checkers``) asserts that
 ``err_sb`` equals ``mimo_sb`` delayed by ``ZR_LAT_ERR`` cycles, and that
 from one valid error beat to the next ``err_rung`` holds, climbs by one,
 returns to 0 or shows 15. After rung 15 any rung may follow, because a

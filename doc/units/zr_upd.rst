@@ -561,7 +561,7 @@ reset.
 Checks
 ------
 
-The bound checker ``zr_upd_chk`` (in ``dv/unit/upd``) asserts that
+The bound checker ``zr_upd_chk`` (in ``dv/checkers``) asserts that
 ``err_sb`` equals ``win_sb`` delayed by 8 cycles, that the epoch only steps
 by one, that ``upd_taps_pre`` comes with an epoch step and
 ``upd_taps_off`` is 0 without it, that ``upd_snap_seq`` counts ``csr_snap``,

@@ -670,6 +670,8 @@ module zr_tb_top;
 
 endmodule
 
+// Port checker. The unit checkers bind themselves, from the files of
+// dv/checkers that the file list names.
 bind zr_top zr_top_chk u_top_chk (
     .clk         (clk),
     .rst_n       (rst_n),

@@ -32,6 +32,17 @@ module zr_tr_chk (
   input logic [ZR_TR_IVL_W-1:0] ivl_act;
   input logic reacq_s9;
 
+  // Wait for the first reset
+  // At the top level rst_n comes from the reset synchronizer, whose flops
+  // hold random values until the first clock edge of a run from random
+  // initial state. The checks start one edge after an edge that met rst_n
+  // low, and the flag is cleared by an initial block, not by rst_n.
+  bit rst_seen;
+
+  initial rst_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) rst_seen <= 1'b1;
+
   int since_reset;
   int since_stb;
   int spacing;
@@ -68,29 +79,29 @@ module zr_tr_chk (
   assign coarse_step = coarse - coarse_prev;
 
   // sideband delayed by the unit latency
-  assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= SbDelay) |-> (tr_sb == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) (since_reset >= SbDelay) |-> (tr_sb == $past(
       fe_sb, SbDelay
   )))
   else $error("zr_tr_chk: tr_sb is not fe_sb delayed by %0d cycles", SbDelay);
 
   // the port word moves only with a strobe
-  assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 1 && syn_phase != $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) (since_reset >= 1 && syn_phase != $past(
       syn_phase
   )) |-> syn_stb)
   else $error("zr_tr_chk: syn_phase changed without syn_stb");
 
   // every coarse step is unambiguous
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
                    (since_reset >= 1 && !reacq_since_stb && syn_stb) |-> (coarse_step >= -128 && coarse_step <= 127))
   else $error("zr_tr_chk: coarse step %0d out of range", coarse_step);
 
   // strobes respect the interval
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
                    (syn_stb && !reacq_since_stb && spacing > 0) |-> (since_stb >= spacing))
   else $error("zr_tr_chk: strobes %0d cycles apart, interval %0d", since_stb, spacing);
 
   // fine phase within half a sample
-  assert property (@(posedge clk) disable iff (!rst_n) ($signed(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) ($signed(
       tr_fine
   ) <= 16384 && $signed(
       tr_fine
@@ -98,7 +109,7 @@ module zr_tr_chk (
   else $error("zr_tr_chk: tr_fine %0d out of range", $signed(tr_fine));
 
   // saturation is reported for valid beats only
-  assert property (@(posedge clk) disable iff (!rst_n) tr_sat |-> tr_sb[ZR_SB_VLD])
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) tr_sat |-> tr_sb[ZR_SB_VLD])
   else $error("zr_tr_chk: tr_sat on a beat that is not valid");
 
 endmodule

@@ -67,6 +67,17 @@ module zr_fe_chk (
   input logic gs_load;
   input logic gs_clr;
 
+  // Wait for the first reset
+  // At the top level rst_n comes from the reset synchronizer, whose flops
+  // hold random values until the first clock edge of a run from random
+  // initial state. The checks start one edge after an edge that met rst_n
+  // low, and the flag is cleared by an initial block, not by rst_n.
+  bit rst_seen;
+
+  initial rst_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) rst_seen <= 1'b1;
+
   int since_reset;
 
   // count cycles since reset
@@ -76,56 +87,56 @@ module zr_fe_chk (
   end
 
   // sideband delayed by the unit latency
-  assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= SbDelay) |-> (fe_sb == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) (since_reset >= SbDelay) |-> (fe_sb == $past(
       csr_sb, SbDelay
   )))
   else $error("zr_fe_chk: fe_sb is not csr_sb delayed by %0d cycles", SbDelay);
 
   // no power for a beat that is not valid
-  assert property (@(posedge clk) disable iff (!rst_n) !fe_sb[ZR_SB_VLD] |-> (fe_pow == '0))
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) !fe_sb[ZR_SB_VLD] |-> (fe_pow == '0))
   else $error("zr_fe_chk: fe_pow is %0d on a beat that is not valid", fe_pow);
 
   // no saturation count for a beat that is not valid
-  assert property (@(posedge clk) disable iff (!rst_n) !fe_sb[ZR_SB_VLD] |-> (fe_sat == '0))
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) !fe_sb[ZR_SB_VLD] |-> (fe_sat == '0))
   else $error("zr_fe_chk: fe_sat is %0d on a beat that is not valid", fe_sat);
 
   // settings change only at their switch points
-  assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 1 && gain_act != $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) (since_reset >= 1 && gain_act != $past(
       gain_act
   )) |-> $past(
       gain_switch
   ))
   else $error("zr_fe_chk: a lane gain changed away from a switch point");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 1 && skew_act != $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) (since_reset >= 1 && skew_act != $past(
       skew_act
   )) |-> $past(
       skew_switch
   ))
   else $error("zr_fe_chk: a skew changed away from a switch point");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 1 && gs_en_act != $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) (since_reset >= 1 && gs_en_act != $past(
       gs_en_act
   )) |-> $past(
       gs_en_switch
   ))
   else $error("zr_fe_chk: gs_en changed away from a switch point");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 1 && gs_loop_act != $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) (since_reset >= 1 && gs_loop_act != $past(
       gs_loop_act
   )) |-> $past(
       gs_loop_switch
   ))
   else $error("zr_fe_chk: a Gram-Schmidt loop setting changed away from a switch point");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 1 && dc_en_act != $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) (since_reset >= 1 && dc_en_act != $past(
       dc_en_act
   )) |-> $past(
       dc_en_switch
   ))
   else $error("zr_fe_chk: dc_en changed away from a switch point");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 1 && dc_shift_act != $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) (since_reset >= 1 && dc_shift_act != $past(
       dc_shift_act
   )) |-> $past(
       dc_shift_switch
@@ -133,7 +144,7 @@ module zr_fe_chk (
   else $error("zr_fe_chk: dc_shift changed away from a switch point");
 
   // the new skew coefficients are registered a cycle ahead of the switch
-  assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 1 && skew_switch) |->
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) (since_reset >= 1 && skew_switch) |->
       (skew_csr == $past(
       skew_csr
   )))
@@ -143,7 +154,7 @@ module zr_fe_chk (
   for (genvar lane = 0; lane < 4; lane++) begin : g_hold
     for (genvar c = 0; c < ZR_DUAL_SLOTS; c++) begin : g_slot
       localparam int Lsb = (lane * ZR_DUAL_SLOTS + c) * ZR_SMP_W;
-      assert property (@(posedge clk) disable iff (!rst_n) (since_reset >= 1 && dual_out[Lsb+:
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) (since_reset >= 1 && dual_out[Lsb+:
           ZR_SMP_W] != $past(
           dual_out[Lsb+:ZR_SMP_W]
       )) |-> $past(
@@ -154,15 +165,15 @@ module zr_fe_chk (
   end
 
   // a new commit never meets the slots of the previous one
-  assert property (@(posedge clk) disable iff (!rst_n) csr_sb[ZR_SB_SCMT] |-> !dual_busy)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) csr_sb[ZR_SB_SCMT] |-> !dual_busy)
   else $error("zr_fe_chk: an scmt beat arrived while the dual path was still writing slots");
 
   // the dual path sees the Gram-Schmidt coefficients in use
-  assert property (@(posedge clk) disable iff (!rst_n) gs_copy_x == gs_act_x && gs_copy_y == gs_act_y)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) gs_copy_x == gs_act_x && gs_copy_y == gs_act_y)
   else $error("zr_fe_chk: the dual-path Gram-Schmidt coefficients differ from those in use");
 
   // the Gram-Schmidt accumulators clear as the loop settings load
-  assert property (@(posedge clk) disable iff (!rst_n) gs_clr == gs_load)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) gs_clr == gs_load)
   else $error("zr_fe_chk: the Gram-Schmidt clear differs from the load of the loop settings");
 
 endmodule

@@ -26,6 +26,17 @@ module zr_dmap_chk (
   input logic [LLR_BUS_W-1:0] fec_y_llr;
   input logic [ZR_SB_W-1:0] dmap_sb;
 
+  // Wait for the first reset
+  // At the top level rst_n comes from the reset synchronizer, whose flops
+  // hold random values until the first clock edge of a run from random
+  // initial state. The checks start one edge after an edge that met rst_n
+  // low, and the flag is cleared by an initial block, not by rst_n.
+  bit rst_seen;
+
+  initial rst_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) rst_seen <= 1'b1;
+
   int unsigned since_reset;
   logic no_min_llr;
 
@@ -45,31 +56,31 @@ module zr_dmap_chk (
 
   // the sideband leaves exactly ZR_LAT_DMAP cycles after it arrived
   sb_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       since_reset >= ZR_LAT_DMAP |-> dmap_sb == $past(
       cpr_sb, ZR_LAT_DMAP
   ));
 
   // once high, the valid stays high until reset
   vld_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(fec_vld) |-> fec_vld);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) $past(fec_vld) |-> fec_vld);
 
   // the valid rises with the first valid beat
   vld_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) !$past(
       fec_vld
   ) && since_reset > 0 |-> fec_vld == dmap_sb[ZR_SB_VLD]);
 
   // the index advances by one beat after every valid beat
   idx_step :
-  assert property (@(posedge clk) disable iff (!rst_n) since_reset > 1 |-> fec_idx == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) since_reset > 1 |-> fec_idx == $past(
       fec_idx
   ) + ($past(
       dmap_sb[ZR_SB_VLD]
   ) ? BEAT_SYMS : NO_SYMS));
 
   llr_range :
-  assert property (@(posedge clk) disable iff (!rst_n) fec_vld |-> no_min_llr);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) fec_vld |-> no_min_llr);
 
 endmodule
 

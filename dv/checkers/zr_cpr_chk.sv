@@ -18,6 +18,17 @@ module zr_cpr_chk (
   input logic [7:0] cpr_slip_cnt;
   input logic [ZR_IDX_W-1:0] cpr_slip_idx;
 
+  // Wait for the first reset
+  // At the top level rst_n comes from the reset synchronizer, whose flops
+  // hold random values until the first clock edge of a run from random
+  // initial state. The checks start one edge after an edge that met rst_n
+  // low, and the flag is cleared by an initial block, not by rst_n.
+  bit rst_seen;
+
+  initial rst_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) rst_seen <= 1'b1;
+
   int unsigned since_reset;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -35,17 +46,17 @@ module zr_cpr_chk (
 
   // the sideband leaves exactly ZR_LAT_CPR cycles after it arrived
   sb_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       since_reset >= ZR_LAT_CPR |-> cpr_sb == sb_pipe[ZR_LAT_CPR-1]);
 
   // at most every group of both polarizations slips, and only in valid beats
   slip_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       int'(cpr_slip_cnt) <= ZR_LANES / 2 && (cpr_sb[ZR_SB_VLD] || cpr_slip_cnt == 0));
 
   // the slip index moves only with a slip
   slip_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       since_reset > 0 && cpr_slip_cnt == 0 |-> cpr_slip_idx == $past(
       cpr_slip_idx
   ));

@@ -39,6 +39,17 @@ module zr_win_chk (
   input logic [WIN_BUS_W-1:0] win_alt_yq;
   input logic alt_busy;
 
+  // Wait for the first reset
+  // At the top level rst_n comes from the reset synchronizer, whose flops
+  // hold random values until the first clock edge of a run from random
+  // initial state. The checks start one edge after an edge that met rst_n
+  // low, and the flag is cleared by an initial block, not by rst_n.
+  bit rst_seen;
+
+  initial rst_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) rst_seen <= 1'b1;
+
   logic [ZR_SB_W-1:0] sb_d1;
   logic [ZR_SB_W-1:0] sb_d2;
   logic prev_vld;
@@ -66,23 +77,23 @@ module zr_win_chk (
   end
 
   a_sb_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) win_sb == sb_d2);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) win_sb == sb_d2);
 
   a_back_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       (fill == 2'd3 && !prev_vld) |-> (win_xi[BACK_FIRST*ZR_SMP_W+:BACK_W] == '0
           && win_xq[BACK_FIRST*ZR_SMP_W+:BACK_W] == '0 && win_yi[BACK_FIRST*ZR_SMP_W+:BACK_W] == '0
           && win_yq[BACK_FIRST*ZR_SMP_W+:BACK_W] == '0));
 
   a_next_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       (fill == 2'd3 && !next_vld) |-> (win_xi[NEXT_FIRST*ZR_SMP_W+:NEXT_W] == '0
           && win_xq[NEXT_FIRST*ZR_SMP_W+:NEXT_W] == '0 && win_yi[NEXT_FIRST*ZR_SMP_W+:NEXT_W] == '0
           && win_yq[NEXT_FIRST*ZR_SMP_W+:NEXT_W] == '0));
 
   // both windows agree once no dual-path sample is in reach
   a_alt_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       (fill == 2'd3 && idle >= 3'd5 && !alt_busy) |-> (win_alt_xi == win_xi
           && win_alt_xq == win_xq && win_alt_yi == win_yi && win_alt_yq == win_yq));
 

@@ -17,6 +17,17 @@ module zr_err_chk (
   input logic [ZR_SB_W-1:0] err_sb;
   input logic [ZR_RUNG_W-1:0] err_rung;
 
+  // Wait for the first reset
+  // At the top level rst_n comes from the reset synchronizer, whose flops
+  // hold random values until the first clock edge of a run from random
+  // initial state. The checks start one edge after an edge that met rst_n
+  // low, and the flag is cleared by an initial block, not by rst_n.
+  bit rst_seen;
+
+  initial rst_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) rst_seen <= 1'b1;
+
   logic [2:0] fill;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -26,7 +37,7 @@ module zr_err_chk (
 
   // Sideband leaves exactly ZR_LAT_ERR cycles after it arrives
   a_sb_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) (fill >= 3'(ZR_LAT_ERR)) |-> (err_sb == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) (fill >= 3'(ZR_LAT_ERR)) |-> (err_sb == $past(
       mimo_sb, ZR_LAT_ERR
   )))
   else $error("zr_err: err_sb is not mimo_sb delayed by %0d cycles", ZR_LAT_ERR);
@@ -52,7 +63,7 @@ module zr_err_chk (
   assign rung_check = rung_seen && err_sb[ZR_SB_VLD] && rung_last != '1;
 
   a_rung_step :
-  assert property (@(posedge clk) disable iff (!rst_n) rung_check |-> (err_rung == rung_last
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) rung_check |-> (err_rung == rung_last
       || err_rung == rung_last + 1'b1 || err_rung == '0 || err_rung == '1))
   else $error("zr_err: err_rung went from %0d to %0d", rung_last, err_rung);
 

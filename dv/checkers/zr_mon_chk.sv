@@ -33,37 +33,48 @@ module zr_mon_chk (
   input logic gain_load;
   input logic early_restart;
 
+  // Wait for the first reset
+  // At the top level rst_n comes from the reset synchronizer, whose flops
+  // hold random values until the first clock edge of a run from random
+  // initial state. The checks start one edge after an edge that met rst_n
+  // low, and the flag is cleared by an initial block, not by rst_n.
+  bit rst_seen;
+
+  initial rst_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) rst_seen <= 1'b1;
+
   // the reinit request and the estimate strobe are single-cycle pulses
   sing_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) mon_sing_req |=> !mon_sing_req);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) mon_sing_req |=> !mon_sing_req);
 
   // a restart taken from the input sideband drops the request of that edge
   sing_early :
-  assert property (@(posedge clk) disable iff (!rst_n) early_restart |=> !mon_sing_req);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) early_restart |=> !mon_sing_req);
 
   snr_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) mon_snr_stb |=> !mon_snr_stb);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) mon_snr_stb |=> !mon_snr_stb);
 
   // the estimates change only with their strobe, and the scale one cycle after it or
   // after a gain commit
   snr_with_stb :
-  assert property (@(posedge clk) disable iff (!rst_n) !mon_snr_stb |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) !mon_snr_stb |=> $stable(
       {mon_snr_x, mon_snr_y, mon_snr_seq}
   ) || mon_snr_stb);
 
   scale_after_stb :
-  assert property (@(posedge clk) disable iff (!rst_n) !mon_snr_stb && !gain_load |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) !mon_snr_stb && !gain_load |=> $stable(
       mon_llr_scale
   ));
 
   // loss of signal moves only on a valid beat or when it is switched off
   los_on_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) !fe_sb[ZR_SB_VLD] && los_en |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) !fe_sb[ZR_SB_VLD] && los_en |=> $stable(
       mon_los
   ));
 
   los_off :
-  assert property (@(posedge clk) disable iff (!rst_n) !los_en |=> !mon_los);
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) !los_en |=> !mon_los);
 
 endmodule
 

@@ -21,6 +21,17 @@ module zr_mimo_chk (
   input logic [ZR_SB_W-1:0] win_sb;
   input logic [ZR_SB_W-1:0] mimo_sb;
 
+  // Wait for the first reset
+  // At the top level rst_n comes from the reset synchronizer, whose flops
+  // hold random values until the first clock edge of a run from random
+  // initial state. The checks start one edge after an edge that met rst_n
+  // low, and the flag is cleared by an initial block, not by rst_n.
+  bit rst_seen;
+
+  initial rst_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) rst_seen <= 1'b1;
+
   logic [ZR_SB_W-1:0] sb_pipe[ZR_LAT_MIMO];
   logic [1:0] fill;
 
@@ -39,15 +50,15 @@ module zr_mimo_chk (
   end
 
   a_sb_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       (fill == 2'(ZR_LAT_MIMO)) |-> (mimo_sb == sb_pipe[ZR_LAT_MIMO-1]));
 
   a_sb_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       (fill != 2'(ZR_LAT_MIMO)) |-> (mimo_sb == '0));
 
   a_pre_off :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_seen)
       upd_taps_pre |-> (int'(upd_taps_off) < ZR_LANES));
 
   // Check each tap against its stored width
@@ -57,7 +68,7 @@ module zr_mimo_chk (
       wire [ZR_TAP_W-Width:0] upper = upd_taps[c*ZR_COEF_W+part*ZR_TAP_W+Width-1+:ZR_TAP_W-Width+1];
 
       a_tap_width :
-      assert property (@(posedge clk) disable iff (!rst_n) ((&upper) || !(|upper)));
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_seen) ((&upper) || !(|upper)));
     end
   end
 
