@@ -119,12 +119,13 @@ Long runs                            The top-level lockstep runs are 2,000 to 20
 Reference table in measurements      ``make measure-amp``, ``make measure-bound`` and ``make
                                      measure-foe`` run the model with the reference table, because
                                      their scripts pass no tap table.
-Bench optimization                   The 52-lane benches compile their C++ at ``-O0``, because their
-                                     build was not timed at ``-O1``, and the 8-lane benches compile
-                                     the initial process of the testbench at ``-O0``, because an
-                                     earlier ``-O1`` build differed from the model for a cause that
-                                     was not found. ``make tb-opt``, every file at ``-O1``, was not
-                                     run.
+Bench optimization                   Every top-level bench compiles the initial process of the
+                                     testbench, one coroutine of about 400,000 lines of C++, at
+                                     ``-O0``, because gcc 12 had not finished it at ``-O1`` after 25
+                                     minutes of processor time. ``make tb-opt``, every file at
+                                     ``-O1``, was therefore not completed, and a fault of that file
+                                     at ``-O1`` is not ruled out. The earlier ``-O1`` difference from
+                                     the model was not reproduced (Run time in the test plan).
 Unit references                      zr_foe, zr_cpr and zr_dmap meet the C model only as a chain and
                                      zr_mon only at the top level, because their unit references were
                                      written from the chapters.

@@ -358,6 +358,12 @@ lockstep-52-ref  reference 12 min 78 s   4,287  Bit-exact, X 16.84 dB, Y 16.84 d
                                                 no quadrant change, pass
 ================ ========= ====== ====== ====== ==================================
 
+Both benches now compile the design at ``-O1``. ``lockstep-52`` was run
+again that way on the current RTL with every unit checker bound. It was
+bit-exact over the same 4,287 cycles with the same outcome, no assertion
+failed, and the run took 32 s of processor time. Its compile jobs took up
+to 4.5 GB and Verilator 6.5 GB.
+
 Double-precision model
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -651,14 +657,23 @@ minutes on 2. ``dv/regress.sh`` runs as many tests at a time as there are
 cores and starts the longest first. Every Verilator build compiles through
 ccache, and a mutant row shares the model and channel libraries and the
 cache of the tree. The short unit benches are built at ``-O0`` in one
-compiler run. The 8-lane top-level benches compile the design at ``-O1``
-and the slow files and the initial process of the testbench at ``-O0``
-(``mk/tb_make.sh``). An earlier ``-O1`` build differed from the model from
-cycle 29 after reset. The difference could not be reproduced with the
-design at ``-O1``, and its cause was not found. The initial process of the
-testbench, one coroutine of about 400,000 lines, was not compiled at
-``-O1``, so a compiler fault in it is not ruled out, and it stays at
-``-O0``.
+compiler run. Every top-level bench, at 8 and at 52 lanes, compiles the
+design at ``-O1`` and the slow files and the initial process of the
+testbench at ``-O0`` (``mk/tb_make.sh``). The initial process is one
+coroutine of about 400,000 lines of C++. gcc 12 had not finished it at
+``-O1`` after 1,502 s of processor time, still in its early SSA passes, so
+``make tb-opt`` (every file at ``-O1``) was not completed, and the file
+stays at ``-O0``.
+
+An earlier ``-O1`` build differed from the model from cycle 29 after
+reset. The difference was not reproduced, and its cause was not found.
+With the design at ``-O1`` every ``top-lock-*`` test matches the model in
+every cycle, and ``lockstep-52`` gives its ``-O0`` outcome to the last digit. ``model-san`` runs the
+model and channel libraries under the address and undefined-behaviour
+sanitizers through the model self-test and two lockstep tests, and
+valgrind (memcheck) found no read of an undefined value over
+``top-lock-noise``. ``top-lock-preload`` and ``top-lock-sing`` give the
+same results with the heap filled with two patterns (``MALLOC_PERTURB_``).
 
 ===== ====== ===================== ===========================================
 Cores Tests  Wall time             Conditions

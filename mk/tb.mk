@@ -13,10 +13,8 @@ TB_VFLAGS = --binary --timing --timescale 1ps/1ps --assert -Wno-fatal --x-assign
 TB_VFLAGS += $(if $(shell grep -ls win_alt_xi rtl/top/zr_top.v),-DZR_TB_WIN_ALT)
 
 # Compile the design at -O1, and the slow files and the initial process of
-# the testbench at -O0 (see mk/tb_make.sh). The 52-lane benches stay at -O0,
-# because their build was not timed at -O1.
+# the testbench at -O0 (see mk/tb_make.sh)
 TB_OPT = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-TB_NOOPT = OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # Unoptimized C++ for the benches that Verilator builds in one step
 TB_OPT0 = -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
@@ -48,12 +46,54 @@ define TB_BUILD
 endef
 
 $(TB_DIR)/l%/Vzr_tb_top: $(TB_DEPS) $(TB_DIR)/zr_regs.svh mk/tb_make.sh
-	$(call TB_BUILD,l$*,$* lane testbench,-DZR_CFG_LANES=$*,$(if $(filter 52,$*),$(TB_NOOPT),$(TB_OPT)))
+	$(call TB_BUILD,l$*,$* lane testbench,-DZR_CFG_LANES=$*,$(TB_OPT))
 
 # The libraries lock and check themselves
 .PHONY: tb-lib-model tb-lib-chan
 tb-lib-model: $(MODEL_LIB)
 tb-lib-chan: $(CHAN_LIB)
+
+# The model and channel libraries built with the address and undefined
+# behaviour sanitizers, for the model-san test. The sanitizer runtimes are
+# preloaded, because the bench and Python load the libraries with dlopen.
+SAN_DIR := $(BUILD)/model-san
+SAN_CFLAGS := -g -fno-omit-frame-pointer -fsanitize=address,undefined -fno-sanitize-recover=all
+SAN_ENV = ASAN_OPTIONS=detect_leaks=0:abort_on_error=1 UBSAN_OPTIONS=print_stacktrace=1 \
+	LD_PRELOAD="$$(gcc -print-file-name=libasan.so) $$(gcc -print-file-name=libubsan.so)"
+
+$(SAN_DIR)/libzr_model.so: $(MODEL_SRC) $(MODEL_HDR) $(MODEL_DIR)/zr_params_gen.h
+	@mkdir -p $(@D)
+	@echo "model-san: building $@"
+	@gcc $(MODEL_CFLAGS) $(SAN_CFLAGS) -shared -o $@.new $(MODEL_SRC) -lm && mv -f $@.new $@
+
+$(SAN_DIR)/libzr_chan.so: dv/model/zr_channel.c dv/model/zr_channel.h
+	@mkdir -p $(@D)
+	@echo "model-san: building $@"
+	@gcc $(CHAN_CFLAGS) $(SAN_CFLAGS) -shared -o $@.new dv/model/zr_channel.c -lm && mv -f $@.new $@
+
+# Run the model self-test, the noise lockstep test and a lockstep test
+# through the channel on the sanitized libraries. Any report ends the run.
+TESTS += model-san
+.PHONY: test-model-san
+test-model-san: $(SAN_DIR)/libzr_model.so $(SAN_DIR)/libzr_chan.so $(TB_DIR)/l8/Vzr_tb_top
+	@echo "model-san: model self-test"
+	@$(SAN_ENV) python3 dv/model/zr_model.py --selftest --lib $(SAN_DIR)/libzr_model.so --lanes 4 8 \
+	  --regs doc/registers.rst --taps rtl/include/zr_taps_test.vh >$(SAN_DIR)/selftest.log 2>&1 \
+	  || { tail -30 $(SAN_DIR)/selftest.log; echo "TEST FAIL: model-san self-test"; exit 1; }
+	@grep -q '^TEST PASS' $(SAN_DIR)/selftest.log || { tail -30 $(SAN_DIR)/selftest.log; \
+	  echo "TEST FAIL: model-san self-test"; exit 1; }
+	@echo "model-san: noise lockstep"
+	@cd $(CURDIR) && $(SAN_ENV) $(TB8) +model_lib=$(SAN_DIR)/libzr_model.so +lockstep +test=lock-noise \
+	  +seed=11 +cycles=3000 +watchdog=20000 +verilator+coverage+file+$(SAN_DIR)/coverage.dat \
+	  >$(SAN_DIR)/lock-noise.log 2>&1; grep -q '^TEST PASS' $(SAN_DIR)/lock-noise.log \
+	  || { tail -30 $(SAN_DIR)/lock-noise.log; echo "TEST FAIL: model-san noise lockstep"; exit 1; }
+	@echo "model-san: lockstep through the channel"
+	@cd $(CURDIR) && $(SAN_ENV) $(TB8) +model_lib=$(SAN_DIR)/libzr_model.so +chan_lib=$(SAN_DIR)/libzr_chan.so \
+	  +lockstep +test=lock-preload +source=chan +chan=conv +cycles=2000 +watchdog=40000 \
+	  +verilator+coverage+file+$(SAN_DIR)/coverage.dat >$(SAN_DIR)/lock-preload.log 2>&1; \
+	  grep -q '^TEST PASS' $(SAN_DIR)/lock-preload.log \
+	  || { tail -30 $(SAN_DIR)/lock-preload.log; echo "TEST FAIL: model-san channel lockstep"; exit 1; }
+	@echo "TEST PASS model-san"
 
 # The same 8-lane bench with every file at -O1, the initial process included
 $(TB_DIR)/opt8/Vzr_tb_top: $(TB_DEPS) $(TB_DIR)/zr_regs.svh mk/tb_make.sh
@@ -152,7 +192,8 @@ test-top-lock-los: $(TB8) $(LOCK_LIBS)
 # testbench passed, because the pipe hides the status of the testbench
 TB_VERDICT = 2>&1 | tee $(1); grep -q '^TEST PASS' $(1)
 
-# Bit-exact run on the optimized build, kept out of CI for its build time
+# Bit-exact run on the build with every file at -O1, kept out of CI because
+# gcc spends more than 25 minutes of processor time on the initial process
 tb-opt: $(TB_DIR)/opt8/Vzr_tb_top tb-lib-model
 	@cd $(CURDIR) && $(TB_DIR)/opt8/Vzr_tb_top +model_lib=$(TB_MODEL) +lockstep +test=lock-noise \
 	  +seed=11 +cycles=3000 +watchdog=20000 $(call TB_VERDICT,$(TB_DIR)/opt8/run.log)
@@ -168,7 +209,7 @@ TB52_REF := $(TB_DIR)/l52-ref/Vzr_tb_top
 
 $(TB52_REF): $(TB_DEPS) $(TB_DIR)/zr_regs.svh mk/tb_make.sh
 	$(call TB_BUILD,l52-ref,52 lane testbench with the reference tap table,-DZR_CFG_LANES=52 \
-	  -DZR_CFG_TAPS_REF,$(TB_NOOPT))
+	  -DZR_CFG_TAPS_REF,$(TB_OPT))
 
 .PHONY: lockstep-52-ref
 lockstep-52-ref: $(TB52_REF) $(LOCK_LIBS)
