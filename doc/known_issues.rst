@@ -120,12 +120,14 @@ Reference table in measurements      ``make measure-amp``, ``make measure-bound`
                                      measure-foe`` run the model with the reference table, because
                                      their scripts pass no tap table.
 Bench optimization                   Every top-level bench compiles the initial process of the
-                                     testbench, one coroutine of about 400,000 lines of C++, at
-                                     ``-O0``, because gcc 12 had not finished it at ``-O1`` after 25
-                                     minutes of processor time. ``make tb-opt``, every file at
-                                     ``-O1``, was therefore not completed, and a fault of that file
-                                     at ``-O1`` is not ruled out. The earlier ``-O1`` difference from
-                                     the model was not reproduced (Run time in the test plan).
+                                     testbench, one coroutine of about 400,000 lines of C++, and the
+                                     slow files at ``-O0``, because gcc 12 had not finished the
+                                     first after 25 minutes of processor time at ``-O1`` and one
+                                     group of the second after 18 minutes. ``make tb-opt``, every
+                                     file at ``-O1``, was therefore not completed, and a fault of
+                                     these files at ``-O1`` is not ruled out. The earlier ``-O1``
+                                     difference from the model was not reproduced (Run time in the
+                                     test plan).
 Unit references                      zr_foe, zr_cpr and zr_dmap meet the C model only as a chain and
                                      zr_mon only at the top level, because their unit references were
                                      written from the chapters.

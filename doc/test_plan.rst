@@ -661,9 +661,10 @@ compiler run. Every top-level bench, at 8 and at 52 lanes, compiles the
 design at ``-O1`` and the slow files and the initial process of the
 testbench at ``-O0`` (``mk/tb_make.sh``). The initial process is one
 coroutine of about 400,000 lines of C++. gcc 12 had not finished it at
-``-O1`` after 1,502 s of processor time, still in its early SSA passes, so
-``make tb-opt`` (every file at ``-O1``) was not completed, and the file
-stays at ``-O0``.
+``-O1`` after 1,502 s of processor time, still in its early SSA passes, and
+one of the two groups of slow files of the 8-lane bench, the code that
+runs once at construction, not after 1,096 s. ``make tb-opt`` (every file
+at ``-O1``) was therefore not completed, and these files stay at ``-O0``.
 
 An earlier ``-O1`` build differed from the model from cycle 29 after
 reset. The difference was not reproduced, and its cause was not found.

@@ -194,6 +194,7 @@ TB_VERDICT = 2>&1 | tee $(1); grep -q '^TEST PASS' $(1)
 
 # Bit-exact run on the build with every file at -O1, kept out of CI because
 # gcc spends more than 25 minutes of processor time on the initial process
+# and more than 18 on one group of the slow files
 tb-opt: $(TB_DIR)/opt8/Vzr_tb_top tb-lib-model
 	@cd $(CURDIR) && $(TB_DIR)/opt8/Vzr_tb_top +model_lib=$(TB_MODEL) +lockstep +test=lock-noise \
 	  +seed=11 +cycles=3000 +watchdog=20000 $(call TB_VERDICT,$(TB_DIR)/opt8/run.log)
