@@ -84,6 +84,9 @@ mon-l4, mon-l8     Every zr_mon output in every cycle: SNR and LLR scale,
                    states, loss of signal through both thresholds, the
                    singularity with its hold-off, restarts, setting and
                    format commits, valid gaps, a reset in mid-traffic
+model-san          The model and channel libraries built with the address
+                   and undefined-behaviour sanitizers, through the model
+                   self-test, top-lock-noise and top-lock-preload
 ================== ==========================================================
 
 Top-level tests
