@@ -101,6 +101,9 @@ mutant-NN          Row ``NN`` of the mutant table, killed by its test on a
                    copy of the tree (Mutants)
 mutant-eqy-NN      Row ``NN`` against the product with eqy. Outside ``make
                    test``, because a killed control row also passes it
+model-san          The model and channel libraries built with the address
+                   and undefined-behaviour sanitizers, through the model
+                   self-test, top-lock-noise and top-lock-preload
 ================== ==========================================================
 
 Top-level tests
@@ -307,6 +310,42 @@ top-review-slip           A scout pass finds a beat on ``cpr_*`` with one
                           SLIP_IDX must match the scout
 ========================= =====================================================
 
+Bound checkers
+~~~~~~~~~~~~~~
+
+The concurrent assertions of each unit sit in a checker in ``dv/checkers``
+that binds itself to the unit's module. A unit bench compiles the checkers
+of its units, and the top-level bench compiles all of them through
+``dv/tb/zr_tb.f``, so every ``top-*`` test, every ``rand-top-*`` run and
+``lockstep-52`` run with every assertion on. A failed assertion stops the
+run with status 1.
+
+================= ============ ================================================
+Checker           Bound to     Unit tests
+================= ============ ================================================
+zr_top_chk        zr_top       Top level only
+zr_csr_chk        zr_csr       ``csr-*`` only, bound by the unit bench
+zr_fe_chk         zr_fe        fe-l4, fe-l8
+zr_tr_chk         zr_tr        tr-l4, tr-l8
+zr_win_chk        zr_win       win-l4, win-l8, rand-win-l4
+zr_mimo_chk       zr_mimo      ``mimo-*``, rand-mimo-l4
+zr_err_chk        zr_err       err-l4, err-l8, err-l52
+zr_upd_chk        zr_upd       ``upd-*``, ``upd-reinit-*``
+zr_upd_reinit_chk zr_upd       ``upd-reinit-*``
+zr_foe_chk        zr_foe       foe-l4, foe-l8
+zr_cpr_chk        zr_cpr       cpr-l4, cpr-l8
+zr_dmap_chk       zr_dmap      dmap-l4, dmap-l8
+zr_mon_chk        zr_mon       mon-l4, mon-l8
+zr_recip_chk      zr_recip     mon-recip, mon-l4, mon-l8 (at the top level
+                               also the instance in zr_upd_reinit)
+================= ============ ================================================
+
+A unit checker starts one clock edge after an edge that met the unit's
+``rst_n`` low. At the top level that reset comes from the reset
+synchronizer, which holds a random value until the first edge of a run
+from random initial state, so a checker that started at the first edge
+would check random register contents.
+
 Random initial state
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -355,6 +394,12 @@ lockstep-52      product   17 min 64 s   4,287  Bit-exact, X 16.38 dB, Y 16.71 d
 lockstep-52-ref  reference 12 min 78 s   4,287  Bit-exact, X 16.84 dB, Y 16.84 dB,
                                                 no quadrant change, pass
 ================ ========= ====== ====== ====== ==================================
+
+Both benches now compile the design at ``-O1``. ``lockstep-52`` was run
+again that way on the current RTL with every unit checker bound. It was
+bit-exact over the same 4,287 cycles with the same outcome, no assertion
+failed, and the run took 32 s of processor time. Its compile jobs took up
+to 4.5 GB and Verilator 6.5 GB.
 
 Double-precision model
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -652,14 +697,24 @@ minutes on 2. ``dv/regress.sh`` runs as many tests at a time as there are
 cores and starts the longest first. Every Verilator build compiles through
 ccache, and a mutant row shares the model and channel libraries and the
 cache of the tree. The short unit benches are built at ``-O0`` in one
-compiler run. The 8-lane top-level benches compile the design at ``-O1``
-and the slow files and the initial process of the testbench at ``-O0``
-(``mk/tb_make.sh``). An earlier ``-O1`` build differed from the model from
-cycle 29 after reset. The difference could not be reproduced with the
-design at ``-O1``, and its cause was not found. The initial process of the
-testbench, one coroutine of about 400,000 lines, was not compiled at
-``-O1``, so a compiler fault in it is not ruled out, and it stays at
-``-O0``.
+compiler run. Every top-level bench, at 8 and at 52 lanes, compiles the
+design at ``-O1`` and the slow files and the initial process of the
+testbench at ``-O0`` (``mk/tb_make.sh``). The initial process is one
+coroutine of about 400,000 lines of C++. gcc 12 had not finished it at
+``-O1`` after 1,502 s of processor time, still in its early SSA passes, and
+one of the two groups of slow files of the 8-lane bench, the code that
+runs once at construction, not after 1,096 s. ``make tb-opt`` (every file
+at ``-O1``) was therefore not completed, and these files stay at ``-O0``.
+
+An earlier ``-O1`` build differed from the model from cycle 29 after
+reset. The difference was not reproduced, and its cause was not found.
+With the design at ``-O1`` every ``top-lock-*`` test matches the model in
+every cycle, and ``lockstep-52`` gives its ``-O0`` outcome to the last digit. ``model-san`` runs the
+model and channel libraries under the address and undefined-behaviour
+sanitizers through the model self-test and two lockstep tests, and
+valgrind (memcheck) found no read of an undefined value over
+``top-lock-noise``. ``top-lock-preload`` and ``top-lock-sing`` give the
+same results with the heap filled with two patterns (``MALLOC_PERTURB_``).
 
 ===== ====== ===================== ===========================================
 Cores Tests  Wall time             Conditions
