@@ -242,7 +242,7 @@ Address Register       Bits   Field         Reset     Port
 0x154   ERR_AMP_TGT    31:16  QPSK          6400      ``csr_amp_qpsk``
 0x158   ERR_LADDER     15:0   RUNG_BEATS    2048      ``csr_rung_beats``
 0x160   UPD_CTRL       1:0    MSEL          see below ``csr_upd_msel``
-0x160   UPD_CTRL       11:8   STEP          7         ``csr_upd_step``
+0x160   UPD_CTRL       11:8   STEP          8         ``csr_upd_step``
 0x160   UPD_CTRL       19:16  FREEZE        0         ``csr_upd_freeze``
 0x160   UPD_CTRL       27:24  LEAK          0         ``csr_upd_leak``
 0x164   UPD_SPIKE      15:0   SPIKE         24576     ``csr_upd_spike``
@@ -294,7 +294,7 @@ ERR_QAM_THR_HI 0x00003800
 ERR_AMP        0x0000000C
 ERR_AMP_TGT    0x19001100
 ERR_LADDER     0x00000800
-UPD_CTRL       0x00000703 (0x00000702 at 4 lanes)
+UPD_CTRL       0x00000803 (0x00000802 at 4 lanes)
 UPD_SPIKE      0x00006000
 UPD_LADDER     0x00000005
 FOE_CTRL       0x000A0501

@@ -317,7 +317,7 @@
   ((unsigned)(lanes) | ((unsigned)ZR_UPD_LANES_OF(lanes) << 8))
 #define ZR_MSEL_RESET(lanes) \
   (ZR_UPD_LANES_OF(lanes) >= 8 ? 3u : ZR_UPD_LANES_OF(lanes) >= 4 ? 2u : 1u)
-#define ZR_UPD_CTRL_RESET(lanes) (0x00000700u | ZR_MSEL_RESET(lanes))
+#define ZR_UPD_CTRL_RESET(lanes) (0x00000800u | ZR_MSEL_RESET(lanes))
 
 /* Commit lead: an arm needs S >= I + ZR_CMT_LEAD_BEATS * lanes */
 #define ZR_CMT_LEAD_BEATS 3

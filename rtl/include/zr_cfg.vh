@@ -71,7 +71,7 @@ localparam integer ZR_MSEL_W = 2;
 localparam integer ZR_STEP_W = 4;
 localparam integer ZR_LEAK_W = 4;
 localparam integer ZR_RST_MSEL = (ZR_UPD_LANES >= 8) ? 3 : (ZR_UPD_LANES >= 4) ? 2 : 1;
-localparam integer ZR_RST_STEP = 7;
+localparam integer ZR_RST_STEP = 8;
 localparam integer ZR_RST_FREEZE = 0;
 localparam integer ZR_RST_LEAK = 0;
 localparam integer ZR_RST_SPIKE = 24576;
