@@ -5,10 +5,15 @@ GA_LIBS := $(BUILD)/model/libzr_model.so $(BUILD)/chan/libzr_chan.so
 GA_PY := ZR_MODEL_LIB=$(BUILD)/model/libzr_model.so ZR_CHAN_LIB=$(BUILD)/chan/libzr_chan.so python3 -u dv/py
 GA_WORKERS ?= 3
 GA_ARGS ?=
+# BER gap in dB of the reference formats at the reset settings (make measure-ber
+# MEASURE_TABLE=ref MEASURE_LANES=52), which sets how much a table may lose at
+# each point where they meet target 4
+GA_BER_GAPS ?= awgn-10=0.41 awgn-12=0.27 awgn-14=0.22 awgn-16=0.22 awgn-18=0.27
 GA_STATE ?= dv/ga/ga_state.json
 GA_SMOKE_FAST := lanes=8 awgn_beats=600 awgn_from=300 awgn_group=1 awgn_stride=2 \
   conv_beats=800 conv_from=400 \
-  qpsk_warm=1000 qpsk_lead=300 qpsk_after=400
+  qpsk_warm=1000 qpsk_lead=300 qpsk_after=400 \
+  track8_window=128 conv8_beats=800 conv8_early=600 rot8_beats=600 qpsk8_switch=500 qpsk8_after=400
 TARGET1_TABLE ?= rtl/include/zr_taps_prod.vh
 TARGET1_ARGS ?=
 
@@ -27,7 +32,7 @@ endef
 ga: $(GA_LIBS)
 	@mkdir -p $(GA_DIR)
 	@set -o pipefail; $(GA_PY)/ga_search.py --workers $(GA_WORKERS) --out $(GA_DIR) \
-	  --state $(GA_STATE) $(GA_ARGS) 2>&1 | tee $(GA_DIR)/ga.log
+	  --state $(GA_STATE) --ber-gaps $(GA_BER_GAPS) $(GA_ARGS) 2>&1 | tee $(GA_DIR)/ga.log
 	$(call GA_TABLE,$(GA_DIR))
 
 # A few generations, to check the path from search to table

@@ -14,6 +14,8 @@ NTAPS = 21
 REFERENCE_BW = [15] * NCOEF
 AWGN_POINTS = ("awgn-10", "awgn-12", "awgn-14", "awgn-16", "awgn-18")
 TRACKING = ("conv", "conv-qpsk")
+# 8-lane runs of the top-level tests, scored against their output SNR floor
+TRACK8 = ("conv-8", "conv-8-early", "rot-fast-8", "conv-qpsk-8")
 BLOCK = 512
 TAP_WINDOW = 0x800
 
@@ -283,6 +285,12 @@ FAST_DEFAULTS = {
     "qpsk_lead": 400,
     "qpsk_after": 34000,
     "qpsk_from": 64,
+    "track8_window": 1024,
+    "conv8_beats": 8000,
+    "conv8_early": 5200,
+    "rot8_beats": 6000,
+    "qpsk8_switch": 5120,
+    "qpsk8_after": 5200,
 }
 
 # Ladder of the AWGN points after the warm start: RDE and the final step at once
@@ -310,6 +318,24 @@ def fast_plan(fast):
     for spec in specs:
         spec["lanes"] = lanes
         spec["settle"] = fast["settle"]
+
+    # Add the 8-lane runs, each scored on its last window per polarization
+    window = fast["track8_window"]
+    switch = fast["qpsk8_switch"] * 8
+    qpsk_beats = fast["qpsk8_switch"] + fast["qpsk8_after"]
+    specs.append({"channel": "conv-8", "chan": "conv", "kind": "cold",
+                  "beats": fast["conv8_beats"], "score_from": fast["conv8_beats"] - window})
+    specs.append({"channel": "conv-8-early", "chan": "conv", "kind": "cold",
+                  "beats": fast["conv8_early"], "score_from": fast["conv8_early"] - window})
+    specs.append({"channel": "rot-fast-8", "chan": "rot-fast", "kind": "cold",
+                  "beats": fast["rot8_beats"], "score_from": fast["rot8_beats"] - window})
+    specs.append({"channel": "conv-qpsk-8", "chan": "conv-qpsk", "kind": "cold-switch",
+                  "beats": qpsk_beats, "score_from": qpsk_beats - window, "switch": switch,
+                  "overrides": {"switch_sym": switch}})
+    for spec in specs[-len(TRACK8):]:
+        spec["lanes"] = 8
+        spec["settle"] = 0
+        spec["per_pol"] = True
     return specs
 
 
@@ -322,11 +348,25 @@ def capture(spec):
     committed on the switch symbol.
     """
     lanes = spec["lanes"]
-    link = EvalLink(lanes, spec["channel"], REFERENCE_BW, [0] * NCOEF, spec.get("overrides"))
+    link = EvalLink(lanes, spec.get("chan", spec["channel"]), REFERENCE_BW, [0] * NCOEF,
+                    spec.get("overrides"))
     if spec["kind"] == "cold":
         link.run(2)
         link.start_recording(spec["beats"] + 1)
         link.run(spec["beats"])
+        first = spec["score_from"] * lanes
+    elif spec["kind"] == "cold-switch":
+        # Start cold in QPSK and commit 16QAM on the switch symbol, as lock-format does
+        link.run(2)
+        link.start_recording(spec["beats"] + 1)
+        link.commit({"MODE": 0})
+        lead = spec["switch"] - 4 * lanes * 16
+        link.run(max(0, lead // lanes - link.cycle))
+        z, tx, _ = link.equalizer()
+        count = min(8192, len(z[0]) // 2)
+        delay = zl.align(z, tx, len(z[0]) - count - 256, count, max_delay=64)[0][1]
+        link.commit({"MODE": 1}, at=spec["switch"] + delay)
+        link.run(link.rec_cycle + spec["beats"] - link.cycle)
         first = spec["score_from"] * lanes
     else:
         if spec["kind"] == "switch":
@@ -347,7 +387,8 @@ def capture(spec):
     sing = link.model.lib.zr_eval_sing_count(link.rec_base, link.rec_count)
     out = {"channel": spec["channel"], "rec": link.rec[:link.rec_count * link.rec_size].copy(),
            "count": link.rec_count, "rec_cycle": link.rec_cycle, "first": first,
-           "tx": tx, "fmt": fmt, "cfg": link.cfg, "lanes": lanes, "sing": sing}
+           "tx": tx, "fmt": fmt, "cfg": link.cfg, "lanes": lanes, "sing": sing,
+           "per_pol": spec.get("per_pol", False)}
     link.close()
     return out
 
@@ -526,9 +567,10 @@ def score(record, plan, z, beats, mapping=None):
         found = [tuple(m) for m in found]
     mapping = found
 
-    # Score the groups, both polarizations together
+    # Score the groups, both polarizations together, or the worse of the two
     half = zl.phase_half_window(record["cfg"])
-    signal = error = 0.0
+    signal = np.zeros(2)
+    error = np.zeros(2)
     symbols = 0
     for first, last, lo, hi in plan["groups"]:
         zs = segment(z, beats, plan, lanes, lo, hi)
@@ -536,10 +578,13 @@ def score(record, plan, z, beats, mapping=None):
         for p in range(2):
             rp = zl.zc.normalize(ref[p], np.maximum(ref_fmt[p], 0))
             s, e = block_sums(zs[p], rp, half, first - lo, last - lo, BLOCK)
-            signal += s
-            error += e
+            signal[p] += s
+            error[p] += e
         symbols += last - first
-    snr = 10.0 * np.log10(signal / max(error, 1e-30))
+    if record.get("per_pol"):
+        snr = min(10.0 * np.log10(signal / np.maximum(error, 1e-30)))
+    else:
+        snr = 10.0 * np.log10(signal.sum() / max(error.sum(), 1e-30))
     return float(snr), mapping, symbols
 
 
@@ -626,6 +671,8 @@ class FastEvaluator(Evaluator):
         return True
 
     def stride(self, channel):
+        if channel in TRACK8:
+            return 1, 1
         return self.fast["awgn_group"], self.fast["awgn_stride"]
 
     def start(self):

@@ -17,7 +17,8 @@ import ga_eval as ge
 import zr_link as zl
 
 UPPER = 15
-CHANNELS = ge.AWGN_POINTS + ge.TRACKING
+CHANNELS = ge.AWGN_POINTS + ge.TRACKING + ge.TRACK8
+TARGET4_DB = 0.3
 STATE_FORMAT = "zr-ga-state 1"
 
 # Sources whose arithmetic a score depends on
@@ -26,7 +27,7 @@ FINGERPRINT_GLOBS = ("dv/model/*.c", "dv/model/*.h", "dv/model/*.py",
                      "rtl/include/zr_cfg.vh", "rtl/include/gen_tap_tables.py")
 # Settings that a resumed search must share with the checkpoint
 SEARCH_KEYS = ("population", "crossover", "elite", "mutation", "threshold", "penalty", "seed",
-               "score", "lanes", "beats")
+               "score", "lanes", "beats", "track8_threshold", "ber_gaps")
 
 
 def log(text):
@@ -50,11 +51,7 @@ class Search:
 
     def fitness(self, bw, losses):
         """Total fractional bits plus the penalty of every constraint over the threshold."""
-        loss, mean = losses
-        over = max(0.0, mean - self.args.threshold)
-        for name in ge.TRACKING:
-            over += max(0.0, loss[name] - self.args.threshold)
-        return self.cost(bw) + self.args.penalty * over
+        return self.cost(bw) + self.args.penalty * excess(self.args, losses)
 
     def initial(self):
         """The reference table, then tables drawn between a random floor and the top."""
@@ -189,11 +186,12 @@ class Search:
             self.history.append({"generation": gen, "best_fitness": round(fit, 4),
                                  "cost": self.cost(bw), "mean_loss": ls[1],
                                  "conv": ls[0]["conv"], "conv_qpsk": ls[0]["conv-qpsk"],
+                                 "lanes8": worst8(ls[0]),
                                  "evaluated": fresh, "seconds": round(elapsed, 1)})
             log("ga: generation %d, best fitness %.2f (%d bits, AWGN loss %.3f dB, conv %.3f dB, "
-                "conv-qpsk %.3f dB), %d new tables, %.1f s, %.2f s of CPU time per table"
-                % (gen, fit, self.cost(bw), ls[1], ls[0]["conv"], ls[0]["conv-qpsk"],
-                   fresh, elapsed, cpu))
+                "conv-qpsk %.3f dB, 8 lanes %.3f dB), %d new tables, %.1f s, %.2f s of CPU time "
+                "per table" % (gen, fit, self.cost(bw), ls[1], ls[0]["conv"], ls[0]["conv-qpsk"],
+                               worst8(ls[0]), fresh, elapsed, cpu))
             self.generation = gen + 1
             self.finished = self.generation >= self.args.generations
             if not self.finished:
@@ -213,6 +211,31 @@ class Search:
                     "finished" % (self.generation, self.args.generations))
                 break
         return best, time.time() - started
+
+
+def excess(args, losses):
+    """Sum in dB by which a table breaks the constraints of the score.
+
+    The average AWGN loss and the 52-lane tracking runs keep the threshold
+    of target 1. Each 8-lane run keeps its own threshold against the
+    reference formats. An AWGN point at which the reference formats meet
+    target 4 (gap from ber_gaps) may lose only what is left of the 0.3 dB.
+    """
+    loss, mean = losses
+    over = max(0.0, mean - args.threshold)
+    for name in ge.TRACKING:
+        over += max(0.0, loss[name] - args.threshold)
+    for name in ge.TRACK8:
+        over += max(0.0, loss[name] - args.track8_threshold)
+    for name, gap in sorted(args.ber_gaps.items()):
+        if gap <= TARGET4_DB:
+            over += max(0.0, loss[name] - (TARGET4_DB - gap))
+    return over
+
+
+def worst8(loss):
+    """Worst loss of the 8-lane runs, NaN for a score without them."""
+    return max((loss[name] for name in ge.TRACK8 if name in loss), default=float("nan"))
 
 
 def check_state(args, path, changed_ok=False):
@@ -337,6 +360,11 @@ def arguments(argv=None):
                         help="probability that a child gets one random gene")
     parser.add_argument("--threshold", type=float, default=0.4, help="SNR loss threshold in dB")
     parser.add_argument("--penalty", type=float, default=1000.0, help="penalty factor, bits per dB")
+    parser.add_argument("--track8-threshold", type=float, default=0.3,
+                        help="SNR loss threshold of the 8-lane runs, worse polarization, in dB")
+    parser.add_argument("--ber-gaps", nargs="*", metavar="POINT=GAP",
+                        help="BER gap in dB of the reference formats at each AWGN point, "
+                             "from make measure-ber MEASURE_TABLE=ref")
     parser.add_argument("--guard", type=int, default=0,
                         help="sign bits kept above the measured tap range")
     parser.add_argument("--range-lanes", type=int, default=52,
@@ -383,6 +411,11 @@ def arguments(argv=None):
         if args.stop_at <= now:
             args.stop_at += 86400
     args.state = args.state or os.path.join(args.out, "ga_state.json")
+    args.ber_gaps = {name: float(gap) for name, gap in
+                     (item.split("=") for item in args.ber_gaps or [])}
+    for name in args.ber_gaps:
+        if name not in ge.AWGN_POINTS:
+            parser.error("no AWGN point %s" % name)
     args.fast_settings = dict(ge.FAST_DEFAULTS, **ge.SCORE_DEFAULTS)
     for item in args.fast or []:
         name, value = item.split("=")
@@ -458,8 +491,10 @@ def finish(args, ev, best, seconds):
     loss, mean = ev.losses(check)
     saturations = sum(r["counters"]["CNT_TAP_SAT"] for r in check)
     log("ga: with the redundant bits removed, average AWGN loss %.3f dB, conv %.3f dB, "
-        "conv-qpsk %.3f dB, %d tap saturations" % (mean, loss["conv"], loss["conv-qpsk"],
-                                                    saturations))
+        "conv-qpsk %.3f dB, 8 lanes %.3f dB, %d tap saturations"
+        % (mean, loss["conv"], loss["conv-qpsk"], worst8(loss), saturations))
+    log("ga: losses by channel %s" % ", ".join("%s %.3f" % (name, loss[name]) for name in CHANNELS
+                                                if name in loss))
     return {"bw": bw, "d": d, "fitness": fit, "cost": sum(bw),
             "loss": losses[0], "mean_loss": losses[1],
             "loss_range_runs": loss_full, "mean_loss_range_runs": mean_full,
@@ -480,8 +515,8 @@ def picked(search, text):
     if fit != search.cost(bw):
         raise SystemExit("ga: --pick names a table over the loss threshold (fitness %.2f)" % fit)
     log("ga: picked table %s, %d fractional bits, average AWGN loss %.3f dB, conv %.3f dB, "
-        "conv-qpsk %.3f dB" % (text, sum(bw), losses[1], losses[0]["conv"],
-                                losses[0]["conv-qpsk"]))
+        "conv-qpsk %.3f dB, 8 lanes %.3f dB" % (text, sum(bw), losses[1], losses[0]["conv"],
+                                                 losses[0]["conv-qpsk"], worst8(losses[0])))
     return fit, bw, losses
 
 
