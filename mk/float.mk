@@ -28,4 +28,5 @@ BOUND_ARGS ?=
 measure-bound: $(FLOAT_LIBS)
 	@OPENBLAS_NUM_THREADS=1 OMP_NUM_THREADS=1 ZR_MODEL_LIB=$(BUILD)/model/libzr_model.so \
 	  ZR_CHAN_LIB=$(BUILD)/chan/libzr_chan.so MEASURE_JOBS=$(NPROC) \
-	  python3 -u dv/py/measure_bound.py --lanes $(FLOAT_LANES) --beats $(BOUND_BEATS) --target $@ $(BOUND_ARGS)
+	  python3 -u dv/py/measure_bound.py --lanes $(FLOAT_LANES) --beats $(BOUND_BEATS) --table $(MEASURE_TABLE) \
+	  --target $@ $(BOUND_ARGS)

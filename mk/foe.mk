@@ -8,6 +8,6 @@ MEASURE_FOE_BEATS ?= 70000
 .PHONY: measure-foe
 measure-foe: $(BUILD)/model/libzr_model.so $(BUILD)/chan/libzr_chan.so
 	@for lanes in $(MEASURE_LANES); do \
-	  $(MEASURE_PY)/measure_foe.py --lanes $$lanes --beats $(MEASURE_FOE_BEATS) --target $@ \
+	  $(MEASURE_PY)/measure_foe.py --lanes $$lanes --beats $(MEASURE_FOE_BEATS) --table $(MEASURE_TABLE) --target $@ \
 	    $(if $(MEASURE_SET),--set $(MEASURE_SET)) || exit 1; \
 	done

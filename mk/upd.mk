@@ -115,7 +115,7 @@ MEASURE_AMP_LANES ?= 52
 .PHONY: measure-amp
 measure-amp: $(MEASURE_LIBS)
 	@for lanes in $(MEASURE_AMP_LANES); do \
-	  $(MEASURE_PY)/measure_amp.py --lanes $$lanes --target $@ $(if $(MEASURE_SET),--set $(MEASURE_SET)) || exit 1; \
+	  $(MEASURE_PY)/measure_amp.py --lanes $$lanes --table $(MEASURE_TABLE) --target $@ $(if $(MEASURE_SET),--set $(MEASURE_SET)) || exit 1; \
 	done
 
 # Check that synthesis keeps the input copies of every tap in a filter slice

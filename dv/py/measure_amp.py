@@ -55,19 +55,21 @@ def main():
                         help="fraction of the run left out as convergence")
     parser.add_argument("--workers", type=int, default=3)
     parser.add_argument("--channels", nargs="+", default=list(POINTS))
+    parser.add_argument("--table", default="prod", help="tap table: prod, ref, test or a file")
     parser.add_argument("--set", nargs="*", help="register settings REGISTER=value")
     parser.add_argument("--target", default="measure-amp", help="make target named in the output")
     args = parser.parse_args()
 
     settings = zl.parse_settings(args.set)
-    jobs = [{"lanes": args.lanes, "channel": name, "beats": args.beats, "settings": settings}
-            for name in args.channels]
-    zl.log("amp: %d runs of %d beats at %d lanes, %s"
-           % (len(jobs), args.beats, args.lanes, zl.describe(settings)))
+    jobs = [{"lanes": args.lanes, "channel": name, "beats": args.beats, "settings": settings,
+             "table": args.table} for name in args.channels]
+    zl.log("amp: %d runs of %d beats at %d lanes, %s table, %s"
+           % (len(jobs), args.beats, args.lanes, args.table, zl.describe(settings)))
     results = zl.run_all(jobs, workers=min(args.workers, len(jobs)))
 
     # Report the settled gains against the nominal levels
-    zl.log("amp: results of make %s, %d lanes, %s" % (args.target, args.lanes, zl.describe(settings)))
+    zl.log("amp: results of make %s, %d lanes, %s table, %s"
+           % (args.target, args.lanes, args.table, zl.describe(settings)))
     zl.log("amp: %-8s %6s %12s %12s %12s" % ("channel", "Es/N0", "equalizer", "FEC port", "FEC spread"))
     for result in results:
         eq = equalizer_gain(result, 1024)

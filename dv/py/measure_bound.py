@@ -48,6 +48,8 @@ def main():
     parser.add_argument("--rows", nargs="+", default=[row[0] for row in ROWS])
     parser.add_argument("--float-set", nargs="*", default=[],
                         help="NAME=value settings of the double-precision model")
+    parser.add_argument("--table", default="prod",
+                        help="tap table of the bit-accurate row: prod, ref, test or a file")
     parser.add_argument("--target", default="measure-bound", help="make target named in the output")
     args = parser.parse_args()
 
@@ -70,6 +72,7 @@ def main():
                 job["float_settings"] = dict(fields.get("float_settings", {}), **float_settings)
                 if model == "fixed":
                     job["settings"] = dict(mf.FIXED_SETTINGS)
+                    job["table"] = args.table
                 jobs.append(job)
     zl.log("bound: %d runs of %d beats at %d lanes" % (len(jobs), args.beats, args.lanes))
     results = zl.run_all_with(run_job, jobs)
@@ -85,8 +88,8 @@ def main():
             if key not in rows or row["eq"] > rows[key]["eq"]:
                 rows[key] = row
 
-    zl.log("bound: results of make %s, %d lanes, %d beats, second half scored"
-           % (args.target, args.lanes, args.beats))
+    zl.log("bound: results of make %s, %d lanes, %d beats, second half scored, %s table in the "
+           "bit-accurate row" % (args.target, args.lanes, args.beats, args.table))
     zl.log("bound: %-8s %-28s %6s %8s %8s %10s %7s %6s %7s"
            % ("channel", "equalizer", "phase", "eq SNR", "out SNR", "BER", "gap dB", "turns", "errors"))
     for name in args.channels:

@@ -22,7 +22,8 @@ def run(job):
     that switches to 16QAM gets MODE = 1 committed at the switch symbol, as
     zr_link.run_channel does, because zr_foe selects its rings by format.
     """
-    link = zl.Link(job["lanes"], job["channel"])
+    bw, d = zl.tap_table(job["table"])
+    link = zl.Link(job["lanes"], job["channel"], bw, d)
     settings = dict(job["settings"])
     if link.cfg["fmt"] == zc.QPSK:
         settings["MODE"] = 0
@@ -58,6 +59,7 @@ def main():
     parser.add_argument("--beats", type=int, default=40000)
     parser.add_argument("--channels", nargs="+")
     parser.add_argument("--limit-mhz", type=float, default=5.0, help="most settled residual")
+    parser.add_argument("--table", default="prod", help="tap table: prod, ref, test or a file")
     parser.add_argument("--set", nargs="*", help="register settings REGISTER=value")
     parser.add_argument("--workers", type=int, default=2)
     parser.add_argument("--target", default="measure-foe", help="make target named in the output")
@@ -65,14 +67,16 @@ def main():
 
     settings = zl.parse_settings(args.set)
     channels = args.channels or [cfg["name"] for cfg in zc.load_set()]
-    jobs = [{"lanes": args.lanes, "channel": name, "beats": args.beats, "settings": settings}
+    jobs = [{"lanes": args.lanes, "channel": name, "beats": args.beats, "settings": settings,
+             "table": args.table}
             for name in channels]
-    zl.log("foe: %d runs of %d beats at %d lanes, %s"
-           % (len(jobs), args.beats, args.lanes, zl.describe(settings)))
+    zl.log("foe: %d runs of %d beats at %d lanes, %s table, %s"
+           % (len(jobs), args.beats, args.lanes, args.table, zl.describe(settings)))
     with multiprocessing.Pool(min(args.workers, len(jobs))) as pool:
         results = pool.map(run, jobs)
 
-    zl.log("foe: results of make %s, %d lanes, %s" % (args.target, args.lanes, zl.describe(settings)))
+    zl.log("foe: results of make %s, %d lanes, %s table, %s"
+           % (args.target, args.lanes, args.table, zl.describe(settings)))
     zl.log("foe: FOE_FREQ less the offset over the second half of the run, MHz")
     zl.log("foe: %-11s %8s %8s %8s %6s" % ("channel", "mean", "rms", "worst", "reads"))
     failed = []
