@@ -19,19 +19,6 @@ Test                                 Reason
                                      the test. Its BER at 18 dB lies about 0.53 dB from the curve
                                      after 12,000 beats at 52 lanes, where the equalizer has not
                                      settled on its final step.
-``top-cover-m``                      Ends at 16.36 / 16.04 dB (X / Y) against the floor of 16.5 dB.
-``top-lock-cold``                    Ends at 16.39 / 16.16 dB (X / Y) against the floor of 16.5 dB.
-``top-lock-mkf``                     Ends at 16.56 / 16.16 dB (X / Y) against the floor of 16.5 dB.
-``top-lock-snap``                    Ends at 16.16 / 15.89 dB (X / Y) against the floor of 16.5 dB.
-``top-lock-foe-zero``                Ends at 16.11 / 16.83 dB (X / Y) against the floor of 16.5 dB.
-``top-lock-phase``                   Ends at 16.54 / 16.15 dB (X / Y) against the floor of 16.5 dB.
-``top-lock-trgain``                  Ends at 16.55 / 16.28 dB (X / Y) against the floor of 16.5 dB.
-``top-lock-los``                     Ends at 16.59 / 16.14 dB (X / Y) against the floor of 16.5 dB.
-``top-lock-format``                  Ends at 16.29 / 16.72 dB (X / Y) against the floor of 16.5 dB.
-                                     These nine 8-lane runs pass with the earlier product table of
-                                     956 fractional bits. The table of the 500-generation search
-                                     gives up 0.39 dB of output SNR (target 1 allows 0.4 dB) and
-                                     converges slower, so these short runs end under the floor.
 ==================================== ================================================================
 
 Function and performance
@@ -40,22 +27,25 @@ Function and performance
 ==================================== ================================================================
 Issue                                Reason
 ==================================== ================================================================
-Target 4 missed                      The BER lies 0.59 to 1.18 dB from the Gray 16QAM curve (``make
-                                     measure-ber``), because wrong ring decisions bias the blind RDE
-                                     solution, the timing loop adds jitter, and the product table
-                                     gives up 0.39 dB of SNR.
+Target 4 at 10 dB                    The BER lies 0.44 dB from the Gray 16QAM curve at 10 dB (``make
+                                     measure-ber``), and 0.41 dB with the reference formats, because
+                                     wrong ring decisions bias the blind RDE solution, the final step
+                                     still leaves misadjustment at this error power, and zr_cpr slips
+                                     there. A final step chosen from the error power is proposed, not
+                                     built.
+Target 4 at 18 dB                    The gap at 18 dB is 0.299 dB from 1,866 bit errors (``make
+                                     measure-ber``), so a run on another seed can miss it.
 Target 4 in double precision         The double-precision model misses it too (``make
-                                     measure-bound``), so the gap lies in the algorithm.
-Target 1 margin                      The product table meets target 1 with 0.01 dB to spare, and the
-                                     best table of the search misses it by 0.01 dB, because the
-                                     search scores the equalizer SNR and the target is the output
-                                     SNR. The product table is the cheapest scored table that meets
-                                     it (``make measure-target1``).
+                                     measure-bound``, taken at the final step of ``2^-7``), so the
+                                     gap lies in the algorithm.
+Unfinished tap search                The product table was picked after 44 of 500 generations of the
+                                     search, so that the top-level tests could run on it. The search
+                                     went on beside them (Tap-width search).
 52-lane lockstep, product table      ``make lockstep-52`` stays bit-exact for 4,287 cycles but ends
                                      with X at 16.38 dB, under the floor of 16.5 dB, because the
                                      product table converges slower than the reference table.
 LLR scale at low SNR                 zr_mon measures the SNR against hard decisions, so the LLRs lose
-                                     0.234 and 0.042 bit of GMI at 10 and 12 dB (``make
+                                     0.128 and 0.020 bit of GMI at 10 and 12 dB (``make
                                      measure-gmi``).
 Timing jitter at 10 dB               On its own seed ``awgn-10`` loses 0.090 dB to the timing loop
                                      against 0.03 dB (``make measure-jitter``). One run does not
@@ -90,10 +80,11 @@ Monitor thresholds not tuned         The reset values of the monitor thresholds 
                                      levels, not from a measurement on the channel set.
 One LLR scale for X and Y            ``mon_llr_scale`` follows the mean SNR of X and Y, so with PDL
                                      one polarization gets LLRs scaled for the other.
-Bits sized on seven channels         25 coefficients of the product table keep one stored bit, 19 of
+Bits sized on eleven channels        19 coefficients of the product table keep one stored bit, 5 of
                                      them with no fractional bit, and can saturate on a channel with
                                      more dispersion or DGD than ``conv``, because their range comes
-                                     from the seven evaluation channels.
+                                     from the eleven evaluation runs. The 8-lane run of ``foe-p2g``
+                                     without offset saturates 11 times in 6,000 beats.
 Loop latency headroom                The feedback latency is 15 of 16 cycles, so one more register in
                                      the update loop uses up the budget.
 Commits closer than the dual path    Two ``scmt`` beats within 32 samples would overwrite the first,
@@ -116,9 +107,10 @@ CI run time on 2 cores               The 2-core run (4,189 s) was timed on an ea
                                      against 6,791 s).
 Long runs                            The top-level lockstep runs are 2,000 to 20,000 cycles, so the
                                      convergence and BER targets are measured on the model only.
-Reference table in measurements      ``make measure-amp``, ``make measure-bound`` and ``make
-                                     measure-foe`` run the model with the reference table, because
-                                     their scripts pass no tap table.
+Older measurements                   The figures of ``make measure-amp``, ``make measure-bound``,
+                                     ``make measure-foe``, ``make measure-cpr`` and ``make
+                                     measure-jitter`` were taken at the final step of ``2^-7``, the
+                                     first three with the reference table, and were not taken again.
 Bench optimization                   The 52-lane benches compile their C++ at ``-O0``, because their
                                      build was not timed at ``-O1``, and the 8-lane benches compile
                                      the initial process of the testbench at ``-O0``, because an

@@ -20,14 +20,16 @@ Targets
 ============================ =============== ================ ==========================================
 Target                       Requirement     Measured         Make target
 ============================ =============== ================ ==========================================
-1. SNR loss of the taps      at most 0.4 dB  0.39 dB, met     ``make measure-target1``
+1. SNR loss of the taps      at most 0.4 dB  0.02 dB, met     ``make measure-target1``
 2. Feedback latency          at most 16      15 cycles, met   ``make test-top-latency``
                              cycles
-3. Convergence               at most         165,888 and      ``make measure-conv``
-                             262,144 symbols 139,264 symbols,
+3. Convergence               at most         212,992 and      ``make measure-conv``
+                             262,144 symbols 138,240 symbols,
                                              met
-4. BER gap                   at most 0.3 dB  0.59 to 1.18 dB, ``make measure-ber``
-                                             missed
+4. BER gap                   at most 0.3 dB  0.24 to 0.30 dB  ``make measure-ber``
+                                             at 12 to 18 dB,
+                                             met, 0.44 dB at
+                                             10 dB, missed
 ============================ =============== ================ ==========================================
 
 Target 1 is the average output SNR loss of the product tap table against the
@@ -124,25 +126,28 @@ Output SNR and tap formats
 
 The product table (``zr_taps_prod.vh``, the default) comes from the genetic
 search of Tap-width search. It is compared with the reference table
-(``zr_taps_ref.vh``, Q0.15 on every tap). 52 lanes, 40,000 beats per point
-(``make measure-target1``):
+(``zr_taps_ref.vh``, Q0.15 on every tap). 52 lanes, 40,000 beats per point,
+final step ``2^-8`` (``make measure-target1``):
 
 ========= ========== ========== ========== ==========
 Channel   Reference  Product    Reference  Product
           output     output     equalizer  equalizer
 ========= ========== ========== ========== ==========
-awgn-10   9.44 dB    8.92 dB    9.65 dB    9.22 dB
-awgn-12   11.60 dB   11.29 dB   11.66 dB   11.36 dB
-awgn-14   13.69 dB   13.23 dB   13.71 dB   13.26 dB
-awgn-16   15.74 dB   15.46 dB   15.76 dB   15.48 dB
-awgn-18   17.74 dB   17.38 dB   17.78 dB   17.42 dB
-Average   13.64 dB   13.26 dB   13.71 dB   13.35 dB
+awgn-10   9.63 dB    9.61 dB    9.82 dB    9.80 dB
+awgn-12   11.77 dB   11.75 dB   11.82 dB   11.80 dB
+awgn-14   13.82 dB   13.80 dB   13.84 dB   13.82 dB
+awgn-16   15.83 dB   15.81 dB   15.85 dB   15.83 dB
+awgn-18   17.78 dB   17.75 dB   17.82 dB   17.79 dB
+Average   13.77 dB   13.74 dB   13.83 dB   13.81 dB
 ========= ========== ========== ========== ==========
 
-The product table loses 0.39 dB of output SNR and 0.37 dB of equalizer SNR,
-so target 1 is met with 0.01 dB to spare, with no tap saturation in any run.
-Tap-width search gives the search figures (``make ga``) and the rank
-agreement of its score with this measurement (``make measure-ga-rank``).
+The product table loses 0.02 dB of output SNR and of equalizer SNR, so
+target 1 is met with 0.38 dB to spare, with no tap saturation in any run.
+The table is held this close by the BER room of the search, not by target
+1. The final step of ``2^-8`` gains the reference table 0.19 dB at 10 dB and
+0.04 dB at 18 dB against ``2^-7`` (9.44 and 17.74 dB there). Tap-width
+search gives the search figures (``make ga``) and the rank agreement of its
+score with this measurement (``make measure-ga-rank``).
 
 Decided-symbol BER on AWGN
 --------------------------
@@ -157,19 +162,37 @@ run.
 Channel   BER       Curve     Gap       Output    Quadrant Slips, half  Target
                                         SNR       changes  and run      0.3 dB
 ========= ========= ========= ========= ========= ======== ============ ========
-awgn-10   8.14e-2   5.90e-2   1.18 dB   8.92 dB   44       64 and 76    missed
-awgn-12   3.84e-2   2.81e-2   0.75 dB   11.29 dB  0        0 and 0      missed
-awgn-14   1.55e-2   9.38e-3   0.82 dB   13.23 dB  0        0 and 161    missed
-awgn-16   3.14e-3   1.79e-3   0.59 dB   15.46 dB  0        0 and 68     missed
-awgn-18   3.77e-4   1.43e-4   0.67 dB   17.38 dB  0        0 and 69     missed
+awgn-10   6.70e-2   5.90e-2   0.44 dB   9.61 dB   8        10 and 15    missed
+awgn-12   3.20e-2   2.81e-2   0.29 dB   11.75 dB  0        0 and 0      met
+awgn-14   1.10e-2   9.38e-3   0.25 dB   13.80 dB  0        0 and 280    met
+awgn-16   2.27e-3   1.79e-3   0.24 dB   15.81 dB  0        0 and 46     met
+awgn-18   2.25e-4   1.43e-4   0.30 dB   17.75 dB  0        0 and 50     met
 ========= ========= ========= ========= ========= ======== ============ ========
 
-Target 4 is missed at every point. At 12 dB and above no block changed its
-quadrant and no slip was counted in the second half, so cycle slips do not
-set the gap there. The product table gives up 0.39 dB of output SNR for its
-narrow taps (target 1), and the gaps are wider than with the earlier table
-of 956 fractional bits, which lost 0.22 dB and gave 0.83, 0.60, 0.59, 0.64
-and 0.49 dB.
+Target 4 is met from 12 to 18 dB and missed at 10 dB. The gap at 18 dB is
+0.299 dB, from 1,866 bit errors, so a run on another seed can miss it. The
+reference formats give the gaps below at the same settings (``make
+measure-ber MEASURE_TABLE=ref MEASURE_LANES=52``), and miss target 4 at
+10 dB only. The search allows a table to lose at each point only what the
+reference formats leave of the 0.3 dB (Tap-width search).
+
+============ ========= ========= ========= ========= =========
+Table        awgn-10   awgn-12   awgn-14   awgn-16   awgn-18
+============ ========= ========= ========= ========= =========
+Reference    0.41 dB   0.27 dB   0.22 dB   0.22 dB   0.27 dB
+Product      0.44 dB   0.29 dB   0.25 dB   0.24 dB   0.30 dB
+Earlier      0.90 dB   0.71 dB   0.78 dB   0.57 dB   0.65 dB
+product
+============ ========= ========= ========= ========= =========
+
+The earlier product table (639 fractional bits) is shown at the same final
+step, committed after reset (``MEASURE_SET="UPD_CTRL=0x803"``
+``MEASURE_TABLE=`` its file, on the design with the reset step of ``2^-7``).
+At ``2^-7`` it gave 1.18, 0.75, 0.82, 0.59 and 0.67 dB, and
+the reference formats 0.62, 0.44, 0.35, 0.31 and 0.30 dB. At 10 dB the
+block changed its quadrant 8 times and counted 10 slips in the second half,
+and with the reference formats 6 times and 8 slips, so cycle slips add to
+the gap there.
 
 Convergence
 -----------
@@ -189,11 +212,17 @@ measure-conv``), output SNR at the zr_dmap input:
 Channel     SNR       Steady     Reached    Target
                       state
 =========== ========= ========== ========== ========
-conv        output    17.10 dB   165,888    met
-conv        equalizer 17.42 dB   168,960    met
-conv-qpsk   output    16.83 dB   139,264    met
-conv-qpsk   equalizer 17.14 dB   134,144    met
+conv        output    17.17 dB   212,992    met
+conv        equalizer 17.50 dB   216,064    met
+conv-qpsk   output    17.20 dB   138,240    met
+conv-qpsk   equalizer 17.53 dB   133,120    met
 =========== ========= ========== ========== ========
+
+The reference formats reach ``conv`` at 226,304 symbols (output, steady
+state 17.49 dB) with the final step of ``2^-8``, and at 224,256 symbols with
+``2^-7``, so the smaller final step does not slow the convergence. The
+product table ends 0.32 dB under the reference formats on ``conv``, within
+the 0.4 dB that the search allows on this channel.
 
 Timing jitter
 -------------
@@ -201,8 +230,10 @@ Timing jitter
 The jitter of the timing loop is the output SNR lost against the same run
 with the loop off (``TR_CTRL`` = 0x000E0700), which samples the AWGN
 channels at their ideal phase. The target is at most 0.03 dB. 52 lanes,
-``GEAR_KP`` = 4 and ``GEAR_KI`` = 7 (reset), product table, 40,000 beats
-(``make measure-jitter``):
+``GEAR_KP`` = 4 and ``GEAR_KI`` = 7 (reset), 40,000 beats (``make
+measure-jitter``). The table was taken with the earlier product table (639
+fractional bits) and the final step of ``2^-7``, and was not taken again
+with the present table and step:
 
 ========= =========== =========== ========= ========= ======== ========
 Channel   Output,     Output,     Loss      Equalizer Timing   Target
@@ -236,11 +267,11 @@ Channel   Output    GMI at     Best      GMI at     Loss      LLRs at
                     (bit per   (nats)    weight     symbol)   scale
                     symbol)
 ========= ========= ========== ========= ========== ========= =========
-awgn-10   8.92 dB   2.6121     1.722     2.8460     0.2339    0.00 %
-awgn-12   11.29 dB  3.3539     2.280     3.3955     0.0417    0.00 %
-awgn-14   13.23 dB  3.7323     2.679     3.7380     0.0057    0.00 %
-awgn-16   15.46 dB  3.9432     2.960     3.9435     0.0003    0.00 %
-awgn-18   17.38 dB  3.9930     3.055     3.9930     0.0000    5.53 %
+awgn-10   9.61 dB   2.8829     1.963     3.0105     0.1277    0.00 %
+awgn-12   11.75 dB  3.4661     2.489     3.4861     0.0200    0.00 %
+awgn-14   13.80 dB  3.8088     2.785     3.8114     0.0027    0.00 %
+awgn-16   15.81 dB  3.9590     3.035     3.9591     0.0001    0.02 %
+awgn-18   17.75 dB  3.9959     3.042     3.9959     0.0000    10.97 %
 ========= ========= ========== ========= ========== ========= =========
 
 The LLRs keep their soft information within 0.01 bit per symbol from 14 dB
@@ -252,9 +283,9 @@ Carrier recovery and slips
 
 ``make measure-cpr MEASURE_LANES=52`` runs six channels for 40,000 beats
 each with the reference table and lines the FEC port up with the transmitted
-symbols. The output SNR, the quadrant changes (per 64 symbols) and the slips
-are taken over the second half, and the last two columns over the whole
-run.
+symbols. The table was taken with the final step of ``2^-7``. The output
+SNR, the quadrant changes (per 64 symbols) and the slips are taken over the
+second half, and the last two columns over the whole run.
 
 ============ ========= ========= ========= ========= =========
 Channel      Output    Quadrant  Slips     Quadrant  Slips,
@@ -275,9 +306,11 @@ quadrant changes and slips of the whole run fall into the acquisition.
 Measurements with the reference table
 -------------------------------------
 
-The three measurements below run the C model with the reference table (Q0.15
-on every tap), not the product table, because their scripts pass no tap
-table. They were run on the design of this release.
+The three measurements below take the tap table from ``MEASURE_TABLE``
+(``prod`` unless given), like the others. The figures were taken with the
+reference table (Q0.15 on every tap) and the final step of ``2^-7``, before
+their scripts took a table, and were not taken again. ``make measure-bound``
+runs the double-precision rows with the reset step of ``zr_cfg.vh``.
 
 Signal amplitude
 ~~~~~~~~~~~~~~~~

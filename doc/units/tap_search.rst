@@ -27,6 +27,9 @@ The search minimizes the fitness
                + alpha * max(0, mean_awgn - tau)
                + alpha * max(0, loss_conv - tau)
                + alpha * max(0, loss_conv_qpsk - tau)
+               + alpha * sum over the 8-lane runs r of max(0, loss_r - tau8)
+               + alpha * sum over the points p with gap_p <= 0.3 of
+                         max(0, loss_p - (0.3 - gap_p))
 
 The first term is the hardware cost, the total number of fractional bits of
 the 84 coefficients (1,260 for the reference table). ``loss`` on a channel is
@@ -35,7 +38,7 @@ on the same channel with the same seed and settings. ``mean_awgn`` is the
 average loss over the five points of target 1 (``awgn-10`` to ``awgn-18``).
 The threshold ``tau`` is 0.4 dB, and the penalty factor ``alpha`` is 1,000
 bits per dB, so a table that breaks a constraint by 0.01 dB costs 10 bits
-more.
+more. A table is admissible when its fitness equals its cost.
 
 ``conv`` and ``conv-qpsk`` are constraints of their own, because a tap with
 a small ``bw`` moves only when its update reaches half its LSB, so a table
@@ -44,6 +47,33 @@ a rotating polarization and 5 ps of DGD, and ``conv-qpsk`` restarts the mode
 ladder with a format commit), and because the AWGN points have no
 dispersion, so their edge taps stay near zero, although the 20 km of
 dispersion on ``conv`` needs them.
+
+The 8-lane runs stand for the top-level tests, whose output SNR must stay
+above a floor of 16.5 dB on each polarization at the end of runs of 5,000 to
+10,000 cycles. At 8 lanes every symbol feeds the update, so a narrow table
+shows its slow convergence there and not at 52 lanes. Each run is scored on
+the worse polarization over its last 1,024 beats, and ``tau8`` is 0.3 dB
+(``--track8-threshold``). The product table of the earlier search (639
+bits), whose nine tests ended 0.2 to 0.6 dB under the floor, loses 0.63 to
+1.02 dB on these runs, and the table of 956 bits, whose tests passed, at
+most 0.27 dB, both at a final step of ``2^-7``.
+
+``gap_p`` is the BER gap of the reference formats at AWGN point ``p``, as
+``make measure-ber MEASURE_TABLE=ref MEASURE_LANES=52`` gives it at the
+reset settings (``GA_BER_GAPS``). Where the reference formats meet target 4,
+a table may lose only what is left of the 0.3 dB, because the BER gap of a
+table is close to that of the reference formats plus its loss of output
+SNR. Where they miss it, the point is held only by the average.
+
+========= ==================== =====================
+Point     ``gap_p`` at reset   Loss a table may have
+========= ==================== =====================
+awgn-10   0.41 dB              no limit of its own
+awgn-12   0.27 dB              0.03 dB
+awgn-14   0.22 dB              0.08 dB
+awgn-16   0.22 dB              0.08 dB
+awgn-18   0.27 dB              0.03 dB
+========= ==================== =====================
 
 Genetic operators
 -----------------
@@ -118,7 +148,23 @@ conv-qpsk   400 beats in QPSK from the preload,      From 64 beats after the
             then 34,000 beats after the commit of    commit to the end, sampled
             ``MODE`` = 1 on the switch symbol
             (beat 6,000, ``switch_sym`` overridden)
+conv-8      8,000 beats from reset at 8 lanes        Last 1,024 beats, worse
+                                                     polarization
+conv-8-     5,200 beats from reset at 8 lanes        Last 1,024 beats, worse
+early                                                polarization
+rot-fast-8  6,000 beats from reset at 8 lanes        Last 1,024 beats, worse
+                                                     polarization
+conv-qpsk-8 5,120 beats from reset at 8 lanes in     Last 1,024 beats, worse
+            QPSK, then 5,200 beats after the commit  polarization
+            of ``MODE`` = 1 on the switch symbol
 =========== ======================================== ============================
+
+The 8-lane runs follow the top-level tests: ``conv-8`` the runs of 6,000
+to 8,000 cycles on ``conv`` (``top-lock-cold``, ``top-lock-phase``,
+``top-lock-trgain``, ``top-lock-los``, ``top-cover-m``), ``conv-8-early`` the
+earliest scored window of a test (``top-lock-snap`` ends at about 5,150
+cycles), ``rot-fast-8`` ``top-lock-mkf``, and ``conv-qpsk-8`` the format
+switch of ``top-lock-format``, which starts cold in QPSK with its own taps.
 
 A sampled window is cut into groups of 16 blocks of 512 symbols (8,192
 symbols, about 158 beats), and one group in four is scored, the last group
@@ -194,7 +240,9 @@ Table Bits   Fast,      Fast,      Whole      Whole      ``CNT_TAP_SAT``
 
 Every column is the average loss over the five points against the reference
 table (13.60 dB of equalizer SNR and 13.50 dB of output SNR in the
-whole-model runs). Table 11 is the product table.
+whole-model runs). Table 11 is the product table of that time (956 bits).
+These figures were taken at the final step of ``2^-7`` on the seven
+channels of the earlier score, and were not taken again.
 
 ================================== =========== ============
 Fast score against                 Equalizer   Output SNR
@@ -281,7 +329,9 @@ generations, and ``--resume`` continues from the checkpoint. A search that
 ends before generation 500 still writes its best table with its redundant
 bits to ``ga_best.json``, marked ``"finished": false`` with the number of
 generations run. ``ga_best.json`` also holds ``bw``, ``d``, the losses, the
-tap ranges and the settings.
+tap ranges and the settings. ``make ga`` passes ``GA_BER_GAPS`` as
+``--ber-gaps``. Measure it again with the reference table whenever the reset
+settings change, because a resumed search must keep the same gaps.
 
 Checkpoint
 ~~~~~~~~~~
@@ -299,7 +349,7 @@ Field            Contents
                  ``zr_cfg.vh`` and ``gen_tap_tables.py``, and of the record
                  and score settings, with the hash of each file
 ``settings``     Population, crossover, elites, mutation, threshold, penalty,
-                 seed and score
+                 seed, score, 8-lane threshold and BER gaps
 ``generation``   The next generation to score, and ``finished`` (true only
                  after generation 500)
 ``population``   The 50 tables of that generation, one hexadecimal digit per
@@ -333,99 +383,99 @@ Runtimes
 ~~~~~~~~
 
 A table costs 274,400 replayed beats at 52 lanes: 40,000 on each AWGN point
-and on ``conv``, and 34,400 on ``conv-qpsk``. The search of the product
-table ran on a machine with 8 cores that ran other builds at the same time
-(load average 13 to 28).
+and on ``conv``, and 34,400 on ``conv-qpsk``, and 34,520 beats at 8 lanes
+on the four 8-lane runs. The search of the product table ran on a machine
+with 8 cores shared with a layout run and other builds (load average 14 to
+20), with three workers and later two.
 
 ================================================ ============= =======================
 Run                                              Time          Make target
 ================================================ ============= =======================
-Recording the seven channels, whole model        about 1 min   ``ga``
-Reference replays, seven channels, every lane    4 s           ``ga``
-One table, seven channels                        3.8 to 5.7 s  ``ga``
+Recording the eleven channels, whole model       about 2 min   ``ga``
+Reference replays, eleven channels, every lane   8 s           ``ga``
+One table, eleven channels                       3.4 to 4.2 s  ``ga``
                                                  of CPU time
-Generation 0, 50 new tables, 8 workers           35 s          ``ga``
-All 500 generations, 8 workers                   5,015 s       ``ga``
+Generation 0, 50 new tables, 2 workers           187 s         ``ga``
+A later generation, 20 to 40 new tables,         38 to 110 s   ``ga``
+3 workers
 Target 1, ten whole-model runs of 40,000 beats   about 8 min   ``measure-target1``
 at 52 lanes, 10 workers
 ================================================ ============= =======================
 
 A generation brings at most 47 new tables (50 less the 3 elites), and fewer
-when children repeat cached tables. The search scored 6,419 tables, 12.8 a
-generation on average. ``make measure-ga-rank`` took 7.41 s of CPU time a
-table for every lane of every beat over the whole AWGN window and 3.53 s for
-the sampled AWGN score, with the shorter tracking runs of an earlier score.
+when children repeat cached tables. ``make measure-ga-rank`` took 7.41 s of
+CPU time a table for every lane of every beat over the whole AWGN window and
+3.53 s for the sampled AWGN score, with the shorter tracking runs of an
+earlier score.
 
 Product table
 -------------
 
-The product table comes from the search of all 500 generations with the
-settings of Genetic operators and the score of Evaluation (``make ga
-GA_WORKERS=8 GA_ARGS=--range-beats 0``, stopped after generation 18 and
-resumed with ``--resume``). The finished checkpoint is
-``dv/ga/ga_state.json`` and the result ``dv/ga/ga_best.json``, which is
-copied to ``rtl/include/zr_taps_prod.json`` by ``make ga-install``.
+The product table was picked from the checkpoint of the search with the
+score of Evaluation at the final step of ``2^-8`` (``make ga GA_WORKERS=3
+GA_ARGS="--range-beats 0 --stop-at 03:55"``, resumed once with two
+workers). The search was not finished. The table had to be fixed after 44
+generations so that the top-level tests could be run on it, and the search
+went on beside them (Search state). Of the admissible tables of the
+checkpoint, taken from the cheapest up, the first whose whole-model 8-lane
+runs (``cold``, ``snap``, ``phase``, ``mkf``, ``foe-zero`` and ``format``
+as in the tests) kept 0.15 dB over the floor of 16.5 dB on both
+polarizations, and 0.45 dB on ``format``, was taken. The 8-lane score alone
+leaves less than 0.15 dB on the earliest test window. The redundant bits
+were taken from the tap range of the table over the records of the search,
+as ``--range-beats 0`` does. The result is ``rtl/include/zr_taps_prod.json``,
+and ``gen_tap_tables.py --product`` writes the include file from it.
 
 =============================== ==============================================
 Item                            Value
 =============================== ==============================================
-Population                      50
-Generations                     500 of 500, finished
-Tables scored                   6,419 (44,933 channel replays)
-Run time of the generations     5,015 s with 8 workers
-Best table of generation 500    637 fractional bits, average AWGN loss
-                                0.396 dB, ``conv`` 0.396 dB, ``conv-qpsk``
-                                0.333 dB in the score, target 1 0.41 dB,
-                                missed by 0.01 dB
-Product table                   639 fractional bits, average AWGN loss
-                                0.368 dB, ``conv`` 0.385 dB, ``conv-qpsk``
-                                0.315 dB in the score, target 1 0.39 dB, met
+Checkpoint                      Generation 44 of 500, 1,511 tables scored
+Product table                   876 fractional bits, 758 stored bits per part
+Cheapest admissible table of    852 fractional bits, 8-lane runs 0.02 dB
+that checkpoint                 short of the 0.15 dB margin
+Earlier product table           639 fractional bits at ``2^-7``, picked on
+                                target 1 alone, not admissible
 =============================== ==============================================
-
-The best table of the search meets every constraint of the score but misses
-target 1 by 0.01 dB, because the score is the equalizer SNR loss and the
-target the output SNR loss, which zr_cpr raises at 10 dB. The final
-population holds no other table within every constraint. Of all the tables
-that the search scored within every constraint, the two cheapest with an
-average AWGN loss of at most 0.38 dB in the score were measured with ``make
-measure-target1 TARGET1_TABLE=...``: 639 bits gave 0.39 dB and 640 bits
-0.38 dB. The cheaper one was finished as the product table with ``GA_ARGS="--range-beats 0
---resume --pick GENES"``, which runs the redundant-bit step on a named
-table of the checkpoint and refuses a table that the search did not score
-or that breaks a constraint. ``ga_best.json`` keeps the best table of the
-search under ``search_best``.
 
 ================================= ============== ==============
 Table                             Fractional     Stored bits
                                   bits (cost)    per part
 ================================= ============== ==============
 Reference (``zr_taps_ref.vh``)    1,260          1,344
-Product (``zr_taps_prod.vh``)     639            563
-Product against the reference     51 %           42 %
+Product (``zr_taps_prod.vh``)     876            758
+Product against the reference     70 %           56 %
 ================================= ============== ==============
 
-The range and check replays removed 160 redundant bits with no tap
-saturation and no change of any loss. The losses of the product table in
-the score of the search are:
+The losses of the product table in the score of the search, with the
+redundant bits removed, are below. No tap saturated in the range and check
+replays.
 
-========= ========== ========== ==========
-Channel   Reference  Product    Loss
-========= ========== ========== ==========
-awgn-10   9.66 dB    9.22 dB    0.44 dB
-awgn-12   11.67 dB   11.37 dB   0.30 dB
-awgn-14   13.72 dB   13.27 dB   0.45 dB
-awgn-16   15.77 dB   15.48 dB   0.28 dB
-awgn-18   17.78 dB   17.41 dB   0.37 dB
-Average                         0.37 dB
-conv      17.80 dB   17.42 dB   0.39 dB
-conv-qpsk 17.43 dB   17.11 dB   0.32 dB
-========= ========== ========== ==========
+============ ========== ========== ==========
+Channel      Reference  Loss       Room in the
+                                   score
+============ ========== ========== ==========
+awgn-10      9.82 dB    0.016 dB   average
+awgn-12      11.83 dB   0.017 dB   0.03 dB
+awgn-14      13.85 dB   0.024 dB   0.08 dB
+awgn-16      15.85 dB   0.021 dB   0.08 dB
+awgn-18      17.83 dB   0.030 dB   0.03 dB
+Average                 0.022 dB   0.4 dB
+conv         17.84 dB   0.347 dB   0.4 dB
+conv-qpsk    17.49 dB   0.157 dB   0.4 dB
+conv-8       17.41 dB   0.247 dB   0.3 dB
+conv-8-early 17.26 dB   0.226 dB   0.3 dB
+rot-fast-8   17.40 dB   0.050 dB   0.3 dB
+conv-qpsk-8  17.79 dB   0.213 dB   0.3 dB
+============ ========== ========== ==========
 
-No coefficient keeps 15 fractional bits, and the centre taps keep 11 to 14.
-19 coefficients keep none, all of them outer taps (taps 16 to 20 and 0 to
-6), which never leave 0 on the replays, and 25 coefficients keep a single
-stored bit. A channel with more dispersion than ``conv`` can saturate them,
-which is counted and never wraps (Known issues).
+The BER room at 12 and 18 dB holds the AWGN points to a few hundredths of a
+dB, so the table spends its bits on the AWGN points and keeps its losses on
+the tracking runs. Six coefficients keep 15 fractional bits and 5 keep none,
+and 19 coefficients keep a single stored bit, 12 of them in the cross
+filters. The smaller final step needs about one fractional bit more per
+coefficient than ``2^-7`` for the same tracking, because a tap moves only
+when its update reaches half its LSB. The table of 956 bits, which passed
+the tests at ``2^-7``, loses 2.57 dB on ``conv`` in this score.
 
 Target 1 measurement
 --------------------
@@ -437,7 +487,7 @@ second half of each run, at the reset settings. It prints the loss of the
 average output SNR against the reference and the margin to 0.4 dB, the
 equalizer SNR loss and ``CNT_TAP_SAT`` of every run, and never fails on a
 missed target. Measured results gives the figures of the product table:
-0.39 dB of output SNR loss and 0.37 dB of equalizer SNR loss, with no tap
+0.02 dB of output SNR loss and of equalizer SNR loss, with no tap
 saturation.
 
 Saturation of a one-bit tap
@@ -449,8 +499,9 @@ under ``build/tb/taps8`` and runs the ``taps-sat`` test in lockstep on
 stored bit (``bw`` = ``d``), which holds ``-2^-bw`` or 0. The test table has
 six, among them the edge taps 0 and 20 of both filters with ``bw`` = 0.
 ``make test-top-taps-sat-prod`` runs the same test on the product table's
-13 (taps 0, 1, 2, 4, 6, 17 and 18 of ``hxy`` and 2, 4, 12, 15, 16 and 20 of
-``hyx``, among them two edge taps with ``bw`` = 0).
+12 (taps 2, 6, 7, 13, 17, 18, 19 and 20 of ``hxy`` and 1, 7, 15 and 19 of
+``hyx``, among them the edge tap 20 of ``hxy`` with ``bw`` = 2 and four taps
+with ``bw`` = 0).
 
 1. After 2,000 cycles every filter is frozen, and ``CNT_TAP_SAT`` is cleared.
 2. The preload is written with the centre spike and with values on the
@@ -478,7 +529,7 @@ Make target                 One-bit    Saturated   Saturating   ``CNT_TAP_SAT``
                                        preload     adaptation
 =========================== ========== =========== ============ ===============
 ``test-top-taps-sat``       6          6           10,631       92,535
-``test-top-taps-sat-prod``  13         13          17,288       100,151
+``test-top-taps-sat-prod``  12         13          20,427       99,208
 =========================== ========== =========== ============ ===============
 
 Tests with the product table
@@ -487,22 +538,39 @@ Tests with the product table
 The product table is the default, so every test of ``make test`` that does
 not name another table runs it, among them the top-level tests at 8 lanes,
 ``test-mimo-l8-prod``, ``test-upd-l8-prod``, ``test-upd-reinit-l4-prod``
-and ``test-upd-reinit-l8-prod``. Nine of the top-level tests end under
-their output SNR floor of 16.5 dB with it and are listed in Known issues.
-The others pass. ``make lockstep-52`` was not run
-with this table.
+and ``test-upd-reinit-l8-prod``. The 55 top-level tests on the 8-lane bench
+pass with it. The nine that ended under their floor with the earlier table
+end as follows (floor 16.5 dB, output SNR at the FEC port). The earlier
+figures are those of the 639-bit table at the final step of ``2^-7``.
 
-``test-top-taps-sat-prod`` takes the 13 one-bit coefficients of ``hxy`` and
-``hyx``, among them the edge taps 0 of ``hxy`` and 20 of ``hyx``, and passes.
-The formal proof ``formal-upd-coef-edge`` covers the edge tap 20 of ``hxx``
-with no fractional bit (Formal proofs).
+======================= ========== ========== ============
+Test                    X          Y          Earlier
+                                              table, X / Y
+======================= ========== ========== ============
+``top-lock-snap``       16.67 dB   16.61 dB   16.16 / 15.89
+``top-lock-cold``       16.83 dB   16.80 dB   16.39 / 16.16
+``top-lock-mkf``        16.96 dB   16.98 dB   16.56 / 16.16
+``top-lock-foe-zero``   16.97 dB   16.97 dB   16.11 / 16.83
+``top-lock-phase``      16.82 dB   16.95 dB   16.54 / 16.15
+``top-lock-trgain``     17.01 dB   17.10 dB   16.55 / 16.28
+``top-lock-los``        16.84 dB   16.86 dB   16.59 / 16.14
+``top-lock-format``     17.26 dB   17.40 dB   16.29 / 16.72
+``top-cover-m``         16.79 dB   16.84 dB   16.36 / 16.04
+======================= ========== ========== ============
+
+``top-lock-snap`` keeps the least margin, 0.11 dB, because its window ends
+about 5,150 cycles after reset, where the reference formats reach only
+about 16.8 dB in the model.
+
+``test-top-taps-sat-prod`` takes the 12 one-bit coefficients of ``hxy`` and
+``hyx`` and passes. The formal proof ``formal-upd-coef-edge`` takes
+coefficient 20 of ``hxx``, which has 14 fractional bits in this table.
 
 Limits
 ------
 
-Known issues lists the short search, the score of the tracking channels,
-the bits sized on seven channels and the fingerprint without the scoring
-code. Beyond those:
+Known issues lists the unfinished search and the bits sized on eleven runs.
+Beyond those:
 
 * The AWGN points are scored on a quarter of the target 1 window (see Rank
   agreement).
