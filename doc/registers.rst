@@ -332,7 +332,9 @@ reset values belong to the reset radii. ERR_LADDER RUNG_BEATS is the number
 of valid beats on each rung of the step ladder, and 0 turns the ladder off.
 UPD_LADDER START is the step exponent of the first rung. The exponent then
 grows by one per rung up to STEP of ``UPD_CTRL``. The zr_err chapter gives
-the loop and the ladder.
+the loop and the ladder. STEP resets to 8 rather than 7, because a final step
+of ``2^-7`` leaves 0.1 to 0.2 dB of misadjustment on AWGN from 10 to 16 dB
+(Measured results). The product tap table was searched at this step.
 
 LLR_AUTO selects the LLR scale of zr_dmap per symbol, like LLR_SCALE: with
 1 the scale is the monitor's estimate ``mon_llr_scale``, with 0 it is
