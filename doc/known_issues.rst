@@ -41,9 +41,14 @@ Target 4 in double precision         The double-precision model misses it too (`
 Unfinished tap search                The product table was picked after 44 of 500 generations of the
                                      search, so that the top-level tests could run on it. The search
                                      went on beside them (Tap-width search).
-52-lane lockstep, product table      ``make lockstep-52`` stays bit-exact for 4,287 cycles but ends
-                                     with X at 16.38 dB, under the floor of 16.5 dB, because the
-                                     product table converges slower than the reference table.
+52-lane lockstep, product table      ``make lockstep-52`` was not run with the product table of this
+                                     release, because its 52-lane bench was not built. With the
+                                     earlier table it stayed bit-exact for 4,287 cycles but ended with
+                                     X at 16.38 dB, under the floor of 16.5 dB. In the model the
+                                     present table ends that window 0.04 dB above the earlier one on X
+                                     (16.75 against 16.71 dB), so the test can still end under the
+                                     floor, because 4,287 beats at 52 lanes lie within the
+                                     convergence of target 3.
 LLR scale at low SNR                 zr_mon measures the SNR against hard decisions, so the LLRs lose
                                      0.128 and 0.020 bit of GMI at 10 and 12 dB (``make
                                      measure-gmi``).
@@ -98,6 +103,13 @@ Verification
 ==================================== ================================================================
 Issue                                Reason
 ==================================== ================================================================
+Tests at the new reset step          The 55 top-level tests of the 8-lane bench and the unit tests
+                                     ``csr-regs``, ``csr-reset``, ``mimo-l8-prod``, ``upd-l8-prod``,
+                                     ``upd-l8-ref``, ``upd-reinit-l8-prod`` and ``upd-model-l8`` were
+                                     run with the reset step of ``2^-8`` and the present product
+                                     table. The other unit tests that read the reset step or the
+                                     table, ``test-top-taps-sat``, ``test-top-cover-apb-l4`` and
+                                     ``make lockstep-52`` were not run again.
 Coverage of zr_mimo                  zr_mimo reaches 39.3 % of lines without the exclusions, because
                                      its functions read the tap table at elaboration only.
 Cost of coverage                     The time that coverage adds to ``make test`` is estimated from

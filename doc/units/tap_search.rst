@@ -562,6 +562,10 @@ Test                    X          Y          Earlier
 about 5,150 cycles after reset, where the reference formats reach only
 about 16.8 dB in the model.
 
+``make lockstep-52`` was not run with this table, and ``test-top-taps-sat``
+and ``test-top-cover-apb-l4``, which need benches of their own, were not run
+at the new reset step (Known issues).
+
 ``test-top-taps-sat-prod`` takes the 12 one-bit coefficients of ``hxy`` and
 ``hyx`` and passes. The formal proof ``formal-upd-coef-edge`` takes
 coefficient 20 of ``hxx``, which has 14 fractional bits in this table.
