@@ -48,18 +48,18 @@ the synthesis and layout, and Known issues the reason for every miss.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Target 1, output SNR loss of the product tap table | at most 0.4 dB | 0.39 dB, met | `make measure-target1` |
+| Target 1, output SNR loss of the product tap table | at most 0.4 dB | 0.02 dB, met | `make measure-target1` |
 | Target 2, feedback latency at 8 lanes | at most 16 cycles | 15 cycles, met | `make test-top-latency` |
-| Target 3, convergence from cold start and after a QPSK-to-16QAM commit | at most 262,144 symbols | 165,888 symbols from cold start and 139,264 after the commit, met | `make measure-conv` |
-| Target 4, BER gap to the Gray 16QAM curve on AWGN, 10 to 18 dB | at most 0.3 dB | 1.18, 0.75, 0.82, 0.59 and 0.67 dB, missed | `make measure-ber` |
+| Target 3, convergence from cold start and after a QPSK-to-16QAM commit | at most 262,144 symbols | 212,992 symbols from cold start and 138,240 after the commit, met | `make measure-conv` |
+| Target 4, BER gap to the Gray 16QAM curve on AWGN, 10 to 18 dB | at most 0.3 dB | 0.29, 0.25, 0.24 and 0.30 dB at 12 to 18 dB, met, and 0.44 dB at 10 dB, missed (the reference formats also miss 10 dB with 0.41 dB) | `make measure-ber` |
 | Lockstep of the RTL with the C model, 8 lanes | bit-exact | bit-exact in every top-level scenario | `make test-top-*` |
-| Lockstep at 52 lanes, product table | bit-exact, outcome check passes | bit-exact over 4,287 cycles, X at 16.38 dB under the floor of 16.5 dB, missed | `make lockstep-52` |
+| Lockstep at 52 lanes, product table | bit-exact, outcome check passes | not run with this table; with the earlier table bit-exact over 4,287 cycles, X at 16.38 dB under the floor of 16.5 dB, missed | `make lockstep-52` |
 | Formal proofs: tap snapshot, commit atomicity with reacquisition at any time, host port refusals, FEC port order and continuity, reset release, tap saturation without wrap | proved | proved by k-induction at 4 lanes (commit also at 8, tap saturation at 8 on a one-bit edge tap and a 16-bit centre tap) | `make test-formal-*` |
 | Line and branch coverage by the top-level tests | 90 % | 99.3 % of lines and 98.5 % of branches with 17 listed exclusion rows (97.2 % and 96.7 % without), met, and 41 of 41 cover-point bins hit | `make coverage` |
 | Static timing before placement, ASAP7 slow corner | 2,080 ps, 208 ps left | every unit meets 2,080 ps and keeps more than 208 ps (zr_fe whole 220.0 ps), and every tile meets it with 208 ps left except the zr_fe Gram-Schmidt tile alone (66.8 ps, 384.8 ps inside zr_fe) | `make sta-<unit>` |
 | Synthesis at 52 lanes | every unit | zr_csr, zr_win and zr_err (836,601 cells together) and six tiles meet 2,080 ps. The other units have no figure, so the block has no cell count | `make synth` |
 | Layout, ASAP7 | every run passes | 17 tile and block runs pass, no parent passes (foe-top and tr-top miss setup, four runs went over the memory limit), missed | `make pnr` |
-| Tap search | 500 generations | 500 of 500 generations, 6,419 tables in 5,015 s. The product table has 639 fractional bits against 1,260 (563 stored bits against 1,344). The best table of the search (637 bits) misses target 1 by 0.01 dB, so the product table is the cheapest scored table that meets it | `make ga`, `make measure-target1` |
+| Tap search | 500 generations | 256 of 500 generations, not finished. The product table (876 fractional bits, 758 stored bits per part, against 1,260 and 1,344) was picked at generation 44 as the cheapest admissible table whose 8-lane runs keep 0.15 dB over the test floor. The checkpoint holds an admissible table of 687 bits that was not run on the top-level tests | `make ga`, `make measure-target1` |
 | CI run time | 30 minutes on 8 cores, under 90 on 2 | 1,510 s on 8 cores with three layouts beside it (4,867 s of processor time), and 4,189 s pinned to 2 cores on an earlier commit that took 6,791 s of processor time, met | `.ci/run` |
 
 ## Documents
