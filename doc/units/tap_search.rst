@@ -483,12 +483,13 @@ Search state
 The search stopped at its stop time after generation 256 of 500 with 4,597
 tables scored, and its checkpoint ``dv/ga/ga_state.json`` can be resumed
 with ``GA_ARGS="--range-beats 0 --resume"``. Its cheapest admissible table
-then had 687 fractional bits. That table of generation 196 (700 bits, 629
-stored bits per part) gives BER gaps of 0.44, 0.29, 0.24, 0.25 and 0.29 dB,
+then had 687 fractional bits. The cheapest admissible table at generation
+196 (700 bits, 629 stored bits per part) gives BER gaps of 0.44, 0.29, 0.24, 0.25 and 0.29 dB,
 reaches ``conv`` at 162,816 symbols and ends the 8-lane whole-model runs
 0.10 dB over the floor (``top-lock-snap``), but it has not been run on the
-top-level tests, so it is not the product table. ``dv/ga/ga_best.json`` holds
-the table of the best fitness at the stop (685 bits, 0.2 bits of penalty) with its redundant bits.
+top-level tests, so it is not the product table. ``dv/ga/ga_best.json``
+holds the table of the best fitness at the stop (685 bits, 0.2 bits of
+penalty) with its redundant bits.
 
 Target 1 measurement
 --------------------
