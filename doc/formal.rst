@@ -112,7 +112,7 @@ Tap saturation
 --------------
 
 The saturation proof runs on one zr_upd_coef at 8 lanes, so the gradient
-sum has eight slots. It is run for the edge tap of the product table and
+sum has eight slots. It is run for a one-bit tap of the product table and
 the centre tap of the reference table, chosen with the macro
 ``ZR_FV_COEF``. The wrapper takes ``bw`` and ``d`` from the table, so the
 proof follows the table if it changes.
@@ -120,9 +120,9 @@ proof follows the table if it changes.
 ===================== ===== ==== === == =====================================
 Make target           Coef  bw   d   W  Reason
 ===================== ===== ==== === == =====================================
-formal-upd-coef-edge  20    0    0   1  Edge tap 20 of hxx in the product
-                                        table, with no fractional bit and a
-                                        single stored bit
+formal-upd-coef-edge  40    0    0   1  Tap 19 of hxy in the product table,
+                                        with no fractional bit and a single
+                                        stored bit
 formal-upd-coef-full  10    15   0   16 Centre tap of hxx in the reference
                                         table, full Q0.15 width, with the
                                         spike

@@ -18,7 +18,7 @@ full_cover: depth 8
 smtbmc boolector
 
 [script]
-edge_model: read_slang -DZR_CFG_LANES=8 -DZR_FV_COEF=20 -I . zr_upd_rsym.v zr_upd_coef.v zr_upd_coef_fv.sv --top zr_upd_coef_fv
+edge_model: read_slang -DZR_CFG_LANES=8 -DZR_FV_COEF=40 -I . zr_upd_rsym.v zr_upd_coef.v zr_upd_coef_fv.sv --top zr_upd_coef_fv
 full_model: read_slang -DZR_CFG_LANES=8 -DZR_CFG_TAPS_REF -DZR_FV_COEF=10 -I . zr_upd_rsym.v zr_upd_coef.v zr_upd_coef_fv.sv --top zr_upd_coef_fv
 prep -top zr_upd_coef_fv
 # The products of the update terms are cut, so the terms are free 26-bit
