@@ -186,16 +186,16 @@ Full-size synthesis incomplete       Only zr_csr, zr_win, zr_err and six zr_fe a
 Arrays taken for memories            Yosys takes arrays of zr_cpr (the data delay), zr_mon_sing, zr_fe
                                      and zr_tr for memories, so their ROM limits are raised
                                      (``SYN_ROM_BITS_<run>``).
-Layout incomplete                    17 tile and block runs pass and no parent passes. ``foe-top`` and
-                                     ``tr-top`` miss setup into their tiles, ``win-comp``, ``dmap``,
-                                     ``cpr-metric`` and ``foe-top`` went past the memory limit in
-                                     detailed routing, and the other parents were not run (Layout).
+Layout incomplete                    ``dmap`` passes on this release. 16 tile and block runs passed
+                                     earlier and are laid out again, and no parent passes. The
+                                     parents wait for registered tile boundaries or for further
+                                     tiles (Layout).
 Setup into tiles at a parent         zr_foe feeds its estimator sample tiles and zr_tr its
                                      interpolator slots from logic without a register in front of
                                      the tile, so wire and clock skew in the parent take the margin
                                      (``foe-top`` -85.9 ps, ``tr-top`` -925 ps).
-Routing memory                       Detailed routing of 20,000 to 30,000 cells or of a parent takes
-                                     5 to 7 GB, more than a 40,000-cell run was budgeted for.
+Routing memory                       Detailed routing of ``dmap`` (31,070 cells) peaked at 8.0 GB, so
+                                     a layout run is given 17 GB and runs alone.
 Memory limit of a run                ``syn/watch.py`` samples memory once a minute, so a run can pass
                                      ``PNR_MEMORY`` for up to a minute before it is stopped.
 Split tiles without layout           zr_mon_sing, zr_cpr_search and zr_mimo_dot were over the budget

@@ -124,12 +124,13 @@ starts at an input port, where the budget of 416 ps can exceed the delay in
 front of that port in the block, so every table also gives the worst slack
 between two registers.
 
+
 Results at 4 lanes
 ------------------
 
 Every figure was taken at 4 lanes with the reference table by the target of
-its row. The RTL column gives the commit that was synthesized where it is
-older than this release. No run has a failing endpoint.
+its row. The RTL column gives the commit that was synthesized, and current
+stands for the RTL of ff3b5c3. No run has a failing endpoint.
 
 ======= ================ ========== =========== =========== =======
 Unit    Target           Cells      Worst slack Between     RTL
@@ -149,7 +150,8 @@ zr_dmap ``sta-dmap``     28,753     785.3       785.3       13fe1e8
 zr_mon  ``sta-mon``      85,670     282.6       397.4       a4502ca
 ======= ================ ========== =========== =========== =======
 
-zr_win is timed at 8 lanes (see zr_win below). The cells of zr_mimo, zr_upd and zr_cpr are those of the parent without its
+zr_win is timed at 8 lanes, because at 4 lanes one window element has no
+register. The cells of zr_mimo, zr_upd and zr_cpr are those of the parent without its
 tiles. The cells of zr_fe and zr_tr count every slot instance of their dual
 path (the 302 slot instances of zr_fe are 1,140,628 cells), because both are
 synthesized with their lane, slot, detector and Farrow pair modules as kept
@@ -157,10 +159,7 @@ hierarchy (``SYN_KEEP_fe``, ``SYN_KEEP_tr``).
 
 Every unit meets 2,080 ps and keeps 208 ps. In zr_fe the tightest paths run
 into the lane gain multipliers (220.0 ps from the gain port, 254.1 ps from
-the quantizer flags). ``sta-cpr`` was run before zr_cpr placed one metric
-instance per scored symbol, which changed no logic.
-``sta-upd-top`` was run on RTL whose window delay was written as arrays,
-with the registers and logic of this release.
+the quantizer flags).
 
 Tiles and parents
 ~~~~~~~~~~~~~~~~~
@@ -218,110 +217,6 @@ maps the tile's multipliers slower when the port budget leaves them room,
 and in zr_fe the same input comes straight from the skew register and keeps
 384.8 ps (``sta-fe-top``).
 
-Notes by unit
-~~~~~~~~~~~~~
-
-zr_fe
-   zr_fe_gs registers its shift (``gs_shift_s12``) and rounding half itself,
-   so the input budget of the tile does not fall on the shift. In
-   ``sta-fe-skew`` the worst path starts at the look-ahead sample input with
-   its budget of 416 ps, which in zr_fe comes straight from the gain
-   register of the lane.
-
-zr_tr
-   zr_tr_coef forms the weights (``coef_c5``) a cycle before the Farrow
-   filters, which are built from zr_tr_farrow_pair tiles with their own
-   copies of the window and the weights (72 flip-flops per pair, about
-   15,000 at 52 lanes). In ``sta-tr-top`` the weights reach the Farrow
-   blocks with 1923.5 ps. The loop registers both gears' terms and
-   ``mon_tim_lock`` at stage 9 and selects after the registers. The path
-   from the detector tile into ``u_loop.tr_prop_geared_s9`` keeps 533.6 ps.
-
-zr_win
-   The lane windows hold ``L x 21`` samples per component (3,985 flip-flops
-   at 4 lanes). The worst path into a lane window keeps 906.8 ps from
-   ``tr_sb[8]``. Below five lanes one element of the alternate window
-   passes from ``tr_*`` to ``win_alt_*`` without a register, so 4 lanes is
-   a test configuration of zr_win, and layout takes it at 8 lanes.
-
-zr_mimo
-   The tile is one output component of a lane (zr_mimo_dot, ``FILT_PAIR``
-   0, ``IMAG`` 0), four to a lane. The tap-table functions of zr_mimo,
-   zr_mimo_dot and zr_mimo_group sit once in ``zr_taps_fn.vh``. With the
-   product table (``SYN_TAPS=prod``) the tiles of the two filter pairs
-   differ, and pair 1 is the wider (287 stored bits against 276), so its
-   figures are given, taken with ``SYN_PARAMS_mimo="echo FILT_PAIR 1 IMAG
-   0"``, and its abstract stands for all 16 tiles in ``sta-mimo-top``.
-   Pair 0 keeps 900.0 ps.
-
-   ===== ========================================================== =========== ===========
-   Stage Logic                                                      Reference   Product,
-                                                                    table       pair 1
-   ===== ========================================================== =========== ===========
-   1     Partial products of three sample bits, from the inputs     664.5 ps    747.9 ps
-   2     Twelve levels of 3:2 compressors                           950.6 ps    917.6 ps
-   3     Two levels, carry-propagate adder, rounding, saturation    994.7 ps    939.2 ps
-   ===== ========================================================== =========== ===========
-
-   The first stage keeps 31.9 % of the period with the reference table. Its
-   worst path runs from ``dot_xq[225]`` into the partial product
-   ``g_group[0].u_group.g_prod[5].g_piece[3].term_q``. In ``sta-mimo-top`` each
-   lane window input drives the four tiles of its lane, which costs the
-   first stage 52 ps (671.6 ps from the sample inputs of the tile alone),
-   and the slack out of the tiles is 1566.0 ps. ``sta-mimo-select`` times
-   the same inputs against the lane model of ``syn/block_model.py``, a
-   setup of 992.4 ps and 16.41 fF on every sample input.
-
-zr_upd
-   The tile is one tap, zr_upd_coef with ``SPIKE`` 0 and the ``BW`` and
-   ``D`` of the widest tap (``BW`` 15, ``D`` 0 with the reference table). A
-   filter slice contains 21 of them.
-
-   With the product table the widest tap is ``BW`` 14, ``D`` 1.
-
-   ===== ================================================== =========== ===========
-   Stage Logic                                              Reference   Product
-                                                            table       table
-   ===== ================================================== =========== ===========
-   1     Copies of the inputs, from the input ports         1643.6 ps   1643.6 ps
-   2     Slot terms ``e conj(r)``                           563.9 ps    504.0 ps
-   3     Slot sums of both setting copies                   667.1 ps    632.4 ps
-   4     Scaled add with the rounding half, saturation      587.2 ps    520.9 ps
-   5     Tap rounding, leakage, saturation, tap register    538.8 ps    577.3 ps
-   ===== ================================================== =========== ===========
-
-   ``sta-upd-top`` times what the tile leaves out. Each error bit drives the
-   copies of 42 taps, and each bit of a slot window those of the 42 taps of
-   two filters.
-
-   ======================================== ======================== ===========
-   Path in ``sta-upd-top``                  Start point              Worst slack
-   ======================================== ======================== ===========
-   Errors into the tap copies (``err_*``)   ``err_xi``, ``err_xq``   1570.9 ps
-   Sum enables into the tap copies          ``err_sb``               1231.6 ps
-   Commit marker into the slot windows      ``mark_cmt``             1590.0 ps
-   Slot windows into the tap copies         ``slot_xi_q``            1958.9 ps
-   Load enable of the tap registers         ``ev_line``              1046.9 ps
-   Update enable of the tap registers       ``ev_line``              1073.2 ps
-   Tap saturation flags into the count      ``u_coef/sat``           857.0 ps
-   Into the Y reinit engine                 ``mon_sing_req``         1322.1 ps
-   Readout of a tap                         ``csr_tap_addr``         631.1 ps
-   ======================================== ======================== ===========
-
-zr_cpr
-   zr_cpr places one metric tile per scored symbol, four per polarization
-   at 4 lanes, and each instance is the same module without parameters.
-
-   ================================ ============================ ===========
-   Path in ``sta-cpr``              Start point                  Worst slack
-   ================================ ============================ ===========
-   Into the metric                  ``foe_xi[0]``                454.8 ps
-   Into the search groups           ``line_vld_q[15]``           542.6 ps
-   ================================ ============================ ===========
-
-   The worst path of ``sta-cpr-unwrap``, the count of the slip flags into
-   ``unwrap_slip_cnt``, carries the output budget of 416 ps, where in the
-   block the count goes straight into a register of zr_cpr.
 
 Full-size synthesis
 -------------------
@@ -372,10 +267,11 @@ from another folder::
 Results at 52 lanes
 ~~~~~~~~~~~~~~~~~~~
 
-Every row was made with ``make synth SYNTH_RUNS=<run> SYNTH_MEMORY=6000``
-and the reference table, one run at a time on a machine shared with other
-builds (load average 15 to 22 on 8 cores). The last column gives the time of Yosys and ABC
-and the largest memory sample where it was recorded.
+Every row was made with ``make synth SYNTH_RUNS=<run>`` and the reference
+table, one run at a time. The rows with a memory of 6,000 MB or less ran
+with ``SYNTH_MEMORY=6000`` on ff3b5c3 or earlier with the same RTL of the
+run. The last column gives the time of Yosys and ABC and the largest memory
+sample where it was recorded.
 
 =============== ======== =========== ========================= ==================
 Run             Cells    Worst slack Target                    Synthesis
@@ -426,12 +322,12 @@ Layout
 ``make pnr`` places and routes the units with the OpenROAD flow scripts on
 ASAP7, from one design configuration (``syn/pnr/config.mk``) and one
 constraint file (``syn/pnr/constraints.sdc``). A run must stay under about
-40,000 cells, so that it routes in about an hour on two cores. A unit that fits is laid out whole, and a larger one as its
-tiles, each a module laid out alone with the parameters its parent sets,
-and the rest of the unit, with the tiles as macros placed from the
-abstracts of the routed tiles.
+40,000 cells. A unit that fits is laid out whole, and a larger one as its
+tiles, each a module laid out alone with the parameters its parent sets, and
+the rest of the unit, with the tiles placed as macros from the abstracts of
+the routed tiles.
 
-The flow synthesizes with slang and ``-noabc``, then floorplans at 40 %
+The flow synthesizes with slang and ``-noabc``, floorplans at 40 %
 utilization, places at a density of 0.60, builds the clock tree with hold
 repair, routes and extracts. It optimizes at the slow corner (SS, 0.63 V,
 100 C) and repairs hold across both corners. The fast corner is FF, 0.77 V,
@@ -441,8 +337,8 @@ Running the layout
 ------------------
 
 The targets are not part of ``make test`` and need the same tools as
-synthesis. Detailed routing of 25,000 cells took up to 5 GB, so run one
-layout at a time on a shared machine.
+synthesis. Run one layout at a time, because detailed routing of a parent
+can take most of the memory of the machine.
 
 ========================== =====================================================
 Target                     Action
@@ -451,10 +347,9 @@ Target                     Action
                            count
 ``pnr-<run>``              Lay out one run into ``build/pnr/<run>``, check it
                            and print its line
-``pnr``                    Lay out every run under the budget, the tiles
-                           first, then their abstracts and the rest of each
-                           unit, carry on past a failure, and print one line
-                           per run
+``pnr``                    Lay out every run, the tiles first, then their
+                           abstracts and the rest of each unit, carry on past a
+                           failure, and print one line per run
 ``pnr-summary``            Print the lines of runs already laid out
 ``pnr-check-<run>``        Time a routed run again at both corners
 ``pnr-abstract-<run>``     Write the LEF and the Liberty models (both corners)
@@ -468,23 +363,27 @@ Target                     Action
                            the PDK models
 ========================== =====================================================
 
-``PNR_CORES`` sets the threads of a run (2), ``PNR_TIMEOUT`` its limit in
-seconds (14,400) and ``PNR_MEMORY`` its memory limit in MB (6,144), both
-enforced by ``syn/watch.py``. ``PNR_UTILIZATION_<run>`` sets the utilization of one run (``win-comp`` 34 %, ``win-top`` 22 %, for their pins), and a run in ``PNR_BLOCKS`` (``csr``) is laid out with the tile settings as a block of the top level. ``SYN_TAPS`` selects the tap table (``ref``).
-``PNR_RESUME=1`` continues a run after its last finished step,
-``PNR_STAGE`` stops it after a named step, and ``ABSTRACT_SOURCE`` writes an
-abstract from an earlier step than the routed one. Check the cell count of a
-new run with ``make pnr-synth-<run>`` first.
+``PNR_CORES`` sets the threads of a run (6), ``PNR_TIMEOUT`` its limit in
+seconds (14,400) and ``PNR_MEMORY`` its memory limit in MB (17,000), both
+enforced by ``syn/watch.py``. ``PNR_UTILIZATION_<run>`` sets the utilization of one
+run with many pins, and a run in ``PNR_BLOCKS`` (``csr``) is laid out with
+the tile settings as a block of the top level. ``SYN_TAPS`` selects the tap
+table (``ref``). ``PNR_RESUME=1`` continues a run after its last finished
+step, and ``PNR_STAGE`` stops it after a named step. The flow runs with
+jemalloc where it is installed (``PNR_PRELOAD``), because with the allocator
+of the C library detailed routing keeps the memory it frees from one
+iteration to the next.
 
 ``syn/pnr/check.tcl`` reads the routed database with its parasitics and
 writes the worst setup and hold slack at each corner, the cells without fill
-and tap cells, and the unrouted signal nets into
+and tap cells, the unrouted signal nets and the supply check into
 ``reports/asap7/<run>/base/6_check.rpt``. ``syn/pnr/summary.py`` prints one
 line per run from that report and the detailed routing log. A run passes
 when:
 
 - every signal net is routed,
 - the last iteration of the detailed router reports no violation,
+- the VDD and VSS grids reach every supply pin,
 - the worst setup and hold slack are zero or more at both corners.
 
 A missing report, an unreadable line of ``6_check.rpt`` or a corner without
@@ -514,28 +413,29 @@ Output load                    1 fF                    About one input of the ne
 There are no false or multicycle paths. The reset is timed like any other
 input, because the flow buffers it after placement.
 
+A rest-of-unit run times its ports from the clock pin of one of its own
+registers (``-reference_pin``). Clock tree synthesis sends each tile its
+clock early by the insertion delay in its abstract, and a port timed from
+the ideal clock would show that latency as a hold violation. The units on
+both sides of a port are balanced to the same latency at the top level.
+
 Runs
 ----
 
-zr_csr and zr_dmap are laid out whole at 4 lanes and zr_win whole at 8,
-because at 4 lanes one window element has no register. Every other unit is
-split into tiles and the rest of the unit. A tile is synthesized from the
-unit's own file list with the tile as the top and the parameters that the
-parent sets. The tiles of zr_mon, zr_foe, zr_mimo, zr_cpr and zr_win were
-split out of larger modules without a change of the logic.
-
-Each tile leaves out the rest of its unit, including the other instances
+zr_csr and zr_dmap are laid out whole at 4 lanes. Every other unit is split
+into tiles and the rest of the unit. A tile is synthesized from the unit's
+own file list with the tile as the top and the parameters that the parent
+sets, and it leaves out the rest of its unit, including the other instances
 of the same module.
 
 =================== ==============================================================
 Run                 Laid out
 =================== ==============================================================
 ``csr``             zr_csr whole, 4 lanes
-``win``             zr_win whole, 8 lanes
 ``dmap``            zr_dmap whole, 4 lanes
 ``win-comp``        zr_win_comp, the window of one sample component, 8 lanes
 ``upd-coef``        zr_upd_coef, one tap of a coefficient slice, ``BW`` 15, ``D`` 0,
-                    ``SPIKE`` 0 (widest tap of the reference table), 4 lanes
+                    ``SPIKE`` 0 (widest tap of the reference table)
 ``cpr-metric``      zr_cpr_metric, the metric of one scored symbol
 ``cpr-sum``         zr_cpr_search_sum, the window sums of eight test phases
                     (``SCORED`` 4, ``WIN_HALF`` 12, ``TESTS`` 8)
@@ -555,18 +455,14 @@ Run                 Laid out
 ``foe-est-pair``    zr_foe_est_pair, the phase step of one symbol pair
 ``foe-cordic``      zr_cordic, the CORDIC of the estimator
 ``mon-sing-lane``   zr_mon_sing_lane, the singularity detector of one lane
-``mon-snr``         zr_mon_snr, the SNR, LLR scale and lock detectors, 4 lanes
+``mon-snr``         zr_mon_snr, the SNR, LLR scale and lock detectors
 =================== ==============================================================
 
-The rest of a unit is laid out at 4 lanes (zr_win at 8) with its tiles as
-black boxes. ``PNR_TILES_<run>`` lists them, and each is placed as a macro
-from the abstract of ``make pnr-abstract-<tile>``. A rest-of-unit run stops
-at its start when an abstract is missing. ``mimo-dot`` and ``cpr-search``
-are parents of their own tiles and tiles of ``mimo-top`` and ``cpr-top``,
-so ``make pnr`` lays them out first. ``make pnr`` leaves the runs of
-``PNR_OVER`` (``win``, ``err-top``, ``upd-top`` and ``fe-top``) to their own
-targets, because their detailed routing needs more memory than the machine
-has.
+The rest of a unit is laid out with its tiles as black boxes.
+``PNR_TILES_<run>`` lists them, and each is placed as a macro from the
+abstract of ``make pnr-abstract-<tile>``. A rest-of-unit run stops at its
+start when an abstract is missing. ``mimo-dot`` and ``cpr-search`` are
+parents of their own tiles and tiles of ``mimo-top`` and ``cpr-top``.
 
 =============== ================================================ ========================
 Run             Top and black boxes                              Cells without the black
@@ -589,148 +485,90 @@ Run             Top and black boxes                              Cells without t
                 zr_tr_ted
 =============== ================================================ ========================
 
-The counts of the parents but ``err-top``, ``upd-top`` and ``fe-top`` come
-from the Yosys report of ``make pnr-synth-<run>``, which stops at the Yosys
-netlist until the abstracts of the tiles exist. The tile counts below come
-from ``make pnr-synth-<run>``, except that of ``cpr-metric``
-(``sta-cpr-metric``). ``win-comp`` is counted at 8 lanes.
-
-=================== ========== ========================
-Run                 Cells      Instances in the parent
-=================== ========== ========================
-``err-amp``         4,067      2
-``foe-derot``       5,752      8
-``foe-nco``         7,205      1
-``mon-sing-lane``   7,926      4
-``foe-est-pair``    7,941      6
-``foe-est-smp``     8,663      8
-``tr-farrow-pair``  12,257
-``foe-cordic``      13,257     1
-``cpr-sum``         14,794     4 per search
-``mimo-group``      16,041     7 per zr_mimo_dot
-``tr-ted``          19,298
-``win-comp``        19,903     4
-``cpr-metric``      31,588     8
-``mon-snr``         39,976     1
-=================== ========== ========================
-
-Every tile fits, ``mon-snr`` at the limit. The Y reinit engine of zr_upd
-(zr_upd_reinit, 71,990 cells in ``sta-upd-reinit``) has no run, so
-``upd-top`` has no abstract of it. zr_mon_los (408 cells) and zr_mon_tim
-(1,985 cells) stay in ``mon-top``.
+The parent counts come from the Yosys report of ``make pnr-synth-<run>``,
+except those of ``err-top``, ``upd-top`` and ``fe-top``. ``err-top``,
+``upd-top`` and ``fe-top`` are over the budget and wait for further tiles,
+and zr_upd_reinit (71,990 cells in ``sta-upd-reinit``) has no run.
 
 A black box has one set of ports and one timing model, so one tile run
-cannot stand for instances with other parameters:
+cannot stand for instances with other parameters. zr_upd instantiates
+zr_upd_coef with the ``BW``, ``D`` and ``SPIKE`` of each tap, and a zr_mimo
+lane instantiates four variants of zr_mimo_dot. With the product table the
+zr_mimo_group instances differ in port widths, so ``mimo-group`` stands for
+the reference table only.
 
-- zr_upd instantiates zr_upd_coef with the ``BW``, ``D`` and ``SPIKE`` of
-  each tap, and a zr_mimo lane instantiates four variants of zr_mimo_dot.
-- With the product table the zr_mimo_group instances differ in port widths,
-  so ``mimo-group`` stands for the reference table only, where the groups
-  differ only in that those of ``IMAG`` 1 subtract no product.
-
-``est_freq``, ``mon_sing_req`` and ``mon_sing_hold`` lie in the parents
-``foe-top`` and ``mon-top``, which have no reset check. zr_foe_est_smp has
-two combinational outputs into the pair selection of zr_foe, which must be
-timed in ``foe-top`` with the Liberty model of the tile.
-
-A tile for a parent is laid out with the block power grid of the platform,
-its supply pins on M5 and its routing up to M5, so that the parent can lay
-its M6 straps over it (``syn/pnr/pdn_parent.tcl``). ``syn/pnr/blackbox.tcl``
-removes the parameters of every black-box instance before a parent is
-synthesized, because OpenSTA does not read an instance parameter list.
+A tile is laid out with the block power grid of the platform, its supply
+pins on M5 and its routing up to M5, so that its parent lays M6 straps over
+it (``syn/pnr/pdn_parent.tcl``). A tile with tiles of its own (``mimo-dot``,
+``cpr-search``) has its pins on M6 and routes up to M6, and its parent
+crosses it with M7 straps. A parent places its tiles with a halo of 6 um, so
+that its port registers find rows between the tiles, and places one M1 to
+M2 cut per rail pitch. ``syn/pnr/blackbox.tcl`` removes the parameters of
+every black-box instance before a parent is synthesized, because OpenSTA
+does not read an instance parameter list.
 
 Layout results
 --------------
 
-Each row comes from the ``pnr-<run>`` target of its run with the reference
-table, at 4 lanes. Cells exclude fill and tap cells, and slacks are in
-picoseconds. The RTL column gives the commit that was laid out. Every run
-but ``upd-coef`` was laid out with the settings for a parent (supply pins
-on M5, routing up to M5), its VDD and VSS grids reach every supply pin, and
-its abstract was written. ``upd-coef`` was routed up to M7 without supply
-pins. The zr_tr tiles of ``ec4943e`` differ from the current RTL only in
-the shared include files, whose functions were proven equal to the code
-they replace.
+Each row comes from ``make pnr-<run> PNR_CORES=6 PNR_MEMORY=17000`` with
+the reference table, at 4 lanes. Cells exclude fill and tap cells, slacks
+are in picoseconds, and the RTL column gives the commit that was laid out.
+Every run in the table routes every net and its VDD and VSS grids reach
+every supply pin. The Runs column counts the layouts of the run under these
+limits. A row marked earlier was laid out on 2 to 4 cores under a limit of
+6 GB, and its folder and abstract no longer exist, so the run is laid out
+again before its parent.
 
-================== ======== ========== ======== ======== ======== ======== ===== ======== ========
-Run                Cells    Area (um2) Setup WC Setup BC Hold WC  Hold BC  DRC   RTL      Result
-================== ======== ========== ======== ======== ======== ======== ===== ======== ========
-``fe-smp``         1,643    195.9      897.9    1384.0   3.2      8.6      0     ec4943e  Pass
-``fe-gs``          4,389    532.0      538.8    1135.3   6.0      13.2     0     ec4943e  Pass
-``err-amp``        4,314    531.6      437.5    1106.2   5.9      4.7      0     ec4943e  Pass
-``foe-derot``      5,708    696.3      520.6    1149.5   15.4     15.5     0     ec4943e  Pass
-``fe-tap``         6,023    746.7      506.1    1136.9   18.8     11.0     0     ec4943e  Pass
-``tr-slot``        6,734    827.4      510.9    1147.5   21.9     11.5     0     ec4943e  Pass
-``foe-nco``        6,736    762.4      978.6    1371.4   28.8     15.3     0     ec4943e  Pass
-``mon-sing-lane``  7,842    974.7      326.1    1031.4   51.8     24.8     0     ec4943e  Pass
-``foe-est-pair``   7,859    965.9      304.5    1028.3   52.5     26.1     0     ec4943e  Pass
-``foe-est-smp``    8,435    1018.3     176.7    965.8    37.4     15.1     0     ec4943e  Pass
-``csr``            10,987   1495.3     345.9    966.4    51.9     18.3     0     ec4943e  Pass
-``tr-farrow-pair`` 12,983   1593.2     526.7    1367.4   63.1     22.6     0     ec4943e  Pass
-``foe-cordic``     13,184   1808.9     623.5    1208.5   46.7     18.1     0     ec4943e  Pass
-``mimo-group``     17,856   2067.5     747.6    1261.0   63.9     24.5     0     0fa8ba1  Pass
-``cpr-sum``        18,177   2192.6     368.2    1038.9   60.0     23.8     0     0fa8ba1  Pass
-``tr-ted``         22,827   2797.8     714.1    1279.7   64.3     31.5     0     ec4943e  Pass
-``upd-coef``       25,396   3027.5     278.7    1246.2   69.1     33.5     0     0079e06  Pass
-================== ======== ========== ======== ======== ======== ======== ===== ======== ========
+================== ====== ========== ======== ======== ======= ======= === ======= ======= ======
+Run                Cells  Area (um2) Setup WC Setup BC Hold WC Hold BC DRC RTL     Runs    Result
+================== ====== ========== ======== ======== ======= ======= === ======= ======= ======
+``dmap``           31,070 3723.8     376.6    1068.2   58.5    24.2    0   ff3b5c3 1       Pass
+``fe-smp``         1,643  195.9      897.9    1384.0   3.2     8.6     0   ec4943e earlier Pass
+``fe-gs``          4,389  532.0      538.8    1135.3   6.0     13.2    0   ec4943e earlier Pass
+``err-amp``        4,314  531.6      437.5    1106.2   5.9     4.7     0   ec4943e earlier Pass
+``foe-derot``      5,708  696.3      520.6    1149.5   15.4    15.5    0   ec4943e earlier Pass
+``fe-tap``         6,023  746.7      506.1    1136.9   18.8    11.0    0   ec4943e earlier Pass
+``tr-slot``        6,734  827.4      510.9    1147.5   21.9    11.5    0   ec4943e earlier Pass
+``foe-nco``        6,736  762.4      978.6    1371.4   28.8    15.3    0   ec4943e earlier Pass
+``mon-sing-lane``  7,842  974.7      326.1    1031.4   51.8    24.8    0   ec4943e earlier Pass
+``foe-est-pair``   7,859  965.9      304.5    1028.3   52.5    26.1    0   ec4943e earlier Pass
+``foe-est-smp``    8,435  1018.3     176.7    965.8    37.4    15.1    0   ec4943e earlier Pass
+``csr``            10,987 1495.3     345.9    966.4    51.9    18.3    0   ec4943e earlier Pass
+``tr-farrow-pair`` 12,983 1593.2     526.7    1367.4   63.1    22.6    0   ec4943e earlier Pass
+``foe-cordic``     13,184 1808.9     623.5    1208.5   46.7    18.1    0   ec4943e earlier Pass
+``mimo-group``     17,856 2067.5     747.6    1261.0   63.9    24.5    0   0fa8ba1 earlier Pass
+``cpr-sum``        18,177 2192.6     368.2    1038.9   60.0    23.8    0   0fa8ba1 earlier Pass
+``tr-ted``         22,827 2797.8     714.1    1279.7   64.3    31.5    0   ec4943e earlier Pass
+================== ====== ========== ======== ======== ======= ======= === ======= ======= ======
 
-Every net of the passing runs is routed. ``tr-ted`` has 22,827 cells after
-layout against 19,298 in its synthesis, because the flow buffers its
-ports and repairs its timing.
+Runs that fail, stopped or were not run:
 
-These runs fail or were stopped:
-
-=============== =================================================================
-Run             Outcome
-=============== =================================================================
-``foe-top``     Fails setup by 85.9 ps at the slow corner after global routing.
-                The path runs from the input port ``mimo_yq[0]`` straight into
-                the sample input of a zr_foe_est_smp tile, which zr_foe does not
-                register, through 232 ps of wire and 295 ps of clock skew
-                between the port register and the tile. Hold meets with
-                12.45 ps. Detailed routing stopped over the memory limit, at
-                6.8 GB and again at 5.6 GB.
-``tr-top``      Fails setup by 925 ps during timing repair in clock tree
-                synthesis, with 4,412 failing endpoints. The path runs from the
-                valid register of the dual path through about 1.6 ns of
-                buffered wire over a 742,815 um2 core into ``slot_smp`` of a
-                zr_tr_dual_slot tile, whose model asks 1,066 ps of setup there
-                because the slot multiplies it before its first register.
-``win-comp``    Detailed routing stopped over the memory limit, at 6.9 GB at
-                about 75 % of its first iteration (3,541 pins at 34 %
-                utilization).
-``win-top``     Global placement of the port buffers did not converge (overflow
-                0.34 to 0.73 after about 4,000 iterations), on a trial with an
-                abstract of ``win-comp`` from global routing.
-``dmap``        Detailed routing stopped over the memory limit, at 6.7 GB at 40
-                to 50 % of its first iteration, alone on 4 cores.
-``cpr-metric``  Detailed routing stopped over a 5 GB limit twice, at 40 % and
-                at 72 % utilization.
-``mon-snr``     Taken to global routing only, so ``mon-top`` was not run.
-=============== =================================================================
-
-``mimo-dot``, ``cpr-search``, ``mimo-top``, ``cpr-top``, ``upd-top``,
-``err-top``, ``fe-top`` and ``win`` were not run, and ``upd-coef`` was not
-laid out again with the supply pins. ``mimo-dot`` and ``cpr-search`` are
-parents and tiles at once. They take the parent grid with supply pins on M6
-and route up to M6, and their parents cross them with M7 straps, which has
-not been run.
-
-A rest-of-unit run places its tiles as macros with a halo of 6 um, so that
-its port registers find rows between the tiles, and its power grid places
-one M1 to M2 cut per rail pitch (0.57 million cuts on ``foe-top`` against
-8.5 million by default). It times its ports from the clock pin of one of
-its own registers (``-reference_pin`` in ``syn/pnr/constraints.sdc``),
-because clock tree synthesis sends each tile its clock early by the tile's
-insertion delay, and the check and the abstract read the Liberty models of
-the tiles. The units on both sides of a port are balanced to the same
-latency at the top level.
-
-Detailed routing holds each batch of clips in memory, so its peak follows
-the die area more than the cell count, and a run of 20,000 cells reached
-5 GB. The flow runs with jemalloc where it is installed (``PNR_PRELOAD``),
-which stops the growth from one iteration to the next but not the peak of
-a batch.
+============== ========================================================================
+Run            Outcome
+============== ========================================================================
+``upd-coef``   Passed on 0079e06 without the supply pins a parent needs (25,396 cells,
+               setup WC 278.7 ps) and is not yet laid out again as a tile.
+``foe-top``    Failed on ec4943e with setup at -85.9 ps after global routing, on a path
+               from the input port mimo_yq[0] straight into a zr_foe_est_smp tile, and
+               stopped over the memory limit in detailed routing. It waits for the
+               registered estimator boundary.
+``tr-top``     Failed on ec4943e with setup at -925 ps in clock tree synthesis, into
+               slot_smp of the zr_tr_dual_slot tiles, which multiply it before their
+               first register. It waits for the registered slot boundary.
+``mon-snr``    Not run, because the inputs of zr_mon_snr change in the RTL.
+``mon-top``    Not run, because the inputs of its tiles change in the RTL.
+``mimo-dot``   Not run, because the boundary of zr_mimo_group changes in the RTL.
+``mimo-top``   Not run, because the inputs of zr_mimo_dot change in the RTL.
+``cpr-metric`` Not run, because the inputs of zr_cpr_metric change in the RTL.
+``cpr-search`` Not run.
+``cpr-top``    Not run, because the inputs of zr_cpr_metric change in the RTL.
+``win-comp``   Not run, because the inputs of zr_win_comp change in the RTL.
+``win-top``    Not run, because the inputs of zr_win_comp change in the RTL.
+``err-top``    Not run. It is over 40,000 cells and waits for further tiles.
+``upd-top``    Not run. It is over 40,000 cells and waits for further tiles,
+               zr_upd_reinit among them.
+``fe-top``     Not run. It is over 40,000 cells and waits for further tiles.
+============== ========================================================================
 
 Reset check
 -----------
@@ -740,37 +578,29 @@ RVT cell models of the PDK in Icarus. Every flop starts at X. The testbench
 holds every input but the clock at zero with the reset asserted for 8
 cycles, releases it and runs 8 more, and from the last reset cycle on fails
 on any X in the control outputs of the run (``PNR_CONTROL_<run>`` in
-``mk/pnr.mk``).
+``mk/pnr.mk``). A parent is simulated with the routed netlists of its tiles.
 
-=============== =========================================== ===============================
-Run             Control outputs                             Result
-=============== =========================================== ===============================
-``csr``         Every output of zr_csr                      Pass, all 70 known from the
-                                                            last reset cycle on
-``win``         ``win_sb``                                  Not run, no routed netlist
-``dmap``        ``fec_vld``, ``fec_idx``, ``dmap_sb``       Not run, no routed netlist
-``upd-coef``    ``tap_re``, ``tap_im``, ``sat``             Pass on the earlier run, all 3
-                                                            known from the last reset
-                                                            cycle on
-``err-amp``     ``amp_offset``                              Pass, known from the last reset
-                                                            cycle on
-``foe-cordic``  ``cordic_out_vld``, ``cordic_out_tag``      Pass, known from the last reset
-                                                            cycle on
-``mon-snr``     ``mon_llr_scale``, ``mon_llr_scale_cmt``,   Not run, no routed netlist
-                ``mon_blk_slips``, ``mon_snr_stb``,
-                ``mon_eq_lock``, ``mon_car_lock``
-``foe-top``     ``foe_sb``, ``foe_freq``                    Not run, no routed netlist
-``mon-top``     The outputs of ``mon-snr``, with            Not run, no routed netlist
-                ``mon_sing_req`` and ``mon_sing_hold``
-``win-top``     ``win_sb``                                  Not run, no routed netlist
-``tr-top``      ``tr_sb``, ``tr_sat``, ``tr_fine``,         Not run, no routed netlist
-                ``syn_phase``, ``syn_stb``
-=============== =========================================== ===============================
+============== ========================================== ===============================
+Run            Control outputs                            Result
+============== ========================================== ===============================
+``dmap``       fec_vld, fec_idx, dmap_sb                  Pass, known from the last reset
+                                                          cycle on
+``csr``        Every output of zr_csr                     Not run on this release
+``upd-coef``   tap_re, tap_im, sat                        Not run, no routed netlist
+``err-amp``    amp_offset                                 Not run, no routed netlist
+``foe-cordic`` cordic_out_vld, cordic_out_tag             Not run, no routed netlist
+``mon-snr``    mon_llr_scale, mon_llr_scale_cmt,          Not run, no routed netlist
+               mon_blk_slips, mon_snr_stb, mon_eq_lock,
+               mon_car_lock
+``foe-top``    foe_sb, foe_freq                           Not run, no routed netlist
+``mon-top``    The outputs of mon-snr, with mon_los,      Not run, no routed netlist
+               mon_sing_req, mon_sing_hold and
+               mon_tim_lock
+``win-top``    win_sb                                     Not run, no routed netlist
+``tr-top``     tr_sb, tr_sat, tr_fine, syn_phase, syn_stb Not run, no routed netlist
+============== ========================================== ===============================
 
-The same testbench also passed on the synthesized netlist of zr_csr
-(``1_2_yosys.v``). The other tiles have data outputs only, and a
-rest-of-unit netlist contains its tiles as macros, so they have no reset
-check.
+The other tiles have data outputs only.
 
 Netlist smoke test
 ------------------
@@ -785,85 +615,28 @@ netlist is missing or does not define its module. Verilator ignores the
 specify blocks of the cell models, so the netlists run without delays
 beside the RTL and the C model.
 
-The flops and latches of the PDK's cell models are built on table
-primitives, which Verilator 5.052 compiles into blocking assignments in one
-sequence per clock edge. A flop then takes the value that the flop in front
-of it wrote on the same edge whenever the generated code happens to update
-that flop first. The file list therefore replaces the PDK's sequential cell
-file with edge-triggered models that update with a nonblocking assignment
-(``dv/netlist/seq_models.py``, written into the build folder), and the
-target fails when a netlist holds a sequential cell without a model. The
-other four cell files of the PDK are used as they are. ``make
+The PDK models its flops and latches with table primitives, which Verilator
+5.052 compiles into blocking assignments, so a flop can take the value that
+the flop in front of it wrote on the same edge. The file list therefore
+replaces the PDK's sequential cell file with edge-triggered models that
+update with a nonblocking assignment (``dv/netlist/seq_models.py``), and the
+target fails when a netlist holds a sequential cell without a model. ``make
 pnr-seq-check`` compares the 15 models with the PDK models in Icarus over
-20,000 random changes of the clock, data, set and reset inputs, and
-passes.
+20,000 random changes of the clock, data, set and reset inputs, and passes.
 
 A run can enter only when its module takes no parameters from its parent
 and was laid out at the lane count of the bench. The default list is
-``dmap``, ``err-amp``, ``foe-nco`` and ``foe-derot``, and the target fails
-with it, because ``dmap`` has no routed netlist. The other runs are left out
-because ``csr`` predates the gear registers of zr_csr, ``win`` is laid out
-at 8 lanes, ``upd-coef``, ``cpr-metric``, ``mimo-dot`` and ``mimo-group``
-stand for one parameter variant, and the 302 and 100 dual-path slots of zr_fe
-and zr_tr would add about 1.8 million cells. A build takes about 9 minutes
-at ``NPROC=1``.
+``dmap``, ``err-amp``, ``foe-nco`` and ``foe-derot``. A build takes about 9
+minutes at ``NPROC=1``.
 
-The first row was run with the edge-triggered models on the routed
-netlists of this release. The other rows with routed netlists were run
-before the file list replaced the PDK flop models. Their passes do not show
-that those netlists match their RTL, since the PDK models let err-amp fail
-the tile check below in Verilator. The rows with the Yosys netlists
-(``PNR_NETLIST=1_2_yosys``) used the edge-triggered models, except the two
-marked PDK, which were built from the file list that ``netlist_files.py``
-wrote at ec4943e with the same Verilator options.
-
-======================================= ========== ====================================
-``PNR_SMOKE_RUNS``                      Netlists   Result
-======================================= ========== ====================================
-The five ``foe-*`` runs                 Routed     Pass, with every tile of zr_foe
-                                                   replaced (the NCO, 8 derotations,
-                                                   8 estimator samples, 6 estimator
-                                                   pairs and the CORDIC). The smoke
-                                                   test ran 3,000 cycles, and the
-                                                   lockstep test matched over 3,054
-                                                   cycles
-``err-amp foe-nco foe-derot``           Routed     Pass, with both zr_err_amp
-                                                   instances, the zr_foe_nco and all 8
-                                                   zr_derot instances of zr_foe
-                                                   replaced. The smoke test ran 3,000
-                                                   cycles, and the lockstep test
-                                                   matched the FEC outputs, the LLRs
-                                                   and the taps of the C model over
-                                                   3,054 cycles
-``err-amp foe-derot``                   Routed     Pass, both tests
-``err-amp``                             Routed     Pass, both tests
-The first row and ``foe-est-*``         Routed     Smoke test passes. The lockstep test
-                                                   fails on ``fec_y_llr`` bit 0 after
-                                                   102 compared cycles
-The first row and ``foe-est-*``         Yosys      Pass, with the 8 zr_foe_est_smp and
-                                                   6 zr_foe_est_pair instances also
-                                                   replaced. The smoke test ran 3,000
-                                                   cycles, and the lockstep test
-                                                   matched over 3,054 cycles
-The first row and ``foe-est-*``         Yosys, PDK Smoke test passes. The lockstep test
-                                                   fails at cycle 107, 102 after reset,
-                                                   on ``fec_x_llr`` bit 0 of lane 1
-                                                   (17 expected, 18 seen)
-``foe-est-smp foe-est-pair``            Yosys, PDK The same as the row above
-======================================= ========== ====================================
-
-The lockstep failures point to the simulation rather than to the
-netlists. Under the PDK models in Verilator, the ``smp_keep_quad`` flop of
-zr_foe_est_smp takes the ``smp_keep_pow`` value written on the same edge,
-one cycle early (first at cycle 128 of the tile check on the Yosys netlist,
-where ``smp_keep_pow`` falls to 0 and ``smp_keep_quad`` must still be 1).
-``smp_keep_quad`` decides whether zr_foe_est_pair drops a pair on the middle
-ring of 16QAM, so the frequency estimate and the LLRs depart from the C
-model. The same netlist matches its RTL in Icarus and with the
-edge-triggered models. The last row fails without the err-amp netlist,
-whose tile check also fails under the PDK models. The routed estimator
-tiles were not checked. zr_foe_est_smp and zr_foe_est_pair take no
-parameters, so one run stands for all 8 and all 6 instances in zr_foe.
+======================= ======== ========================================
+``PNR_SMOKE_RUNS``      Netlists Result
+======================= ======== ========================================
+The five ``foe-*`` runs Routed   Pass on the ec4943e netlists, with every
+                                 tile of zr_foe replaced. The smoke test
+                                 ran 3,000 cycles, and the lockstep test
+                                 matched over 3,054 cycles
+======================= ======== ========================================
 
 Tile check
 ----------
@@ -872,14 +645,13 @@ Tile check
 (``dv/netlist/tile_equiv.py``). The testbench holds both, drives them with
 the same random inputs from flops, as a parent does, and from cycle 32 on
 compares every output and its registered copy after each clock edge. A tile
-with ``rst_n`` has it asserted for the first 4 cycles, and the RTL instance
-takes the parameters of the run. Verilator runs it with the edge-triggered
-flop models by default. ``PNR_EQUIV_SIM=iverilog`` runs the PDK models in
-Icarus, and ``PNR_EQUIV_FLOPS=vendor`` runs the PDK models in Verilator.
-``PNR_EQUIV_CYCLES`` sets the length (20,000).
+with ``rst_n`` has it asserted for the first 4 cycles. Verilator runs it
+with the edge-triggered flop models by default, ``PNR_EQUIV_SIM=iverilog``
+runs the PDK models in Icarus, and ``PNR_EQUIV_FLOPS=vendor`` the PDK models
+in Verilator. ``PNR_EQUIV_CYCLES`` sets the length (20,000).
 
-The rows below used the Yosys netlists (``PNR_NETLIST=1_2_yosys``), seed 1
-and 20,000 cycles. No routed netlist exists on the machine that ran them.
+The rows below used the Yosys netlists of ec4943e (``PNR_NETLIST=1_2_yosys``),
+seed 1 and 20,000 cycles.
 
 ================ ================ ================ ===========================
 Run              Verilator, flop  Icarus, PDK      Verilator, PDK models

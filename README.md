@@ -58,7 +58,7 @@ the synthesis and layout, and Known issues the reason for every miss.
 | Line and branch coverage by the top-level tests | 90 % | 99.3 % of lines and 98.5 % of branches with 17 listed exclusion rows (97.2 % and 96.7 % without), met, and 41 of 41 cover-point bins hit | `make coverage` |
 | Static timing before placement, ASAP7 slow corner | 2,080 ps, 208 ps left | every unit meets 2,080 ps and keeps more than 208 ps (zr_fe whole 220.0 ps), and every tile meets it with 208 ps left except the zr_fe Gram-Schmidt tile alone (66.8 ps, 384.8 ps inside zr_fe) | `make sta-<unit>` |
 | Synthesis at 52 lanes | every unit | zr_csr, zr_win and zr_err (836,601 cells together) and six tiles meet 2,080 ps. The other units have no figure, so the block has no cell count | `make synth` |
-| Layout, ASAP7 | every run passes | 17 tile and block runs pass, no parent passes (foe-top and tr-top miss setup, four runs went over the memory limit), missed | `make pnr` |
+| Layout, ASAP7 | every run passes | dmap passes on this release, 16 tile and block runs passed earlier and are laid out again, no parent passes, missed | `make pnr` |
 | Tap search | 500 generations | 500 of 500 generations, 6,419 tables in 5,015 s. The product table has 639 fractional bits against 1,260 (563 stored bits against 1,344). The best table of the search (637 bits) misses target 1 by 0.01 dB, so the product table is the cheapest scored table that meets it | `make ga`, `make measure-target1` |
 | CI run time | 30 minutes on 8 cores, under 90 on 2 | 1,510 s on 8 cores with three layouts beside it (4,867 s of processor time), and 4,189 s pinned to 2 cores on an earlier commit that took 6,791 s of processor time, met | `.ci/run` |
 
@@ -111,42 +111,35 @@ These targets run outside `make test`:
 scripts. A run must stay under about 40,000 cells, so a unit that fits is
 laid out whole and a larger one as its tiles and the rest of the unit.
 Slacks are in picoseconds, WC and BC are the slow and the fast corner, and
-every passing run has 0 DRC violations and every net routed.
+every passing run has 0 DRC violations and every net routed. The runs of
+this release were made with `PNR_CORES=6 PNR_MEMORY=17000`. A row marked
+earlier layout comes from a run whose folder no longer exists, so it is laid
+out again before its parent.
 
-| Run | Laid out | Cells | Area (um2) | Setup WC / BC | Hold WC / BC | Make target |
-|---|---|---|---|---|---|---|
-| fe-smp | one sample slot of the zr_fe dual path | 1,643 | 195.9 | 897.9 / 1384.0 | 3.2 / 8.6 | `make pnr-fe-smp` |
-| fe-gs | one Gram-Schmidt slot of the dual path | 4,389 | 532.0 | 538.8 / 1135.3 | 6.0 / 13.2 | `make pnr-fe-gs` |
-| err-amp | the amplitude loop of one polarization | 4,314 | 531.6 | 437.5 / 1106.2 | 5.9 / 4.7 | `make pnr-err-amp` |
-| foe-derot | the derotation of one symbol | 5,708 | 696.3 | 520.6 / 1149.5 | 15.4 / 15.5 | `make pnr-foe-derot` |
-| fe-tap | one skew-filter slot of the dual path | 6,023 | 746.7 | 506.1 / 1136.9 | 18.8 / 11.0 | `make pnr-fe-tap` |
-| tr-slot | one interpolator slot of the zr_tr dual path | 6,734 | 827.4 | 510.9 / 1147.5 | 21.9 / 11.5 | `make pnr-tr-slot` |
-| foe-nco | the zr_foe NCO with its sine and cosine table | 6,736 | 762.4 | 978.6 / 1371.4 | 28.8 / 15.3 | `make pnr-foe-nco` |
-| mon-sing-lane | one lane of the zr_mon singularity detector | 7,842 | 974.7 | 326.1 / 1031.4 | 51.8 / 24.8 | `make pnr-mon-sing-lane` |
-| foe-est-pair | one lane pair of the zr_foe estimator | 7,859 | 965.9 | 304.5 / 1028.3 | 52.5 / 26.1 | `make pnr-foe-est-pair` |
-| foe-est-smp | the fourth power of one zr_foe estimator sample | 8,435 | 1018.3 | 176.7 / 965.8 | 37.4 / 15.1 | `make pnr-foe-est-smp` |
-| csr | zr_csr whole, 4 lanes | 10,987 | 1495.3 | 345.9 / 966.4 | 51.9 / 18.3 | `make pnr-csr` |
-| tr-farrow-pair | two output samples of a zr_tr Farrow filter | 12,983 | 1593.2 | 526.7 / 1367.4 | 63.1 / 22.6 | `make pnr-tr-farrow-pair` |
-| foe-cordic | the CORDIC of the zr_foe estimator | 13,184 | 1808.9 | 623.5 / 1208.5 | 46.7 / 18.1 | `make pnr-foe-cordic` |
-| mimo-group | six taps of a zr_mimo output with their products | 17,856 | 2067.5 | 747.6 / 1261.0 | 63.9 / 24.5 | `make pnr-mimo-group` |
-| cpr-sum | the window sums of eight zr_cpr test phases | 18,177 | 2192.6 | 368.2 / 1038.9 | 60.0 / 23.8 | `make pnr-cpr-sum` |
-| tr-ted | the zr_tr Gardner detector | 22,827 | 2797.8 | 714.1 / 1279.7 | 64.3 / 31.5 | `make pnr-tr-ted` |
-| upd-coef | one tap of a zr_upd coefficient slice, no supply pins, earlier RTL | 25,396 | 3027.5 | 278.7 / 1246.2 | 69.1 / 33.5 | `make pnr-upd-coef` |
+| Run | Laid out | Cells | Area (um2) | Setup WC / BC | Hold WC / BC | RTL | Make target |
+|---|---|---|---|---|---|---|---|
+| dmap | zr_dmap whole, 4 lanes | 31,070 | 3723.8 | 376.6 / 1068.2 | 58.5 / 24.2 | ff3b5c3 | `make pnr-dmap` |
+| fe-smp | one sample slot of the zr_fe dual path | 1,643 | 195.9 | 897.9 / 1384.0 | 3.2 / 8.6 | ec4943e (earlier layout) | `make pnr-fe-smp` |
+| fe-gs | one Gram-Schmidt slot of the dual path | 4,389 | 532.0 | 538.8 / 1135.3 | 6.0 / 13.2 | ec4943e (earlier layout) | `make pnr-fe-gs` |
+| err-amp | the amplitude loop of one polarization | 4,314 | 531.6 | 437.5 / 1106.2 | 5.9 / 4.7 | ec4943e (earlier layout) | `make pnr-err-amp` |
+| foe-derot | the derotation of one symbol | 5,708 | 696.3 | 520.6 / 1149.5 | 15.4 / 15.5 | ec4943e (earlier layout) | `make pnr-foe-derot` |
+| fe-tap | one skew-filter slot of the dual path | 6,023 | 746.7 | 506.1 / 1136.9 | 18.8 / 11.0 | ec4943e (earlier layout) | `make pnr-fe-tap` |
+| tr-slot | one interpolator slot of the zr_tr dual path | 6,734 | 827.4 | 510.9 / 1147.5 | 21.9 / 11.5 | ec4943e (earlier layout) | `make pnr-tr-slot` |
+| foe-nco | the zr_foe NCO with its sine and cosine table | 6,736 | 762.4 | 978.6 / 1371.4 | 28.8 / 15.3 | ec4943e (earlier layout) | `make pnr-foe-nco` |
+| mon-sing-lane | one lane of the zr_mon singularity detector | 7,842 | 974.7 | 326.1 / 1031.4 | 51.8 / 24.8 | ec4943e (earlier layout) | `make pnr-mon-sing-lane` |
+| foe-est-pair | one lane pair of the zr_foe estimator | 7,859 | 965.9 | 304.5 / 1028.3 | 52.5 / 26.1 | ec4943e (earlier layout) | `make pnr-foe-est-pair` |
+| foe-est-smp | the fourth power of one zr_foe estimator sample | 8,435 | 1018.3 | 176.7 / 965.8 | 37.4 / 15.1 | ec4943e (earlier layout) | `make pnr-foe-est-smp` |
+| csr | zr_csr whole, 4 lanes | 10,987 | 1495.3 | 345.9 / 966.4 | 51.9 / 18.3 | ec4943e (earlier layout) | `make pnr-csr` |
+| tr-farrow-pair | two output samples of a zr_tr Farrow filter | 12,983 | 1593.2 | 526.7 / 1367.4 | 63.1 / 22.6 | ec4943e (earlier layout) | `make pnr-tr-farrow-pair` |
+| foe-cordic | the CORDIC of the zr_foe estimator | 13,184 | 1808.9 | 623.5 / 1208.5 | 46.7 / 18.1 | ec4943e (earlier layout) | `make pnr-foe-cordic` |
+| mimo-group | six taps of a zr_mimo output with their products | 17,856 | 2067.5 | 747.6 / 1261.0 | 63.9 / 24.5 | 0fa8ba1 (earlier layout) | `make pnr-mimo-group` |
+| cpr-sum | the window sums of eight zr_cpr test phases | 18,177 | 2192.6 | 368.2 / 1038.9 | 60.0 / 23.8 | 0fa8ba1 (earlier layout) | `make pnr-cpr-sum` |
+| tr-ted | the zr_tr Gardner detector | 22,827 | 2797.8 | 714.1 / 1279.7 | 64.3 / 31.5 | ec4943e (earlier layout) | `make pnr-tr-ted` |
 
-Every run but upd-coef was laid out with the supply pins a parent needs,
-and its abstract was written. The routed netlists of
-err-amp, foe-cordic and csr leave reset with every control output known
-(`make pnr-reset-<run>`). No parent passes. foe-top, the first parent laid
-out, misses setup by 85.9 ps from an input port into an unregistered
-estimator tile and went over the memory limit in detailed routing, tr-top
-misses setup by 925 ps into its interpolator slots, win-comp, dmap and
-cpr-metric went over the memory limit in detailed routing, and the other
-parents were not run. `make pnr-smoke PNR_SMOKE_RUNS="foe-nco
-foe-derot foe-est-smp foe-est-pair foe-cordic"` passes the top-level smoke
-and lockstep tests with the routed netlists of every zr_foe tile in place
-of their RTL. The netlist benches use edge-triggered flop
-models, because Verilator runs the table models of the PDK as blocking
-logic. Layout in Synthesis and static timing lists every run.
+No parent passes yet. Synthesis and static timing lists every run with its
+attempts, and the runs that failed or were not run with the reason. The
+routed netlist of dmap leaves reset with every control output known
+(`make pnr-reset-dmap`).
 
 ## Release status
 
