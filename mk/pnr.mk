@@ -107,6 +107,12 @@ PNR_UTILIZATION_win-comp := 34
 # straight to its component windows, so its core is sized by its edge
 PNR_UTILIZATION_win-top := 22
 
+# A run whose ports almost all wire straight to its tiles takes no port
+# buffers. Global placement of the 13,800 port buffers of win-top did not
+# converge (overflow 0.34 to 0.73), and the resizer still buffers a long
+# port net after placement.
+PNR_DONT_BUFFER_PORTS_win-top := 1
+
 # Slot tiles of the dual paths, a sample pair of a Farrow filter and the
 # Gardner detector, which take no parameters
 PNR_TOP_fe-smp := zr_fe_dual_smp
@@ -208,6 +214,7 @@ params="$$$$($$(PNR_PARAMS_$(1)))" || exit 1; \
 	  export PNR_DEFINES="$$(strip $$(SYN_TAPS_DEFINE_$$(SYN_TAPS)) $$(SYN_DEFINES))"; \
 	  export PNR_ROM_BITS=$$(or $$(PNR_ROM_BITS_$(1)),4096); \
 	  export PNR_UTILIZATION=$$(or $$(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION)) PNR_DENSITY=$(PNR_DENSITY); \
+	  export PNR_DONT_BUFFER_PORTS=$$(or $$(PNR_DONT_BUFFER_PORTS_$(1)),0); \
 	  $$(if $$(PNR_PRELOAD),export LD_PRELOAD=$$(PNR_PRELOAD); echo "pnr-$(1): flow with $$(PNR_PRELOAD)";) \
 	  export PNR_FILES="$$$$(sed -e '/^\s*$$$$/d' -e 's|^|$(CURDIR)/|' $$(PNR_LIST_$(1)) | tr '\n' ' ') \
 	    $$(addprefix $(CURDIR)/,$$(PNR_SRC_$(1)))"; \

@@ -59,4 +59,5 @@ endif
 # Floorplan and placement
 export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export PLACE_DENSITY = $(PNR_DENSITY)
+export DONT_BUFFER_PORTS = $(PNR_DONT_BUFFER_PORTS)
 export TNS_END_PERCENT = 100
