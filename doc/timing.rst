@@ -522,20 +522,20 @@ again before its parent.
 ================== ====== ========== ======== ======== ======= ======= === ======= ======= ======
 Run                Cells  Area (um2) Setup WC Setup BC Hold WC Hold BC DRC RTL     Runs    Result
 ================== ====== ========== ======== ======== ======= ======= === ======= ======= ======
+``foe-derot``      5,708  696.3      520.6    1149.5   15.4    15.5    0   ff3b5c3 1       Pass
+``foe-nco``        6,736  762.4      978.6    1371.4   28.8    15.3    0   5e345a7 1       Pass
+``foe-cordic``     13,184 1808.9     623.5    1208.5   46.7    18.1    0   5e345a7 1       Pass
 ``dmap``           31,070 3723.8     376.6    1068.2   58.5    24.2    0   ff3b5c3 1       Pass
 ``fe-smp``         1,643  195.9      897.9    1384.0   3.2     8.6     0   ec4943e earlier Pass
-``fe-gs``          4,389  532.0      538.8    1135.3   6.0     13.2    0   ec4943e earlier Pass
 ``err-amp``        4,314  531.6      437.5    1106.2   5.9     4.7     0   ec4943e earlier Pass
-``foe-derot``      5,708  696.3      520.6    1149.5   15.4    15.5    0   ec4943e earlier Pass
+``fe-gs``          4,389  532.0      538.8    1135.3   6.0     13.2    0   ec4943e earlier Pass
 ``fe-tap``         6,023  746.7      506.1    1136.9   18.8    11.0    0   ec4943e earlier Pass
 ``tr-slot``        6,734  827.4      510.9    1147.5   21.9    11.5    0   ec4943e earlier Pass
-``foe-nco``        6,736  762.4      978.6    1371.4   28.8    15.3    0   ec4943e earlier Pass
 ``mon-sing-lane``  7,842  974.7      326.1    1031.4   51.8    24.8    0   ec4943e earlier Pass
 ``foe-est-pair``   7,859  965.9      304.5    1028.3   52.5    26.1    0   ec4943e earlier Pass
 ``foe-est-smp``    8,435  1018.3     176.7    965.8    37.4    15.1    0   ec4943e earlier Pass
 ``csr``            10,987 1495.3     345.9    966.4    51.9    18.3    0   ec4943e earlier Pass
 ``tr-farrow-pair`` 12,983 1593.2     526.7    1367.4   63.1    22.6    0   ec4943e earlier Pass
-``foe-cordic``     13,184 1808.9     623.5    1208.5   46.7    18.1    0   ec4943e earlier Pass
 ``mimo-group``     17,856 2067.5     747.6    1261.0   63.9    24.5    0   0fa8ba1 earlier Pass
 ``cpr-sum``        18,177 2192.6     368.2    1038.9   60.0    23.8    0   0fa8ba1 earlier Pass
 ``tr-ted``         22,827 2797.8     714.1    1279.7   64.3    31.5    0   ec4943e earlier Pass
@@ -580,15 +580,17 @@ cycles, releases it and runs 8 more, and from the last reset cycle on fails
 on any X in the control outputs of the run (``PNR_CONTROL_<run>`` in
 ``mk/pnr.mk``). A parent is simulated with the routed netlists of its tiles.
 
-============== ========================================== ===============================
+============== ========================================== ====================================
 Run            Control outputs                            Result
-============== ========================================== ===============================
+============== ========================================== ====================================
 ``dmap``       fec_vld, fec_idx, dmap_sb                  Pass, known from the last reset
                                                           cycle on
-``csr``        Every output of zr_csr                     Not run on this release
+``csr``        Every output of zr_csr                     Passed on ec4943e, no routed netlist
+                                                          of this release
 ``upd-coef``   tap_re, tap_im, sat                        Not run, no routed netlist
 ``err-amp``    amp_offset                                 Not run, no routed netlist
-``foe-cordic`` cordic_out_vld, cordic_out_tag             Not run, no routed netlist
+``foe-cordic`` cordic_out_vld, cordic_out_tag             Pass, known from the last reset
+                                                          cycle on
 ``mon-snr``    mon_llr_scale, mon_llr_scale_cmt,          Not run, no routed netlist
                mon_blk_slips, mon_snr_stb, mon_eq_lock,
                mon_car_lock
@@ -598,7 +600,7 @@ Run            Control outputs                            Result
                mon_tim_lock
 ``win-top``    win_sb                                     Not run, no routed netlist
 ``tr-top``     tr_sb, tr_sat, tr_fine, syn_phase, syn_stb Not run, no routed netlist
-============== ========================================== ===============================
+============== ========================================== ====================================
 
 The other tiles have data outputs only.
 
