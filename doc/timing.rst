@@ -524,6 +524,8 @@ Run                Cells  Area (um2) Setup WC Setup BC Hold WC Hold BC DRC RTL  
 ================== ====== ========== ======== ======== ======= ======= === ======= ======= ======
 ``foe-derot``      5,708  696.3      520.6    1149.5   15.4    15.5    0   ff3b5c3 1       Pass
 ``foe-nco``        6,736  762.4      978.6    1371.4   28.8    15.3    0   5e345a7 1       Pass
+``foe-est-pair``   7,859  965.9      304.5    1028.3   52.5    26.1    0   25b9d83 1       Pass
+``foe-est-smp``    8,749  1056.4     460.2    1346.8   44.0    19.8    0   25b9d83 1       Pass
 ``foe-cordic``     13,184 1808.9     623.5    1208.5   46.7    18.1    0   5e345a7 1       Pass
 ``dmap``           31,070 3723.8     376.6    1068.2   58.5    24.2    0   ff3b5c3 1       Pass
 ``fe-smp``         1,643  195.9      897.9    1384.0   3.2     8.6     0   ec4943e earlier Pass
@@ -532,8 +534,6 @@ Run                Cells  Area (um2) Setup WC Setup BC Hold WC Hold BC DRC RTL  
 ``fe-tap``         6,023  746.7      506.1    1136.9   18.8    11.0    0   ec4943e earlier Pass
 ``tr-slot``        6,734  827.4      510.9    1147.5   21.9    11.5    0   ec4943e earlier Pass
 ``mon-sing-lane``  7,842  974.7      326.1    1031.4   51.8    24.8    0   ec4943e earlier Pass
-``foe-est-pair``   7,859  965.9      304.5    1028.3   52.5    26.1    0   ec4943e earlier Pass
-``foe-est-smp``    8,435  1018.3     176.7    965.8    37.4    15.1    0   ec4943e earlier Pass
 ``csr``            10,987 1495.3     345.9    966.4    51.9    18.3    0   ec4943e earlier Pass
 ``tr-farrow-pair`` 12,983 1593.2     526.7    1367.4   63.1    22.6    0   ec4943e earlier Pass
 ``mimo-group``     17,856 2067.5     747.6    1261.0   63.9    24.5    0   0fa8ba1 earlier Pass
@@ -634,6 +634,9 @@ minutes at ``NPROC=1``.
 ======================= ======== ========================================
 ``PNR_SMOKE_RUNS``      Netlists Result
 ======================= ======== ========================================
+``dmap``                Routed   Pass. The smoke test ran 3,000 cycles,
+                                 and the lockstep test matched over 3,056
+                                 cycles (bench of 25b9d83)
 The five ``foe-*`` runs Routed   Pass on the ec4943e netlists, with every
                                  tile of zr_foe replaced. The smoke test
                                  ran 3,000 cycles, and the lockstep test

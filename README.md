@@ -120,6 +120,8 @@ out again before its parent.
 |---|---|---|---|---|---|---|---|
 | foe-derot | the derotation of one symbol | 5,708 | 696.3 | 520.6 / 1149.5 | 15.4 / 15.5 | ff3b5c3 | `make pnr-foe-derot` |
 | foe-nco | the zr_foe NCO with its sine and cosine table | 6,736 | 762.4 | 978.6 / 1371.4 | 28.8 / 15.3 | 5e345a7 | `make pnr-foe-nco` |
+| foe-est-pair | one lane pair of the zr_foe estimator | 7,859 | 965.9 | 304.5 / 1028.3 | 52.5 / 26.1 | 25b9d83 | `make pnr-foe-est-pair` |
+| foe-est-smp | the fourth power of one zr_foe estimator sample | 8,749 | 1056.4 | 460.2 / 1346.8 | 44.0 / 19.8 | 25b9d83 | `make pnr-foe-est-smp` |
 | foe-cordic | the CORDIC of the zr_foe estimator | 13,184 | 1808.9 | 623.5 / 1208.5 | 46.7 / 18.1 | 5e345a7 | `make pnr-foe-cordic` |
 | dmap | zr_dmap whole, 4 lanes | 31,070 | 3723.8 | 376.6 / 1068.2 | 58.5 / 24.2 | ff3b5c3 | `make pnr-dmap` |
 | fe-smp | one sample slot of the zr_fe dual path | 1,643 | 195.9 | 897.9 / 1384.0 | 3.2 / 8.6 | ec4943e (earlier layout) | `make pnr-fe-smp` |
@@ -128,8 +130,6 @@ out again before its parent.
 | fe-tap | one skew-filter slot of the dual path | 6,023 | 746.7 | 506.1 / 1136.9 | 18.8 / 11.0 | ec4943e (earlier layout) | `make pnr-fe-tap` |
 | tr-slot | one interpolator slot of the zr_tr dual path | 6,734 | 827.4 | 510.9 / 1147.5 | 21.9 / 11.5 | ec4943e (earlier layout) | `make pnr-tr-slot` |
 | mon-sing-lane | one lane of the zr_mon singularity detector | 7,842 | 974.7 | 326.1 / 1031.4 | 51.8 / 24.8 | ec4943e (earlier layout) | `make pnr-mon-sing-lane` |
-| foe-est-pair | one lane pair of the zr_foe estimator | 7,859 | 965.9 | 304.5 / 1028.3 | 52.5 / 26.1 | ec4943e (earlier layout) | `make pnr-foe-est-pair` |
-| foe-est-smp | the fourth power of one zr_foe estimator sample | 8,435 | 1018.3 | 176.7 / 965.8 | 37.4 / 15.1 | ec4943e (earlier layout) | `make pnr-foe-est-smp` |
 | csr | zr_csr whole, 4 lanes | 10,987 | 1495.3 | 345.9 / 966.4 | 51.9 / 18.3 | ec4943e (earlier layout) | `make pnr-csr` |
 | tr-farrow-pair | two output samples of a zr_tr Farrow filter | 12,983 | 1593.2 | 526.7 / 1367.4 | 63.1 / 22.6 | ec4943e (earlier layout) | `make pnr-tr-farrow-pair` |
 | mimo-group | six taps of a zr_mimo output with their products | 17,856 | 2067.5 | 747.6 / 1261.0 | 63.9 / 24.5 | 0fa8ba1 (earlier layout) | `make pnr-mimo-group` |
