@@ -180,9 +180,10 @@ Gram-Schmidt tile timing             ``sta-fe-gs`` keeps 66.8 ps, under the 208 
 Timing margin not checked            The ``sta-*`` targets fail only on negative slack, so a run
                                      under the 208 ps margin still passes.
 Full-size synthesis incomplete       Only zr_csr, zr_win, zr_err and six zr_fe and zr_tr tiles have
-                                     52-lane figures. ``fe-gs``, ``tr-ted``, ``tr-farrow`` and ``dmap``
-                                     went past the memory limit, and the other runs were not made,
-                                     so the block has no cell count.
+                                     52-lane figures, from runs limited to 6,000 MB. ``fe-gs``,
+                                     ``tr-ted``, ``tr-farrow`` and ``dmap`` went past that limit, and
+                                     no run at 17 GB was made because the one heavy slot was kept on
+                                     layout, so the block has no cell count.
 Arrays taken for memories            Yosys takes arrays of zr_cpr (the data delay), zr_mon_sing, zr_fe
                                      and zr_tr for memories, so their ROM limits are raised
                                      (``SYN_ROM_BITS_<run>``).
@@ -198,24 +199,24 @@ Routing memory                       Detailed routing of ``dmap`` (31,070 cells)
                                      a layout run is given 17 GB and runs alone.
 Memory limit of a run                ``syn/watch.py`` samples memory once a minute, so a run can pass
                                      ``PNR_MEMORY`` for up to a minute before it is stopped.
-Split tiles without layout           zr_mon_sing, zr_cpr_search and zr_mimo_dot were over the budget
-                                     and are split into the ``mon-sing-lane``, ``cpr-sum`` and
-                                     ``mimo-group`` tiles, which pass, but their parents were not
-                                     laid out.
+Split tiles without layout           The ``mon-sing-lane``, ``mon-snr``, ``cpr-sum``, ``cpr-metric``,
+                                     ``mimo-group`` and ``win-comp`` tiles and their parents were not
+                                     laid out on the RTL with registered tile boundaries.
 Tile without supply pins             ``upd-coef`` was routed without the supply pins a parent needs
-                                     and must be laid out again.
+                                     and was not laid out again on the current RTL.
 Parameter variants of tiles          One tile run cannot stand for zr_upd_coef or zr_mimo_dot,
                                      because their parents instantiate several variants.
 Tile abstracts as macros             Placed and timed in ``foe-top`` and ``tr-top`` only, neither of
                                      which was routed, so the power check of a routed parent has not
                                      run.
-Reset check of netlists              ``csr``, ``err-amp`` and ``foe-cordic`` pass ``pnr-reset-<run>``
-                                     and ``upd-coef`` passed on its earlier run. The parents,
-                                     ``win``, ``dmap`` and ``mon-snr`` have no routed netlist.
-Netlist smoke test                   ``make pnr-smoke`` fails with its default list, because ``dmap``
-                                     has no routed netlist. With the routed netlists of every zr_foe
-                                     tile it passes. The routed ``err-amp`` has not been run since
-                                     the PDK flop models, which race in Verilator, were replaced.
+Reset check of netlists              ``dmap`` and ``foe-cordic`` pass ``pnr-reset-<run>`` on this
+                                     release, and ``csr``, ``err-amp`` and ``upd-coef`` passed on
+                                     earlier layouts. The other runs of ``PNR_RESET_RUNS`` have no
+                                     routed netlist.
+Netlist smoke test                   ``make pnr-smoke`` fails with its default list, because
+                                     ``err-amp`` has no routed netlist of this release. It passes
+                                     with the routed ``dmap`` alone and with the routed netlists of
+                                     every zr_foe tile.
 Parent hold at the ports             ``foe-top`` met hold with 12.45 ps at global routing with its
                                      ports timed from one of its own registers. No parent was
                                      routed, so hold after routing is unchecked.

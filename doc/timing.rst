@@ -267,11 +267,11 @@ from another folder::
 Results at 52 lanes
 ~~~~~~~~~~~~~~~~~~~
 
-Every row was made with ``make synth SYNTH_RUNS=<run>`` and the reference
-table, one run at a time. The rows with a memory of 6,000 MB or less ran
-with ``SYNTH_MEMORY=6000`` on ff3b5c3 or earlier with the same RTL of the
-run. The last column gives the time of Yosys and ABC and the largest memory
-sample where it was recorded.
+Every row was made with ``make synth SYNTH_RUNS=<run> SYNTH_MEMORY=6000``
+and the reference table, one run at a time, on ff3b5c3 or an earlier
+commit. No run of this table was repeated at a higher limit. The last column
+gives the time of Yosys and ABC and the largest memory sample where it was
+recorded.
 
 =============== ======== =========== ========================= ==================
 Run             Cells    Worst slack Target                    Synthesis
@@ -637,10 +637,12 @@ minutes at ``NPROC=1``.
 ``dmap``                Routed   Pass. The smoke test ran 3,000 cycles,
                                  and the lockstep test matched over 3,056
                                  cycles (bench of 25b9d83)
-The five ``foe-*`` runs Routed   Pass on the ec4943e netlists, with every
-                                 tile of zr_foe replaced. The smoke test
-                                 ran 3,000 cycles, and the lockstep test
-                                 matched over 3,054 cycles
+The five ``foe-*`` runs Routed   Pass, with every tile of zr_foe replaced
+                                 (the NCO, 8 derotations, 8 estimator
+                                 samples, 6 estimator pairs and the
+                                 CORDIC). The smoke test ran 3,000
+                                 cycles, and the lockstep test matched
+                                 over 3,056 cycles (bench of 25b9d83)
 ======================= ======== ========================================
 
 Tile check
