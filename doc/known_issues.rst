@@ -187,14 +187,14 @@ Full-size synthesis incomplete       Only zr_csr, zr_win, zr_err and six zr_fe a
 Arrays taken for memories            Yosys takes arrays of zr_cpr (the data delay), zr_mon_sing, zr_fe
                                      and zr_tr for memories, so their ROM limits are raised
                                      (``SYN_ROM_BITS_<run>``).
-Layout incomplete                    ``dmap`` passes on this release. 16 tile and block runs passed
-                                     earlier and are laid out again, and no parent passes. The
-                                     parents wait for registered tile boundaries or for further
-                                     tiles (Layout).
-Setup into tiles at a parent         zr_foe feeds its estimator sample tiles and zr_tr its
-                                     interpolator slots from logic without a register in front of
-                                     the tile, so wire and clock skew in the parent take the margin
-                                     (``foe-top`` -85.9 ps, ``tr-top`` -925 ps).
+Layout incomplete                    ``dmap`` and five zr_foe tiles pass on this release. 11 tile and
+                                     block runs passed on earlier RTL and are laid out again, and no
+                                     parent passes. ``foe-top`` had not finished detailed routing,
+                                     and the other parents were not run (Layout).
+Setup into tiles at a parent         zr_foe and zr_tr register the inputs of their estimator and slot
+                                     tiles since 25b9d83. ``foe-top`` kept 266.6 ps of setup after
+                                     global routing (-85.9 ps before), and ``tr-top`` (-925 ps
+                                     before) was not laid out again.
 Routing memory                       Detailed routing of ``dmap`` (31,070 cells) peaked at 8.0 GB, so
                                      a layout run is given 17 GB and runs alone.
 Memory limit of a run                ``syn/watch.py`` samples memory once a minute, so a run can pass
@@ -206,9 +206,9 @@ Tile without supply pins             ``upd-coef`` was routed without the supply 
                                      and was not laid out again on the current RTL.
 Parameter variants of tiles          One tile run cannot stand for zr_upd_coef or zr_mimo_dot,
                                      because their parents instantiate several variants.
-Tile abstracts as macros             Placed and timed in ``foe-top`` and ``tr-top`` only, neither of
-                                     which was routed, so the power check of a routed parent has not
-                                     run.
+Tile abstracts as macros             ``foe-top`` places its tiles as macros and reached detailed
+                                     routing, but no parent finished routing, so the power check of
+                                     a routed parent has not run.
 Reset check of netlists              ``dmap`` and ``foe-cordic`` pass ``pnr-reset-<run>`` on this
                                      release, and ``csr``, ``err-amp`` and ``upd-coef`` passed on
                                      earlier layouts. The other runs of ``PNR_RESET_RUNS`` have no
@@ -217,9 +217,9 @@ Netlist smoke test                   ``make pnr-smoke`` fails with its default l
                                      ``err-amp`` has no routed netlist of this release. It passes
                                      with the routed ``dmap`` alone and with the routed netlists of
                                      every zr_foe tile.
-Parent hold at the ports             ``foe-top`` met hold with 12.45 ps at global routing with its
-                                     ports timed from one of its own registers. No parent was
-                                     routed, so hold after routing is unchecked.
+Parent hold at the ports             ``foe-top`` had no hold violation after global routing with its
+                                     ports timed from one of its own registers. No parent finished
+                                     routing, so hold after routing is unchecked.
 Power grid of nested tiles           The grid for ``mimo-dot`` and ``cpr-search``, which are parents
                                      and tiles at once, has not been run.
 Commit of a resumed run              The ``config.txt`` of a layout run resumed with ``PNR_RESUME``

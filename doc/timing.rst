@@ -543,32 +543,32 @@ Run                Cells  Area (um2) Setup WC Setup BC Hold WC Hold BC DRC RTL  
 
 Runs that fail, stopped or were not run:
 
-============== ========================================================================
+============== =======================================================================
 Run            Outcome
-============== ========================================================================
+============== =======================================================================
+``foe-top``    Laid out on 25b9d83 with the registered estimator boundary, 1 run, not
+               finished for this table. After global routing it kept 266.6 ps of setup
+               at the slow corner with no hold violation, and detailed routing was
+               running at a peak of 5.7 GB.
 ``upd-coef``   Passed on 0079e06 without the supply pins a parent needs (25,396 cells,
-               setup WC 278.7 ps) and is not yet laid out again as a tile.
-``foe-top``    Failed on ec4943e with setup at -85.9 ps after global routing, on a path
-               from the input port mimo_yq[0] straight into a zr_foe_est_smp tile, and
-               stopped over the memory limit in detailed routing. It waits for the
-               registered estimator boundary.
+               setup WC 278.7 ps) and was not laid out again.
 ``tr-top``     Failed on ec4943e with setup at -925 ps in clock tree synthesis, into
-               slot_smp of the zr_tr_dual_slot tiles, which multiply it before their
-               first register. It waits for the registered slot boundary.
-``mon-snr``    Not run, because the inputs of zr_mon_snr change in the RTL.
-``mon-top``    Not run, because the inputs of its tiles change in the RTL.
-``mimo-dot``   Not run, because the boundary of zr_mimo_group changes in the RTL.
-``mimo-top``   Not run, because the inputs of zr_mimo_dot change in the RTL.
-``cpr-metric`` Not run, because the inputs of zr_cpr_metric change in the RTL.
-``cpr-search`` Not run.
-``cpr-top``    Not run, because the inputs of zr_cpr_metric change in the RTL.
-``win-comp``   Not run, because the inputs of zr_win_comp change in the RTL.
-``win-top``    Not run, because the inputs of zr_win_comp change in the RTL.
+               slot_smp of the zr_tr_dual_slot tiles. zr_tr registers the slot inputs
+               since 25b9d83, and tr-top and its tiles were not laid out again.
+``mon-snr``    Not run on the RTL with registered tile boundaries (25b9d83).
+``mon-top``    Not run on the RTL with registered tile boundaries (25b9d83).
+``mimo-dot``   Not run on the RTL with registered tile boundaries (25b9d83).
+``mimo-top``   Not run on the RTL with registered tile boundaries (25b9d83).
+``cpr-metric`` Not run on the RTL with registered tile boundaries (25b9d83).
+``cpr-search`` Not run on the RTL with registered tile boundaries (25b9d83).
+``cpr-top``    Not run on the RTL with registered tile boundaries (25b9d83).
+``win-comp``   Not run on the RTL with registered tile boundaries (25b9d83).
+``win-top``    Not run on the RTL with registered tile boundaries (25b9d83).
 ``err-top``    Not run. It is over 40,000 cells and waits for further tiles.
 ``upd-top``    Not run. It is over 40,000 cells and waits for further tiles,
                zr_upd_reinit among them.
 ``fe-top``     Not run. It is over 40,000 cells and waits for further tiles.
-============== ========================================================================
+============== =======================================================================
 
 Reset check
 -----------
@@ -587,14 +587,16 @@ Run            Control outputs                            Result
                                                           cycle on
 ``csr``        Every output of zr_csr                     Passed on ec4943e, no routed netlist
                                                           of this release
-``upd-coef``   tap_re, tap_im, sat                        Not run, no routed netlist
-``err-amp``    amp_offset                                 Not run, no routed netlist
+``upd-coef``   tap_re, tap_im, sat                        Passed on 0079e06, no routed netlist
+                                                          of this release
+``err-amp``    amp_offset                                 Passed on ec4943e, no routed netlist
+                                                          of this release
 ``foe-cordic`` cordic_out_vld, cordic_out_tag             Pass, known from the last reset
                                                           cycle on
 ``mon-snr``    mon_llr_scale, mon_llr_scale_cmt,          Not run, no routed netlist
                mon_blk_slips, mon_snr_stb, mon_eq_lock,
                mon_car_lock
-``foe-top``    foe_sb, foe_freq                           Not run, no routed netlist
+``foe-top``    foe_sb, foe_freq                           Not run, layout not finished
 ``mon-top``    The outputs of mon-snr, with mon_los,      Not run, no routed netlist
                mon_sing_req, mon_sing_hold and
                mon_tim_lock

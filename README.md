@@ -58,7 +58,7 @@ the synthesis and layout, and Known issues the reason for every miss.
 | Line and branch coverage by the top-level tests | 90 % | 99.3 % of lines and 98.5 % of branches with 17 listed exclusion rows (97.2 % and 96.7 % without), met, and 41 of 41 cover-point bins hit | `make coverage` |
 | Static timing before placement, ASAP7 slow corner | 2,080 ps, 208 ps left | every unit meets 2,080 ps and keeps more than 208 ps (zr_fe whole 220.0 ps), and every tile meets it with 208 ps left except the zr_fe Gram-Schmidt tile alone (66.8 ps, 384.8 ps inside zr_fe) | `make sta-<unit>` |
 | Synthesis at 52 lanes | every unit | zr_csr, zr_win and zr_err (836,601 cells together) and six tiles meet 2,080 ps. The other units have no figure, so the block has no cell count | `make synth` |
-| Layout, ASAP7 | every run passes | dmap passes on this release, 16 tile and block runs passed earlier and are laid out again, no parent passes, missed | `make pnr` |
+| Layout, ASAP7 | every run passes | dmap and five zr_foe tiles pass on this release, 11 tile and block runs passed on earlier RTL and wait to be laid out again, no parent passes (foe-top still routing, 266.6 ps of setup after global routing), missed | `make pnr` |
 | Tap search | 500 generations | 500 of 500 generations, 6,419 tables in 5,015 s. The product table has 639 fractional bits against 1,260 (563 stored bits against 1,344). The best table of the search (637 bits) misses target 1 by 0.01 dB, so the product table is the cheapest scored table that meets it | `make ga`, `make measure-target1` |
 | CI run time | 30 minutes on 8 cores, under 90 on 2 | 1,510 s on 8 cores with three layouts beside it (4,867 s of processor time), and 4,189 s pinned to 2 cores on an earlier commit that took 6,791 s of processor time, met | `.ci/run` |
 
@@ -136,10 +136,14 @@ out again before its parent.
 | cpr-sum | the window sums of eight zr_cpr test phases | 18,177 | 2192.6 | 368.2 / 1038.9 | 60.0 / 23.8 | 0fa8ba1 (earlier layout) | `make pnr-cpr-sum` |
 | tr-ted | the zr_tr Gardner detector | 22,827 | 2797.8 | 714.1 / 1279.7 | 64.3 / 31.5 | ec4943e (earlier layout) | `make pnr-tr-ted` |
 
-No parent passes yet. Synthesis and static timing lists every run with its
-attempts, and the runs that failed or were not run with the reason. The
-routed netlists of dmap and foe-cordic leave reset with every control
-output known (`make pnr-reset-<run>`).
+No parent passes yet. foe-top, laid out with the registered estimator
+boundary, kept 266.6 ps of setup with no hold violation after global routing
+and was still in detailed routing for this table. Synthesis and static
+timing lists every run with its attempts, and the runs that failed or were
+not run with the reason. The routed netlists of dmap and foe-cordic leave
+reset with every control output known (`make pnr-reset-<run>`), and `make
+pnr-smoke` passes with the routed dmap and with the routed netlists of every
+zr_foe tile.
 
 ## Release status
 
