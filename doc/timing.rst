@@ -469,7 +469,7 @@ Run             Top and black boxes                              Cells without t
                                                                  boxes
 =============== ================================================ ========================
 ``mon-top``     zr_mon, 4 x zr_mon_sing_lane and zr_mon_snr      18,568
-``foe-top``     zr_foe, 8 x zr_foe_est_smp, 6 x zr_foe_est_pair, 6,709
+``foe-top``     zr_foe, 8 x zr_foe_est_smp, 6 x zr_foe_est_pair, 7,216
                 zr_cordic, zr_foe_nco and 8 x zr_derot
 ``err-top``     zr_err, zr_err_amp                               61,155
 ``win-top``     zr_win at 8 lanes, 4 x zr_win_comp               487
@@ -485,8 +485,10 @@ Run             Top and black boxes                              Cells without t
                 zr_tr_ted
 =============== ================================================ ========================
 
-The parent counts come from the Yosys report of ``make pnr-synth-<run>``,
-except those of ``err-top``, ``upd-top`` and ``fe-top``. ``err-top``,
+The parent counts come from the Yosys report of ``make pnr-synth-<run>``
+on the RTL before the registered tile boundaries, except that of
+``foe-top``, which comes from its layout on 25b9d83, and those of
+``err-top``, ``upd-top`` and ``fe-top``. ``err-top``,
 ``upd-top`` and ``fe-top`` are over the budget and wait for further tiles,
 and zr_upd_reinit (71,990 cells in ``sta-upd-reinit``) has no run.
 
