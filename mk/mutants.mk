@@ -32,7 +32,7 @@ TESTS += mutant-rows $(addprefix mutant-,$(MUTANT_CI))
 # stay out of make test, because the proof of row 107, which fe-l4 kills,
 # passed as well, so the harness does not yet show a fault.
 MUTANT_EQY := 105:4:zr_tr_farrow_pair,zr_tr_dual_slot 106:4:zr_fe_dc,zr_fe_gs
-MUTANT_EQY += 114:4:zr_foe_est_smp 107:4:zr_fe_dc
+MUTANT_EQY += 114:4:zr_foe_est_smp 107:4:zr_fe_dc 115:4:zr_mimo_dot/u_group+g_level+dot_csa
 MUTANT_EQY_IDS := $(foreach proof,$(MUTANT_EQY),$(firstword $(subst :, ,$(proof))))
 mutant_comma := ,
 mutant_eqy_args = $(subst $(mutant_comma), ,$(wordlist 2,3,$(subst :, ,$(filter $(1):%,$(MUTANT_EQY)))))
@@ -68,3 +68,13 @@ mutants-draw:
 	  || { echo "mutants-draw: give MUTANT_DRAW and MUTANT_UNITS"; exit 1; }
 	@python3 dv/mutants/draw.py --draw "$(MUTANT_DRAW)" --units "$(MUTANT_UNITS)" \
 	  --per-class $(MUTANT_PER_CLASS)
+
+# Check the harness on row 107, which fe-l4 kills: eqy must find a partition
+# that differs, and a proof or an undecided run fails the check
+.PHONY: test-mutant-eqy-sound
+test-mutant-eqy-sound:
+	@mkdir -p $(BUILD); bash dv/mutants/prove.sh 107 4 zr_fe_dc > $(BUILD)/mutant-eqy-sound.out 2>&1; \
+	  cat $(BUILD)/mutant-eqy-sound.out; \
+	  if grep -q "partitions not equivalent" build/mutants/eqy-107-zr_fe_dc.log; then \
+	    echo "TEST PASS: mutant-eqy-sound, row 107 is not equivalent in zr_fe_dc"; \
+	  else echo "TEST FAIL: mutant-eqy-sound, row 107 was not shown to differ"; exit 1; fi

@@ -20,7 +20,7 @@ echo "mutant-eqy-$id: $operator in $file against the product, at $lanes lanes"
 
 # Copy the RTL and apply the fault by its exact old text
 work=$(mktemp -d "${TMPDIR:-/tmp}/zr-eqy-$id.XXXXXX")
-trap 'rm -rf "$work"' EXIT
+trap "${MUTANT_KEEP:+:} rm -rf \"$work\"" EXIT
 mkdir -p "$work/gold" "$work/gate"
 cp -r rtl "$work/gold/"
 cp -r rtl "$work/gate/"
@@ -41,7 +41,19 @@ fi
 
 # Prove each module that holds the faulty line, every partition must pass
 failed=0
-for top in "${tops[@]}"; do
+for spec in "${tops[@]}"; do
+  # Split off the nets to leave unmatched (module/pattern+pattern). Such a
+  # module is flattened, so that only the nets outside the patterns are cut.
+  top=${spec%%/*}
+  flat=""
+  match=""
+  if [ "$spec" != "$top" ]; then
+    flat="flatten"
+    match="[match *]"
+    for pattern in $(tr '+' ' ' <<<"${spec#*/}"); do
+      match+=$'\n'"gold-nomatch *$pattern*"$'\n'"gate-nomatch *$pattern*"
+    done
+  fi
   src=$(find rtl -name "$top.v" | head -1)
   if [ -z "$src" ]; then
     echo "mutant-eqy-$id: no file for $top"
@@ -58,17 +70,26 @@ for top in "${tops[@]}"; do
 [gold]
 $(sed -n 1p "$work/read.txt")
 prep -top $top
+$flat
 
 [gate]
 $(sed -n 2p "$work/read.txt")
 prep -top $top
+$flat
 
-[strategy sat]
-use sat
+$match
+
+[strategy sby]
+use sby
 depth 10
+engine smtbmc yices
 EOF
+  # Prove with sby, whose registers start at any defined value. The sat
+  # strategy of eqy starts the product registers undefined, and its miter
+  # accepts any value of the copy where the product is undefined, so it passed
+  # partitions that differ.
   echo "mutant-eqy-$id: proving $top"
-  if (cd "$work" && timeout 1200 eqy -f -d "eqy-$top" "$top.eqy" >"eqy-$top.log" 2>&1) \
+  if (cd "$work" && timeout 1200 eqy -j "${NPROC:-2}" -f -d "eqy-$top" "$top.eqy" >"eqy-$top.log" 2>&1) \
       && grep -q "Successfully proved designs equivalent" "$work/eqy-$top.log"; then
     echo "mutant-eqy-$id: $top equivalent"
   else
