@@ -161,9 +161,25 @@ name in ``MUTANT_TEST``:
 ``make test-mutant-eqy-NN`` runs ``dv/mutants/prove.sh``, which applies row
 ``NN`` to a copy of ``rtl`` and compares every module that holds the line
 (every module that calls the function, for a header) with the product at 4
-lanes, using the ``sat`` strategy of eqy to a depth of 10. The harness is
-not yet sound. The control row 107, which fe-l4 kills, also came out
-equivalent in zr_fe_dc, so no row of the table counts as proved by it, and
+lanes. eqy cuts both designs at the nets whose names match and proves each
+partition with its ``sby`` strategy (``smtbmc yices``, k-induction to a
+depth of 10). The registers of the copy start at any value, and those of the
+product start undefined, so an output of the product that still depends on
+its initial state is not compared. A partition that differs, one that is
+undecided and a run past 1200 s all fail the row.
+
+The ``sat`` strategy that the harness used before is not sound for this use.
+It starts the product registers undefined as well, but its miter then
+accepts any value of the copy, so row 107, which fe-l4 kills, passed in
+zr_fe_dc. With ``sby``, the partition ``group_s3`` of that row fails.
+``make test-mutant-eqy-sound`` runs row 107 and passes only when eqy reports
+a partition that is not equivalent, so run it after any change of the
+harness.
+
+A row whose fault moves values between named nets, such as row 115, gives
+its module as ``module/pattern+pattern`` in ``MUTANT_EQY``. The module is
+then flattened, and the nets whose names contain a pattern are left
+unmatched on both sides, so that only the nets outside them are cut.
 ``MUTANT_EQY`` is not part of ``make test``.
 
 The copy takes the model and channel libraries of the tree (``build/model``
@@ -366,6 +382,12 @@ arm, so rows 61 and 62 name the 4-lane tests csr-pslverr and csr-commit-l4.
 Rows 77, 80, 82, 83 and 84 repeat the text, fault and test of rows 45, 53,
 59, 56 and 60, and rows 118, 119 and 120 those of rows 23, 48 and 46.
 
+Row 97 names its line with the indentation that the line has in
+``zr_cpr_unwrap.v``, because the reset of ``slip_vld_q``, added with the slip
+counter, contains the drawn text. The row keeps its fault, and cpr-l4 still
+kills it, with the assertion ``slip_range`` of the zr_cpr checker
+(``make test-mutant-97``, 26 s).
+
 Row 85 makes ``fe_sat`` count a sample whose rounded product is exactly
 2047, which fe-l4 never produces at unit gain. fe-gain-l4 kills it, so the
 row names that test. Row 104 lets the group sum read one term past the beat, which
@@ -450,8 +472,12 @@ Rows that are not killed
 ------------------------
 
 Row 01 is waived, one of the two waivers allowed. The survivors 86, 94,
-105, 106, 109, 114 and 115 stay out of ``MUTANT_CI``. No equivalence claim
-below has a proof that runs, so each rests on the reason given.
+105, 106, 109, 114 and 115 stay out of ``MUTANT_CI``. Rows 114 @PROVED@ are
+proved equivalent with the harness of Running (``make test-mutant-eqy-NN``).
+Every other equivalence claim below rests on the reason given, and rows 94
+and 109 are open. A fault whose register has another reset value cannot be
+proved with eqy, because that register differs in reset and eqy cuts the
+designs at it.
 
 ==== =========== ==================================================================
 Row  Status      Reason
@@ -481,31 +507,36 @@ Row  Status      Reason
                  continuous at the edge.
 86   Equivalent  It lets the group sum of the Gram-Schmidt stage read index
      at 4 lanes  ``ZR_SMPS``, which no group reaches at 4 lanes.
-94   Survived    It starts the amplitude loop of zr_err with a valid update in the
-                 first cycle after reset. err-l4 holds the data at zero in reset,
-                 so the update would leave the loop unchanged there, but
-                 err-reset-l4, which drives noise on that data in one of two copies,
-                 does not kill it either. The cause has not been found.
-105  Equivalent  It turns ``>`` into ``>=`` at the upper clamp of ``farrow_sample``
-                 in ``zr_farrow.vh``. Both branches give ``SMP_MAX`` when the
-                 rounded sum equals it, and no flag is raised. The eqy run of
-                 zr_tr_farrow_pair and zr_tr_dual_slot passed, but the harness is
-                 not sound (Running), so it is no proof.
+94   Open        It starts the amplitude loop of zr_err with a valid update in the
+                 first cycle after reset. That update moves ``m2`` of zr_err_amp
+                 by a sixteenth of the power of the slot samples held in the
+                 registers without reset, ``slot_xq_s3``. It clears ``alpha``,
+                 because the shift of the update is the reset value 0. So an input
+                 that can kill it is a reset of at least three cycles with large
+                 invalid data on ``mimo_*`` followed by valid beats with the
+                 amplitude loop on and no restart. err-reset-l4 drives such resets
+                 in one of two copies and still does not kill it (``make
+                 test-mutant-94 MUTANT_TEST=err-reset-l4``), and the cause has not
+                 been found in simulation.
+105  @R105@
 106  Equivalent  It turns ``>`` into ``>=`` at the upper clamp of ``sat_add`` in
-                 ``zr_sat_fn.vh``, for the same reason, in zr_fe_dc and zr_fe_gs.
-109  Survived    It resets the slot valid flags of ``zr_dual_track`` to ones. A flag
+     (proved)    ``zr_sat_fn.vh``, for the same reason. ``make
+                 test-mutant-eqy-106`` proves zr_fe_dc (193 partitions, 91 s) and
+                 zr_fe_gs (528 partitions, 263 s) equivalent.
+109  Open        It resets the slot valid flags of ``zr_dual_track`` to ones. A flag
                  is written by the beat that holds its slot in the cycle the slot
-                 enters the pipeline, and every slot of a commit, the neighbours of
-                 the skew filter included, is written before it is read, so the reset
-                 value never reaches ``fe_dual_*`` or ``tr_dual_*``. fe-dual-l4 and
-                 tr-dual-l4 do not kill it either. No sequential equivalence proof
-                 was run.
+                 enters the pipeline and then held until that slot enters again.
+                 ``zr_tr_dual_lane`` zeroes the sample of a slot whose flag is low
+                 and the window of a slot reads its neighbours, so the fault can
+                 only show where a window reads a neighbour that has not entered
+                 since reset. There the mutant passes the sample that zr_fe_dual
+                 holds for that slot (``fe_dual_*``) where the product passes 0, so
+                 the row is equivalent only if that held sample is 0 until the slot
+                 first enters. That has not been shown. fe-l4, fe-dual-l4 and
+                 tr-dual-l4 do not kill it, and no proof was run.
 114  Equivalent  It turns ``>`` into ``>=`` at the upper clamp of ``sat_pow`` in
-                 zr_foe_est_smp, for the same reason as row 105.
-115  Survived    It swaps the sum and the carry outputs of each 3:2 compressor in
-                 zr_mimo_group. Every compressor of the tree in zr_mimo_dot keeps
-                 the sum of its inputs modulo ``2^ACC_W`` and the final adder adds the
-                 last two nodes, so the total does not depend on the position of a
-                 node and the filter output is unchanged. The registers inside the
-                 tree do change, so eqy cannot match them, and no proof was run.
+     (proved)    zr_foe_est_smp. Both branches give 32767 when the value equals
+                 it, and no flag is raised. ``make test-mutant-eqy-114`` proves
+                 zr_foe_est_smp equivalent (69 partitions, 32 s).
+115  @R115@
 ==== =========== ==================================================================
