@@ -472,7 +472,7 @@ Rows that are not killed
 ------------------------
 
 Row 01 is waived, one of the two waivers allowed. The survivors 86, 94,
-105, 106, 109, 114 and 115 stay out of ``MUTANT_CI``. Rows 114 @PROVED@ are
+105, 106, 109, 114 and 115 stay out of ``MUTANT_CI``. Rows 105, 106 and 114 are
 proved equivalent with the harness of Running (``make test-mutant-eqy-NN``).
 Every other equivalence claim below rests on the reason given, and rows 94
 and 109 are open. A fault whose register has another reset value cannot be
@@ -518,9 +518,13 @@ Row  Status      Reason
                  in one of two copies and still does not kill it (``make
                  test-mutant-94 MUTANT_TEST=err-reset-l4``), and the cause has not
                  been found in simulation.
-105  @R105@
+105  Equivalent  It turns ``>`` into ``>=`` at the upper clamp of ``farrow_sample``
+     (proved)    in ``zr_farrow.vh``. Both branches give ``SMP_MAX`` when the
+                 rounded sum equals it, and no flag is raised. ``make
+                 test-mutant-eqy-105`` proves zr_tr_farrow_pair (244 partitions,
+                 107 s) and zr_tr_dual_slot (52 partitions, 21 s) equivalent.
 106  Equivalent  It turns ``>`` into ``>=`` at the upper clamp of ``sat_add`` in
-     (proved)    ``zr_sat_fn.vh``, for the same reason. ``make
+     (proved)    ``zr_sat_fn.vh``, for the same reason as row 105. ``make
                  test-mutant-eqy-106`` proves zr_fe_dc (193 partitions, 91 s) and
                  zr_fe_gs (528 partitions, 263 s) equivalent.
 109  Open        It resets the slot valid flags of ``zr_dual_track`` to ones. A flag
@@ -535,8 +539,15 @@ Row  Status      Reason
                  first enters. That has not been shown. fe-l4, fe-dual-l4 and
                  tr-dual-l4 do not kill it, and no proof was run.
 114  Equivalent  It turns ``>`` into ``>=`` at the upper clamp of ``sat_pow`` in
-     (proved)    zr_foe_est_smp. Both branches give 32767 when the value equals
-                 it, and no flag is raised. ``make test-mutant-eqy-114`` proves
+     (proved)    zr_foe_est_smp, for the same reason as row 105. ``make test-mutant-eqy-114`` proves
                  zr_foe_est_smp equivalent (69 partitions, 32 s).
-115  @R115@
+115  Survived    It swaps the sum and the carry outputs of each 3:2 compressor in
+                 zr_mimo_group. Every compressor of the tree in zr_mimo_dot keeps
+                 the sum of its inputs modulo ``2^ACC_W`` and the final adder adds the
+                 last two nodes, so the total does not depend on the position of a
+                 node and the filter output is unchanged. The registers inside the
+                 tree do change, so ``make test-mutant-eqy-115`` flattens
+                 zr_mimo_dot and leaves the nets of the groups and of the tree
+                 unmatched. The partition of ``dot_total`` then holds both trees
+                 with their products. @R115@
 ==== =========== ==================================================================

@@ -28,11 +28,12 @@ MUTANT_CI += 85 104 107 108 110 111 112 113 116 117 121 122
 
 TESTS += mutant-rows $(addprefix mutant-,$(MUTANT_CI))
 
-# Equivalence proofs with eqy, as row:lanes:modules that hold the line. They
-# stay out of make test, because the proof of row 107, which fe-l4 kills,
-# passed as well, so the harness does not yet show a fault.
+# Equivalence proofs with eqy, as row:lanes:modules that hold the line. A
+# module given as module/pattern+pattern is flattened, with the nets that
+# match a pattern left unmatched. The proofs take minutes of eqy each, so
+# they stay out of make test.
 MUTANT_EQY := 105:4:zr_tr_farrow_pair,zr_tr_dual_slot 106:4:zr_fe_dc,zr_fe_gs
-MUTANT_EQY += 114:4:zr_foe_est_smp 107:4:zr_fe_dc 115:4:zr_mimo_dot/u_group+g_level+dot_csa
+MUTANT_EQY += 114:4:zr_foe_est_smp 115:4:zr_mimo_dot/u_group+g_level+dot_csa
 MUTANT_EQY_IDS := $(foreach proof,$(MUTANT_EQY),$(firstword $(subst :, ,$(proof))))
 mutant_comma := ,
 mutant_eqy_args = $(subst $(mutant_comma), ,$(wordlist 2,3,$(subst :, ,$(filter $(1):%,$(MUTANT_EQY)))))
@@ -73,7 +74,7 @@ mutants-draw:
 # that differs, and a proof or an undecided run fails the check
 .PHONY: test-mutant-eqy-sound
 test-mutant-eqy-sound:
-	@mkdir -p $(BUILD); bash dv/mutants/prove.sh 107 4 zr_fe_dc > $(BUILD)/mutant-eqy-sound.out 2>&1; \
+	@mkdir -p $(BUILD); rm -f build/mutants/eqy-107-zr_fe_dc.log; bash dv/mutants/prove.sh 107 4 zr_fe_dc > $(BUILD)/mutant-eqy-sound.out 2>&1; \
 	  cat $(BUILD)/mutant-eqy-sound.out; \
 	  if grep -q "partitions not equivalent" build/mutants/eqy-107-zr_fe_dc.log; then \
 	    echo "TEST PASS: mutant-eqy-sound, row 107 is not equivalent in zr_fe_dc"; \
