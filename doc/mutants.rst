@@ -508,7 +508,7 @@ Row  Status      Reason
 86   Equivalent  It lets the group sum of the Gram-Schmidt stage read index
      at 4 lanes  ``ZR_SMPS``, which no group reaches at 4 lanes.
 94   Open        It starts the amplitude loop of zr_err with a valid update in the
-                 first cycle after reset. That update moves ``m2`` of zr_err_amp
+                 first cycle after reset. By the RTL, that update moves ``m2`` of zr_err_amp
                  by a sixteenth of the power of the slot samples held in the
                  registers without reset, ``slot_xq_s3``. It clears ``alpha``,
                  because the shift of the update is the reset value 0. So an input
@@ -539,8 +539,9 @@ Row  Status      Reason
                  first enters. That has not been shown. fe-l4, fe-dual-l4 and
                  tr-dual-l4 do not kill it, and no proof was run.
 114  Equivalent  It turns ``>`` into ``>=`` at the upper clamp of ``sat_pow`` in
-     (proved)    zr_foe_est_smp, for the same reason as row 105. ``make test-mutant-eqy-114`` proves
-                 zr_foe_est_smp equivalent (69 partitions, 32 s).
+     (proved)    zr_foe_est_smp, for the same reason as row 105. ``make
+                 test-mutant-eqy-114`` proves zr_foe_est_smp equivalent (69
+                 partitions, 32 s).
 115  Survived    It swaps the sum and the carry outputs of each 3:2 compressor in
                  zr_mimo_group. Every compressor of the tree in zr_mimo_dot keeps
                  the sum of its inputs modulo ``2^ACC_W`` and the final adder adds the
@@ -549,5 +550,7 @@ Row  Status      Reason
                  tree do change, so ``make test-mutant-eqy-115`` flattens
                  zr_mimo_dot and leaves the nets of the groups and of the tree
                  unmatched. The partition of ``dot_total`` then holds both trees
-                 with their products. @R115@
+                 with their products, beside about a thousand bit partitions of the
+                 input registers. The proof did not get to run to its end, so the
+                 row has no proof and rests on the reason given.
 ==== =========== ==================================================================
