@@ -475,9 +475,9 @@ Row 01 is waived, one of the two waivers allowed. The survivors 86, 94,
 105, 106, 109, 114 and 115 stay out of ``MUTANT_CI``. Rows 105, 106 and 114 are
 proved equivalent with the harness of Running (``make test-mutant-eqy-NN``).
 Every other equivalence claim below rests on the reason given, and rows 94
-and 109 are open. A fault whose register has another reset value cannot be
-proved with eqy, because that register differs in reset and eqy cuts the
-designs at it.
+and 109 are open. A fault that gives a register another reset value is not
+proved by the harness as it stands, because eqy cuts both designs at that
+register, which differs in reset.
 
 ==== =========== ==================================================================
 Row  Status      Reason
