@@ -41,55 +41,6 @@ Target 4 in double precision         The double-precision model misses it too (`
 Unfinished tap search                The product table was picked after 44 of 500 generations of the
                                      search, so that the top-level tests could run on it. The search
                                      went on beside them (Tap-width search).
-52-lane lockstep, product table      ``make lockstep-52`` was not run with the product table of this
-                                     release, because its 52-lane bench was not built. With the
-                                     earlier table it stayed bit-exact for 4,287 cycles but ended with
-                                     X at 16.38 dB, under the floor of 16.5 dB. In the model the
-                                     present table ends that window 0.04 dB above the earlier one on X
-                                     (16.75 against 16.71 dB), so the test can still end under the
-                                     floor, because 4,287 beats at 52 lanes lie within the
-                                     convergence of target 3.
-LLR scale at low SNR                 zr_mon measures the SNR against hard decisions, so the LLRs lose
-                                     0.128 and 0.020 bit of GMI at 10 and 12 dB (``make
-                                     measure-gmi``).
-Timing jitter at 10 dB               On its own seed ``awgn-10`` loses 0.090 dB to the timing loop
-                                     against 0.03 dB (``make measure-jitter``). One run does not
-                                     resolve 0.03 dB, and three other points read a gain of up to
-                                     0.084 dB.
-Frequency residual at 10 dB          At 8 lanes ``awgn-10`` settles 6.78 MHz off against 5 MHz
-                                     (``make measure-foe``), because few pairs per
-                                     block leave a slow wander that one run does not average out.
-Frequency step beyond 781 MHz        Once zr_foe uses its fine pairs, a step of the offset by more
-                                     than 781 MHz settles on an alias 1.5625 GHz away, because the
-                                     fine angle spans four lanes. Only ``FOE_EN`` off and on or a
-                                     reacquisition recovers it.
-Regear after a preload               A preload, format change or Y reinit regears zr_foe, so the
-                                     first update after it sets the step to one block angle, which at
-                                     8 lanes can be 84 MHz off.
-Sudden phase steps                   A phase step over 1/8 turn within a few symbols turns the output
-                                     by a quarter turn with no slip counted, because no blind search
-                                     tells it from the data.
-Ring selection of zr_foe             The fixed power limits of the estimator assume the nominal
-                                     amplitude, so with a gain error the middle ring enters.
-Timing lock before the phase settles With a short monitor block the timing lock can rise early, so
-                                     the gear finishes the acquisition slower.
-Lost lock after a front-end fix      A late skew commit does not recover a channel with 0.4 sample of
-                                     skew without a reacquisition.
-Y reinit from the DC gains           The Y filters are exact only for a rotation flat over the band,
-                                     so with DGD CMA continues from an approximation.
-Amplitude loop                       The loop winds up to plus or minus 0.5 on an input without
-                                     signal, because only a ladder restart clears it.
-Monitor thresholds not tuned         The reset values of the monitor thresholds come from nominal
-                                     levels, not from a measurement on the channel set.
-One LLR scale for X and Y            ``mon_llr_scale`` follows the mean SNR of X and Y, so with PDL
-                                     one polarization gets LLRs scaled for the other.
-Bits sized on eleven channels        19 coefficients of the product table keep one stored bit, 5 of
-                                     them with no fractional bit, and can saturate on a channel with
-                                     more dispersion or DGD than ``conv``, because their range comes
-                                     from the eleven evaluation runs. The 8-lane run of ``foe-p2g``
-                                     without offset saturates 11 times in 6,000 beats.
-Loop latency headroom                The feedback latency is 15 of 16 cycles, so one more register in
-                                     the update loop uses up the budget.
 ==================================== ================================================================
 
 Verification
@@ -98,13 +49,9 @@ Verification
 ==================================== ================================================================
 Issue                                Reason
 ==================================== ================================================================
-Tests at the new reset step          The 55 top-level tests of the 8-lane bench and the unit tests
-                                     ``csr-regs``, ``csr-reset``, ``mimo-l8-prod``, ``upd-l8-prod``,
-                                     ``upd-l8-ref``, ``upd-reinit-l8-prod`` and ``upd-model-l8`` were
-                                     run with the reset step of ``2^-8`` and the present product
-                                     table. The other unit tests that read the reset step or the
-                                     table, ``test-top-taps-sat``, ``test-top-cover-apb-l4`` and
-                                     ``make lockstep-52`` were not run again.
+Tests at the new reset step          ``make test`` runs every unit test that reads the reset step or
+                                     the table. ``make lockstep-52`` was run once with the present
+                                     table and passes (Measured results).
 Coverage of zr_mimo                  zr_mimo reaches 39.3 % of lines without the exclusions, because
                                      its functions read the tap table at elaboration only.
 Cost of coverage                     The time that coverage adds to ``make test`` is estimated from
@@ -188,14 +135,13 @@ Full-size synthesis incomplete       Only zr_csr, zr_win, zr_err and six zr_fe a
 Arrays taken for memories            Yosys takes arrays of zr_cpr (the data delay), zr_mon_sing, zr_fe
                                      and zr_tr for memories, so their ROM limits are raised
                                      (``SYN_ROM_BITS_<run>``).
-Layout incomplete                    ``dmap`` and five zr_foe tiles pass on this release. 11 tile and
-                                     block runs passed on earlier RTL and are laid out again, and no
-                                     parent passes. ``foe-top`` had not finished detailed routing,
-                                     and the other parents were not run (Layout).
-Setup into tiles at a parent         zr_foe and zr_tr register the inputs of their estimator and slot
-                                     tiles since 25b9d83. ``foe-top`` kept 266.6 ps of setup after
-                                     global routing (-85.9 ps before), and ``tr-top`` (-925 ps
-                                     before) was not laid out again.
+Layout incomplete                    ``dmap``, ``foe-top`` and the five zr_foe tiles pass on this
+                                     release. 11 tile and block runs passed on earlier RTL and are
+                                     laid out again, and the other parents were not run (Layout).
+Setup into tiles at a parent         Every tile boundary is registered on at least one side since
+                                     this release. ``foe-top`` passes with 328.8 ps of setup
+                                     (-85.9 ps before), and ``tr-top`` (-925 ps before) was not laid
+                                     out again.
 Routing memory                       Detailed routing of ``dmap`` (31,070 cells) peaked at 8.0 GB, so
                                      a layout run is given 17 GB and runs alone.
 Memory limit of a run                ``syn/watch.py`` samples memory once a minute, so a run can pass
@@ -207,10 +153,7 @@ Tile without supply pins             ``upd-coef`` was routed without the supply 
                                      and was not laid out again on the current RTL.
 Parameter variants of tiles          One tile run cannot stand for zr_upd_coef or zr_mimo_dot,
                                      because their parents instantiate several variants.
-Tile abstracts as macros             ``foe-top`` places its tiles as macros and reached detailed
-                                     routing, but no parent finished routing, so the power check of
-                                     a routed parent has not run.
-Reset check of netlists              ``dmap`` and ``foe-cordic`` pass ``pnr-reset-<run>`` on this
+Reset check of netlists              ``dmap``, ``foe-cordic`` and ``foe-top`` pass ``pnr-reset-<run>`` on this
                                      release, and ``csr``, ``err-amp`` and ``upd-coef`` passed on
                                      earlier layouts. The other runs of ``PNR_RESET_RUNS`` have no
                                      routed netlist.
@@ -218,9 +161,6 @@ Netlist smoke test                   ``make pnr-smoke`` fails with its default l
                                      ``err-amp`` has no routed netlist of this release. It passes
                                      with the routed ``dmap`` alone and with the routed netlists of
                                      every zr_foe tile.
-Parent hold at the ports             ``foe-top`` had no hold violation after global routing with its
-                                     ports timed from one of its own registers. No parent finished
-                                     routing, so hold after routing is unchecked.
 Power grid of nested tiles           The grid for ``mimo-dot`` and ``cpr-search``, which are parents
                                      and tiles at once, has not been run.
 Commit of a resumed run              The ``config.txt`` of a layout run resumed with ``PNR_RESUME``

@@ -488,9 +488,13 @@ Run             Top and black boxes                              Cells without t
 The parent counts come from the Yosys report of ``make pnr-synth-<run>``
 on the RTL before the registered tile boundaries, except that of
 ``foe-top``, which comes from its layout on 25b9d83, and those of
-``err-top``, ``upd-top`` and ``fe-top``. ``err-top``,
-``upd-top`` and ``fe-top`` are over the budget and wait for further tiles,
-and zr_upd_reinit (71,990 cells in ``sta-upd-reinit``) has no run.
+``err-top``, ``upd-top`` and ``fe-top``. These three were over the budget,
+so this release splits them into further tiles with registered boundaries:
+``err-slot`` out of zr_err, ``upd-win``, ``upd-reinit-tap`` and
+``upd-recip`` out of zr_upd and its Y reinit (``upd-reinit`` becomes a
+parent), and ``fe-dc``, ``fe-gain``, ``fe-skew``, ``fe-gs-smp`` and
+``fe-gs-acc`` out of zr_fe. None of the new tiles, nor their parents, has
+been synthesized or laid out yet, so their cell counts are not known.
 
 A black box has one set of ports and one timing model, so one tile run
 cannot stand for instances with other parameters. zr_upd instantiates
@@ -529,6 +533,7 @@ Run                Cells  Area (um2) Setup WC Setup BC Hold WC Hold BC DRC RTL  
 ``foe-est-pair``   7,859  965.9      304.5    1028.3   52.5    26.1    0   25b9d83 1       Pass
 ``foe-est-smp``    8,749  1056.4     460.2    1346.8   44.0    19.8    0   25b9d83 1       Pass
 ``foe-cordic``     13,184 1808.9     623.5    1208.5   46.7    18.1    0   5e345a7 1       Pass
+``foe-top``       9,161  1524.6     328.8    1025.5   22.4    12.9    0   25b9d83 1       Pass
 ``dmap``           31,070 3723.8     376.6    1068.2   58.5    24.2    0   ff3b5c3 1       Pass
 ``fe-smp``         1,643  195.9      897.9    1384.0   3.2     8.6     0   ec4943e earlier Pass
 ``err-amp``        4,314  531.6      437.5    1106.2   5.9     4.7     0   ec4943e earlier Pass
@@ -548,10 +553,6 @@ Runs that fail, stopped or were not run:
 ============== =======================================================================
 Run            Outcome
 ============== =======================================================================
-``foe-top``    Laid out on 25b9d83 with the registered estimator boundary, 1 run, not
-               finished for this table. After global routing it kept 266.6 ps of setup
-               at the slow corner with no hold violation, and detailed routing was
-               running at a peak of 5.7 GB.
 ``upd-coef``   Passed on 0079e06 without the supply pins a parent needs (25,396 cells,
                setup WC 278.7 ps) and was not laid out again.
 ``tr-top``     Failed on ec4943e with setup at -925 ps in clock tree synthesis, into
@@ -598,7 +599,8 @@ Run            Control outputs                            Result
 ``mon-snr``    mon_llr_scale, mon_llr_scale_cmt,          Not run, no routed netlist
                mon_blk_slips, mon_snr_stb, mon_eq_lock,
                mon_car_lock
-``foe-top``    foe_sb, foe_freq                           Not run, layout not finished
+``foe-top``    foe_sb, foe_freq                           Pass, known from the last reset
+                                                          cycle on
 ``mon-top``    The outputs of mon-snr, with mon_los,      Not run, no routed netlist
                mon_sing_req, mon_sing_hold and
                mon_tim_lock

@@ -53,12 +53,12 @@ the synthesis and layout, and Known issues the reason for every miss.
 | Target 3, convergence from cold start and after a QPSK-to-16QAM commit | at most 262,144 symbols | 212,992 symbols from cold start and 138,240 after the commit, met | `make measure-conv` |
 | Target 4, BER gap to the Gray 16QAM curve on AWGN, 10 to 18 dB | at most 0.3 dB | 0.29, 0.25, 0.24 and 0.30 dB at 12 to 18 dB, met, and 0.44 dB at 10 dB, missed (the reference formats also miss 10 dB with 0.41 dB) | `make measure-ber` |
 | Lockstep of the RTL with the C model, 8 lanes | bit-exact | bit-exact in every top-level scenario | `make test-top-*` |
-| Lockstep at 52 lanes, product table | bit-exact, outcome check passes | not run with this table; with the earlier table bit-exact over 4,287 cycles, X at 16.38 dB under the floor of 16.5 dB, missed | `make lockstep-52` |
-| Formal proofs: tap snapshot, commit atomicity with reacquisition at any time, host port refusals, FEC port order and continuity, reset release, tap saturation without wrap | proved | proved by k-induction at 4 lanes (commit also at 8, tap saturation at 8 on a one-bit edge tap and a 16-bit centre tap) | `make test-formal-*` |
+| Lockstep at 52 lanes, product table | bit-exact, outcome check passes | bit-exact over 4,289 cycles, X 16.79 dB and Y 16.99 dB against the floor of 16.5 dB, met | `make lockstep-52` |
+| Formal proofs: tap snapshot, commit atomicity with reacquisition at any time, host port refusals, FEC port order and continuity, reset release, tap saturation without wrap | proved | proved by k-induction at 4 lanes (commit also at 8, tap saturation at 8 on a one-bit tap and a 16-bit centre tap) | `make test-formal-*` |
 | Line and branch coverage by the top-level tests | 90 % | 99.3 % of lines and 98.5 % of branches with 17 listed exclusion rows (97.2 % and 96.7 % without), met, and 41 of 41 cover-point bins hit | `make coverage` |
 | Static timing before placement, ASAP7 slow corner | 2,080 ps, 208 ps left | every unit meets 2,080 ps and keeps more than 208 ps (zr_fe whole 220.0 ps), and every tile meets it with 208 ps left except the zr_fe Gram-Schmidt tile alone (66.8 ps, 384.8 ps inside zr_fe) | `make sta-<unit>` |
 | Synthesis at 52 lanes | every unit | zr_csr, zr_win and zr_err (836,601 cells together) and six tiles meet 2,080 ps. The other units have no figure, so the block has no cell count | `make synth` |
-| Layout, ASAP7 | every run passes | dmap and five zr_foe tiles pass on this release, 11 tile and block runs passed on earlier RTL and wait to be laid out again, no parent passes (foe-top still routing, 266.6 ps of setup after global routing), missed | `make pnr` |
+| Layout, ASAP7 | every run passes | foe-top (the first parent to pass), dmap and the five zr_foe tiles pass on this release. 11 tile and block runs passed on earlier RTL and wait to be laid out again, and the other nine parents were not run, missed | `make pnr` |
 | Tap search | 500 generations | 256 of 500 generations, not finished. The product table (876 fractional bits, 758 stored bits per part, against 1,260 and 1,344) was picked at generation 44 as the cheapest admissible table whose 8-lane runs keep 0.15 dB over the test floor. The checkpoint holds an admissible table of 687 bits that was not run on the top-level tests | `make ga`, `make measure-target1` |
 | CI run time | 30 minutes on 8 cores, under 90 on 2 | 1,510 s on 8 cores with three layouts beside it (4,867 s of processor time), and 4,189 s pinned to 2 cores on an earlier commit that took 6,791 s of processor time, met | `.ci/run` |
 
@@ -123,6 +123,7 @@ out again before its parent.
 | foe-est-pair | one lane pair of the zr_foe estimator | 7,859 | 965.9 | 304.5 / 1028.3 | 52.5 / 26.1 | 25b9d83 | `make pnr-foe-est-pair` |
 | foe-est-smp | the fourth power of one zr_foe estimator sample | 8,749 | 1056.4 | 460.2 / 1346.8 | 44.0 / 19.8 | 25b9d83 | `make pnr-foe-est-smp` |
 | foe-cordic | the CORDIC of the zr_foe estimator | 13,184 | 1808.9 | 623.5 / 1208.5 | 46.7 / 18.1 | 5e345a7 | `make pnr-foe-cordic` |
+| foe-top | zr_foe with its 24 tiles as macros | 9,161 | 1524.6 | 328.8 / 1025.5 | 22.4 / 12.9 | 25b9d83 | `make pnr-foe-top` |
 | dmap | zr_dmap whole, 4 lanes | 31,070 | 3723.8 | 376.6 / 1068.2 | 58.5 / 24.2 | ff3b5c3 | `make pnr-dmap` |
 | fe-smp | one sample slot of the zr_fe dual path | 1,643 | 195.9 | 897.9 / 1384.0 | 3.2 / 8.6 | ec4943e (earlier layout) | `make pnr-fe-smp` |
 | err-amp | the amplitude loop of one polarization | 4,314 | 531.6 | 437.5 / 1106.2 | 5.9 / 4.7 | ec4943e (earlier layout) | `make pnr-err-amp` |
@@ -136,21 +137,25 @@ out again before its parent.
 | cpr-sum | the window sums of eight zr_cpr test phases | 18,177 | 2192.6 | 368.2 / 1038.9 | 60.0 / 23.8 | 0fa8ba1 (earlier layout) | `make pnr-cpr-sum` |
 | tr-ted | the zr_tr Gardner detector | 22,827 | 2797.8 | 714.1 / 1279.7 | 64.3 / 31.5 | ec4943e (earlier layout) | `make pnr-tr-ted` |
 
-No parent passes yet. foe-top, laid out with the registered estimator
-boundary, kept 266.6 ps of setup with no hold violation after global routing
-and was still in detailed routing for this table. Synthesis and static
+foe-top is the first parent that passes. Its tiles are placed as macros
+from their own routed runs, and it keeps 328.8 ps of setup at the slow corner
+since zr_foe registers the inputs of its estimator tiles. The other parents
+were not run on this release. zr_err, zr_upd and zr_fe were split into
+further tiles, which have not been laid out yet. Synthesis and static
 timing lists every run with its attempts, and the runs that failed or were
-not run with the reason. The routed netlists of dmap and foe-cordic leave
-reset with every control output known (`make pnr-reset-<run>`), and `make
-pnr-smoke` passes with the routed dmap and with the routed netlists of every
-zr_foe tile.
+not run with the reason. The routed netlists of dmap, foe-cordic and foe-top
+leave reset with every control output known (`make pnr-reset-<run>`), and
+`make pnr-smoke` passes with the routed dmap and with the routed netlists of
+every zr_foe tile.
 
 ## Release status
 
 This is not release 1.0. The release needs every feature built, no known
 data corruption or hang, every target met or listed, coverage, formal proofs
-and mutants in CI, and `make pnr` passing. All of these hold but the last.
-`make pnr` passes for 17 tile and block runs and for no parent, so the
-block has not been laid out whole. The release waits for the setup paths
-into the zr_foe and zr_tr tiles and for detailed routing within the memory
-of the layout machine. Known issues lists what is open.
+and mutants in CI, and `make pnr` passing. `make pnr` does not pass yet:
+foe-top is the only parent laid out and passing on this release, the other
+parents and most of their tiles still have to be laid out on the current
+RTL, and the new tiles of zr_err, zr_upd and zr_fe have no run. The 52-lane
+synthesis has figures for three units, so the block has no cell count.
+Target 4 is still missed at 10 dB, where the reference formats miss it as
+well. Known issues lists what is open.
