@@ -81,6 +81,9 @@ Repeated RTL                         ``corr_bits`` and ``norm_bits`` of zr_mon_s
                                      and ``keep_snr`` of zr_mon_snr have the same form, a part-select
                                      behind a lint waiver, but four different widths. A Verilog-2005
                                      function has fixed widths, so each module keeps its own.
+Repeated carry-save tree             zr_mimo_group and zr_mimo_dot each hold the same generate block of
+                                     3:2 compressor levels, because the tree was cut at a registered
+                                     tile boundary. A shared module for the tree was not written.
 Slip commit test                     ``top-lock-slip`` runs at 8 lanes on ``conv`` only, and its slip
                                      symbol comes from a pass of the model alone in the same run.
 Double-precision model               ``dv/py/zr_float.py`` has no timing or DC loop, so it runs only
