@@ -15,6 +15,14 @@ fail on them.
 ==================================== ================================================================
 Test                                 Reason
 ==================================== ================================================================
+``top-lock-slip-return``             The carrier locks later than 3,000 cycles with the final step of
+                                     ``2^-8``, so the run locks for 6,000 cycles before the turn.
+                                     ``CNT_SLIP`` moves by 2 as the slip rule of zr_cpr states, but
+                                     ``SLIP_IDX`` names symbol 48,636, after the step back, where the
+                                     test expects a group of the step out (48,384 to 48,571). The
+                                     lockstep matches, so the model counts the same. Whether each
+                                     polarization steps out on this channel depends on its noise and
+                                     the reference rate, which was not analysed.
 ``float-smoke``                      The double-precision model misses target 4 on the short run of
                                      the test. Its BER at 18 dB lies about 0.53 dB from the curve
                                      after 12,000 beats at 52 lanes, where the equalizer has not

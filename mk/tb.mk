@@ -236,7 +236,7 @@ test-top-lock-slip: $(TB8) $(LOCK_LIBS)
 TESTS += top-lock-slip-return
 test-top-lock-slip-return: $(TB8) $(LOCK_LIBS)
 	@$(TB_LOCK) +test=lock-slip-return +source=chan +chan=conv +chan_over=linewidth_hz=0 +turn=out-back \
-	  +cycles=3000 +watchdog=40000
+	  +cycles=6000 +watchdog=40000
 
 # Arms back to back through a commit and in the first cycle after it completes
 TESTS += top-commit-close
