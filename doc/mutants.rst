@@ -319,7 +319,7 @@ ID    Class     Unit     File                     Fault              Test       
 96    control   cpr      cpr/zr_cpr_unwrap.v      invert condition   cpr-l4                          killed
 97    control   cpr      cpr/zr_cpr_unwrap.v      swap reset value   cpr-l4                          killed
 98    datapath  cpr      cpr/zr_cpr_unwrap.v      drop a term        cpr-l4                          killed
-99    datapath  cpr      cpr/zr_cpr_unwrap.v      swap + and -       cpr-l4                          killed
+99    datapath  cpr      cpr/zr_cpr_unwrap.v      swap + and -       cpr-l8                          killed
 100   control   foe      foe/zr_foe_est.v         swap reset value   foe-l4                          killed
 101   control   foe      foe/zr_foe.v             change comparison  foe-l4                          killed
 102   datapath  foe      foe/zr_foe_est_smp.v     off by one         foe-l4                          killed
@@ -387,6 +387,11 @@ Row 97 names its line with the indentation that the line has in
 counter, contains the drawn text. The row keeps its fault, and cpr-l4 still
 kills it, with the assertion ``slip_range`` of the zr_cpr checker
 (``make test-mutant-97``, 26 s).
+
+Row 99 steps a negative deviation of the unwrap the wrong way. Since the
+slip rule counts an event once and the cpr-l4 stimulus was changed with it,
+the 4-lane test no longer reaches such a step, so the row names cpr-l8,
+which kills it (``make test-mutant-99``). cpr-l52 does not kill it either.
 
 Row 85 makes ``fe_sat`` count a sample whose rounded product is exactly
 2047, which fe-l4 never produces at unit gain. fe-gain-l4 kills it, so the
