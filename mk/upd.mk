@@ -33,7 +33,7 @@ test-err-reset-l4:
 	@echo "test-err-reset-l4: building two copies of zr_err at 4 lanes"
 	@$(VERILATOR) $(UPD_VFLAGS) $(UPD_OPT0) -DZR_CFG_LANES=4 -Mdir $(UPD_DIR)/err-reset-l4 \
 	  --top-module tb_zr_err_reset -f rtl/err/zr_err.f \
-	  dv/unit/err/zr_err_chk.sv dv/unit/err/tb_zr_err_reset.sv \
+	  dv/checkers/zr_err_chk.sv dv/unit/err/tb_zr_err_reset.sv \
 	  >$(UPD_DIR)/err-reset-l4.build.log 2>&1 \
 	  || { tail -40 $(UPD_DIR)/err-reset-l4.build.log; echo "test-err-reset-l4: build failed"; exit 1; }
 	@echo "test-err-reset-l4: running with random initial values"
