@@ -528,7 +528,7 @@ win      10 of 10 (100 %)      30 of 30 (100 %)      100 %     100 %
 all      1647 of 1659 (99.3 %) 1743 of 1770 (98.5 %) 97.2 %    96.7 %
 ======== ===================== ===================== ========= =========
 
-The 17 exclusion rows below exclude 64 points. The report counts a point of
+The 14 exclusion rows below exclude 64 points. The report counts a point of
 an include file for the unit of the module that includes it, once for every
 such module, so the ``include`` row stays empty, and the points of
 ``zr_taps_fn.vh`` count for mimo, where they are excluded.
@@ -602,20 +602,11 @@ rtl/mimo/zr_mimo_dot.v:term_constant()    Constant of the sign extensions,
                                           summed at elaboration
 rtl/mimo/zr_mimo_dot.v:tree_size()        Sizes the adder tree at elaboration
 rtl/mimo/zr_mimo_dot.v:tree_levels()      Sizes the adder tree at elaboration
+rtl/mimo/zr_mimo_group.v:tree_size()    Sizes the group tree at elaboration
 rtl/upd/zr_upd_coef.v:spike_value()       Rounds the reset spike at elaboration
 rtl/include/zr_slot_fn.vh:slot_lane()     Maps an update slot to its lane at
                                           elaboration
 rtl/cpr/zr_cpr.v:scored_position()        Picks the scored lanes at elaboration
-rtl/fe/zr_fe_skew_table.v:88              ``default`` item of ``coef_lead``.
-                                          The table is read with ``mu`` = 0 to
-                                          64 only, the magnitude of a 7-bit
-                                          signed skew
-rtl/fe/zr_fe_skew_table.v:160             ``default`` item of ``coef_now``,
-                                          for the same reason
-rtl/fe/zr_fe_skew_table.v:232             ``default`` item of ``coef_back1``,
-                                          for the same reason
-rtl/fe/zr_fe_skew_table.v:304             ``default`` item of ``coef_back2``,
-                                          for the same reason
 ========================================= =====================================
 
 Cover points
