@@ -60,7 +60,7 @@ the synthesis and layout, and Known issues the reason for every miss.
 | Synthesis at 52 lanes | every unit | zr_csr, zr_win and zr_err (836,601 cells together) and six tiles meet 2,080 ps. The other units have no figure, so the block has no cell count | `make synth` |
 | Layout, ASAP7 | every run passes | foe-top (the first parent to pass), dmap and the five zr_foe tiles pass on this release. 11 tile and block runs passed on earlier RTL and wait to be laid out again, and the other nine parents were not run, missed | `make pnr` |
 | Tap search | 500 generations | 256 of 500 generations, not finished. The product table (876 fractional bits, 758 stored bits per part, against 1,260 and 1,344) was picked at generation 44 as the cheapest admissible table whose 8-lane runs keep 0.15 dB over the test floor. The checkpoint holds an admissible table of 687 bits that was not run on the top-level tests | `make ga`, `make measure-target1` |
-| CI run time | 30 minutes on 8 cores, under 90 on 2 | 1,347 s on 8 cores with an empty compiler cache and nothing beside it (6,251 s of processor time), on the tree before the last fixes of the mutant row 99, the path of err-reset-l4 and two coverage rows. Not timed on 2 cores: the run estimates 3,927 s there, which is not a measurement | `.ci/run` |
+| CI run time | 30 minutes on 8 cores, under 90 on 2 | 1,065 s on 8 cores with an empty compiler cache and nothing beside it (6,251 s of processor time), on the tree before the last fixes of the mutant row 99, the path of err-reset-l4 and two coverage rows. Not timed on 2 cores: the run estimates 3,927 s there, which is not a measurement | `.ci/run` |
 
 ## Documents
 
