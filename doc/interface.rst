@@ -252,7 +252,7 @@ block. zr_csr keeps commits apart with the commit flight:
   on its own, so a marker that comes back early (as in the unit test and the
   formal bench of zr_csr) cannot end the commit sooner.
 
-``ZR_LAT_TOTAL`` is 51, 45 and 40 cycles at 4, 8 and 52 lanes. With ``c1`` the
+``ZR_LAT_TOTAL`` is 53, 47 and 42 cycles at 4, 8 and 52 lanes. With ``c1`` the
 cycle in which ``csr_sb`` carries ``cmt`` of commit 1 on the beat with index
 ``I_c``, the first arm that can be accepted has its access phase in cycle
 ``c1 + ZR_LAT_TOTAL + 1``, so its input index is at least ``I_c +
@@ -260,8 +260,8 @@ cycle in which ``csr_sb`` carries ``cmt`` of commit 1 on the beat with index
 
 * ``S2 >= I_c + (ZR_LAT_TOTAL + 5) L`` and ``S1 <= I_c + L - 1``, so
   ``S2 - S1 >= (ZR_LAT_TOTAL + 4) L + 1``.
-* ``P2 - P1 >= 2 (ZR_LAT_TOTAL + 4) L + 2`` samples (442 at 4 lanes, 786 at 8
-  lanes and 4,578 at 52 lanes), far more than the 32 slots.
+* ``P2 - P1 >= 2 (ZR_LAT_TOTAL + 4) L + 2`` samples (458 at 4 lanes, 818 at 8
+  lanes and 4,786 at 52 lanes), far more than the 32 slots.
 * The ``scmt`` beat of commit 2 lies at least ``ZR_LAT_TOTAL + 3`` beats after
   the ``cmt`` beat of commit 1.
 
@@ -316,12 +316,12 @@ access phase is in cycle ``c1 + ZR_LAT_TOTAL + 1`` is accepted:
 * ``cmt`` of commit 2 is on ``csr_sb`` in cycle ``c1 + ZR_LAT_TOTAL + 5``, on
   the beat with index ``S2``, with ``off`` = 0.
 * ``scmt`` of commit 2 holds ``P2 = 2 S2 - 14``. At 8 lanes it is on the
-  beat before the ``cmt`` beat, in cycle ``c1 + 49``, with ``soff`` = 2. At 4
-  lanes it is two beats before, in cycle ``c1 + 54``, with ``soff`` = 2, and
-  at 52 lanes one beat before, in cycle ``c1 + 44``, with ``soff`` = 90.
+  beat before the ``cmt`` beat, in cycle ``c1 + 51``, with ``soff`` = 2. At 4
+  lanes it is two beats before, in cycle ``c1 + 56``, with ``soff`` = 2, and
+  at 52 lanes one beat before, in cycle ``c1 + 46``, with ``soff`` = 90.
 
-At 8 lanes this gives ``S2 = I_c + 400``. With ``S1 = I_c + 7``, the last lane
-of the ``cmt`` beat, ``S2 - S1`` is 393 and ``P2 - P1`` is 786 samples. An arm
+At 8 lanes this gives ``S2 = I_c + 416``. With ``S1 = I_c + 7``, the last lane
+of the ``cmt`` beat, ``S2 - S1`` is 409 and ``P2 - P1`` is 818 samples. An arm
 without NEXT in the same cycle is accepted for every ``S >= S2`` and refused
 for ``S = I + L`` or ``I + 2L``.
 

@@ -117,7 +117,8 @@ The commands act at the access edge of the write:
 * REACQ sets the ``reacq`` bit of ``csr_sb`` on the beat whose sideband is
   set at the edge after the access edge. If that beat carries ``cmt``, the bit
   is set on the beat after it instead. Further REACQ writes before the bit is
-  set are merged into one.
+  set are merged into one. A REACQ whose access edge sets the bit starts
+  another reacquisition on the next beat.
 * SNAP drives ``csr_snap`` high for exactly the cycle after the access edge.
 * CNT_CLR sets ``CNT_TAP_SAT``, ``CNT_TR_SAT`` and ``CNT_SLIP`` to 0. Counts
   that arrive in the access cycle are lost.
@@ -357,8 +358,8 @@ Address Register     Bits   Access Reset Content
                                          with the carrier acquired
 0x210   SLIP_IDX_LO  31:0   RO     \-    ``cpr_slip_idx[31:0]``
 0x214   SLIP_IDX_HI  31:0   RO     0     ``cpr_slip_idx[63:32]``, as latched
-0x218   FE_POW       23:0   RO     0     ``fe_pow`` of the last beat with
-                                         ``fe_sb`` valid
+0x218   FE_POW       23:0   RO     0     ``fe_pow`` of the last valid beat
+                                         on ``fe_*`` before the access phase
 0x21C   TR_FINE      15:0   RO     \-    ``tr_fine``
 0x220   FOE_FREQ     15:0   RO     \-    ``foe_freq``
 0x224   SNAP_SEQ     15:0   RO     \-    ``upd_snap_seq``
@@ -502,7 +503,8 @@ Refused transfers
 
 The table lists every case that ends a transfer with ``pslverr``. A refused
 arm sets STATUS.ARM_REFUSED and INT_STATUS.CMT_FAIL, and a refused cancel
-sets STATUS.CANCEL_REFUSED. No other refusal changes a status bit.
+sets STATUS.CANCEL_REFUSED. A write with both ARM and CANCEL changes no
+status or interrupt bit. No other refusal changes a status bit.
 
 ======================================== =====================================
 Transfer                                 Refused when

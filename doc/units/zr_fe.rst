@@ -266,8 +266,9 @@ A loop setting takes effect with the first beat that begins at or after
 ``Q``: the beat that holds ``Q`` when ``sQ`` is 0, and the beat after it
 otherwise, in the cycle given for that beat. The new ``dc_shift`` applies
 to the ``inc`` of that beat and of every later beat. The Gram-Schmidt block
-accumulator restarts with that beat as the first of a new block, so no
-block mixes settings, and the partial block before it is dropped.
+accumulator restarts on every commit, whether or not a setting changes,
+with that beat as the first of a new block, so no block mixes settings, and
+the partial block before it is dropped.
 
 ``dc_en`` and ``gs_en`` are read from ``csr_*`` in the cycle given in the
 table. The gains, the skews, ``dc_shift`` and the shift ``gs_blk + gs_step``

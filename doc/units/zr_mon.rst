@@ -229,8 +229,9 @@ state that is 1 becomes 0 after ``unlock_n`` bad blocks in a row. A block of
 the other kind resets the run count to 0. A restart beat of the stream sets
 the lock state and its run count to 0, and the evaluation of any block of that
 stream that ended before the restart beat and has not been evaluated yet is
-dropped. This happens at the edge at which the restart beat reaches the block
-stage, so for a restart beat on ``cpr_*`` in cycle ``m`` the equalizer and
+dropped. Only the lock step of such a block is dropped. Its outputs still
+appear at the cycles that Timing gives. This happens at the edge at which
+the restart beat reaches the block stage, so for a restart beat on ``cpr_*`` in cycle ``m`` the equalizer and
 carrier lock read 0 from cycle ``m + 9``, and for one on ``tr_*`` in cycle
 ``m`` the timing lock reads 0 from cycle ``m + 2``. Reset clears all three
 lock states.
@@ -403,7 +404,8 @@ however long it lasts, and a host REACQ that falls inside it is not counted
 again. The slip and saturation counters (``CNT_TAP_SAT``, ``CNT_TR_SAT``,
 ``CNT_SLIP``) stay where they are, as 32-bit saturating counters cleared by
 CNT_CLR, because software clears them after it has handled the fault. The
-64-bit counters are free-running and only a reset clears them.
+64-bit counters are free-running and only a reset clears them. Each counter
+counts at the edge that ends the cycle of its event.
 
 Serial reciprocal
 -----------------

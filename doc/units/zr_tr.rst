@@ -190,10 +190,8 @@ the gear while zr_mon holds timing lock:
 The gear changes neither ``tau`` nor ``I``, so the phase and the rate stay
 continuous at the switch in either direction. A reacquisition clears the
 timing lock of zr_mon, so the loop acquires with the wide gains again. The
-reset offsets of 3 and 6 divide the proportional gain by 8 and the integral
-gain by 64 while lock is held. The integral offset is twice the proportional
-one, so the damping of the loop is kept and its noise bandwidth drops by a
-factor of 8.
+reset offsets of 4 and 7 divide the proportional gain by 16 and the integral
+gain by 128 while lock is held.
 
 A valid, enabled beat whose fine phase saturated was not interpolated at
 ``tau``, so its error is discarded. ``tau`` then takes
@@ -365,9 +363,10 @@ beat has passed. The first decision is launched in the first cycle after
 reset.
 
 A beat with ``reacq`` set clears the loop state when it reaches the loop
-stage in cycle ``m + 9``. In that cycle ``tau``, ``I``, ``C``, ``Ca`` and the
-delay line take 0, the decisions in flight are dropped, ``ic`` reloads with
-``max(ivl, 1) - 1``, and ``syn_stb`` is high in cycle ``m + 10`` if
+stage in cycle ``m + 9``. The clear acts at the edge that ends cycle
+``m + 9``, and a decision launched in that cycle is dropped too. At that
+edge ``tau``, ``I``, ``C``, ``Ca`` and the delay line take 0, the decisions
+in flight are dropped, ``ic`` reloads with ``max(ivl, 1) - 1``, and ``syn_stb`` is high in cycle ``m + 10`` if
 ``syn_phase`` was not 0. The error of the reacquisition beat is discarded,
 and beat ``m + 1`` is the first one to update the new loop. For ``dly + 8``
 beats after the clear, the interpolator treats samples that were still taken

@@ -550,11 +550,12 @@ a commit beat, so the leakage and the freeze hold switch for the whole beat.
 Each stage uses the settings that travelled with its beat, so a change of
 ``m`` from 8 to 1 never scales an 8-slot sum by 1.
 
-The spike has its own active copy, loaded from ``csr_upd_spike`` by any
-commit marker on the delayed ``csr_sb``. A reacquisition in the same cycle
+The spike has its own active copy, loaded from ``csr_upd_spike`` by a beat
+of the delayed ``csr_sb`` with ``vld`` and ``cmt``. ``scmt`` does not load
+it. A reacquisition in the same cycle
 uses the value from before the commit. ``m``, ``k``, the ladder start,
 freeze and leakage are sampled in the cycle the commit beat is on ``err_*``, and the spike in the
-cycle the delayed sideband carries the marker.
+cycle the delayed sideband carries ``cmt``.
 
 Reset
 -----
