@@ -26,6 +26,9 @@ MUTANT_CI += 87 88 89 90 91 92 93 95 96 97 98 99 100 101 102 103
 # out since the first draw. Rows 118 to 120 repeat rows 23, 48 and 46.
 MUTANT_CI += 85 104 107 108 110 111 112 113 116 117 121 122
 
+# Row 94 with err-reset-l4, whose noise in reset reaches the amplitude loop
+MUTANT_CI += 94
+
 TESTS += mutant-rows $(addprefix mutant-,$(MUTANT_CI))
 
 # Equivalence proofs with eqy, as row:lanes:modules that hold the line. A

@@ -22,6 +22,11 @@ module tb_zr_err_reset;
   logic [L*ZR_EPOCH_W-1:0] ep_a;
   logic [L*ZR_EPOCH_W-1:0] ep_b;
   logic [ZR_SB_W-1:0] mimo_sb;
+
+  // Hold the Y reinit input low. Left open, it reads a random constant from
+  // the random initial values, which can make every valid beat a restart.
+  logic upd_reinit_done = 1'b0;
+
   logic [ZR_AMP_SHIFT_W-1:0] amp_shift = ZR_RST_AMP_SHIFT[ZR_AMP_SHIFT_W-1:0];
   logic [ZR_RUNG_BEATS_W-1:0] rung_beats = ZR_RST_RUNG_BEATS[ZR_RUNG_BEATS_W-1:0];
   logic [ZR_CMA_BEATS_W-1:0] cma_beats = ZR_RST_CMA_BEATS[ZR_CMA_BEATS_W-1:0];
@@ -37,67 +42,69 @@ module tb_zr_err_reset;
   wire [ZR_RUNG_W-1:0] rung_b;
 
   zr_err dut_a (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .mimo_xi       (data_a[0]),
-      .mimo_xq       (data_a[1]),
-      .mimo_yi       (data_a[2]),
-      .mimo_yq       (data_a[3]),
-      .mimo_sb       (mimo_sb),
-      .mimo_ep       (ep_a),
-      .csr_fmt       (ZR_RST_FMT[0]),
-      .csr_cma_beats (cma_beats),
-      .csr_cma_r2    (ZR_RST_CMA_R2[ZR_R2_W-1:0]),
-      .csr_qpsk_r2   (ZR_RST_QPSK_R2[ZR_R2_W-1:0]),
-      .csr_qam_r2a   (ZR_RST_QAM_R2A[ZR_R2_W-1:0]),
-      .csr_qam_r2b   (ZR_RST_QAM_R2B[ZR_R2_W-1:0]),
-      .csr_qam_r2c   (ZR_RST_QAM_R2C[ZR_R2_W-1:0]),
-      .csr_qam_thr_lo(ZR_RST_QAM_THR_LO[ZR_R2_W-1:0]),
-      .csr_qam_thr_hi(ZR_RST_QAM_THR_HI[ZR_R2_W-1:0]),
-      .csr_amp_shift (amp_shift),
-      .csr_amp_qam   (ZR_RST_AMP_QAM[ZR_AMP_TGT_W-1:0]),
-      .csr_amp_qpsk  (ZR_RST_AMP_QPSK[ZR_AMP_TGT_W-1:0]),
-      .csr_rung_beats(rung_beats),
-      .err_xi        (err_a[0]),
-      .err_xq        (err_a[1]),
-      .err_yi        (err_a[2]),
-      .err_yq        (err_a[3]),
-      .err_sb        (sb_a),
-      .err_ep        (err_ep_a),
-      .err_rde       (rde_a),
-      .err_rung      (rung_a)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mimo_xi        (data_a[0]),
+      .mimo_xq        (data_a[1]),
+      .mimo_yi        (data_a[2]),
+      .mimo_yq        (data_a[3]),
+      .mimo_sb        (mimo_sb),
+      .mimo_ep        (ep_a),
+      .csr_fmt        (ZR_RST_FMT[0]),
+      .csr_cma_beats  (cma_beats),
+      .csr_cma_r2     (ZR_RST_CMA_R2[ZR_R2_W-1:0]),
+      .csr_qpsk_r2    (ZR_RST_QPSK_R2[ZR_R2_W-1:0]),
+      .csr_qam_r2a    (ZR_RST_QAM_R2A[ZR_R2_W-1:0]),
+      .csr_qam_r2b    (ZR_RST_QAM_R2B[ZR_R2_W-1:0]),
+      .csr_qam_r2c    (ZR_RST_QAM_R2C[ZR_R2_W-1:0]),
+      .csr_qam_thr_lo (ZR_RST_QAM_THR_LO[ZR_R2_W-1:0]),
+      .csr_qam_thr_hi (ZR_RST_QAM_THR_HI[ZR_R2_W-1:0]),
+      .csr_amp_shift  (amp_shift),
+      .csr_amp_qam    (ZR_RST_AMP_QAM[ZR_AMP_TGT_W-1:0]),
+      .csr_amp_qpsk   (ZR_RST_AMP_QPSK[ZR_AMP_TGT_W-1:0]),
+      .csr_rung_beats (rung_beats),
+      .err_xi         (err_a[0]),
+      .err_xq         (err_a[1]),
+      .err_yi         (err_a[2]),
+      .err_yq         (err_a[3]),
+      .err_sb         (sb_a),
+      .err_ep         (err_ep_a),
+      .err_rde        (rde_a),
+      .upd_reinit_done(upd_reinit_done),
+      .err_rung       (rung_a)
   );
 
   zr_err dut_b (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .mimo_xi       (data_b[0]),
-      .mimo_xq       (data_b[1]),
-      .mimo_yi       (data_b[2]),
-      .mimo_yq       (data_b[3]),
-      .mimo_sb       (mimo_sb),
-      .mimo_ep       (ep_b),
-      .csr_fmt       (ZR_RST_FMT[0]),
-      .csr_cma_beats (cma_beats),
-      .csr_cma_r2    (ZR_RST_CMA_R2[ZR_R2_W-1:0]),
-      .csr_qpsk_r2   (ZR_RST_QPSK_R2[ZR_R2_W-1:0]),
-      .csr_qam_r2a   (ZR_RST_QAM_R2A[ZR_R2_W-1:0]),
-      .csr_qam_r2b   (ZR_RST_QAM_R2B[ZR_R2_W-1:0]),
-      .csr_qam_r2c   (ZR_RST_QAM_R2C[ZR_R2_W-1:0]),
-      .csr_qam_thr_lo(ZR_RST_QAM_THR_LO[ZR_R2_W-1:0]),
-      .csr_qam_thr_hi(ZR_RST_QAM_THR_HI[ZR_R2_W-1:0]),
-      .csr_amp_shift (amp_shift),
-      .csr_amp_qam   (ZR_RST_AMP_QAM[ZR_AMP_TGT_W-1:0]),
-      .csr_amp_qpsk  (ZR_RST_AMP_QPSK[ZR_AMP_TGT_W-1:0]),
-      .csr_rung_beats(rung_beats),
-      .err_xi        (err_b[0]),
-      .err_xq        (err_b[1]),
-      .err_yi        (err_b[2]),
-      .err_yq        (err_b[3]),
-      .err_sb        (sb_b),
-      .err_ep        (err_ep_b),
-      .err_rde       (rde_b),
-      .err_rung      (rung_b)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mimo_xi        (data_b[0]),
+      .mimo_xq        (data_b[1]),
+      .mimo_yi        (data_b[2]),
+      .mimo_yq        (data_b[3]),
+      .mimo_sb        (mimo_sb),
+      .mimo_ep        (ep_b),
+      .csr_fmt        (ZR_RST_FMT[0]),
+      .csr_cma_beats  (cma_beats),
+      .csr_cma_r2     (ZR_RST_CMA_R2[ZR_R2_W-1:0]),
+      .csr_qpsk_r2    (ZR_RST_QPSK_R2[ZR_R2_W-1:0]),
+      .csr_qam_r2a    (ZR_RST_QAM_R2A[ZR_R2_W-1:0]),
+      .csr_qam_r2b    (ZR_RST_QAM_R2B[ZR_R2_W-1:0]),
+      .csr_qam_r2c    (ZR_RST_QAM_R2C[ZR_R2_W-1:0]),
+      .csr_qam_thr_lo (ZR_RST_QAM_THR_LO[ZR_R2_W-1:0]),
+      .csr_qam_thr_hi (ZR_RST_QAM_THR_HI[ZR_R2_W-1:0]),
+      .csr_amp_shift  (amp_shift),
+      .csr_amp_qam    (ZR_RST_AMP_QAM[ZR_AMP_TGT_W-1:0]),
+      .csr_amp_qpsk   (ZR_RST_AMP_QPSK[ZR_AMP_TGT_W-1:0]),
+      .csr_rung_beats (rung_beats),
+      .err_xi         (err_b[0]),
+      .err_xq         (err_b[1]),
+      .err_yi         (err_b[2]),
+      .err_yq         (err_b[3]),
+      .err_sb         (sb_b),
+      .err_ep         (err_ep_b),
+      .err_rde        (rde_b),
+      .upd_reinit_done(upd_reinit_done),
+      .err_rung       (rung_b)
   );
 
   always #1 clk = ~clk;
@@ -107,6 +114,8 @@ module tb_zr_err_reset;
   int compared = 0;
   int valid_compared = 0;
   int errors = 0;
+  bit seen_rde = 1'b0;
+  bit seen_rung = 1'b0;
 
   function automatic int unsigned rnd();
     seed ^= seed << 13;
@@ -148,6 +157,8 @@ module tb_zr_err_reset;
       end
       if (sb_a[ZR_SB_VLD] === 1'b1) begin
         valid_compared++;
+        if (rde_a === 1'b1) seen_rde = 1'b1;
+        if (rung_a !== '0) seen_rung = 1'b1;
         if (err_ep_a !== err_ep_b) begin
           errors++;
           if (errors < 20)
@@ -254,6 +265,12 @@ module tb_zr_err_reset;
     if (valid_compared < 1000) begin
       errors++;
       $display("tb_zr_err_reset: too few valid beats compared");
+    end
+
+    // Require the ladders to have run past their restart
+    if (!seen_rde || !seen_rung) begin
+      errors++;
+      $display("tb_zr_err_reset: no RDE beat or no rung above 0 seen");
     end
     if (errors == 0) $display("TEST PASS tb_zr_err_reset at %0d lanes", L);
     else $fatal(1, "TEST FAIL tb_zr_err_reset at %0d lanes with %0d errors", L, errors);
