@@ -214,8 +214,8 @@ into the time-out at a load average of 35 to 51 and were run with
 each, because the unchanged C++ came from the cache. Draws 13 to 15 ran one
 row at a time through the shared build slots. Their wall time is that of the
 test in the copy, and their processor time that of the whole row, taken with
-``time``. Row 85 was run again with fe-gain-l4, which kills it, and row 94 with
-``MUTANT_TEST=err-reset-l4``, which does not.
+``time``. Row 85 was run again with fe-gain-l4 and row 94 with err-reset-l4,
+the tests that kill them.
 
 ===== ========= ======== ======================== ================== =================== ===== ===== ===========
 ID    Class     Unit     File                     Fault              Test                Wall  CPU   Result
@@ -314,7 +314,7 @@ ID    Class     Unit     File                     Fault              Test       
 91    datapath  tr       tr/zr_tr_coef.v          drop a term        tr-l4                           killed
 92    datapath  tr       tr/zr_tr_coef.v          swap + and -       tr-l4                           killed
 93    control   err      err/zr_err.v             swap reset value   err-l4                          killed
-94    control   err      err/zr_err.v             swap reset value   err-l4                          survived
+94    control   err      err/zr_err.v             swap reset value   err-reset-l4        5     9     killed
 95    datapath  err      err/zr_err.v             swap + and -       err-l4                          killed
 96    control   cpr      cpr/zr_cpr_unwrap.v      invert condition   cpr-l4                          killed
 97    control   cpr      cpr/zr_cpr_unwrap.v      swap reset value   cpr-l4                          killed
@@ -346,7 +346,7 @@ ID    Class     Unit     File                     Fault              Test       
 ===== ========= ======== ======================== ================== =================== ===== ===== ===========
 
 The unit tests gained these checks from the unit chapters to kill rows of
-draws 2 and 8:
+draws 2, 8 and 10:
 
 ============ ================================== ==============================================
 Row          Test                               Check
@@ -366,6 +366,10 @@ Row          Test                               Check
                                                 2047 and -2048 and one LSB either side, ADC
                                                 values chosen next to both clamps, every
                                                 sample and ``fe_sat`` against the chapter
+94           err-reset-l4                       ``upd_reinit_done`` is driven low, so the
+                                                amplitude loop integrates over the valid beats
+                                                after each reset. The test fails unless an RDE
+                                                beat and a rung above 0 were seen
 ============ ================================== ==============================================
 
 Row 36 is the fault of row 01, drawn again on the line as it is now
@@ -395,7 +399,15 @@ which kills it (``make test-mutant-99``). cpr-l52 does not kill it either.
 
 Row 85 makes ``fe_sat`` count a sample whose rounded product is exactly
 2047, which fe-l4 never produces at unit gain. fe-gain-l4 kills it, so the
-row names that test. Row 104 lets the group sum read one term past the beat, which
+row names that test.
+
+Row 94 gives the amplitude loop of zr_err an update in the first cycle after
+reset, which moves ``M2`` by a sixteenth of the power held in the slot
+registers that have no reset. In err-reset-l4 that power is noise in one copy
+and zero in the other, so the errors of the copies differ from the first
+valid beats after the power-up reset (cycle 19), and the row names that test.
+
+Row 104 lets the group sum read one term past the beat, which
 reads as an undefined value in simulation. Row 113 counts as control logic
 because the generate condition it changes is a comparison.
 
@@ -420,16 +432,16 @@ Rows in make test
   to 60,
 * every killed row of draws 4 to 7 except the five repeated rows: 61 to 68,
   70 to 76, 78, 79 and 81,
-* every killed row of draws 8 to 12: 85, 87 to 93 and 95 to 103,
+* every killed row of draws 8 to 12: 85 and 87 to 103,
 * every killed row of draws 13 to 15 except the three repeated rows: 104,
   107, 108, 110 to 113, 116, 117, 121 and 122.
 
 ``make test`` also runs the new tests fe-gain-l4 and err-reset-l4. The rows
 of draws 13 to 15 in ``MUTANT_CI`` took 250 s of processor time together
 (``make test-mutant-NN``, 12 to 17 s for an fe-l4 row, 13 s for foe-l4, 31
-and 34 s for tr-l4 and 69 s for mimo-l4-test), row 85 13 s, and fe-gain-l4
-and err-reset-l4 13 and 9 s (``make test-fe-gain-l4``,
-``make test-err-reset-l4``). That adds 285 s of processor time, about 143 s
+and 34 s for tr-l4 and 69 s for mimo-l4-test), rows 85 and 94 13 and 9 s, and
+fe-gain-l4 and err-reset-l4 13 and 9 s (``make test-fe-gain-l4``,
+``make test-err-reset-l4``). That adds 294 s of processor time, about 147 s
 on 2 cores by the estimate of ``dv/regress.sh``, and no row longer than
 70 s, so the 8-core run, whose length is set by ``top-taps-sat``, keeps it.
 This is an estimate from the single runs, not a timed ``.ci/run``.
@@ -476,11 +488,11 @@ Row   Reason
 Rows that are not killed
 ------------------------
 
-Row 01 is waived, one of the two waivers allowed. The survivors 86, 94,
+Row 01 is waived, one of the two waivers allowed. The survivors 86,
 105, 106, 109, 114 and 115 stay out of ``MUTANT_CI``. Rows 105, 106 and 114 are
 proved equivalent with the harness of Running (``make test-mutant-eqy-NN``).
-Every other equivalence claim below rests on the reason given, and rows 94
-and 109 are open. A fault that gives a register another reset value is not
+Every other equivalence claim below rests on the reason given, and row 109
+is open. A fault that gives a register another reset value is not
 proved by the harness as it stands, because eqy cuts both designs at that
 register, which differs in reset.
 
@@ -512,17 +524,6 @@ Row  Status      Reason
                  continuous at the edge.
 86   Equivalent  It lets the group sum of the Gram-Schmidt stage read index
      at 4 lanes  ``ZR_SMPS``, which no group reaches at 4 lanes.
-94   Open        It starts the amplitude loop of zr_err with a valid update in the
-                 first cycle after reset. By the RTL, that update moves ``m2`` of zr_err_amp
-                 by a sixteenth of the power of the slot samples held in the
-                 registers without reset, ``slot_xq_s3``. It clears ``alpha``,
-                 because the shift of the update is the reset value 0. So an input
-                 that can kill it is a reset of at least three cycles with large
-                 invalid data on ``mimo_*`` followed by valid beats with the
-                 amplitude loop on and no restart. err-reset-l4 drives such resets
-                 in one of two copies and still does not kill it (``make
-                 test-mutant-94 MUTANT_TEST=err-reset-l4``), and the cause has not
-                 been found in simulation.
 105  Equivalent  It turns ``>`` into ``>=`` at the upper clamp of ``farrow_sample``
      (proved)    in ``zr_farrow.vh``. Both branches give ``SMP_MAX`` when the
                  rounded sum equals it, and no flag is raised. ``make

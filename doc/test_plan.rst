@@ -65,9 +65,11 @@ err-l4/l8/l52      Update-slot mapping, radius select, rounding, the ladder,
                    step-ladder rungs, the ladder restart on a preload commit
 err-reset-l4       Two copies of zr_err from random initial values, one fed
                    zeros and one full-scale noise on every invalid beat and in
-                   reset. They must agree on ``err_sb``, ``err_rde`` and
-                   ``err_rung`` in every cycle, and on the errors and epochs of
-                   every valid beat, over 14 resets of 1 to 6 cycles
+                   reset, with ``upd_reinit_done`` low. They must agree on
+                   ``err_sb``, ``err_rde`` and ``err_rung`` in every cycle, and
+                   on the errors and epochs of every valid beat, over 14 resets
+                   of 1 to 6 cycles. Fails unless an RDE beat and a rung above
+                   0 were seen
 upd-*              Every ``m`` and ``k``, freeze, leakage, symmetric rounding
                    ties, the 1-bit edge tap saturating, host writes, snapshot,
                    epochs, preload and reacquisition, ``m`` commits in flight,
