@@ -57,6 +57,8 @@ def main():
                         help="also score the table by the equalizer replay of a search's records")
     parser.add_argument("--replay-only", action="store_true",
                         help="score by the replay alone, without whole-model runs")
+    parser.add_argument("--target", default="measure-target1", help="make target named in the output")
+    parser.add_argument("--test", action="store_true", help="end with TEST PASS or TEST FAIL")
     args = parser.parse_args()
 
     settings = zl.parse_settings(args.set)
@@ -69,6 +71,7 @@ def main():
     elif args.replay_only:
         parser.error("--replay-only needs --replay")
     if args.replay_only:
+        zl.log("target1: target 1 not judged, because the replay scores the equalizer SNR only")
         return 0
 
     # Run the five points with both tables
@@ -102,20 +105,27 @@ def main():
                         for i in (0, 1)]
     loss = means["reference"][0] - means[name][0]
     eq_loss = means["reference"][1] - means[name][1]
-    zl.log("target1: results of make measure-target1, %s, %d lanes, %d beats per channel"
-           % (name, args.lanes, args.beats))
+    zl.log("target1: results of make %s, %s, %d lanes, %d beats per channel"
+           % (args.target, name, args.lanes, args.beats))
     zl.log("target1: average output SNR, reference %.2f dB, %s %.2f dB"
            % (means["reference"][0], name, means[name][0]))
     zl.log("target1: average equalizer SNR, reference %.2f dB, %s %.2f dB"
            % (means["reference"][1], name, means[name][1]))
     zl.log("target1: output SNR loss %.2f dB against the target of %.1f dB (margin %.2f dB), "
            "equalizer SNR loss %.2f dB" % (loss, TARGET_DB, TARGET_DB - loss, eq_loss))
-    if not all(math.isfinite(v) for pair in snr.values() for v in pair):
-        zl.log("target1: an SNR is not finite")
-        return 1
-    zl.log("target1: %s" % ("within the target" if loss <= TARGET_DB else "outside the target"))
-    return 0
-
+    # Fail on a miss, and on any SNR that is not finite
+    finite = all(math.isfinite(v) for pair in snr.values() for v in pair) and math.isfinite(loss)
+    if not finite:
+        failure = "an SNR is not finite"
+    elif loss > TARGET_DB:
+        failure = "output SNR loss %.2f dB above %.1f dB" % (loss, TARGET_DB)
+    else:
+        failure = None
+    zl.log("target1: target 1 %s" % ("met" if failure is None else "missed, " + failure))
+    if args.test:
+        print("TEST %s %s" % ("PASS" if failure is None else "FAIL", args.target)
+              + ("" if failure is None else ": " + failure), flush=True)
+    return 0 if failure is None else 1
 
 if __name__ == "__main__":
     sys.exit(main())

@@ -2,6 +2,7 @@
 """Decided-symbol BER on the AWGN channels against the closed-form 16QAM curve"""
 
 import argparse
+import math
 import sys
 
 import numpy as np
@@ -27,8 +28,16 @@ def main():
     parser.add_argument("--channels", nargs="+", default=list(POINTS))
     parser.add_argument("--table", default="prod", help="tap table: prod, ref, test or a file")
     parser.add_argument("--set", nargs="*", help="register settings REGISTER=value")
+    parser.add_argument("--allow", nargs="*", default=[], metavar="CHANNEL=DB",
+                        help="gap allowed at a point whose miss is listed in the known issues")
     parser.add_argument("--target", default="measure-ber", help="make target named in the output")
+    parser.add_argument("--test", action="store_true", help="end with TEST PASS or TEST FAIL")
     args = parser.parse_args()
+
+    allowed = {}
+    for item in args.allow:
+        name, value = item.split("=")
+        allowed[name] = float(value)
 
     settings = zl.parse_settings(args.set)
     beats = zl.lanes_beats(args.lanes, args.symbols) if args.symbols else 40000
@@ -83,20 +92,33 @@ def main():
     zl.log("ber: %-8s %6s %10s %8s %10s %10s %7s %8s %7s %6s %6s %10s %s"
            % ("channel", "Es/N0", "symbols", "errors", "BER", "curve", "gap dB", "out SNR",
               "turns", "slips", "run", "BER 64", "verdict"))
-    missed = 0
+    # A point fails past its limit, with too few errors to resolve the gap,
+    # or on a gap that is not finite
+    failures = []
     for name, snr, symbols, errors, ber, curve, gap, out_snr, turns, slips, run_slips, short in rows:
+        limit = allowed.get(name, TARGET_DB)
+        verdict = "met"
         if errors < MIN_ERRORS:
-            verdict = "too few errors"
-        elif gap <= TARGET_DB:
-            verdict = "met"
-        else:
-            verdict = "missed"
-            missed += 1
-        zl.log("ber: %-8s %6.1f %10d %8d %10.3e %10.3e %7.2f %8.2f %7d %6d %6d %10.3e %s"
+            verdict = "fails, %d errors, fewer than %d" % (errors, MIN_ERRORS)
+        elif not math.isfinite(gap):
+            verdict = "fails, gap not finite"
+        elif gap > limit:
+            verdict = "fails, missed"
+        elif gap > TARGET_DB:
+            verdict = "missed, within the listed %.2f dB" % limit
+        if verdict.startswith("fails"):
+            failures.append("%s %s (gap %.3f dB, limit %.2f dB)" % (name, verdict[7:], gap, limit))
+        zl.log("ber: %-8s %6.1f %10d %8d %10.3e %10.3e %7.3f %8.2f %7d %6d %6d %10.3e %s"
                % (name, snr, symbols, errors, ber, curve, gap, out_snr, turns, slips, run_slips,
                   short, verdict))
-    zl.log("ber: target 4 (gap at most %.1f dB) %s" % (TARGET_DB, "missed" if missed else "met"))
-    return 0
+    zl.log("ber: target 4 (gap at most %.1f dB%s) %s"
+           % (TARGET_DB, "".join(", %s at most %.2f dB as listed" % item
+                                 for item in sorted(allowed.items())),
+              "missed, " + "; ".join(failures) if failures else "met"))
+    if args.test:
+        print("TEST %s %s" % ("FAIL" if failures else "PASS", args.target)
+              + (": " + "; ".join(failures) if failures else ""), flush=True)
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":

@@ -2,6 +2,7 @@
 """Convergence from cold start and after the QPSK-to-16QAM commit"""
 
 import argparse
+import math
 import sys
 
 import numpy as np
@@ -40,6 +41,7 @@ def main():
     parser.add_argument("--table", default="prod", help="tap table: prod, ref, test or a file")
     parser.add_argument("--set", nargs="*", help="register settings REGISTER=value")
     parser.add_argument("--target", default="measure-conv", help="make target named in the output")
+    parser.add_argument("--test", action="store_true", help="end with TEST PASS or TEST FAIL")
     args = parser.parse_args()
 
     settings = zl.parse_settings(args.set)
@@ -71,15 +73,35 @@ def main():
         zl.log("conv: %s %d quadrant changes, mapping %s, counters %s"
                % (name, turns, result["mapping"], result["counters"]))
 
+    # Judge the output SNR of both runs, and show the equalizer SNR beside it
     zl.log("conv: results of make %s, %d lanes, %s table, %s"
            % (args.target, args.lanes, args.table, zl.describe(settings)))
     zl.log("conv: %-10s %-10s %10s %8s %10s %10s %s"
            % ("channel", "SNR", "from", "steady", "reached", "stays", "verdict"))
+    failures = []
     for name, kind, start, steady, reach, stay in rows:
-        met = reach is not None and reach <= TARGET_SYMBOLS
+        if kind != "output":
+            verdict = "not judged"
+        elif not math.isfinite(steady):
+            verdict = "missed, steady state not finite"
+        elif reach is None:
+            verdict = "missed, never reached"
+        elif reach > TARGET_SYMBOLS:
+            verdict = "missed"
+        else:
+            verdict = "met"
+        if verdict.startswith("missed"):
+            failures.append("%s %s" % (name, verdict))
         zl.log("conv: %-10s %-10s %10d %8.2f %10s %10s %s"
-               % (name, kind, start, steady, reach, stay, "met" if met else "missed"))
-    return 0
+               % (name, kind, start, steady, reach, stay, verdict))
+    if results[1]["commit_at"] is None:
+        failures.append("conv-qpsk has no format commit")
+    zl.log("conv: target 3 (%d symbols) %s"
+           % (TARGET_SYMBOLS, "missed, " + "; ".join(failures) if failures else "met"))
+    if args.test:
+        print("TEST %s %s" % ("FAIL" if failures else "PASS", args.target)
+              + (": " + "; ".join(failures) if failures else ""), flush=True)
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
