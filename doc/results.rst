@@ -23,12 +23,12 @@ Target                       Requirement     Measured         Make target
 1. SNR loss of the taps      at most 0.4 dB  0.02 dB, met     ``make measure-target1``
 2. Feedback latency          at most 16      15 cycles, met   ``make test-top-latency``
                              cycles
-3. Convergence               at most         212,992 and      ``make measure-conv``
+3. Convergence               at most         214,016 and      ``make measure-conv``
                              262,144 symbols 138,240 symbols,
                                              met
-4. BER gap                   at most 0.3 dB  0.24 to 0.30 dB  ``make measure-ber``
+4. BER gap                   at most 0.3 dB  0.24 to 0.29 dB  ``make measure-ber MEASURE_LANES=52``
                                              at 12 to 18 dB,
-                                             met, 0.44 dB at
+                                             met, 0.435 dB at
                                              10 dB, missed
 ============================ =============== ================ ==========================================
 
@@ -37,7 +37,10 @@ reference formats over five AWGN points at 52 lanes. Target 2 is measured by
 the testbench at 8 lanes, from a sample at the zr_mimo input to the first
 beat filtered with its update. Target 3 is measured at 52 lanes on ``conv``
 from cold start and after a QPSK-to-16QAM commit, and target 4 at 52 lanes on
-the AWGN points against the closed-form Gray 16QAM curve.
+the AWGN points against the closed-form Gray 16QAM curve. ``make test``
+runs the measurements of targets 1, 3 and 4 in full at 52 lanes on the
+product table (``test-measure-target1``, ``test-measure-conv`` and
+``test-measure-ber``, Test plan), and fails when one of them misses.
 
 Running the measurements
 ------------------------
@@ -79,11 +82,24 @@ measurement, as a list of ``REGISTER=value`` words::
    make measure-ber MEASURE_LANES=52 MEASURE_SET="DMAP_CTRL=0x20"
 
 ``measure-conv`` passes ``MEASURE_SET`` only to the entries of
-``MEASURE_CONV_SETS`` other than ``reset``. The 52-lane model runs about 680
-beats a second on one core, so a channel of 40,000 beats takes about a
-minute. Only the two smoke tests are in ``make test``. The other targets
-report a missed target and do not fail, except ``measure-foe``, which fails
-on a mean residual above 5 MHz.
+``MEASURE_CONV_SETS`` other than ``reset``. A channel of 40,000 beats at 52
+lanes takes about 20 s of processor time.
+
+``measure-target1``, ``measure-conv`` and ``measure-ber`` fail when their
+figure misses the requirement, and ``measure-foe`` fails on a mean residual
+above 5 MHz. The other targets report their figures and do not fail. A
+measurement also fails on a crash, on a figure that is not finite and, in
+``measure-conv``, on a ``conv-qpsk`` run without its format commit.
+``measure-ber`` fails on a point with fewer than 100 bit errors, because its
+gap is not resolved, and such a point needs a longer run (``--symbols`` of
+``measure_ber.py``). ``measure-ber`` and ``measure-conv`` finish every lane
+count or setting before they fail, and ``make -k measure-all`` runs the
+remaining targets after a miss.
+
+The miss of target 4 at 10 dB is a known issue, listed at 0.44 dB.
+``MEASURE_BER_ALLOW`` (``awgn-10=0.44``) gives a listed point its listed gap
+as the limit, so ``awgn-10`` fails above 0.44 dB and every other point
+above 0.3 dB. The allowance holds at every lane count and for every table.
 
 What is measured
 ----------------
@@ -127,7 +143,7 @@ Output SNR and tap formats
 The product table (``zr_taps_prod.vh``, the default) comes from the genetic
 search of Tap-width search. It is compared with the reference table
 (``zr_taps_ref.vh``, Q0.15 on every tap). 52 lanes, 40,000 beats per point,
-final step ``2^-8`` (``make measure-target1``):
+final step ``2^-8`` (``make measure-target1``, and ``test-measure-target1``):
 
 ========= ========== ========== ========== ==========
 Channel   Reference  Product    Reference  Product
@@ -137,7 +153,7 @@ awgn-10   9.63 dB    9.61 dB    9.82 dB    9.80 dB
 awgn-12   11.77 dB   11.75 dB   11.82 dB   11.80 dB
 awgn-14   13.82 dB   13.80 dB   13.84 dB   13.82 dB
 awgn-16   15.83 dB   15.81 dB   15.85 dB   15.83 dB
-awgn-18   17.78 dB   17.75 dB   17.82 dB   17.79 dB
+awgn-18   17.78 dB   17.76 dB   17.82 dB   17.79 dB
 Average   13.77 dB   13.74 dB   13.83 dB   13.81 dB
 ========= ========== ========== ========== ==========
 
@@ -153,24 +169,33 @@ Decided-symbol BER on AWGN
 --------------------------
 
 52 lanes, product table, 1,038,336 symbols per polarization over the second
-half of 40,000 beats (``make measure-ber MEASURE_LANES=52``). The LLR scale
+half of 40,000 beats (``make measure-ber MEASURE_LANES=52``, and
+``test-measure-ber``). The LLR scale
 is the one that zr_mon sets, and the output SNR is taken at the zr_dmap
 input. The slips are ``CNT_SLIP`` over the second half and over the whole
 run.
 
-========= ========= ========= ========= ========= ======== ============ ========
+========= ========= ========= ========= ========= ======== ============ ==========
 Channel   BER       Curve     Gap       Output    Quadrant Slips, half  Target
                                         SNR       changes  and run      0.3 dB
-========= ========= ========= ========= ========= ======== ============ ========
-awgn-10   6.70e-2   5.90e-2   0.44 dB   9.61 dB   8        10 and 15    missed
-awgn-12   3.20e-2   2.81e-2   0.29 dB   11.75 dB  0        0 and 0      met
-awgn-14   1.10e-2   9.38e-3   0.25 dB   13.80 dB  0        0 and 280    met
-awgn-16   2.27e-3   1.79e-3   0.24 dB   15.81 dB  0        0 and 46     met
-awgn-18   2.25e-4   1.43e-4   0.30 dB   17.75 dB  0        0 and 50     met
-========= ========= ========= ========= ========= ======== ============ ========
+========= ========= ========= ========= ========= ======== ============ ==========
+awgn-10   6.70e-2   5.90e-2   0.435 dB  9.61 dB   8        9 and 13     missed,
+                                                                        within the
+                                                                        listed
+                                                                        0.44 dB
+awgn-12   3.20e-2   2.81e-2   0.294 dB  11.75 dB  0        0 and 0      met
+awgn-14   1.10e-2   9.38e-3   0.247 dB  13.80 dB  0        0 and 48     met
+awgn-16   2.27e-3   1.79e-3   0.238 dB  15.81 dB  0        0 and 8      met
+awgn-18   2.21e-4   1.43e-4   0.288 dB  17.76 dB  0        0 and 7      met
+========= ========= ========= ========= ========= ======== ============ ==========
 
-Target 4 is met from 12 to 18 dB and missed at 10 dB. The gap at 18 dB is
-0.299 dB, from 1,866 bit errors, so a run on another seed can miss it. The
+Target 4 is met from 12 to 18 dB and missed at 10 dB. The gap at 18 dB comes
+from 1,836 bit errors, and the gaps at 12 and 18 dB lie within 0.012 dB of
+the limit, so a run on another seed can miss them. At 8 lanes (``make
+measure-ber MEASURE_LANES=8``, 159,744 symbols per polarization) the gaps are
+0.550, 0.297, 0.237, 0.214 and 0.299 dB from 10 to 18 dB, the last from 287
+bit errors, so ``make measure-ber`` fails on its 8-lane run at 10 dB. The
+cause of the larger gap at 8 lanes was not analysed. The
 reference formats give the gaps below at the same settings (``make
 measure-ber MEASURE_TABLE=ref MEASURE_LANES=52``), and miss target 4 at
 10 dB only. The search allows a table to lose at each point only what the
@@ -180,7 +205,7 @@ reference formats leave of the 0.3 dB (Tap-width search).
 Table        awgn-10   awgn-12   awgn-14   awgn-16   awgn-18
 ============ ========= ========= ========= ========= =========
 Reference    0.41 dB   0.27 dB   0.22 dB   0.22 dB   0.27 dB
-Product      0.44 dB   0.29 dB   0.25 dB   0.24 dB   0.30 dB
+Product      0.44 dB   0.29 dB   0.25 dB   0.24 dB   0.29 dB
 Earlier      0.90 dB   0.71 dB   0.78 dB   0.57 dB   0.65 dB
 product
 ============ ========= ========= ========= ========= =========
@@ -202,21 +227,22 @@ Target 3 is measured on ``conv`` (18 dB, 20 km, 1 kHz polarization rotation,
 every 52 symbols. The SNR is taken over a window of 16,384 symbols moved in
 steps of 1,024, and the steady state is the SNR of the second half. A figure
 counts the symbols from the first valid beat, or from the commit symbol, to
-the end of the first window within 0.5 dB of the steady state.
+the end of the first window within 0.5 dB of the steady state. The target
+is judged on the output SNR, and the equalizer SNR is shown beside it.
 ``conv-qpsk`` starts in QPSK and commits ``MODE`` = 1 at symbol 131,072,
 where the channel switches to 16QAM. The commit restarts the mode ladder,
 the step ladder and the amplitude loop. Product table (``make
-measure-conv``), output SNR at the zr_dmap input:
+measure-conv``, and ``test-measure-conv``), output SNR at the zr_dmap input:
 
-=========== ========= ========== ========== ========
+=========== ========= ========== ========== ==========
 Channel     SNR       Steady     Reached    Target
                       state
-=========== ========= ========== ========== ========
-conv        output    17.17 dB   212,992    met
-conv        equalizer 17.50 dB   216,064    met
+=========== ========= ========== ========== ==========
+conv        output    17.17 dB   214,016    met
+conv        equalizer 17.50 dB   216,064    not judged
 conv-qpsk   output    17.20 dB   138,240    met
-conv-qpsk   equalizer 17.53 dB   133,120    met
-=========== ========= ========== ========== ========
+conv-qpsk   equalizer 17.53 dB   133,120    not judged
+=========== ========= ========== ========== ==========
 
 The reference formats reach ``conv`` at 226,304 symbols (output, steady
 state 17.49 dB) with the final step of ``2^-8``, and at 224,256 symbols with

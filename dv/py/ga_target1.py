@@ -111,14 +111,15 @@ def main():
            % (means["reference"][0], name, means[name][0]))
     zl.log("target1: average equalizer SNR, reference %.2f dB, %s %.2f dB"
            % (means["reference"][1], name, means[name][1]))
-    zl.log("target1: output SNR loss %.2f dB against the target of %.1f dB (margin %.2f dB), "
-           "equalizer SNR loss %.2f dB" % (loss, TARGET_DB, TARGET_DB - loss, eq_loss))
+    zl.log("target1: output SNR loss %.3f dB against the target of %g dB (margin %.3f dB), "
+           "equalizer SNR loss %.3f dB" % (loss, TARGET_DB, TARGET_DB - loss, eq_loss))
+
     # Fail on a miss, and on any SNR that is not finite
     finite = all(math.isfinite(v) for pair in snr.values() for v in pair) and math.isfinite(loss)
     if not finite:
         failure = "an SNR is not finite"
     elif loss > TARGET_DB:
-        failure = "output SNR loss %.2f dB above %.1f dB" % (loss, TARGET_DB)
+        failure = "output SNR loss %.3f dB above %g dB" % (loss, TARGET_DB)
     else:
         failure = None
     zl.log("target1: target 1 %s" % ("met" if failure is None else "missed, " + failure))

@@ -111,7 +111,7 @@ def main():
         zl.log("ber: %-8s %6.1f %10d %8d %10.3e %10.3e %7.3f %8.2f %7d %6d %6d %10.3e %s"
                % (name, snr, symbols, errors, ber, curve, gap, out_snr, turns, slips, run_slips,
                   short, verdict))
-    zl.log("ber: target 4 (gap at most %.1f dB%s) %s"
+    zl.log("ber: target 4 (gap at most %g dB%s) %s"
            % (TARGET_DB, "".join(", %s at most %.2f dB as listed" % item
                                  for item in sorted(allowed.items())),
               "missed, " + "; ".join(failures) if failures else "met"))

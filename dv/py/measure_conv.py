@@ -91,7 +91,7 @@ def main():
         else:
             verdict = "met"
         if verdict.startswith("missed"):
-            failures.append("%s %s" % (name, verdict))
+            failures.append("%s %s, reached at %s symbols" % (name, verdict, reach))
         zl.log("conv: %-10s %-10s %10d %8.2f %10s %10s %s"
                % (name, kind, start, steady, reach, stay, verdict))
     if results[1]["commit_at"] is None:
