@@ -204,7 +204,7 @@ reference formats leave of the 0.3 dB (Tap-width search).
 ============ ========= ========= ========= ========= =========
 Table        awgn-10   awgn-12   awgn-14   awgn-16   awgn-18
 ============ ========= ========= ========= ========= =========
-Reference    0.41 dB   0.27 dB   0.22 dB   0.22 dB   0.27 dB
+Reference    0.43 dB   0.28 dB   0.22 dB   0.22 dB   0.27 dB
 Product      0.44 dB   0.29 dB   0.25 dB   0.24 dB   0.29 dB
 Earlier      0.90 dB   0.71 dB   0.78 dB   0.57 dB   0.65 dB
 product
