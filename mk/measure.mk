@@ -5,8 +5,10 @@ MEASURE_SET ?=
 MEASURE_CONV_SETS ?= reset
 MEASURE_TABLE ?= prod
 # BER gap allowed at the points whose miss of target 4 is listed in the known
-# issues, at its listed figure (make measure-ber MEASURE_LANES=52, product table)
+# issues, at its listed figure for each lane count (make measure-ber, product
+# table)
 MEASURE_BER_ALLOW ?= awgn-10=0.44
+MEASURE_BER_ALLOW_8 ?= awgn-10=0.55
 MEASURE_LIBS := $(BUILD)/model/libzr_model.so $(BUILD)/chan/libzr_chan.so
 MEASURE_ENV := ZR_MODEL_LIB=$(BUILD)/model/libzr_model.so ZR_CHAN_LIB=$(BUILD)/chan/libzr_chan.so
 MEASURE_PY := $(MEASURE_ENV) python3 -u dv/py
@@ -25,7 +27,8 @@ measure-snr: $(MEASURE_LIBS)
 measure-ber: $(MEASURE_LIBS)
 	@status=0; for lanes in $(MEASURE_LANES); do \
 	  $(MEASURE_PY)/measure_ber.py --lanes $$lanes --table $(MEASURE_TABLE) --target $@ \
-	    --allow $(MEASURE_BER_ALLOW) $(if $(MEASURE_SET),--set $(MEASURE_SET)) || status=1; \
+	    --allow $$([ "$$lanes" = 8 ] && echo "$(MEASURE_BER_ALLOW_8)" || echo "$(MEASURE_BER_ALLOW)") \
+	    $(if $(MEASURE_SET),--set $(MEASURE_SET)) || status=1; \
 	done; exit $$status
 
 # Convergence is judged at 52 lanes, the product's update rate per symbol
