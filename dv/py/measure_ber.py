@@ -95,6 +95,7 @@ def main():
     # A point fails past its limit, with too few errors to resolve the gap,
     # or on a gap that is not finite
     failures = []
+    listed = []
     for name, snr, symbols, errors, ber, curve, gap, out_snr, turns, slips, run_slips, short in rows:
         limit = allowed.get(name, TARGET_DB)
         verdict = "met"
@@ -106,6 +107,7 @@ def main():
             verdict = "fails, missed"
         elif gap > TARGET_DB:
             verdict = "missed, within the listed %.2f dB" % limit
+            listed.append(name)
         if verdict.startswith("fails"):
             failures.append("%s %s (gap %.3f dB, limit %.2f dB)" % (name, verdict[7:], gap, limit))
         zl.log("ber: %-8s %6.1f %10d %8d %10.3e %10.3e %7.3f %8.2f %7d %6d %6d %10.3e %s"
@@ -114,7 +116,8 @@ def main():
     zl.log("ber: target 4 (gap at most %g dB%s) %s"
            % (TARGET_DB, "".join(", %s at most %.2f dB as listed" % item
                                  for item in sorted(allowed.items())),
-              "missed, " + "; ".join(failures) if failures else "met"))
+              "missed, " + "; ".join(failures) if failures
+              else "missed within the listed figures" if listed else "met"))
     if args.test:
         print("TEST %s %s" % ("FAIL" if failures else "PASS", args.target)
               + (": " + "; ".join(failures) if failures else ""), flush=True)
