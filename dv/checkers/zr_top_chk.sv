@@ -207,6 +207,15 @@ module zr_top_chk (
   logic [15:0] since_stb;
   logic stb_seen;
   logic [4:0] reacq_hold;
+  logic [7:0] ivl_start;
+
+  // Take the smaller interval of an scmt beat in the cycle of a strobe. A
+  // reacquisition after the switch reloads the counter with the new value,
+  // and the clear makes no strobe when the word is already 0.
+  always_comb begin
+    ivl_start = (ivl_settle != '0 && ivl_old < ivl_active) ? ivl_old : ivl_active;
+    if (fe_sb[ZR_SB_VLD] && fe_sb[ZR_SB_SCMT] && csr_tr_ivl < ivl_start) ivl_start = csr_tr_ivl;
+  end
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -236,7 +245,7 @@ module zr_top_chk (
       if (syn_stb) begin
         since_stb <= 16'd1;
         stb_seen  <= (reacq_hold == '0);
-        ivl_floor <= (ivl_settle != '0 && ivl_old < ivl_active) ? ivl_old : ivl_active;
+        ivl_floor <= ivl_start;
       end else begin
         if (since_stb != 16'hffff) since_stb <= since_stb + 16'd1;
         if (fe_sb[ZR_SB_VLD] && fe_sb[ZR_SB_SCMT] && csr_tr_ivl < ivl_floor)
