@@ -185,6 +185,13 @@ top-lock-los-reinit   The taps of the first singularity request on ``sing``
                       register holds the start set in every cycle of the loss,
                       and a last reinit without a loss is followed by the
                       outcome check
+top-chk-ivl-reacq     A scout pass on ``conv`` with a strobe interval of 200
+                      cycles finds a strobe to word 0. A second pass from
+                      reset commits an interval of 8 with its ``scmt`` beat on
+                      ``fe_sb`` in that strobe's cycle, and a REACQ four beats
+                      later clears zr_tr without a strobe. The next strobe
+                      must come less than 200 cycles later, and
+                      ``zr_top_chk`` must accept it, in lockstep
 top-fe-iq             IQ gain and phase imbalance (1.5 dB, 10 degrees), output
                       SNR of at least 14 dB with the Gram-Schmidt stage, and
                       1 dB more than without it
