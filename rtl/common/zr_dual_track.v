@@ -36,10 +36,10 @@ module zr_dual_track (
   reg signed [BASE_W-1:0] dual_base_next;
   reg signed [BASE_W-1:0] dual_pos_wide;
 
-  integer c;
 
   // find the slots of the beat on the input
-  always @* begin
+  always @* begin : dual_base_comb
+    integer c;
     dual_base_now = dual_sb[ZR_SB_SCMT] ?
         $signed({{(BASE_W - ZR_SOFF_W) {1'b0}}, dual_sb[ZR_SB_SOFF_LSB+:ZR_SOFF_W]}) : dual_base_q;
     dual_act_now = dual_sb[ZR_SB_SCMT] || dual_act_q;
@@ -53,7 +53,8 @@ module zr_dual_track (
   end
 
   // delay the slot flags, stage k at bits SLOTS * (k - 1)
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : dual_base_seq
+    integer c;
     if (!rst_n) begin
       dual_base_q <= {BASE_W{1'b0}};
       dual_act_q  <= 1'b0;

@@ -113,8 +113,6 @@ module zr_cpr (
   wire [HALF_W:0] base_lo_next;
   wire [HALF_W:0] slip_lo_sum;
 
-  integer j;
-  integer stage;
 
   // lane within its group of the n-th scored symbol
   function automatic integer scored_position;
@@ -149,7 +147,8 @@ module zr_cpr (
   // select the slicer and enable per lane on the commit beat
   assign cmt_off = foe_sb[ZR_SB_OFF_LSB+:ZR_OFF_W];
 
-  always @(*) begin
+  always @(*) begin : lane_fmt_comb
+    integer j;
     for (j = 0; j < ZR_LANES; j = j + 1) begin
       if (foe_sb[ZR_SB_CMT] && j >= cmt_off) begin
         lane_fmt[j] = csr_fmt;
@@ -162,7 +161,8 @@ module zr_cpr (
   end
 
   // select the slip threshold per group, new from the first group that starts at or after S
-  always @(*) begin
+  always @(*) begin : group_thr_comb
+    integer j;
     for (j = 0; j < GROUPS; j = j + 1) begin
       if (foe_sb[ZR_SB_CMT] && (CPR_GROUP * j >= cmt_off)) begin
         group_thr[j*ZR_SLIP_THR_W+:ZR_SLIP_THR_W] = csr_slip_thr;
@@ -286,7 +286,8 @@ module zr_cpr (
   assign cpr_yq = out_data[3];
 
   // delay the data to the rotation
-  always @(posedge clk) begin
+  always @(posedge clk) begin : data_seq
+    integer stage;
     for (part = 0; part < 2 * POLS; part = part + 1) begin
       data_q[0][part] <= in_data[part];
       for (stage = 1; stage < ROTATE_STAGE; stage = stage + 1) begin
@@ -296,7 +297,8 @@ module zr_cpr (
   end
 
   // delay the sideband and the per-beat settings
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : sb_seq
+    integer stage;
     if (!rst_n) begin
       for (stage = 0; stage < ZR_LAT_CPR; stage = stage + 1) begin
         sb_q[stage] <= {ZR_SB_W{1'b0}};

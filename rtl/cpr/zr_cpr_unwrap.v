@@ -106,9 +106,6 @@ module zr_cpr_unwrap #(
   /* verilator lint_off UNUSEDSIGNAL */
   reg signed [ADVANCE_W-1:0] advance[0:POLS-1];
   /* verilator lint_on UNUSEDSIGNAL */
-  integer p;
-  integer n;
-  integer k;
   integer g;
   genvar gk;
   genvar gl;
@@ -116,7 +113,9 @@ module zr_cpr_unwrap #(
   genvar gs;
 
   // unwrap the quadrant from group to group
-  always @(*) begin
+  always @(*) begin : unwrap_comb
+    integer p;
+    integer n;
     delta = {DELTA_W{1'b0}};
     previous = {TEST_W{1'b0}};
     estimate = {TEST_W{1'b0}};
@@ -140,7 +139,10 @@ module zr_cpr_unwrap #(
   end
 
   // find, for each shift of the reference, whether a group leaves it
-  always @(*) begin
+  always @(*) begin : step_comb
+    integer p;
+    integer n;
+    integer k;
     size = {SIZE_W{1'b0}};
     value = {THETA_W{1'b0}};
     group_thr = {ZR_SLIP_THR_W{1'b0}};
@@ -194,7 +196,9 @@ module zr_cpr_unwrap #(
   assign chain = g_level[LEVELS].links;
 
   // take the shift before and after each group, and keep what is left after each slip
-  always @(*) begin
+  always @(*) begin : entry_shift_comb
+    integer p;
+    integer n;
     entry_shift = {QUAD_W{1'b0}};
     exit_shift  = {QUAD_W{1'b0}};
     for (p = 0; p < POLS; p = p + 1) begin
@@ -216,7 +220,9 @@ module zr_cpr_unwrap #(
 
   // Register the steps and count them behind the register, so that the
   // count and the search for the last group leave the compare cycle.
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : slip_seq
+    integer p;
+    integer k;
     if (!rst_n) begin
       slip_q      <= {(POLS * GROUPS) {1'b0}};
       slip_vld_q  <= 1'b0;
@@ -235,7 +241,9 @@ module zr_cpr_unwrap #(
   // Count only the first step of an event, the one that comes at least
   // SLIP_HOLD groups after the step before. SLIP_HOLD exceeds the groups of
   // a beat, so only the first step of a beat can count.
-  always @(*) begin
+  always @(*) begin : hold_sum_comb
+    integer p;
+    integer n;
     hold_sum = {(HOLD_W + 1) {1'b0}};
     for (p = 0; p < POLS; p = p + 1) begin
       hold_start[p] = slip_head_q[p] ? HOLD_FULL : hold_q[p];
@@ -262,7 +270,8 @@ module zr_cpr_unwrap #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : hold_seq
+    integer p;
     if (!rst_n) begin
       for (p = 0; p < POLS; p = p + 1) begin
         hold_q[p] <= HOLD_FULL;
@@ -275,7 +284,9 @@ module zr_cpr_unwrap #(
   end
 
   // count the slips and find the last group that counted one
-  always @(*) begin
+  always @(*) begin : slip_count_comb
+    integer p;
+    integer n;
     slip_count = {COUNT_W{1'b0}};
     slip_last  = {GROUP_W{1'b0}};
     for (n = 0; n < GROUPS; n = n + 1) begin
@@ -291,7 +302,8 @@ module zr_cpr_unwrap #(
   end
 
   // keep the unwrap state of valid beats
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : vld_seq
+    integer p;
     if (!rst_n) begin
       vld_q  <= 1'b0;
       pend_q <= 1'b0;
@@ -324,7 +336,8 @@ module zr_cpr_unwrap #(
   end
 
   // hand the unwrapped phase to the slip stage
-  always @(posedge clk) begin
+  always @(posedge clk) begin : theta_seq
+    integer k;
     for (k = 0; k < POLS * GROUPS; k = k + 1) begin
       theta_q[k] <= theta[k];
       resid_q[k] <= resid[k];
@@ -334,7 +347,9 @@ module zr_cpr_unwrap #(
   // Pull the reference and its rate by the groups of the previous beat. This
   // runs a cycle behind the slip stage, so each beat sees the reference
   // without the beat just entry_shift it, which keeps the sum out of that stage.
-  always @(*) begin
+  always @(*) begin : ref_sum_comb
+    integer p;
+    integer n;
     for (p = 0; p < POLS; p = p + 1) begin
       sum[p] = {REF_W{1'b0}};
       for (n = 0; n < GROUPS; n = n + 1) begin
@@ -347,7 +362,8 @@ module zr_cpr_unwrap #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : ref_seq
+    integer p;
     if (!rst_n) begin
       for (p = 0; p < POLS; p = p + 1) begin
         ref_q[p] <= {REF_W{1'b0}};

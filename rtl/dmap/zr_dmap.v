@@ -77,7 +77,6 @@ module zr_dmap (
   wire [SYM_BUS_W-1:0] in_data[0:2*POLS-1];
   wire [HARD_BUS_W-1:0] hard_bus[0:POLS-1];
   wire [LLR_BUS_W-1:0] llr_bus[0:POLS-1];
-  integer j;
   integer stage;
   genvar gp;
   genvar gj;
@@ -91,7 +90,8 @@ module zr_dmap (
   // select the format and scale per lane on the commit beat
   assign cmt_off = cpr_sb[ZR_SB_OFF_LSB+:ZR_OFF_W];
 
-  always @(*) begin
+  always @(*) begin : lane_fmt_comb
+    integer j;
     for (j = 0; j < ZR_LANES; j = j + 1) begin
       if (cpr_sb[ZR_SB_CMT] && j >= cmt_off) begin
         lane_fmt[j]   = csr_fmt;
@@ -115,7 +115,8 @@ module zr_dmap (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : scale1_seq
+    integer j;
     for (j = 0; j < ZR_LANES; j = j + 1) begin
       scale1_q[j] <= lane_scale[j];
     end

@@ -175,10 +175,6 @@ module zr_fe (
   wire fe_qhit_s12 = fe_qhit_q[12];
   wire fe_qoff_zero_s12 = (fe_qoff_q[12] == {ZR_SOFF_W{1'b0}});
 
-  integer stage;
-  integer s;
-  integer lane;
-  integer g;
 
   assign fe_adc[0] = adc_xi;
   assign fe_adc[1] = adc_xq;
@@ -190,7 +186,8 @@ module zr_fe (
   assign fe_gain_csr[3] = csr_gain_yq;
 
   // delay the sideband
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : fe_sb_seq
+    integer stage;
     if (!rst_n) begin
       for (stage = 1; stage <= SB_STAGES; stage = stage + 1) begin
         fe_sb_q[stage] <= {ZR_SB_W{1'b0}};
@@ -213,7 +210,8 @@ module zr_fe (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : fe_q_rem_seq
+    integer stage;
     if (!rst_n) begin
       fe_q_rem_q  <= {REM_W{1'b0}};
       fe_q_pend_q <= 1'b0;
@@ -234,7 +232,8 @@ module zr_fe (
   end
 
   // switch dc_en at Q
-  always @* begin
+  always @* begin : fe_dc_en_comb
+    integer s;
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       if (fe_qhit_s1 && (s >= fe_qoff_s1)) begin
         fe_dc_en_s1[s] = csr_dc_en;
@@ -269,7 +268,8 @@ module zr_fe (
   end
 
   // mark the new-setting samples of the gain and skew stages a stage ahead
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : fe_new_seq
+    integer s;
     if (!rst_n) begin
       fe_new_s2 <= {ZR_SMPS{1'b0}};
       fe_new_s4 <= {ZR_SMPS{1'b0}};
@@ -282,7 +282,8 @@ module zr_fe (
   end
 
   // switch gs_en at Q
-  always @* begin
+  always @* begin : fe_gs_sel_comb
+    integer s;
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       if (fe_qhit_s7 && (s >= fe_qoff_s7)) begin
         fe_gs_sel_s7[s] = csr_gs_en;
@@ -296,7 +297,8 @@ module zr_fe (
   // tiles take the new values from these flip-flops, which hold the shadow
   // of the cycle before the switch. That is the value at the switch, because
   // the bank is locked from the arm until the marker has left zr_dmap.
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : fe_gain_new_seq
+    integer lane;
     if (!rst_n) begin
       for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
         fe_gain_new[lane] <= ZR_RST_GAIN[ZR_GAIN_W-1:0];
@@ -318,7 +320,8 @@ module zr_fe (
     fe_skew_y_next = fe_qhit_s4 ? fe_skew_y_new : fe_skew_y_act;
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : fe_gain_act_seq
+    integer lane;
     if (!rst_n) begin
       for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
         fe_gain_act[lane] <= ZR_RST_GAIN[ZR_GAIN_W-1:0];
@@ -355,7 +358,8 @@ module zr_fe (
   // Register the delays of the next beat, so that the coefficient tables of
   // zr_fe_skew start from flip-flops. The new delays come from the shadow
   // of the same cycle as fe_skew_x_new.
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : fe_mu_old_seq
+    integer lane;
     if (!rst_n) begin
       for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
         fe_mu_old_s4[lane] <= {ZR_SKEW_W{1'b0}};
@@ -553,7 +557,8 @@ module zr_fe (
       .pow_s6   (fe_pow_s6)
   );
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : fe_pow_seq
+    integer stage;
     if (!rst_n) begin
       for (stage = 1; stage <= POW_STAGES; stage = stage + 1) begin
         fe_pow_q[stage] <= {ZR_POW_W{1'b0}};
@@ -567,7 +572,9 @@ module zr_fe (
   end
 
   // count the saturated gain samples
-  always @* begin
+  always @* begin : fe_sat_grp_comb
+    integer s;
+    integer g;
     for (g = 0; g < SAT_GROUPS; g = g + 1) begin
       fe_sat_grp[g] = {SAT_GROUP_W{1'b0}};
       for (s = SAT_GROUP * g; s < SAT_GROUP * g + SAT_GROUP; s = s + 1) begin
@@ -582,7 +589,9 @@ module zr_fe (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : fe_sat_grp_seq
+    integer stage;
+    integer g;
     if (!rst_n) begin
       for (g = 0; g < SAT_GROUPS; g = g + 1) begin
         fe_sat_grp_s5[g] <= {SAT_GROUP_W{1'b0}};

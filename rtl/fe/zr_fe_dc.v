@@ -61,11 +61,11 @@ module zr_fe_dc (
   reg signed [EST_W-1:0] est_round;
   reg signed [ZR_SMP_W-1:0] est_next;
 
-  integer s;
   integer g;
 
   // convert to Q2.9
-  always @(posedge clk) begin
+  always @(posedge clk) begin : convert_seq
+    integer s;
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       x_s1[s] <= {
         {(ZR_SMP_W - ZR_ADC_W - ADC_SCALE_SHIFT) {adc_lane[ZR_ADC_W*s+ZR_ADC_W-1]}},
@@ -76,7 +76,8 @@ module zr_fe_dc (
   end
 
   // subtract the estimate
-  always @* begin
+  always @* begin : subtract_comb
+    integer s;
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       diff_s1[s] = x_s1[s] - est_q;
       if (!dc_en_s1[s]) begin
@@ -91,7 +92,8 @@ module zr_fe_dc (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : diff_seq
+    integer s;
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       diff_s2[DIFF_W*s+:DIFF_W] <= diff_s1[s];
       y_s2[s] <= y_s1[s];

@@ -30,7 +30,6 @@ module zr_fe_dual_tap (
   reg signed [SKEW_SUM_W-1:0] sum;
   reg signed [ZR_SMP_W-1:0] k_next;
 
-  integer t;
 
   // Copy the coefficients as the slot's sample passes the DC stage, three
   // cycles before the first product of the slot is needed.
@@ -41,13 +40,15 @@ module zr_fe_dual_tap (
   end
 
   // filter with the new skew, sample n + 1 first
-  always @(posedge clk) begin
+  always @(posedge clk) begin : multiply_seq
+    integer t;
     for (t = 0; t < TAPS; t = t + 1) begin
       kprod_s6[t] <= $signed(coef_q[COEF_W*t+:COEF_W]) * $signed(tap_g_s4[ZR_SMP_W*t+:ZR_SMP_W]);
     end
   end
 
-  always @* begin
+  always @* begin : round_comb
+    integer t;
     sum = $signed({{(SKEW_SUM_W - COEF_FRAC) {1'b0}}, 1'b1, {(COEF_FRAC - 1) {1'b0}}});
     for (t = 0; t < TAPS; t = t + 1) begin
       sum = sum + {{(SKEW_SUM_W - SKEW_PROD_W) {kprod_s6[t][SKEW_PROD_W-1]}}, kprod_s6[t]};

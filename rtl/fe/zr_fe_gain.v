@@ -43,24 +43,26 @@ module zr_fe_gain (
   reg signed [ZR_SMP_W-1:0] g_next[0:ZR_SMPS-1];
   reg [ZR_SMPS-1:0] sat_next;
 
-  integer s;
 
   // pick the gain of each sample
-  always @* begin
+  always @* begin : gain_comb
+    integer s;
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       gain_s2[s] = {1'b0, gain_sel_s2[s] ? gain_new : gain_old};
     end
   end
 
   // multiply
-  always @(posedge clk) begin
+  always @(posedge clk) begin : multiply_seq
+    integer s;
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       prod_s3[s] <= $signed(gain_y_s2[ZR_SMP_W*s+:ZR_SMP_W]) * gain_s2[s];
     end
   end
 
   // round to Q2.9 and saturate
-  always @* begin
+  always @* begin : round_comb
+    integer s;
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       prod_half = prod_s3[s] + $signed(HALF);
       rounded   = prod_half[PROD_W-1:ZR_GAIN_FRAC];
@@ -77,7 +79,8 @@ module zr_fe_gain (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : gain_out_seq
+    integer s;
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       g_s4[s] <= g_next[s];
     end

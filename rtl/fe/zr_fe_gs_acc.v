@@ -120,8 +120,6 @@ module zr_fe_gs_acc (
   reg signed [CROSS_PROD_W-COEF_FRAC-1:0] cross_round;
   reg signed [CROSS_W-1:0] cross_next;
 
-  integer s;
-  integer g;
 
   genvar k;
   generate
@@ -132,7 +130,8 @@ module zr_fe_gs_acc (
   endgenerate
 
   // square the orthogonalized samples
-  always @(posedge clk) begin
+  always @(posedge clk) begin : sq_ii_seq
+    integer s;
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       sq_ii_s10[s] <= yi_s9[s] * yi_s9[s];
       sq_qq_s10[s] <= yq_s9[s] * yq_s9[s];
@@ -141,7 +140,9 @@ module zr_fe_gs_acc (
   end
 
   // sum in groups
-  always @* begin
+  always @* begin : grp_ii_comb
+    integer s;
+    integer g;
     for (g = 0; g < GROUPS; g = g + 1) begin
       grp_ii[g] = {GROUP_W{1'b0}};
       grp_qq[g] = {GROUP_W{1'b0}};
@@ -156,7 +157,8 @@ module zr_fe_gs_acc (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : grp_ii_seq
+    integer g;
     for (g = 0; g < GROUPS; g = g + 1) begin
       grp_ii_s11[g] <= grp_ii[g];
       grp_qq_s11[g] <= grp_qq[g];
@@ -165,7 +167,8 @@ module zr_fe_gs_acc (
   end
 
   // sum the beat
-  always @* begin
+  always @* begin : beat_ii_comb
+    integer g;
     beat_ii = {BEAT_W{1'b0}};
     beat_qq = {BEAT_W{1'b0}};
     beat_iq = {BEAT_W{1'b0}};

@@ -60,10 +60,10 @@ module zr_fe_gs_smp (
   reg signed [ZR_SMP_W-1:0] yi_next[0:ZR_SMPS-1];
   reg signed [ZR_SMP_W-1:0] yq_next[0:ZR_SMPS-1];
 
-  integer s;
 
   // multiply by the coefficients in use
-  always @(posedge clk) begin
+  always @(posedge clk) begin : multiply_seq
+    integer s;
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       pi_s8[s]  <= $signed({1'b0, smp_gi}) * $signed(smp_a_s7[ZR_SMP_W*s+:ZR_SMP_W]);
       pqb_s8[s] <= $signed({1'b0, smp_gq}) * $signed(smp_b_s7[ZR_SMP_W*s+:ZR_SMP_W]);
@@ -75,7 +75,8 @@ module zr_fe_gs_smp (
   end
 
   // round and saturate both outputs
-  always @* begin
+  always @* begin : round_comb
+    integer s;
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       pi_half  = pi_s8[s] + $signed({{(PI_W - COEF_FRAC) {1'b0}}, 1'b1, {(COEF_FRAC - 1) {1'b0}}});
       yi_round = pi_half[PI_W-1:COEF_FRAC];
@@ -102,7 +103,8 @@ module zr_fe_gs_smp (
   end
 
   // select the output of each sample
-  always @(posedge clk) begin
+  always @(posedge clk) begin : select_seq
+    integer s;
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       yi_s9[s] <= yi_next[s];
       yq_s9[s] <= yq_next[s];

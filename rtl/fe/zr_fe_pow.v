@@ -48,9 +48,6 @@ module zr_fe_pow (
   reg [BEAT_SUM_W-1:0] beat_round;
   reg [ZR_POW_W-1:0] pow_next;
 
-  integer lane;
-  integer s;
-  integer g;
 
   assign lane_bus[0] = pow_xi_s2;
   assign lane_bus[1] = pow_xq_s2;
@@ -58,7 +55,9 @@ module zr_fe_pow (
   assign lane_bus[3] = pow_yq_s2;
 
   // square every sample
-  always @* begin
+  always @* begin : smp_comb
+    integer lane;
+    integer s;
     for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
       for (s = 0; s < ZR_SMPS; s = s + 1) begin
         smp = lane_bus[lane][ZR_SMP_W*s+:ZR_SMP_W];
@@ -67,14 +66,18 @@ module zr_fe_pow (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : sq_seq
+    integer s;
     for (s = 0; s < ADC_LANES * ZR_SMPS; s = s + 1) begin
       sq_s3[s] <= sq_next[s];
     end
   end
 
   // sum in groups
-  always @* begin
+  always @* begin : group_sum_comb
+    integer lane;
+    integer s;
+    integer g;
     for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
       for (g = 0; g < GROUPS; g = g + 1) begin
         group_sum[GROUPS*lane+g] = {GROUP_SUM_W{1'b0}};
@@ -88,14 +91,17 @@ module zr_fe_pow (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : group_seq
+    integer g;
     for (g = 0; g < ADC_LANES * GROUPS; g = g + 1) begin
       group_s4[g] <= group_sum[g];
     end
   end
 
   // sum per lane
-  always @* begin
+  always @* begin : lane_sum_comb
+    integer lane;
+    integer g;
     for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
       lane_sum[lane] = {LANE_SUM_W{1'b0}};
       for (g = 0; g < GROUPS; g = g + 1) begin
@@ -105,14 +111,16 @@ module zr_fe_pow (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : lane_seq
+    integer lane;
     for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
       lane_s5[lane] <= lane_sum[lane];
     end
   end
 
   // add the lanes, round and clamp
-  always @* begin
+  always @* begin : beat_sum_comb
+    integer lane;
     beat_sum = {BEAT_SUM_W{1'b0}};
     for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
       beat_sum = beat_sum + {{(BEAT_SUM_W - LANE_SUM_W) {1'b0}}, lane_s5[lane]};

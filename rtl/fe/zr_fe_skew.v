@@ -50,8 +50,6 @@ module zr_fe_skew (
   reg signed [ROUND_W-1:0] rounded;
   reg signed [ZR_SMP_W-1:0] k_next[0:ZR_SMPS-1];
 
-  integer s;
-  integer t;
 
   // look up both coefficient sets
   zr_fe_skew_table u_table_old (
@@ -65,14 +63,16 @@ module zr_fe_skew (
   );
 
   // pick the set of each sample a cycle ahead of the multipliers
-  always @(posedge clk) begin
+  always @(posedge clk) begin : coef_seq
+    integer s;
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       coef_s5[s] <= skew_sel_s4[s] ? coef_new : coef_old;
     end
   end
 
   // hold the beat one cycle for its look-ahead sample
-  always @(posedge clk) begin
+  always @(posedge clk) begin : beat_hold_seq
+    integer s;
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       g_s5[s] <= skew_g_s4[ZR_SMP_W*s+:ZR_SMP_W];
     end
@@ -85,7 +85,8 @@ module zr_fe_skew (
   end
 
   // line up history, beat and look-ahead
-  always @* begin
+  always @* begin : line_up_comb
+    integer s;
     ext[0] = tail_q[0];
     ext[1] = tail_q[1];
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
@@ -95,7 +96,9 @@ module zr_fe_skew (
   end
 
   // multiply by the taps of each sample
-  always @(posedge clk) begin
+  always @(posedge clk) begin : multiply_seq
+    integer s;
+    integer t;
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       for (t = 0; t < TAPS; t = t + 1) begin
         prod_s6[s][t] <= $signed(coef_s5[s][COEF_W*t+:COEF_W]) * ext[s+3-t];
@@ -104,7 +107,9 @@ module zr_fe_skew (
   end
 
   // sum, round and saturate
-  always @* begin
+  always @* begin : round_comb
+    integer s;
+    integer t;
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       sum = $signed(HALF);
       for (t = 0; t < TAPS; t = t + 1) begin
@@ -121,7 +126,8 @@ module zr_fe_skew (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : skew_out_seq
+    integer s;
     for (s = 0; s < ZR_SMPS; s = s + 1) begin
       k_s7[s] <= k_next[s];
     end

@@ -47,7 +47,6 @@ module zr_cordic (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ANGLE_W-1:0] z_round;
   /* verilator lint_on UNUSEDSIGNAL */
-  integer stage;
 
   // arctangent of 2^-i in units of 2^-20 turn
   function automatic [ANGLE_W-1:0] atan_step;
@@ -91,7 +90,8 @@ module zr_cordic (
   end
 
   // rotate towards the x axis, one iteration per stage
-  always @(posedge clk) begin
+  always @(posedge clk) begin : rotate_seq
+    integer stage;
     for (stage = 0; stage < ITERATIONS; stage = stage + 1) begin
       if (y_q[stage][CORE_W-1]) begin
         x_q[stage+1] <= x_q[stage] - (y_q[stage] >>> stage);
@@ -106,7 +106,8 @@ module zr_cordic (
   end
 
   // valid and tag
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : vld_seq
+    integer stage;
     if (!rst_n) begin
       vld_q <= {(ITERATIONS + 1) {1'b0}};
       for (stage = 0; stage <= ITERATIONS; stage = stage + 1) begin

@@ -86,8 +86,6 @@ module zr_foe (
   reg [SYM_BUS_W-1:0] data_q[0:DATA_STAGES-1][0:2*POLS-1];
   reg [SYM_BUS_W-1:0] out_q[0:2*POLS-1];
   wire [SYM_BUS_W-1:0] derot_out[0:2*POLS-1];
-  integer stage;
-  integer part;
   integer j;
   genvar gp;
   genvar gj;
@@ -198,7 +196,9 @@ module zr_foe (
   );
 
   // delay the data to meet its phase
-  always @(posedge clk) begin
+  always @(posedge clk) begin : data_seq
+    integer stage;
+    integer part;
     data_q[0][0] <= mimo_xi;
     data_q[0][1] <= mimo_xq;
     data_q[0][2] <= mimo_yi;
@@ -228,7 +228,8 @@ module zr_foe (
   endgenerate
 
   // register the output
-  always @(posedge clk) begin
+  always @(posedge clk) begin : out_seq
+    integer part;
     for (part = 0; part < 2 * POLS; part = part + 1) begin
       out_q[part] <= derot_out[part];
     end
@@ -240,7 +241,8 @@ module zr_foe (
   assign foe_yq = out_q[3];
 
   // delay the sideband
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : sb_seq
+    integer stage;
     if (!rst_n) begin
       for (stage = 0; stage < ZR_LAT_FOE; stage = stage + 1) begin
         sb_q[stage] <= {ZR_SB_W{1'b0}};

@@ -158,8 +158,6 @@ module zr_foe_est (
   wire gear_last;
 
   genvar gs;
-  integer g;
-  integer k;
 
   // raise each sample to the fourth power
   generate
@@ -221,7 +219,9 @@ module zr_foe_est (
   endgenerate
 
   // add up the beat in three levels
-  always @(*) begin
+  always @(*) begin : part1_re_comb
+    integer g;
+    integer k;
     for (g = 0; g < GROUPS_1; g = g + 1) begin
       part1_re[g] = {SUM_W{1'b0}};
       part1_im[g] = {SUM_W{1'b0}};
@@ -232,7 +232,9 @@ module zr_foe_est (
     end
   end
 
-  always @(*) begin
+  always @(*) begin : part2_re_comb
+    integer g;
+    integer k;
     for (g = 0; g < GROUPS_2; g = g + 1) begin
       part2_re[g] = {SUM_W{1'b0}};
       part2_im[g] = {SUM_W{1'b0}};
@@ -243,7 +245,8 @@ module zr_foe_est (
     end
   end
 
-  always @(*) begin
+  always @(*) begin : part3_re_comb
+    integer g;
     part3_re = {SUM_W{1'b0}};
     part3_im = {SUM_W{1'b0}};
     for (g = 0; g < GROUPS_2; g = g + 1) begin
@@ -252,7 +255,8 @@ module zr_foe_est (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : part1_re_seq
+    integer g;
     for (g = 0; g < GROUPS_1; g = g + 1) begin
       part1_re_q[g] <= part1_re[g];
       part1_im_q[g] <= part1_im[g];
@@ -268,7 +272,8 @@ module zr_foe_est (
   // carry valid, restart, pair set and settings with the beat
   assign in_fine = fine_q && !est_flush;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : vld_seq
+    integer k;
     if (!rst_n) begin
       vld_q <= {CTL_STAGES{1'b0}};
       restart_q <= {CTL_STAGES{1'b1}};

@@ -38,7 +38,6 @@ module zr_foe_nco (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [PHASE_W-1:0] step;
   wire [PHASE_W-1:0] beat_step;
-  integer j;
   genvar gj;
 
   // step per symbol in 2^-24 turn
@@ -58,13 +57,15 @@ module zr_foe_nco (
   end
 
   // offset each lane from the base
-  always @(*) begin
+  always @(*) begin : lane_phase_comb
+    integer j;
     for (j = 0; j < ZR_LANES; j = j + 1) begin
       lane_phase[j] = step * j[PHASE_W-1:0];
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : base1_seq
+    integer j;
     if (nco_reacq) begin
       base1_q <= {PHASE_W{1'b0}};
       for (j = 0; j < ZR_LANES; j = j + 1) begin
@@ -79,13 +80,15 @@ module zr_foe_nco (
   end
 
   // round to a table address
-  always @(*) begin
+  always @(*) begin : lane_round_comb
+    integer j;
     for (j = 0; j < ZR_LANES; j = j + 1) begin
       lane_round[j] = base1_q + lane1_q[j] + ADDR_HALF;
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : addr2_seq
+    integer j;
     for (j = 0; j < ZR_LANES; j = j + 1) begin
       addr2_q[j] <= lane_round[j][PHASE_W-1:PHASE_W-ADDR_W];
     end

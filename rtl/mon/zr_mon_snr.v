@@ -97,84 +97,83 @@ module zr_mon_snr (
   output wire mon_eq_lock;
   output wire mon_car_lock;
 
-  reg     [       SYM_BUS_W-1:0] in_data          [0:2*POLS-1];
-  reg     [        ZR_LANES-1:0] in_fmt;
-  wire    [  ZR_LANES*ERR_W-1:0] err_i1           [  0:POLS-1];
-  wire    [  ZR_LANES*ERR_W-1:0] err_q1           [  0:POLS-1];
-  wire    [ ZR_LANES*DEC2_W-1:0] dec1             [  0:POLS-1];
-  wire    [PAIRS*(ERR2_W+1)-1:0] err_terms        [  0:POLS-1];
-  wire    [PAIRS*(DEC2_W+1)-1:0] dec_terms        [  0:POLS-1];
-  wire    [          ESUM_W-1:0] err_beat         [  0:POLS-1];
-  wire    [          DSUM_W-1:0] dec_beat         [  0:POLS-1];
+  reg  [       SYM_BUS_W-1:0] in_data          [0:2*POLS-1];
+  reg  [        ZR_LANES-1:0] in_fmt;
+  wire [  ZR_LANES*ERR_W-1:0] err_i1           [  0:POLS-1];
+  wire [  ZR_LANES*ERR_W-1:0] err_q1           [  0:POLS-1];
+  wire [ ZR_LANES*DEC2_W-1:0] dec1             [  0:POLS-1];
+  wire [PAIRS*(ERR2_W+1)-1:0] err_terms        [  0:POLS-1];
+  wire [PAIRS*(DEC2_W+1)-1:0] dec_terms        [  0:POLS-1];
+  wire [          ESUM_W-1:0] err_beat         [  0:POLS-1];
+  wire [          DSUM_W-1:0] dec_beat         [  0:POLS-1];
 
   // Sideband beside the tree
-  reg     [          SB_LAT-1:0] vld_pipe_q;
-  reg     [          SB_LAT-1:0] restart_pipe_q;
-  reg     [                 7:0] slip_pipe_q      [0:SB_LAT-1];
+  reg  [          SB_LAT-1:0] vld_pipe_q;
+  reg  [          SB_LAT-1:0] restart_pipe_q;
+  reg  [                 7:0] slip_pipe_q      [0:SB_LAT-1];
 
   // Block stage
-  wire                           block_vld;
-  wire                           block_restart;
-  wire                           first;
-  wire                           last;
-  wire    [    ZR_MON_BLK_W-1:0] shift;
-  reg     [           ACC_W-1:0] err_acc_q        [  0:POLS-1];
-  reg     [           ACC_W-1:0] dec_acc_q        [  0:POLS-1];
-  reg     [          SLIP_W-1:0] slip_acc_q;
-  reg     [  ZR_MON_RATIO_W-1:0] block_eq_thr_q;
-  reg     [  ZR_MON_RATIO_W-1:0] block_slip_max_q;
-  wire    [           ACC_W-1:0] err_next         [  0:POLS-1];
-  wire    [           ACC_W-1:0] dec_next         [  0:POLS-1];
-  wire    [          SLIP_W-1:0] slip_next;
+  wire                        block_vld;
+  wire                        block_restart;
+  wire                        first;
+  wire                        last;
+  wire [    ZR_MON_BLK_W-1:0] shift;
+  reg  [           ACC_W-1:0] err_acc_q        [  0:POLS-1];
+  reg  [           ACC_W-1:0] dec_acc_q        [  0:POLS-1];
+  reg  [          SLIP_W-1:0] slip_acc_q;
+  reg  [  ZR_MON_RATIO_W-1:0] block_eq_thr_q;
+  reg  [  ZR_MON_RATIO_W-1:0] block_slip_max_q;
+  wire [           ACC_W-1:0] err_next         [  0:POLS-1];
+  wire [           ACC_W-1:0] dec_next         [  0:POLS-1];
+  wire [          SLIP_W-1:0] slip_next;
 
   // Block totals
-  reg                            done_q;
-  reg     [           ACC_W-1:0] err_total_q      [  0:POLS-1];
-  reg     [           ACC_W-1:0] dec_total_q      [  0:POLS-1];
-  reg     [          SLIP_W-1:0] slip_total_q;
-  reg     [    ZR_MON_BLK_W-1:0] shift_q;
-  reg     [  ZR_MON_RATIO_W-1:0] eq_thr_q;
-  reg     [  ZR_MON_RATIO_W-1:0] slip_max_q;
+  reg                         done_q;
+  reg  [           ACC_W-1:0] err_total_q      [  0:POLS-1];
+  reg  [           ACC_W-1:0] dec_total_q      [  0:POLS-1];
+  reg  [          SLIP_W-1:0] slip_total_q;
+  reg  [    ZR_MON_BLK_W-1:0] shift_q;
+  reg  [  ZR_MON_RATIO_W-1:0] eq_thr_q;
+  reg  [  ZR_MON_RATIO_W-1:0] slip_max_q;
 
   // Means, normalization and the reciprocal
-  reg                            mean_q;
-  reg                            pow_q;
-  reg     [           POW_W-1:0] err_pow_q        [  0:POLS-1];
-  reg     [           POW_W-1:0] sig_pow_q        [  0:POLS-1];
-  reg                            norm_q;
-  reg     [           POW_W-1:0] err_norm_q       [  0:POLS-1];
-  reg     [         SHIFT_W-1:0] zeros_q          [  0:POLS-1];
-  reg                            err_zero_q       [  0:POLS-1];
-  wire                           recip_done       [  0:POLS-1];
+  reg                         mean_q;
+  reg                         pow_q;
+  reg  [           POW_W-1:0] err_pow_q        [  0:POLS-1];
+  reg  [           POW_W-1:0] sig_pow_q        [  0:POLS-1];
+  reg                         norm_q;
+  reg  [           POW_W-1:0] err_norm_q       [  0:POLS-1];
+  reg  [         SHIFT_W-1:0] zeros_q          [  0:POLS-1];
+  reg                         err_zero_q       [  0:POLS-1];
+  wire                        recip_done       [  0:POLS-1];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                           recip_busy       [  0:POLS-1];
+  wire                        recip_busy       [  0:POLS-1];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [         RECIP_W-1:0] recip_quo        [  0:POLS-1];
+  wire [         RECIP_W-1:0] recip_quo        [  0:POLS-1];
 
   // Product, shift and rounding
-  reg                            part_q;
-  reg     [           POW_W-1:0] part_lo_q        [  0:POLS-1];
-  reg     [           POW_W-1:0] part_hi_q        [  0:POLS-1];
-  reg                            prod_q;
-  reg     [          PROD_W-1:0] product_q        [  0:POLS-1];
-  reg                            keep_q;
-  reg     [          KEEP_W-1:0] keep_value_q     [  0:POLS-1];
-  reg                            keep_over_q      [  0:POLS-1];
-  reg     [           SNR_W-1:0] snr_q            [  0:POLS-1];
-  wire    [          PROD_W-1:0] kept             [  0:POLS-1];
+  reg                         part_q;
+  reg  [           POW_W-1:0] part_lo_q        [  0:POLS-1];
+  reg  [           POW_W-1:0] part_hi_q        [  0:POLS-1];
+  reg                         prod_q;
+  reg  [          PROD_W-1:0] product_q        [  0:POLS-1];
+  reg                         keep_q;
+  reg  [          KEEP_W-1:0] keep_value_q     [  0:POLS-1];
+  reg                         keep_over_q      [  0:POLS-1];
+  reg  [           SNR_W-1:0] snr_q            [  0:POLS-1];
+  wire [          PROD_W-1:0] kept             [  0:POLS-1];
 
   // LLR scale
-  wire    [             SNR_W:0] snr_sum;
-  wire    [  ZR_LLR_SCALE_W-1:0] scale_active;
-  wire    [  ZR_LLR_SCALE_W-1:0] scale_cmt;
-  reg                            estimated_q;
-  reg     [  ZR_MON_RATIO_W-1:0] gain_cmt_q;
+  wire [             SNR_W:0] snr_sum;
+  wire [  ZR_LLR_SCALE_W-1:0] scale_active;
+  wire [  ZR_LLR_SCALE_W-1:0] scale_cmt;
+  reg                         estimated_q;
+  reg  [  ZR_MON_RATIO_W-1:0] gain_cmt_q;
 
   // Lock evaluation
-  wire                           eq_good;
-  wire                           car_good;
+  wire                        eq_good;
+  wire                        car_good;
 
-  integer                        s;
   genvar gp;
   genvar gj;
 
@@ -304,7 +303,8 @@ module zr_mon_snr (
   endgenerate
 
   // Delay the sideband to the block stage
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : vld_pipe_seq
+    integer s;
     if (!rst_n) begin
       vld_pipe_q     <= {SB_LAT{1'b0}};
       restart_pipe_q <= {SB_LAT{1'b0}};
@@ -340,7 +340,8 @@ module zr_mon_snr (
       + {{(SLIP_W - 8) {1'b0}}, slip_pipe_q[SB_LAT-1]};
 
   // Accumulate the block and keep its totals
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : err_acc_seq
+    integer s;
     if (!rst_n) begin
       for (s = 0; s < POLS; s = s + 1) begin
         err_acc_q[s]   <= {ACC_W{1'b0}};
@@ -383,7 +384,8 @@ module zr_mon_snr (
   end
 
   // Scale the totals to one beat
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : mean_seq
+    integer s;
     if (!rst_n) begin
       mean_q <= 1'b0;
       pow_q  <= 1'b0;
@@ -434,7 +436,8 @@ module zr_mon_snr (
   );
 
   // Normalize the error power and start the reciprocals
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : norm_seq
+    integer s;
     if (!rst_n) begin
       norm_q <= 1'b0;
       for (s = 0; s < POLS; s = s + 1) begin
@@ -477,7 +480,8 @@ module zr_mon_snr (
   assign kept[1] = product_q[1] >> (6'd40 - {1'b0, zeros_q[1]});
 
   // Multiply the signal power by the reciprocal, shift and round
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : snr_seq
+    integer s;
     if (!rst_n) begin
       part_q      <= 1'b0;
       prod_q      <= 1'b0;

@@ -21,11 +21,11 @@ module zr_mon_tree (
 
   reg [OUT_W-1:0] level_q[0:LEVELS-1][0:SLOTS-1];
   reg [OUT_W-1:0] wide[0:SLOTS-1];
-  integer i;
   integer k;
 
   // Extend the terms and pad the unused slots with zero
-  always @* begin
+  always @* begin : wide_comb
+    integer i;
     for (i = 0; i < SLOTS; i = i + 1) begin
       if (i < COUNT) begin
         if (SIGNED != 0) begin
@@ -40,7 +40,8 @@ module zr_mon_tree (
   end
 
   // Add pairs, one level per stage
-  always @(posedge clk) begin
+  always @(posedge clk) begin : level_seq
+    integer i;
     for (i = 0; i < SLOTS / 2; i = i + 1) begin
       level_q[0][i] <= wide[2*i] + wide[2*i+1];
     end

@@ -109,10 +109,10 @@ module zr_tr (
   reg [ZR_SB_W-1:0] tr_loop_sb_s7;
   reg [ZR_SB_W-1:0] tr_loop_sb_s8;
 
-  integer stage;
 
   // delay the sideband
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : tr_sb_seq
+    integer stage;
     if (!rst_n) begin
       for (stage = 1; stage <= SB_STAGES; stage = stage + 1) begin
         tr_sb_q[stage] <= {ZR_SB_W{1'b0}};
@@ -135,7 +135,8 @@ module zr_tr (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : tr_q_rem_seq
+    integer stage;
     if (!rst_n) begin
       tr_q_rem_q  <= {REM_W{1'b0}};
       tr_q_pend_q <= 1'b0;
@@ -266,7 +267,8 @@ module zr_tr (
   end
 
   // align the fine phase with its beat
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : tr_mu_seq
+    integer stage;
     if (!rst_n) begin
       for (stage = 1; stage <= FINE_STAGES; stage = stage + 1) begin
         tr_mu_q[stage]  <= {MU_W{1'b0}};

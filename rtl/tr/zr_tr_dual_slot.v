@@ -27,7 +27,6 @@ module zr_tr_dual_slot (
   reg signed [ZR_SMP_W-1:0] y_next;
   reg signed [ZR_SMP_W-1:0] y_q;
 
-  integer t;
 
   // Keep a copy of the beat's weights in every slot, so that the weight
   // register drives one flop per slot and not every multiplier. The samples
@@ -40,7 +39,8 @@ module zr_tr_dual_slot (
   end
 
   // multiply, sample n - 1 first
-  always @(posedge clk) begin
+  always @(posedge clk) begin : multiply_seq
+    integer t;
     if (slot_in_s4) begin
       for (t = 0; t < TAPS; t = t + 1) begin
         prod_s5[t] <= $signed(coef_s4[COEF_W*t+:COEF_W]) * $signed(slot_smp[ZR_SMP_W*t+:ZR_SMP_W]);
@@ -49,7 +49,8 @@ module zr_tr_dual_slot (
   end
 
   // sum, round and saturate
-  always @* begin
+  always @* begin : round_comb
+    integer t;
     sum = SUM_HALF[SUM_W-1:0];
     for (t = 0; t < TAPS; t = t + 1) begin
       sum = sum + {{(SUM_W - PROD_W) {prod_s5[t][PROD_W-1]}}, prod_s5[t]};

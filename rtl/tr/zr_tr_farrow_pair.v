@@ -31,8 +31,6 @@ module zr_tr_farrow_pair (
   reg signed [SUM_W-1:0] sum[0:PAIR_SMPS-1];
   reg signed [ZR_SMP_W-1:0] y_next[0:PAIR_SMPS-1];
 
-  integer s;
-  integer k;
 
   // Register the window and a copy of the weights in every pair, so that
   // each multiplier starts from a register next to it. The weights arrive a
@@ -43,7 +41,9 @@ module zr_tr_farrow_pair (
   end
 
   // multiply by the weights
-  always @* begin
+  always @* begin : weight_comb
+    integer s;
+    integer k;
     for (s = 0; s < WIN_LEN; s = s + 1) begin
       window[s] = win_s2[ZR_SMP_W*s+:ZR_SMP_W];
     end
@@ -57,14 +57,17 @@ module zr_tr_farrow_pair (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : prod_seq
+    integer s;
     for (s = 0; s < TAPS * PAIR_SMPS; s = s + 1) begin
       prod_s3[s] <= prod[s];
     end
   end
 
   // sum, round and saturate
-  always @* begin
+  always @* begin : round_comb
+    integer s;
+    integer k;
     for (s = 0; s < PAIR_SMPS; s = s + 1) begin
       sum[s] = SUM_HALF[SUM_W-1:0];
       for (k = 0; k < TAPS; k = k + 1) begin
@@ -74,7 +77,8 @@ module zr_tr_farrow_pair (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : y_seq
+    integer s;
     for (s = 0; s < PAIR_SMPS; s = s + 1) begin
       y_s4[s] <= y_next[s];
     end

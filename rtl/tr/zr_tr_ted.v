@@ -49,9 +49,6 @@ module zr_tr_ted (
   reg signed [DIFF_W-1:0] prev_wide;
   reg signed [DIFF_W-1:0] next_wide;
 
-  integer lane;
-  integer j;
-  integer s;
   integer g;
 
   assign lane_bus[0] = ted_xi_s4;
@@ -60,7 +57,9 @@ module zr_tr_ted (
   assign lane_bus[3] = ted_yq_s4;
 
   // keep the last two samples of a valid beat
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : hist_seq
+    integer lane;
+    integer s;
     if (!rst_n) begin
       for (s = 0; s < 2 * ADC_LANES; s = s + 1) begin
         hist_q[s] <= {ZR_SMP_W{1'b0}};
@@ -79,7 +78,10 @@ module zr_tr_ted (
   end
 
   // midpoints and symbol differences
-  always @* begin
+  always @* begin : ext_comb
+    integer lane;
+    integer j;
+    integer s;
     for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
       ext[0] = hist_q[2*lane];
       ext[1] = hist_q[2*lane+1];
@@ -95,7 +97,8 @@ module zr_tr_ted (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : mid_seq
+    integer j;
     for (j = 0; j < TERMS; j = j + 1) begin
       mid_s5[j]  <= mid_next[j];
       diff_s5[j] <= diff_next[j];
@@ -103,13 +106,15 @@ module zr_tr_ted (
   end
 
   // products
-  always @* begin
+  always @* begin : prod_comb
+    integer j;
     for (j = 0; j < TERMS; j = j + 1) begin
       prod_next[j] = mid_s5[j] * diff_s5[j];
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : prod_seq
+    integer j;
     for (j = 0; j < TERMS; j = j + 1) begin
       prod_s6[PROD_W*j+:PROD_W] <= prod_next[j];
     end

@@ -139,9 +139,9 @@ module zr_upd_coef (
   reg [SHIFT_W-1:0] s3_shift_b;
   reg [ZR_LEAK_W-1:0] s4_leak;
 
-  integer i;
 
-  always @* begin
+  always @* begin : product_comb
+    integer i;
     for (i = 0; i < ZR_UPD_LANES; i = i + 1) begin
       ei = s1_err_re[ZR_ERR_W*i+:ZR_ERR_W];
       eq = s1_err_im[ZR_ERR_W*i+:ZR_ERR_W];
@@ -176,7 +176,8 @@ module zr_upd_coef (
   reg signed [SUM_W-1:0] s3_b_re;
   reg signed [SUM_W-1:0] s3_b_im;
 
-  always @* begin
+  always @* begin : slot_sum_comb
+    integer i;
     sum_a_re = {SUM_W{1'b0}};
     sum_a_im = {SUM_W{1'b0}};
     sum_b_re = {SUM_W{1'b0}};

@@ -94,7 +94,6 @@ module zr_win (
   wire [LANE_BUS_W-1:0] out_lane[0:COMPS-1];
   reg [ZR_LANES-1:0] lane_alt_next;
 
-  integer s;
 
   assign in_main[0] = tr_xi;
   assign in_main[1] = tr_xq;
@@ -106,7 +105,8 @@ module zr_win (
   assign in_dual[3] = tr_dual_yq;
 
   // find the dual-path slot of each sample on tr_*
-  always @* begin
+  always @* begin : alt_base_comb
+    integer s;
     alt_base_now = tr_sb[ZR_SB_SCMT] ?
         $signed({{(BASE_W - ZR_SOFF_W) {1'b0}}, tr_sb[ZR_SB_SOFF_LSB+:ZR_SOFF_W]}) : alt_base_q;
     alt_act_now = tr_sb[ZR_SB_SCMT] || alt_act_q;
@@ -132,7 +132,8 @@ module zr_win (
   end
 
   // Select the lanes that read the alternate window on the commit beat
-  always @* begin
+  always @* begin : lane_alt_comb
+    integer s;
     for (s = 0; s < ZR_LANES; s = s + 1) begin
       lane_alt_next[s] = beat_cmt && (s[ZR_OFF_W-1:0] >= beat_off);
     end
