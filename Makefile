@@ -37,13 +37,6 @@ lint-verible:
 	@echo "lint: verible"
 	@verible-verilog-lint --rules_config .verible-lint $$(find rtl -name '*.v')
 
-# elaborate the top at 4, 8 and 52 lanes, with every tap table
-elab:
-	@for l in 4 8 52; do for t in "" "-DZR_CFG_TAPS_TEST" "-DZR_CFG_TAPS_PROD" "-DZR_CFG_TAPS_REF"; do \
-	  echo "elab: slang at $$l lanes $$t"; \
-	  slang -q -DZR_CFG_LANES=$$l $$t -f rtl/zr_top.f --top zr_top || exit 1; \
-	done; done
-
 format:
 	@verible-verilog-format --inplace $$(find rtl dv -name '*.v' -o -name '*.sv')
 

@@ -411,6 +411,36 @@ passes when at least 100 bit errors were counted and the BER lies within
 ``measure-float-cases`` are measurements outside ``make test`` (Measured
 results).
 
+Elaboration
+-----------
+
+The ``elab`` row reads the whole design into Yosys through ``read_slang``
+(top ``zr_top``), which flattens the hierarchy, so a loop through several
+modules is found as well as one inside a module. After ``hierarchy -check``
+and ``proc``, ``check -nolatches -assert`` and a count of the latch cells
+must both come out clean. An integer that indexes the for loops of several
+always blocks counts as a net with several drivers, so each block declares
+its own. A build is named by its lane count and tap table.
+
+======= ===================== ============================================
+Tool    Builds                What it finds
+======= ===================== ============================================
+Yosys   l8-prod, l4-prod,     Latch cells (``$dlatch``, ``$adlatch``,
+        l4-test, l4-ref       ``$dlatchsr``, ``$sr`` and their gate-level
+                              forms), combinational loops, nets with more
+                              than one driver, used nets without a driver
+slang   l8-test, l8-ref,      Language and elaboration errors
+        l52-prod, l52-test,
+        l52-ref
+======= ===================== ============================================
+
+The product table is the default, and ``-DZR_CFG_TAPS_PROD`` selects the
+same file, so it is not a build of its own. At 52 lanes ``read_slang``
+needs more than 12 GB, which is why the full-size design has no Yosys
+check. The test and reference tables are checked by Yosys at 4 lanes only,
+which keeps the row near 400 s of processor time. Each log is written to
+``build/elab/BUILD.log``.
+
 Mutants
 -------
 

@@ -1,0 +1,31 @@
+# Elaboration checks with Yosys and slang
+
+ELAB_DIR := $(BUILD)/elab
+
+# Tap-table defines. The product table is the default.
+ELAB_TAPS_prod :=
+ELAB_TAPS_test := -DZR_CFG_TAPS_TEST
+ELAB_TAPS_ref := -DZR_CFG_TAPS_REF
+
+# Builds as lanes-table. read_slang needs more than 12 GB at 52 lanes, and
+# the test and reference tables at 8 lanes would take the Yosys runs past
+# 600 s of processor time, so these builds are elaborated by slang alone.
+# slang finds language errors but no latch, loop or driver fault.
+ELAB_YOSYS := l8-prod l4-prod l4-test l4-ref
+ELAB_SLANG := l8-test l8-ref l52-prod l52-test l52-ref
+
+elab_lanes = $(patsubst l%,%,$(word 1,$(subst -, ,$(1))))
+elab_taps = $(ELAB_TAPS_$(word 2,$(subst -, ,$(1))))
+
+.PHONY: $(addprefix elab-yosys-,$(ELAB_YOSYS)) $(addprefix elab-slang-,$(ELAB_SLANG))
+
+# Run the builds one at a time unless make is given -j, because the 8-lane
+# run alone takes 5.7 GB
+elab: $(addprefix elab-yosys-,$(ELAB_YOSYS)) $(addprefix elab-slang-,$(ELAB_SLANG))
+
+$(addprefix elab-yosys-,$(ELAB_YOSYS)): elab-yosys-%:
+	@ELAB_DIR=$(ELAB_DIR) bash mk/elab.sh $* $(call elab_lanes,$*) $(call elab_taps,$*)
+
+$(addprefix elab-slang-,$(ELAB_SLANG)): elab-slang-%:
+	@echo "elab-$*: slang at $(call elab_lanes,$*) lanes $(call elab_taps,$*)"
+	@slang -q -DZR_CFG_LANES=$(call elab_lanes,$*) $(call elab_taps,$*) -f rtl/zr_top.f --top zr_top
