@@ -15,7 +15,7 @@ known=$(grep -v '^#' dv/known_issues.txt 2>/dev/null | awk '{print $1}')
 # Start the long tests, the long mutant rows and the private bench builds
 # first, so that the last jobs of the run are short ones and every core
 # stays busy to the end
-first="lint-l52 top-taps-sat-prod top-fe-iq top-taps-sat formal-csr-commit formal-csr-commit-l8
+first="lint-l52 elab measure-target1 measure-ber top-taps-sat-prod top-fe-iq top-taps-sat formal-csr-commit formal-csr-commit-l8
   formal-upd-snap top-fe-skew-p top-fe-skew-m csr-commit csr-regs csr-pslverr mimo-l4-ref
   mimo-l4-test mimo-l8-ref mimo-l8-test mimo-l8-prod mutant-02 mutant-113 mutant-52 mutant-53 mutant-56
   mutant-59 mutant-60 mutant-51 mutant-15"
