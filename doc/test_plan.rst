@@ -185,6 +185,19 @@ top-lock-los-reinit   The taps of the first singularity request on ``sing``
                       register holds the start set in every cycle of the loss,
                       and a last reinit without a loss is followed by the
                       outcome check
+top-tr-reacq-ivl      Interval commits from 200 to 5 with a host reacquisition
+                      on the switch beat ``m`` of zr_tr, on ``m + 1`` and on
+                      ``m + 2``, from 8 to 3 and from 245 to 7 with it on
+                      ``m``, and from 200 to 5 with a loss of signal whose
+                      first reacquisition is aimed at ``m``, in lockstep on
+                      ``ppm-p100``. Each commit is armed with NEXT right after
+                      a coarse decision. The reacquisition strobe must come in
+                      the cycle after the clear, and every other strobe on the
+                      grid of the interval counter, the old interval before
+                      the switch and the new one from the last clear. The
+                      strobe that follows the reacquisition strobe sooner
+                      than the old interval must pass ``zr_tr_chk``. No
+                      outcome check
 top-fe-iq             IQ gain and phase imbalance (1.5 dB, 10 degrees), output
                       SNR of at least 14 dB with the Gram-Schmidt stage, and
                       1 dB more than without it

@@ -251,6 +251,7 @@ task automatic run_test(string name);
     "review-sing", "review-gain", "review-ladder", "review-slip": run_review_test(name);
     "upd-slots": test_upd_slots();
     "lock-los-reinit": test_lock_los_reinit();
+    "tr-reacq-ivl": test_tr_reacq_ivl();
     default: begin
       $display("TEST FAIL: no test named %s", name);
       $finish;

@@ -591,6 +591,7 @@ module zr_tb_top;
   `include "zr_tb_cover.svh"
   `include "zr_tb_slots.svh"
   `include "zr_tb_losreinit.svh"
+  `include "zr_tb_trivl.svh"
   `include "zr_tb_tests.svh"
   `include "zr_tb_cov2.svh"
 `ifdef ZR_TB_COV
