@@ -34,7 +34,7 @@ int trivl_close = 0;
 
 always @(negedge clk) begin : trivl_monitor
   if (rst_n) begin
-    trivl_phase[now()%TRIVL_RING] = syn_phase;
+    trivl_phase[trivl_slot(now())] = syn_phase;
     if (trivl_watch) begin
       if (syn_stb) trivl_strobes.push_back(now());
       if (dut.csr_sb[ZR_SB_VLD] && dut.csr_sb[ZR_SB_REACQ]) trivl_csr_reacq.push_back(now());
@@ -46,6 +46,10 @@ always @(negedge clk) begin : trivl_monitor
     end
   end
 end
+
+function automatic int trivl_slot(longint cycle);
+  return int'(cycle % longint'(TRIVL_RING));
+endfunction
 
 function automatic int trivl_ceil(int num, int den);
   return (num + den - 1) / den;
@@ -87,18 +91,18 @@ task automatic trivl_check_strobes(string tag, int old_ivl, int new_ivl, longint
   foreach (trivl_strobes[i]) begin
     s = trivl_strobes[i];
     if (s <= old_end) begin
-      if ((s - decided - TRIVL_STB) % old_ivl != 0)
+      if ((s - decided - longint'(TRIVL_STB)) % longint'(old_ivl) != 0)
         fail($sformatf("%s: strobe in cycle %0d is off the grid of interval %0d", tag, s, old_ivl));
     end else if (s <= first_clear) begin
       continue;
     end else if (s == first_clear + 1) begin
       reacq_strobe = 1'b1;
-      if (trivl_phase[s%TRIVL_RING] != 0)
-        fail($sformatf("%s: the reacquisition strobe shows word %0d", tag, trivl_phase[s%TRIVL_RING]
-             ));
+      if (trivl_phase[trivl_slot(s)] != 0)
+        fail($sformatf(
+             "%s: the reacquisition strobe shows word %0d", tag, trivl_phase[trivl_slot(s)]));
     end else if (s < last_clear + new_ivl + TRIVL_STB) begin
       fail($sformatf("%s: strobe in cycle %0d, %0d after the last clear", tag, s, s - last_clear));
-    end else if ((s - last_clear - TRIVL_STB) % new_ivl != 0) begin
+    end else if ((s - last_clear - longint'(TRIVL_STB)) % longint'(new_ivl) != 0) begin
       fail($sformatf(
            "%s: strobe in cycle %0d, %0d after the last clear, is off the grid of interval %0d",
            tag,
@@ -177,7 +181,7 @@ task automatic trivl_pass(int old_ivl, int new_ivl, int beat, bit los, string ta
   $display("%s: decision in cycle %0d, arm in cycle %0d, switch beat m on csr_sb in cycle %0d",
            tag, strobe - TRIVL_STB, arm, predicted);
 
-  // REACQ lands on csr_sb two cycles after its access edge
+  // REACQ reaches csr_sb three cycles after its write starts
   if (!los) begin
     run_until(predicted + beat - 3);
     host.write(12'(ZR_CMD), ZR_CMD_REACQ, 1'b0, 4'hf, 0);
@@ -264,7 +268,7 @@ task automatic trivl_pass(int old_ivl, int new_ivl, int beat, bit los, string ta
   // the word must be off 0 at the first clear, or no reacquisition strobe follows
   first_clear = trivl_fe_reacq[0] + TRIVL_CLEAR;
   last_clear  = trivl_fe_reacq[$] + TRIVL_CLEAR;
-  if (trivl_phase[first_clear%TRIVL_RING] == 0) begin
+  if (trivl_phase[trivl_slot(first_clear)] == 0) begin
     fail($sformatf(
          "%s: syn_phase is 0 at the clear in cycle %0d, no reacquisition strobe", tag, first_clear
          ));
@@ -276,7 +280,13 @@ task automatic trivl_pass(int old_ivl, int new_ivl, int beat, bit los, string ta
   trivl_check_strobes(tag, old_ivl, new_ivl, strobe - TRIVL_STB,
                       predicted + ZR_LAT_FE + TRIVL_CLEAR - 1, first_clear, last_clear,
                       trivl_csr_reacq.size(), gap);
+
+  // fail a pass whose next strobe keeps the old interval, which misses the case
   if (gap >= 0 && gap < old_ivl) trivl_close++;
+  else if (gap >= 0)
+    fail($sformatf(
+         "%s: the strobe after the reacquisition strobe kept the old interval of %0d", tag, old_ivl
+         ));
 
   // let the loop settle on the new interval
   run_report(TRIVL_SETTLE, tag);
