@@ -403,10 +403,14 @@ Checks
 
 The bound checker ``zr_tr_chk`` asserts that ``tr_sb`` equals ``fe_sb``
 delayed by six cycles, that ``syn_phase`` changes only in a cycle with
-``syn_stb`` high, that two strobes are at least as far apart as the interval
-that was active when the first of them was decided (a reacquisition strobe
-excepted), that every coarse step lies in -128 to 127 and that ``tr_fine``
-stays within -16384 to 16384.
+``syn_stb`` high, that every coarse step lies in -128 to 127, that ``tr_fine``
+stays within -16384 to 16384 and that ``tr_sat`` is high only for a valid
+beat. It also asserts that two strobes are at least as far apart as the
+interval that was active when the first of them was decided. When the first is
+a reacquisition strobe, the interval of the cycle of its clear applies
+instead, because ``ic`` reloads in that cycle. The first strobe after reset or
+a reacquisition is checked neither for its step nor against the strobe before
+it.
 
 Unit tests
 ----------

@@ -48,6 +48,7 @@ module zr_tr_chk (
   int spacing;
   logic [ZR_TR_IVL_W-1:0] ivl_hist[StbDelay+1];
   logic reacq_since_stb;
+  logic reacq_clear_q;
   logic [15:0] coarse_prev;
   logic signed [15:0] coarse_step;
 
@@ -58,16 +59,22 @@ module zr_tr_chk (
       since_stb <= 0;
       spacing <= 0;
       reacq_since_stb <= 1'b1;
+      reacq_clear_q <= 1'b0;
       coarse_prev <= '0;
       for (int i = 0; i <= StbDelay; i++) ivl_hist[i] <= '0;
     end else begin
       if (since_reset < 1000) since_reset <= since_reset + 1;
       ivl_hist[0] <= (ivl_act == '0) ? 1 : ivl_act;
       for (int i = 1; i <= StbDelay; i++) ivl_hist[i] <= ivl_hist[i-1];
-      coarse_prev <= coarse;
+      coarse_prev   <= coarse;
+      reacq_clear_q <= reacq_s9;
+
+      // A reacquisition strobe follows its clear by one cycle and was not
+      // decided. ic reloaded at the clear with the interval of that cycle,
+      // which can already be the one of a commit that switched in it.
       if (syn_stb) begin
         since_stb <= 1;
-        spacing <= int'(ivl_hist[StbDelay-1]);
+        spacing <= reacq_clear_q ? int'(ivl_hist[0]) : int'(ivl_hist[StbDelay-1]);
         reacq_since_stb <= 1'b0;
       end else if (since_stb < 1000) begin
         since_stb <= since_stb + 1;
