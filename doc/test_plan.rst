@@ -196,8 +196,9 @@ top-tr-reacq-ivl      Interval commits from 200 to 5 with a host reacquisition
                       grid of the interval counter, the old interval before
                       the switch and the new one from the last clear. The
                       strobe that follows the reacquisition strobe sooner
-                      than the old interval must pass ``zr_tr_chk``. No
-                      outcome check
+                      than the old interval must pass ``zr_tr_chk``. Whether
+                      one comes depends on the data, so a pass is run up to
+                      three times until it does. No outcome check
 top-fe-iq             IQ gain and phase imbalance (1.5 dB, 10 degrees), output
                       SNR of at least 14 dB with the Gram-Schmidt stage, and
                       1 dB more than without it

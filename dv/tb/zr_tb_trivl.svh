@@ -32,6 +32,10 @@ int trivl_scmt_soff = 0;
 bit trivl_watch = 1'b0;
 int trivl_close = 0;
 
+// Attempts of a pass until a strobe follows the reacquisition strobe sooner
+// than the old interval
+localparam int TRIVL_TRIES = 3;
+
 always @(negedge clk) begin : trivl_monitor
   if (rst_n) begin
     trivl_phase[trivl_slot(now())] = syn_phase;
@@ -130,7 +134,8 @@ endtask
 // One pass: the old interval in force, the new one armed with NEXT right
 // after a coarse decision, and a reacquisition on beat m + beat, from the
 // host or from a loss of signal whose first reacq beat is aimed at m
-task automatic trivl_pass(int old_ivl, int new_ivl, int beat, bit los, string tag);
+task automatic trivl_pass(int old_ivl, int new_ivl, int beat, bit los, string tag,
+                          output bit reached);
   longint strobe;
   longint arm;
   longint dark;
@@ -143,6 +148,7 @@ task automatic trivl_pass(int old_ivl, int new_ivl, int beat, bit los, string ta
   longint gap;
   longint start;
   bit [31:0] status;
+  reached = 1'b1;
 
   // the old interval, with at least one of its decisions behind it
   $display("%s: interval %0d committed", tag, old_ivl);
@@ -281,15 +287,34 @@ task automatic trivl_pass(int old_ivl, int new_ivl, int beat, bit los, string ta
                       predicted + ZR_LAT_FE + TRIVL_CLEAR - 1, first_clear, last_clear,
                       trivl_csr_reacq.size(), gap);
 
-  // fail a pass whose next strobe keeps the old interval, which misses the case
-  if (gap >= 0 && gap < old_ivl) trivl_close++;
-  else if (gap >= 0)
-    fail($sformatf(
-         "%s: the strobe after the reacquisition strobe kept the old interval of %0d", tag, old_ivl
-         ));
+  // a pass whose next strobe keeps the old interval misses the case, and a
+  // pass without a next strobe has failed already
+  reached = gap < old_ivl;
+  if (!reached)
+    $display(
+        "%s: the strobe after the reacquisition strobe kept the old interval of %0d", tag, old_ivl
+    );
 
   // let the loop settle on the new interval
   run_report(TRIVL_SETTLE, tag);
+endtask
+
+// Repeat a pass until it reaches the case, which depends on the data
+task automatic trivl_try(int old_ivl, int new_ivl, int beat, bit los, string tag);
+  bit reached;
+  for (int attempt = 1; attempt <= TRIVL_TRIES; attempt++) begin
+    trivl_pass(old_ivl, new_ivl, beat, los, tag, reached);
+    if (reached) begin
+      trivl_close++;
+      return;
+    end
+    $display("%s: attempt %0d of %0d missed the case", tag, attempt, TRIVL_TRIES);
+  end
+  fail($sformatf(
+       "%s: no strobe within the old interval of the reacquisition strobe in %0d attempts",
+       tag,
+       TRIVL_TRIES
+       ));
 endtask
 
 // Interval commits with a reacquisition at and after the switch beat, in
@@ -299,12 +324,12 @@ task automatic test_tr_reacq_ivl();
   run_report(TRIVL_SETTLE, "tr-reacq-ivl");
   host.write(12'(ZR_MON_LOS_BEATS),
              (32'(TRIVL_LOS_OFF) << ZR_MON_LOS_BEATS_OFF_SHIFT) | 32'(TRIVL_LOS_ON));
-  trivl_pass(200, 5, 0, 1'b0, "tr-reacq-ivl 200 to 5, REACQ on m");
-  trivl_pass(200, 5, 1, 1'b0, "tr-reacq-ivl 200 to 5, REACQ on m + 1");
-  trivl_pass(200, 5, 2, 1'b0, "tr-reacq-ivl 200 to 5, REACQ on m + 2");
-  trivl_pass(8, 3, 0, 1'b0, "tr-reacq-ivl 8 to 3, REACQ on m");
-  trivl_pass(245, 7, 0, 1'b0, "tr-reacq-ivl 245 to 7, REACQ on m");
-  trivl_pass(200, 5, 0, 1'b1, "tr-reacq-ivl 200 to 5, loss of signal at m");
+  trivl_try(200, 5, 0, 1'b0, "tr-reacq-ivl 200 to 5, REACQ on m");
+  trivl_try(200, 5, 1, 1'b0, "tr-reacq-ivl 200 to 5, REACQ on m + 1");
+  trivl_try(200, 5, 2, 1'b0, "tr-reacq-ivl 200 to 5, REACQ on m + 2");
+  trivl_try(8, 3, 0, 1'b0, "tr-reacq-ivl 8 to 3, REACQ on m");
+  trivl_try(245, 7, 0, 1'b0, "tr-reacq-ivl 245 to 7, REACQ on m");
+  trivl_try(200, 5, 0, 1'b1, "tr-reacq-ivl 200 to 5, loss of signal at m");
   $display(
       "tr-reacq-ivl: %0d of 6 passes had a strobe sooner than the old interval after the reacquisition strobe",
       trivl_close);
