@@ -252,6 +252,7 @@ task automatic run_test(string name);
     "upd-slots": test_upd_slots();
     "lock-los-reinit": test_lock_los_reinit();
     "chk-ivl-reacq": test_chk_ivl_reacq();
+    "tr-reacq-ivl": test_tr_reacq_ivl();
     default: begin
       $display("TEST FAIL: no test named %s", name);
       $finish;
