@@ -45,6 +45,9 @@ fe-gain-l4         Lane gains that put a product exactly on 2047 and -2048 and
                    one LSB either side, committed at random sample offsets,
                    with ADC values next to both clamps, valid gaps and a reset.
                    Every sample and ``fe_sat`` against the chapter
+fe-gs-x            zr_fe_gs in Icarus Verilog at 4, 8 and 52 lanes through 24
+                   blocks of the Gram-Schmidt loop. No output may be x or z
+                   once the pipeline has filled after reset
 fe-mixed-model     The commit cases of the ``top-fe-mixed*`` tests on the C
                    model alone at 4, 8 and 52 lanes, symbols ``S - 16`` to
                    ``S + 16``

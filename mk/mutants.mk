@@ -26,14 +26,20 @@ MUTANT_CI += 87 88 89 90 91 92 93 95 96 97 98 99 100 101 102 103
 # out since the first draw. Rows 118 to 120 repeat rows 23, 48 and 46.
 MUTANT_CI += 85 104 107 108 110 111 112 113 116 117 121 122
 
+# Row 86 with fe-gs-x, which shows the x that its read past the array gives
+MUTANT_CI += 86
+
 TESTS += mutant-rows $(addprefix mutant-,$(MUTANT_CI))
 
-# Equivalence proofs with eqy, as row:lanes:modules that hold the line. A
-# module given as module/pattern+pattern is flattened, with the nets that
-# match a pattern left unmatched. The proofs take minutes of eqy each, so
-# they stay out of make test.
+# Equivalence proofs with eqy, as row:lanes:modules that hold the line, with
+# lane counts such as 4+8 proved in turn. A module given as
+# module/pattern+pattern is flattened, with the nets that match a pattern
+# left unmatched, and one ending in =join is proved a net at a time instead
+# of a bit at a time. The proofs take minutes of eqy each, so they stay out
+# of make test.
 MUTANT_EQY := 105:4:zr_tr_farrow_pair,zr_tr_dual_slot 106:4:zr_fe_dc,zr_fe_gs
 MUTANT_EQY += 114:4:zr_foe_est_smp 115:4:zr_mimo_dot/u_group+g_level+dot_csa
+MUTANT_EQY += 69:4+8:zr_dmap/in_data+.value+.wide+.magnitude+_round+_shift+llr_bus+hard_bus=join
 MUTANT_EQY_IDS := $(foreach proof,$(MUTANT_EQY),$(firstword $(subst :, ,$(proof))))
 mutant_comma := ,
 mutant_eqy_args = $(subst $(mutant_comma), ,$(wordlist 2,3,$(subst :, ,$(filter $(1):%,$(MUTANT_EQY)))))
