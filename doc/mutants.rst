@@ -160,13 +160,16 @@ name in ``MUTANT_TEST``:
 
 ``make test-mutant-eqy-NN`` runs ``dv/mutants/prove.sh``, which applies row
 ``NN`` to a copy of ``rtl`` and compares every module that holds the line
-(every module that calls the function, for a header) with the product at 4
-lanes. eqy cuts both designs at the nets whose names match and proves each
+(every module that calls the function, for a header) with the product at the
+lane counts of the row's entry in ``MUTANT_EQY`` (``4+8`` gives 4 and then 8
+lanes). eqy cuts both designs at the nets whose names match and proves each
 partition with its ``sby`` strategy (``smtbmc yices``, k-induction to a
 depth of 10). The registers of the copy start at any value, and those of the
 product start undefined, so an output of the product that still depends on
-its initial state is not compared. A partition that differs, one that is
-undecided and a run past 1200 s all fail the row.
+its initial state is not compared. An undefined value in the logic of the
+copy, such as a read past the end of an array, may take any value in every
+cycle, so it can make a partition differ but never pass. A partition that
+differs, one that is undecided and a run past 1200 s all fail the row.
 
 The ``sat`` strategy that the harness used before is not sound for this use.
 It starts the product registers undefined as well, but its miter then
@@ -180,7 +183,11 @@ A row whose fault moves values between named nets, such as row 115, gives
 its module as ``module/pattern+pattern`` in ``MUTANT_EQY``. The module is
 then flattened, and the nets whose names contain a pattern are left
 unmatched on both sides, so that only the nets outside them are cut.
-``MUTANT_EQY`` is not part of ``make test``.
+A module given as ``module=join`` is proved a net at a time. The bits of
+each net form one partition, so the cut points stay the same and eqy starts
+one solver run per net instead of one per bit. ``MUTANT_EQY`` is not part of
+``make test``. In the ``prove`` mode of sby each partition runs its base case
+and its induction step at once, so ``NPROC=1`` keeps a proof on 2 cores.
 
 The copy takes the model and channel libraries of the tree (``build/model``
 and ``build/chan``) with their file times, under the lock that guards their
@@ -306,7 +313,7 @@ ID    Class     Unit     File                     Fault              Test       
 83    datapath  upd      upd/zr_upd_host.v        swap + and -       upd-l4-test         82    21    killed
 84    datapath  upd      upd/zr_upd_coef.v        swap + and -       upd-l4-test         275   24    killed
 85    control   fe       fe/zr_fe_gain.v          change comparison  fe-gain-l4          11    13    killed
-86    control   fe       fe/zr_fe_gs.v            change comparison  fe-l4                           survived
+86    control   fe       fe/zr_fe_gs_acc.v        change comparison  fe-gs-x             1     2     killed
 87    datapath  fe       fe/zr_fe_pow.v           swap + and -       fe-l4                           killed
 88    datapath  fe       fe/zr_fe_pow.v           swap + and -       fe-l4                           killed
 89    control   tr       tr/zr_tr_loop.v          change comparison  tr-l4                           killed
@@ -345,8 +352,7 @@ ID    Class     Unit     File                     Fault              Test       
 122   datapath  tr-dual  tr/zr_tr_dual_slot.v     swap + and -       tr-l4               21    34    killed
 ===== ========= ======== ======================== ================== =================== ===== ===== ===========
 
-The unit tests gained these checks from the unit chapters to kill rows of
-draws 2 and 8:
+The unit tests gained these checks to kill rows of draws 2 and 8:
 
 ============ ================================== ==============================================
 Row          Test                               Check
@@ -366,6 +372,9 @@ Row          Test                               Check
                                                 2047 and -2048 and one LSB either side, ADC
                                                 values chosen next to both clamps, every
                                                 sample and ``fe_sat`` against the chapter
+86           fe-gs-x                            zr_fe_gs at 4, 8 and 52 lanes in Icarus
+                                                Verilog, with every output known in every
+                                                cycle from the end of the pipeline fill
 ============ ================================== ==============================================
 
 Row 36 is the fault of row 01, drawn again on the line as it is now
@@ -399,6 +408,20 @@ row names that test. Row 104 lets the group sum read one term past the beat, whi
 reads as an undefined value in simulation. Row 113 counts as control logic
 because the generate condition it changes is a comparison.
 
+Row 86 lets each group of the Gram-Schmidt block sums take one more term,
+index ``ZR_SMPS`` of the squares ``sq_*_s10``. The line moved into
+``zr_fe_gs_acc.v`` when zr_fe_gs was split, so ``mutants.txt`` names that
+file. A group holds 16 samples, so the last group reaches index ``ZR_SMPS``
+at 4 and 52 lanes (8 and 104 samples a beat) and ends just below it at 8
+lanes, where the fault changes nothing. At 4 and 52 lanes the fault reads
+past the end of the arrays, which gives x in Verilog and leaves a synthesis
+tool free to choose any value. Verilator reads such an element as 0, also
+with ``--x-assign unique`` and ``+verilator+rand+reset+2``, so fe-l4 does
+not kill the row (``make test-mutant-86 MUTANT_TEST=fe-l4``). fe-gs-x
+simulates zr_fe_gs in Icarus Verilog, which keeps the x, and fails when an
+output is unknown. The x reaches the coefficients at the first update, and
+fe-gs-x kills the row at 4 and 52 lanes (``make test-mutant-86``, 1 s).
+
 No row was drawn in zr_mon, zr_mon_block, zr_mon_lock, zr_mon_los,
 zr_err_amp, zr_cpr_metric, zr_foe, zr_derot, zr_foe_nco, zr_sincos,
 zr_upd_reinit_tap and zr_upd_reinit_sat by draw 2, in ``zr_tr_dual.v``,
@@ -420,11 +443,11 @@ Rows in make test
   to 60,
 * every killed row of draws 4 to 7 except the five repeated rows: 61 to 68,
   70 to 76, 78, 79 and 81,
-* every killed row of draws 8 to 12: 85, 87 to 93 and 95 to 103,
+* every killed row of draws 8 to 12: 85 to 93 and 95 to 103,
 * every killed row of draws 13 to 15 except the three repeated rows: 104,
   107, 108, 110 to 113, 116, 117, 121 and 122.
 
-``make test`` also runs the new tests fe-gain-l4 and err-reset-l4. The rows
+``make test`` also runs the new tests fe-gain-l4, err-reset-l4 and fe-gs-x. The rows
 of draws 13 to 15 in ``MUTANT_CI`` took 250 s of processor time together
 (``make test-mutant-NN``, 12 to 17 s for an fe-l4 row, 13 s for foe-l4, 31
 and 34 s for tr-l4 and 69 s for mimo-l4-test), row 85 13 s, and fe-gain-l4
@@ -432,7 +455,8 @@ and err-reset-l4 13 and 9 s (``make test-fe-gain-l4``,
 ``make test-err-reset-l4``). That adds 285 s of processor time, about 143 s
 on 2 cores by the estimate of ``dv/regress.sh``, and no row longer than
 70 s, so the 8-core run, whose length is set by ``top-taps-sat``, keeps it.
-This is an estimate from the single runs, not a timed ``.ci/run``.
+This is an estimate from the single runs, not a timed ``.ci/run``. Row 86
+and fe-gs-x take 2 s of processor time each.
 
 Rows 36, 37, 39 and 49 (54, 42, 86 and 83 s) run only in ``make
 mutants-all``, because ``.ci/run`` must stay within 30 minutes on 8 cores
@@ -476,8 +500,8 @@ Row   Reason
 Rows that are not killed
 ------------------------
 
-Row 01 is waived, one of the two waivers allowed. The survivors 86, 94,
-105, 106, 109, 114 and 115 stay out of ``MUTANT_CI``. Rows 105, 106 and 114 are
+Row 01 is waived, one of the two waivers allowed. The survivors 94,
+105, 106, 109, 114 and 115 stay out of ``MUTANT_CI``. Rows 69, 105, 106 and 114 are
 proved equivalent with the harness of Running (``make test-mutant-eqy-NN``).
 Every other equivalence claim below rests on the reason given, and rows 94
 and 109 are open. A fault that gives a register another reset value is not
@@ -507,11 +531,16 @@ Row  Status      Reason
                  script does not see it. The filter is kept so that the script
                  still gives the rows of the earlier draws.
 69   Equivalent  It turns ``value > INNER_EDGE`` into ``value >= INNER_EDGE`` in
-                 the sign LLR of a 16QAM lane in zr_dmap. At ``value`` = 256 both
-                 segments give 1024, because the piecewise-linear LLR is
-                 continuous at the edge.
-86   Equivalent  It lets the group sum of the Gram-Schmidt stage read index
-     at 4 lanes  ``ZR_SMPS``, which no group reaches at 4 lanes.
+     (proved at  the sign LLR of a 16QAM lane in zr_dmap. At ``value`` = 256 both
+     4 and 8     segments give 1024, because the piecewise-linear LLR is
+     lanes)      continuous at the edge. ``make test-mutant-eqy-69`` proves
+                 zr_dmap equivalent at 4 lanes (220 partitions, 110 s) and at 8
+                 lanes (420 partitions, 196 s), with the wires inside each lane
+                 and the output buses left unmatched. The line stands
+                 in the generate body of each polarization, lane and axis, which
+                 reads only its own sample and ``lane_fmt`` bit. At 52 lanes the
+                 same body is repeated, so the row is equivalent there as well,
+                 but that was not proved.
 94   Open        It starts the amplitude loop of zr_err with a valid update in the
                  first cycle after reset. By the RTL, that update moves ``m2`` of zr_err_amp
                  by a sixteenth of the power of the slot samples held in the
