@@ -420,7 +420,11 @@ with ``--x-assign unique`` and ``+verilator+rand+reset+2``, so fe-l4 does
 not kill the row (``make test-mutant-86 MUTANT_TEST=fe-l4``). fe-gs-x
 simulates zr_fe_gs in Icarus Verilog, which keeps the x, and fails when an
 output is unknown. The x reaches the coefficients at the first update, and
-fe-gs-x kills the row at 4 and 52 lanes (``make test-mutant-86``, 1 s).
+fe-gs-x kills the row at 4 and 52 lanes (``make test-mutant-86``, 1 s). The
+harness of Running agrees. ``dv/mutants/prove.sh 86 4 zr_fe_gs_acc=join``
+finds the six group sum partitions of zr_fe_gs_acc not equivalent, and
+``dv/mutants/prove.sh 86 8 zr_fe_gs_acc=join`` proves the module equivalent
+at 8 lanes (135 partitions, 79 s).
 
 No row was drawn in zr_mon, zr_mon_block, zr_mon_lock, zr_mon_los,
 zr_err_amp, zr_cpr_metric, zr_foe, zr_derot, zr_foe_nco, zr_sincos,
