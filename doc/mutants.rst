@@ -182,6 +182,20 @@ then flattened, and the nets whose names contain a pattern are left
 unmatched on both sides, so that only the nets outside them are cut.
 ``MUTANT_EQY`` is not part of ``make test``.
 
+A fault in a reset value cannot be proved by eqy, so row 109 has a miter of
+its own. ``make test-mutant-miter-109`` runs ``dv/mutants/miter.sh``, which
+copies ``rtl`` to ``build/mutants/miter-109`` twice, applies the row to the
+second copy and gives every module there the suffix ``_mutant``. The wrappers
+``zr_tr_dual_miter_fv`` and ``zr_fe_dual_miter_fv`` in ``dv/formal`` drive
+the product and the mutant from the same inputs and reset, start in reset and
+leave every register without reset free and independent in the two designs.
+The tasks of ``dv/formal/dual_vld.sby`` close by k-induction (depth 8), one
+for zr_tr_dual and one for each ADC lane of zr_fe_dual. Task ``tr_open`` drops
+the commit rule of the wrapper and must fail on a window assertion, which
+shows that the assertions can see the fault. A task that does not end as
+expected, or runs past ``MUTANT_TIMEOUT``, fails the target, which is not part
+of ``make test``.
+
 The copy takes the model and channel libraries of the tree (``build/model``
 and ``build/chan``) with their file times, under the lock that guards their
 build, and the compiler cache of the tree (``build/ccache``, through
@@ -329,7 +343,7 @@ ID    Class     Unit     File                     Fault              Test       
 106   control   include  include/zr_sat_fn.vh     change comparison  fe-l4               12    15    equivalent
 107   datapath  include  include/zr_sum_fn.vh     swap + and -       fe-l4               12    15    killed
 108   datapath  include  include/zr_sum_fn.vh     swap + and -       fe-l4               14    17    killed
-109   control   fe-dual  common/zr_dual_track.v   swap reset value   fe-l4               12    16    survived
+109   control   fe-dual  common/zr_dual_track.v   swap reset value   fe-l4               12    16    equivalent
 110   control   fe-dual  fe/zr_fe_dual_smp.v      invert condition   fe-l4               11    14    killed
 111   control   fe-dual  fe/zr_fe_dual_gs.v       invert condition   fe-l4               9     12    killed
 112   datapath  fe-dual  fe/zr_fe_dual_tap.v      swap + and -       fe-l4               12    15    killed
@@ -478,11 +492,12 @@ Rows that are not killed
 
 Row 01 is waived, one of the two waivers allowed. The survivors 86, 94,
 105, 106, 109, 114 and 115 stay out of ``MUTANT_CI``. Rows 105, 106 and 114 are
-proved equivalent with the harness of Running (``make test-mutant-eqy-NN``).
-Every other equivalence claim below rests on the reason given, and rows 94
-and 109 are open. A fault that gives a register another reset value is not
-proved by the harness as it stands, because eqy cuts both designs at that
-register, which differs in reset.
+proved equivalent with the harness of Running (``make test-mutant-eqy-NN``),
+and row 109 with its miter (``make test-mutant-miter-109``). Every other
+equivalence claim below rests on the reason given, and row 94 is open. A
+fault that gives a register another reset value is not proved by the eqy
+harness, because eqy cuts both designs at that register, which differs in
+reset.
 
 ==== =========== ==================================================================
 Row  Status      Reason
@@ -532,17 +547,29 @@ Row  Status      Reason
      (proved)    ``zr_sat_fn.vh``, for the same reason as row 105. ``make
                  test-mutant-eqy-106`` proves zr_fe_dc (193 partitions, 91 s) and
                  zr_fe_gs (528 partitions, 263 s) equivalent.
-109  Open        It resets the slot valid flags of ``zr_dual_track`` to ones. A flag
-                 is written by the beat that holds its slot in the cycle the slot
-                 enters the pipeline and then held until that slot enters again.
-                 ``zr_tr_dual_lane`` zeroes the sample of a slot whose flag is low
-                 and the window of a slot reads its neighbours, so the fault can
-                 only show where a window reads a neighbour that has not entered
-                 since reset. There the mutant passes the sample that zr_fe_dual
-                 holds for that slot (``fe_dual_*``) where the product passes 0, so
-                 the row is equivalent only if that held sample is 0 until the slot
-                 first enters. That has not been shown. fe-l4, fe-dual-l4 and
-                 tr-dual-l4 do not kill it, and no proof was run.
+109  Equivalent  It resets the slot valid flags of ``zr_dual_track`` to ones. A flag
+     (proved)    is written by the beat that holds its slot in the cycle the slot
+                 enters the pipeline, and a commit writes all 32 slots in order,
+                 beat after beat. A window reads a neighbour no earlier than the
+                 cycle in which the neighbour's sample is ready, so the flags of a
+                 window agree in both designs whenever it is read. The sample that
+                 zr_fe_dual holds for a slot that has not been written since reset
+                 is not 0, because the Gram-Schmidt output registers have no reset,
+                 but no window reads it. ``make test-mutant-miter-109`` proves the
+                 row in zr_tr_dual (the weights and window of every slot at stages
+                 3 and 4) and in zr_fe_dual (every sample stage of a written slot,
+                 and the window of the skew filter at stage 5), with the tiles
+                 behind the gated samples cut. The proof assumes the commit rule
+                 that zr_fe_chk asserts, no ``scmt`` beat while slots of the
+                 previous commit are still entering. Without it a window can read
+                 a neighbour that a restarted commit has not written yet, and the
+                 fault shows (task ``tr_open``). It also takes from the RTL of the
+                 cut tiles, without proof, that zr_tr_dual_slot reads its weights
+                 at stage 3 and its window at stage 4, that the output of
+                 zr_fe_dual_tap taken at stage 7 is formed from its window at stage
+                 5, and that zr_fe_dual_gs reads its inputs at stage 7. The gain
+                 products and the skew tables are cut, and each is assumed equal in
+                 both designs for equal operands.
 114  Equivalent  It turns ``>`` into ``>=`` at the upper clamp of ``sat_pow`` in
      (proved)    zr_foe_est_smp, for the same reason as row 105. ``make
                  test-mutant-eqy-114`` proves zr_foe_est_smp equivalent (69

@@ -101,6 +101,9 @@ mutant-NN          Row ``NN`` of the mutant table, killed by its test on a
                    copy of the tree (Mutants)
 mutant-eqy-NN      Row ``NN`` against the product with eqy. Outside ``make
                    test``, because a killed control row also passes it
+mutant-miter-109   Row 109 against the product in zr_tr_dual and zr_fe_dual,
+                   with a miter proved by k-induction (Mutants). Outside
+                   ``make test``
 model-san          The model and channel libraries built with the address
                    and undefined-behaviour sanitizers, through the model
                    self-test, top-lock-noise and top-lock-preload
