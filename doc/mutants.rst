@@ -190,11 +190,12 @@ second copy and gives every module there the suffix ``_mutant``. The wrappers
 the product and the mutant from the same inputs and reset, start in reset and
 leave every register without reset free and independent in the two designs.
 The tasks of ``dv/formal/dual_vld.sby`` close by k-induction (depth 8), one
-for zr_tr_dual and one for each ADC lane of zr_fe_dual. Task ``tr_open`` drops
-the commit rule of the wrapper and must fail on a window assertion, which
-shows that the assertions can see the fault. A task that does not end as
+for zr_tr_dual and one for each ADC lane of zr_fe_dual. Tasks ``tr_open``
+and ``fe_open`` drop the commit rule of the wrappers and must fail on a window
+assertion, which shows that the assertions can see the fault. A task that does not end as
 expected, or runs past ``MUTANT_TIMEOUT``, fails the target, which is not part
-of ``make test``.
+of ``make test``. The seven tasks take about 340 s of processor time together
+(22 s for ``tr``, 61 to 76 s for each lane of zr_fe_dual).
 
 The copy takes the model and channel libraries of the tree (``build/model``
 and ``build/chan``) with their file times, under the lock that guards their
@@ -563,13 +564,14 @@ Row  Status      Reason
                  that zr_fe_chk asserts, no ``scmt`` beat while slots of the
                  previous commit are still entering. Without it a window can read
                  a neighbour that a restarted commit has not written yet, and the
-                 fault shows (task ``tr_open``). It also takes from the RTL of the
-                 cut tiles, without proof, that zr_tr_dual_slot reads its weights
-                 at stage 3 and its window at stage 4, that the output of
-                 zr_fe_dual_tap taken at stage 7 is formed from its window at stage
-                 5, and that zr_fe_dual_gs reads its inputs at stage 7. The gain
-                 products and the skew tables are cut, and each is assumed equal in
-                 both designs for equal operands.
+                 fault shows (tasks ``tr_open`` and ``fe_open``). The proof also
+                 relies on three facts that were read from the RTL of the cut tiles
+                 and are not proved: zr_tr_dual_slot reads its weights at stage 3
+                 and its window at stage 4, the output of zr_fe_dual_tap taken at
+                 stage 7 is formed from its window at stage 5, and zr_fe_dual_gs
+                 reads its inputs at stage 7. The gain products and the skew
+                 tables are cut, and each is assumed equal in both designs for
+                 equal operands.
 114  Equivalent  It turns ``>`` into ``>=`` at the upper clamp of ``sat_pow`` in
      (proved)    zr_foe_est_smp, for the same reason as row 105. ``make
                  test-mutant-eqy-114`` proves zr_foe_est_smp equivalent (69

@@ -4,4 +4,4 @@
 .PHONY: test-mutant-miter-109
 test-mutant-miter-109:
 	@command -v sby >/dev/null || { echo "mutant-miter-109: sby not found"; echo "TEST FAIL: mutant-miter-109"; exit 1; }
-	@bash dv/mutants/miter.sh 109 dual_vld.sby tr_open tr fe_l0 fe_l1 fe_l2 fe_l3
+	@bash dv/mutants/miter.sh 109 dual_vld.sby tr_open fe_open tr fe_l0 fe_l1 fe_l2 fe_l3

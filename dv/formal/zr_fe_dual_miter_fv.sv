@@ -137,9 +137,11 @@ module zr_fe_dual_miter_fv (
     if (first) begin
       assume (!rst_n);
     end
+`ifndef ZR_FV_OPEN
     if (csr_sb[ZR_SB_SCMT]) begin
       assume (!u_product.u_track.dual_act_q);
     end
+`endif
   end
 
   // Equal delays give equal skew coefficients. The tables are cut, and this

@@ -84,4 +84,4 @@ if [ "$failed" -ne 0 ]; then
   echo "TEST FAIL: mutant-miter-$id (logs in $work)"
   exit 1
 fi
-echo "TEST PASS: mutant-miter-$id equivalent by ${tasks[*]}"
+echo "TEST PASS: mutant-miter-$id, the open tasks fail and the others prove the row equivalent"
