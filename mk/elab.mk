@@ -29,3 +29,18 @@ $(addprefix elab-yosys-,$(ELAB_YOSYS)): elab-yosys-%:
 $(addprefix elab-slang-,$(ELAB_SLANG)): elab-slang-%:
 	@echo "elab-$*: slang at $(call elab_lanes,$*) lanes $(call elab_taps,$*)"
 	@slang -q -DZR_CFG_LANES=$(call elab_lanes,$*) $(call elab_taps,$*) -f rtl/zr_top.f --top zr_top
+
+# Every unit but zr_mimo on its own at 52 lanes, in a row of its own. The
+# whole 52-lane top does not fit in memory, and neither does zr_mimo alone
+# (over 11 GB flat). A loop between units is found by the 4- and 8-lane runs.
+ELAB_UNITS_52 := csr fe tr win err upd foe cpr dmap mon
+
+.PHONY: elab-units-52 test-elab-units-52 $(addprefix elab-unit52-,$(ELAB_UNITS_52))
+elab-units-52: $(addprefix elab-unit52-,$(ELAB_UNITS_52))
+
+$(addprefix elab-unit52-,$(ELAB_UNITS_52)): elab-unit52-%:
+	@ELAB_DIR=$(ELAB_DIR) ELAB_TOP=zr_$* bash mk/elab.sh l52-$* 52
+
+TESTS += elab-units-52
+test-elab-units-52:
+	@$(MAKE) --no-print-directory elab-units-52 && echo "TEST PASS elab-units-52"

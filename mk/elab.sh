@@ -5,20 +5,21 @@ name=$1
 lanes=$2
 shift 2
 dir=${ELAB_DIR:-build/elab}
+top=${ELAB_TOP:-zr_top}
 log=$dir/$name.log
 nets=$dir/$name.latch_nets
 latches='t:$dlatch t:$adlatch t:$dlatchsr t:$sr t:$_DLATCH_* t:$_DLATCHSR_* t:$_SR_*'
 
 command -v yosys >/dev/null || { echo "elab-$name: yosys not found"; exit 1; }
 mkdir -p "$dir"
-echo "elab-$name: yosys at $lanes lanes $*"
+echo "elab-$name: yosys on $top at $lanes lanes $*"
 
 # Flatten through read_slang, lower the processes and check the netlist.
 # The latches are counted and their nets listed ahead of check -assert, so
 # that a failing build reports every kind of problem at once.
 rm -f "$nets"
-yosys -q -l "$log" -p "read_slang -DZR_CFG_LANES=$lanes $* -f rtl/zr_top.f --top zr_top;
-  hierarchy -check -top zr_top; proc;
+yosys -q -l "$log" -p "read_slang -DZR_CFG_LANES=$lanes $* -f rtl/zr_top.f --top $top;
+  hierarchy -check -top $top; proc;
   select -set latches $latches; select -count @latches;
   tee -q -o $nets select -list @latches %co:+[Q] @latches %d;
   check -nolatches -assert; select -assert-none @latches" >/dev/null 2>&1
