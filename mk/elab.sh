@@ -18,7 +18,7 @@ echo "elab-$name: yosys on $top at $lanes lanes $*"
 # The latches are counted and their nets listed ahead of check -assert, so
 # that a failing build reports every kind of problem at once.
 rm -f "$nets"
-yosys -q -l "$log" -p "read_slang -DZR_CFG_LANES=$lanes $* -f rtl/zr_top.f --top $top;
+yosys -q -l "$log" -p "read_slang ${ELAB_SLANG_ARGS:-} -DZR_CFG_LANES=$lanes $* -f rtl/zr_top.f --top $top;
   hierarchy -check -top $top; proc;
   select -set latches $latches; select -count @latches;
   tee -q -o $nets select -list @latches %co:+[Q] @latches %d;
