@@ -492,9 +492,15 @@ slang   l8-test, l8-ref,      Language and elaboration errors
 
 The product table is the default, and ``-DZR_CFG_TAPS_PROD`` selects the
 same file, so it is not a build of its own. At 52 lanes ``read_slang``
-needs more than 12 GB, which is why the full-size design has no Yosys
-check. The test and reference tables are checked by Yosys at 4 lanes only,
-which keeps the row near 400 s of processor time. Each log is written to
+needs more than 12 GB for the whole top, so the ``elab-units-52`` row runs
+the same check on each unit but zr_mimo alone at 52 lanes with the product
+table (about 300 s of processor time, 5.4 GB for zr_cpr). zr_mimo alone also
+needs more than 11 GB flat. ``make elab-mimo-52`` checks it at 52 lanes
+with its hierarchy kept, module by module, outside ``make test`` (about 9
+minutes and 10.3 GB). A loop between units or between the modules of
+zr_mimo is therefore found only at 4 and 8 lanes. The test and reference
+tables are checked by Yosys at 4 lanes only, which keeps the ``elab`` row
+near 400 s of processor time. Each log is written to
 ``build/elab/BUILD.log``.
 
 Mutants
