@@ -35,14 +35,22 @@ Function and performance
 ==================================== ================================================================
 Issue                                Reason
 ==================================== ================================================================
-Target 4 at 10 dB                    The BER lies 0.44 dB from the Gray 16QAM curve at 10 dB (``make
-                                     measure-ber``), and 0.41 dB with the reference formats, because
-                                     wrong ring decisions bias the blind RDE solution, the final step
-                                     still leaves misadjustment at this error power, and zr_cpr slips
-                                     there. A final step chosen from the error power is proposed, not
-                                     built.
-Target 4 at 18 dB                    The gap at 18 dB is 0.299 dB from 1,866 bit errors (``make
-                                     measure-ber``), so a run on another seed can miss it.
+Target 4 at 10 dB                    The BER lies 0.435 dB from the Gray 16QAM curve at 10 dB (``make
+                                     measure-ber MEASURE_LANES=52``), and 0.426 dB with the reference
+                                     formats, because wrong ring decisions bias the blind RDE
+                                     solution, the final step still leaves misadjustment at this
+                                     error power, and zr_cpr slips there. A final step chosen from
+                                     the error power is proposed, not built. ``make measure-ber`` and
+                                     ``test-measure-ber`` fail at 10 dB only above the listed 0.44
+                                     dB.
+Target 4 at 12 and 18 dB             The gaps at 12 and 18 dB are 0.294 and 0.288 dB (``make
+                                     measure-ber MEASURE_LANES=52``, 1,836 bit errors at 18 dB), so a
+                                     run on another seed can miss them.
+Target 4 at 8 lanes                  At 8 lanes the BER lies 0.55 dB from the curve at 10 dB (``make
+                                     measure-ber MEASURE_LANES=8``, 159,744 symbols per polarization,
+                                     4 quadrant changes in the settled half), so ``make measure-ber``
+                                     fails its 8-lane run at 10 dB only above 0.55 dB. The cause was
+                                     not analysed.
 Target 4 in double precision         The double-precision model misses it too (``make
                                      measure-bound``, taken at the final step of ``2^-7``), so the
                                      gap lies in the algorithm.
@@ -111,8 +119,37 @@ Monitor test rebuild                 The monitor tests rebuild each window of 4,
                                      block.
 Saturated amplitude LLR              The 16QAM rebuild of the outcome check does not flag a saturated
                                      amplitude LLR, as the QPSK rebuild does.
-Mutant survivors                     Rows 85 and 94 survive and row 86 is equivalent at 4 lanes, so
-                                     they are out of ``make test``. Row 01 is waived.
+Mutant survivors                     No mutant row is open. Row 01 is waived. Rows 17, 55 and 57 are
+                                     called equivalent by an argument only, and rows 69, 105, 106,
+                                     109, 114 and 115 are proved (Mutants), outside ``make test``.
+                                     The proof of row 109 takes three timing facts of its tiles from
+                                     the RTL and assumes the commit rule that ``zr_fe_chk`` asserts.
+                                     Row 69 is proved at 4 and 8 lanes, and at 52 lanes rests on the
+                                     repeated lane body.
+Yosys check of the full-size top     Yosys checks the whole top for latches, loops and driver faults
+                                     at 4 and 8 lanes only, because ``read_slang`` of the 52-lane top
+                                     passed 12 GB. At 52 lanes each unit is checked alone
+                                     (``elab-units-52``, and zr_mimo with its hierarchy kept by
+                                     ``make elab-mimo-52`` outside ``make test``), so a loop between
+                                     units or between the modules of zr_mimo is not looked for at 52
+                                     lanes. The test and reference tables are checked by Yosys at 4
+                                     lanes and by slang alone at 8 and 52 lanes.
+Out-of-range reads in Verilator      Verilator reads an element of an unpacked array past its end as
+                                     0, also with ``--x-assign unique``, so the Verilator benches
+                                     cannot show such a read. ``fe-gs-x`` checks zr_fe_gs in Icarus
+                                     Verilog for unknown outputs, and no other unit has such a bench.
+Reinit input of the zr_err bench     The zr_err unit bench of err-l4, err-l8 and err-l52 leaves
+                                     ``upd_reinit_done`` unconnected. It reads 0 only because that
+                                     bench starts from zero, and the Y reinit restart of zr_err is
+                                     not driven by these tests.
+Strobe after a reacquisition         ``zr_top_chk`` does not check the spacing of the strobe that
+                                     follows the strobe of a reacquisition clear. ``zr_tr_chk`` does.
+Checker errors under an error limit  A bound-checker assertion stops the run. With
+                                     ``+verilator+error+limit`` raised it only prints, and the
+                                     testbench still ends on ``TEST PASS``, because it does not count
+                                     these errors. No test of ``make test`` raises the limit.
+Mutant proofs outside CI             The eqy proofs of rows 69, 105, 106 and 114 and the miter of row
+                                     109 take 30 s to 6 minutes each and run outside ``make test``.
 Mutant rows that no longer apply     Rows 01, 07, 09, 10, 13, 14, 16, 17, 18, 42, 54, 55 and 57 are
                                      refused on this RTL, row 42 because its fault no longer builds.
                                      The slot files of the zr_fe dual path have no rows of their own.

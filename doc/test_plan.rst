@@ -692,7 +692,7 @@ rtl/mimo/zr_mimo_dot.v:term_constant()    Constant of the sign extensions,
                                           summed at elaboration
 rtl/mimo/zr_mimo_dot.v:tree_size()        Sizes the adder tree at elaboration
 rtl/mimo/zr_mimo_dot.v:tree_levels()      Sizes the adder tree at elaboration
-rtl/mimo/zr_mimo_group.v:tree_size()    Sizes the group tree at elaboration
+rtl/mimo/zr_mimo_group.v:tree_size()     Sizes the group tree at elaboration
 rtl/upd/zr_upd_coef.v:spike_value()       Rounds the reset spike at elaboration
 rtl/include/zr_slot_fn.vh:slot_lane()     Maps an update slot to its lane at
                                           elaboration

@@ -533,7 +533,7 @@ Run                Cells  Area (um2) Setup WC Setup BC Hold WC Hold BC DRC RTL  
 ``foe-est-pair``   7,859  965.9      304.5    1028.3   52.5    26.1    0   25b9d83 1       Pass
 ``foe-est-smp``    8,749  1056.4     460.2    1346.8   44.0    19.8    0   25b9d83 1       Pass
 ``foe-cordic``     13,184 1808.9     623.5    1208.5   46.7    18.1    0   5e345a7 1       Pass
-``foe-top``       9,161  1524.6     328.8    1025.5   22.4    12.9    0   25b9d83 1       Pass
+``foe-top``        9,161  1524.6     328.8    1025.5   22.4    12.9    0   25b9d83 1       Pass
 ``dmap``           31,070 3723.8     376.6    1068.2   58.5    24.2    0   ff3b5c3 1       Pass
 ``fe-smp``         1,643  195.9      897.9    1384.0   3.2     8.6     0   ec4943e earlier Pass
 ``err-amp``        4,314  531.6      437.5    1106.2   5.9     4.7     0   ec4943e earlier Pass
