@@ -43,15 +43,16 @@ tests.
 
 The accuracy figures come from the bit-accurate C model at 52 lanes with
 the reset settings and the product table, and the RTL matches the model in
-lockstep. Measured results gives the detail, Synthesis and static timing
+lockstep. `make test` runs the measurements of targets 1, 3 and 4 in full
+and fails when one misses, at 10 dB when the gap passes its listed 0.44 dB. Measured results gives the detail, Synthesis and static timing
 the synthesis and layout, and Known issues the reason for every miss.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
 | Target 1, output SNR loss of the product tap table | at most 0.4 dB | 0.02 dB, met | `make measure-target1` |
 | Target 2, feedback latency at 8 lanes | at most 16 cycles | 15 cycles, met | `make test-top-latency` |
-| Target 3, convergence from cold start and after a QPSK-to-16QAM commit | at most 262,144 symbols | 212,992 symbols from cold start and 138,240 after the commit, met | `make measure-conv` |
-| Target 4, BER gap to the Gray 16QAM curve on AWGN, 10 to 18 dB | at most 0.3 dB | 0.29, 0.25, 0.24 and 0.30 dB at 12 to 18 dB, met, and 0.44 dB at 10 dB, missed (the reference formats also miss 10 dB with 0.41 dB) | `make measure-ber` |
+| Target 3, convergence from cold start and after a QPSK-to-16QAM commit | at most 262,144 symbols | 214,016 symbols from cold start and 138,240 after the commit, met | `make measure-conv` |
+| Target 4, BER gap to the Gray 16QAM curve on AWGN, 10 to 18 dB | at most 0.3 dB | 0.294, 0.247, 0.238 and 0.288 dB at 12 to 18 dB, met, and 0.435 dB at 10 dB, missed (the reference formats also miss 10 dB with 0.426 dB). At 8 lanes 0.55 dB at 10 dB, missed | `make measure-ber MEASURE_LANES=52` |
 | Lockstep of the RTL with the C model, 8 lanes | bit-exact | bit-exact in every top-level scenario | `make test-top-*` |
 | Lockstep at 52 lanes, product table | bit-exact, outcome check passes | bit-exact over 4,289 cycles, X 16.79 dB and Y 16.99 dB against the floor of 16.5 dB, met | `make lockstep-52` |
 | Formal proofs: tap snapshot, commit atomicity with reacquisition at any time, host port refusals, FEC port order and continuity, reset release, tap saturation without wrap | proved | proved by k-induction at 4 lanes (commit also at 8, tap saturation at 8 on a one-bit tap and a 16-bit centre tap) | `make test-formal-*` |
@@ -81,17 +82,21 @@ the synthesis and layout, and Known issues the reason for every miss.
 ## Build and test
 
 You run the tests with `make test`. It runs Verilator and Verible lint at
-4, 8 and 52 lanes, slang elaboration with every tap table, the unit tests,
-the formal proofs, the mutant rows, line and branch coverage, the smoke
-tests of the measurements and of the tap search, and the top-level tests at
-8 lanes, and closes with a line `N passed, N failed`. The tests listed in
+4, 8 and 52 lanes, the Yosys check for latches, combinational loops and
+driver faults (the whole top at 4 and 8 lanes, each unit but zr_mimo at 52
+lanes) and slang elaboration of the other builds, the unit tests, the
+formal proofs, the mutant rows, line and branch coverage, the measurements
+of targets 1, 3 and 4, the smoke tests of the tap search, and the top-level
+tests at 8 lanes, and closes with a line `N passed, N failed`. The tests listed in
 `dv/known_issues.txt` are reported but do not fail the run. A single test
-runs as `make test-NAME`. `.ci/run` installs ccache from Debian and the
-Python packages, and calls `make test`.
+runs as `make test-NAME`. `.ci/run` installs ccache and Icarus Verilog
+from Debian where they are missing and the Python packages, and calls
+`make test`.
 
-The tools are Verilator 5.052, slang, Verible, gcc, ccache, GNU make,
-Python 3 with NumPy and SciPy, and SymbiYosys with Yosys and Yices. A
-top-level bench build needs about 4 GB for its largest compile job.
+The tools are Verilator 5.052, Icarus Verilog, slang, Verible, gcc, ccache,
+GNU make, Python 3 with NumPy and SciPy, and SymbiYosys with Yosys and
+Yices. A top-level bench build needs about 4 GB for its largest compile
+job, and the 8-lane Yosys check 5.7 GB.
 
 These targets run outside `make test`:
 
@@ -103,6 +108,8 @@ These targets run outside `make test`:
 | `make lockstep-52` | 52-lane lockstep with the product table |
 | `make ga` | Genetic search of the tap widths |
 | `make mutants-all` | Every mutant row, also those left out of `make test` |
+| `make test-mutant-eqy-NN`, `make test-mutant-miter-109` | Equivalence proofs of the mutant rows that survive |
+| `make elab-mimo-52` | Yosys check of zr_mimo at 52 lanes |
 | `make pnr`, `make pnr-<run>`, `make pnr-smoke` | Layout on ASAP7, one run, and the smoke test with routed netlists |
 
 ## Layout
