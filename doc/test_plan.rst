@@ -496,7 +496,7 @@ needs more than 12 GB for the whole top, so the ``elab-units-52`` row runs
 the same check on each unit but zr_mimo alone at 52 lanes with the product
 table (about 300 s of processor time, 5.4 GB for zr_cpr). zr_mimo alone also
 needs more than 11 GB flat. ``make elab-mimo-52`` checks it at 52 lanes
-with its hierarchy kept, module by module, outside ``make test`` (about 9
+with its hierarchy kept, module by module, outside ``make test`` (about 10
 minutes and 10.3 GB). A loop between units or between the modules of
 zr_mimo is therefore found only at 4 and 8 lanes. The test and reference
 tables are checked by Yosys at 4 lanes only, which keeps the ``elab`` row

@@ -45,7 +45,7 @@ TESTS += elab-units-52
 test-elab-units-52:
 	@$(MAKE) --no-print-directory elab-units-52 && echo "TEST PASS elab-units-52"
 
-# zr_mimo at 52 lanes with its hierarchy kept, outside make test: 9 minutes
+# zr_mimo at 52 lanes with its hierarchy kept, outside make test: 10 minutes
 # and 10.3 GB. Each module is checked alone, so a loop through two of its
 # modules is left to the 4- and 8-lane runs.
 .PHONY: elab-mimo-52
