@@ -33,7 +33,7 @@ TESTS += mutant-rows $(addprefix mutant-,$(MUTANT_CI))
 # match a pattern left unmatched. The proofs take minutes of eqy each, so
 # they stay out of make test.
 MUTANT_EQY := 105:4:zr_tr_farrow_pair,zr_tr_dual_slot 106:4:zr_fe_dc,zr_fe_gs
-MUTANT_EQY += 114:4:zr_foe_est_smp 115:4:zr_mimo_dot/u_group+g_level+dot_csa
+MUTANT_EQY += 114:4:zr_foe_est_smp
 MUTANT_EQY_IDS := $(foreach proof,$(MUTANT_EQY),$(firstword $(subst :, ,$(proof))))
 mutant_comma := ,
 mutant_eqy_args = $(subst $(mutant_comma), ,$(wordlist 2,3,$(subst :, ,$(filter $(1):%,$(MUTANT_EQY)))))
@@ -41,6 +41,27 @@ mutant_eqy_args = $(subst $(mutant_comma), ,$(wordlist 2,3,$(subst :, ,$(filter 
 .PHONY: $(addprefix test-mutant-eqy-,$(MUTANT_EQY_IDS))
 $(addprefix test-mutant-eqy-,$(MUTANT_EQY_IDS)): test-mutant-eqy-%:
 	@bash dv/mutants/prove.sh $* $(call mutant_eqy_args,$*)
+
+# Row 115 moves values between the sum and carry nodes of the compressor
+# trees of zr_mimo_dot, so it is proved by lemmas on the trees instead: every
+# level keeps the sum of the level below, in the product and in the copy, for
+# each accumulator width
+.PHONY: test-mutant-sum-115 test-mutant-sum-sound
+test-mutant-sum-115:
+	@bash dv/mutants/prove_tree_sum.sh 115
+
+# Check the lemmas on a copy whose carry drops its top bit: a group lemma
+# must fail with a counterexample
+MUTANT_SUM_OLD := assign value = {(a & b) | (a & c) | (b & c), 1'b0};
+MUTANT_SUM_NEW := assign value = {1'b0, (a[ACC_W-3:0] & b[ACC_W-3:0]) | (a[ACC_W-3:0] & c[ACC_W-3:0]) | (b[ACC_W-3:0] & c[ACC_W-3:0]), 1'b0};
+test-mutant-sum-sound:
+	@mkdir -p $(BUILD); TREE_SUM_SIDES=gate TREE_SUM_TABLES=prod bash dv/mutants/prove_tree_sum.sh sound \
+	  rtl/mimo/zr_mimo_group.v "$(MUTANT_SUM_OLD)" "$(MUTANT_SUM_NEW)" > $(BUILD)/mutant-sum-sound.out 2>&1; \
+	  cat $(BUILD)/mutant-sum-sound.out; \
+	  if grep -q "lemma .* (group .*) not proved" $(BUILD)/mutant-sum-sound.out \
+	    && grep -q "abc: SATISFIABLE" $(BUILD)/mutant-sum-sound.out; then \
+	    echo "TEST PASS: mutant-sum-sound, a carry without its top bit fails a group lemma"; \
+	  else echo "TEST FAIL: mutant-sum-sound, the broken carry was not shown to fail"; exit 1; fi
 
 .PHONY: mutants-all mutants-draw test-mutant-rows $(addprefix test-mutant-,$(MUTANT_IDS))
 
