@@ -386,6 +386,72 @@ properties also run in simulation as the concurrent assertions on
 ``fec_vld`` and ``fec_idx`` in ``zr_top_chk``, which the top-level testbench
 binds into zr_top, together with the fixed sideband delay of each unit.
 
+Compressor trees of zr_mimo
+---------------------------
+
+The tree proof (``make test-mutant-sum-115``) shows that the 3:2 compressor
+trees of zr_mimo_dot keep the sum of their inputs modulo ``2^ACC_W``. It
+runs on the product and on a copy with mutant row 115, which swaps the sum
+and carry nodes of every compressor in zr_mimo_group, and so shows that the
+row is equivalent. It uses Yosys and ABC rather than sby. SAT alone does not
+decide the sum of even one group tree within 10 minutes, whereas SAT
+sweeping (``&fraig``, then ``iprove``) proves each compressor on its own and
+takes seconds.
+
+The wrapper ``dv/mutants/zr_mimo_tree_sum.sv`` holds one zr_mimo_dot and
+reads the nodes of its trees by hierarchical name. The script
+``dv/mutants/prove_tree_sum.sh`` cuts level 0 of every tree into free values
+in every cycle: the 48 terms of each of the 7 groups, and the 36 inputs of
+the tree in zr_mimo_dot (the 35 group output registers and the constant).
+The lemmas therefore hold for any product, constant and register contents,
+and the rest of the design depends only on ``ACC_W``. Each lemma is an
+output of the wrapper. A run passes only when the sweep reduces all 52
+outputs to the constant 0 and ``iprove`` then reports them unsatisfiable.
+
+============== ================================================================
+Lemma          Statement
+============== ================================================================
+shape          ``ACC_W`` and the sizes of the RTL match the wrapper: 48 terms,
+               6 levels and 5 outputs in every group, 36 tree inputs, 8 tree
+               levels and 2 nodes at the last level.
+group level    For each of the 6 levels of each of the 7 groups, the two
+               outputs of every compressor add up to its three inputs modulo
+               ``2^ACC_W``, and every node passed on keeps its value.
+tree level     The same for each of the 8 levels of the tree in zr_mimo_dot.
+final adder    ``dot_total`` is the sum of the two nodes of the last level.
+============== ================================================================
+
+Every node of a level belongs to exactly one compressor or pass, so each
+level has the sum of the level below. The group output registers copy the
+last group level, and the tree starts from them and ``CONST_TERM``. So in
+both designs ``dot_total`` equals ``CONST_TERM`` plus the sum of the 336
+terms of the previous cycle, modulo ``2^ACC_W``. Row 115 changes only which
+node of a compressor holds the sum. The terms, the constant, the registers
+and the rounding stage are the same logic in both designs, so with the same
+contents of the input registers they give the same ``dot_z`` two cycles
+later. This chaining of the lemmas through the registers is the argument
+above and not part of the tool run.
+
+The script runs three configurations, one for each accumulator width. No
+other parameter reaches the cut trees, and zr_mimo_dot has no lane
+parameter, so 4, 8 and 52 lanes use the same modules.
+
+=========== =========== =============== ===================================
+Tap table   Filter pair ``ACC_W``       Run
+=========== =========== =============== ===================================
+product     0 and 1     32              product, pair 0
+test        0           33              test, pair 0
+test        1           34              reference, pair 0
+reference   0 and 1     34              reference, pair 0
+=========== =========== =============== ===================================
+
+A full run proves 52 lemmas in each of 6 runs (the product and the copy, 3
+tables) in 445 s of wall time and 882 s of processor time, two runs of one
+thread at a time, with 1.6 GB per run, measured on a shared machine. It is not part of ``make test``.
+``make test-mutant-sum-sound`` applies a carry that drops its top bit to a
+copy of zr_mimo_group and passes only when ABC finds a counterexample to a
+group lemma, so run it after any change of the wrapper or the script.
+
 Cover runs
 ----------
 

@@ -176,11 +176,13 @@ zr_fe_dc. With ``sby``, the partition ``group_s3`` of that row fails.
 a partition that is not equivalent, so run it after any change of the
 harness.
 
-A row whose fault moves values between named nets, such as row 115, gives
-its module as ``module/pattern+pattern`` in ``MUTANT_EQY``. The module is
-then flattened, and the nets whose names contain a pattern are left
-unmatched on both sides, so that only the nets outside them are cut.
-``MUTANT_EQY`` is not part of ``make test``.
+A row whose fault moves values between named nets can give its module as
+``module/pattern+pattern`` in ``MUTANT_EQY``. The module is then flattened,
+and the nets whose names contain a pattern are left unmatched on both sides,
+so that only the nets outside them are cut. ``MUTANT_EQY`` is not part of
+``make test``. Row 115 moves values between the nodes of the compressor
+trees of zr_mimo, and eqy did not finish it in this form, so it is proved
+by ``make test-mutant-sum-115`` instead.
 
 The copy takes the model and channel libraries of the tree (``build/model``
 and ``build/chan``) with their file times, under the lock that guards their
@@ -335,7 +337,7 @@ ID    Class     Unit     File                     Fault              Test       
 112   datapath  fe-dual  fe/zr_fe_dual_tap.v      swap + and -       fe-l4               12    15    killed
 113   control   mimo     mimo/zr_mimo_group.v     swap + and -       mimo-l4-test        51    69    killed
 114   control   foe      foe/zr_foe_est_smp.v     change comparison  foe-l4              9     13    equivalent
-115   control   mimo     mimo/zr_mimo_group.v     change comparison  mimo-l4-test        50    72    survived
+115   control   mimo     mimo/zr_mimo_group.v     change comparison  mimo-l4-test        50    72    equivalent
 116   control   foe      foe/zr_foe_est_smp.v     change comparison  foe-l4              8     13    killed
 117   control   tr-dual  tr/zr_tr_dual_slot.v     invert condition   tr-l4               18    31    killed
 118   datapath  foe      foe/zr_foe_est_smp.v     off by one         foe-l4              8     13    killed
@@ -478,7 +480,8 @@ Rows that are not killed
 
 Row 01 is waived, one of the two waivers allowed. The survivors 86, 94,
 105, 106, 109, 114 and 115 stay out of ``MUTANT_CI``. Rows 105, 106 and 114 are
-proved equivalent with the harness of Running (``make test-mutant-eqy-NN``).
+proved equivalent with the harness of Running (``make test-mutant-eqy-NN``),
+and row 115 with the proof of Formal proofs, Compressor trees of zr_mimo.
 Every other equivalence claim below rests on the reason given, and rows 94
 and 109 are open. A fault that gives a register another reset value is not
 proved by the harness as it stands, because eqy cuts both designs at that
@@ -547,15 +550,12 @@ Row  Status      Reason
      (proved)    zr_foe_est_smp, for the same reason as row 105. ``make
                  test-mutant-eqy-114`` proves zr_foe_est_smp equivalent (69
                  partitions, 32 s).
-115  Survived    It swaps the sum and the carry outputs of each 3:2 compressor in
-                 zr_mimo_group. Every compressor of the tree in zr_mimo_dot keeps
-                 the sum of its inputs modulo ``2^ACC_W`` and the final adder adds the
-                 last two nodes, so the total does not depend on the position of a
-                 node and the filter output is unchanged. The registers inside the
-                 tree do change, so ``make test-mutant-eqy-115`` flattens
-                 zr_mimo_dot and leaves the nets of the groups and of the tree
-                 unmatched. The partition of ``dot_total`` then holds both trees
-                 with their products, beside about a thousand bit partitions of the
-                 input registers. The proof did not get to run to its end, so the
-                 row has no proof and rests on the reason given.
+115  Equivalent  It swaps the sum and the carry outputs of each 3:2 compressor in
+     (proved)    zr_mimo_group. Every compressor keeps the sum of its inputs
+                 modulo ``2^ACC_W`` in either order, so ``dot_total`` and the
+                 filter output are unchanged, while the registers inside the
+                 tree hold other values. ``make test-mutant-sum-115`` proves
+                 this with the lemmas of Formal proofs, Compressor trees of
+                 zr_mimo, for the product and the copy at ``ACC_W`` 32, 33 and
+                 34 (6 runs, 445 s).
 ==== =========== ==================================================================

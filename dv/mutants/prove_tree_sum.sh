@@ -9,6 +9,9 @@ limit=${TREE_SUM_TIMEOUT:-600}
 out=build/mutants
 mkdir -p "$out"
 
+# Keep each run on one core, so that two runs share two cores
+export YOSYS_MAX_THREADS=1
+
 # Take the fault from the row, or from the arguments for a harness check
 if [ $# -ge 4 ]; then
   file=$2
@@ -87,7 +90,7 @@ prove() {
   local dir="$work/$side/rtl"
   local log="$out/sum-$id-$tag.log"
   cat >"$work/$tag.ys" <<EOF
-read_slang -DZR_CFG_LANES=4 $define -I $dir/include $dir/mimo/zr_mimo_group.v $dir/mimo/zr_mimo_dot.v $harness --top zr_mimo_tree_sum -G FILT_PAIR=$pair
+read_slang --threads 1 -DZR_CFG_LANES=4 $define -I $dir/include $dir/mimo/zr_mimo_group.v $dir/mimo/zr_mimo_dot.v $harness --top zr_mimo_tree_sum -G FILT_PAIR=$pair
 hierarchy -top zr_mimo_tree_sum
 proc
 flatten
@@ -113,23 +116,24 @@ EOF
   cat "$log.abc" >>"$log"
   verdict=$(grep -m1 -E "SATISFIABLE|UNDECIDED|rror" "$log.abc")
   rm -f "$log.abc"
-  if [[ "$verdict" == UNSATISFIABLE* ]]; then
-    echo "mutant-sum-$id: $tag every lemma holds"
-    return 0
-  fi
-
-  # List the lemmas that the sweep did not reduce to 0
+  # Require all 52 lemma outputs to be swept to the constant 0 as well
+  local outputs=0 proved=0 index=0 literal
   if [ -f "$work/$tag-swept.aig" ]; then
     read -r _ _ _ _ outputs _ < <(head -1 "$work/$tag-swept.aig")
-    index=0
     while read -r literal; do
-      if [ "$literal" != "0" ]; then
+      if [ "$literal" = "0" ]; then
+        proved=$((proved + 1))
+      else
         echo "mutant-sum-$id: $tag lemma $index ($(lemma_name "$index")) not proved"
       fi
       index=$((index + 1))
     done < <(head -n $((outputs + 1)) "$work/$tag-swept.aig" | tail -n "$outputs")
   fi
-  echo "mutant-sum-$id: $tag abc: ${verdict:-no verdict}"
+  if [[ "$verdict" == UNSATISFIABLE* ]] && [ "$outputs" -eq 52 ] && [ "$proved" -eq 52 ]; then
+    echo "mutant-sum-$id: $tag every lemma holds (52 of 52)"
+    return 0
+  fi
+  echo "mutant-sum-$id: $tag abc: ${verdict:-no verdict}, $proved of $outputs lemmas proved"
   return 1
 }
 
