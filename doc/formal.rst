@@ -1,7 +1,9 @@
 Formal proofs
 =============
 
-The properties below are proved with SymbiYosys at small sizes.
+The properties below are proved with SymbiYosys at small sizes. The
+compressor trees of zr_mimo (see the section of that name) are proved with
+Yosys and ABC.
 
 - The host sees tap snapshots that are never torn.
 - A stored tap saturates and never wraps, and every clipped update raises
