@@ -119,13 +119,15 @@ Monitor test rebuild                 The monitor tests rebuild each window of 4,
                                      block.
 Saturated amplitude LLR              The 16QAM rebuild of the outcome check does not flag a saturated
                                      amplitude LLR, as the QPSK rebuild does.
-Mutant survivors                     No mutant row is open. Row 01 is waived. Rows 17, 55 and 57 are
-                                     called equivalent by an argument only, and rows 69, 105, 106,
-                                     109, 114 and 115 are proved (Mutants), outside ``make test``.
-                                     The proof of row 109 takes three timing facts of its tiles from
-                                     the RTL and assumes the commit rule that ``zr_fe_chk`` asserts.
-                                     Row 69 is proved at 4 and 8 lanes, and at 52 lanes rests on the
-                                     repeated lane body.
+Mutant survivors                     Every mutant row that applies to this RTL is killed, proved
+                                     equivalent or waived. Row 01 is waived, and rows 69, 105, 106,
+                                     109, 114 and 115 are proved (Mutants). The proof of row 109
+                                     takes three timing facts of its tiles from the RTL and assumes
+                                     the commit rule that ``zr_fe_chk`` asserts. The lemmas of row
+                                     115 are joined into the equivalence of ``dot_total`` by a
+                                     written argument, and the wiring between a group and the tree is
+                                     read from the RTL. Row 69 is proved at 4 and 8 lanes, and at 52
+                                     lanes rests on the repeated lane body.
 Yosys check of the full-size top     Yosys checks the whole top for latches, loops and driver faults
                                      at 4 and 8 lanes only, because ``read_slang`` of the 52-lane top
                                      passed 12 GB. At 52 lanes each unit is checked alone
@@ -148,8 +150,9 @@ Checker errors under an error limit  A bound-checker assertion stops the run. Wi
                                      ``+verilator+error+limit`` raised it only prints, and the
                                      testbench still ends on ``TEST PASS``, because it does not count
                                      these errors. No test of ``make test`` raises the limit.
-Mutant proofs outside CI             The eqy proofs of rows 69, 105, 106 and 114 and the miter of row
-                                     109 take 30 s to 6 minutes each and run outside ``make test``.
+Mutant proofs outside CI             The eqy proofs of rows 69, 105, 106 and 114, the miter of row
+                                     109 and the tree proof of row 115 take 30 s to 15 minutes of
+                                     processor time each and run outside ``make test``.
 Mutant rows that no longer apply     Rows 01, 07, 09, 10, 13, 14, 16, 17, 18, 42, 54, 55 and 57 are
                                      refused on this RTL, row 42 because its fault no longer builds.
                                      The slot files of the zr_fe dual path have no rows of their own.
