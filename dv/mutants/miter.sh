@@ -26,17 +26,7 @@ mkdir -p "$work"
 cp -r rtl "$work/product"
 cp -r rtl "$work/mutant"
 cp "dv/formal/$sby_file" dv/formal/*_miter_fv.sv "$work/"
-if ! OLD="$old" NEW="$new" python3 - "$work/mutant/${file#rtl/}" <<'PY'; then
-import os
-import sys
-path = sys.argv[1]
-text = open(path).read()
-old, new = os.environ["OLD"], os.environ["NEW"]
-if text.count(old) != 1:
-    print(f"mutant: old text found {text.count(old)} times in {path}, expected once")
-    sys.exit(1)
-open(path, "w").write(text.replace(old, new))
-PY
+if ! OLD="$old" NEW="$new" python3 dv/mutants/apply.py "$work/mutant/${file#rtl/}"; then
   echo "TEST FAIL: mutant-miter-$id could not be applied"
   exit 1
 fi

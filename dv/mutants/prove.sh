@@ -24,17 +24,7 @@ trap "${MUTANT_KEEP:+:} rm -rf \"$work\"" EXIT
 mkdir -p "$work/gold" "$work/gate"
 cp -r rtl "$work/gold/"
 cp -r rtl "$work/gate/"
-if ! OLD="$old" NEW="$new" python3 - "$work/gate/$file" <<'EOF'; then
-import os
-import sys
-path = sys.argv[1]
-text = open(path).read()
-old, new = os.environ["OLD"], os.environ["NEW"]
-if text.count(old) != 1:
-    print(f"mutant: old text found {text.count(old)} times in {path}, expected once")
-    sys.exit(1)
-open(path, "w").write(text.replace(old, new))
-EOF
+if ! OLD="$old" NEW="$new" python3 dv/mutants/apply.py "$work/gate/$file"; then
   echo "TEST FAIL: mutant-eqy-$id could not be applied"
   exit 1
 fi

@@ -41,18 +41,7 @@ done
 export CCACHE_DIR="${CCACHE_DIR:-$PWD/build/ccache}"
 
 # Apply the fault by its exact old text
-if ! OLD="$old" NEW="$new" python3 - "$work/$file" <<'EOF'; then
-import os
-import sys
-path = sys.argv[1]
-text = open(path).read()
-old, new = os.environ["OLD"], os.environ["NEW"]
-count = text.count(old)
-if count != 1:
-    print(f"mutant: old text found {count} times in {path}, expected once")
-    sys.exit(1)
-open(path, "w").write(text.replace(old, new))
-EOF
+if ! OLD="$old" NEW="$new" python3 dv/mutants/apply.py "$work/$file"; then
   echo "TEST FAIL: mutant-$id could not be applied"
   exit 1
 fi
