@@ -72,8 +72,6 @@ Coverage of zr_mimo                  zr_mimo reaches 39.3 % of lines without the
                                      its functions read the tap table at elaboration only.
 Cost of coverage                     The time that coverage adds to ``make test`` is estimated from
                                      one test, not timed.
-CI run time on 2 cores               ``.ci/run`` was not timed on 2 cores on this release. Its own
-                                     estimate from the processor time of each row is 3,927 s.
 Long runs                            The top-level lockstep runs are 2,000 to 20,000 cycles, so the
                                      convergence and BER targets are measured on the model only.
 Older measurements                   The figures of ``make measure-amp``, ``make measure-bound``,

@@ -56,12 +56,13 @@ the synthesis and layout, and Known issues the reason for every miss.
 | Lockstep of the RTL with the C model, 8 lanes | bit-exact | bit-exact in every top-level scenario | `make test-top-*` |
 | Lockstep at 52 lanes, product table | bit-exact, outcome check passes | bit-exact over 4,289 cycles, X 16.79 dB and Y 16.99 dB against the floor of 16.5 dB, met | `make lockstep-52` |
 | Formal proofs: tap snapshot, commit atomicity with reacquisition at any time, host port refusals, FEC port order and continuity, reset release, tap saturation without wrap | proved | proved by k-induction at 4 lanes (commit also at 8, tap saturation at 8 on a one-bit tap and a 16-bit centre tap) | `make test-formal-*` |
+| Mutant rows (deliberate test bugs on a copy) | every survivor killed or proved equivalent, at most two waived | the rows in `make test` are killed there, the others were killed when last run, proved equivalent (rows 69, 105, 106, 109, 114 and 115) or waived (row 01) | `make mutants-all`, `make test-mutant-eqy-NN`, `make test-mutant-miter-109`, `make test-mutant-sum-115` |
 | Line and branch coverage by the top-level tests | 90 % | 99.3 % of lines and 98.6 % of branches with 14 listed exclusion rows (97.3 % and 97.0 % without), met, and 41 of 41 cover-point bins hit | `make coverage` |
 | Static timing before placement, ASAP7 slow corner | 2,080 ps, 208 ps left | every unit meets 2,080 ps and keeps more than 208 ps (zr_fe whole 220.0 ps), and every tile meets it with 208 ps left except the zr_fe Gram-Schmidt tile alone (66.8 ps, 384.8 ps inside zr_fe), all on the RTL before the registered tile boundaries of this release, which were not timed again | `make sta-<unit>` |
 | Synthesis at 52 lanes | every unit | zr_csr, zr_win and zr_err (836,601 cells together) and six tiles meet 2,080 ps. The other units have no figure, so the block has no cell count | `make synth` |
 | Layout, ASAP7 | every run passes | foe-top (the first parent to pass), dmap and the five zr_foe tiles pass on this release. 11 tile and block runs passed on earlier RTL and wait to be laid out again, and the other nine parents were not run, missed | `make pnr` |
 | Tap search | 500 generations | 256 of 500 generations, not finished. The product table (876 fractional bits, 758 stored bits per part, against 1,260 and 1,344) was picked at generation 44 as the cheapest admissible table whose 8-lane runs keep 0.15 dB over the test floor. The checkpoint holds an admissible table of 687 bits that was not run on the top-level tests | `make ga`, `make measure-target1` |
-| CI run time | 30 minutes on 8 cores, under 90 on 2 | 1,065 s on 8 cores with an empty compiler cache and nothing beside it (6,251 s of processor time), on the tree before the last fixes of the mutant row 99, the path of err-reset-l4 and two coverage rows. Not timed on 2 cores: the run estimates 3,927 s there, which is not a measurement | `.ci/run` |
+| CI run time | 30 minutes on 8 cores, under 90 on 2 | 1,089 s on 8 cores (6,824 s of processor time) and 3,094 s on 2 cores (`taskset`, 5,956 s of processor time), each with an empty HOME and compiler cache in a fresh clone, met | `.ci/run` |
 
 ## Documents
 
