@@ -37,7 +37,6 @@ module zr_cpr_search #(
   reg [LINE_W-1:0] line_q;
   // verilator lint_on UNUSEDSIGNAL
   wire [BEAT_W-1:0] beat_sums;
-  reg [BEATS-1:0] line_vld_q;
   integer n;
   integer t;
   integer m;
@@ -67,14 +66,6 @@ module zr_cpr_search #(
     line_q <= {line_q[LINE_W-BEAT_W-1:0], beat_sums};
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      line_vld_q <= {BEATS{1'b0}};
-    end else begin
-      line_vld_q <= {line_vld_q[BEATS-2:0], search_vld};
-    end
-  end
-
   // Gather the window of each group of the middle beat, the terms in the
   // order of their groups
   genvar gn;
@@ -83,6 +74,23 @@ module zr_cpr_search #(
     for (gn = 0; gn < GROUPS; gn = gn + 1) begin : g_group
       wire [TERMS*TERM_W-1:0] group_terms;
       wire [TERMS-1:0] group_vld;
+      // The window of a group covers only some of the beats.
+      // verilator lint_off UNUSEDSIGNAL
+      reg [BEATS-1:0] line_vld_q;
+      // verilator lint_on UNUSEDSIGNAL
+
+      // Give every group its own valid line, and keep synthesis from merging
+      // the copies. A shared line would drive the valid inputs of all groups
+      // of a beat from one net, 339 pins at 52 lanes, which synthesis leaves
+      // unbuffered.
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          line_vld_q <= {BEATS{1'b0}};
+        end else begin
+          line_vld_q <= {line_vld_q[BEATS-2:0], search_vld};
+        end
+      end
 
       for (gw = 0; gw < TERMS; gw = gw + 1) begin : g_term
         localparam integer OFFSET = gn + gw - WIN_HALF + AHEAD * GROUPS;
