@@ -145,7 +145,7 @@ zr_mimo ``sta-mimo-top`` 37,681     608.6       965.0       current
 zr_err  ``sta-err``      71,727     385.7       385.7       d2082da
 zr_upd  ``sta-upd-top``  68,482     631.1       857.0       ada3ac7
 zr_foe  ``sta-foe``      169,433    318.6       352.7       3206ee3
-zr_cpr  ``sta-cpr``      40,720     454.8       542.6       ec4943e
+zr_cpr  ``sta-cpr``      40,818     560.2       560.2       4ba345f
 zr_dmap ``sta-dmap``     28,753     785.3       785.3       13fe1e8
 zr_mon  ``sta-mon``      85,670     282.6       397.4       a4502ca
 ======= ================ ========== =========== =========== =======
@@ -197,12 +197,12 @@ Target                   Cells   Area    Flops    Worst   Between   RTL      Syn
 ``sta-upd-reinit``       71,990  9242.9  4,443    met     422.6     current
 ``sta-upd-top``          68,482  12309.2 22,793   631.1   857.0     ada3ac7  12 min, 1.6 GB
 ``sta-err``              71,727                   385.7   385.7     d2082da  9 min, 712 MB
-``sta-cpr-metric``       31,588  3647.6  1,055    471.8   815.3     current  3 min
-``sta-cpr-search-group`` 62,499  8087.1  2,597    413.7   716.2     current  4 min
+``sta-cpr-metric``       31,511  3647.5  1,076    773.5   773.5     4ba345f  4 min
+``sta-cpr-search-group`` 62,499  8087.1  2,597    413.7   716.2     4ba345f  5 min
 ``sta-cpr-unwrap``       13,977  1682.2  592      495.1   597.9     40b08c1  19 min
-``sta-cpr-sincos``       1,440                    650.3             current
-``sta-cpr-derot``        5,752                    632.6   991.3     current
-``sta-cpr``              40,720  11125.7 25,789   454.8   542.6     ec4943e  1 min
+``sta-cpr-sincos``       1,440                    650.3             4ba345f
+``sta-cpr-derot``        5,752                    632.6   991.3     4ba345f
+``sta-cpr``              40,818  11251.1 26,239   560.2   560.2     4ba345f  1 min
 ======================== ======= ======= ======== ======= ========= ======== ==============
 
 ``sta-win`` and ``sta-win-comp`` run at 8 lanes. The rows marked prod
@@ -273,24 +273,29 @@ commit. No run of this table was repeated at a higher limit. The last column
 gives the time of Yosys and ABC and the largest memory sample where it was
 recorded.
 
-=============== ======== =========== ========================= ==================
-Run             Cells    Worst slack Target                    Synthesis
-                         (ps)
-=============== ======== =========== ========================= ==================
-``csr``         10,897   989.7       ``sta-csr``               1 min, 348 MB
-``win``         639,063  685.7       ``sta-win``               3 min, 1.8 GB
-``err``         186,641  768.2       ``sta-err``               19 min, 3.9 GB
-``fe-dc``       24,056   1191.0      ``sta-fe-dc``             4 min, 0.6 GB
-``fe-gain``     250,601  706.1       ``sta-fe-gain``           18 min, 3.1 GB
-``fe-slot-smp`` 3,902    1080.5      ``sta-fe-slot-smp``       70 s
-``fe-slot-tap`` 11,068   860.9       ``sta-fe-slot-tap``       80 s
-``fe-slot-gs``  7,295    803.9       ``sta-fe-slot-gs``        40 s
-``tr-slot``     12,709   800.4       ``sta-tr-slot``           90 s
-``fe-gs``       Stopped              ``sta-fe-gs``             30 min, 6,448 MB
-``tr-ted``      Stopped              ``sta-tr-ted``            7 min, 6,305 MB
-``tr-farrow``   Stopped              ``sta-tr-farrow``         18 min, 6,058 MB
-``dmap``        Stopped              ``sta-dmap``              12 min, 6,308 MB
-=============== ======== =========== ========================= ==================
+==================== ======== =========== ========================= ==================
+Run                  Cells    Worst slack Target                    Synthesis
+                              (ps)
+==================== ======== =========== ========================= ==================
+``csr``              10,897   989.7       ``sta-csr``               1 min, 348 MB
+``win``              639,063  685.7       ``sta-win``               3 min, 1.8 GB
+``err``              186,641  768.2       ``sta-err``               19 min, 3.9 GB
+``fe-dc``            24,056   1191.0      ``sta-fe-dc``             4 min, 0.6 GB
+``fe-gain``          250,601  706.1       ``sta-fe-gain``           18 min, 3.1 GB
+``fe-slot-smp``      3,902    1080.5      ``sta-fe-slot-smp``       70 s
+``fe-slot-tap``      11,068   860.9       ``sta-fe-slot-tap``       80 s
+``fe-slot-gs``       7,295    803.9       ``sta-fe-slot-gs``        40 s
+``tr-slot``          12,709   800.4       ``sta-tr-slot``           90 s
+``fe-gs``            Stopped              ``sta-fe-gs``             30 min, 6,448 MB
+``tr-ted``           Stopped              ``sta-tr-ted``            7 min, 6,305 MB
+``tr-farrow``        Stopped              ``sta-tr-farrow``         18 min, 6,058 MB
+``dmap``             Stopped              ``sta-dmap``              12 min, 6,308 MB
+``cpr-metric``       42,583   749.6       ``sta-cpr-metric``        2 min, 1.8 GB
+``cpr-search-group`` 60,932   634.2       ``sta-cpr-search-group``  90 s, 1.4 GB
+``cpr-sincos``       1,322    749.6       ``sta-cpr-sincos``        20 s, 133 MB
+``cpr-derot``        9,942    845.9       ``sta-cpr-derot``         30 s, 207 MB
+``cpr``              201,763  657.0       ``sta-cpr``               10 min, 4.5 GB
+==================== ======== =========== ========================= ==================
 
 Every run that finished met 2,080 ps. The four stopped runs went past
 6,000 MB in ABC, and none of their top modules contains a module that could
