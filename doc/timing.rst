@@ -337,25 +337,31 @@ Running the layout
 ------------------
 
 The targets are not part of ``make test`` and need the same tools as
-synthesis. Run one layout at a time, because detailed routing of a parent
-can take most of the memory of the machine.
+synthesis. ``make pnr`` lays out every run of the tables under Runs, each
+after the runs of its tiles, and fails unless every run passes. Run it from
+a clean checkout with ``FLOW_HOME`` set::
+
+    make pnr
 
 ========================== =====================================================
 Target                     Action
 ========================== =====================================================
+``pnr``                    Lay out every run after its tiles, write the
+                           abstracts, simulate the reset, and print one line
+                           per run and a verdict
+``pnr-graph-<run>``        Lay out one run after the runs of its tiles, as
+                           ``make pnr`` does, without the summary
+``pnr-<run>``              Lay out one run into ``build/pnr/<run>``, check it
+                           and print its line. It does not lay out its tiles.
 ``pnr-synth-<run>``        Synthesize one run with the flow and print its cell
                            count
-``pnr-<run>``              Lay out one run into ``build/pnr/<run>``, check it
-                           and print its line
-``pnr``                    Lay out every run, the tiles first, then their
-                           abstracts and the rest of each unit, carry on past a
-                           failure, and print one line per run
 ``pnr-summary``            Print the lines of runs already laid out
 ``pnr-check-<run>``        Time a routed run again at both corners
 ``pnr-abstract-<run>``     Write the LEF and the Liberty models (both corners)
                            of a routed tile for its parent
 ``pnr-reset-<run>``        Simulate the routed netlist out of reset
-``pnr-reset``              Simulate every routed netlist out of reset
+``pnr-reset``              Simulate every routed netlist of ``make pnr`` out of
+                           reset
 ``pnr-smoke``              Run the top-level smoke and lockstep tests with
                            netlists in place of their RTL
 ``pnr-equiv-<run>``        Compare a tile netlist with its RTL on random inputs
@@ -363,16 +369,67 @@ Target                     Action
                            the PDK models
 ========================== =====================================================
 
-``PNR_CORES`` sets the threads of a run (6), ``PNR_TIMEOUT`` its limit in
-seconds (14,400) and ``PNR_MEMORY`` its memory limit in MB (17,000), both
-enforced by ``syn/watch.py``. ``PNR_UTILIZATION_<run>`` sets the utilization of one
-run with many pins, and a run in ``PNR_BLOCKS`` (``csr``) is laid out with
-the tile settings as a block of the top level. ``SYN_TAPS`` selects the tap
-table (``ref``). ``PNR_RESUME=1`` continues a run after its last finished
-step, and ``PNR_STAGE`` stops it after a named step. The flow runs with
+``make pnr`` builds one target per run, ``pnr-graph-<run>``, which waits for
+the targets of the run's tiles. It then lays out the run with ``make
+pnr-<run>``, writes its abstract with ``make pnr-abstract-<run>`` when a
+parent takes it as a tile, and simulates its reset with ``make
+pnr-reset-<run>`` when the run is in ``PNR_RESET_RUNS``. A step starts only
+after the steps before it pass, and a parent starts only after every one of
+its tiles has passed. ``upd-reinit`` therefore follows ``upd-reinit-tap``
+and ``upd-recip`` and comes before ``upd-top``, ``mimo-dot`` comes between
+``mimo-group`` and ``mimo-top``, and ``cpr-search`` between ``cpr-sum`` and
+``cpr-top``. Make carries on with the other runs past a failure. ``make -n
+pnr`` prints the steps in the order that make takes them.
+
+The runs share ``PNR_JOBS`` slots (3). A slot has ``PNR_CORES`` cores, the
+cores of the machine divided by ``PNR_JOBS`` (2 on 8 cores), and a memory
+limit of ``PNR_MEMORY`` (6,000 MB). A run in ``PNR_LARGE`` takes
+``PNR_LARGE_SLOTS`` slots (2) with their memory, and only one such run goes
+at a time. The limits of the runs at work therefore sum to ``PNR_JOBS``
+times ``PNR_MEMORY``, 18,000 MB, at most. Because the large runs go one
+after another, a large run also takes the cores that the other slots leave
+(6 on 8 cores). The slots are lock files in ``build/pnr/locks``, taken with
+``flock`` around the steps of each run, so a run waiting for its slots uses
+no memory. ``make pnr-<run>`` alone takes the same cores and limit and
+waits for no lock. ``make pnr-<run> PNR_LARGE_SLOTS=1 PNR_CORES=6
+PNR_MEMORY=17000`` lays out any run on 6 cores under 17,000 MB, as for the
+results below.
+
+``PNR_LARGE`` holds the runs with more than about 20,000 cells and every
+parent, because the die of a parent holds its tiles and detailed routing
+needs memory for the whole die. For the tiles without a layout, ``make
+pnr-synth-<run>`` counts 27,576 cells for ``upd-win``, 34,876 for
+``upd-reinit-tap``, 31,734 for ``fe-gs-smp``, 31,755 for ``fe-gs-acc``,
+16,714 for ``err-slot``, 725 for ``upd-recip`` and 41,816 for ``mon-snr``.
+``mon-snr`` is therefore over the budget.
+
+``syn/watch.py`` stops a run that goes past its memory limit or
+``PNR_TIMEOUT`` (14,400 s), and a stopped run fails. The flow runs with
 jemalloc where it is installed (``PNR_PRELOAD``), because with the allocator
 of the C library detailed routing keeps the memory it frees from one
 iteration to the next.
+
+Each run writes the result of each step into ``build/pnr/status/<run>.txt``
+and its output into ``build/pnr/status/<run>.log``. When every target has
+finished, ``syn/pnr/summary.py`` prints one line per run, tiles before
+parents, with its figures and the result of its abstract and reset check.
+A run that was not laid out because a tile failed is shown as ``MISSING``
+with the tile. A line also notes a run above the budget of 40,000 cells,
+though the budget is no pass criterion. The last line is ``pnr: PASS``, or
+``pnr: FAIL`` with the failed and missing runs, and ``make pnr`` fails
+unless that line says ``PASS``.
+
+The whole zr_win has 86,185 cells at 8 lanes (``sta-win``), over the
+budget, so ``make pnr`` leaves out its own run ``win`` and lays out zr_win
+as ``win-comp`` and ``win-top``. ``make pnr-win`` still lays it out alone.
+
+``PNR_UTILIZATION_<run>`` sets the utilization of one run with many pins,
+and a run in ``PNR_BLOCKS`` (``csr``) is laid out with the tile settings as
+a block of the top level. ``SYN_TAPS`` selects the tap table (``ref``).
+``PNR_RESUME=1`` continues each run after its last finished step, also
+under ``make pnr``, as long as no source or constraint file has changed.
+``PNR_STAGE`` stops ``make pnr-<run>`` after a named step, and ``make pnr``
+refuses any stage but ``finish``.
 
 ``syn/pnr/check.tcl`` reads the routed database with its parasitics and
 writes the worst setup and hold slack at each corner, the cells without fill

@@ -2,9 +2,24 @@
 
 PNR_BUILD := $(BUILD)/pnr
 PNR_LANES ?= 4
-PNR_CORES ?= 6
 PNR_TIMEOUT ?= 14400
-PNR_MEMORY ?= 17000
+
+# Slots of make pnr, each with the cores and memory limit of one run. A run
+# in PNR_LARGE takes PNR_LARGE_SLOTS slots and their memory together, and
+# only one large run goes at a time. The limits of the runs that go at once
+# therefore sum to PNR_JOBS x PNR_MEMORY at most (18,000 MB). A large run
+# also takes the cores that no slot has, since large runs are laid out one
+# after another and so take the longest.
+PNR_JOBS ?= 3
+PNR_NPROC := $(shell nproc)
+PNR_CORES ?= $(shell cores=$$(( $(PNR_NPROC) / $(PNR_JOBS) )); echo $$(( cores > 0 ? cores : 1 )))
+PNR_MEMORY ?= 6000
+PNR_LARGE_SLOTS ?= 2
+PNR_LARGE_SHARE = $(shell echo $$(( $(PNR_LARGE_SLOTS) < $(PNR_JOBS) ? $(PNR_LARGE_SLOTS) : $(PNR_JOBS) )))
+PNR_LARGE_CORES = $(shell share=$$(( $(PNR_LARGE_SHARE) * $(PNR_CORES) )); \
+  left=$$(( $(PNR_NPROC) - ($(PNR_JOBS) - $(PNR_LARGE_SHARE)) * $(PNR_CORES) )); echo $$(( left > share ? left : share )))
+PNR_RUN_CORES = $(if $(filter $(1),$(PNR_LARGE)),$(PNR_LARGE_CORES),$(PNR_CORES))
+PNR_RUN_MEMORY = $(if $(filter $(1),$(PNR_LARGE)),$(shell echo $$(( $(PNR_LARGE_SHARE) * $(PNR_MEMORY) ))),$(PNR_MEMORY))
 PNR_UTILIZATION ?= 40
 PNR_DENSITY ?= 0.60
 
@@ -150,10 +165,11 @@ $(foreach run,fe-gs-smp fe-gs-acc,$(eval PNR_PARAMS_$(run) := true))
 
 # Control outputs that must be known after reset, all of them in zr_csr.
 # The metric, search, dot product, slot, Farrow pair, detector, derotator
-# and NCO tiles and the lane, sample and pair tiles of zr_mon and zr_foe
-# have data outputs only. A parent is simulated with the routed netlists of
-# its tiles.
+# and NCO tiles, the lane, sample and pair tiles of zr_mon and zr_foe, the
+# window delay of zr_upd and the tiles of zr_fe have data outputs only. A
+# parent is simulated with the routed netlists of its tiles and of theirs.
 PNR_RESET_RUNS := csr win dmap upd-coef err-amp foe-cordic mon-snr foe-top mon-top win-top tr-top
+PNR_RESET_RUNS += err-top upd-recip upd-reinit-tap upd-reinit upd-top cpr-top mimo-top fe-top
 PNR_CONTROL_csr := all
 PNR_CONTROL_win := win_sb
 PNR_CONTROL_dmap := fec_vld fec_idx dmap_sb
@@ -166,6 +182,15 @@ PNR_CONTROL_mon-top := mon_llr_scale mon_llr_scale_cmt mon_los mon_sing_req mon_
   mon_car_lock mon_tim_lock mon_sing_hold mon_snr_stb
 PNR_CONTROL_win-top := win_sb
 PNR_CONTROL_tr-top := tr_sb tr_sat tr_fine syn_phase syn_stb
+PNR_CONTROL_err-top := err_sb err_ep err_rde err_rung
+PNR_CONTROL_upd-recip := busy done
+PNR_CONTROL_upd-reinit-tap := sat_cnt
+PNR_CONTROL_upd-reinit := busy write sat_cnt
+PNR_CONTROL_upd-top := upd_taps upd_taps_ep upd_taps_pre upd_taps_off upd_snap_seq upd_epoch upd_sat_cnt \
+  upd_reinit_busy upd_reinit_done upd_reinit_sat
+PNR_CONTROL_cpr-top := cpr_sb cpr_slip_cnt cpr_slip_idx
+PNR_CONTROL_mimo-top := mimo_sb mimo_ep
+PNR_CONTROL_fe-top := fe_sb fe_pow fe_sat
 
 # Tiles left as black boxes in the rest of a unit, as module=run. Each tile
 # enters as the abstract of its own routed run (pnr-abstract-<run>).
@@ -186,48 +211,118 @@ PNR_TILES_fe-top := zr_fe_dual_smp=fe-smp zr_fe_dual_tap=fe-tap zr_fe_dual_gs=fe
 PNR_TILES_tr-top := zr_tr_dual_slot=tr-slot zr_tr_farrow_pair=tr-farrow-pair zr_tr_ted=tr-ted
 PNR_TILE_MODULES = $(foreach item,$(PNR_TILES_$(1)),$(firstword $(subst =, ,$(item))))
 PNR_TILE_RUNS = $(foreach item,$(PNR_TILES_$(1)),$(lastword $(subst =, ,$(item))))
-PNR_TILE_NETLISTS = $(foreach run,$(sort $(call PNR_TILE_RUNS,$(1))),$(PNR_BUILD)/$(run)/results/asap7/$(run)/base/6_final.v)
+PNR_TILE_RUNS_ALL = $(foreach run,$(call PNR_TILE_RUNS,$(1)),$(run) $(call PNR_TILE_RUNS_ALL,$(run)))
+PNR_TILE_NETLISTS = $(foreach run,$(sort $(call PNR_TILE_RUNS_ALL,$(1))),$(PNR_BUILD)/$(run)/results/asap7/$(run)/base/6_final.v)
 PNR_TILE_FILE = $(foreach item,$(PNR_TILES_$(1)),$(abspath $(PNR_BUILD))/$(lastword $(subst =, ,$(item)))/results/asap7/$(lastword $(subst =, ,$(item)))/base/$(firstword $(subst =, ,$(item)))$(2))
 
-.PHONY: pnr pnr-summary pnr-reset $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-check-,$(PNR_RUNS))
-.PHONY: $(addprefix pnr-synth-,$(PNR_RUNS)) $(addprefix pnr-abstract-,$(PNR_RUNS))
-.PHONY: $(addprefix pnr-reset-,$(PNR_RESET_RUNS))
-
-# Lay out the tiles, write their abstracts, then lay out the rest of each
-# unit. Runs over the budget are left to their own targets, because their
-# detailed routing needs more memory than the machine has. A parent that is
-# itself a tile (mimo-dot, cpr-search) is listed ahead of its own parent and
-# writes its abstract right after its layout.
-PNR_PARENTS := mon-top foe-top err-top mimo-dot mimo-top upd-top cpr-search cpr-top fe-top tr-top
-PNR_PARENTS += win-top
-PNR_OVER := win err-top upd-top fe-top
-PNR_TILE_LIST := $(filter $(PNR_RUNS),$(sort $(foreach run,$(PNR_PARENTS),$(call PNR_TILE_RUNS,$(run)))))
+# Every run that a parent takes as a tile
+PNR_TILE_LIST := $(sort $(foreach run,$(PNR_RUNS),$(call PNR_TILE_RUNS,$(run))))
 
 # Whole units that the top level takes as blocks, laid out with the supply
 # pins and routing layers of a tile
 PNR_BLOCKS := csr
-pnr:
-	@status=0; \
-	$(MAKE) --no-print-directory -k $(addprefix pnr-,$(filter-out $(PNR_OVER) $(PNR_PARENTS),$(PNR_RUNS))) \
-	  || status=1; \
-	$(MAKE) --no-print-directory -k \
-	  $(addprefix pnr-abstract-,$(filter-out $(PNR_OVER) $(PNR_PARENTS),$(PNR_TILE_LIST))) || status=1; \
-	for run in $(filter-out $(PNR_OVER),$(PNR_PARENTS)); do \
-	  $(MAKE) --no-print-directory pnr-$$run || { status=1; continue; }; \
-	  case " $(PNR_TILE_LIST) " in *" $$run "*) \
-	    $(MAKE) --no-print-directory pnr-abstract-$$run || status=1;; esac; \
-	done; \
-	python3 syn/pnr/summary.py $(PNR_BUILD) $(filter-out $(PNR_OVER),$(PNR_RUNS)) || status=1; \
-	exit $$status
+
+# Runs of make pnr. zr_win is laid out as win-comp and win-top, and the
+# whole unit (win, 86,185 cells at 8 lanes in sta-win) is left to its own
+# target.
+PNR_OVER := win
+PNR_GRAPH_RUNS := $(filter-out $(PNR_OVER),$(PNR_RUNS))
+
+# Large runs: those above about 20,000 cells in their layout or Yosys
+# counts (upd-win 27,576, upd-reinit-tap 34,876, fe-gs-smp 31,734,
+# fe-gs-acc 31,755 and mon-snr 41,816 from make pnr-synth-<run>), and every
+# parent, whose die holds its tiles (foe-top passed 6.8 GB in detailed
+# routing with 9,161 cells of its own before its cuts were spaced)
+PNR_LARGE := dmap tr-ted upd-coef upd-win upd-reinit-tap cpr-metric win-comp fe-skew fe-gs-smp fe-gs-acc
+PNR_LARGE += mon-snr
+PNR_LARGE += mon-top foe-top err-top win-top mimo-dot mimo-top upd-reinit upd-top cpr-search cpr-top
+PNR_LARGE += fe-top tr-top
+
+# Steps of a run in make pnr, its status and the lock files of the slots
+PNR_STEPS = layout $(if $(filter $(1),$(PNR_TILE_LIST)),abstract) $(if $(filter $(1),$(PNR_RESET_RUNS)),reset)
+PNR_STATUS := $(PNR_BUILD)/status
+PNR_LOCKS := $(PNR_BUILD)/locks
+PNR_SUBMAKE := $(MAKE)
+PNR_EMPTY :=
+PNR_COMMA := ,
+PNR_SPACE := $(PNR_EMPTY) $(PNR_EMPTY)
+
+.PHONY: pnr pnr-graph pnr-summary pnr-reset $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-check-,$(PNR_RUNS))
+.PHONY: $(addprefix pnr-synth-,$(PNR_RUNS)) $(addprefix pnr-abstract-,$(PNR_RUNS))
+.PHONY: $(addprefix pnr-reset-,$(PNR_RESET_RUNS)) $(addprefix pnr-graph-,$(PNR_GRAPH_RUNS))
+
+# Lay out every run after its tiles, and fail unless every run, abstract and
+# reset check passes. A target waiting for its slots holds no memory, so
+# make may start twice as many targets as there are slots.
+pnr: syn-check
+	@if [ "$(PNR_STAGE)" != finish ]; then echo "pnr: PNR_STAGE is $(PNR_STAGE), and make pnr checks finished runs only"; exit 1; fi
+	@rm -rf $(PNR_STATUS) && mkdir -p $(PNR_STATUS) $(PNR_LOCKS)
+	@echo "pnr: $(words $(PNR_GRAPH_RUNS)) runs in $(PNR_JOBS) slots of $(PNR_CORES) cores and $(PNR_MEMORY) MB," \
+	  "a large run in $(PNR_LARGE_SHARE) slots with $(PNR_LARGE_CORES) cores, status and logs in $(PNR_STATUS)"
+	@$(MAKE) --no-print-directory -k -j$$(( 2 * $(PNR_JOBS) )) pnr-graph \
+	  || echo "pnr: a step failed, or a run was not laid out because a tile failed"
+	@python3 syn/pnr/summary.py --status $(PNR_STATUS) $(PNR_BUILD) \
+	  $(foreach run,$(PNR_GRAPH_RUNS),$(run)$(if $(PNR_TILES_$(run)),=$(subst $(PNR_SPACE),$(PNR_COMMA),$(strip $(call PNR_TILE_RUNS,$(run))))))
+
+# The parents with the longest chains of tiles come first, so that make
+# starts their tiles first
+pnr-graph: $(addprefix pnr-graph-,mimo-top cpr-top upd-top fe-top err-top tr-top $(PNR_GRAPH_RUNS))
+
+# Wait for the slots of a run. A large run takes the large-run lock first,
+# so that two large runs never hold part of their slots each and wait for
+# the rest. Any other run queues for the first free slot, the last slot
+# first. Without the queue, a target that make starts as another ends would
+# take the freed slot ahead of those already waiting.
+PNR_TAKE_SLOTS = $(if $(filter $(1),$(PNR_LARGE)),$(PNR_TAKE_LARGE),$(PNR_TAKE_SMALL))
+PNR_TAKE_LARGE = echo "pnr-$(1): waiting for the large-run lock and $(PNR_LARGE_SHARE) slots"; \
+	  exec 8>$(PNR_LOCKS)/large.lock && flock 8 || exit 1; \
+	  for slot in $$(seq 1 $(PNR_LARGE_SHARE)); do \
+	    exec {lock}>$(PNR_LOCKS)/slot-$$slot.lock && flock $$lock || exit 1; done; \
+	  echo "pnr-$(1): holding slots 1 to $(PNR_LARGE_SHARE) of $(PNR_JOBS)"
+PNR_TAKE_SMALL = echo "pnr-$(1): waiting for a slot"; \
+	  exec {queue}>$(PNR_LOCKS)/queue.lock && flock $$queue || exit 1; \
+	  while :; do \
+	    for slot in $$(seq $(PNR_JOBS) -1 1); do \
+	      exec {lock}>$(PNR_LOCKS)/slot-$$slot.lock || exit 1; \
+	      flock -n $$lock && break 2; \
+	      exec {lock}>&-; \
+	    done; \
+	    sleep 1; \
+	  done; \
+	  exec {queue}>&-; \
+	  echo "pnr-$(1): holding slot $$slot of $(PNR_JOBS)"
+
+# One run of make pnr after the runs of its tiles: its layout, the abstract
+# of a tile and the reset check, each recorded in the status of the run.
+# Each step is a make of its own, serial and stopping at its first error as
+# from the command line, so that the flow does not share the job server.
+define PNR_GRAPH
+pnr-graph-$(1): $(addprefix pnr-graph-,$(call PNR_TILE_RUNS,$(1)))
+	@set -o pipefail; mkdir -p $(PNR_STATUS) $(PNR_LOCKS); \
+	  status=$(PNR_STATUS)/$(1).txt; log=$(PNR_STATUS)/$(1).log; \
+	  echo "steps $$(strip $$(call PNR_STEPS,$(1)))" > $$$$status; : > $$$$log; \
+	  $$(call PNR_TAKE_SLOTS,$(1)); \
+	  for step in $$(call PNR_STEPS,$(1)); do \
+	    case $$$$step in layout) target=pnr-$(1);; *) target=pnr-$$$$step-$(1);; esac; \
+	    if $$(PNR_SUBMAKE) --no-print-directory -j1 -S $$$$target 2>&1 \
+	        | sed -u '/warning: -j1 forced in submake/d' | tee -a $$$$log; then \
+	      echo "$$$$step pass" >> $$$$status; \
+	    else \
+	      echo "$$$$step fail" >> $$$$status; echo "pnr-$(1): $$$$step failed, log in $$$$log"; exit 1; \
+	    fi; \
+	  done
+endef
+$(foreach run,$(PNR_GRAPH_RUNS),$(eval $(call PNR_GRAPH,$(run))))
 
 # Tabulate runs that are already laid out
-PNR_SUMMARY_RUNS ?= $(PNR_RUNS)
+PNR_SUMMARY_RUNS ?= $(PNR_GRAPH_RUNS)
 pnr-summary:
 	@python3 syn/pnr/summary.py $(PNR_BUILD) $(PNR_SUMMARY_RUNS)
 
-# Simulate every routed netlist out of reset, carry on past a failure
+# Simulate every routed netlist of make pnr out of reset, carry on past a
+# failure
 pnr-reset:
-	@$(MAKE) --no-print-directory -k $(addprefix pnr-reset-,$(PNR_RESET_RUNS))
+	@$(MAKE) --no-print-directory -k $(addprefix pnr-reset-,$(filter $(PNR_GRAPH_RUNS),$(PNR_RESET_RUNS)))
 
 # Environment of the flow for one run: name
 define PNR_ENV
@@ -260,15 +355,17 @@ pnr-$(1): syn-check
 	  else rm -rf $(PNR_BUILD)/$(1); fi; mkdir -p $(PNR_BUILD)/$(1)
 	@echo "pnr-$(1): $$(PNR_TOP_$(1)) at $$(RUN_LANES_$(1)) lanes, $$(SYN_TAPS) tap table, commit $$$$(git rev-parse --short HEAD)$$$$(git diff --quiet HEAD -- rtl || echo ' with local RTL changes')" \
 	  | tee $(PNR_BUILD)/$(1)/config.txt
+	@echo "pnr-$(1): $$(call PNR_RUN_CORES,$(1)) cores, memory limit $$(call PNR_RUN_MEMORY,$(1)) MB, time limit $(PNR_TIMEOUT) s" \
+	  | tee -a $(PNR_BUILD)/$(1)/config.txt
 	@for file in $$(call PNR_TILE_FILE,$(1),.lef) $$(call PNR_TILE_FILE,$(1),_WC.lib) $$(call PNR_TILE_FILE,$(1),_BC.lib); do \
 	  [ -f $$$$file ] || { echo "pnr-$(1): no tile abstract $$$$file, run make pnr-abstract-<tile>"; exit 1; }; done
 	@$(call PNR_ENV,$(1)); \
 	  echo "pnr-$(1): tiles as black boxes: $$(or $$(call PNR_TILE_MODULES,$(1)),none)"; \
 	  echo "pnr-$(1): flow log in $(PNR_BUILD)/$(1)/flow.log"; \
 	  start=$$$$(date +%s); \
-	  if ! python3 syn/watch.py --limit-s $(PNR_TIMEOUT) --limit-mb $(PNR_MEMORY) --period-s 60 \
+	  if ! python3 syn/watch.py --limit-s $(PNR_TIMEOUT) --limit-mb $$(call PNR_RUN_MEMORY,$(1)) --period-s 60 \
 	      --log $(PNR_BUILD)/$(1)/flow.log --samples $(PNR_BUILD)/$(1)/memory.txt -- \
-	      $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=$(PNR_CORES) \
+	      $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile NUM_CORES=$$(call PNR_RUN_CORES,$(1)) \
 	      DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(abspath $(PNR_BUILD)/$(1)) $(PNR_STAGE) \
 	      > $(PNR_BUILD)/$(1)/watch.log; then \
 	    tail -30 $(PNR_BUILD)/$(1)/flow.log; cat $(PNR_BUILD)/$(1)/watch.log; \

@@ -7,6 +7,7 @@ import sys
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+BUDGET_CELLS = 40000
 
 
 def read(path):
@@ -86,15 +87,144 @@ def summarize(build, run):
         slacks[("WC", "setup")], slacks[("BC", "setup")],
         slacks[("WC", "hold")], slacks[("BC", "hold")],
         drc, unrouted, nets)
+
+    # The budget guides how a unit is cut into tiles, and is not a pass criterion
+    if cells > BUDGET_CELLS:
+        figures += ", above the budget of %d cells" % BUDGET_CELLS
     return failures, figures
 
 
+def read_status(path):
+    """Return the steps of a run in make pnr and the result of each one done."""
+    lines = read(path).splitlines()
+    if not lines or not lines[0].startswith("steps "):
+        raise ValueError("no step list in %s" % path)
+    steps = lines[0].split()[1:]
+    results = {}
+    for line in lines[1:]:
+        match = re.fullmatch(r"(\w+) (pass|fail)", line)
+        if not match or match.group(1) not in steps:
+            raise ValueError("unparsed line in %s: %r" % (path, line))
+        results[match.group(1)] = match.group(2)
+    return steps, results
+
+
+def watch_reason(build, run):
+    """Return why syn/watch.py stopped the flow of a run, if it did."""
+    try:
+        text = read(os.path.join(build, run, "watch.log"))
+    except (ValueError, OSError):
+        return []
+    return [line[len("watch: "):] for line in text.splitlines()
+            if line.startswith(("watch: stopped", "watch: killed", "watch: ended"))]
+
+
+def watch_figures(build, run):
+    """Return the time and peak memory of the flow of a run, if recorded."""
+    try:
+        text = read(os.path.join(build, run, "watch.log"))
+    except (ValueError, OSError):
+        return []
+    match = re.search(r"^watch: (\d+) s, peak (\d+) MB", text, re.M)
+    return ["flow %s s, peak %s MB" % match.groups()] if match else []
+
+
+def graph_line(build, status_dir, run, tiles, verdicts):
+    """Return the verdict and the text of one run of make pnr."""
+    status = os.path.join(status_dir, run + ".txt")
+    log = os.path.join(status_dir, run + ".log")
+    if not os.path.isfile(status):
+        failed = [tile for tile in tiles if verdicts.get(tile) != "PASS"]
+        if failed:
+            return "MISSING", ", not run, since tile %s did not pass" % " ".join(failed)
+        return "MISSING", ", not run"
+    try:
+        steps, results = read_status(status)
+    except (ValueError, OSError) as error:
+        return "FAIL", ", %s" % error
+
+    # Layout, from its step and from its reports
+    notes = []
+    layout = results.get("layout")
+    try:
+        failures, figures = summarize(build, run)
+        notes.append(figures)
+    except (ValueError, OSError) as error:
+        failures = [str(error)]
+    notes += watch_figures(build, run)
+    if layout is None:
+        failures.insert(0, "layout did not finish")
+    elif layout == "fail":
+        failures.insert(0, "layout failed")
+        failures[1:1] = watch_reason(build, run)
+
+    # Abstract and reset check, each run only after the steps before it pass
+    stopped = layout != "pass"
+    for step in steps[1:]:
+        result = results.get(step)
+        if result == "pass":
+            notes.append("%s PASS" % step)
+        elif result == "fail":
+            notes.append("%s FAIL" % step)
+            failures.append("%s failed" % step)
+        else:
+            notes.append("%s %s" % (step, "not run" if stopped else "missing"))
+            failures.append("%s %s" % (step, "not run" if stopped else "missing"))
+        stopped = stopped or result != "pass"
+    if failures:
+        return "FAIL", " (%s), %s" % (", ".join(failures), ", ".join(notes + ["log " + log]))
+    return "PASS", ", " + ", ".join(notes)
+
+
+def graph(build, status_dir, items):
+    """Print every run of make pnr, tiles before parents, and one verdict."""
+    tiles = {}
+    for item in items:
+        run, _, names = item.partition("=")
+        tiles[run] = [name for name in names.split(",") if name]
+    order = []
+
+    def visit(run):
+        if run in order or run not in tiles:
+            return
+        for tile in tiles[run]:
+            visit(tile)
+        order.append(run)
+
+    for run in tiles:
+        visit(run)
+    verdicts = {}
+    for run in order:
+        verdict, text = graph_line(build, status_dir, run, tiles[run], verdicts)
+        verdicts[run] = verdict
+        print("pnr-%s: %s%s" % (run, verdict, text))
+
+    failed = [run for run in order if verdicts[run] == "FAIL"]
+    missing = [run for run in order if verdicts[run] == "MISSING"]
+    if failed or missing:
+        print("pnr: FAIL, %d of %d runs pass, failed: %s, missing: %s" % (
+            len(order) - len(failed) - len(missing), len(order),
+            " ".join(failed) or "none", " ".join(missing) or "none"))
+        return 1
+    print("pnr: PASS, all %d runs pass their layout, abstract and reset checks" % len(order))
+    return 0
+
+
 def main():
-    if len(sys.argv) < 3:
-        sys.exit("usage: summary.py BUILD RUN...")
-    build = sys.argv[1]
+    args = sys.argv[1:]
+    status_dir = None
+    if args[:1] == ["--status"]:
+        if len(args) < 2:
+            sys.exit("usage: summary.py [--status DIR] BUILD RUN[=TILE,...]...")
+        status_dir = args[1]
+        args = args[2:]
+    if len(args) < 2:
+        sys.exit("usage: summary.py [--status DIR] BUILD RUN[=TILE,...]...")
+    build = args[0]
+    if status_dir:
+        sys.exit(graph(build, status_dir, args[1:]))
     status = 0
-    for run in sys.argv[2:]:
+    for run in args[1:]:
         try:
             failures, figures = summarize(build, run)
         except (ValueError, OSError) as error:

@@ -111,18 +111,51 @@ These targets run outside `make test`:
 | `make mutants-all` | Every mutant row, also those left out of `make test` |
 | `make test-mutant-eqy-NN`, `make test-mutant-miter-109` | Equivalence proofs of the mutant rows that survive |
 | `make elab-mimo-52` | Yosys check of zr_mimo at 52 lanes |
-| `make pnr`, `make pnr-<run>`, `make pnr-smoke` | Layout on ASAP7, one run, and the smoke test with routed netlists |
+| `make pnr`, `make pnr-<run>`, `make pnr-smoke` | Layout on ASAP7 of every run after its tiles, one run alone, and the smoke test with routed netlists |
 
 ## Layout
 
 `make pnr` places and routes the units on ASAP7 with the OpenROAD flow
 scripts. A run must stay under about 40,000 cells, so a unit that fits is
 laid out whole and a larger one as its tiles and the rest of the unit.
+
+| Unit | Runs of `make pnr` |
+|---|---|
+| zr_csr | csr |
+| zr_dmap | dmap |
+| zr_fe | fe-smp, fe-tap, fe-gs, fe-dc, fe-gain, fe-skew, fe-gs-smp, fe-gs-acc, then fe-top |
+| zr_tr | tr-slot, tr-farrow-pair, tr-ted, then tr-top |
+| zr_win | win-comp, then win-top, at 8 lanes |
+| zr_mimo | mimo-group, then mimo-dot, then mimo-top |
+| zr_err | err-amp, err-slot, then err-top |
+| zr_upd | upd-coef, upd-win, upd-reinit-tap and upd-recip, then upd-reinit, then upd-top |
+| zr_foe | foe-est-smp, foe-est-pair, foe-cordic, foe-nco, foe-derot, then foe-top |
+| zr_cpr | cpr-metric, cpr-sum, then cpr-search, and foe-derot, then cpr-top |
+| zr_mon | mon-sing-lane, mon-snr, then mon-top |
+
+zr_top only connects the units and its reset synchronizer and is not laid
+out. The whole zr_win has 86,185 cells at 8 lanes (`make sta-win`), over
+the budget, so its own run (`make pnr-win`) is left out of `make pnr`.
+mon-snr has 41,816 cells in `make pnr-synth-mon-snr` and is laid out whole,
+although that is over the budget.
+
+Run `make pnr` from a clean checkout with `FLOW_HOME` set. It lays out each
+run after its tiles, writes the abstract of each tile for its parent and
+simulates the reset of the runs with control outputs, and carries on past a
+failure. The runs share three slots (`PNR_JOBS`), each with a third of the
+cores (`PNR_CORES`, 2 on 8 cores) and a memory limit of 6,000 MB
+(`PNR_MEMORY`). A large run or a parent takes two slots and every core
+that the third slot leaves (6 on 8 cores), and only one of them goes at a
+time, so the limits of the runs at work sum to 18,000 MB at most. A run stopped at its limit fails.
+`make pnr` ends with one line per run and `pnr: PASS` or `pnr: FAIL`, and
+fails unless every run, abstract and reset check passes. The timing
+document's Layout chapter gives the details.
+
 Slacks are in picoseconds, WC and BC are the slow and the fast corner, and
 every passing run has 0 DRC violations and every net routed. The runs of
-this release were made with `PNR_CORES=6 PNR_MEMORY=17000`. A row marked
-earlier layout comes from a run whose folder no longer exists, so it is laid
-out again before its parent.
+this release were laid out one at a time, each on 6 cores under a memory
+limit of 17,000 MB. A row marked earlier layout comes from a run whose
+folder no longer exists, so it is laid out again before its parent.
 
 | Run | Laid out | Cells | Area (um2) | Setup WC / BC | Hold WC / BC | RTL | Make target |
 |---|---|---|---|---|---|---|---|
