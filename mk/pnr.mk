@@ -48,7 +48,7 @@ PNR_RUNS += mon-sing-lane mon-snr foe-est-smp foe-est-pair foe-cordic foe-nco fo
 PNR_RUNS += mimo-dot cpr-search mimo-group cpr-sum win-comp win-top
 PNR_RUNS += mon-top foe-top err-top mimo-top upd-top cpr-top fe-top tr-top
 PNR_RUNS += err-slot upd-win upd-reinit-tap upd-recip upd-reinit
-PNR_RUNS += fe-dc fe-gain fe-skew fe-gs-smp fe-gs-acc
+PNR_RUNS += fe-dc fe-gain fe-skew fe-gs-smp fe-gs-acc fe-pow
 
 # Top module, file list, single extra sources, parameters and memory limit
 # of each run, taken from the synthesis run of the same unit or tile
@@ -163,6 +163,11 @@ PNR_TOP_fe-gs-acc := zr_fe_gs_acc
 $(foreach run,fe-gs-smp fe-gs-acc,$(eval PNR_LIST_$(run) := rtl/fe/zr_fe.f))
 $(foreach run,fe-gs-smp fe-gs-acc,$(eval PNR_PARAMS_$(run) := true))
 
+# Beat power of zr_fe, which takes no parameters
+PNR_TOP_fe-pow := zr_fe_pow
+PNR_LIST_fe-pow := rtl/fe/zr_fe.f
+PNR_PARAMS_fe-pow := true
+
 # Control outputs that must be known after reset, all of them in zr_csr.
 # The metric, search, dot product, slot, Farrow pair, detector, derotator
 # and NCO tiles, the lane, sample and pair tiles of zr_mon and zr_foe, the
@@ -207,7 +212,7 @@ PNR_TILES_upd-reinit := zr_upd_reinit_tap=upd-reinit-tap zr_recip=upd-recip
 PNR_TILES_cpr-search := zr_cpr_search_sum=cpr-sum
 PNR_TILES_cpr-top := zr_cpr_metric=cpr-metric zr_cpr_search=cpr-search zr_derot=foe-derot
 PNR_TILES_fe-top := zr_fe_dual_smp=fe-smp zr_fe_dual_tap=fe-tap zr_fe_dual_gs=fe-gs zr_fe_dc=fe-dc \
-  zr_fe_gain=fe-gain zr_fe_skew=fe-skew zr_fe_gs_smp=fe-gs-smp zr_fe_gs_acc=fe-gs-acc
+  zr_fe_gain=fe-gain zr_fe_skew=fe-skew zr_fe_gs_smp=fe-gs-smp zr_fe_gs_acc=fe-gs-acc zr_fe_pow=fe-pow
 PNR_TILES_tr-top := zr_tr_dual_slot=tr-slot zr_tr_farrow_pair=tr-farrow-pair zr_tr_ted=tr-ted
 PNR_TILE_MODULES = $(foreach item,$(PNR_TILES_$(1)),$(firstword $(subst =, ,$(item))))
 PNR_TILE_RUNS = $(foreach item,$(PNR_TILES_$(1)),$(lastword $(subst =, ,$(item))))
@@ -230,11 +235,12 @@ PNR_GRAPH_RUNS := $(filter-out $(PNR_OVER),$(PNR_RUNS))
 
 # Large runs: those above about 20,000 cells in their layout or Yosys
 # counts (upd-win 27,576, upd-reinit-tap 34,876, fe-gs-smp 31,734,
-# fe-gs-acc 31,755 and mon-snr 41,816 from make pnr-synth-<run>), and every
+# fe-gs-acc 31,755, fe-pow 30,836 and mon-snr 41,816 from make
+# pnr-synth-<run>), and every
 # parent, whose die holds its tiles (foe-top passed 6.8 GB in detailed
 # routing with 9,161 cells of its own before its cuts were spaced)
 PNR_LARGE := dmap tr-ted upd-coef upd-win upd-reinit-tap cpr-metric win-comp fe-skew fe-gs-smp fe-gs-acc
-PNR_LARGE += mon-snr
+PNR_LARGE += fe-pow mon-snr
 PNR_LARGE += mon-top foe-top err-top win-top mimo-dot mimo-top upd-reinit upd-top cpr-search cpr-top
 PNR_LARGE += fe-top tr-top
 
