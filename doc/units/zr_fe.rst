@@ -410,6 +410,8 @@ zr_fe_gs_smp     2     ``k`` from zr_fe_skew and the coefficients from
                        zr_fe_gs_acc, outputs from tile registers
 zr_fe_gs_acc     2     ``u`` and ``w`` from zr_fe_gs_smp, shift, target,
                        clear, valid and update flags from parent registers
+zr_fe_pow        1     ``y`` from zr_fe_dc and the valid from a parent register,
+                       the power from a tile register
 ================ ===== ==========================================================
 
 zr_fe_gs holds one zr_fe_gs_smp and one zr_fe_gs_acc and no logic. The slot
@@ -418,9 +420,13 @@ take their inputs from registers of the parent or of another tile in the
 same way. Two single-bit controls are driven by a few gates of parent logic
 and enter one gate in the tile: the DC enable mask ``dc_en_s1`` of zr_fe_dc
 and the end of block ``gs_done_s12`` of zr_fe_gs_acc. The layout runs are
-``pnr-fe-dc``, ``pnr-fe-gain``, ``pnr-fe-skew``, ``pnr-fe-gs-smp`` and
-``pnr-fe-gs-acc``, with ``pnr-fe-top`` for the parent. None of them has been
-run on this split yet.
+``pnr-fe-dc``, ``pnr-fe-gain``, ``pnr-fe-skew``, ``pnr-fe-gs-smp``,
+``pnr-fe-gs-acc`` and ``pnr-fe-pow``, with ``pnr-fe-top`` for the parent.
+
+zr_fe_pow is laid out as a tile of its own, because its 32 squares at 4
+lanes were most of the cells of the parent. ``make pnr-synth-fe-pow`` gives 30,836 cells for zr_fe_pow, and
+``make pnr-synth-fe-top`` gives 18,518 cells for the parent with every tile
+as a black box. None of these runs has been laid out yet.
 
 Unit tests
 ----------
