@@ -37,6 +37,12 @@ export SYNTH_CANONICALIZE_TCL = $(PNR_ROOT)/syn/pnr/blackbox.tcl
 export ADDITIONAL_LEFS = $(PNR_MACRO_LEFS)
 export PDN_TCL = $(PNR_ROOT)/syn/pnr/pdn_parent.tcl
 
+# Let the tiles sit anywhere in the core. With the default boundary weight
+# the macro placer pushed them onto the die edge, so the port registers were
+# left in thin strips along the edge, the clock reached them through long
+# wires across the tiles, and hold repair at the ports ran out of buffers.
+export RTLMP_BOUNDARY_WT = 0
+
 # The tiles have no GDS of their own in the merged layout
 empty :=
 space := $(empty) $(empty)
