@@ -567,6 +567,44 @@ and every sideband and valid bit, and it loads the reset values into the
 active settings. The sample delay and the update pipeline data are not
 reset.
 
+Tiles
+-----
+
+zr_upd is laid out as a parent with four kinds of tile, each placed as a
+macro from its own layout run (``make pnr``). The table gives the side on
+which each boundary is registered.
+
+============= ===== ==============================================================
+Tile          Count Registered boundary
+============= ===== ==============================================================
+zr_upd_win    1     Window ports into the delay line of the tile, slot windows
+                    from the slot registers
+zr_upd_coef   84    Errors, slot windows and slot selection into the stage 1
+                    copies, shifts and leakage from zr_upd registers, taps from the
+                    tap register
+zr_upd_reinit 1     X taps from the tap registers, write, busy and Y taps from tile
+                    registers
+zr_upd_host   1     Taps from the tap registers, preload buffer, host saturation
+                    flags and ``upd_snap_seq`` from tile registers
+============= ===== ==============================================================
+
+zr_upd_host holds the preload buffer with its host-write rounding and the
+snapshot with its read port. The start set and its centre spike stay in
+zr_upd, because the spike is combinational from the active spike and would
+otherwise pass through a port of the tile into the tap load. ``csr_snap``,
+``csr_tap_addr``, ``csr_tap_we`` and ``csr_tap_wdata`` go from the ports of
+zr_upd straight to the tile, which rounds and decodes them ahead of its
+registers, and ``upd_tap_rdata`` is combinational from ``csr_tap_addr``
+through the tile to its port, as Host access requires. zr_upd has no logic
+on these paths.
+
+Two boundaries are registered on neither side. zr_upd selects the load
+values of zr_upd_coef from the preload buffer, the start set and the Y taps,
+and decodes the load and update enables from the event delay line and the
+update pipeline. These enter the select in front of the tap register of each
+coefficient. The Y reinit cancel passes two gates of the event decode in
+zr_upd and one gate in front of the write register of zr_upd_reinit.
+
 Checks
 ------
 

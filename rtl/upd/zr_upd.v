@@ -47,6 +47,7 @@ module zr_upd (
   `include "zr_params.vh"
   `include "zr_cfg.vh"
   `include "zr_slot_fn.vh"
+  `include "zr_taps.vh"
 
   localparam integer WIN_BUS_W = ZR_WIN_SMPS * ZR_SMP_W;
   localparam integer ERR_BUS_W = ZR_UPD_LANES * ZR_ERR_W;
@@ -63,6 +64,9 @@ module zr_upd (
   localparam [SHIFT_W-1:0] SHIFT_TOP = SHIFT_MAX[SHIFT_W-1:0];
   localparam integer REINIT_CNT_W = 7;
   localparam [SHIFT_W-1:0] SHIFT_SUM = SHIFT_TOP - LOG_U[SHIFT_W-1:0];
+  localparam integer CENTRE = (ZR_NTAPS - 1) / 2;
+  localparam integer CENTRE_XX = ZR_NTAPS * ZR_FILT_XX + CENTRE;
+  localparam integer CENTRE_YY = ZR_NTAPS * ZR_FILT_YY + CENTRE;
 
   input wire clk;
   input wire rst_n;
@@ -390,7 +394,7 @@ module zr_upd (
     end
   endgenerate
 
-  // Preload buffer, start set and snapshot
+  // Preload buffer and snapshot
   zr_upd_host u_host (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -399,15 +403,83 @@ module zr_upd (
       .csr_tap_we   (csr_tap_we),
       .csr_tap_wdata(csr_tap_wdata),
       .taps         (upd_taps),
-      .pre_load     (ev_pre),
-      .spike        (act_spike),
       .pre_taps     (pre_taps),
-      .start_taps   (start_taps),
-      .start_sat    (start_sat),
       .host_sat     (host_sat),
       .upd_tap_rdata(upd_tap_rdata),
       .upd_snap_seq (upd_snap_seq)
   );
+
+  // Start set
+  // The start set stays outside the host tile, because its centre spike is
+  // combinational from the active spike and would pass through a tile port
+  // into the tap load.
+  reg started;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+    end else if (ev_pre) begin
+      started <= 1'b1;
+    end
+  end
+
+  genvar coef;
+
+  generate
+    for (coef = 0; coef < ZR_NCOEF; coef = coef + 1) begin : g_start
+      localparam integer BW = {28'd0, ZR_TAP_BW[4*coef+:4]};
+      localparam integer D = {28'd0, ZR_TAP_D[4*coef+:4]};
+      localparam integer TAP_W = 1 + BW - D;
+      localparam integer CENTRE_TAP = ((coef == CENTRE_XX) || (coef == CENTRE_YY)) ? 1 : 0;
+
+      reg  [TAP_W-1:0] start_re;
+      reg  [TAP_W-1:0] start_im;
+      wire [TAP_W-1:0] spike_re;
+
+      // Centre spike of the default start set
+      if (CENTRE_TAP != 0) begin : g_spike
+        localparam integer TAP_MAX = (1 << (TAP_W - 1)) - 1;
+        localparam integer TAP_MIN = -(1 << (TAP_W - 1));
+        localparam signed [ZR_TAP_W-1:0] SPIKE_MAX = TAP_MAX[ZR_TAP_W-1:0];
+        localparam signed [ZR_TAP_W-1:0] SPIKE_MIN = TAP_MIN[ZR_TAP_W-1:0];
+        localparam integer SHIFT = ZR_TAP_FRAC - BW;
+
+        wire signed [ZR_TAP_W-1:0] spike_rnd;
+        wire spike_hi = spike_rnd > SPIKE_MAX;
+        wire spike_lo = spike_rnd < SPIKE_MIN;
+
+        zr_upd_rsym #(
+            .VALUE_W(ZR_TAP_W),
+            .SHIFT_W(4)
+        ) u_spike (
+            .value (act_spike),
+            .shift (SHIFT[3:0]),
+            .result(spike_rnd)
+        );
+
+        assign spike_re = spike_hi ? SPIKE_MAX[TAP_W-1:0] :
+            spike_lo ? SPIKE_MIN[TAP_W-1:0] : spike_rnd[TAP_W-1:0];
+        assign start_sat[(coef==CENTRE_XX)?0 : 1] = (spike_hi | spike_lo) & !started;
+      end else begin : g_zero
+        assign spike_re = {TAP_W{1'b0}};
+      end
+
+      // Load the preload, read only once started is set
+      always @(posedge clk) begin
+        if (ev_pre) begin
+          start_re <= pre_taps[ZR_COEF_W*coef+:TAP_W];
+          start_im <= pre_taps[ZR_COEF_W*coef+ZR_TAP_W+:TAP_W];
+        end
+      end
+
+      assign start_taps[ZR_COEF_W*coef+:ZR_COEF_W] = started ? {
+        {(ZR_TAP_W - TAP_W) {start_im[TAP_W-1]}},
+        start_im,
+        {(ZR_TAP_W - TAP_W) {start_re[TAP_W-1]}},
+        start_re
+      } : {{ZR_TAP_W{1'b0}}, {(ZR_TAP_W - TAP_W) {spike_re[TAP_W-1]}}, spike_re};
+    end
+  endgenerate
 
   // Count the saturated parts of the last write
   wire [SAT_FLAGS-1:0] sat_flags = {spike_sat, host_sat, tap_sat};

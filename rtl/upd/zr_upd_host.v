@@ -1,4 +1,4 @@
-// Tap preload, start set and snapshot
+// Tap preload and snapshot
 
 module zr_upd_host (
     clk,
@@ -8,11 +8,7 @@ module zr_upd_host (
     csr_tap_we,
     csr_tap_wdata,
     taps,
-    pre_load,
-    spike,
     pre_taps,
-    start_taps,
-    start_sat,
     host_sat,
     upd_tap_rdata,
     upd_snap_seq
@@ -24,9 +20,6 @@ module zr_upd_host (
 
   localparam integer ADDR_W = 7;
   localparam integer SEQ_W = 16;
-  localparam integer CENTRE = (ZR_NTAPS - 1) / 2;
-  localparam integer CENTRE_XX = ZR_NTAPS * ZR_FILT_XX + CENTRE;
-  localparam integer CENTRE_YY = ZR_NTAPS * ZR_FILT_YY + CENTRE;
   localparam [ADDR_W-1:0] ADDR_END = ZR_NCOEF[ADDR_W-1:0];
   localparam [3:0] FRAC = ZR_TAP_FRAC[3:0];
   localparam integer LIM_W = ZR_TAP_W + 1;
@@ -41,16 +34,10 @@ module zr_upd_host (
   // verilator lint_off UNUSEDSIGNAL
   input wire [ZR_TAPBUS_W-1:0] taps;
   // verilator lint_on UNUSEDSIGNAL
-  input wire pre_load;
-  input wire [ZR_TAP_W-1:0] spike;
   output wire [ZR_TAPBUS_W-1:0] pre_taps;
-  output wire [ZR_TAPBUS_W-1:0] start_taps;
-  output wire [1:0] start_sat;
   output reg [1:0] host_sat;
   output wire [ZR_COEF_W-1:0] upd_tap_rdata;
   output reg [SEQ_W-1:0] upd_snap_seq;
-
-  reg started;
 
   // Look up the widths of the addressed coefficient
   wire addr_ok = csr_tap_addr < ADDR_END;
@@ -112,44 +99,12 @@ module zr_upd_host (
       localparam integer BW = {28'd0, ZR_TAP_BW[4*coef+:4]};
       localparam integer D = {28'd0, ZR_TAP_D[4*coef+:4]};
       localparam integer TAP_W = 1 + BW - D;
-      localparam integer CENTRE_TAP = ((coef == CENTRE_XX) || (coef == CENTRE_YY)) ? 1 : 0;
       localparam [ADDR_W-1:0] ADDR = coef[ADDR_W-1:0];
 
-      reg  [TAP_W-1:0] pre_re;
-      reg  [TAP_W-1:0] pre_im;
-      reg  [TAP_W-1:0] start_re;
-      reg  [TAP_W-1:0] start_im;
-      reg  [TAP_W-1:0] snap_re;
-      reg  [TAP_W-1:0] snap_im;
-      wire [TAP_W-1:0] spike_re;
-
-      // Centre spike of the default start set
-      if (CENTRE_TAP != 0) begin : g_spike
-        localparam integer TAP_MAX = (1 << (TAP_W - 1)) - 1;
-        localparam integer TAP_MIN = -(1 << (TAP_W - 1));
-        localparam signed [ZR_TAP_W-1:0] SPIKE_MAX = TAP_MAX[ZR_TAP_W-1:0];
-        localparam signed [ZR_TAP_W-1:0] SPIKE_MIN = TAP_MIN[ZR_TAP_W-1:0];
-        localparam integer SHIFT = ZR_TAP_FRAC - BW;
-
-        wire signed [ZR_TAP_W-1:0] spike_rnd;
-        wire spike_hi = spike_rnd > SPIKE_MAX;
-        wire spike_lo = spike_rnd < SPIKE_MIN;
-
-        zr_upd_rsym #(
-            .VALUE_W(ZR_TAP_W),
-            .SHIFT_W(4)
-        ) u_spike (
-            .value (spike),
-            .shift (SHIFT[3:0]),
-            .result(spike_rnd)
-        );
-
-        assign spike_re = spike_hi ? SPIKE_MAX[TAP_W-1:0] :
-            spike_lo ? SPIKE_MIN[TAP_W-1:0] : spike_rnd[TAP_W-1:0];
-        assign start_sat[(coef==CENTRE_XX)?0 : 1] = (spike_hi | spike_lo) & !started;
-      end else begin : g_zero
-        assign spike_re = {TAP_W{1'b0}};
-      end
+      reg [TAP_W-1:0] pre_re;
+      reg [TAP_W-1:0] pre_im;
+      reg [TAP_W-1:0] snap_re;
+      reg [TAP_W-1:0] snap_im;
 
       // Preload buffer and snapshot
       always @(posedge clk or negedge rst_n) begin
@@ -170,27 +125,12 @@ module zr_upd_host (
         end
       end
 
-      // Start set, read only once started is set
-      always @(posedge clk) begin
-        if (pre_load) begin
-          start_re <= pre_re;
-          start_im <= pre_im;
-        end
-      end
-
       assign pre_taps[ZR_COEF_W*coef+:ZR_COEF_W] = {
         {(ZR_TAP_W - TAP_W) {pre_im[TAP_W-1]}},
         pre_im,
         {(ZR_TAP_W - TAP_W) {pre_re[TAP_W-1]}},
         pre_re
       };
-
-      assign start_taps[ZR_COEF_W*coef+:ZR_COEF_W] = started ? {
-        {(ZR_TAP_W - TAP_W) {start_im[TAP_W-1]}},
-        start_im,
-        {(ZR_TAP_W - TAP_W) {start_re[TAP_W-1]}},
-        start_re
-      } : {{ZR_TAP_W{1'b0}}, {(ZR_TAP_W - TAP_W) {spike_re[TAP_W-1]}}, spike_re};
 
       // Scale the snapshot back to Q0.15
       assign snap_q15[ZR_COEF_W*coef+:ZR_COEF_W] = {
@@ -203,13 +143,9 @@ module zr_upd_host (
   // Flag host saturations and count snapshots
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      started      <= 1'b0;
       host_sat     <= 2'b00;
       upd_snap_seq <= {SEQ_W{1'b0}};
     end else begin
-      if (pre_load) begin
-        started <= 1'b1;
-      end
       host_sat <= write ? {wr_im_hi | wr_im_lo, wr_re_hi | wr_re_lo} : 2'b00;
       if (csr_snap) begin
         upd_snap_seq <= upd_snap_seq + 1'b1;
