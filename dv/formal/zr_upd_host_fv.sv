@@ -7,9 +7,7 @@ module zr_upd_host_fv (
     csr_tap_addr,
     csr_tap_we,
     csr_tap_wdata,
-    taps,
-    pre_load,
-    spike
+    taps
 );
 
   `include "zr_params.vh"
@@ -25,12 +23,8 @@ module zr_upd_host_fv (
   input logic csr_tap_we;
   input logic [ZR_COEF_W-1:0] csr_tap_wdata;
   input logic [ZR_TAPBUS_W-1:0] taps;
-  input logic pre_load;
-  input logic [ZR_TAP_W-1:0] spike;
 
   wire [ZR_TAPBUS_W-1:0] pre_taps;
-  wire [ZR_TAPBUS_W-1:0] start_taps;
-  wire [1:0] start_sat;
   wire [1:0] host_sat;
   wire [ZR_COEF_W-1:0] upd_tap_rdata;
   wire [15:0] upd_snap_seq;
@@ -86,11 +80,7 @@ module zr_upd_host_fv (
       .csr_tap_we   (csr_tap_we),
       .csr_tap_wdata(csr_tap_wdata),
       .taps         (taps),
-      .pre_load     (pre_load),
-      .spike        (spike),
       .pre_taps     (pre_taps),
-      .start_taps   (start_taps),
-      .start_sat    (start_sat),
       .host_sat     (host_sat),
       .upd_tap_rdata(upd_tap_rdata),
       .upd_snap_seq (upd_snap_seq)
