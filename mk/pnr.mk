@@ -47,7 +47,7 @@ PNR_RUNS := csr win dmap upd-coef cpr-metric fe-smp fe-tap fe-gs tr-slot tr-farr
 PNR_RUNS += mon-sing-lane mon-snr foe-est-smp foe-est-pair foe-cordic foe-nco foe-derot err-amp
 PNR_RUNS += mimo-dot cpr-search mimo-group cpr-sum win-comp win-top
 PNR_RUNS += mon-top foe-top err-top mimo-top upd-top cpr-top fe-top tr-top
-PNR_RUNS += err-slot upd-win upd-reinit-tap upd-recip upd-reinit
+PNR_RUNS += err-slot upd-win upd-reinit-tap upd-recip upd-reinit upd-host
 PNR_RUNS += fe-dc fe-gain fe-skew fe-gs-smp fe-gs-acc fe-pow
 
 # Top module, file list, single extra sources, parameters and memory limit
@@ -102,8 +102,9 @@ PNR_TOP_upd-win := zr_upd_win
 PNR_TOP_upd-reinit := zr_upd_reinit
 PNR_TOP_upd-reinit-tap := zr_upd_reinit_tap
 PNR_TOP_upd-recip := zr_recip
-$(foreach run,upd-win upd-reinit upd-reinit-tap upd-recip,$(eval PNR_LIST_$(run) := rtl/upd/zr_upd.f))
-$(foreach run,upd-win upd-reinit upd-reinit-tap,$(eval PNR_PARAMS_$(run) := true))
+PNR_TOP_upd-host := zr_upd_host
+$(foreach run,upd-win upd-reinit upd-reinit-tap upd-recip upd-host,$(eval PNR_LIST_$(run) := rtl/upd/zr_upd.f))
+$(foreach run,upd-win upd-reinit upd-reinit-tap upd-host,$(eval PNR_PARAMS_$(run) := true))
 PNR_PARAMS_upd-recip := echo DEN_W 16 QUO_W 16 POW 29
 
 # Tap groups of zr_mimo_dot, laid out with the parameters of the first group
@@ -137,6 +138,10 @@ PNR_UTILIZATION_win-comp := 34
 # zr_win has about 13,800 pins at 8 lanes, almost all of them wired
 # straight to its component windows, so its core is sized by its edge
 PNR_UTILIZATION_win-top := 22
+
+# zr_upd_host has 5,469 pins, for which the pin placer needs a die
+# perimeter of 525 um, and 20 % leaves 5,660 pin slots
+PNR_UTILIZATION_upd-host := 20
 
 # A run whose ports almost all wire straight to its tiles takes no port
 # buffers. Global placement of the 13,800 port buffers of win-top did not
@@ -207,7 +212,7 @@ PNR_TILES_err-top := zr_err_amp=err-amp zr_err_slot=err-slot
 PNR_TILES_win-top := zr_win_comp=win-comp
 PNR_TILES_mimo-dot := zr_mimo_group=mimo-group
 PNR_TILES_mimo-top := zr_mimo_dot=mimo-dot
-PNR_TILES_upd-top := zr_upd_coef=upd-coef zr_upd_reinit=upd-reinit zr_upd_win=upd-win
+PNR_TILES_upd-top := zr_upd_coef=upd-coef zr_upd_reinit=upd-reinit zr_upd_win=upd-win zr_upd_host=upd-host
 PNR_TILES_upd-reinit := zr_upd_reinit_tap=upd-reinit-tap zr_recip=upd-recip
 PNR_TILES_cpr-search := zr_cpr_search_sum=cpr-sum
 PNR_TILES_cpr-top := zr_cpr_metric=cpr-metric zr_cpr_search=cpr-search zr_derot=foe-derot
@@ -235,12 +240,12 @@ PNR_GRAPH_RUNS := $(filter-out $(PNR_OVER),$(PNR_RUNS))
 
 # Large runs: those above about 20,000 cells in their layout or Yosys
 # counts (upd-win 27,576, upd-reinit-tap 34,876, fe-gs-smp 31,734,
-# fe-gs-acc 31,755, fe-pow 30,836 and mon-snr 41,816 from make
+# fe-gs-acc 31,755, fe-pow 30,836, upd-host 25,000 and mon-snr 41,816 from make
 # pnr-synth-<run>), and every
 # parent, whose die holds its tiles (foe-top passed 6.8 GB in detailed
 # routing with 9,161 cells of its own before its cuts were spaced)
 PNR_LARGE := dmap tr-ted upd-coef upd-win upd-reinit-tap cpr-metric win-comp fe-skew fe-gs-smp fe-gs-acc
-PNR_LARGE += fe-pow mon-snr
+PNR_LARGE += fe-pow upd-host mon-snr
 PNR_LARGE += mon-top foe-top err-top win-top mimo-dot mimo-top upd-reinit upd-top cpr-search cpr-top
 PNR_LARGE += fe-top tr-top
 

@@ -137,7 +137,7 @@ SYN_ROM_BITS_tr-top := 16384
 # the tap register of zr_upd_coef after the output it drives, hence tap_.
 SYN_STAGES_mimo := g_group[ g_level[12]. dot_z
 SYN_STAGES_upd := s1_ s2_ s3_ s4_ h_|tap_|sat
-SYN_STAGES_upd-top := slot_ ev_line
+SYN_STAGES_upd-top := u_win.slot_ ev_line
 
 # Print the parameters of each run, set for the tiles as their parents set them
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_PARAMS_$(unit) := true))
