@@ -116,6 +116,8 @@ SYN_KEEP_tr := zr_tr_ted zr_tr_farrow_pair zr_tr_dual_slot
 SYN_KEEP_win := zr_win_pick zr_win_lane
 SYN_KEEP_win-comp := $(SYN_KEEP_win)
 SYN_KEEP_foe := zr_foe_est zr_derot zr_sincos
+SYN_KEEP_mon-sing := zr_mon_sing_lane
+SYN_KEEP_mon-snr := zr_mon_snr_pair
 
 # Limit on a memory that synthesis maps to logic, raised for constant tables
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_ROM_BITS_$(unit) := 4096))

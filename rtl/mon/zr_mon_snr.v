@@ -38,7 +38,6 @@ module zr_mon_snr (
 
   localparam integer SYM_BUS_W = ZR_LANES * ZR_SMP_W;
   localparam integer POLS = 2;
-  localparam integer ERR_W = ZR_SMP_W + 1;
   localparam integer DEC2_W = 19;
   localparam integer ERR2_W = 24;
   localparam integer TREE_LAT = 6;
@@ -58,13 +57,6 @@ module zr_mon_snr (
   localparam integer KEEP_W = SNR_W + 1;
   localparam integer SCALE_PROD_W = ZR_MON_RATIO_W + SNR_W + 1;
   localparam integer SCALE_SHIFT = 15;
-  localparam signed [ZR_SMP_W-1:0] EDGE = 256;
-  localparam signed [ERR_W-1:0] LEVEL_IN = 128;
-  localparam signed [ERR_W-1:0] LEVEL_OUT = 384;
-  localparam signed [ERR_W-1:0] LEVEL_QPSK = 288;
-  localparam [DEC2_W-1:0] SQ_IN = 16384;
-  localparam [DEC2_W-1:0] SQ_OUT = 147456;
-  localparam [DEC2_W-1:0] SQ_QPSK = 82944;
 
   input wire clk;
   input wire rst_n;
@@ -99,9 +91,6 @@ module zr_mon_snr (
 
   reg  [       SYM_BUS_W-1:0] in_data          [0:2*POLS-1];
   reg  [        ZR_LANES-1:0] in_fmt;
-  wire [  ZR_LANES*ERR_W-1:0] err_i1           [  0:POLS-1];
-  wire [  ZR_LANES*ERR_W-1:0] err_q1           [  0:POLS-1];
-  wire [ ZR_LANES*DEC2_W-1:0] dec1             [  0:POLS-1];
   wire [PAIRS*(ERR2_W+1)-1:0] err_terms        [  0:POLS-1];
   wire [PAIRS*(DEC2_W+1)-1:0] dec_terms        [  0:POLS-1];
   wire [          ESUM_W-1:0] err_beat         [  0:POLS-1];
@@ -186,90 +175,18 @@ module zr_mon_snr (
     in_fmt     <= lane_fmt;
   end
 
-  // Decide each axis and form the error and decision energies
+  // Form the error and decision energies of each pair of lanes
   generate
     for (gp = 0; gp < POLS; gp = gp + 1) begin : g_pol
-      for (gj = 0; gj < ZR_LANES; gj = gj + 1) begin : g_lane
-        wire signed [ZR_SMP_W-1:0] value_i;
-        wire signed [ZR_SMP_W-1:0] value_q;
-        reg signed [ERR_W-1:0] dec_i;
-        reg signed [ERR_W-1:0] dec_q;
-        reg [DEC2_W-1:0] dec_sq_i;
-        reg [DEC2_W-1:0] dec_sq_q;
-        reg signed [ERR_W-1:0] err_i1_q;
-        reg signed [ERR_W-1:0] err_q1_q;
-        reg [DEC2_W-1:0] dec1_q;
-
-        assign value_i = in_data[2*gp][gj*ZR_SMP_W+:ZR_SMP_W];
-        assign value_q = in_data[2*gp+1][gj*ZR_SMP_W+:ZR_SMP_W];
-
-        // slice with the hard decision of zr_dmap
-        always @* begin
-          if (in_fmt[gj] == ZR_FMT_16QAM[0]) begin
-            if (value_i >= EDGE) begin
-              dec_i = LEVEL_OUT;
-            end else if (value_i >= 0) begin
-              dec_i = LEVEL_IN;
-            end else if (value_i > -EDGE) begin
-              dec_i = -LEVEL_IN;
-            end else begin
-              dec_i = -LEVEL_OUT;
-            end
-            if (value_q >= EDGE) begin
-              dec_q = LEVEL_OUT;
-            end else if (value_q >= 0) begin
-              dec_q = LEVEL_IN;
-            end else if (value_q > -EDGE) begin
-              dec_q = -LEVEL_IN;
-            end else begin
-              dec_q = -LEVEL_OUT;
-            end
-            dec_sq_i = ((value_i >= EDGE) || (value_i <= -EDGE)) ? SQ_OUT : SQ_IN;
-            dec_sq_q = ((value_q >= EDGE) || (value_q <= -EDGE)) ? SQ_OUT : SQ_IN;
-          end else begin
-            dec_i    = value_i[ZR_SMP_W-1] ? -LEVEL_QPSK : LEVEL_QPSK;
-            dec_q    = value_q[ZR_SMP_W-1] ? -LEVEL_QPSK : LEVEL_QPSK;
-            dec_sq_i = SQ_QPSK;
-            dec_sq_q = SQ_QPSK;
-          end
-        end
-
-        always @(posedge clk) begin
-          err_i1_q <= {value_i[ZR_SMP_W-1], value_i} - dec_i;
-          err_q1_q <= {value_q[ZR_SMP_W-1], value_q} - dec_q;
-          dec1_q   <= dec_sq_i + dec_sq_q;
-        end
-
-        assign err_i1[gp][gj*ERR_W+:ERR_W] = err_i1_q;
-        assign err_q1[gp][gj*ERR_W+:ERR_W] = err_q1_q;
-        assign dec1[gp][gj*DEC2_W+:DEC2_W] = dec1_q;
-      end
-
-      // Square the errors and sum them over pairs of lanes
-      // The four squares of a pair share one compressor tree and one
-      // carry-propagate adder. An error lies within plus or minus 2,432, so
-      // the sum is exact in ERR2_W + 1 bits.
       for (gj = 0; gj < PAIRS; gj = gj + 1) begin : g_pair
-        wire signed [ERR_W-1:0] a_i;
-        wire signed [ERR_W-1:0] a_q;
-        wire signed [ERR_W-1:0] b_i;
-        wire signed [ERR_W-1:0] b_q;
-        reg [ERR2_W:0] err2_q;
-        reg [DEC2_W:0] dec2_q;
-
-        assign a_i = err_i1[gp][2*gj*ERR_W+:ERR_W];
-        assign a_q = err_q1[gp][2*gj*ERR_W+:ERR_W];
-        assign b_i = err_i1[gp][(2*gj+1)*ERR_W+:ERR_W];
-        assign b_q = err_q1[gp][(2*gj+1)*ERR_W+:ERR_W];
-
-        always @(posedge clk) begin
-          err2_q <= a_i * a_i + a_q * a_q + b_i * b_i + b_q * b_q;
-          dec2_q <= {1'b0, dec1[gp][2*gj*DEC2_W+:DEC2_W]}
-              + {1'b0, dec1[gp][(2*gj+1)*DEC2_W+:DEC2_W]};
-        end
-
-        assign err_terms[gp][gj*(ERR2_W+1)+:ERR2_W+1] = err2_q;
-        assign dec_terms[gp][gj*(DEC2_W+1)+:DEC2_W+1] = dec2_q;
+        zr_mon_snr_pair u_pair (
+            .clk      (clk),
+            .pair_fmt (in_fmt[2*gj+:2]),
+            .pair_i   (in_data[2*gp][2*gj*ZR_SMP_W+:2*ZR_SMP_W]),
+            .pair_q   (in_data[2*gp+1][2*gj*ZR_SMP_W+:2*ZR_SMP_W]),
+            .pair_err2(err_terms[gp][gj*(ERR2_W+1)+:ERR2_W+1]),
+            .pair_dec2(dec_terms[gp][gj*(DEC2_W+1)+:DEC2_W+1])
+        );
       end
 
       // sum the pairs of the beat
