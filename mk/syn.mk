@@ -116,6 +116,7 @@ SYN_KEEP_tr := zr_tr_ted zr_tr_farrow_pair zr_tr_dual_slot
 SYN_KEEP_win := zr_win_pick zr_win_lane
 SYN_KEEP_win-comp := $(SYN_KEEP_win)
 SYN_KEEP_foe := zr_foe_est zr_derot zr_sincos
+SYN_KEEP_dmap := zr_dmap_lane
 SYN_KEEP_mon-sing := zr_mon_sing_lane
 SYN_KEEP_mon-snr := zr_mon_snr_pair
 

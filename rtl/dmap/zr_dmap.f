@@ -1,1 +1,2 @@
+rtl/dmap/zr_dmap_lane.v
 rtl/dmap/zr_dmap.v
