@@ -6,7 +6,9 @@ log-likelihood ratios (LLRs) for the external FEC decoder. The bits follow the
 Gray map of the format, and the LLRs are max-log values, which are piecewise
 linear in each axis. They are multiplied by the LLR scale, rounded and
 saturated. The unit also drives the valid bit and the symbol index of the FEC
-port. The latency is ``ZR_LAT_DMAP`` = 3 cycles.
+port. The latency is ``ZR_LAT_DMAP`` = 3 cycles. Each lane is demapped by
+its own zr_dmap_lane instance, and zr_dmap selects the format and scale of
+each lane, delays the sideband and counts the symbol index.
 
 In this chapter ``X`` is one axis of a symbol (the real or the imaginary part
 on ``cpr_*``) as a 12-bit integer in Q2.9, ``x = X / 512`` is its value, and

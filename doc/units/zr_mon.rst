@@ -450,9 +450,10 @@ detector (zr_mon_sing_lane) registers its four samples and forms the
 correlation and the two powers in the next cycle, each as one sum of two
 products whose partial products share a compressor tree and one
 carry-propagate adder. The SNR detector (zr_mon_snr) registers the beat on
-``cpr_*`` with the format of each lane and the committed LLR gain, slices
-and forms the errors in the next cycle, and then squares the errors of two
-lanes and sums the four squares in one stage, again as one compressor tree.
+``cpr_*`` with the format of each lane and the committed LLR gain. Each pair
+of lanes of a polarization (zr_mon_snr_pair) slices and forms the errors in
+the next cycle, and then squares the errors of its two lanes and sums the
+four squares in one stage, again as one compressor tree.
 Five adder levels then sum the pairs of the beat. The block stage stays 8
 cycles after the beat. The committed gain is taken a cycle before the
 commit beat, which is exact because the bank holds it from the arm of a
