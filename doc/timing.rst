@@ -146,8 +146,8 @@ zr_err  ``sta-err``      71,727     385.7       385.7       d2082da
 zr_upd  ``sta-upd-top``  68,482     631.1       857.0       ada3ac7
 zr_foe  ``sta-foe``      169,433    318.6       352.7       3206ee3
 zr_cpr  ``sta-cpr``      40,720     454.8       542.6       ec4943e
-zr_dmap ``sta-dmap``     28,753     785.3       785.3       13fe1e8
-zr_mon  ``sta-mon``      85,670     282.6       397.4       a4502ca
+zr_dmap ``sta-dmap``     28,801     997.1       997.1       5fddda9
+zr_mon  ``sta-mon``      97,405     357.0       535.5       5fddda9
 ======= ================ ========== =========== =========== =======
 
 zr_win is timed at 8 lanes, because at 4 lanes one window element has no
@@ -155,7 +155,10 @@ register. The cells of zr_mimo, zr_upd and zr_cpr are those of the parent withou
 tiles. The cells of zr_fe and zr_tr count every slot instance of their dual
 path (the 302 slot instances of zr_fe are 1,140,628 cells), because both are
 synthesized with their lane, slot, detector and Farrow pair modules as kept
-hierarchy (``SYN_KEEP_fe``, ``SYN_KEEP_tr``).
+hierarchy (``SYN_KEEP_fe``, ``SYN_KEEP_tr``). The zr_mon row adds the cells
+of ``sta-mon`` (2,839) and its tiles ``sta-mon-sing`` (49,153) and
+``sta-mon-snr`` (45,413), and gives the worst slack of the three runs, from
+the ``llr_gain`` port of zr_mon_snr into ``mon_llr_scale``.
 
 Every unit meets 2,080 ps and keeps 208 ps. In zr_fe the tightest paths run
 into the lane gain multipliers (220.0 ps from the gain port, 254.1 ps from
@@ -242,8 +245,10 @@ zr_foe  ``foe``        zr_foe_est, zr_derot (104) and zr_sincos (52), kept
 zr_cpr  ``cpr``        ``cpr-metric`` (52 per polarization),
                        ``cpr-search-group`` (26), ``cpr-sincos``
                        (zr_sincos), ``cpr-derot`` (zr_derot)
-zr_dmap ``dmap``       None
-zr_mon  ``mon``        ``mon-sing`` (zr_mon_sing), ``mon-snr`` (zr_mon_snr)
+zr_dmap ``dmap``       zr_dmap_lane (52), kept
+zr_mon  ``mon``        ``mon-sing`` (zr_mon_sing, with zr_mon_sing_lane (52)
+                       kept), ``mon-snr`` (zr_mon_snr, with zr_mon_snr_pair
+                       (52) kept)
 ======= ============== ========================================================
 
 The zr_cpr parent contains the two group-sum lines of the search, the
@@ -286,10 +291,13 @@ Run             Cells    Worst slack Target                    Synthesis
 ``fe-slot-tap`` 11,068   860.9       ``sta-fe-slot-tap``       80 s
 ``fe-slot-gs``  7,295    803.9       ``sta-fe-slot-gs``        40 s
 ``tr-slot``     12,709   800.4       ``sta-tr-slot``           90 s
+``dmap``        558,700  1122.6      ``sta-dmap``              50 s, 1.3 GB
+``mon-sing``    826,452  999.4       ``sta-mon-sing``          6 min, 1.9 GB
+``mon-snr``     473,937  735.9       ``sta-mon-snr``           3 min, 1.3 GB
+``mon``         4,342    981.7       ``sta-mon``               21 s, 199 MB
 ``fe-gs``       Stopped              ``sta-fe-gs``             30 min, 6,448 MB
 ``tr-ted``      Stopped              ``sta-tr-ted``            7 min, 6,305 MB
 ``tr-farrow``   Stopped              ``sta-tr-farrow``         18 min, 6,058 MB
-``dmap``        Stopped              ``sta-dmap``              12 min, 6,308 MB
 =============== ======== =========== ========================= ==================
 
 Every run that finished met 2,080 ps. The four stopped runs went past
