@@ -146,8 +146,8 @@ zr_err  ``sta-err``      71,727     385.7       385.7       d2082da
 zr_upd  ``sta-upd-top``  68,482     631.1       857.0       ada3ac7
 zr_foe  ``sta-foe``      169,433    318.6       352.7       3206ee3
 zr_cpr  ``sta-cpr``      40,818     560.2       560.2       4ba345f
-zr_dmap ``sta-dmap``     28,753     785.3       785.3       13fe1e8
-zr_mon  ``sta-mon``      85,670     282.6       397.4       a4502ca
+zr_dmap ``sta-dmap``     28,801     997.1       997.1       5fddda9
+zr_mon  ``sta-mon``      97,405     357.0       535.5       5fddda9
 ======= ================ ========== =========== =========== =======
 
 zr_win is timed at 8 lanes, because at 4 lanes one window element has no
@@ -155,7 +155,10 @@ register. The cells of zr_mimo, zr_upd and zr_cpr are those of the parent withou
 tiles. The cells of zr_fe and zr_tr count every slot instance of their dual
 path (the 302 slot instances of zr_fe are 1,140,628 cells), because both are
 synthesized with their lane, slot, detector and Farrow pair modules as kept
-hierarchy (``SYN_KEEP_fe``, ``SYN_KEEP_tr``).
+hierarchy (``SYN_KEEP_fe``, ``SYN_KEEP_tr``). The zr_mon row adds the cells
+of ``sta-mon`` (2,839) and its tiles ``sta-mon-sing`` (49,153) and
+``sta-mon-snr`` (45,413), and gives the worst slack of the three runs, from
+the ``llr_gain`` port of zr_mon_snr into ``mon_llr_scale``.
 
 Every unit meets 2,080 ps and keeps 208 ps. In zr_fe the tightest paths run
 into the lane gain multipliers (220.0 ps from the gain port, 254.1 ps from
@@ -242,8 +245,10 @@ zr_foe  ``foe``        zr_foe_est, zr_derot (104) and zr_sincos (52), kept
 zr_cpr  ``cpr``        ``cpr-metric`` (52 per polarization),
                        ``cpr-search-group`` (26), ``cpr-sincos``
                        (zr_sincos), ``cpr-derot`` (zr_derot)
-zr_dmap ``dmap``       None
-zr_mon  ``mon``        ``mon-sing`` (zr_mon_sing), ``mon-snr`` (zr_mon_snr)
+zr_dmap ``dmap``       zr_dmap_lane (52), kept
+zr_mon  ``mon``        ``mon-sing`` (zr_mon_sing, with zr_mon_sing_lane (52)
+                       kept), ``mon-snr`` (zr_mon_snr, with zr_mon_snr_pair
+                       (52) kept)
 ======= ============== ========================================================
 
 The zr_cpr parent contains the two group-sum lines of the search, the
@@ -273,30 +278,7 @@ commit. No run of this table was repeated at a higher limit. The last column
 gives the time of Yosys and ABC and the largest memory sample where it was
 recorded.
 
-==================== ======== =========== ========================= ==================
-Run                  Cells    Worst slack Target                    Synthesis
-                              (ps)
-==================== ======== =========== ========================= ==================
-``csr``              10,897   989.7       ``sta-csr``               1 min, 348 MB
-``win``              639,063  685.7       ``sta-win``               3 min, 1.8 GB
-``err``              186,641  768.2       ``sta-err``               19 min, 3.9 GB
-``fe-dc``            24,056   1191.0      ``sta-fe-dc``             4 min, 0.6 GB
-``fe-gain``          250,601  706.1       ``sta-fe-gain``           18 min, 3.1 GB
-``fe-slot-smp``      3,902    1080.5      ``sta-fe-slot-smp``       70 s
-``fe-slot-tap``      11,068   860.9       ``sta-fe-slot-tap``       80 s
-``fe-slot-gs``       7,295    803.9       ``sta-fe-slot-gs``        40 s
-``tr-slot``          12,709   800.4       ``sta-tr-slot``           90 s
-``fe-gs``            Stopped              ``sta-fe-gs``             30 min, 6,448 MB
-``tr-ted``           Stopped              ``sta-tr-ted``            7 min, 6,305 MB
-``tr-farrow``        Stopped              ``sta-tr-farrow``         18 min, 6,058 MB
-``dmap``             Stopped              ``sta-dmap``              12 min, 6,308 MB
-``cpr-metric``       42,583   749.6       ``sta-cpr-metric``        2 min, 1.8 GB
-``cpr-search-group`` 60,932   634.2       ``sta-cpr-search-group``  90 s, 1.4 GB
-``cpr-sincos``       1,322    749.6       ``sta-cpr-sincos``        20 s, 133 MB
-``cpr-derot``        9,942    845.9       ``sta-cpr-derot``         30 s, 207 MB
-``cpr``              201,763  657.0       ``sta-cpr``               10 min, 4.5 GB
-==================== ======== =========== ========================= ==================
-
+==================== ======== =========== ========================= ===========
 Every run that finished met 2,080 ps. The four stopped runs went past
 6,000 MB in ABC, and none of their top modules contains a module that could
 be cut out as a tile. ``fe-skew`` and ``tr-top`` have raised memory-bit

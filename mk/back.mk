@@ -45,11 +45,12 @@ $(eval $(call BACK_TEST,cpr-l8,zr_cpr,8,$(BACK_FOE_RTL) $(BACK_CPR_RTL) $(BACK_C
 $(eval $(call BACK_TEST,cpr-l52,zr_cpr,52,$(BACK_FOE_RTL) $(BACK_CPR_RTL) $(BACK_CPR_TB)))
 TESTS := $(filter-out cpr-l52,$(TESTS))
 
+BACK_DMAP_RTL := $(shell cat rtl/dmap/zr_dmap.f)
 BACK_DMAP_TB := dv/checkers/zr_dmap_chk.sv $(CURDIR)/dv/unit/dmap/tb_dmap.cpp
 BACK_DMAP_TB += $(BACK_FAST_BUILD) --public-flat-rw
 
-$(eval $(call BACK_TEST,dmap-l4,zr_dmap,4,rtl/dmap/zr_dmap.v $(BACK_DMAP_TB)))
-$(eval $(call BACK_TEST,dmap-l8,zr_dmap,8,rtl/dmap/zr_dmap.v $(BACK_DMAP_TB)))
+$(eval $(call BACK_TEST,dmap-l4,zr_dmap,4,$(BACK_DMAP_RTL) $(BACK_DMAP_TB)))
+$(eval $(call BACK_TEST,dmap-l8,zr_dmap,8,$(BACK_DMAP_RTL) $(BACK_DMAP_TB)))
 
 # the three units in lockstep with the back-end reference model
 BACK_CHAIN_TB := dv/unit/dmap/zr_back_chain.v $(CURDIR)/dv/unit/dmap/tb_chain.cpp \
@@ -57,7 +58,7 @@ BACK_CHAIN_TB := dv/unit/dmap/zr_back_chain.v $(CURDIR)/dv/unit/dmap/tb_chain.cp
   $(BACK_FAST_BUILD)
 
 $(eval $(call BACK_TEST,dmap-chain-l8,zr_back_chain,8,$(BACK_FOE_RTL) $(BACK_CPR_RTL) \
-  rtl/dmap/zr_dmap.v $(BACK_CHAIN_TB)))
+  $(BACK_DMAP_RTL) $(BACK_CHAIN_TB)))
 
 # Carrier recovery on the model: output SNR, quadrant changes and slip count
 .PHONY: measure-cpr
