@@ -12,6 +12,7 @@ SYN_EXTRA += fe-dc fe-gain fe-skew fe-gs fe-slot-smp fe-slot-tap fe-slot-gs fe-t
 SYN_EXTRA += tr-ted tr-farrow tr-farrow-pair tr-slot tr-top
 SYN_EXTRA += cpr-sincos cpr-derot mon-sing mon-snr
 SYN_EXTRA += win-comp
+SYN_EXTRA += foe-est-smp foe-est-pair
 
 # Runs that ABC maps with the area script of the flow, which takes a fraction
 # of the time of the speed script on a very wide netlist
@@ -79,6 +80,11 @@ SYN_TOP_mon-snr := zr_mon_snr
 $(foreach run,cpr-sincos cpr-derot,$(eval SYN_LIST_$(run) := rtl/foe/zr_foe.f))
 $(foreach run,mon-sing mon-snr,$(eval SYN_LIST_$(run) := rtl/mon/zr_mon.f))
 
+# Tiles of zr_foe, which also takes the zr_sincos and zr_derot tiles of zr_cpr
+SYN_TOP_foe-est-smp := zr_foe_est_smp
+SYN_TOP_foe-est-pair := zr_foe_est_pair
+$(foreach run,foe-est-smp foe-est-pair,$(eval SYN_LIST_$(run) := rtl/foe/zr_foe.f))
+
 # Single sources that a unit takes from outside its own list
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_SRC_$(unit) :=))
 SYN_SRC_mon := rtl/common/zr_recip.v
@@ -96,6 +102,7 @@ SYN_BLACKBOX_fe-top := zr_fe_dc zr_fe_gain zr_fe_skew zr_fe_gs zr_fe_dual_smp zr
   zr_fe_dual_gs
 SYN_BLACKBOX_tr-top := zr_tr_ted zr_tr_farrow zr_tr_dual_slot
 SYN_BLACKBOX_mon := zr_mon_sing zr_mon_snr
+SYN_BLACKBOX_foe := zr_foe_est_smp zr_foe_est_pair zr_sincos zr_derot
 
 # Black boxes that the front end reads as stubs of their ports. Slang
 # elaborates the body of a black box all the same, which took 1.9 GB for
@@ -104,6 +111,7 @@ $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_STUB_$(unit) :=))
 SYN_STUB_mimo-top := zr_mimo_dot
 SYN_STUB_cpr := zr_cpr_metric zr_cpr_search_group zr_sincos zr_derot
 SYN_STUB_mon := zr_mon_sing zr_mon_snr
+SYN_STUB_foe := $(SYN_BLACKBOX_foe)
 SYN_STUB_cpr-search := zr_cpr_search_group
 SYN_STUB_upd-top := zr_upd_coef zr_upd_reinit
 SYN_STUB_fe-top := $(SYN_BLACKBOX_fe-top)
@@ -115,7 +123,6 @@ SYN_KEEP_fe := zr_fe_dc zr_fe_gain zr_fe_skew zr_fe_gs zr_fe_dual_smp zr_fe_dual
 SYN_KEEP_tr := zr_tr_ted zr_tr_farrow_pair zr_tr_dual_slot
 SYN_KEEP_win := zr_win_pick zr_win_lane
 SYN_KEEP_win-comp := $(SYN_KEEP_win)
-SYN_KEEP_foe := zr_foe_est zr_derot zr_sincos
 
 # Limit on a memory that synthesis maps to logic, raised for constant tables
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_ROM_BITS_$(unit) := 4096))
@@ -132,12 +139,14 @@ SYN_ROM_BITS_fe-skew := 16384
 SYN_ROM_BITS_tr-farrow := 16384
 SYN_ROM_BITS_tr-ted := 8192
 SYN_ROM_BITS_tr-top := 16384
+# The data delay of zr_foe (9,984 bits at 52 lanes) is mapped to flip-flops too
+SYN_ROM_BITS_foe := 16384
 
 # Register name prefixes of the pipeline stages of a tile. Synthesis may name
 # the tap register of zr_upd_coef after the output it drives, hence tap_.
-SYN_STAGES_mimo := g_group[ g_level[12]. dot_z
+SYN_STAGES_mimo := dot_taps_q|dot_xi_q|dot_xq_q|dot_yi_q|dot_yq_q g_group[ dot_z
 SYN_STAGES_upd := s1_ s2_ s3_ s4_ h_|tap_|sat
-SYN_STAGES_upd-top := slot_ ev_line
+SYN_STAGES_upd-top := u_win.slot_ ev_line
 
 # Print the parameters of each run, set for the tiles as their parents set them
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_PARAMS_$(unit) := true))
@@ -169,11 +178,13 @@ syn-check:
 # parent takes as abstracts, as module=run
 SYN_TILES := cpr-metric cpr-search-group mimo upd upd-reinit
 SYN_TILES += fe-dc fe-gain fe-skew fe-gs fe-slot-smp fe-slot-tap fe-slot-gs tr-ted tr-farrow tr-slot
-SYN_TILES += cpr-sincos cpr-derot mon-sing mon-snr
+SYN_TILES += cpr-sincos cpr-derot mon-sing mon-snr foe-est-smp foe-est-pair
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_ABSTRACT_$(unit) :=))
 SYN_ABSTRACT_cpr := zr_cpr_metric=cpr-metric zr_cpr_search_group=cpr-search-group \
   zr_sincos=cpr-sincos zr_derot=cpr-derot
 SYN_ABSTRACT_mon := zr_mon_sing=mon-sing zr_mon_snr=mon-snr
+SYN_ABSTRACT_foe := zr_foe_est_smp=foe-est-smp zr_foe_est_pair=foe-est-pair \
+  zr_sincos=cpr-sincos zr_derot=cpr-derot
 SYN_ABSTRACT_cpr-search := zr_cpr_search_group=cpr-search-group
 SYN_ABSTRACT_mimo-top := zr_mimo_dot=mimo
 SYN_ABSTRACT_upd-top := zr_upd_coef=upd zr_upd_reinit=upd-reinit
@@ -265,6 +276,7 @@ $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval $(call SYN_UNIT,$(unit))))
 SYN_REUSE_TILES ?=
 syn-cpr: $(if $(SYN_REUSE_TILES),,sta-cpr-metric sta-cpr-search-group sta-cpr-sincos sta-cpr-derot)
 syn-mon: $(if $(SYN_REUSE_TILES),,sta-mon-sing sta-mon-snr)
+syn-foe: $(if $(SYN_REUSE_TILES),,sta-foe-est-smp sta-foe-est-pair sta-cpr-sincos sta-cpr-derot)
 syn-cpr-search: $(if $(SYN_REUSE_TILES),,sta-cpr-search-group)
 syn-mimo-top: $(if $(SYN_REUSE_TILES),,sta-mimo)
 syn-upd-top: $(if $(SYN_REUSE_TILES),,sta-upd sta-upd-reinit)
@@ -335,7 +347,7 @@ SYNTH_MEMORY ?= 6000
 SYNTH_RUNS ?= csr win err tr-top fe-top dmap foe mon cpr mimo-top upd-top
 SYNTH_TILE_RUNS := cpr-metric cpr-search-group mimo upd upd-reinit
 SYNTH_TILE_RUNS += fe-dc fe-gain fe-skew fe-gs fe-slot-smp fe-slot-tap fe-slot-gs tr-ted tr-farrow tr-slot
-SYNTH_TILE_RUNS += cpr-sincos cpr-derot mon-sing mon-snr
+SYNTH_TILE_RUNS += cpr-sincos cpr-derot mon-sing mon-snr foe-est-smp foe-est-pair
 SYNTH_ABC_AREA ?= $(SYNTH_RUNS) $(SYNTH_TILE_RUNS)
 SYNTH_FROM ?=
 SYNTH_ARGS = SYN_LANES=$(SYNTH_LANES) SYN_BUILD=$(SYNTH_BUILD) SYN_MEMORY=$(SYNTH_MEMORY) \

@@ -20,7 +20,7 @@ UNITS = [
     ("zr_mimo", [["mimo-top", "mimo"]]),
     ("zr_err", [["err"]]),
     ("zr_upd", [["upd-top", "upd", "upd-reinit"]]),
-    ("zr_foe", [["foe"]]),
+    ("zr_foe", [["foe", "foe-est-smp", "foe-est-pair", "cpr-sincos", "cpr-derot"]]),
     ("zr_cpr", [["cpr", "cpr-metric", "cpr-search-group", "cpr-sincos", "cpr-derot"],
                 ["cpr", "cpr-metric", "cpr-search-group"]]),
     ("zr_dmap", [["dmap"]]),
@@ -36,6 +36,7 @@ TILES = {
     "zr_upd_reinit": "upd-reinit", "zr_cpr_metric": "cpr-metric",
     "zr_cpr_search_group": "cpr-search-group", "zr_sincos": "cpr-sincos",
     "zr_derot": "cpr-derot", "zr_mon_sing": "mon-sing", "zr_mon_snr": "mon-snr",
+    "zr_foe_est_smp": "foe-est-smp", "zr_foe_est_pair": "foe-est-pair",
 }
 
 LANES = 52
