@@ -43,7 +43,7 @@ Target              Action
 ``upd``, ``foe``, ``cpr``, ``dmap`` or ``mon``), one of its modules alone
 (``fe-dc``, ``tr-ted``, ``cpr-metric``, ``mon-snr`` and so on, with the
 parameters its parent sets), or a parent with its tiles as abstracts
-(``fe-top``, ``tr-top``, ``mimo-top``, ``upd-top``, ``cpr``, ``mon``).
+(``fe-top``, ``tr-top``, ``mimo-top``, ``upd-top``, ``foe``, ``cpr``, ``mon``).
 ``mimo`` and ``upd`` time the tile, one output component of a zr_mimo lane
 (zr_mimo_dot, ``FILT_PAIR`` 0, ``IMAG`` 0) and one zr_upd_coef tap with the
 ``BW`` and ``D`` of the widest tap. ``mimo-select`` times zr_mimo against a
@@ -51,7 +51,10 @@ model of its lanes (``syn/block_model.py``). ``cpr-metric`` scores one symbol,
 as each of its instances in zr_cpr does, ``cpr-search-group`` is one group of the phase search
 (``SCORED`` 4, ``WIN_HALF`` 12) and ``cpr-unwrap`` the unwrap of the 52-lane
 product (``GROUPS`` 13). zr_cpr uses zr_sincos and zr_derot from
-``rtl/foe``, so its runs read ``zr_foe.f`` as well.
+``rtl/foe``, so its runs read ``zr_foe.f`` as well. ``foe`` takes the same
+two tiles (``cpr-sincos``, ``cpr-derot``) and its own ``foe-est-smp`` and
+``foe-est-pair``, the fourth power of one sample and the product of one
+symbol pair of the frequency estimator.
 
 The variables ``SYN_LANES`` (4), ``SYN_TAPS`` (``ref``, ``prod`` or
 ``test``, which also sets the parameters of the tile runs), ``SYN_DEFINES``
@@ -141,17 +144,17 @@ zr_csr  ``sta-csr``      8,994      667.5       920.4       5186b09
 zr_fe   ``sta-fe``       1,505,764  220.0       254.1       current
 zr_tr   ``sta-tr``       907,167    418.0       489.0       current
 zr_win  ``sta-win``      86,185     768.5       1110.5      current
-zr_mimo ``sta-mimo-top`` 37,681     608.6       965.0       current
+zr_mimo ``sta-mimo-top`` 5,703      1566.0      1652.7      4f72cb9
 zr_err  ``sta-err``      71,727     385.7       385.7       d2082da
-zr_upd  ``sta-upd-top``  68,482     631.1       857.0       ada3ac7
-zr_foe  ``sta-foe``      169,433    318.6       352.7       3206ee3
+zr_upd  ``sta-upd-top``  68,467     490.2       490.2       4f72cb9
+zr_foe  ``sta-foe``      19,272     663.5       663.5       4f72cb9
 zr_cpr  ``sta-cpr``      40,720     454.8       542.6       ec4943e
 zr_dmap ``sta-dmap``     28,753     785.3       785.3       13fe1e8
 zr_mon  ``sta-mon``      85,670     282.6       397.4       a4502ca
 ======= ================ ========== =========== =========== =======
 
 zr_win is timed at 8 lanes, because at 4 lanes one window element has no
-register. The cells of zr_mimo, zr_upd and zr_cpr are those of the parent without its
+register. The cells of zr_mimo, zr_upd, zr_foe and zr_cpr are those of the parent without its
 tiles. The cells of zr_fe and zr_tr count every slot instance of their dual
 path (the 302 slot instances of zr_fe are 1,140,628 cells), because both are
 synthesized with their lane, slot, detector and Farrow pair modules as kept
@@ -187,15 +190,15 @@ Target                   Cells   Area    Flops    Worst   Between   RTL      Syn
 ``sta-tr-top``           31,913                   456.8             current
 ``sta-win``              86,185  11244.9 13,012   768.5   1110.5    current
 ``sta-win-comp``         21,367  2791.9  3,240    1222.9  1834.1    current
-``sta-mimo``             115,991 14496.5 6,522    664.5   950.6     current  20 min, 792 MB
-``sta-mimo-top``         37,681  7235.0  13,583   608.6   965.0     current
+``sta-mimo``             119,868 13919.6 3,365    633.0   633.0     4f72cb9  12 min, 855 MB
+``sta-mimo-top``         5,703   2021.4  5,511    1566.0  1652.7    4f72cb9  20 s
 ``sta-mimo-select``      2,826   1007.1  2,751    608.3   1950.8    current
 ``sta-mimo``, prod       53,249  6765.4  3,422    747.9   917.6     current  4 min, 458 MB
 ``sta-mimo-top``, prod   15,681  2959.1  5,663    728.2   1046.9    current
-``sta-upd``              23,568  2868.2  636      538.8   538.8     current
+``sta-upd``              23,245  2840.3  636      554.9   554.9     4f72cb9  3 min
 ``sta-upd``, prod        23,886  2896.9  632      504.0   504.0     current
-``sta-upd-reinit``       71,990  9242.9  4,443    met     422.6     current
-``sta-upd-top``          68,482  12309.2 22,793   631.1   857.0     ada3ac7  12 min, 1.6 GB
+``sta-upd-reinit``       72,344  9269.6  4,445    399.2   399.2     4f72cb9  8 min, 513 MB
+``sta-upd-top``          68,467  12308.9 22,803   490.2   490.2     4f72cb9  4 min, 1.7 GB
 ``sta-err``              71,727                   385.7   385.7     d2082da  9 min, 712 MB
 ``sta-cpr-metric``       31,588  3647.6  1,055    471.8   815.3     current  3 min
 ``sta-cpr-search-group`` 62,499  8087.1  2,597    413.7   716.2     current  4 min
@@ -203,6 +206,9 @@ Target                   Cells   Area    Flops    Worst   Between   RTL      Syn
 ``sta-cpr-sincos``       1,440                    650.3             current
 ``sta-cpr-derot``        5,752                    632.6   991.3     current
 ``sta-cpr``              40,720  11125.7 25,789   454.8   542.6     ec4943e  1 min
+``sta-foe-est-smp``      8,885   1055.9  243      691.0   691.0     4f72cb9  80 s
+``sta-foe-est-pair``     7,941   964.3   169      411.4   776.0     4f72cb9  80 s
+``sta-foe``              19,272  2954.7  3,453    663.5   663.5     4f72cb9  2 min
 ======================== ======= ======= ======== ======= ========= ======== ==============
 
 ``sta-win`` and ``sta-win-comp`` run at 8 lanes. The rows marked prod
@@ -235,10 +241,11 @@ zr_fe   ``fe-top``     ``fe-dc``, ``fe-gain``, ``fe-skew``, ``fe-gs`` (the lane
                        ``fe-slot-tap``, ``fe-slot-gs`` (the dual-path slots)
 zr_tr   ``tr-top``     ``tr-ted``, ``tr-farrow``, ``tr-slot``
 zr_win  ``win``        zr_win_pick (416 instances) and zr_win_lane (208), kept
-zr_mimo ``mimo-top``   ``mimo``
+zr_mimo ``mimo-top``   ``mimo`` (208)
 zr_err  ``err``        None
-zr_upd  ``upd-top``    ``upd``, ``upd-reinit``
-zr_foe  ``foe``        zr_foe_est, zr_derot (104) and zr_sincos (52), kept
+zr_upd  ``upd-top``    ``upd`` (84), ``upd-reinit``
+zr_foe  ``foe``        ``foe-est-smp`` (104), ``foe-est-pair`` (102),
+                       ``cpr-sincos`` (52), ``cpr-derot`` (104)
 zr_cpr  ``cpr``        ``cpr-metric`` (52 per polarization),
                        ``cpr-search-group`` (26), ``cpr-sincos``
                        (zr_sincos), ``cpr-derot`` (zr_derot)
@@ -248,9 +255,10 @@ zr_mon  ``mon``        ``mon-sing`` (zr_mon_sing), ``mon-snr`` (zr_mon_snr)
 
 The zr_cpr parent contains the two group-sum lines of the search, the
 unwrap and the data delay, and the zr_mon parent contains zr_mon_los and
-zr_mon_tim. A zr_win_pick instance replaces one sample of the alternate
-stream by its dual-path slot, and a zr_win_lane instance holds the window
-register of one lane and component.
+zr_mon_tim. The zr_foe parent contains the NCO and the sums, block
+accumulator and CORDIC of the estimator. A zr_win_pick instance replaces one
+sample of the alternate stream by its dual-path slot, and a zr_win_lane
+instance holds the window register of one lane and component.
 
 The runs go one at a time (``SYNTH_JOBS``, 1), each limited to
 ``SYNTH_MEMORY`` (6,000 MB) and ``SYN_TIMEOUT`` (60 minutes), and every run
@@ -269,43 +277,79 @@ Results at 52 lanes
 
 Every row was made with ``make synth SYNTH_RUNS=<run> SYNTH_MEMORY=6000``
 and the reference table, one run at a time, on ff3b5c3 or an earlier
-commit. No run of this table was repeated at a higher limit. The last column
-gives the time of Yosys and ABC and the largest memory sample where it was
-recorded.
+commit. The rows of ``csr``, ``win``, ``err`` and of the zr_foe, zr_mimo
+and zr_upd runs were made on the RTL of 4f72cb9. No run of this table was
+repeated at a higher limit. The last column gives the time of Yosys and ABC
+and the largest memory sample where it was recorded.
 
-=============== ======== =========== ========================= ==================
-Run             Cells    Worst slack Target                    Synthesis
-                         (ps)
-=============== ======== =========== ========================= ==================
-``csr``         10,897   989.7       ``sta-csr``               1 min, 348 MB
-``win``         639,063  685.7       ``sta-win``               3 min, 1.8 GB
-``err``         186,641  768.2       ``sta-err``               19 min, 3.9 GB
-``fe-dc``       24,056   1191.0      ``sta-fe-dc``             4 min, 0.6 GB
-``fe-gain``     250,601  706.1       ``sta-fe-gain``           18 min, 3.1 GB
-``fe-slot-smp`` 3,902    1080.5      ``sta-fe-slot-smp``       70 s
-``fe-slot-tap`` 11,068   860.9       ``sta-fe-slot-tap``       80 s
-``fe-slot-gs``  7,295    803.9       ``sta-fe-slot-gs``        40 s
-``tr-slot``     12,709   800.4       ``sta-tr-slot``           90 s
-``fe-gs``       Stopped              ``sta-fe-gs``             30 min, 6,448 MB
-``tr-ted``      Stopped              ``sta-tr-ted``            7 min, 6,305 MB
-``tr-farrow``   Stopped              ``sta-tr-farrow``         18 min, 6,058 MB
-``dmap``        Stopped              ``sta-dmap``              12 min, 6,308 MB
-=============== ======== =========== ========================= ==================
+================ ======== =========== ========================= ==================
+Run              Cells    Worst slack Target                    Synthesis
+                          (ps)
+================ ======== =========== ========================= ==================
+``csr``          10,953   972.0       ``sta-csr``               40 s, 347 MB
+``win``          641,866  1130.9      ``sta-win``               90 s, 1.8 GB
+``err``          179,734  856.8       ``sta-err``               6 min, 3.9 GB
+``foe-est-smp``  13,186   1073.6      ``sta-foe-est-smp``       40 s, 391 MB
+``foe-est-pair`` 14,618   762.7       ``sta-foe-est-pair``      40 s, 356 MB
+``foe``          94,738   1063.9      ``sta-foe``               7 min, 1.9 GB
+``mimo``         145,066  752.2       ``sta-mimo``              4 min, 4.0 GB
+``mimo-top``     8,122    1566.0      ``sta-mimo-top``          30 s, 209 MB
+``upd``          61,350   912.6       ``sta-upd``               2 min, 1.1 GB
+``upd-reinit``   115,367  948.2       ``sta-upd-reinit``        4 min, 1.8 GB
+``upd-top``      135,967  169.7       ``sta-upd-top``           7 min, 3.4 GB
+``fe-dc``        24,056   1191.0      ``sta-fe-dc``             4 min, 0.6 GB
+``fe-gain``      250,601  706.1       ``sta-fe-gain``           18 min, 3.1 GB
+``fe-slot-smp``  3,902    1080.5      ``sta-fe-slot-smp``       70 s
+``fe-slot-tap``  11,068   860.9       ``sta-fe-slot-tap``       80 s
+``fe-slot-gs``   7,295    803.9       ``sta-fe-slot-gs``        40 s
+``tr-slot``      12,709   800.4       ``sta-tr-slot``           90 s
+``fe-gs``        Stopped              ``sta-fe-gs``             30 min, 6,448 MB
+``tr-ted``       Stopped              ``sta-tr-ted``            7 min, 6,305 MB
+``tr-farrow``    Stopped              ``sta-tr-farrow``         18 min, 6,058 MB
+``dmap``         Stopped              ``sta-dmap``              12 min, 6,308 MB
+================ ======== =========== ========================= ==================
 
 Every run that finished met 2,080 ps. The four stopped runs went past
 6,000 MB in ABC, and none of their top modules contains a module that could
 be cut out as a tile. ``fe-skew`` and ``tr-top`` have raised memory-bit
 limits but no run. ``fe-top`` and ``tr-top`` wait for tiles without a
-figure. ``foe``, ``mon``, ``cpr``, ``mimo``, ``mimo-top``, ``upd``,
-``upd-reinit``, ``upd-top`` and their tiles were not run.
+figure. ``mon``, ``cpr`` and their tiles were not run, apart from
+``cpr-sincos`` and ``cpr-derot``, which ``foe`` takes (1,322 cells and
+749.6 ps, 9,942 cells and 845.9 ps).
 
-In zr_win the worst path runs from ``tr_sb[8]`` through the slot decision of
-the alternate stream and the lane select into a lane window register
-(``g_comp[0].g_lane[48].u_lane``). Yosys mapped 415 of the 416 zr_win_pick
-instances and 207 of the 208 zr_win_lane instances onto the first of each
-(``syn/dedupe.py``). ``make synth-table`` shows zr_csr,
-zr_win and zr_err with the figures above and every other unit as missing.
-zr_csr, zr_win and zr_err sum to 836,601 cells. The block has no cell count.
+Timing a parent can take longer than its synthesis. ``sta-mimo-top`` took
+about 22 minutes at 52 lanes, almost all of it in the first timing update.
+OpenSTA spends time on the input delays that grows faster than the number
+of input ports, and zr_mimo has about 55,000 of them (12 s without the port
+delays). ``sta-win`` took about 5 minutes.
+
+zr_upd keeps 169.7 ps at 52 lanes, on the path from the event line
+(``ev_line``) into the update enable of the zr_upd_coef tiles. The area
+script drives 43 loads (137 fF) from one INVx1 on this path, which takes
+892 ps. The same path keeps 1387.7 ps at 4 lanes with the speed script.
+
+In zr_win the worst path runs from ``tr_sb[8]`` into the take register of
+the alternate stream of a component (``g_comp[3].u_comp.in_alt_take``).
+Yosys mapped 415 of the 416 zr_win_pick instances and 207 of the 208
+zr_win_lane instances onto the first of each (``syn/dedupe.py``).
+
+The units with figures at 52 lanes are listed below, each counted by
+``make synth-table`` from its parent and tiles.
+
+======= =========== =========== ==============================
+Unit    Cells       Worst slack Worst run
+                    (ps)
+======= =========== =========== ==============================
+zr_csr  10,953      972.0       ``csr``
+zr_win  641,866     1130.9      ``win``
+zr_mimo 30,181,850  752.2       ``mimo`` (208 instances)
+zr_err  179,734     856.8       ``err``
+zr_upd  5,404,734   169.7       ``upd-top``
+zr_foe  4,059,830   749.6       ``cpr-sincos`` (52 instances)
+======= =========== =========== ==============================
+
+These six units sum to 40,478,967 cells. The other units are missing in
+this table, so the block has no cell count.
 
 Limits
 ------
