@@ -179,6 +179,9 @@ if {[info exists ::env(SYN_STAGES)]} {
     puts "sta: $top: worst slack into $prefix* $stage_slack ps from $stage_start"
   }
 }
+
+# Mark the summary complete, so that a run stopped above gives no figure
+puts $summary "complete 1"
 close $summary
 
 puts "sta: $top: worst slack [format %.1f $slack] ps, $failing failing endpoints"

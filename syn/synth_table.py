@@ -120,6 +120,9 @@ def run_state(build, run):
     if not os.path.exists(os.path.join(folder, "timing.txt")):
         error = last_line(os.path.join(folder, "sta.log"), r"^(sta|Error|abstract)")
         return "not timed" + (": " + error[:100] if error else "")
+    if "complete" not in summary.read_timing(folder):
+        error = last_line(os.path.join(folder, "sta.log"), r"^(sta|Error)")
+        return "timing stopped" + (": " + error[:100] if error else "")
     return None
 
 
