@@ -265,7 +265,7 @@ accumulator and CORDIC of the estimator. A zr_win_pick instance replaces one
 sample of the alternate stream by its dual-path slot, and a zr_win_lane
 instance holds the window register of one lane and component.
 
-The runs go one at a time (``SYNTH_JOBS``, 1), each limited to
+Three runs go at once (``SYNTH_JOBS``), each limited to
 ``SYNTH_MEMORY`` (6,000 MB) and ``SYN_TIMEOUT`` (60 minutes), and every run
 maps with the area script. ``syn/synth_table.py`` counts the cells of a unit
 as those of its parent with every black box replaced by the cells of its

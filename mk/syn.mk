@@ -342,10 +342,11 @@ mimo-model:
 # takes as abstracts, then one table of the cells and the worst slack. The
 # small units go first, so that a long run leaves the most figures. Every run
 # maps with the area script, because the speed script ran past an hour on
-# zr_win at 52 lanes.
+# zr_win at 52 lanes. Three runs go at once, so that their memory limits
+# sum to 18,000 MB.
 SYNTH_BUILD ?= $(BUILD)/synth
 SYNTH_LANES := 52
-SYNTH_JOBS ?= 1
+SYNTH_JOBS ?= 3
 SYNTH_MEMORY ?= 6000
 SYNTH_RUNS ?= csr win err tr-top fe-top dmap foe mon cpr mimo-top upd-top
 SYNTH_TILE_RUNS := cpr-metric cpr-search-group mimo upd upd-reinit
