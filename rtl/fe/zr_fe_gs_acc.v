@@ -63,9 +63,9 @@ module zr_fe_gs_acc (
   output wire [CROSS_W-1:0] acc_dual_cross;
 
   // estimator registers
-  reg signed [SQ_W-1:0] sq_ii_s10[0:ZR_SMPS-1];
-  reg signed [SQ_W-1:0] sq_qq_s10[0:ZR_SMPS-1];
-  reg signed [SQ_W-1:0] sq_iq_s10[0:ZR_SMPS-1];
+  wire signed [SQ_W-1:0] sq_ii_s10[0:ZR_SMPS-1];
+  wire signed [SQ_W-1:0] sq_qq_s10[0:ZR_SMPS-1];
+  wire signed [SQ_W-1:0] sq_iq_s10[0:ZR_SMPS-1];
   reg signed [GROUP_W-1:0] grp_ii_s11[0:GROUPS-1];
   reg signed [GROUP_W-1:0] grp_qq_s11[0:GROUPS-1];
   reg signed [GROUP_W-1:0] grp_iq_s11[0:GROUPS-1];
@@ -96,9 +96,6 @@ module zr_fe_gs_acc (
   reg [ZR_GAIN_W-1:0] dual_gq_q;
   reg signed [CROSS_W-1:0] dual_cross_q;
 
-  wire signed [ZR_SMP_W-1:0] yi_s9[0:ZR_SMPS-1];
-  wire signed [ZR_SMP_W-1:0] yq_s9[0:ZR_SMPS-1];
-
   reg signed [GROUP_W-1:0] grp_ii[0:GROUPS-1];
   reg signed [GROUP_W-1:0] grp_qq[0:GROUPS-1];
   reg signed [GROUP_W-1:0] grp_iq[0:GROUPS-1];
@@ -121,23 +118,20 @@ module zr_fe_gs_acc (
   reg signed [CROSS_W-1:0] cross_next;
 
 
+  // square the orthogonalized samples
   genvar k;
   generate
-    for (k = 0; k < ZR_SMPS; k = k + 1) begin : g_in
-      assign yi_s9[k] = acc_yi_s9[ZR_SMP_W*k+:ZR_SMP_W];
-      assign yq_s9[k] = acc_yq_s9[ZR_SMP_W*k+:ZR_SMP_W];
+    for (k = 0; k < ZR_SMPS; k = k + 1) begin : g_square
+      zr_fe_gs_square u_square (
+          .clk          (clk),
+          .square_i_s9  (acc_yi_s9[ZR_SMP_W*k+:ZR_SMP_W]),
+          .square_q_s9  (acc_yq_s9[ZR_SMP_W*k+:ZR_SMP_W]),
+          .square_ii_s10(sq_ii_s10[k]),
+          .square_qq_s10(sq_qq_s10[k]),
+          .square_iq_s10(sq_iq_s10[k])
+      );
     end
   endgenerate
-
-  // square the orthogonalized samples
-  always @(posedge clk) begin : sq_ii_seq
-    integer s;
-    for (s = 0; s < ZR_SMPS; s = s + 1) begin
-      sq_ii_s10[s] <= yi_s9[s] * yi_s9[s];
-      sq_qq_s10[s] <= yq_s9[s] * yq_s9[s];
-      sq_iq_s10[s] <= yi_s9[s] * yq_s9[s];
-    end
-  end
 
   // sum in groups
   always @* begin : grp_ii_comb

@@ -1,5 +1,6 @@
 rtl/tr/zr_tr_farrow_pair.v
 rtl/tr/zr_tr_farrow.v
+rtl/tr/zr_tr_ted_term.v
 rtl/tr/zr_tr_ted.v
 rtl/tr/zr_tr_coef.v
 rtl/tr/zr_tr_loop.v

@@ -23,6 +23,7 @@ module zr_tr_ted (
   localparam integer SUM_TERMS = TERMS;
   localparam integer SUM_TERM_W = PROD_W;
   localparam integer BEAT_SUM_W = ERR_W;
+  localparam integer EXT_W = (ZR_SMPS + 1) * ZR_SMP_W;
 
   `include "zr_sum_fn.vh"
 
@@ -37,17 +38,8 @@ module zr_tr_ted (
 
   wire [SMP_BUS_W-1:0] lane_bus[0:ADC_LANES-1];
   reg signed [ZR_SMP_W-1:0] hist_q[0:2*ADC_LANES-1];
-  reg signed [ZR_SMP_W-1:0] mid_s5[0:TERMS-1];
-  reg signed [DIFF_W-1:0] diff_s5[0:TERMS-1];
-  reg [TERMS*PROD_W-1:0] prod_s6;
+  wire [TERMS*PROD_W-1:0] prod_s6;
   reg [GROUPS*GROUP_SUM_W-1:0] group_s7;
-
-  reg signed [ZR_SMP_W-1:0] ext[0:ZR_SMPS+1];
-  reg signed [ZR_SMP_W-1:0] mid_next[0:TERMS-1];
-  reg signed [DIFF_W-1:0] diff_next[0:TERMS-1];
-  reg signed [PROD_W-1:0] prod_next[0:TERMS-1];
-  reg signed [DIFF_W-1:0] prev_wide;
-  reg signed [DIFF_W-1:0] next_wide;
 
   integer g;
 
@@ -77,48 +69,25 @@ module zr_tr_ted (
     end
   end
 
-  // midpoints and symbol differences
-  always @* begin : ext_comb
-    integer lane;
-    integer j;
-    integer s;
-    for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
-      ext[0] = hist_q[2*lane];
-      ext[1] = hist_q[2*lane+1];
-      for (s = 0; s < ZR_SMPS; s = s + 1) begin
-        ext[s+2] = lane_bus[lane][ZR_SMP_W*s+:ZR_SMP_W];
+  // Multiply each midpoint by its symbol difference. The window of a lane
+  // starts with the two samples kept from the last beat.
+  genvar bus;
+  genvar term;
+  generate
+    for (bus = 0; bus < ADC_LANES; bus = bus + 1) begin : g_lane
+      wire [EXT_W-1:0] ext = {lane_bus[bus][0+:EXT_W-2*ZR_SMP_W], hist_q[2*bus+1], hist_q[2*bus]};
+
+      for (term = 0; term < ZR_LANES; term = term + 1) begin : g_term
+        zr_tr_ted_term u_term (
+            .clk         (clk),
+            .term_prev_s4(ext[ZR_SMP_W*(2*term)+:ZR_SMP_W]),
+            .term_mid_s4 (ext[ZR_SMP_W*(2*term+1)+:ZR_SMP_W]),
+            .term_next_s4(ext[ZR_SMP_W*(2*term+2)+:ZR_SMP_W]),
+            .term_prod_s6(prod_s6[PROD_W*(ZR_LANES*bus+term)+:PROD_W])
+        );
       end
-      for (j = 0; j < ZR_LANES; j = j + 1) begin
-        mid_next[ZR_LANES*lane+j] = ext[2*j+1];
-        prev_wide = {ext[2*j][ZR_SMP_W-1], ext[2*j]};
-        next_wide = {ext[2*j+2][ZR_SMP_W-1], ext[2*j+2]};
-        diff_next[ZR_LANES*lane+j] = prev_wide - next_wide;
-      end
     end
-  end
-
-  always @(posedge clk) begin : mid_seq
-    integer j;
-    for (j = 0; j < TERMS; j = j + 1) begin
-      mid_s5[j]  <= mid_next[j];
-      diff_s5[j] <= diff_next[j];
-    end
-  end
-
-  // products
-  always @* begin : prod_comb
-    integer j;
-    for (j = 0; j < TERMS; j = j + 1) begin
-      prod_next[j] = mid_s5[j] * diff_s5[j];
-    end
-  end
-
-  always @(posedge clk) begin : prod_seq
-    integer j;
-    for (j = 0; j < TERMS; j = j + 1) begin
-      prod_s6[PROD_W*j+:PROD_W] <= prod_next[j];
-    end
-  end
+  endgenerate
 
   // sum in groups, then over the beat
   always @(posedge clk) begin
