@@ -116,6 +116,12 @@ SYN_KEEP_tr := zr_tr_ted zr_tr_farrow_pair zr_tr_dual_slot
 SYN_KEEP_win := zr_win_pick zr_win_lane
 SYN_KEEP_win-comp := $(SYN_KEEP_win)
 SYN_KEEP_foe := zr_foe_est zr_derot zr_sincos
+# The per-sample and per-term modules of the wide tiles, which ABC maps once
+# for all their identical instances
+SYN_KEEP_fe-skew := zr_fe_skew_filter
+SYN_KEEP_fe-gs := zr_fe_gs_scale zr_fe_gs_square
+SYN_KEEP_tr-ted := zr_tr_ted_term
+SYN_KEEP_tr-farrow := zr_tr_farrow_pair
 
 # Limit on a memory that synthesis maps to logic, raised for constant tables
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_ROM_BITS_$(unit) := 4096))
@@ -125,12 +131,10 @@ SYN_ROM_BITS_fe := 8192
 SYN_ROM_BITS_cpr := 40960
 SYN_ROM_BITS_mon-sing := 8192
 $(foreach run,fe-dc fe-gain fe-skew fe-gs fe-top cpr-metric cpr-search,$(eval SYN_ROM_BITS_$(run) := 8192))
-# At 52 lanes Yosys also takes arrays of zr_fe_skew (up to 14,336 bits),
-# zr_tr_ted (6,400 bits), zr_tr_farrow (15,360 bits) and zr_tr (9,984 bits)
-# for memories
-SYN_ROM_BITS_fe-skew := 16384
-SYN_ROM_BITS_tr-farrow := 16384
-SYN_ROM_BITS_tr-ted := 8192
+# At 52 lanes Yosys also takes an array of zr_tr (9,984 bits) and the squares
+# of zr_fe_pow in fe-top (11,776 bits) for memories. Both are mapped to
+# flip-flops.
+SYN_ROM_BITS_fe-top := 16384
 SYN_ROM_BITS_tr-top := 16384
 
 # Register name prefixes of the pipeline stages of a tile. Synthesis may name
