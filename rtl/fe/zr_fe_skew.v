@@ -17,6 +17,7 @@ module zr_fe_skew (
   localparam integer SMP_BUS_W = ZR_SMPS * ZR_SMP_W;
   localparam integer TAPS = 4;
   localparam integer COEF_W = 16;
+  localparam integer COEF_BUS_W = TAPS * COEF_W;
   localparam integer MU_W = ZR_SKEW_W;
   localparam integer EXT = ZR_SMPS + 3;
 
@@ -32,8 +33,9 @@ module zr_fe_skew (
   reg signed [ZR_SMP_W-1:0] g_s5[0:ZR_SMPS-1];
   reg signed [ZR_SMP_W-1:0] tail_q[0:1];
 
-  wire [TAPS*COEF_W-1:0] coef_old;
-  wire [TAPS*COEF_W-1:0] coef_new;
+  wire [COEF_BUS_W-1:0] coef_old;
+  wire [COEF_BUS_W-1:0] coef_new;
+  reg [ZR_SMPS*COEF_BUS_W-1:0] coef_s5;
   reg [EXT*ZR_SMP_W-1:0] ext;
 
 
@@ -47,6 +49,16 @@ module zr_fe_skew (
       .table_mu  (skew_mu_new_s4),
       .table_coef(coef_new)
   );
+
+  // Pick the set of each sample a cycle ahead of the multipliers, here and
+  // not in zr_fe_skew_filter, so that synthesis sees the whole fanout of the
+  // table outputs.
+  always @(posedge clk) begin : coef_seq
+    integer s;
+    for (s = 0; s < ZR_SMPS; s = s + 1) begin
+      coef_s5[COEF_BUS_W*s+:COEF_BUS_W] <= skew_sel_s4[s] ? coef_new : coef_old;
+    end
+  end
 
   // hold the beat one cycle for its look-ahead sample
   always @(posedge clk) begin : beat_hold_seq
@@ -78,12 +90,10 @@ module zr_fe_skew (
   generate
     for (k = 0; k < ZR_SMPS; k = k + 1) begin : g_filter
       zr_fe_skew_filter u_filter (
-          .clk            (clk),
-          .filter_win_s5  (ext[ZR_SMP_W*k+:TAPS*ZR_SMP_W]),
-          .filter_sel_s4  (skew_sel_s4[k]),
-          .filter_coef_old(coef_old),
-          .filter_coef_new(coef_new),
-          .filter_k_s7    (skew_k_s7[ZR_SMP_W*k+:ZR_SMP_W])
+          .clk           (clk),
+          .filter_win_s5 (ext[ZR_SMP_W*k+:TAPS*ZR_SMP_W]),
+          .filter_coef_s5(coef_s5[COEF_BUS_W*k+:COEF_BUS_W]),
+          .filter_k_s7   (skew_k_s7[ZR_SMP_W*k+:ZR_SMP_W])
       );
     end
   endgenerate

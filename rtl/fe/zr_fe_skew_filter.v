@@ -3,9 +3,7 @@
 module zr_fe_skew_filter (
     clk,
     filter_win_s5,
-    filter_sel_s4,
-    filter_coef_old,
-    filter_coef_new,
+    filter_coef_s5,
     filter_k_s7
 );
 
@@ -25,12 +23,9 @@ module zr_fe_skew_filter (
 
   input wire clk;
   input wire [WIN_W-1:0] filter_win_s5;
-  input wire filter_sel_s4;
-  input wire [COEF_BUS_W-1:0] filter_coef_old;
-  input wire [COEF_BUS_W-1:0] filter_coef_new;
+  input wire [COEF_BUS_W-1:0] filter_coef_s5;
   output reg [ZR_SMP_W-1:0] filter_k_s7;
 
-  reg [COEF_BUS_W-1:0] coef_s5;
   reg signed [PROD_W-1:0] prod_s6[0:TAPS-1];
 
   reg signed [SUM_W-1:0] sum;
@@ -38,16 +33,11 @@ module zr_fe_skew_filter (
   reg signed [ZR_SMP_W-1:0] k_next;
 
 
-  // pick the set a cycle ahead of the multipliers
-  always @(posedge clk) begin
-    coef_s5 <= filter_sel_s4 ? filter_coef_new : filter_coef_old;
-  end
-
   // multiply by the taps, the latest sample by the first
   always @(posedge clk) begin : multiply_seq
     integer t;
     for (t = 0; t < TAPS; t = t + 1) begin
-      prod_s6[t] <= $signed(coef_s5[COEF_W*t+:COEF_W]) *
+      prod_s6[t] <= $signed(filter_coef_s5[COEF_W*t+:COEF_W]) *
           $signed(filter_win_s5[ZR_SMP_W*(TAPS-1-t)+:ZR_SMP_W]);
     end
   end
