@@ -116,12 +116,12 @@ SYN_KEEP_tr := zr_tr_ted zr_tr_farrow_pair zr_tr_dual_slot
 SYN_KEEP_win := zr_win_pick zr_win_lane
 SYN_KEEP_win-comp := $(SYN_KEEP_win)
 SYN_KEEP_foe := zr_foe_est zr_derot zr_sincos
-# The per-sample and per-term modules of the wide tiles, which ABC maps once
-# for all their identical instances
+# The per-sample, per-term and per-group modules of the wide tiles, which
+# ABC maps once for all their identical instances
 SYN_KEEP_fe-skew := zr_fe_skew_filter
 SYN_KEEP_fe-gs := zr_fe_gs_scale zr_fe_gs_square
 SYN_KEEP_tr-ted := zr_tr_ted_term
-SYN_KEEP_tr-farrow := zr_tr_farrow_pair
+SYN_KEEP_tr-farrow := zr_tr_farrow_group
 
 # Limit on a memory that synthesis maps to logic, raised for constant tables
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_ROM_BITS_$(unit) := 4096))

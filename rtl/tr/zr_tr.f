@@ -1,4 +1,5 @@
 rtl/tr/zr_tr_farrow_pair.v
+rtl/tr/zr_tr_farrow_group.v
 rtl/tr/zr_tr_farrow.v
 rtl/tr/zr_tr_ted_term.v
 rtl/tr/zr_tr_ted.v

@@ -18,6 +18,8 @@ module zr_tr_farrow (
   localparam integer PAIR_OUT_W = PAIR_SMPS * ZR_SMP_W;
   localparam integer WIN_LEN = ZR_SMPS + TAPS - 1;
   localparam integer WIN_BUS_W = WIN_LEN * ZR_SMP_W;
+  localparam integer GROUP = 13;
+  localparam integer GROUPS = (ZR_LANES + GROUP - 1) / GROUP;
 
   input wire clk;
   input wire rst_n;
@@ -69,15 +71,22 @@ module zr_tr_farrow (
     end
   end
 
-  // interpolate each sample pair
-  genvar pair;
+  // Interpolate the sample pairs in groups. A group maps the fanout of the
+  // weights to the copy registers of its pairs, which synthesis buffers
+  // inside the group.
+  genvar g;
   generate
-    for (pair = 0; pair < ZR_LANES; pair = pair + 1) begin : g_pair
-      zr_tr_farrow_pair u_pair (
-          .clk         (clk),
-          .pair_win_s1 (win_s1[PAIR_OUT_W*pair+:PAIR_WIN_W]),
-          .pair_coef_s1(coef_s1),
-          .pair_y_s4   (farrow_y_s4[PAIR_OUT_W*pair+:PAIR_OUT_W])
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+      localparam integer FIRST = GROUP * g;
+      localparam integer COUNT = (ZR_LANES - FIRST < GROUP) ? ZR_LANES - FIRST : GROUP;
+
+      zr_tr_farrow_group #(
+          .PAIRS(COUNT)
+      ) u_group (
+          .clk          (clk),
+          .group_win_s1 (win_s1[PAIR_OUT_W*FIRST+:PAIR_OUT_W*COUNT+PAIR_WIN_W-PAIR_OUT_W]),
+          .group_coef_s1(coef_s1),
+          .group_y_s4   (farrow_y_s4[PAIR_OUT_W*FIRST+:PAIR_OUT_W*COUNT])
       );
     end
   endgenerate
