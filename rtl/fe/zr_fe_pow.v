@@ -34,7 +34,8 @@ module zr_fe_pow (
   output reg [ZR_POW_W-1:0] pow_s6;
 
   wire [SMP_BUS_W-1:0] lane_bus[0:ADC_LANES-1];
-  reg [SQ_W-1:0] sq_s3[0:ADC_LANES*ZR_SMPS-1];
+  // A flat vector, because Yosys takes an array of this size for a memory
+  reg [ADC_LANES*ZR_SMPS*SQ_W-1:0] sq_s3;
   reg [GROUP_SUM_W-1:0] group_s4[0:ADC_LANES*GROUPS-1];
   reg [LANE_SUM_W-1:0] lane_s5[0:ADC_LANES-1];
 
@@ -69,7 +70,7 @@ module zr_fe_pow (
   always @(posedge clk) begin : sq_seq
     integer s;
     for (s = 0; s < ADC_LANES * ZR_SMPS; s = s + 1) begin
-      sq_s3[s] <= sq_next[s];
+      sq_s3[SQ_W*s+:SQ_W] <= sq_next[s];
     end
   end
 
@@ -83,7 +84,7 @@ module zr_fe_pow (
         group_sum[GROUPS*lane+g] = {GROUP_SUM_W{1'b0}};
         for (s = GROUP * g; s < GROUP * g + GROUP; s = s + 1) begin
           if (s < ZR_SMPS) begin
-            sq_wide = {{(GROUP_SUM_W - SQ_W) {1'b0}}, sq_s3[ZR_SMPS*lane+s]};
+            sq_wide = {{(GROUP_SUM_W - SQ_W) {1'b0}}, sq_s3[SQ_W*(ZR_SMPS*lane+s)+:SQ_W]};
             group_sum[GROUPS*lane+g] = group_sum[GROUPS*lane+g] + sq_wide;
           end
         end
