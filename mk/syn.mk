@@ -131,10 +131,7 @@ SYN_ROM_BITS_fe := 8192
 SYN_ROM_BITS_cpr := 40960
 SYN_ROM_BITS_mon-sing := 8192
 $(foreach run,fe-dc fe-gain fe-skew fe-gs fe-top cpr-metric cpr-search,$(eval SYN_ROM_BITS_$(run) := 8192))
-# At 52 lanes Yosys also takes an array of zr_tr (9,984 bits) and the squares
-# of zr_fe_pow in fe-top (11,776 bits) for memories. Both are mapped to
-# flip-flops.
-SYN_ROM_BITS_fe-top := 16384
+# At 52 lanes Yosys also takes an array of zr_tr (9,984 bits) for a memory
 SYN_ROM_BITS_tr-top := 16384
 
 # Register name prefixes of the pipeline stages of a tile. Synthesis may name
