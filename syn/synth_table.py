@@ -13,7 +13,7 @@ import summary
 # set that is complete in a folder.
 UNITS = [
     ("zr_csr", [["csr"]]),
-    ("zr_fe", [["fe-top", "fe-dc", "fe-gain", "fe-skew", "fe-gs",
+    ("zr_fe", [["fe-top", "fe-dc", "fe-gain", "fe-skew", "fe-gs", "fe-pow",
                 "fe-slot-smp", "fe-slot-tap", "fe-slot-gs"], ["fe"]]),
     ("zr_tr", [["tr-top", "tr-ted", "tr-farrow", "tr-slot"], ["tr"]]),
     ("zr_win", [["win"]]),
@@ -30,7 +30,7 @@ UNITS = [
 # Tile run of every module that a parent leaves as a black box
 TILES = {
     "zr_fe_dc": "fe-dc", "zr_fe_gain": "fe-gain", "zr_fe_skew": "fe-skew", "zr_fe_gs": "fe-gs",
-    "zr_fe_dual_smp": "fe-slot-smp", "zr_fe_dual_tap": "fe-slot-tap",
+    "zr_fe_pow": "fe-pow", "zr_fe_dual_smp": "fe-slot-smp", "zr_fe_dual_tap": "fe-slot-tap",
     "zr_fe_dual_gs": "fe-slot-gs", "zr_tr_ted": "tr-ted", "zr_tr_farrow": "tr-farrow",
     "zr_tr_dual_slot": "tr-slot", "zr_mimo_dot": "mimo", "zr_upd_coef": "upd",
     "zr_upd_reinit": "upd-reinit", "zr_cpr_metric": "cpr-metric",
