@@ -8,7 +8,7 @@ SYN_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_WC_LIBS = $(sort $(wildcard $(SYN_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*))
 SYN_UNITS := csr fe tr win mimo err upd foe cpr dmap mon
 SYN_EXTRA := mimo-lane upd-slice cpr-metric cpr-search cpr-search-group cpr-unwrap mimo-top upd-top
-SYN_EXTRA += fe-dc fe-gain fe-skew fe-gs fe-pow fe-slot-smp fe-slot-tap fe-slot-gs fe-top
+SYN_EXTRA += fe-dc fe-gain fe-skew fe-gs fe-pow fe-dual fe-slot-smp fe-slot-tap fe-slot-gs fe-top
 SYN_EXTRA += tr-ted tr-farrow tr-farrow-pair tr-slot tr-top
 SYN_EXTRA += cpr-sincos cpr-derot mon-sing mon-snr
 SYN_EXTRA += win-comp
@@ -62,14 +62,15 @@ SYN_TOP_fe-slot-smp := zr_fe_dual_smp
 SYN_TOP_fe-slot-tap := zr_fe_dual_tap
 SYN_TOP_fe-slot-gs := zr_fe_dual_gs
 SYN_TOP_fe-pow := zr_fe_pow
+SYN_TOP_fe-dual := zr_fe_dual
 SYN_TOP_fe-top := zr_fe
 SYN_TOP_tr-ted := zr_tr_ted
 SYN_TOP_tr-farrow := zr_tr_farrow
 SYN_TOP_tr-farrow-pair := zr_tr_farrow_pair
 SYN_TOP_tr-slot := zr_tr_dual_slot
 SYN_TOP_tr-top := zr_tr
-$(foreach run,fe-dc fe-gain fe-skew fe-gs fe-pow fe-slot-smp fe-slot-tap fe-slot-gs fe-top, \
-  $(eval SYN_LIST_$(run) := rtl/fe/zr_fe.f))
+$(foreach run,fe-dc fe-gain fe-skew fe-gs fe-pow fe-dual fe-slot-smp fe-slot-tap fe-slot-gs \
+  fe-top,$(eval SYN_LIST_$(run) := rtl/fe/zr_fe.f))
 $(foreach run,tr-ted tr-farrow tr-farrow-pair tr-slot tr-top,$(eval SYN_LIST_$(run) := rtl/tr/zr_tr.f))
 
 # Tiles of zr_cpr and zr_mon for the full-size run
@@ -93,8 +94,7 @@ SYN_BLACKBOX_cpr := zr_cpr_metric zr_cpr_search_group zr_sincos zr_derot
 SYN_BLACKBOX_cpr-search := zr_cpr_search_group
 SYN_BLACKBOX_mimo-top := zr_mimo_dot
 SYN_BLACKBOX_upd-top := zr_upd_coef zr_upd_reinit
-SYN_BLACKBOX_fe-top := zr_fe_dc zr_fe_gain zr_fe_skew zr_fe_gs zr_fe_pow zr_fe_dual_smp \
-  zr_fe_dual_tap zr_fe_dual_gs
+SYN_BLACKBOX_fe-top := zr_fe_dc zr_fe_gain zr_fe_skew zr_fe_gs zr_fe_pow zr_fe_dual
 SYN_BLACKBOX_tr-top := zr_tr_ted zr_tr_farrow zr_tr_dual_slot
 SYN_BLACKBOX_mon := zr_mon_sing zr_mon_snr
 
@@ -121,6 +121,8 @@ SYN_KEEP_foe := zr_foe_est zr_derot zr_sincos
 # ABC maps once for all their identical instances
 SYN_KEEP_fe-skew := zr_fe_skew_filter
 SYN_KEEP_fe-gs := zr_fe_gs_scale zr_fe_gs_square
+SYN_KEEP_fe-pow := zr_fe_pow_square
+SYN_KEEP_fe-dual := zr_fe_dual_lane zr_fe_dual_smp zr_fe_dual_tap zr_fe_dual_gs
 SYN_KEEP_tr-ted := zr_tr_ted_term
 SYN_KEEP_tr-farrow := zr_tr_farrow_group
 
@@ -170,7 +172,7 @@ syn-check:
 # Tiles that write a timing abstract for their parents, and the tiles that a
 # parent takes as abstracts, as module=run
 SYN_TILES := cpr-metric cpr-search-group mimo upd upd-reinit
-SYN_TILES += fe-dc fe-gain fe-skew fe-gs fe-pow fe-slot-smp fe-slot-tap fe-slot-gs
+SYN_TILES += fe-dc fe-gain fe-skew fe-gs fe-pow fe-dual fe-slot-smp fe-slot-tap fe-slot-gs
 SYN_TILES += tr-ted tr-farrow tr-slot
 SYN_TILES += cpr-sincos cpr-derot mon-sing mon-snr
 $(foreach unit,$(SYN_UNITS) $(SYN_EXTRA),$(eval SYN_ABSTRACT_$(unit) :=))
@@ -181,7 +183,7 @@ SYN_ABSTRACT_cpr-search := zr_cpr_search_group=cpr-search-group
 SYN_ABSTRACT_mimo-top := zr_mimo_dot=mimo
 SYN_ABSTRACT_upd-top := zr_upd_coef=upd zr_upd_reinit=upd-reinit
 SYN_ABSTRACT_fe-top := zr_fe_dc=fe-dc zr_fe_gain=fe-gain zr_fe_skew=fe-skew zr_fe_gs=fe-gs \
-  zr_fe_pow=fe-pow zr_fe_dual_smp=fe-slot-smp zr_fe_dual_tap=fe-slot-tap zr_fe_dual_gs=fe-slot-gs
+  zr_fe_pow=fe-pow zr_fe_dual=fe-dual
 SYN_ABSTRACT_tr-top := zr_tr_ted=tr-ted zr_tr_farrow=tr-farrow zr_tr_dual_slot=tr-slot
 
 # Write the abstract of a timed tile: run
@@ -271,8 +273,7 @@ syn-mon: $(if $(SYN_REUSE_TILES),,sta-mon-sing sta-mon-snr)
 syn-cpr-search: $(if $(SYN_REUSE_TILES),,sta-cpr-search-group)
 syn-mimo-top: $(if $(SYN_REUSE_TILES),,sta-mimo)
 syn-upd-top: $(if $(SYN_REUSE_TILES),,sta-upd sta-upd-reinit)
-syn-fe-top: $(if $(SYN_REUSE_TILES),,$(addprefix sta-,fe-dc fe-gain fe-skew fe-gs fe-pow \
-  fe-slot-smp fe-slot-tap fe-slot-gs))
+syn-fe-top: $(if $(SYN_REUSE_TILES),,$(addprefix sta-,fe-dc fe-gain fe-skew fe-gs fe-pow fe-dual))
 syn-tr-top: $(if $(SYN_REUSE_TILES),,sta-tr-ted sta-tr-farrow sta-tr-slot)
 
 # Time every unit, the longest first, carry on past a failure, then tabulate
@@ -337,7 +338,7 @@ SYNTH_JOBS ?= 1
 SYNTH_MEMORY ?= 6000
 SYNTH_RUNS ?= csr win err tr-top fe-top dmap foe mon cpr mimo-top upd-top
 SYNTH_TILE_RUNS := cpr-metric cpr-search-group mimo upd upd-reinit
-SYNTH_TILE_RUNS += fe-dc fe-gain fe-skew fe-gs fe-pow fe-slot-smp fe-slot-tap fe-slot-gs
+SYNTH_TILE_RUNS += fe-dc fe-gain fe-skew fe-gs fe-pow fe-dual fe-slot-smp fe-slot-tap fe-slot-gs
 SYNTH_TILE_RUNS += tr-ted tr-farrow tr-slot
 SYNTH_TILE_RUNS += cpr-sincos cpr-derot mon-sing mon-snr
 SYNTH_ABC_AREA ?= $(SYNTH_RUNS) $(SYNTH_TILE_RUNS)

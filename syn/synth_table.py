@@ -13,8 +13,8 @@ import summary
 # set that is complete in a folder.
 UNITS = [
     ("zr_csr", [["csr"]]),
-    ("zr_fe", [["fe-top", "fe-dc", "fe-gain", "fe-skew", "fe-gs", "fe-pow",
-                "fe-slot-smp", "fe-slot-tap", "fe-slot-gs"], ["fe"]]),
+    ("zr_fe", [["fe-top", "fe-dc", "fe-gain", "fe-skew", "fe-gs", "fe-pow", "fe-dual"],
+               ["fe"]]),
     ("zr_tr", [["tr-top", "tr-ted", "tr-farrow", "tr-slot"], ["tr"]]),
     ("zr_win", [["win"]]),
     ("zr_mimo", [["mimo-top", "mimo"]]),
@@ -30,8 +30,9 @@ UNITS = [
 # Tile run of every module that a parent leaves as a black box
 TILES = {
     "zr_fe_dc": "fe-dc", "zr_fe_gain": "fe-gain", "zr_fe_skew": "fe-skew", "zr_fe_gs": "fe-gs",
-    "zr_fe_pow": "fe-pow", "zr_fe_dual_smp": "fe-slot-smp", "zr_fe_dual_tap": "fe-slot-tap",
-    "zr_fe_dual_gs": "fe-slot-gs", "zr_tr_ted": "tr-ted", "zr_tr_farrow": "tr-farrow",
+    "zr_fe_pow": "fe-pow", "zr_fe_dual": "fe-dual", "zr_fe_dual_smp": "fe-slot-smp",
+    "zr_fe_dual_tap": "fe-slot-tap", "zr_fe_dual_gs": "fe-slot-gs",
+    "zr_tr_ted": "tr-ted", "zr_tr_farrow": "tr-farrow",
     "zr_tr_dual_slot": "tr-slot", "zr_mimo_dot": "mimo", "zr_upd_coef": "upd",
     "zr_upd_reinit": "upd-reinit", "zr_cpr_metric": "cpr-metric",
     "zr_cpr_search_group": "cpr-search-group", "zr_sincos": "cpr-sincos",

@@ -1,4 +1,5 @@
 rtl/fe/zr_fe_dc.v
+rtl/fe/zr_fe_pow_square.v
 rtl/fe/zr_fe_pow.v
 rtl/fe/zr_fe_gain.v
 rtl/fe/zr_fe_skew_table.v

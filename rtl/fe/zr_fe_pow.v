@@ -34,13 +34,10 @@ module zr_fe_pow (
   output reg [ZR_POW_W-1:0] pow_s6;
 
   wire [SMP_BUS_W-1:0] lane_bus[0:ADC_LANES-1];
-  // A flat vector, because Yosys takes an array of this size for a memory
-  reg [ADC_LANES*ZR_SMPS*SQ_W-1:0] sq_s3;
+  wire [ADC_LANES*ZR_SMPS*SQ_W-1:0] sq_s3;
   reg [GROUP_SUM_W-1:0] group_s4[0:ADC_LANES*GROUPS-1];
   reg [LANE_SUM_W-1:0] lane_s5[0:ADC_LANES-1];
 
-  reg signed [ZR_SMP_W-1:0] smp;
-  reg [SQ_W-1:0] sq_next[0:ADC_LANES*ZR_SMPS-1];
   reg [GROUP_SUM_W-1:0] group_sum[0:ADC_LANES*GROUPS-1];
   reg [LANE_SUM_W-1:0] lane_sum[0:ADC_LANES-1];
   reg [GROUP_SUM_W-1:0] sq_wide;
@@ -56,23 +53,19 @@ module zr_fe_pow (
   assign lane_bus[3] = pow_yq_s2;
 
   // square every sample
-  always @* begin : smp_comb
-    integer lane;
-    integer s;
-    for (lane = 0; lane < ADC_LANES; lane = lane + 1) begin
-      for (s = 0; s < ZR_SMPS; s = s + 1) begin
-        smp = lane_bus[lane][ZR_SMP_W*s+:ZR_SMP_W];
-        sq_next[ZR_SMPS*lane+s] = smp * smp;
+  genvar bus;
+  genvar k;
+  generate
+    for (bus = 0; bus < ADC_LANES; bus = bus + 1) begin : g_lane
+      for (k = 0; k < ZR_SMPS; k = k + 1) begin : g_square
+        zr_fe_pow_square u_square (
+            .clk          (clk),
+            .square_smp_s2(lane_bus[bus][ZR_SMP_W*k+:ZR_SMP_W]),
+            .square_sq_s3 (sq_s3[SQ_W*(ZR_SMPS*bus+k)+:SQ_W])
+        );
       end
     end
-  end
-
-  always @(posedge clk) begin : sq_seq
-    integer s;
-    for (s = 0; s < ADC_LANES * ZR_SMPS; s = s + 1) begin
-      sq_s3[SQ_W*s+:SQ_W] <= sq_next[s];
-    end
-  end
+  endgenerate
 
   // sum in groups
   always @* begin : group_sum_comb
