@@ -1,7 +1,8 @@
 # Four-state simulation of the zr_fe Gram-Schmidt stage
 
 FEGSX_DIR := $(BUILD)/fe_gs_x
-FEGSX_SRC := rtl/fe/zr_fe_gs.v rtl/fe/zr_fe_gs_smp.v rtl/fe/zr_fe_gs_acc.v \
+FEGSX_SRC := rtl/fe/zr_fe_gs.v rtl/fe/zr_fe_gs_smp.v rtl/fe/zr_fe_gs_acc.v rtl/fe/zr_fe_gs_scale.v \
+  rtl/fe/zr_fe_gs_square.v \
   dv/unit/fe/tb_zr_fe_gs_x.sv
 
 # Icarus Verilog keeps x where a Verilator bench reads 0, as for an array
