@@ -175,42 +175,61 @@ Gram-Schmidt tile timing             ``sta-fe-gs`` keeps 66.8 ps, under the 208 
                                      384.8 ps (``sta-fe-top``).
 Timing margin not checked            The ``sta-*`` targets fail only on negative slack, so a run
                                      under the 208 ps margin still passes.
-Full-size synthesis incomplete       Only zr_csr, zr_win, zr_err and six zr_fe and zr_tr tiles have
-                                     52-lane figures, from runs limited to 6,000 MB. ``fe-gs``,
-                                     ``tr-ted``, ``tr-farrow`` and ``dmap`` went past that limit, and
-                                     no run at 17 GB was made because the one heavy slot was kept on
-                                     layout, so the block has no cell count.
-Arrays taken for memories            Yosys takes arrays of zr_cpr (the data delay), zr_mon_sing, zr_fe
-                                     and zr_tr for memories, so their ROM limits are raised
-                                     (``SYN_ROM_BITS_<run>``).
-Layout incomplete                    ``dmap``, ``foe-top`` and the five zr_foe tiles pass on this
-                                     release. 11 tile and block runs passed on earlier RTL and are
-                                     laid out again, and the other parents were not run (Layout).
-Setup into tiles at a parent         Every tile boundary is registered on at least one side since
-                                     this release. ``foe-top`` passes with 328.8 ps of setup
-                                     (-85.9 ps before), and ``tr-top`` (-925 ps before) was not laid
-                                     out again.
-Routing memory                       Detailed routing of ``dmap`` (31,070 cells) peaked at 8.0 GB, so
-                                     a layout run is given 17 GB and runs alone.
-Memory limit of a run                ``syn/watch.py`` samples memory once a minute, so a run can pass
-                                     ``PNR_MEMORY`` for up to a minute before it is stopped.
-Split tiles without layout           The ``mon-sing-lane``, ``mon-snr``, ``cpr-sum``, ``cpr-metric``,
-                                     ``mimo-group`` and ``win-comp`` tiles and their parents were not
-                                     laid out on the RTL with registered tile boundaries.
-Tile without supply pins             ``upd-coef`` was routed without the supply pins a parent needs
-                                     and was not laid out again on the current RTL.
+Full-size synthesis by run           Every unit has a 52-lane figure and meets 2,080 ps, but the
+                                     figures come from single runs (``make sta-<run>``) on the commits
+                                     given in Synthesis and static timing, and ``make synth`` as a whole
+                                     was not run on the current commit, so its run time is not known.
+                                     upd-top keeps 169.7 ps, under the 208 ps margin, on one INVx1
+                                     that drives 43 update enables.
+Arrays taken for memories            Yosys takes arrays of zr_cpr (the data delay), zr_foe (the data
+                                     delay), zr_mon_sing, zr_fe and zr_tr for memories, so their ROM
+                                     limits are raised (``SYN_ROM_BITS_<run>``). Each is a register array
+                                     that is mapped to flip-flops.
+Layout of the block                  ``make pnr`` does not pass. On this release 18 tile and block runs
+                                     and the parents err-top and foe-top pass (Layout). The other
+                                     runs failed, were stopped at the end of the session or were not
+                                     run, as Layout lists, and ``make pnr`` as a whole was not run, so
+                                     its run time is not known.
+tr-top setup                         Setup repair in clock tree synthesis ends at -563.0 ps into
+                                     ``slot_smp`` of the zr_tr_dual_slot tiles (5,580 endpoints), after
+                                     -925 ps on ec4943e, although zr_tr registers the slot inputs.
+                                     The cause was not found.
+mimo-dot does not route              With the default macro placement the seven tiles sat against the
+                                     die edge, and hold repair in clock tree synthesis stopped at the
+                                     buffer limit at -100.9 ps. With a boundary weight of 0 hold
+                                     repaired to +0.014 ps with 4,231 buffers, and global routing
+                                     ended with 25,448 overflows, most of them on the carry-save
+                                     outputs (``dot_csa``) at the pins of the tiles. A nested parent
+                                     routes only up to M6, so over its tiles it has M6 alone.
+Runs over the cell budget            mon-snr has 41,816 cells and is laid out whole. Its first layout
+                                     was killed by the kernel for lack of memory at 8.1 GB in
+                                     detailed routing while other jobs ran. upd-host needs 20 %
+                                     utilization for its 5,469 pins and was not laid out.
+Tile boundaries of zr_upd            The load enable, load data and update enable reach the mux in
+                                     front of each tap register of zr_upd_coef from logic of the
+                                     zr_upd parent, and the preload taps of zr_upd_host and the Y
+                                     taps of zr_upd_reinit cross parent logic into it, so this
+                                     boundary is registered on neither side. The reinit cancel passes
+                                     two gates in zr_upd and one in the tile before its register.
+Layouts before a later change        dmap was laid out before zr_dmap was split into lane modules,
+                                     and tr-ted before zr_tr_ted was split into term modules. Both
+                                     splits move logic without a change of behaviour (Yosys
+                                     equivalence of zr_dmap at 4 and 8 lanes, not committed), and the
+                                     two runs were not laid out again.
+Routing memory                       Detailed routing of dmap (31,070 cells) peaked at 8.1 GB, so
+                                     ``make pnr`` gives a large run two slots and 12,000 MB.
+Memory limit of a run                ``syn/watch.py`` samples memory once a minute in a layout, so a run
+                                     can pass its limit for up to a minute before it is stopped.
+Tile without supply pins             upd-coef was routed without the supply pins a parent needs on
+                                     0079e06 and was not laid out again.
 Parameter variants of tiles          One tile run cannot stand for zr_upd_coef or zr_mimo_dot,
                                      because their parents instantiate several variants.
-Reset check of netlists              ``dmap``, ``foe-cordic`` and ``foe-top`` pass ``pnr-reset-<run>`` on this
-                                     release, and ``csr``, ``err-amp`` and ``upd-coef`` passed on
-                                     earlier layouts. The other runs of ``PNR_RESET_RUNS`` have no
-                                     routed netlist.
-Netlist smoke test                   ``make pnr-smoke`` fails with its default list, because
-                                     ``err-amp`` has no routed netlist of this release. It passes
-                                     with the routed ``dmap`` alone and with the routed netlists of
-                                     every zr_foe tile.
-Power grid of nested tiles           The grid for ``mimo-dot`` and ``cpr-search``, which are parents
-                                     and tiles at once, has not been run.
+Reset check of netlists              csr, dmap, err-amp, foe-cordic, upd-recip, err-top and foe-top
+                                     pass ``pnr-reset-<run>`` on this release. The other runs of
+                                     ``PNR_RESET_RUNS`` have no routed netlist of this release.
+Netlist smoke test                   ``make pnr-smoke`` was not run on this release.
+Power grid of nested tiles           The grid for mimo-dot and cpr-search, which are parents and
+                                     tiles at once, has not been checked in a routed run.
 Commit of a resumed run              The ``config.txt`` of a layout run resumed with ``PNR_RESUME``
                                      records the commit of the resume, not that of its synthesis.
 Corner names of tile models          The slow and fast Liberty models of a tile carry the same

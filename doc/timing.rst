@@ -240,9 +240,11 @@ Unit    Parent run     Tiles
 ======= ============== ========================================================
 zr_csr  ``csr``        None
 zr_fe   ``fe-top``     ``fe-dc``, ``fe-gain``, ``fe-skew``, ``fe-gs`` (the lane
-                       and Gram-Schmidt modules), ``fe-slot-smp``,
-                       ``fe-slot-tap``, ``fe-slot-gs`` (the dual-path slots)
-zr_tr   ``tr-top``     ``tr-ted``, ``tr-farrow``, ``tr-slot``
+                       and Gram-Schmidt modules), ``fe-pow`` (the beat power),
+                       ``fe-dual`` (the dual path, with its lane and slot
+                       modules kept)
+zr_tr   ``tr-top``     ``tr-ted`` (zr_tr_ted_term kept), ``tr-farrow``
+                       (zr_tr_farrow_group kept), ``tr-slot``
 zr_win  ``win``        zr_win_pick (416 instances) and zr_win_lane (208), kept
 zr_mimo ``mimo-top``   ``mimo`` (208)
 zr_err  ``err``        None
@@ -280,82 +282,96 @@ from another folder::
 Results at 52 lanes
 ~~~~~~~~~~~~~~~~~~~
 
-Every row was made with ``make synth SYNTH_RUNS=<run> SYNTH_MEMORY=6000``
-and the reference table, one run at a time, on ff3b5c3 or an earlier
-commit. The rows of ``csr``, ``win``, ``err`` and of the zr_foe, zr_mimo
-and zr_upd runs were made on the RTL of 4f72cb9. No run of this table was
-repeated at a higher limit. The last column gives the time of Yosys and ABC
-and the largest memory sample where it was recorded.
+Every row was made with the make target of its row at ``SYN_LANES=52``,
+``SYNTH_MEMORY=6000`` and the area script, with the reference table (the
+same runs that ``make synth`` starts), a few runs at a time. The rows come
+from the commits in the RTL column, which differ from the current RTL only
+in units that the row does not synthesize, except that the zr_cpr tiles
+were synthesized before the change of 4ba345f, which touches only the
+zr_cpr parent. The zr_fe and zr_tr rows come from several commits of the
+same change, each after the last change of its own modules. ``make synth`` as a whole was not run on the current commit. The
+last column gives the time of Yosys and ABC and the largest memory sample.
 
-=======
-================ ======== =========== ========================= ==================
-Run              Cells    Worst slack Target                    Synthesis
-                          (ps)
-================ ======== =========== ========================= ==================
-``csr``          10,953   972.0       ``sta-csr``               40 s, 347 MB
-``win``          641,866  1130.9      ``sta-win``               90 s, 1.8 GB
-``err``          179,734  856.8       ``sta-err``               6 min, 3.9 GB
-``foe-est-smp``  13,186   1073.6      ``sta-foe-est-smp``       40 s, 391 MB
-``foe-est-pair`` 14,618   762.7       ``sta-foe-est-pair``      40 s, 356 MB
-``foe``          94,738   1063.9      ``sta-foe``               7 min, 1.9 GB
-``mimo``         145,066  752.2       ``sta-mimo``              4 min, 4.0 GB
-``mimo-top``     8,122    1566.0      ``sta-mimo-top``          30 s, 209 MB
-``upd``          61,350   912.6       ``sta-upd``               2 min, 1.1 GB
-``upd-reinit``   115,367  948.2       ``sta-upd-reinit``        4 min, 1.8 GB
-``upd-top``      135,967  169.7       ``sta-upd-top``           7 min, 3.4 GB
-``fe-dc``        24,056   1191.0      ``sta-fe-dc``             4 min, 0.6 GB
-``fe-gain``      250,601  706.1       ``sta-fe-gain``           18 min, 3.1 GB
-``fe-slot-smp``  3,902    1080.5      ``sta-fe-slot-smp``       70 s
-``fe-slot-tap``  11,068   860.9       ``sta-fe-slot-tap``       80 s
-``fe-slot-gs``   7,295    803.9       ``sta-fe-slot-gs``        40 s
-``tr-slot``      12,709   800.4       ``sta-tr-slot``           90 s
-``fe-gs``        Stopped              ``sta-fe-gs``             30 min, 6,448 MB
-``tr-ted``       Stopped              ``sta-tr-ted``            7 min, 6,305 MB
-``tr-farrow``    Stopped              ``sta-tr-farrow``         18 min, 6,058 MB
-``dmap``         Stopped              ``sta-dmap``              12 min, 6,308 MB
-================ ======== =========== ========================= ==================
+==================== ========= =========== ========================= ======= =============
+Run                  Cells     Worst slack Target                    RTL     Synthesis
+                               (ps)
+==================== ========= =========== ========================= ======= =============
+``csr``              10,953    972.0       ``sta-csr``               4f72cb9 40 s, 347 MB
+``fe-dc``            24,131    1196.7      ``sta-fe-dc``             6668591 50 s, 665 MB
+``fe-gain``          250,545   707.8       ``sta-fe-gain``           6668591 5 min, 3.0 GB
+``fe-skew``          1,071,866 784.3       ``sta-fe-skew``           6668591 70 s, 2.4 GB
+``fe-gs``            1,358,589 719.3       ``sta-fe-gs``             6668591 4 min, 3.0 GB
+``fe-pow``           798,966   887.8       ``sta-fe-pow``            5649d32 2 min, 1.9 GB
+``fe-dual``          2,236,631 378.6       ``sta-fe-dual``           5649d32 4 min, 4.8 GB
+``fe-top``           6,750     692.4       ``sta-fe-top``            5649d32 30 s, 198 MB
+``tr-ted``           546,607   1138.0      ``sta-tr-ted``            340c8ef 70 s, 1.3 GB
+``tr-farrow``        1,087,355 1075.9      ``sta-tr-farrow``         3c11cb0 7 min, 3.9 GB
+``tr-slot``          12,709    800.4       ``sta-tr-slot``           340c8ef 40 s, 180 MB
+``tr-top``           45,862    786.4       ``sta-tr-top``            340c8ef 70 s, 724 MB
+``win``              641,866   1130.9      ``sta-win``               4f72cb9 90 s, 1.8 GB
+``mimo``             145,066   752.2       ``sta-mimo``              4f72cb9 4 min, 4.0 GB
+``mimo-top``         8,122     1566.0      ``sta-mimo-top``          4f72cb9 30 s, 209 MB
+``err``              179,734   856.8       ``sta-err``               4f72cb9 6 min, 3.9 GB
+``upd``              61,350    912.6       ``sta-upd``               4f72cb9 2 min, 1.1 GB
+``upd-reinit``       115,367   948.2       ``sta-upd-reinit``        4f72cb9 4 min, 1.8 GB
+``upd-top``          135,967   169.7       ``sta-upd-top``           4f72cb9 7 min, 3.4 GB
+``foe-est-smp``      13,186    1073.6      ``sta-foe-est-smp``       4f72cb9 40 s, 391 MB
+``foe-est-pair``     14,618    762.7       ``sta-foe-est-pair``      4f72cb9 40 s, 356 MB
+``foe``              94,738    1063.9      ``sta-foe``               4f72cb9 7 min, 1.9 GB
+``cpr-metric``       42,583    749.6       ``sta-cpr-metric``        4f72cb9 2 min, 1.8 GB
+``cpr-search-group`` 60,932    634.2       ``sta-cpr-search-group``  4f72cb9 90 s, 1.4 GB
+``cpr-sincos``       1,322     749.6       ``sta-cpr-sincos``        4f72cb9 20 s, 133 MB
+``cpr-derot``        9,942     845.9       ``sta-cpr-derot``         4f72cb9 30 s, 207 MB
+``cpr``              201,763   657.0       ``sta-cpr``               4ba345f 10 min, 4.5 GB
+``dmap``             558,700   1122.6      ``sta-dmap``              5fddda9 50 s, 1.3 GB
+``mon-sing``         826,452   999.4       ``sta-mon-sing``          5fddda9 6 min, 1.9 GB
+``mon-snr``          473,937   735.9       ``sta-mon-snr``           5fddda9 3 min, 1.3 GB
+``mon``              4,342     981.7       ``sta-mon``               5fddda9 21 s, 199 MB
+==================== ========= =========== ========================= ======= =============
 
-Every run that finished met 2,080 ps. The four stopped runs went past
-6,000 MB in ABC, and none of their top modules contains a module that could
-be cut out as a tile. ``fe-skew`` and ``tr-top`` have raised memory-bit
-limits but no run. ``fe-top`` and ``tr-top`` wait for tiles without a
-figure. ``mon``, ``cpr`` and their tiles were not run, apart from
-``cpr-sincos`` and ``cpr-derot``, which ``foe`` takes (1,322 cells and
-749.6 ps, 9,942 cells and 845.9 ps).
+Every run meets 2,080 ps. ``fe-slot-smp``, ``fe-slot-tap`` and
+``fe-slot-gs`` time the slot modules alone and are no longer tiles of
+``fe-top``, because ``fe-dual`` keeps them inside the dual path.
+
+=========== ============ =========== ==============================
+Unit        Cells        Worst slack Worst run
+                         (ps)
+=========== ============ =========== ==============================
+zr_csr      10,953       972.0       ``csr``
+zr_fe       11,145,693   378.6       ``fe-dual``
+zr_tr       6,212,789    786.4       ``tr-top``
+zr_win      641,866      1130.9      ``win``
+zr_mimo     30,181,850   752.2       ``mimo`` (208 instances)
+zr_err      179,734      856.8       ``err``
+zr_upd      5,404,734    169.7       ``upd-top``
+zr_foe      4,059,830    749.6       ``cpr-sincos`` (52 instances)
+zr_cpr      7,282,967    634.2       ``cpr-search-group`` (26)
+zr_dmap     558,700      1122.6      ``dmap``
+zr_mon      1,304,731    735.9       ``mon-snr``
+Block       66,983,847   169.7       ``upd-top``
+=========== ============ =========== ==============================
+
+Each unit row was counted by ``make synth-table`` from the folder of its
+runs. The block row is the sum of the unit rows, which come from the
+commits above. Only ``upd-top`` keeps less than the 208 ps margin.
+
+zr_upd keeps 169.7 ps at 52 lanes, on the path from the event line
+(``ev_line``) into the update enable of the zr_upd_coef tiles. The area
+script drives 43 loads (137 fF) from one INVx1 on this path, which takes
+892 ps. The same path keeps 1387.7 ps at 4 lanes with the speed script.
+In zr_cpr the worst path of the parent runs from the unwrap head flag into
+its shift register (``u_unwrap.shift_q``). In zr_win the worst path runs
+from ``tr_sb[8]`` into the take register of the alternate stream of a
+component (``g_comp[3].u_comp.in_alt_take``). Yosys mapped 415 of the 416
+zr_win_pick instances and 207 of the 208 zr_win_lane instances onto the
+first of each (``syn/dedupe.py``), and each kept lane module of zr_dmap,
+zr_mon and zr_fe likewise onto its first instance.
 
 Timing a parent can take longer than its synthesis. ``sta-mimo-top`` took
 about 22 minutes at 52 lanes, almost all of it in the first timing update.
 OpenSTA spends time on the input delays that grows faster than the number
 of input ports, and zr_mimo has about 55,000 of them (12 s without the port
 delays). ``sta-win`` took about 5 minutes.
-
-zr_upd keeps 169.7 ps at 52 lanes, on the path from the event line
-(``ev_line``) into the update enable of the zr_upd_coef tiles. The area
-script drives 43 loads (137 fF) from one INVx1 on this path, which takes
-892 ps. The same path keeps 1387.7 ps at 4 lanes with the speed script.
-
-In zr_win the worst path runs from ``tr_sb[8]`` into the take register of
-the alternate stream of a component (``g_comp[3].u_comp.in_alt_take``).
-Yosys mapped 415 of the 416 zr_win_pick instances and 207 of the 208
-zr_win_lane instances onto the first of each (``syn/dedupe.py``).
-
-The units with figures at 52 lanes are listed below, each counted by
-``make synth-table`` from its parent and tiles.
-
-======= =========== =========== ==============================
-Unit    Cells       Worst slack Worst run
-                    (ps)
-======= =========== =========== ==============================
-zr_csr  10,953      972.0       ``csr``
-zr_win  641,866     1130.9      ``win``
-zr_mimo 30,181,850  752.2       ``mimo`` (208 instances)
-zr_err  179,734     856.8       ``err``
-zr_upd  5,404,734   169.7       ``upd-top``
-zr_foe  4,059,830   749.6       ``cpr-sincos`` (52 instances)
-======= =========== =========== ==============================
-
-These six units sum to 40,478,967 cells. The other units are missing in
-this table, so the block has no cell count.
 
 Limits
 ------
@@ -563,6 +579,20 @@ Run                 Laid out
 ``foe-cordic``      zr_cordic, the CORDIC of the estimator
 ``mon-sing-lane``   zr_mon_sing_lane, the singularity detector of one lane
 ``mon-snr``         zr_mon_snr, the SNR, LLR scale and lock detectors
+``err-slot``        zr_err_slot, the equalizer error of one update slot
+``upd-win``         zr_upd_win, the window delay of zr_upd
+``upd-host``        zr_upd_host, the preload buffer and the tap snapshot with its
+                    read port
+``upd-reinit-tap``  zr_upd_reinit_tap, the tap stage of the Y reinit
+``upd-recip``       zr_recip with ``DEN_W`` 16, ``QUO_W`` 16 and ``POW`` 29, the
+                    reciprocal of the Y reinit
+``fe-dc``           zr_fe_dc, the DC removal of the four lanes
+``fe-gain``         zr_fe_gain, the gain of the four lanes
+``fe-skew``         zr_fe_skew, the skew filters with their coefficient table
+``fe-gs-smp``       zr_fe_gs_smp, the sample path of the Gram-Schmidt stage
+``fe-gs-acc``       zr_fe_gs_acc, the block sums and coefficient loop of the
+                    Gram-Schmidt stage
+``fe-pow``          zr_fe_pow, the beat power
 =================== ==============================================================
 
 The rest of a unit is laid out with its tiles as black boxes.
@@ -575,33 +605,38 @@ parents of their own tiles and tiles of ``mimo-top`` and ``cpr-top``.
 Run             Top and black boxes                              Cells without the black
                                                                  boxes
 =============== ================================================ ========================
-``mon-top``     zr_mon, 4 x zr_mon_sing_lane and zr_mon_snr      18,568
-``foe-top``     zr_foe, 8 x zr_foe_est_smp, 6 x zr_foe_est_pair, 7,216
+``mon-top``     zr_mon, 4 x zr_mon_sing_lane and zr_mon_snr      18,115
+``foe-top``     zr_foe, 8 x zr_foe_est_smp, 6 x zr_foe_est_pair, 9,161 (layout on 25b9d83)
                 zr_cordic, zr_foe_nco and 8 x zr_derot
-``err-top``     zr_err, zr_err_amp                               61,155
-``win-top``     zr_win at 8 lanes, 4 x zr_win_comp               487
-``mimo-dot``    zr_mimo_dot, 7 x zr_mimo_group                   24,333
-``mimo-top``    zr_mimo, 16 x zr_mimo_dot                        37,681
-``upd-top``     zr_upd, zr_upd_coef and zr_upd_reinit            68,482 (``sta-upd-top``)
+``err-top``     zr_err, zr_err_amp and zr_err_slot               1,843
+``win-top``     zr_win at 8 lanes, 4 x zr_win_comp               549
+``mimo-dot``    zr_mimo_dot, 7 x zr_mimo_group                   9,239
+``mimo-top``    zr_mimo, 16 x zr_mimo_dot                        5,703
+``upd-reinit``  zr_upd_reinit, zr_upd_reinit_tap and zr_recip    37,264
+``upd-top``     zr_upd, zr_upd_coef, zr_upd_reinit, zr_upd_win   18,394
+                and zr_upd_host
 ``cpr-search``  zr_cpr_search, 4 x zr_cpr_search_sum             19,386
-``cpr-top``     zr_cpr, 8 x zr_cpr_metric, 2 x zr_cpr_search     9,234
+``cpr-top``     zr_cpr, 8 x zr_cpr_metric, 2 x zr_cpr_search     9,875
                 and 8 x zr_derot
-``fe-top``      zr_fe, the three slot modules of the dual        361,962 (``sta-fe`` less
-                path                                             its slots)
-``tr-top``      zr_tr, zr_tr_dual_slot, zr_tr_farrow_pair and    31,059
+``fe-top``      zr_fe with its slot, lane, Gram-Schmidt and      18,518
+                power tiles
+``tr-top``      zr_tr, zr_tr_dual_slot, zr_tr_farrow_pair and    33,808
                 zr_tr_ted
 =============== ================================================ ========================
 
 The parent counts come from the Yosys report of ``make pnr-synth-<run>``
-on the RTL before the registered tile boundaries, except that of
-``foe-top``, which comes from its layout on 25b9d83, and those of
-``err-top``, ``upd-top`` and ``fe-top``. These three were over the budget,
-so this release splits them into further tiles with registered boundaries:
-``err-slot`` out of zr_err, ``upd-win``, ``upd-reinit-tap`` and
-``upd-recip`` out of zr_upd and its Y reinit (``upd-reinit`` becomes a
-parent), and ``fe-dc``, ``fe-gain``, ``fe-skew``, ``fe-gs-smp`` and
-``fe-gs-acc`` out of zr_fe. None of the new tiles, nor their parents, has
-been synthesized or laid out yet, so their cell counts are not known.
+on 4f72cb9, except those of ``upd-top`` and ``fe-top``, which were taken
+on the commits that cut out zr_upd_host and zr_fe_pow. zr_fe_pow (30,836
+cells before it was cut out) and zr_upd_host (about 28,000) were the
+largest parts of their parents, which had 48,853 and 41,958 cells with the
+other tiles as black boxes. Each boundary of the two new tiles is a
+register on at least one side, except the tap read port of zr_upd_host,
+which the chapter of zr_upd requires to be combinational and which has no
+parent logic. The new tile runs count 16,714 cells (``err-slot``),
+27,576 (``upd-win``), 25,000 (``upd-host``), 34,876
+(``upd-reinit-tap``), 725 (``upd-recip``), 31,734 (``fe-gs-smp``),
+31,755 (``fe-gs-acc``) and 30,836 (``fe-pow``) in ``make
+pnr-synth-<run>``.
 
 A black box has one set of ports and one timing model, so one tile run
 cannot stand for instances with other parameters. zr_upd instantiates
@@ -616,68 +651,85 @@ it (``syn/pnr/pdn_parent.tcl``). A tile with tiles of its own (``mimo-dot``,
 ``cpr-search``) has its pins on M6 and routes up to M6, and its parent
 crosses it with M7 straps. A parent places its tiles with a halo of 6 um, so
 that its port registers find rows between the tiles, and places one M1 to
-M2 cut per rail pitch. ``syn/pnr/blackbox.tcl`` removes the parameters of
+M2 cut per rail pitch. Its macro placer runs with a boundary weight of 0
+(``RTLMP_BOUNDARY_WT``), because with the default weight it put the tiles
+of ``mimo-dot`` against the die edge, and the clock reached the port
+registers in the strips along the edge through wires of up to 150 um
+across the tiles. ``syn/pnr/blackbox.tcl`` removes the parameters of
 every black-box instance before a parent is synthesized, because OpenSTA
 does not read an instance parameter list.
 
 Layout results
 --------------
 
-Each row comes from ``make pnr-<run> PNR_CORES=6 PNR_MEMORY=17000`` with
-the reference table, at 4 lanes. Cells exclude fill and tap cells, slacks
-are in picoseconds, and the RTL column gives the commit that was laid out.
-Every run in the table routes every net and its VDD and VSS grids reach
-every supply pin. The Runs column counts the layouts of the run under these
-limits. A row marked earlier was laid out on 2 to 4 cores under a limit of
-6 GB, and its folder and abstract no longer exist, so the run is laid out
-again before its parent.
+Each row comes from ``make pnr-<run>`` with the reference table, at 4
+lanes (8 for zr_win), on 2 to 4 cores with several runs at once, on the
+commit in the RTL column. Between 4f72cb9 and 781de84 only zr_cpr_search
+changed. Cells exclude fill and tap cells, slacks are in picoseconds, and
+every run in the table routes every net with no DRC violation and its VDD
+and VSS grids reach every supply pin. ``err-top`` was laid out with the
+boundary weight of 0 for its tiles, and ``foe-top`` before that setting,
+with the default weight, and was not laid out again after it.
 
-================== ====== ========== ======== ======== ======= ======= === ======= ======= ======
-Run                Cells  Area (um2) Setup WC Setup BC Hold WC Hold BC DRC RTL     Runs    Result
-================== ====== ========== ======== ======== ======= ======= === ======= ======= ======
-``foe-derot``      5,708  696.3      520.6    1149.5   15.4    15.5    0   ff3b5c3 1       Pass
-``foe-nco``        6,736  762.4      978.6    1371.4   28.8    15.3    0   5e345a7 1       Pass
-``foe-est-pair``   7,859  965.9      304.5    1028.3   52.5    26.1    0   25b9d83 1       Pass
-``foe-est-smp``    8,749  1056.4     460.2    1346.8   44.0    19.8    0   25b9d83 1       Pass
-``foe-cordic``     13,184 1808.9     623.5    1208.5   46.7    18.1    0   5e345a7 1       Pass
-``foe-top``        9,161  1524.6     328.8    1025.5   22.4    12.9    0   25b9d83 1       Pass
-``dmap``           31,070 3723.8     376.6    1068.2   58.5    24.2    0   ff3b5c3 1       Pass
-``fe-smp``         1,643  195.9      897.9    1384.0   3.2     8.6     0   ec4943e earlier Pass
-``err-amp``        4,314  531.6      437.5    1106.2   5.9     4.7     0   ec4943e earlier Pass
-``fe-gs``          4,389  532.0      538.8    1135.3   6.0     13.2    0   ec4943e earlier Pass
-``fe-tap``         6,023  746.7      506.1    1136.9   18.8    11.0    0   ec4943e earlier Pass
-``tr-slot``        6,734  827.4      510.9    1147.5   21.9    11.5    0   ec4943e earlier Pass
-``mon-sing-lane``  7,842  974.7      326.1    1031.4   51.8    24.8    0   ec4943e earlier Pass
-``csr``            10,987 1495.3     345.9    966.4    51.9    18.3    0   ec4943e earlier Pass
-``tr-farrow-pair`` 12,983 1593.2     526.7    1367.4   63.1    22.6    0   ec4943e earlier Pass
-``mimo-group``     17,856 2067.5     747.6    1261.0   63.9    24.5    0   0fa8ba1 earlier Pass
-``cpr-sum``        18,177 2192.6     368.2    1038.9   60.0    23.8    0   0fa8ba1 earlier Pass
-``tr-ted``         22,827 2797.8     714.1    1279.7   64.3    31.5    0   ec4943e earlier Pass
-================== ====== ========== ======== ======== ======= ======= === ======= ======= ======
+================== ====== ========== ======== ======== ======= ======= === =======
+Run                Cells  Area (um2) Setup WC Setup BC Hold WC Hold BC DRC RTL
+================== ====== ========== ======== ======== ======= ======= === =======
+``fe-smp``         1,422  175.9      1033.4   1386.1   7.7     11.4    0   4f72cb9
+``upd-recip``      741    99.0       1204.9   1454.0   7.3     12.0    0   781de84
+``err-top``        2,956  394.7      383.0    1142.2   13.4    10.5    0   781de84
+``err-amp``        4,314  531.6      437.5    1106.2   5.9     4.7     0   781de84
+``fe-gs``          4,389  532.0      538.8    1135.3   6.0     13.2    0   4f72cb9
+``foe-derot``      5,708  696.3      520.6    1149.5   15.4    15.5    0   4f72cb9
+``tr-slot``        6,734  827.4      510.9    1147.5   21.9    11.5    0   4f72cb9
+``foe-nco``        6,736  762.4      978.6    1371.4   28.8    15.3    0   4f72cb9
+``foe-est-pair``   7,859  965.9      304.5    1028.3   52.5    26.1    0   4f72cb9
+``mon-sing-lane``  8,406  1001.8     354.5    1259.7   69.1    29.8    0   4f72cb9
+``foe-top``        9,161  1524.6     328.8    1025.5   22.4    12.9    0   781de84
+``foe-est-smp``    8,749  1056.4     460.2    1346.8   44.0    19.8    0   4f72cb9
+``csr``            11,066 1501.7     388.1    979.6    55.9    19.4    0   781de84
+``tr-farrow-pair`` 12,983 1593.2     526.7    1367.4   63.1    22.6    0   781de84
+``foe-cordic``     13,184 1808.9     623.5    1208.5   46.7    18.1    0   4f72cb9
+``err-slot``       18,012 2185.1     413.0    1087.7   48.7    20.1    0   781de84
+``cpr-sum``        18,177 2192.6     368.2    1038.9   60.0    23.8    0   4f72cb9
+``mimo-group``     18,557 2086.4     457.4    1111.2   48.4    20.9    0   4f72cb9
+``tr-ted``         22,403 2757.5     615.1    1266.9   64.0    29.5    0   781de84
+``dmap``           31,070 3723.8     376.6    1068.2   58.5    24.2    0   4f72cb9
+================== ====== ========== ======== ======== ======= ======= === =======
 
 Runs that fail, stopped or were not run:
 
 ============== =======================================================================
 Run            Outcome
 ============== =======================================================================
-``upd-coef``   Passed on 0079e06 without the supply pins a parent needs (25,396 cells,
-               setup WC 278.7 ps) and was not laid out again.
-``tr-top``     Failed on ec4943e with setup at -925 ps in clock tree synthesis, into
-               slot_smp of the zr_tr_dual_slot tiles. zr_tr registers the slot inputs
-               since 25b9d83, and tr-top and its tiles were not laid out again.
-``mon-snr``    Not run on the RTL with registered tile boundaries (25b9d83).
-``mon-top``    Not run on the RTL with registered tile boundaries (25b9d83).
-``mimo-dot``   Not run on the RTL with registered tile boundaries (25b9d83).
-``mimo-top``   Not run on the RTL with registered tile boundaries (25b9d83).
-``cpr-metric`` Not run on the RTL with registered tile boundaries (25b9d83).
-``cpr-search`` Not run on the RTL with registered tile boundaries (25b9d83).
-``cpr-top``    Not run on the RTL with registered tile boundaries (25b9d83).
-``win-comp``   Not run on the RTL with registered tile boundaries (25b9d83).
-``win-top``    Not run on the RTL with registered tile boundaries (25b9d83).
-``err-top``    Not run. It is over 40,000 cells and waits for further tiles.
-``upd-top``    Not run. It is over 40,000 cells and waits for further tiles,
-               zr_upd_reinit among them.
-``fe-top``     Not run. It is over 40,000 cells and waits for further tiles.
+``mimo-dot``   Fails. With the default boundary weight of the macro placer, hold
+               repair in clock tree synthesis stopped at the buffer limit at
+               -100.9 ps (1,397 endpoints at -227.7 ps before repair). With a
+               boundary weight of 0 hold repaired to +0.014 ps with 4,231 buffers,
+               and global routing ended with 25,448 overflows, most on the
+               ``dot_csa`` nets at the tile pins (781de84).
+``tr-top``     Fails. Setup repair in clock tree synthesis ended at -563.0 ps (5,580
+               endpoints) into ``slot_smp`` of the zr_tr_dual_slot tiles, against
+               -925 ps on ec4943e. The run was stopped in global routing at the end
+               of the session (781de84).
+``cpr-search`` Stopped at the end of the session after more than two hours in the
+               extra iterations of global routing, which removes overflow
+               (781de84). Clock tree synthesis had passed hold at +0.992 ps.
+``cpr-metric`` Stopped at the end of the session in detailed routing, with 807
+               violations after its second iteration (781de84).
+``mon-snr``    Killed by the kernel for lack of memory at 8.1 GB, 20 % into
+               detailed routing, while other jobs ran (4f72cb9). Not run again.
+``fe-tap``     Stopped at the end of the session (781de84).
+``fe-dc``      Stopped at the end of the session (781de84).
+``mon-top``    Not run, waits for mon-snr.
+``mimo-top``   Not run, waits for mimo-dot.
+``cpr-top``    Not run, waits for cpr-metric and cpr-search.
+``win-comp``   Not run. ``win-top`` waits for it.
+``upd-coef``   Not run on this release. It passed on 0079e06 without the supply
+               pins a parent needs (25,396 cells, setup WC 278.7 ps).
+``upd-*``      ``upd-win``, ``upd-host``, ``upd-reinit-tap``, ``upd-reinit`` and
+               ``upd-top`` were not run.
+``fe-*``       ``fe-gain``, ``fe-skew``, ``fe-gs-smp``, ``fe-gs-acc``, ``fe-pow``
+               and ``fe-top`` were not run.
 ============== =======================================================================
 
 Reset check
@@ -693,29 +745,20 @@ on any X in the control outputs of the run (``PNR_CONTROL_<run>`` in
 ============== ========================================== ====================================
 Run            Control outputs                            Result
 ============== ========================================== ====================================
-``dmap``       fec_vld, fec_idx, dmap_sb                  Pass, known from the last reset
-                                                          cycle on
-``csr``        Every output of zr_csr                     Passed on ec4943e, no routed netlist
-                                                          of this release
-``upd-coef``   tap_re, tap_im, sat                        Passed on 0079e06, no routed netlist
-                                                          of this release
-``err-amp``    amp_offset                                 Passed on ec4943e, no routed netlist
-                                                          of this release
-``foe-cordic`` cordic_out_vld, cordic_out_tag             Pass, known from the last reset
-                                                          cycle on
-``mon-snr``    mon_llr_scale, mon_llr_scale_cmt,          Not run, no routed netlist
-               mon_blk_slips, mon_snr_stb, mon_eq_lock,
-               mon_car_lock
-``foe-top``    foe_sb, foe_freq                           Pass, known from the last reset
-                                                          cycle on
-``mon-top``    The outputs of mon-snr, with mon_los,      Not run, no routed netlist
-               mon_sing_req, mon_sing_hold and
-               mon_tim_lock
-``win-top``    win_sb                                     Not run, no routed netlist
-``tr-top``     tr_sb, tr_sat, tr_fine, syn_phase, syn_stb Not run, no routed netlist
+``csr``        Every output of zr_csr                     Pass
+``dmap``       fec_vld, fec_idx, dmap_sb                  Pass
+``err-amp``    amp_offset                                 Pass
+``foe-cordic`` cordic_out_vld, cordic_out_tag             Pass
+``upd-recip``  busy, done                                 Pass
+``err-top``    err_sb, err_ep, err_rde, err_rung          Pass, with its two tiles
+``foe-top``    foe_sb, foe_freq                           Pass, with its 24 tiles
 ============== ========================================== ====================================
 
-The other tiles have data outputs only.
+Every pass above is known from the last reset cycle on, on the routed
+netlists of the Layout results. ``win``, ``upd-coef``, ``mon-snr``,
+``mon-top``, ``win-top``, ``tr-top``, ``upd-reinit-tap``, ``upd-reinit``,
+``upd-top``, ``cpr-top``, ``mimo-top`` and ``fe-top`` have no routed netlist
+of this release and were not checked. The other tiles have data outputs only.
 
 Netlist smoke test
 ------------------

@@ -59,8 +59,8 @@ the synthesis and layout, and Known issues the reason for every miss.
 | Mutant rows (deliberate test bugs on a copy) | every survivor killed or proved equivalent, at most two waived | the rows in `make test` are killed there, the others were killed when last run, proved equivalent (rows 69, 105, 106, 109, 114 and 115) or waived (row 01) | `make mutants-all`, `make test-mutant-eqy-NN`, `make test-mutant-miter-109`, `make test-mutant-sum-115` |
 | Line and branch coverage by the top-level tests | 90 % | 99.3 % of lines and 98.6 % of branches with 14 listed exclusion rows (97.3 % and 97.0 % without), met, and 41 of 41 cover-point bins hit | `make coverage` |
 | Static timing before placement, ASAP7 slow corner | 2,080 ps, 208 ps left | every unit meets 2,080 ps and keeps more than 208 ps (zr_fe whole 220.0 ps), and every tile meets it with 208 ps left except the zr_fe Gram-Schmidt tile alone (66.8 ps, 384.8 ps inside zr_fe), all on the RTL before the registered tile boundaries of this release, which were not timed again | `make sta-<unit>` |
-| Synthesis at 52 lanes | every unit | zr_csr, zr_win and zr_err (836,601 cells together) and six tiles meet 2,080 ps. The other units have no figure, so the block has no cell count | `make synth` |
-| Layout, ASAP7 | every run passes | foe-top (the first parent to pass), dmap and the five zr_foe tiles pass on this release. 11 tile and block runs passed on earlier RTL and wait to be laid out again, and the other nine parents were not run, missed | `make pnr` |
+| Synthesis at 52 lanes | every unit | every unit meets 2,080 ps, 66,983,847 cells in all, from single runs on the commits that Synthesis and static timing gives. upd-top keeps 169.7 ps, under the 208 ps margin. `make synth` as a whole was not run on this commit | `make synth`, `make sta-<run> SYN_LANES=52` |
+| Layout, ASAP7 | every run passes | 18 tile and block runs and the parents err-top and foe-top pass on this release. mimo-dot fails in routing, and the other runs failed, were stopped or were not run, missed | `make pnr` |
 | Tap search | 500 generations | 256 of 500 generations, not finished. The product table (876 fractional bits, 758 stored bits per part, against 1,260 and 1,344) was picked at generation 44 as the cheapest admissible table whose 8-lane runs keep 0.15 dB over the test floor. The checkpoint holds an admissible table of 687 bits that was not run on the top-level tests | `make ga`, `make measure-target1` |
 | CI run time | 30 minutes on 8 cores, under 90 on 2 | 1,089 s on 8 cores (6,824 s of processor time) and 3,094 s on 2 cores (`taskset`, 5,956 s of processor time), each with an empty HOME and compiler cache in a fresh clone, met | `.ci/run` |
 
@@ -123,12 +123,12 @@ laid out whole and a larger one as its tiles and the rest of the unit.
 |---|---|
 | zr_csr | csr |
 | zr_dmap | dmap |
-| zr_fe | fe-smp, fe-tap, fe-gs, fe-dc, fe-gain, fe-skew, fe-gs-smp, fe-gs-acc, then fe-top |
+| zr_fe | fe-smp, fe-tap, fe-gs, fe-dc, fe-gain, fe-skew, fe-gs-smp, fe-gs-acc, fe-pow, then fe-top |
 | zr_tr | tr-slot, tr-farrow-pair, tr-ted, then tr-top |
 | zr_win | win-comp, then win-top, at 8 lanes |
 | zr_mimo | mimo-group, then mimo-dot, then mimo-top |
 | zr_err | err-amp, err-slot, then err-top |
-| zr_upd | upd-coef, upd-win, upd-reinit-tap and upd-recip, then upd-reinit, then upd-top |
+| zr_upd | upd-coef, upd-win, upd-host, upd-reinit-tap and upd-recip, then upd-reinit, then upd-top |
 | zr_foe | foe-est-smp, foe-est-pair, foe-cordic, foe-nco, foe-derot, then foe-top |
 | zr_cpr | cpr-metric, cpr-sum, then cpr-search, and foe-derot, then cpr-top |
 | zr_mon | mon-sing-lane, mon-snr, then mon-top |
@@ -151,52 +151,59 @@ time, so the limits of the runs at work sum to 18,000 MB at most. A run stopped 
 fails unless every run, abstract and reset check passes. The timing
 document's Layout chapter gives the details.
 
+`make pnr` does not pass on this release. The rows below come from single
+runs (`make pnr-<run>`) on this machine with the settings of this release
+(2 to 4 cores each, several runs at once), on the commit in the RTL column.
 Slacks are in picoseconds, WC and BC are the slow and the fast corner, and
-every passing run has 0 DRC violations and every net routed. The runs of
-this release were laid out one at a time, each on 6 cores under a memory
-limit of 17,000 MB. A row marked earlier layout comes from a run whose
-folder no longer exists, so it is laid out again before its parent.
+every passing run has 0 DRC violations and every net routed.
 
 | Run | Laid out | Cells | Area (um2) | Setup WC / BC | Hold WC / BC | RTL | Make target |
 |---|---|---|---|---|---|---|---|
-| foe-derot | the derotation of one symbol | 5,708 | 696.3 | 520.6 / 1149.5 | 15.4 / 15.5 | ff3b5c3 | `make pnr-foe-derot` |
-| foe-nco | the zr_foe NCO with its sine and cosine table | 6,736 | 762.4 | 978.6 / 1371.4 | 28.8 / 15.3 | 5e345a7 | `make pnr-foe-nco` |
-| foe-est-pair | one lane pair of the zr_foe estimator | 7,859 | 965.9 | 304.5 / 1028.3 | 52.5 / 26.1 | 25b9d83 | `make pnr-foe-est-pair` |
-| foe-est-smp | the fourth power of one zr_foe estimator sample | 8,749 | 1056.4 | 460.2 / 1346.8 | 44.0 / 19.8 | 25b9d83 | `make pnr-foe-est-smp` |
-| foe-cordic | the CORDIC of the zr_foe estimator | 13,184 | 1808.9 | 623.5 / 1208.5 | 46.7 / 18.1 | 5e345a7 | `make pnr-foe-cordic` |
-| foe-top | zr_foe with its 24 tiles as macros | 9,161 | 1524.6 | 328.8 / 1025.5 | 22.4 / 12.9 | 25b9d83 | `make pnr-foe-top` |
-| dmap | zr_dmap whole, 4 lanes | 31,070 | 3723.8 | 376.6 / 1068.2 | 58.5 / 24.2 | ff3b5c3 | `make pnr-dmap` |
-| fe-smp | one sample slot of the zr_fe dual path | 1,643 | 195.9 | 897.9 / 1384.0 | 3.2 / 8.6 | ec4943e (earlier layout) | `make pnr-fe-smp` |
-| err-amp | the amplitude loop of one polarization | 4,314 | 531.6 | 437.5 / 1106.2 | 5.9 / 4.7 | ec4943e (earlier layout) | `make pnr-err-amp` |
-| fe-gs | one Gram-Schmidt slot of the dual path | 4,389 | 532.0 | 538.8 / 1135.3 | 6.0 / 13.2 | ec4943e (earlier layout) | `make pnr-fe-gs` |
-| fe-tap | one skew-filter slot of the dual path | 6,023 | 746.7 | 506.1 / 1136.9 | 18.8 / 11.0 | ec4943e (earlier layout) | `make pnr-fe-tap` |
-| tr-slot | one interpolator slot of the zr_tr dual path | 6,734 | 827.4 | 510.9 / 1147.5 | 21.9 / 11.5 | ec4943e (earlier layout) | `make pnr-tr-slot` |
-| mon-sing-lane | one lane of the zr_mon singularity detector | 7,842 | 974.7 | 326.1 / 1031.4 | 51.8 / 24.8 | ec4943e (earlier layout) | `make pnr-mon-sing-lane` |
-| csr | zr_csr whole, 4 lanes | 10,987 | 1495.3 | 345.9 / 966.4 | 51.9 / 18.3 | ec4943e (earlier layout) | `make pnr-csr` |
-| tr-farrow-pair | two output samples of a zr_tr Farrow filter | 12,983 | 1593.2 | 526.7 / 1367.4 | 63.1 / 22.6 | ec4943e (earlier layout) | `make pnr-tr-farrow-pair` |
-| mimo-group | six taps of a zr_mimo output with their products | 17,856 | 2067.5 | 747.6 / 1261.0 | 63.9 / 24.5 | 0fa8ba1 (earlier layout) | `make pnr-mimo-group` |
-| cpr-sum | the window sums of eight zr_cpr test phases | 18,177 | 2192.6 | 368.2 / 1038.9 | 60.0 / 23.8 | 0fa8ba1 (earlier layout) | `make pnr-cpr-sum` |
-| tr-ted | the zr_tr Gardner detector | 22,827 | 2797.8 | 714.1 / 1279.7 | 64.3 / 31.5 | ec4943e (earlier layout) | `make pnr-tr-ted` |
+| upd-recip | the reciprocal of the zr_upd Y reinit | 741 | 99.0 | 1204.9 / 1454.0 | 7.3 / 12.0 | 781de84 | `make pnr-upd-recip` |
+| fe-smp | one sample slot of the zr_fe dual path | 1,422 | 175.9 | 1033.4 / 1386.1 | 7.7 / 11.4 | 4f72cb9 | `make pnr-fe-smp` |
+| err-top | zr_err with its two tiles as macros | 2,956 | 394.7 | 383.0 / 1142.2 | 13.4 / 10.5 | 781de84 | `make pnr-err-top` |
+| err-amp | the amplitude loop of one polarization | 4,314 | 531.6 | 437.5 / 1106.2 | 5.9 / 4.7 | 781de84 | `make pnr-err-amp` |
+| fe-gs | one Gram-Schmidt slot of the dual path | 4,389 | 532.0 | 538.8 / 1135.3 | 6.0 / 13.2 | 4f72cb9 | `make pnr-fe-gs` |
+| foe-derot | the derotation of one symbol | 5,708 | 696.3 | 520.6 / 1149.5 | 15.4 / 15.5 | 4f72cb9 | `make pnr-foe-derot` |
+| tr-slot | one interpolator slot of the zr_tr dual path | 6,734 | 827.4 | 510.9 / 1147.5 | 21.9 / 11.5 | 4f72cb9 | `make pnr-tr-slot` |
+| foe-nco | the zr_foe NCO with its sine and cosine table | 6,736 | 762.4 | 978.6 / 1371.4 | 28.8 / 15.3 | 4f72cb9 | `make pnr-foe-nco` |
+| foe-est-pair | one lane pair of the zr_foe estimator | 7,859 | 965.9 | 304.5 / 1028.3 | 52.5 / 26.1 | 4f72cb9 | `make pnr-foe-est-pair` |
+| mon-sing-lane | one lane of the zr_mon singularity detector | 8,406 | 1001.8 | 354.5 / 1259.7 | 69.1 / 29.8 | 4f72cb9 | `make pnr-mon-sing-lane` |
+| foe-top | zr_foe with its 24 tiles as macros | 9,161 | 1524.6 | 328.8 / 1025.5 | 22.4 / 12.9 | 781de84 | `make pnr-foe-top` |
+| foe-est-smp | the fourth power of one zr_foe estimator sample | 8,749 | 1056.4 | 460.2 / 1346.8 | 44.0 / 19.8 | 4f72cb9 | `make pnr-foe-est-smp` |
+| csr | zr_csr whole, 4 lanes | 11,066 | 1501.7 | 388.1 / 979.6 | 55.9 / 19.4 | 781de84 | `make pnr-csr` |
+| tr-farrow-pair | two output samples of a zr_tr Farrow filter | 12,983 | 1593.2 | 526.7 / 1367.4 | 63.1 / 22.6 | 781de84 | `make pnr-tr-farrow-pair` |
+| foe-cordic | the CORDIC of the zr_foe estimator | 13,184 | 1808.9 | 623.5 / 1208.5 | 46.7 / 18.1 | 4f72cb9 | `make pnr-foe-cordic` |
+| err-slot | the equalizer error of one update slot | 18,012 | 2185.1 | 413.0 / 1087.7 | 48.7 / 20.1 | 781de84 | `make pnr-err-slot` |
+| cpr-sum | the window sums of eight zr_cpr test phases | 18,177 | 2192.6 | 368.2 / 1038.9 | 60.0 / 23.8 | 4f72cb9 | `make pnr-cpr-sum` |
+| mimo-group | six taps of a zr_mimo output with their products | 18,557 | 2086.4 | 457.4 / 1111.2 | 48.4 / 20.9 | 4f72cb9 | `make pnr-mimo-group` |
+| tr-ted | the zr_tr Gardner detector | 22,403 | 2757.5 | 615.1 / 1266.9 | 64.0 / 29.5 | 781de84 | `make pnr-tr-ted` |
+| dmap | zr_dmap whole, 4 lanes | 31,070 | 3723.8 | 376.6 / 1068.2 | 58.5 / 24.2 | 4f72cb9 | `make pnr-dmap` |
 
-foe-top is the first parent that passes. Its tiles are placed as macros
-from their own routed runs, and it keeps 328.8 ps of setup at the slow corner
-since zr_foe registers the inputs of its estimator tiles. The other parents
-were not run on this release. zr_err, zr_upd and zr_fe were split into
-further tiles, which have not been laid out yet. Synthesis and static
-timing lists every run with its attempts, and the runs that failed or were
-not run with the reason. The routed netlists of dmap, foe-cordic and foe-top
-leave reset with every control output known (`make pnr-reset-<run>`), and
-`make pnr-smoke` passes with the routed dmap and with the routed netlists of
-every zr_foe tile.
+Between 4f72cb9 and 781de84 only zr_cpr_search changed. dmap was laid out
+before zr_dmap was split into lane modules and tr-ted before zr_tr_ted was
+split into term modules, and neither was laid out again. The parents place
+their tiles with a boundary weight of 0 in the macro placer since
+mimo-dot failed hold repair with the default. err-top was laid out with
+that setting and foe-top before it. mimo-dot fails in global routing
+(25,448 overflows at the tile pins), tr-top misses setup by 563.0 ps into
+its slot tiles after clock tree synthesis, and cpr-search, cpr-metric,
+fe-tap and fe-dc were stopped at the end of the session. mon-snr (41,816
+cells, over the budget) was killed for lack of memory while other jobs
+ran, and the other parents and the tiles of zr_upd, zr_fe and zr_win were
+not laid out. The routed netlists of csr, dmap, err-amp, foe-cordic,
+upd-recip, err-top and foe-top leave reset with every control output known
+(`make pnr-reset-<run>`). Synthesis and static timing lists every run with
+its outcome.
 
 ## Release status
 
 This is not release 1.0. The release needs every feature built, no known
 data corruption or hang, every target met or listed, coverage, formal proofs
-and mutants in CI, and `make pnr` passing. `make pnr` does not pass yet:
-foe-top is the only parent laid out and passing on this release, the other
-parents and most of their tiles still have to be laid out on the current
-RTL, and the new tiles of zr_err, zr_upd and zr_fe have no run. The 52-lane
-synthesis has figures for three units, so the block has no cell count.
-Target 4 is still missed at 10 dB, where the reference formats miss it as
-well. Known issues lists what is open.
+and mutants in CI, and `make pnr` passing. `make pnr` does not pass: err-top
+and foe-top are the only parents laid out and passing, mimo-dot does not
+route, and most parents and the tiles of zr_upd, zr_fe and zr_win were not
+laid out on this release. Every unit has a 52-lane figure, but `make synth`
+was not run as a whole on this commit. Target 4 is still missed at 10 dB,
+where the reference formats miss it as well. Known issues lists what is
+open.
