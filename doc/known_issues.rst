@@ -185,7 +185,7 @@ Arrays taken for memories            Yosys takes arrays of zr_cpr (the data dela
                                      delay), zr_mon_sing, zr_fe and zr_tr for memories, so their ROM
                                      limits are raised (``SYN_ROM_BITS_<run>``). Each is a register array
                                      that is mapped to flip-flops.
-Layout of the block                  ``make pnr`` does not pass. On this release 18 tile and block runs
+Layout of the block                  ``make pnr`` does not pass. On this release 21 tile and block runs
                                      and the parents err-top and foe-top pass (Layout). The other
                                      runs failed, were stopped at the end of the session or were not
                                      run, as Layout lists, and ``make pnr`` as a whole was not run, so

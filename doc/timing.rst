@@ -676,10 +676,12 @@ Run                Cells  Area (um2) Setup WC Setup BC Hold WC Hold BC DRC RTL
 ================== ====== ========== ======== ======== ======= ======= === =======
 ``fe-smp``         1,422  175.9      1033.4   1386.1   7.7     11.4    0   4f72cb9
 ``upd-recip``      741    99.0       1204.9   1454.0   7.3     12.0    0   781de84
+``fe-dc``          2,434  344.9      1168.0   1429.6   6.1     8.2     0   781de84
 ``err-top``        2,956  394.7      383.0    1142.2   13.4    10.5    0   781de84
 ``err-amp``        4,314  531.6      437.5    1106.2   5.9     4.7     0   781de84
 ``fe-gs``          4,389  532.0      538.8    1135.3   6.0     13.2    0   4f72cb9
 ``foe-derot``      5,708  696.3      520.6    1149.5   15.4    15.5    0   4f72cb9
+``fe-tap``         6,023  746.7      506.1    1136.9   18.8    11.0    0   781de84
 ``tr-slot``        6,734  827.4      510.9    1147.5   21.9    11.5    0   4f72cb9
 ``foe-nco``        6,736  762.4      978.6    1371.4   28.8    15.3    0   4f72cb9
 ``foe-est-pair``   7,859  965.9      304.5    1028.3   52.5    26.1    0   4f72cb9
@@ -693,6 +695,7 @@ Run                Cells  Area (um2) Setup WC Setup BC Hold WC Hold BC DRC RTL
 ``cpr-sum``        18,177 2192.6     368.2    1038.9   60.0    23.8    0   4f72cb9
 ``mimo-group``     18,557 2086.4     457.4    1111.2   48.4    20.9    0   4f72cb9
 ``tr-ted``         22,403 2757.5     615.1    1266.9   64.0    29.5    0   781de84
+``cpr-metric``     30,441 3613.4     231.0    1219.1   72.8    36.7    0   781de84
 ``dmap``           31,070 3723.8     376.6    1068.2   58.5    24.2    0   4f72cb9
 ================== ====== ========== ======== ======== ======= ======= === =======
 
@@ -714,15 +717,11 @@ Run            Outcome
 ``cpr-search`` Stopped at the end of the session after more than two hours in the
                extra iterations of global routing, which removes overflow
                (781de84). Clock tree synthesis had passed hold at +0.992 ps.
-``cpr-metric`` Stopped at the end of the session in detailed routing, with 807
-               violations after its second iteration (781de84).
 ``mon-snr``    Killed by the kernel for lack of memory at 8.1 GB, 20 % into
                detailed routing, while other jobs ran (4f72cb9). Not run again.
-``fe-tap``     Stopped at the end of the session (781de84).
-``fe-dc``      Stopped at the end of the session (781de84).
 ``mon-top``    Not run, waits for mon-snr.
 ``mimo-top``   Not run, waits for mimo-dot.
-``cpr-top``    Not run, waits for cpr-metric and cpr-search.
+``cpr-top``    Not run, waits for cpr-search.
 ``win-comp``   Not run. ``win-top`` waits for it.
 ``upd-coef``   Not run on this release. It passed on 0079e06 without the supply
                pins a parent needs (25,396 cells, setup WC 278.7 ps).

@@ -60,7 +60,7 @@ the synthesis and layout, and Known issues the reason for every miss.
 | Line and branch coverage by the top-level tests | 90 % | 99.3 % of lines and 98.6 % of branches with 14 listed exclusion rows (97.3 % and 97.0 % without), met, and 41 of 41 cover-point bins hit | `make coverage` |
 | Static timing before placement, ASAP7 slow corner | 2,080 ps, 208 ps left | every unit meets 2,080 ps and keeps more than 208 ps (zr_fe whole 220.0 ps), and every tile meets it with 208 ps left except the zr_fe Gram-Schmidt tile alone (66.8 ps, 384.8 ps inside zr_fe), all on the RTL before the registered tile boundaries of this release, which were not timed again | `make sta-<unit>` |
 | Synthesis at 52 lanes | every unit | every unit meets 2,080 ps, 66,983,847 cells in all, from single runs on the commits that Synthesis and static timing gives. upd-top keeps 169.7 ps, under the 208 ps margin. `make synth` as a whole was not run on this commit | `make synth`, `make sta-<run> SYN_LANES=52` |
-| Layout, ASAP7 | every run passes | 18 tile and block runs and the parents err-top and foe-top pass on this release. mimo-dot fails in routing, and the other runs failed, were stopped or were not run, missed | `make pnr` |
+| Layout, ASAP7 | every run passes | 21 tile and block runs and the parents err-top and foe-top pass on this release. mimo-dot fails in routing, and the other runs failed, were stopped or were not run, missed | `make pnr` |
 | Tap search | 500 generations | 256 of 500 generations, not finished. The product table (876 fractional bits, 758 stored bits per part, against 1,260 and 1,344) was picked at generation 44 as the cheapest admissible table whose 8-lane runs keep 0.15 dB over the test floor. The checkpoint holds an admissible table of 687 bits that was not run on the top-level tests | `make ga`, `make measure-target1` |
 | CI run time | 30 minutes on 8 cores, under 90 on 2 | 1,089 s on 8 cores (6,824 s of processor time) and 3,094 s on 2 cores (`taskset`, 5,956 s of processor time), each with an empty HOME and compiler cache in a fresh clone, met | `.ci/run` |
 
@@ -161,10 +161,12 @@ every passing run has 0 DRC violations and every net routed.
 |---|---|---|---|---|---|---|---|
 | upd-recip | the reciprocal of the zr_upd Y reinit | 741 | 99.0 | 1204.9 / 1454.0 | 7.3 / 12.0 | 781de84 | `make pnr-upd-recip` |
 | fe-smp | one sample slot of the zr_fe dual path | 1,422 | 175.9 | 1033.4 / 1386.1 | 7.7 / 11.4 | 4f72cb9 | `make pnr-fe-smp` |
+| fe-dc | the DC removal of the four zr_fe lanes | 2,434 | 344.9 | 1168.0 / 1429.6 | 6.1 / 8.2 | 781de84 | `make pnr-fe-dc` |
 | err-top | zr_err with its two tiles as macros | 2,956 | 394.7 | 383.0 / 1142.2 | 13.4 / 10.5 | 781de84 | `make pnr-err-top` |
 | err-amp | the amplitude loop of one polarization | 4,314 | 531.6 | 437.5 / 1106.2 | 5.9 / 4.7 | 781de84 | `make pnr-err-amp` |
 | fe-gs | one Gram-Schmidt slot of the dual path | 4,389 | 532.0 | 538.8 / 1135.3 | 6.0 / 13.2 | 4f72cb9 | `make pnr-fe-gs` |
 | foe-derot | the derotation of one symbol | 5,708 | 696.3 | 520.6 / 1149.5 | 15.4 / 15.5 | 4f72cb9 | `make pnr-foe-derot` |
+| fe-tap | one skew-filter slot of the zr_fe dual path | 6,023 | 746.7 | 506.1 / 1136.9 | 18.8 / 11.0 | 781de84 | `make pnr-fe-tap` |
 | tr-slot | one interpolator slot of the zr_tr dual path | 6,734 | 827.4 | 510.9 / 1147.5 | 21.9 / 11.5 | 4f72cb9 | `make pnr-tr-slot` |
 | foe-nco | the zr_foe NCO with its sine and cosine table | 6,736 | 762.4 | 978.6 / 1371.4 | 28.8 / 15.3 | 4f72cb9 | `make pnr-foe-nco` |
 | foe-est-pair | one lane pair of the zr_foe estimator | 7,859 | 965.9 | 304.5 / 1028.3 | 52.5 / 26.1 | 4f72cb9 | `make pnr-foe-est-pair` |
@@ -178,6 +180,7 @@ every passing run has 0 DRC violations and every net routed.
 | cpr-sum | the window sums of eight zr_cpr test phases | 18,177 | 2192.6 | 368.2 / 1038.9 | 60.0 / 23.8 | 4f72cb9 | `make pnr-cpr-sum` |
 | mimo-group | six taps of a zr_mimo output with their products | 18,557 | 2086.4 | 457.4 / 1111.2 | 48.4 / 20.9 | 4f72cb9 | `make pnr-mimo-group` |
 | tr-ted | the zr_tr Gardner detector | 22,403 | 2757.5 | 615.1 / 1266.9 | 64.0 / 29.5 | 781de84 | `make pnr-tr-ted` |
+| cpr-metric | the metric of one scored zr_cpr symbol | 30,441 | 3613.4 | 231.0 / 1219.1 | 72.8 / 36.7 | 781de84 | `make pnr-cpr-metric` |
 | dmap | zr_dmap whole, 4 lanes | 31,070 | 3723.8 | 376.6 / 1068.2 | 58.5 / 24.2 | 4f72cb9 | `make pnr-dmap` |
 
 Between 4f72cb9 and 781de84 only zr_cpr_search changed. dmap was laid out
@@ -187,11 +190,11 @@ their tiles with a boundary weight of 0 in the macro placer since
 mimo-dot failed hold repair with the default. err-top was laid out with
 that setting and foe-top before it. mimo-dot fails in global routing
 (25,448 overflows at the tile pins), tr-top misses setup by 563.0 ps into
-its slot tiles after clock tree synthesis, and cpr-search, cpr-metric,
-fe-tap and fe-dc were stopped at the end of the session. mon-snr (41,816
+its slot tiles after clock tree synthesis, and cpr-search was stopped
+at the end of the session. mon-snr (41,816
 cells, over the budget) was killed for lack of memory while other jobs
-ran, and the other parents and the tiles of zr_upd, zr_fe and zr_win were
-not laid out. The routed netlists of csr, dmap, err-amp, foe-cordic,
+ran, and the other parents, four of the five tiles of zr_upd, five tiles of zr_fe
+and the tile of zr_win were not laid out. The routed netlists of csr, dmap, err-amp, foe-cordic,
 upd-recip, err-top and foe-top leave reset with every control output known
 (`make pnr-reset-<run>`). Synthesis and static timing lists every run with
 its outcome.
@@ -202,8 +205,8 @@ This is not release 1.0. The release needs every feature built, no known
 data corruption or hang, every target met or listed, coverage, formal proofs
 and mutants in CI, and `make pnr` passing. `make pnr` does not pass: err-top
 and foe-top are the only parents laid out and passing, mimo-dot does not
-route, and most parents and the tiles of zr_upd, zr_fe and zr_win were not
-laid out on this release. Every unit has a 52-lane figure, but `make synth`
+route, tr-top misses setup, and the other parents and most tiles of
+zr_upd and zr_fe were not laid out on this release. Every unit has a 52-lane figure, but `make synth`
 was not run as a whole on this commit. Target 4 is still missed at 10 dB,
 where the reference formats miss it as well. Known issues lists what is
 open.
