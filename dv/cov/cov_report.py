@@ -191,7 +191,9 @@ def main():
             continue
         unit = fields["f"].split("/")[1]
         if unit == "include":
-            unit = units.get(fields.get("page", "").split("/")[-1], unit)
+            # Verilator names a parameter variant of a module with a __P suffix
+            module = re.sub(r"__P\d+$", "", fields.get("page", "").split("/")[-1])
+            unit = units.get(module, unit)
         key = (fields["f"], int(fields["l"]), fields.get("n", "0"), fields["t"], fields.get("o", ""), unit)
         hits[key] += count
     if not hits:
