@@ -370,7 +370,7 @@ ID    Class     Unit     File                     Fault              Test       
 ===== ========= ======== ======================== ================== =================== ===== ===== ===========
 
 The unit tests gained these checks from the unit chapters to kill rows of
-draws 2, 8 and 10:
+draws 2, 8, 10 and 11:
 
 ============ ================================== ==============================================
 Row          Test                               Check
@@ -397,6 +397,10 @@ Row          Test                               Check
                                                 amplitude loop integrates over the valid beats
                                                 after each reset. The test fails unless an RDE
                                                 beat and a rung above 0 were seen
+97           cpr-l4 (and cpr-l8)                ``cpr_slip_cnt`` and ``cpr_slip_idx`` read 0
+                                                after a reset of 2, 3 and 4 edges in
+                                                mid-traffic at 0.19 turn, until the first
+                                                symbol after the reset reaches the outputs
 ============ ================================== ==============================================
 
 Row 36 is the fault of row 01, drawn again on the line as it is now
@@ -415,9 +419,25 @@ Rows 77, 80, 82, 83 and 84 repeat the text, fault and test of rows 45, 53,
 
 Row 97 names its line with the indentation that the line has in
 ``zr_cpr_unwrap.v``, because the reset of ``slip_vld_q``, added with the slip
-counter, contains the drawn text. The row keeps its fault, and cpr-l4 still
-kills it, with the assertion ``slip_range`` of the zr_cpr checker
-(``make test-mutant-97``, 26 s).
+counter, contains the drawn text. The fault makes the unwrap take the first
+cycle after reset as a valid beat. In that cycle it compares the phase held
+in ``theta_q``, which has no reset, with the reset reference, and counts a
+slip when the two lie farther apart than the threshold. After the power-up
+reset of four edges that phase comes from random initial values, so cpr-l4
+killed the row only on seeds that put it far from the reference. When
+zr_cpr_search gave every group its own valid line, Verilator drew different
+initial values on the fixed seed, and cpr-l4 passed.
+
+cpr-l4 therefore also resets zr_cpr in mid-traffic at a steady phase of 0.19
+turn, for two, three and four rising edges, and checks that no slip count and
+no slip index show before the first symbol after the reset reaches the
+outputs. Two edges is the shortest reset that the reset synchronizer of
+zr_top gives. After a reset of two or three edges ``theta_q`` still holds the
+estimate of the traffic, 24/128 turn, so the fault counts a slip on every
+seed. cpr-l4 kills the row at cycle 49, through the reference and the
+assertion ``slip_range`` of the zr_cpr checker (``make test-mutant-97``,
+16 s). A reset of four or more edges empties the search pipeline first, so
+the held phase is 0 and the fault shows nothing.
 
 Row 99 steps a negative deviation of the unwrap the wrong way. Since the
 slip rule counts an event once and the cpr-l4 stimulus was changed with it,

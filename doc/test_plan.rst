@@ -92,7 +92,7 @@ upd-reinit-l8-rand The same with two random tap tables (``bw`` up to 15 and 9,
 foe-*              CORDIC over the full range, NCO continuity, acquisition
 cpr-l4, cpr-l8     Every test phase, unwrap, slip count and index, a departure
                    that returns counted once, a format commit on the first
-                   symbol of a slip
+                   symbol of a slip, a reset of 2 to 4 edges in mid-traffic
 dmap-*             LLR grid, per-lane format switch, FEC index and valid
 mon-recip          Serial reciprocal: 20,000 divisors, saturation, cycle
                    count, restart while busy

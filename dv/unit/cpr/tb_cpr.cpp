@@ -41,9 +41,10 @@ class Bench {
   explicit Bench(int lanes) : lanes_(lanes), ref_(lanes), top_(new Vzr_cpr) {}
   ~Bench() { top_->final(); }
 
-  void reset() {
+  // hold rst_n low over the given number of rising edges
+  void reset(int edges = 4) {
     top_->rst_n = 0;
-    for (int i = 0; i < 4; i++) clock();
+    for (int i = 0; i < edges; i++) clock();
     top_->rst_n = 1;
     ref_.reset();
     pending_.clear();
@@ -68,6 +69,7 @@ class Bench {
   }
 
   int errors() const { return errors_; }
+  bool slip_quiet() const { return top_->cpr_slip_cnt == 0 && top_->cpr_slip_idx == 0; }
   int steps(int p) const { return ref_.steps(p); }
   std::vector<Seen> seen;
 
@@ -636,6 +638,48 @@ static void test_random(int lanes) {
           std::to_string(bench.errors()) + " mismatches in 4000 beats, " + std::to_string(slips) + " slips seen");
 }
 
+// A reset in mid-traffic at a steady phase of 0.19 turn, whose search
+// estimate of 24 lies farther than the reset threshold from the reset
+// reference. No slip and no slip index may show until the first symbol after
+// the reset reaches the outputs. The shortest reset that the reset
+// synchronizer of zr_top gives spans two rising edges, so resets of two to
+// four edges are run. A longer reset empties the search pipeline first.
+static void test_reset_traffic(int lanes) {
+  Bench bench(lanes);
+  Stream stream(900);
+  stream.src.fmt = 0;
+  Settings csr;
+  csr.fmt = 0;
+  std::vector<std::complex<double>> tx;
+  bench.reset();
+  for (int edges = 2; edges <= 4; edges++) {
+    for (int b = 0; b < 40; b++) {
+      stream.src.phase = 0.19;
+      Beat beat = stream.next(lanes, b > 0, tx);
+      beat.sb.cmt = b == 0;
+      bench.beat(beat, csr, tx);
+    }
+    const int before = bench.errors();
+    bench.reset(edges);
+    int loud = 0, slips = 0;
+    for (int b = 0; b < 64; b++) {
+      stream.src.phase = 0.19;
+      Beat beat = stream.next(lanes, b >= 8 && b < 40, tx);
+      beat.sb.cmt = b == 0;
+      bench.beat(beat, csr, tx);
+      if (bench.seen.empty() && !bench.slip_quiet()) loud++;
+    }
+    for (const Seen &s : bench.seen) slips += s.slip_cnt;
+    char detail[160];
+    std::snprintf(detail, sizeof detail,
+                  "%d edges in reset, %d beats with a slip or index before the first symbol, %d slips after it",
+                  edges, loud, slips);
+    verdict("reset in mid-traffic", loud == 0 && slips == 0, detail);
+    verdict("reference match", bench.errors() == before,
+            std::to_string(bench.errors() - before) + " mismatches");
+  }
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   Verilated::randReset(2);
@@ -653,6 +697,7 @@ int main(int argc, char **argv) {
   test_commit(lanes);
   test_index_carry(lanes);
   test_random(lanes);
+  test_reset_traffic(lanes);
   if (failures) {
     std::printf("TEST FAIL (%d checks failed)\n", failures);
     return 1;
