@@ -736,10 +736,21 @@ Reset check
 
 ``pnr-reset-<run>`` simulates the routed netlist (``6_final.v``) with the
 RVT cell models of the PDK in Icarus. Every flop starts at X. The testbench
-holds every input but the clock at zero with the reset asserted for 8
-cycles, releases it and runs 8 more, and from the last reset cycle on fails
-on any X in the control outputs of the run (``PNR_CONTROL_<run>`` in
-``mk/pnr.mk``). A parent is simulated with the routed netlists of its tiles.
+holds every input but the clock at zero and asserts the reset. It checks the
+control outputs of the run (``PNR_CONTROL_<run>`` in ``mk/pnr.mk``) before
+the first clock edge, because the reset is asserted asynchronously and a
+clock would also clear a flop without reset. It then runs 8 cycles in reset,
+releases it and runs 8 more, and fails on any X in the control outputs at
+any of these checks. A parent is simulated with the routed netlists of its
+tiles. The check also fails on a warning of Icarus about a netlist, such as
+a tile port that its parent connects at another width, which Icarus pads or
+cuts and still simulates.
+
+``python3 dv/netlist/test_layout_check.py`` runs the reset check on small
+doctored netlists, and ``syn/pnr/summary.py`` on doctored reports and status
+files, and expects each to fail. With ``LAYOUT_CHECK_RUN`` set to a routed
+run folder, it also removes the wire of a clock net in a copy of the run
+and expects ``make pnr-check-<run>`` to count it as unrouted.
 
 ============== ========================================== ====================================
 Run            Control outputs                            Result

@@ -38,11 +38,13 @@ foreach inst [$block getInsts] {
 }
 puts $out [format "cells %d area %.1f um2" $cells $area]
 
-# Count signal nets that connect two or more pins and have no wire
+# Count nets that connect two or more pins and have no wire. Clock tree
+# synthesis marks the nets it builds as CLOCK, so only the supply nets are
+# left out.
 set nets 0
 set unrouted 0
 foreach net [$block getNets] {
-  if {[$net getSigType] ne "SIGNAL"} {
+  if {[$net getSigType] in {POWER GROUND}} {
     continue
   }
   if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {

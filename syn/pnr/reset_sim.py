@@ -47,18 +47,28 @@ def testbench(top, ports, control):
     for name in inputs:
         lines.append("    %s = 0;" % name)
     lines.append("    unknown = 0;")
+
+    # Check the outputs in reset before the first clock edge, since the
+    # reset is asserted asynchronously and a clock would flush a flop
+    # without reset
+    lines.append("    #%d;" % (PERIOD_PS // 2))
+    for name in control:
+        lines.append("    if (^%s === 1'bx) begin" % name)
+        lines.append('      $display("reset: before the first edge: %s = %%b", %s);' % (name, name))
+        lines.append("      unknown = unknown + 1;")
+        lines.append("    end")
     lines.append("    for (cycle = 0; cycle < %d; cycle = cycle + 1) begin" % (RESET_CYCLES + RUN_CYCLES))
     lines.append("      #%d clk = 1;" % (PERIOD_PS // 2))
     lines.append("      #%d clk = 0;" % (PERIOD_PS // 2))
     lines.append("      if (cycle == %d) rst_n = 1;" % (RESET_CYCLES - 1))
     for name in control:
-        lines.append("      if (cycle >= %d && ^%s === 1'bx) begin" % (RESET_CYCLES - 1, name))
+        lines.append("      if (^%s === 1'bx) begin" % name)
         lines.append('        $display("reset: cycle %%0d: %s = %%b", cycle, %s);' % (name, name))
         lines.append("        unknown = unknown + 1;")
         lines.append("      end")
     lines.append("    end")
     lines.append('    if (unknown == 0) $display("reset: PASS");')
-    lines.append('    else $display("reset: FAIL, %0d unknown control outputs over the cycles");')
+    lines.append('    else $display("reset: FAIL, %0d unknown control outputs over the cycles", unknown);')
     lines.append("    $finish;")
     lines.append("  end")
     lines.append("endmodule")
@@ -103,6 +113,14 @@ def main():
     if build.returncode != 0:
         print(build.stdout + build.stderr)
         sys.exit("reset-%s: FAIL, iverilog could not build the netlist" % args.run)
+
+    # Refuse a warning on the netlists, such as a tile port of another width
+    # than its parent connects, which iverilog pads or cuts and still builds
+    warnings = [line for line in (build.stdout + build.stderr).splitlines()
+                if "warning" in line.lower() and not line.startswith(args.cells)]
+    if warnings:
+        print("\n".join(warnings[:20]))
+        sys.exit("reset-%s: FAIL, %d warnings from iverilog" % (args.run, len(warnings)))
     sim = subprocess.run(["vvp", "-n", image], capture_output=True, text=True)
     with open(os.path.join(args.out, "reset.log"), "w") as handle:
         handle.write(sim.stdout + sim.stderr)

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Print one line per layout run from the reports of the flow."""
 
+import math
 import os
 import re
 import sys
@@ -8,6 +9,9 @@ import sys
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 BUDGET_CELLS = 40000
+
+# Runs that the README lays out whole above the budget
+OVER_BUDGET = ("mon-snr",)
 
 
 def read(path):
@@ -22,24 +26,28 @@ def check_report(text):
     slacks = {}
     supplies = {}
     cells = area = nets = unrouted = None
+    seen = set()
     for line in text.splitlines():
-        match = re.fullmatch(r"slack (\w+) (setup|hold) (-?\d+\.\d) ps", line)
-        if match:
+        match = (re.fullmatch(r"slack (\w+) (setup|hold) (-?\d+\.\d) ps", line)
+                 or re.fullmatch(r"(cells) (\d+) area (\d+\.\d) um2", line)
+                 or re.fullmatch(r"(nets) (\d+) unrouted (\d+)", line)
+                 or re.fullmatch(r"supply (VDD|VSS) (connected|unconnected)", line))
+        if not match:
+            raise ValueError("unparsed line in 6_check.rpt: %r" % line)
+
+        # Refuse a second line of the same figure, which would hide the first
+        key = line.split()[:3] if line.startswith("slack") else line.split()[:2]
+        if tuple(key) in seen:
+            raise ValueError("repeated line in 6_check.rpt: %r" % line)
+        seen.add(tuple(key))
+        if line.startswith("slack"):
             slacks[(match.group(1), match.group(2))] = float(match.group(3))
-            continue
-        match = re.fullmatch(r"cells (\d+) area (\d+\.\d) um2", line)
-        if match:
-            cells, area = int(match.group(1)), float(match.group(2))
-            continue
-        match = re.fullmatch(r"nets (\d+) unrouted (\d+)", line)
-        if match:
-            nets, unrouted = int(match.group(1)), int(match.group(2))
-            continue
-        match = re.fullmatch(r"supply (VDD|VSS) (connected|unconnected)", line)
-        if match:
+        elif line.startswith("cells"):
+            cells, area = int(match.group(2)), float(match.group(3))
+        elif line.startswith("nets"):
+            nets, unrouted = int(match.group(2)), int(match.group(3))
+        else:
             supplies[match.group(1)] = match.group(2) == "connected"
-            continue
-        raise ValueError("unparsed line in 6_check.rpt: %r" % line)
     for corner in CORNERS:
         for check in CHECKS:
             slack = slacks.get((corner, check))
@@ -79,8 +87,9 @@ def summarize(build, run):
     for net, connected in sorted(supplies.items()):
         if not connected:
             failures.append("%s grid not connected" % net)
+    # Count a slack printed as -0.0 as negative, since it rounds a violation
     for (corner, check), slack in sorted(slacks.items()):
-        if slack < 0:
+        if math.copysign(1.0, slack) < 0:
             failures.append("%s %s slack negative" % (corner, check))
     figures = "%d cells, %.1f um2, setup WC %.1f BC %.1f ps, hold WC %.1f BC %.1f ps, %d DRC, %d of %d nets unrouted" % (
         cells, area,
@@ -88,9 +97,12 @@ def summarize(build, run):
         slacks[("WC", "hold")], slacks[("BC", "hold")],
         drc, unrouted, nets)
 
-    # The budget guides how a unit is cut into tiles, and is not a pass criterion
+    # Fail a run above the budget unless the README lays it out whole
     if cells > BUDGET_CELLS:
-        figures += ", above the budget of %d cells" % BUDGET_CELLS
+        if run in OVER_BUDGET:
+            figures += ", above the budget of %d cells" % BUDGET_CELLS
+        else:
+            failures.append("%d cells above the budget of %d" % (cells, BUDGET_CELLS))
     return failures, figures
 
 
@@ -129,6 +141,24 @@ def watch_figures(build, run):
     return ["flow %s s, peak %s MB" % match.groups()] if match else []
 
 
+def abstract_faults(build, run):
+    """Return what is wrong with the LEF and Liberty abstracts of a tile."""
+    config = read(os.path.join(build, run, "config.txt")).splitlines()
+    match = re.match(r"pnr-%s: (\w+) at " % re.escape(run), config[0]) if config else None
+    if not match:
+        raise ValueError("no top module in %s" % os.path.join(build, run, "config.txt"))
+    base = os.path.join(build, run, "results", "asap7", run, "base")
+    routed = os.path.getmtime(os.path.join(base, "6_final.odb"))
+    faults = []
+    for suffix in (".lef", "_WC.lib", "_BC.lib"):
+        path = os.path.join(base, match.group(1) + suffix)
+        if not os.path.isfile(path) or os.path.getsize(path) == 0:
+            faults.append("no abstract %s" % os.path.basename(path))
+        elif os.path.getmtime(path) < routed:
+            faults.append("abstract %s older than the routed design" % os.path.basename(path))
+    return faults
+
+
 def graph_line(build, status_dir, run, tiles, verdicts):
     """Return the verdict and the text of one run of make pnr."""
     status = os.path.join(status_dir, run + ".txt")
@@ -162,6 +192,14 @@ def graph_line(build, status_dir, run, tiles, verdicts):
     stopped = layout != "pass"
     for step in steps[1:]:
         result = results.get(step)
+        if result == "pass" and step == "abstract":
+            try:
+                faults = abstract_faults(build, run)
+            except (ValueError, OSError) as error:
+                faults = [str(error)]
+            if faults:
+                result = "fail"
+                failures += faults
         if result == "pass":
             notes.append("%s PASS" % step)
         elif result == "fail":
