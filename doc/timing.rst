@@ -536,11 +536,23 @@ Output load                    1 fF                    About one input of the ne
 There are no false or multicycle paths. The reset is timed like any other
 input, because the flow buffers it after placement.
 
-A rest-of-unit run times its ports from the clock pin of one of its own
-registers (``-reference_pin``). Clock tree synthesis sends each tile its
-clock early by the insertion delay in its abstract, and a port timed from
-the ideal clock would show that latency as a hold violation. The units on
-both sides of a port are balanced to the same latency at the top level.
+Every run times its ports from the clock pin of one of its own registers
+(``-reference_pin``). Clock tree synthesis in a parent sends each tile its
+clock early by the insertion delay in its abstract, so the registers on both
+sides of a tile port see the same latency, and the units on both sides of a
+port are balanced the same way at the top level. A port timed from the ideal
+clock would show the insertion delay as a hold violation at every input.
+upd-host, whose die is sized by its 5,469 pins, has about 300 ps of it, and
+hold repair stopped at its buffer limit after 7,544 buffers with 9,067
+endpoints still failing. The interface of a tile is timed again in its
+parent with the Liberty model of the routed tile, which holds the tile's own
+clock latency. The runs laid out before this change timed the ports of a
+tile from the ideal clock, and the Layout results below say which.
+
+Hold repair works to a margin of 10 ps (``HOLD_SLACK_MARGIN``), so that the
+change of the parasitics from placement estimates to routed wires leaves no
+violation at the fast corner. upd-reinit-tap ended at -1.9 ps of hold slack
+at the fast corner without it.
 
 Runs
 ----

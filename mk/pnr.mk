@@ -139,6 +139,10 @@ PNR_UTILIZATION_win-comp := 34
 # straight to its component windows, so its core is sized by its edge
 PNR_UTILIZATION_win-top := 22
 
+# zr_upd_win has 6,644 pins, for which the pin placer needs a die perimeter
+# of 638 um, about 26 % utilization
+PNR_UTILIZATION_upd-win := 24
+
 # zr_upd_host has 5,469 pins, for which the pin placer needs a die
 # perimeter of 525 um, and 20 % leaves 5,660 pin slots
 PNR_UTILIZATION_upd-host := 20

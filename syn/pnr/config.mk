@@ -67,3 +67,7 @@ export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export PLACE_DENSITY = $(PNR_DENSITY)
 export DONT_BUFFER_PORTS = $(PNR_DONT_BUFFER_PORTS)
 export TNS_END_PERCENT = 100
+
+# Repair hold to 10 ps over zero, so that routed parasitics leave no
+# violation at the fast corner
+export HOLD_SLACK_MARGIN = 10

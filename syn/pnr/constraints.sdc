@@ -7,22 +7,21 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
 
-# Time the ports of a unit with tiles from the clock at one of its own
-# registers. Clock tree synthesis delivers the clock early to each tile by
-# the insertion delay in its abstract, so the registers of the unit see a
-# latency of at least the largest of these. The units on either side are
-# balanced to the same latency at the top, and a port timed from the ideal
-# clock would show that latency as a hold violation. Before clock tree
+# Time the ports from the clock at one of the run's own registers. In the
+# parent, clock tree synthesis delivers the clock early to each tile by the
+# insertion delay in its abstract, so the registers on both sides of a tile
+# port see the same latency, and the units at the top are balanced the same
+# way. A port timed from the ideal clock would show the insertion delay as a
+# hold violation at every input: upd-host, whose die is sized by its 5,469
+# pins, has about 300 ps of it and ran out of hold buffers. Before clock tree
 # synthesis the reference pin is ideal as well.
 set reference {}
-if {[info exists ::env(PNR_BLACKBOXES)] && [string trim $::env(PNR_BLACKBOXES)] ne ""} {
-  set pins [dict create]
-  foreach pin [all_registers -edge_triggered -clock_pins] {
-    dict set pins [get_full_name $pin] $pin
-  }
-  if {[dict size $pins] > 0} {
-    set reference [list -reference_pin [dict get $pins [lindex [lsort [dict keys $pins]] 0]]]
-  }
+set pins [dict create]
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  dict set pins [get_full_name $pin] $pin
+}
+if {[dict size $pins] > 0} {
+  set reference [list -reference_pin [dict get $pins [lindex [lsort [dict keys $pins]] 0]]]
 }
 
 # Inputs: a fifth of the period is left for the logic of the unit in front,
